@@ -1,5 +1,4 @@
 rtl/jh_pkg.sv
-rtl/jh_code_main_pkg.sv
 rtl/jh_ram_sp.sv
 rtl/jh_sync.sv
 rtl/jh_rst_sync.sv

@@ -255,6 +255,8 @@ module jh_rdc
       .rd_pset_o          (rd_pset),
       .done_valid_i       (done_valid),
       .done_i             (done),
+      .held_valid_i       (held_valid),
+      .held_slot_i        (held_slot),
       .combine_valid_o    (combine_valid),
       .combine_source_o   (combine_source),
       .combine_target_o   (combine_target),

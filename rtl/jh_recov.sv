@@ -42,6 +42,8 @@ module jh_recov
     // Sector completion and combining
     input  logic           done_valid_i,
     input  jh_fmt_status_t done_i,
+    input  logic           held_valid_i,
+    input  jh_slot_t       held_slot_i,
     output logic           combine_valid_o,
     output jh_slot_t       combine_source_o,
     output jh_slot_t       combine_target_o,

@@ -1,0 +1,26 @@
+`verilator_config
+// The package holds constants for every unit, and each unit uses only its own
+lint_off -rule UNUSEDPARAM -file "*/jh_pkg.sv"
+// Units not built yet keep their inputs open until their logic lands
+lint_off -rule UNUSEDSIGNAL -file "*/jh_recov.sv"
+lint_off -rule UNUSEDSIGNAL -file "*/jh_siso.sv"
+lint_off -rule UNUSEDSIGNAL -file "*/jh_fe.sv"
+lint_off -rule UNUSEDSIGNAL -file "*/jh_tr.sv"
+lint_off -rule UNUSEDSIGNAL -file "*/jh_wenc.sv"
+lint_off -rule UNUSEDSIGNAL -file "*/jh_vit.sv"
+lint_off -rule UNUSEDSIGNAL -file "*/jh_isched.sv"
+lint_off -rule UNUSEDSIGNAL -file "*/jh_sbuf.sv"
+lint_off -rule UNUSEDSIGNAL -file "*/jh_ldpc.sv"
+lint_off -rule UNUSEDSIGNAL -file "*/jh_rsdec.sv"
+lint_off -rule UNUSEDSIGNAL -file "*/jh_regs.sv"
+lint_off -rule UNUSEDPARAM -file "*/jh_recov.sv"
+lint_off -rule UNUSEDPARAM -file "*/jh_siso.sv"
+lint_off -rule UNUSEDPARAM -file "*/jh_fe.sv"
+lint_off -rule UNUSEDPARAM -file "*/jh_tr.sv"
+lint_off -rule UNUSEDPARAM -file "*/jh_wenc.sv"
+lint_off -rule UNUSEDPARAM -file "*/jh_vit.sv"
+lint_off -rule UNUSEDPARAM -file "*/jh_isched.sv"
+lint_off -rule UNUSEDPARAM -file "*/jh_sbuf.sv"
+lint_off -rule UNUSEDPARAM -file "*/jh_ldpc.sv"
+lint_off -rule UNUSEDPARAM -file "*/jh_rsdec.sv"
+lint_off -rule UNUSEDPARAM -file "*/jh_regs.sv"
