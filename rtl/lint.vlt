@@ -2,7 +2,6 @@
 // The package holds constants for every unit, and each unit uses only its own
 lint_off -rule UNUSEDPARAM -file "*/jh_pkg.sv"
 // Units not built yet keep their inputs open until their logic lands
-lint_off -rule UNUSEDSIGNAL -file "*/jh_recov.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/jh_siso.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/jh_fe.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/jh_tr.sv"
@@ -13,7 +12,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/jh_sbuf.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/jh_ldpc.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/jh_rsdec.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/jh_regs.sv"
-lint_off -rule UNUSEDPARAM -file "*/jh_recov.sv"
 lint_off -rule UNUSEDPARAM -file "*/jh_siso.sv"
 lint_off -rule UNUSEDPARAM -file "*/jh_fe.sv"
 lint_off -rule UNUSEDPARAM -file "*/jh_tr.sv"
@@ -24,3 +22,11 @@ lint_off -rule UNUSEDPARAM -file "*/jh_sbuf.sv"
 lint_off -rule UNUSEDPARAM -file "*/jh_ldpc.sv"
 lint_off -rule UNUSEDPARAM -file "*/jh_rsdec.sv"
 lint_off -rule UNUSEDPARAM -file "*/jh_regs.sv"
+// Combining inputs wait for the combining engine
+lint_off -rule UNUSEDSIGNAL -file "*/jh_recov.sv" -match "*held_*"
+lint_off -rule UNUSEDSIGNAL -file "*/jh_recov.sv" -match "*combine_done_i*"
+lint_off -rule UNUSEDPARAM -file "*/jh_recov.sv" -match "*BUILD*"
+// Each unit takes only its own fields of the control word
+lint_off -rule UNUSEDSIGNAL -file "*/jh_recov.sv" -match "*ctrl_i*"
+// The reset synchronizer output is itself a flop with an asynchronous reset
+lint_off -rule SYNCASYNCNET -file "*/jh_sync.sv"

@@ -1,0 +1,181 @@
+#!/usr/bin/env python3
+"""Mutation testing of the RTL: draw one-line faults, then run each against its test.
+
+  mutants.py draw UNIT [UNIT ...] --count N   add N rows drawn from the named units
+  mutants.py run [--unit UNIT]                apply each enabled row to a copy and run its test
+
+The table dv/mutants.tsv holds deliberate test bugs. It is committed before any run,
+rows are only added by later draws, and a row leaves it only if it does not build or
+its line is gone.
+"""
+
+import argparse
+import csv
+import random
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[1]
+TABLE = ROOT / "dv" / "mutants.tsv"
+FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "enabled"]
+SEED = 20261220
+
+# Fixed operator list, tried in this order on a drawn line
+OPERATORS = [
+    ("eq_to_ne", r"==", "!="),
+    ("ne_to_eq", r"!=", "=="),
+    ("and_to_or", r"&&", "||"),
+    ("or_to_and", r"\|\|", "&&"),
+    ("one_to_zero", r"1'b1", "1'b0"),
+    ("zero_to_one", r"1'b0", "1'b1"),
+    ("ge_to_gt", r"(?<=\s)>=(?=\s)", ">"),
+    ("gt_to_ge", r"(?<=\s)>(?=\s)", ">="),
+    ("lt_to_le", r"(?<=\s)<(?=\s)", "<="),
+    ("plus_to_minus", r"(?<=\s)\+(?=\s)", "-"),
+    ("minus_to_plus", r"(?<=\s)-(?=\s)", "+"),
+    ("xor_to_or", r"(?<=\s)\^(?=\s)", "|"),
+    ("and_to_xor", r"(?<=\s)&(?=\s)", "^"),
+    ("drop_not", r"!(?=[a-z(])", ""),
+    ("drop_invert", r"~(?=[a-z(])", ""),
+    ("negate_if", r"if \((.*)\) begin", r"if (!(\1)) begin"),
+]
+CONTROL_WORDS = re.compile(r"\b(if|case|state|valid|ready|busy|owner|start|done|stop|count|last|first)\w*")
+SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|typedef|logic|jh_\w+_t\s)")
+
+
+def unit_files(unit):
+    """Return the RTL files of one unit."""
+    return sorted(p for p in (ROOT / "rtl").glob(f"jh_{unit}*.sv")
+                  if "_pkg" not in p.name)
+
+
+def mutate(line):
+    """Return the first operator that changes the line, with the new text."""
+    for name, pattern, replacement in OPERATORS:
+        new, count = re.subn(pattern, replacement, line, count=1)
+        if count and new != line:
+            return name, new
+    return None, None
+
+
+def candidates(unit):
+    """List every line of a unit that an operator can change."""
+    rows = []
+    for path in unit_files(unit):
+        for number, text in enumerate(path.read_text().splitlines(), start=1):
+            if SKIP.match(text) or not text.strip():
+                continue
+            operator, new = mutate(text)
+            if operator:
+                kind = "control" if CONTROL_WORDS.search(text) else "data"
+                rows.append((str(path.relative_to(ROOT)), number, kind, operator, text, new))
+    return rows
+
+
+def shuf(lines, count, seed):
+    """Draw lines with shuf, fed a fixed random source."""
+    source = random.Random(seed).randbytes(1 << 16)
+    result = subprocess.run(["shuf", "-n", str(count), "--random-source=/dev/stdin",
+                             "-e"] + lines, input=source, capture_output=True, check=True)
+    return result.stdout.decode().splitlines()
+
+
+def read_table():
+    if not TABLE.exists():
+        return []
+    with TABLE.open() as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def write_table(rows):
+    with TABLE.open("w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def draw(args):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    pool = {"control": [], "data": []}
+    for unit in args.units:
+        for entry in candidates(unit):
+            if (entry[0], str(entry[1])) not in taken:
+                pool[entry[2]].append(f"{unit}|{entry[0]}|{entry[1]}")
+    wanted = {"control": args.count - args.count // 2, "data": args.count // 2}
+    for kind in ("control", "data"):
+        for key in shuf(pool[kind], wanted[kind], SEED + len(rows)):
+            unit, path, number = key.split("|")
+            text = (ROOT / path).read_text().splitlines()[int(number) - 1]
+            operator, new = mutate(text)
+            rows.append({"id": f"M{len(rows) + 1:03d}", "unit": unit, "file": path,
+                         "line": number, "kind": kind, "operator": operator,
+                         "old": text.strip(), "new": new.strip(),
+                         "test": f"dv/tests/test_{unit}.py", "enabled": "no"})
+            print(f"[draw] {rows[-1]['id']} {path}:{number} {operator}", flush=True)
+    write_table(rows)
+
+
+def run(args):
+    rows = [row for row in read_table() if row["enabled"] == "yes"
+            and (not args.unit or row["unit"] == args.unit)]
+    if not rows:
+        print("[mutants] no enabled rows")
+        return 1
+    killed = survived = 0
+    for row in rows:
+        folder = ROOT / "build" / "mutants" / row["id"]
+        if folder.exists():
+            shutil.rmtree(folder)
+        folder.mkdir(parents=True)
+        for part in ("rtl", "dv", "formal", "scripts"):
+            if (ROOT / part).exists():
+                shutil.copytree(ROOT / part, folder / part)
+        target = folder / row["file"]
+        lines = target.read_text().splitlines(keepends=True)
+        index = int(row["line"]) - 1
+        if index >= len(lines) or lines[index].strip() != row["old"]:
+            print(f"[mutants] {row['id']} FAILED: line {row['file']}:{row['line']} has moved")
+            survived += 1
+            continue
+        lines[index] = lines[index].replace(row["old"], row["new"])
+        target.write_text("".join(lines))
+        print(f"[mutants] {row['id']} {row['file']}:{row['line']} {row['operator']}", flush=True)
+        result = subprocess.run([sys.executable, "-m", "pytest", "-x", "-q", row["test"]],
+                                cwd=folder, capture_output=True, text=True,
+                                env={**__import__("os").environ, "JH_BUILD": str(folder / "build")})
+        output = result.stdout + result.stderr
+        if "build of" in output and "failed" in output:
+            print(f"[mutants] {row['id']} FAILED: mutant does not build")
+            survived += 1
+        elif result.returncode != 0:
+            print(f"[mutants] {row['id']} killed")
+            killed += 1
+        else:
+            print(f"[mutants] {row['id']} SURVIVED")
+            survived += 1
+    print(f"mutants: {killed} passed, {survived} failed")
+    return 0 if survived == 0 else 1
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__,
+                                     formatter_class=argparse.RawDescriptionHelpFormatter)
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("units", nargs="+")
+    draw_parser.add_argument("--count", type=int, required=True)
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--unit")
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
