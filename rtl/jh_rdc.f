@@ -1,7 +1,10 @@
 rtl/jh_pkg.sv
+rtl/jh_code_main_pkg.sv
+rtl/jh_code_proof_pkg.sv
 rtl/jh_ram_sp.sv
 rtl/jh_sync.sv
 rtl/jh_rst_sync.sv
+rtl/jh_regs_pset.sv
 rtl/jh_regs.sv
 rtl/jh_recov.sv
 rtl/jh_wenc.sv

@@ -12,7 +12,7 @@ module jh_rdc
     input logic rst_ni,
 
     // ADC and phase interpolator
-    input  jh_adc_t [L-1:0] adc_sample_i,
+    input jh_adc_t [L-1:0] adc_sample_i,
     output logic [PI_W-1:0] pi_code_o,
 
     // Write driver
@@ -37,11 +37,11 @@ module jh_rdc
     input  logic [LBA_TAG_W-1:0] s_wr_tuser_i,
 
     // Host read stream
-    output logic              m_rd_tvalid_o,
-    input  logic              m_rd_tready_i,
-    output logic [DATA_W-1:0] m_rd_tdata_o,
-    output logic              m_rd_tlast_o,
-    output jh_tag_t           m_rd_tuser_o,
+    output logic                 m_rd_tvalid_o,
+    input  logic                 m_rd_tready_i,
+    output logic    [DATA_W-1:0] m_rd_tdata_o,
+    output logic                 m_rd_tlast_o,
+    output jh_tag_t              m_rd_tuser_o,
 
     // Status stream
     output logic                m_st_tvalid_o,
@@ -63,132 +63,132 @@ module jh_rdc
 );
 
   // Reset and control
-  logic             rst_n;
-  jh_ctrl_t         ctrl;
-  logic             flush;
-  jh_pset_t         psets             [PSETS];
-  logic [PSETS-1:0] pset_busy;
-  logic             flush_range_valid;
-  jh_tag_t          flush_first;
-  jh_tag_t          flush_last;
+  logic                                              rst_n;
+  jh_ctrl_t                                          ctrl;
+  logic                                              flush;
+  jh_pset_t                                          psets                 [PSETS];
+  logic             [   PSETS-1:0]                   pset_busy;
+  logic                                              flush_range_valid;
+  jh_tag_t                                           flush_first;
+  jh_tag_t                                           flush_last;
 
   // Sequencing
-  logic             wdesc_valid;
-  logic             wdesc_ready;
-  jh_write_sector_t wdesc;
-  logic             wr_start;
-  jh_tag_t          wr_tag;
-  logic             wr_gate;
-  logic             wr_done_valid;
-  jh_fmt_status_t   wr_done;
-  logic             rd_start;
-  logic             rd_fragment;
-  logic             rd_gate;
-  jh_read_sector_t  rd_sector;
-  jh_pset_t         rd_pset;
-  logic             done_valid;
-  jh_fmt_status_t   done;
-  logic             combine_valid;
-  jh_slot_t         combine_source;
-  jh_slot_t         combine_target;
-  logic             combine_done;
+  logic                                              wdesc_valid;
+  logic                                              wdesc_ready;
+  jh_write_sector_t                                  wdesc;
+  logic                                              wr_start;
+  jh_tag_t                                           wr_tag;
+  logic                                              wr_gate;
+  logic                                              wr_done_valid;
+  jh_fmt_status_t                                    wr_done;
+  logic                                              rd_start;
+  logic                                              rd_fragment;
+  logic                                              rd_gate;
+  jh_read_sector_t                                   rd_sector;
+  jh_pset_t                                          rd_pset;
+  logic                                              done_valid;
+  jh_fmt_status_t                                    done;
+  logic                                              combine_valid;
+  jh_slot_t                                          combine_source;
+  jh_slot_t                                          combine_target;
+  logic                                              combine_done;
 
   // Front end
-  logic             eq_valid;
-  jh_eq_t   [L-1:0] eq_sample;
-  logic             asperity;
-  logic             early_valid;
-  logic     [L-1:0] early_bits;
-  logic             hold;
-  logic             window_start;
-  logic             window_active;
-  logic             sync_valid;
-  jh_sync_t         sync;
-  logic             hard_valid;
-  logic     [L-1:0] hard_bits;
-  logic             info_valid;
-  jh_index_t        info_index;
-  logic [DATA_W-1:0] info_word;
-  logic             syndrome_valid;
-  logic             syndrome_zero;
+  logic                                              eq_valid;
+  jh_eq_t           [       L-1:0]                   eq_sample;
+  logic                                              asperity;
+  logic                                              early_valid;
+  logic             [       L-1:0]                   early_bits;
+  logic                                              hold;
+  logic                                              window_start;
+  logic                                              window_active;
+  logic                                              sync_valid;
+  jh_sync_t                                          sync;
+  logic                                              hard_valid;
+  logic             [       L-1:0]                   hard_bits;
+  logic                                              info_valid;
+  jh_index_t                                         info_index;
+  logic             [  DATA_W-1:0]                   info_word;
+  logic                                              syndrome_valid;
+  logic                                              syndrome_zero;
 
   // Scheduler
-  logic           fe_store;
-  jh_slot_t       fe_slot;
-  jh_entry_t      fe_entry;
-  logic           siso_cmd_valid;
-  logic           siso_cmd_ready;
-  jh_siso_cmd_t   siso_cmd;
-  logic           siso_done;
-  logic           dec_cmd_valid;
-  logic           dec_cmd_ready;
-  jh_dec_cmd_t    dec_cmd;
-  logic           dec_done;
-  jh_dec_result_t dec_result;
-  logic           release_valid;
-  logic           release_ready;
-  jh_release_t    release_sector;
-  logic           entry_free_valid;
-  jh_entry_t      entry_free;
-  logic           rs_success;
-  logic           held_valid;
-  jh_slot_t       held_slot;
+  logic                                              fe_store;
+  jh_slot_t                                          fe_slot;
+  jh_entry_t                                         fe_entry;
+  logic                                              siso_cmd_valid;
+  logic                                              siso_cmd_ready;
+  jh_siso_cmd_t                                      siso_cmd;
+  logic                                              siso_done;
+  logic                                              dec_cmd_valid;
+  logic                                              dec_cmd_ready;
+  jh_dec_cmd_t                                       dec_cmd;
+  logic                                              dec_done;
+  jh_dec_result_t                                    dec_result;
+  logic                                              release_valid;
+  logic                                              release_ready;
+  jh_release_t                                       release_sector;
+  logic                                              entry_free_valid;
+  jh_entry_t                                         entry_free;
+  logic                                              rs_success;
+  logic                                              held_valid;
+  jh_slot_t                                          held_slot;
 
   // SISO to buffer
-  logic                           siso_read;
-  jh_slot_t                       siso_slot;
-  jh_ctx_t                        siso_context;
-  jh_index_t                      siso_read_position;
-  logic                           siso_read_valid;
-  logic [S-1:0][SUM_W-1:0]        siso_sample;
-  logic [S-1:0][READ_COUNT_W-1:0] siso_count;
-  logic [S-1:0]                   siso_asperity;
-  logic [S-1:0]                   siso_hard;
-  logic [S-1:0][LS_W-1:0]         siso_prior;
-  logic                           siso_write;
-  jh_index_t                      siso_write_position;
-  logic [S-1:0]                   siso_write_hard;
-  logic [S-1:0][LS_W-1:0]         siso_write_extrinsic;
+  logic                                              siso_read;
+  jh_slot_t                                          siso_slot;
+  jh_ctx_t                                           siso_context;
+  jh_index_t                                         siso_read_position;
+  logic                                              siso_read_valid;
+  logic             [       S-1:0][       SUM_W-1:0] siso_sample;
+  logic             [       S-1:0][READ_COUNT_W-1:0] siso_count;
+  logic             [       S-1:0]                   siso_asperity;
+  logic             [       S-1:0]                   siso_hard;
+  logic             [       S-1:0][        LS_W-1:0] siso_prior;
+  logic                                              siso_write;
+  jh_index_t                                         siso_write_position;
+  logic             [       S-1:0]                   siso_write_hard;
+  logic             [       S-1:0][        LS_W-1:0] siso_write_extrinsic;
 
   // Decoder to buffer
-  logic                   dec_read;
-  jh_ctx_t                dec_context;
-  jh_index_t              dec_read_column;
-  logic                   dec_read_valid;
-  logic [R-1:0][LS_W-1:0] dec_extrinsic;
-  logic [R-1:0][LD_W-1:0] dec_message_sum;
-  logic                   dec_write;
-  jh_index_t              dec_write_column;
-  logic [R-1:0][LD_W-1:0] dec_write_message_sum;
-  logic                   dec_entry_write;
-  jh_entry_t              dec_entry;
-  jh_index_t              dec_entry_index;
-  logic [DATA_W-1:0]      dec_entry_word;
-  logic                   dec_erase_write;
-  jh_index_t              dec_erase_index;
-  logic [DATA_W-1:0]      dec_erase_word;
+  logic                                              dec_read;
+  jh_ctx_t                                           dec_context;
+  jh_index_t                                         dec_read_column;
+  logic                                              dec_read_valid;
+  logic             [       R-1:0][        LS_W-1:0] dec_extrinsic;
+  logic             [       R-1:0][        LD_W-1:0] dec_message_sum;
+  logic                                              dec_write;
+  jh_index_t                                         dec_write_column;
+  logic             [       R-1:0][        LD_W-1:0] dec_write_message_sum;
+  logic                                              dec_entry_write;
+  jh_entry_t                                         dec_entry;
+  jh_index_t                                         dec_entry_index;
+  logic             [  DATA_W-1:0]                   dec_entry_word;
+  logic                                              dec_erase_write;
+  jh_index_t                                         dec_erase_index;
+  logic             [  DATA_W-1:0]                   dec_erase_word;
 
   // RS decoder to buffer
-  logic                rs_read;
-  jh_entry_t           rs_entry;
-  jh_index_t           rs_read_index;
-  logic                rs_read_valid;
-  logic [2*DATA_W-1:0] rs_read_data;
-  logic [2*DATA_W-1:0] rs_read_erase;
-  logic                rs_read_error;
+  logic                                              rs_read;
+  jh_entry_t                                         rs_entry;
+  jh_index_t                                         rs_read_index;
+  logic                                              rs_read_valid;
+  logic             [2*DATA_W-1:0]                   rs_read_data;
+  logic             [2*DATA_W-1:0]                   rs_read_erase;
+  logic                                              rs_read_error;
 
   // Events
-  logic [EVENTS-1:0] events_recov;
-  logic [EVENTS-1:0] events_wenc;
-  logic [EVENTS-1:0] events_fe;
-  logic [EVENTS-1:0] events_tr;
-  logic [EVENTS-1:0] events_vit;
-  logic [EVENTS-1:0] events_isched;
-  logic [EVENTS-1:0] events_sbuf;
-  logic [EVENTS-1:0] events_rsdec;
-  logic [EVENTS-1:0] events;
+  logic             [  EVENTS-1:0]                   events_recov;
+  logic             [  EVENTS-1:0]                   events_wenc;
+  logic             [  EVENTS-1:0]                   events_fe;
+  logic             [  EVENTS-1:0]                   events_tr;
+  logic             [  EVENTS-1:0]                   events_vit;
+  logic             [  EVENTS-1:0]                   events_isched;
+  logic             [  EVENTS-1:0]                   events_sbuf;
+  logic             [  EVENTS-1:0]                   events_rsdec;
+  logic             [  EVENTS-1:0]                   events;
 
-  assign flush  = ctrl.soft_reset;
+  assign flush = ctrl.soft_reset;
   assign events = events_recov | events_wenc | events_fe | events_tr | events_vit |
       events_isched | events_sbuf | events_rsdec;
 
@@ -220,6 +220,9 @@ module jh_rdc
       .flush_range_valid_i(flush_range_valid),
       .flush_first_i      (flush_first),
       .flush_last_i       (flush_last),
+      .held_valid_i       (held_valid),
+      .status_valid_i     (m_st_tvalid_o & m_st_tready_i),
+      .status_i           (jh_status_t'(m_st_tdata_o[STATUS_BITS-1:0])),
       .irq_o              (irq_o)
   );
 
@@ -255,6 +258,7 @@ module jh_rdc
       .rd_pset_o          (rd_pset),
       .done_valid_i       (done_valid),
       .done_i             (done),
+      .status_done_i      (m_st_tvalid_o & m_st_tready_i),
       .held_valid_i       (held_valid),
       .held_slot_i        (held_slot),
       .combine_valid_o    (combine_valid),

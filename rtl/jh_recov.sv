@@ -42,6 +42,7 @@ module jh_recov
     // Sector completion and combining
     input  logic           done_valid_i,
     input  jh_fmt_status_t done_i,
+    input  logic           status_done_i,
     input  logic           held_valid_i,
     input  jh_slot_t       held_slot_i,
     output logic           combine_valid_o,
@@ -62,10 +63,12 @@ module jh_recov
   localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH);
   localparam int unsigned TAGS = 1 << TAG_W;
   localparam int unsigned BUSY_W = 5;
+  localparam int unsigned READS_MAX = 16;
+  localparam int unsigned READS_W = $clog2(READS_MAX) + 1;
   localparam int unsigned STATUS_DEPTH = 4;
   localparam int unsigned STATUS_PTR_W = $clog2(STATUS_DEPTH);
-
   localparam logic [QUEUE_W:0] QUEUE_FULL = (QUEUE_W + 1)'(QUEUE_DEPTH);
+  localparam logic [READS_W-1:0] READS_FULL = READS_W'(READS_MAX);
   localparam logic [STATUS_PTR_W:0] STATUS_FULL = (STATUS_PTR_W + 1)'(STATUS_DEPTH);
 
   typedef struct packed {
@@ -73,30 +76,42 @@ module jh_recov
     jh_desc_t desc;
   } queue_entry_t;
 
+  typedef struct packed {
+    logic rise;
+    logic second;
+    logic take;
+    logic error;
+  } gate_event_t;
+
   // Arming
-  logic                               alive_q;
   logic                               armed_q;
   logic                               armed_d;
-  logic                               gate_error;
+  logic                               disarm;
+  logic                               rearm;
 
-  // Descriptor queue
-  queue_entry_t                       queue_q               [ QUEUE_DEPTH];
-  logic            [     QUEUE_W-1:0] head_q;
-  logic            [     QUEUE_W-1:0] tail_q;
-  logic            [       QUEUE_W:0] count_q;
+  // Descriptor queues, one per op, sharing one depth
+  queue_entry_t                       read_queue_q        [ QUEUE_DEPTH];
+  queue_entry_t                       write_queue_q       [ QUEUE_DEPTH];
+  logic            [     QUEUE_W-1:0] read_head_q;
+  logic            [     QUEUE_W-1:0] read_tail_q;
+  logic            [       QUEUE_W:0] read_count_q;
+  logic            [     QUEUE_W-1:0] write_head_q;
+  logic            [     QUEUE_W-1:0] write_tail_q;
+  logic            [       QUEUE_W:0] write_count_q;
+  logic            [       QUEUE_W:0] total_count;
   logic                               push;
-  logic                               pop;
-  queue_entry_t                       head;
-  logic                               head_valid;
+  logic                               push_read;
+  logic                               push_write;
+  queue_entry_t                       read_head;
+  queue_entry_t                       write_head;
   jh_tag_t                            next_tag_q;
 
-  // Gate edges
+  // Gates
   logic                               rd_gate_q;
   logic                               wr_gate_q;
-  logic                               rd_rise;
-  logic                               wr_rise;
-  logic                               rd_fall;
-  logic                               wr_fall;
+  gate_event_t                        rd;
+  gate_event_t                        wr;
+  logic            [     READS_W-1:0] reads_in_flight_q;
 
   // Active sectors
   logic                               rd_active_q;
@@ -106,60 +121,69 @@ module jh_recov
   jh_pset_t                           rd_pset_q;
   logic                               wr_active_q;
   logic                               wr_split_wait_q;
-  jh_tag_t                            wr_tag_q;
   logic                               wr_split_q;
   logic                               wr_fragment_seen_q;
-  logic                               rd_take;
-  logic                               wr_take;
-  logic                               rd_second;
-  logic                               wr_second;
+  jh_tag_t                            wr_tag_q;
 
-  // Outstanding tags for the flush report
+  // Tags for the discard report
   logic            [        TAGS-1:0] outstanding_q;
-  logic            [        TAGS-1:0] outstanding_rotated_q;
-  logic                               flush_stage_q;
-  jh_tag_t                            flush_last_q;
+  logic            [        TAGS-1:0] queued_q;
+  logic            [        TAGS-1:0] outstanding_d;
+  logic            [        TAGS-1:0] queued_d;
+  logic            [        TAGS-1:0] discard;
+  logic            [        TAGS-1:0] discard_rotated_q;
+  logic                               discard_stage_q;
+  jh_tag_t                            discard_base_q;
+  jh_tag_t                            discard_last_q;
   jh_tag_t                            flush_first_q;
+  jh_tag_t                            flush_last_q;
   logic                               flush_range_valid_q;
-  logic                               flush_found;
-  jh_tag_t                            flush_offset;
+  logic                               discard_found;
+  jh_tag_t                            discard_offset;
+  jh_tag_t                            discard_base;
 
-  // Set usage counters
-  logic            [      BUSY_W-1:0] busy_q                [       PSETS];
-  jh_pset_id_t                        pset_of_tag_q         [        TAGS];
+  // Set usage
+  logic            [      BUSY_W-1:0] busy_q              [       PSETS];
+  jh_pset_id_t                        pset_of_tag_q       [        TAGS];
 
   // Formatter status queue
-  jh_fmt_status_t                     status_q              [STATUS_DEPTH];
+  jh_fmt_status_t                     status_q            [STATUS_DEPTH];
   logic            [STATUS_PTR_W-1:0] status_head_q;
   logic            [STATUS_PTR_W-1:0] status_tail_q;
   logic            [  STATUS_PTR_W:0] status_count_q;
-  logic            [  STATUS_PTR_W:0] status_count_d;
 
-  // Detect gate edges
-  assign rd_rise = rd_gate_i & ~rd_gate_q;
-  assign wr_rise = wr_gate_i & ~wr_gate_q;
-  assign rd_fall = ~rd_gate_i & rd_gate_q;
-  assign wr_fall = ~wr_gate_i & wr_gate_q;
+  // Look at both queue heads
+  assign read_head   = read_queue_q[read_head_q];
+  assign write_head  = write_queue_q[write_head_q];
+  assign total_count = read_count_q + write_count_q;
 
-  // Pair a rising gate with the oldest descriptor
-  assign head = queue_q[head_q];
-  assign head_valid = (count_q != '0);
-  assign rd_second = rd_rise & rd_split_wait_q;
-  assign wr_second = wr_rise & wr_split_wait_q;
-  assign rd_take    = rd_rise & ~rd_split_wait_q & armed_q & ~servo_gate_i & head_valid &
-      (head.desc.op == OP_READ);
-  assign wr_take    = wr_rise & ~wr_split_wait_q & armed_q & ~servo_gate_i & head_valid &
-      (head.desc.op == OP_WRITE);
-  assign gate_error = armed_q & ((rd_rise & ~rd_split_wait_q & ~rd_take) |
-                                 (wr_rise & ~wr_split_wait_q & ~wr_take));
-  assign pop = rd_take | wr_take;
+  // Classify read gate rises
+  always_comb begin
+    rd.rise = rd_gate_i & ~rd_gate_q;
+    rd.second = rd.rise & rd_split_wait_q & ~flush_i;
+    rd.error  = rd.rise & ~rd_split_wait_q & armed_q & ~flush_i &
+        ((read_count_q == '0) | ~ctrl_i.read_enable | wr_gate_i | servo_gate_i |
+         (reads_in_flight_q == READS_FULL));
+    rd.take = rd.rise & ~rd_split_wait_q & armed_q & ~flush_i & ~rd.error;
+  end
+
+  // Classify write gate rises
+  always_comb begin
+    wr.rise = wr_gate_i & ~wr_gate_q;
+    wr.second = wr.rise & wr_split_wait_q & ~flush_i;
+    wr.error  = wr.rise & ~wr_split_wait_q & armed_q & ~flush_i &
+        ((write_count_q == '0) | ~ctrl_i.write_enable | rd_gate_i | servo_gate_i);
+    wr.take = wr.rise & ~wr_split_wait_q & armed_q & ~flush_i & ~wr.error;
+  end
 
   // Accept a descriptor only while armed, and hand writes on at once
-  assign desc_ready_o  = armed_q & ~flush_i & (count_q != QUEUE_FULL) & ~pop &
+  assign desc_ready_o = rst_ni & armed_q & ~flush_i & (total_count != QUEUE_FULL) &
       ((desc_i.op == OP_READ) | wdesc_ready_i);
   assign push = desc_valid_i & desc_ready_o;
-  assign wdesc_valid_o = desc_valid_i & armed_q & ~flush_i & (count_q != QUEUE_FULL) & ~pop &
-      (desc_i.op == OP_WRITE);
+  assign push_read = push & (desc_i.op == OP_READ);
+  assign push_write = push & (desc_i.op == OP_WRITE);
+  assign wdesc_valid_o = desc_valid_i & rst_ni & armed_q & ~flush_i &
+      (total_count != QUEUE_FULL) & (desc_i.op == OP_WRITE);
   assign wdesc_o = '{
           tag: next_tag_q,
           lba: desc_i.lba,
@@ -168,109 +192,130 @@ module jh_recov
           split_bit: desc_i.split_bit
       };
 
-  // Arm once out of reset, disarm on a soft reset or a gate error, rearm on request
+  // Disarm on a soft reset or a gate error, rearm on request
+  assign disarm = flush_i | rd.error | wr.error;
+  assign rearm = ctrl_i.rearm & ~armed_q & ~flush_i;
+
   always_comb begin
     armed_d = armed_q;
-    if (!alive_q) begin
-      armed_d = 1'b1;
-    end else if (flush_i || gate_error) begin
+    if (disarm) begin
       armed_d = 1'b0;
-    end else if (ctrl_i.rearm) begin
+    end else if (rearm) begin
       armed_d = 1'b1;
     end
   end
 
-  // Register the queue and tags
+  // Advance the queues and the tag counter
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      armed_q    <= 1'b0;
-      alive_q    <= 1'b0;
-      head_q     <= '0;
-      tail_q     <= '0;
-      count_q    <= '0;
-      next_tag_q <= '0;
-      rd_gate_q  <= 1'b0;
-      wr_gate_q  <= 1'b0;
+      armed_q       <= 1'b1;
+      rd_gate_q     <= 1'b0;
+      wr_gate_q     <= 1'b0;
+      read_head_q   <= '0;
+      read_tail_q   <= '0;
+      read_count_q  <= '0;
+      write_head_q  <= '0;
+      write_tail_q  <= '0;
+      write_count_q <= '0;
+      next_tag_q    <= '0;
     end else begin
       armed_q   <= armed_d;
-      alive_q   <= 1'b1;
       rd_gate_q <= rd_gate_i;
       wr_gate_q <= wr_gate_i;
-      if (flush_i) begin
-        head_q     <= '0;
-        tail_q     <= '0;
-        count_q    <= '0;
-        next_tag_q <= '0;
+      if (disarm) begin
+        read_head_q   <= '0;
+        read_tail_q   <= '0;
+        read_count_q  <= '0;
+        write_head_q  <= '0;
+        write_tail_q  <= '0;
+        write_count_q <= '0;
       end else begin
-        if (push) begin
-          tail_q     <= tail_q + 1'b1;
-          next_tag_q <= next_tag_q + 1'b1;
+        if (push_read) begin
+          read_tail_q <= read_tail_q + 1'b1;
         end
-        if (pop) begin
-          head_q <= head_q + 1'b1;
+        if (push_write) begin
+          write_tail_q <= write_tail_q + 1'b1;
         end
-        count_q <= count_q + (QUEUE_W + 1)'(push) - (QUEUE_W + 1)'(pop);
+        if (rd.take) begin
+          read_head_q <= read_head_q + 1'b1;
+        end
+        if (wr.take) begin
+          write_head_q <= write_head_q + 1'b1;
+        end
+        read_count_q  <= read_count_q + (QUEUE_W + 1)'(push_read) - (QUEUE_W + 1)'(rd.take);
+        write_count_q <= write_count_q + (QUEUE_W + 1)'(push_write) - (QUEUE_W + 1)'(wr.take);
+      end
+      if (rearm) begin
+        next_tag_q <= '0;
+      end else if (push) begin
+        next_tag_q <= next_tag_q + 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (push) begin
-      queue_q[tail_q] <= '{tag: next_tag_q, desc: desc_i};
+    if (push_read) begin
+      read_queue_q[read_tail_q] <= '{tag: next_tag_q, desc: desc_i};
+    end
+    if (push_write) begin
+      write_queue_q[write_tail_q] <= '{tag: next_tag_q, desc: desc_i};
     end
   end
 
-  // Track the read sector through its fragments
+  // Count reads from gate rise to status record
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_active_q     <= 1'b0;
-      rd_split_wait_q <= 1'b0;
-      rd_sector_q     <= '0;
-      rd_pset_q       <= '0;
+      reads_in_flight_q <= '0;
     end else if (flush_i) begin
-      rd_active_q     <= 1'b0;
-      rd_split_wait_q <= 1'b0;
+      reads_in_flight_q <= '0;
     end else begin
-      if (rd_take) begin
-        rd_active_q <= 1'b1;
-        rd_sector_q <= '{
-            tag: head.tag,
-            lba: head.desc.lba,
-            pset: head.desc.pset,
-            combine: head.desc.combine,
-            extended: head.desc.extended,
-            split: head.desc.split,
-            split_bit: head.desc.split_bit
-        };
-        rd_pset_q <= psets_i[head.desc.pset];
-      end else if (rd_second) begin
-        rd_active_q     <= 1'b1;
-        rd_split_wait_q <= 1'b0;
-      end else if (rd_fall && rd_active_q) begin
-        rd_active_q     <= 1'b0;
-        rd_split_wait_q <= rd_sector_q.split & ~rd_split_wait_q & ~rd_fragment_seen_q;
-      end
+      reads_in_flight_q <= reads_in_flight_q + READS_W'(rd.take) -
+          READS_W'(status_done_i && (reads_in_flight_q != '0));
     end
   end
 
-  // Remember that the second fragment has started
+  // Follow the read sector through its fragments
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      rd_active_q        <= 1'b0;
+      rd_split_wait_q    <= 1'b0;
       rd_fragment_seen_q <= 1'b0;
-    end else if (flush_i || rd_take) begin
+      rd_sector_q        <= '0;
+      rd_pset_q          <= '0;
+    end else if (flush_i) begin
+      rd_active_q        <= 1'b0;
+      rd_split_wait_q    <= 1'b0;
       rd_fragment_seen_q <= 1'b0;
-    end else if (rd_second) begin
+    end else if (rd.take) begin
+      rd_active_q <= 1'b1;
+      rd_fragment_seen_q <= 1'b0;
+      rd_sector_q <= '{
+          tag: read_head.tag,
+          lba: read_head.desc.lba,
+          pset: read_head.desc.pset,
+          combine: read_head.desc.combine,
+          extended: read_head.desc.extended,
+          split: read_head.desc.split,
+          split_bit: read_head.desc.split_bit
+      };
+      rd_pset_q <= psets_i[read_head.desc.pset];
+    end else if (rd.second) begin
+      rd_active_q        <= 1'b1;
+      rd_split_wait_q    <= 1'b0;
       rd_fragment_seen_q <= 1'b1;
+    end else if (~rd_gate_i && rd_gate_q && rd_active_q) begin
+      rd_active_q     <= 1'b0;
+      rd_split_wait_q <= rd_sector_q.split & ~rd_fragment_seen_q;
     end
   end
 
-  assign rd_start_o    = rd_take;
-  assign rd_fragment_o = rd_second;
-  assign rd_gate_o     = rd_gate_i & (rd_active_q | rd_take | rd_second) & ~flush_i;
+  assign rd_start_o    = rd.take;
+  assign rd_fragment_o = rd.second;
+  assign rd_gate_o     = rd_gate_i & (rd_active_q | rd.take | rd.second) & ~flush_i;
   assign rd_sector_o   = rd_sector_q;
   assign rd_pset_o     = rd_pset_q;
 
-  // Track the write sector through its fragments
+  // Follow the write sector through its fragments
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_active_q        <= 1'b0;
@@ -282,28 +327,26 @@ module jh_recov
       wr_active_q        <= 1'b0;
       wr_split_wait_q    <= 1'b0;
       wr_fragment_seen_q <= 1'b0;
-    end else begin
-      if (wr_take) begin
-        wr_active_q        <= 1'b1;
-        wr_tag_q           <= head.tag;
-        wr_split_q         <= head.desc.split;
-        wr_fragment_seen_q <= 1'b0;
-      end else if (wr_second) begin
-        wr_active_q        <= 1'b1;
-        wr_split_wait_q    <= 1'b0;
-        wr_fragment_seen_q <= 1'b1;
-      end else if (wr_fall && wr_active_q) begin
-        wr_active_q     <= 1'b0;
-        wr_split_wait_q <= wr_split_q & ~wr_fragment_seen_q;
-      end
+    end else if (wr.take) begin
+      wr_active_q        <= 1'b1;
+      wr_tag_q           <= write_head.tag;
+      wr_split_q         <= write_head.desc.split;
+      wr_fragment_seen_q <= 1'b0;
+    end else if (wr.second) begin
+      wr_active_q        <= 1'b1;
+      wr_split_wait_q    <= 1'b0;
+      wr_fragment_seen_q <= 1'b1;
+    end else if (~wr_gate_i && wr_gate_q && wr_active_q) begin
+      wr_active_q     <= 1'b0;
+      wr_split_wait_q <= wr_split_q & ~wr_fragment_seen_q;
     end
   end
 
-  assign wr_start_o = wr_take | wr_second;
-  assign wr_tag_o   = wr_take ? head.tag : wr_tag_q;
-  assign wr_gate_o  = wr_gate_i & (wr_active_q | wr_take | wr_second) & ~flush_i;
+  assign wr_start_o = wr.take | wr.second;
+  assign wr_tag_o   = wr.take ? write_head.tag : wr_tag_q;
+  assign wr_gate_o  = wr_gate_i & (wr_active_q | wr.take | wr.second) & ~flush_i;
 
-  // Count sectors in flight per parameter set
+  // Hold a set from write acceptance or read start until the formatter result
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned set = 0; set < PSETS; set++) begin
@@ -316,7 +359,8 @@ module jh_recov
     end else begin
       for (int unsigned set = 0; set < PSETS; set++) begin
         busy_q[set] <= busy_q[set] +
-            BUSY_W'(push && desc_i.pset == jh_pset_id_t'(set)) -
+            BUSY_W'(push_write && desc_i.pset == jh_pset_id_t'(set)) +
+            BUSY_W'(rd.take && read_head.desc.pset == jh_pset_id_t'(set)) -
             BUSY_W'(done_valid_i && outstanding_q[done_i.tag] &&
                     pset_of_tag_q[done_i.tag] == jh_pset_id_t'(set)) -
             BUSY_W'(wr_done_valid_i && outstanding_q[wr_done_i.tag] &&
@@ -333,59 +377,94 @@ module jh_recov
 
   always_comb begin
     for (int unsigned set = 0; set < PSETS; set++) begin
-      pset_busy_o[set] = (busy_q[set] != '0);
+      pset_busy_o[set] = (busy_q[set] != '0) |
+          (rd.take && read_head.desc.pset == jh_pset_id_t'(set));
     end
   end
 
-  // Mark tags outstanding from acceptance to completion
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      outstanding_q <= '0;
-    end else if (flush_i) begin
-      outstanding_q <= '0;
-    end else begin
-      if (push) begin
-        outstanding_q[next_tag_q] <= 1'b1;
-      end
-      if (done_valid_i) begin
-        outstanding_q[done_i.tag] <= 1'b0;
-      end
-      if (wr_done_valid_i) begin
-        outstanding_q[wr_done_i.tag] <= 1'b0;
-      end
-    end
-  end
-
-  // Find the oldest outstanding tag over two clocks after a flush
+  // Mark tags queued until their gate, and outstanding until their result
   always_comb begin
-    flush_found  = 1'b0;
-    flush_offset = '0;
+    outstanding_d = outstanding_q;
+    queued_d      = queued_q;
+    if (push) begin
+      outstanding_d[next_tag_q] = 1'b1;
+      queued_d[next_tag_q]      = 1'b1;
+    end
+    if (rd.take) begin
+      queued_d[read_head.tag] = 1'b0;
+    end
+    if (wr.take) begin
+      queued_d[write_head.tag] = 1'b0;
+    end
+    if (done_valid_i) begin
+      outstanding_d[done_i.tag] = 1'b0;
+    end
+    if (wr_done_valid_i) begin
+      outstanding_d[wr_done_i.tag] = 1'b0;
+    end
+    if (flush_i) begin
+      outstanding_d = '0;
+      queued_d      = '0;
+    end else if (rd.error || wr.error) begin
+      outstanding_d = outstanding_d & ~discard;
+      queued_d      = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outstanding_q <= '0;
+      queued_q      <= '0;
+    end else begin
+      outstanding_q <= outstanding_d;
+      queued_q      <= queued_d;
+    end
+  end
+
+  // Choose what a disarm discards
+  always_comb begin
+    discard = flush_i ? outstanding_q : queued_q;
+    if (push) begin
+      discard[next_tag_q] = 1'b1;
+    end
+  end
+
+  // Find the oldest discarded tag over two clocks
+  assign discard_base = next_tag_q + jh_tag_t'(push);
+
+  always_comb begin
+    discard_found  = 1'b0;
+    discard_offset = '0;
     for (int unsigned index = 0; index < TAGS; index++) begin
-      if (!flush_found && outstanding_rotated_q[index]) begin
-        flush_found  = 1'b1;
-        flush_offset = jh_tag_t'(index);
+      if (!discard_found && discard_rotated_q[index]) begin
+        discard_found  = 1'b1;
+        discard_offset = jh_tag_t'(index);
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      outstanding_rotated_q <= '0;
-      flush_stage_q         <= 1'b0;
-      flush_last_q          <= '0;
-      flush_first_q         <= '0;
-      flush_range_valid_q   <= 1'b0;
+      discard_rotated_q   <= '0;
+      discard_stage_q     <= 1'b0;
+      discard_base_q      <= '0;
+      discard_last_q      <= '0;
+      flush_first_q       <= '0;
+      flush_last_q        <= '0;
+      flush_range_valid_q <= 1'b0;
     end else begin
-      flush_stage_q <= flush_i;
-      if (flush_i) begin
-        // Rotate so that index 0 is the tag after the newest one
-        outstanding_rotated_q <= (outstanding_q >> next_tag_q) |
-            (outstanding_q << (TAGS - int'(next_tag_q)));
-        flush_last_q <= next_tag_q - 1'b1;
+      flush_range_valid_q <= 1'b0;
+      discard_stage_q     <= disarm & armed_q;
+      if (disarm && armed_q) begin
+        // Rotate so that index 0 is the oldest tag that can still be live
+        discard_base_q <= discard_base;
+        discard_last_q <= discard_base - 1'b1;
+        discard_rotated_q <= (discard >> discard_base) | (discard << (TAGS - int'(discard_base)));
       end
-      if (flush_stage_q) begin
-        flush_range_valid_q <= flush_found;
-        flush_first_q       <= flush_last_q + 1'b1 + flush_offset;
+      if (discard_stage_q && discard_found) begin
+        flush_range_valid_q <= 1'b1;
+        flush_first_q       <= discard_base_q + discard_offset;
+        flush_last_q        <= discard_last_q;
       end
     end
   end
@@ -394,29 +473,19 @@ module jh_recov
   assign flush_first_o       = flush_first_q;
   assign flush_last_o        = flush_last_q;
 
-  // Merge write and read completions for the formatter
-  always_comb begin
-    status_count_d = status_count_q + (STATUS_PTR_W + 1)'(wr_done_valid_i) +
-        (STATUS_PTR_W + 1)'(done_valid_i) - (STATUS_PTR_W + 1)'(status_count_q != '0);
-  end
-
+  // Merge write and read results for the formatter
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       status_head_q  <= '0;
       status_tail_q  <= '0;
       status_count_q <= '0;
     end else begin
-      status_count_q <= status_count_d;
+      status_count_q <= status_count_q + (STATUS_PTR_W + 1)'(wr_done_valid_i) +
+          (STATUS_PTR_W + 1)'(done_valid_i) - (STATUS_PTR_W + 1)'(status_count_q != '0);
       if (status_count_q != '0) begin
         status_head_q <= status_head_q + 1'b1;
       end
-      case ({
-        wr_done_valid_i, done_valid_i
-      })
-        2'b10, 2'b01: status_tail_q <= status_tail_q + 1'b1;
-        2'b11:        status_tail_q <= status_tail_q + 2'd2;
-        default:      status_tail_q <= status_tail_q;
-      endcase
+      status_tail_q <= status_tail_q + STATUS_PTR_W'(wr_done_valid_i) + STATUS_PTR_W'(done_valid_i);
     end
   end
 
@@ -440,15 +509,18 @@ module jh_recov
   // Report events
   always_comb begin
     events_o                = '0;
-    events_o[EV_GATE_ERROR] = gate_error;
-    events_o[EV_FLUSHED]    = flush_i;
+    events_o[EV_GATE_ERROR] = rd.error | wr.error;
   end
 
   // Queue and status invariants
-  `JH_ASSERT(queue_no_overflow, clk_i, rst_ni, !(push && count_q == QUEUE_FULL))
-  `JH_ASSERT(queue_no_underflow, clk_i, rst_ni, !(pop && count_q == '0))
+  `JH_ASSERT(read_queue_no_overflow, clk_i, rst_ni, read_count_q <= QUEUE_FULL)
+  `JH_ASSERT(write_queue_no_overflow, clk_i, rst_ni, write_count_q <= QUEUE_FULL)
+  `JH_ASSERT(queue_total_bounded, clk_i, rst_ni, total_count <= QUEUE_FULL)
+  `JH_ASSERT(read_take_has_entry, clk_i, rst_ni, !(rd.take && read_count_q == '0))
+  `JH_ASSERT(write_take_has_entry, clk_i, rst_ni, !(wr.take && write_count_q == '0))
   `JH_ASSERT(status_no_overflow, clk_i, rst_ni, status_count_q <= STATUS_FULL)
-  `JH_ASSERT(one_gate_take, clk_i, rst_ni, !(rd_take && wr_take))
-  `JH_ASSERT(wdesc_handshake, clk_i, rst_ni, !(push && desc_i.op == OP_WRITE && !wdesc_ready_i))
+  `JH_ASSERT(one_gate_take, clk_i, rst_ni, !(rd.take && wr.take))
+  `JH_ASSERT(write_forward_taken, clk_i, rst_ni, !(push_write && !wdesc_ready_i))
+  `JH_ASSERT(no_accept_disarmed, clk_i, rst_ni, !(push && !armed_q))
 
 endmodule

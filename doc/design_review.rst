@@ -1,0 +1,207 @@
+Design Review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. Each row below is a fault they showed with a
+concrete case, the fix now in the design, and the test or run that covers it.
+Rows DR-16 to DR-20 come from a second pass over the fixed plan. Test names
+are pytest tests under ``dv/tests``. Where a test is not written yet, the row
+names the planned test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 9 29 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-01
+     - Small build, iteration needs 4, 1 repeating. The third gate takes the
+       last slot and the oldest sector is stopped after 3 of its 4 iterations,
+       although two slots would have freed before the next gate could rise.
+     - serious
+     - A forced stop only happens when no slot or entry will be free when the
+       next gate can rise, at the last iteration end before then, and the
+       stop is dropped if a slot frees first.
+     - ``test_isched.py::test_small_patterns_no_forced_stop`` (patterns 4,1
+       and 6,3,1). Throughput run not written yet (planned
+       ``test_top.py::test_throughput``).
+   * - DR-02
+     - One sector needing 12 iterations among neighbours at about 3.5 needs
+       five to six slots. In the small build 1, 1, 12, 1, .. fills six
+       entries and the ninth sector overruns. Four (three) combined slots
+       cannot meet the throughput target.
+     - serious
+     - Three pools in both builds: six sample slots, two LLR contexts and
+       eight decision entries. Entry shortage also triggers the forced stop.
+       The load condition is stated for any window of three sectors.
+     - ``test_isched.py::test_one_sector_of_twelve`` (both builds).
+       Bursty-stream throughput run not written yet (planned
+       ``test_top.py::test_throughput``).
+   * - DR-03
+     - A column holds three check messages of +18. A stored L_d saturated at
+       +31 and a new L_s of -20 give Q = -7 where the true value is +16.
+     - serious
+     - L_d is stored at the full width of a sum of three messages, and the
+       SISO reads a saturated copy.
+     - ``test_model_decoder.py::test_dr03_column_keeps_full_sum`` and
+       ``test_ldpc.py::test_decoder_passes``
+   * - DR-04
+     - With a channel term of -4 and a prior of +6, the SISO output +2 is a
+       posterior. The decoder adds L_d again and feeds each check its own
+       message.
+     - serious
+     - The SISO writes L_s = LLR - L_d and takes the hard decision from the
+       sign of the LLR.
+     - Not written yet (planned ``test_siso.py::test_prior_opposes_channel``)
+   * - DR-05
+     - The first codeword bit after the secondary mark carries the mark's ISI,
+       but a slot holding codeword bits only gives the SISO a wrong expected
+       signal there on every pass.
+     - moderate
+     - Slots hold samples and hard decisions in written order from the start
+       of the sync search window, marks included, and the SISO treats mark
+       and pad bits as known.
+     - Not written yet (planned ``test_top.py::test_errors_next_to_marks``)
+   * - DR-06
+     - The plan counted 456 excluded mask candidates per superblock. A data
+       word excludes at most one candidate, so the bound is 228.
+     - minor
+     - 256 candidates behind a fixed 8-bit prefix.
+     - ``test_model_write.py::test_mask_superblock_excluding_228_candidates``
+       and ``test_wenc.py::test_superblock_excludes_228_candidates``
+   * - DR-07
+     - Read 1 of a sector fails, its slot is freed when it leaves the loop,
+       the next sector overwrites it, and the combining retry adds read 2 to
+       nothing.
+     - serious
+     - A failed combining read's slot passes to the held owner. At most one
+       slot is held, and RS success, the fourth read, firmware or a reset
+       releases it.
+     - Not written yet (planned ``test_top.py::test_combine_after_traffic``)
+   * - DR-08
+     - A combining retry that is aborted at bit 20,000, misses its primary
+       mark or meets an asperity adds partial or unplaced samples into the
+       stored sums, which cannot be undone.
+     - serious
+     - A combining read lands in a free slot and is merged after its data
+       origin is known, skipping unplaced and flagged samples. Each bit keeps
+       a read count. A retry with a different target or FIR start is decoded
+       alone.
+     - Not written yet (planned ``test_top.py::test_combine_partial_reads``)
+   * - DR-09
+     - Soft reset while the host holds TREADY low at beat 200 of a sector.
+       TVALID falls without a handshake, the packet has no TLAST, and the
+       younger sectors and queued descriptors vanish without status.
+     - serious
+     - The read stream closes the packet with zero fill, TLAST and a flushed
+       status. Everything else is discarded and its tag range is reported in
+       ``FLUSH_RANGE`` with an interrupt.
+     - ``test_isched.py::test_flush_mid_traffic`` and
+       ``test_regs.py::test_regs`` (flush range, access after reset).
+       Top-level case not written yet (planned
+       ``test_top.py::test_soft_reset_mid_packet``)
+   * - DR-10
+     - A write underruns, its packet arrives late and is written at the next
+       gate with the next sector's LBA seeding the CRC, and every later
+       sector is one off.
+     - serious
+     - Each packet carries LBA[15:0] in TUSER, each write descriptor consumes
+       exactly one packet, and a mismatch is a write error.
+     - ``test_wenc.py::test_underrun_and_late_packet``,
+       ``test_wenc.py::test_bad_packet``
+   * - DR-11
+     - One unsatisfied check touches about 66 symbols, so every failure gives
+       more erasures than 2t. A 1,000-bit asperity erases 84 symbols and fails
+       a sector that had converged.
+     - serious
+     - Erase symbols with a bit in at least two unsatisfied checks, then
+       asperity symbols, capped below 2t. A converged sector is decoded
+       errors-only, and a failed erasure decode falls back to errors-only.
+     - Not written yet (planned ``test_rsdec.py::test_erasure_fallback`` and
+       ``test_top.py::test_asperity_on_converging_sector``)
+   * - DR-12
+     - A split at bit 10,000 drops the gate inside the codeword, which reads
+       as an abort, and the second fragment takes a new slot and the next
+       descriptor. A missed mark in the second fragment is placed back across
+       the wedge.
+     - moderate
+     - A gate fall at the descriptor's split continues the same sector. A
+       missed mark is placed back only within its fragment, and a fragment
+       with no mark found is erased.
+     - Not written yet (planned ``test_top.py::test_split_sector``)
+   * - DR-13
+     - A clean sector behind a 3-iteration sector waits for it and leaves
+       2,554 clocks after its last sample.
+     - moderate
+     - The latency target applies to a clean sector whose predecessors have
+       left. The RS decoder overlaps the next sector's syndromes and
+       Berlekamp-Massey with the current stream.
+     - Not written yet (planned ``test_top.py::test_latency``)
+   * - DR-14
+     - A whole-block proof at 8-bit circulants cannot hold a 4 KiB sector,
+       and a progress proof through Viterbi, 12 iterations and RS is over
+       1,000 cycles deep.
+     - moderate
+     - Zero syndrome is proved on the encoder core, convergence on the
+       decoder core, and ownership, order and progress on the scheduler with
+       bounded stand-ins, each with its depth.
+     - ``make formal`` (``formal/ldpc_enc``, ``formal/isched``)
+   * - DR-15
+     - Whether a forced stop cuts a sector at 5 iterations or lets it finish
+       depends on a race of about 1,000 clocks, so variable pass lengths make
+       iteration counts impossible to match in the model.
+     - moderate
+     - Pass lengths are padded to their maximum and the scheduler decides only
+       at phase boundaries.
+     - ``test_isched.py::test_forced_stop_exact`` (both builds)
+   * - DR-16
+     - After a soft reset the formatter's next write gate pairs with a
+       descriptor queued before the reset, because gates carry no identity,
+       and every later write lands on the wrong LBA.
+     - serious
+     - After a soft reset or a gate error the block disarms. It ignores gates,
+       holds ``desc_ready_o`` low and discards its queued descriptors into
+       ``FLUSH_RANGE`` until firmware writes ``CTRL.REARM`` with the
+       formatter stopped. ``STATUS.ARMED`` shows the state.
+     - ``test_regs.py::test_regs`` (arming and rearm rules). Gate pairing
+       after a soft reset not written yet (planned
+       ``test_top.py::test_rearm_after_soft_reset``)
+   * - DR-17
+     - A soft reset during a write packet leaves the rest of that packet on
+       the stream, and the write path takes it as the next descriptor's
+       packet, so the stream stays one packet out of step.
+     - serious
+     - The write path keeps its packet position and a count of packets owed
+       to discarded descriptors through a soft reset, and discards them
+       without consuming a new descriptor.
+     - ``test_wenc.py::test_flush_mid_packet``
+   * - DR-18
+     - When entries are the shortage, a forced stop at the last iteration end
+       before the next gate frees the entry too late, because the final
+       decision write and the RS decoder's release of the entry still take
+       about 1,100 clocks.
+     - serious
+     - With entries short the oldest sector stops ``DRAIN_CLOCKS`` earlier,
+       with the decision write inside the decoder pass. Under read
+       back-pressure an overrun can still happen, and it is reported.
+     - ``test_isched.py::test_forced_stop_entry_shortage`` (both builds)
+   * - DR-19
+     - A bit under an asperity flag enters the loop with a confident but
+       wrong channel term, and the SISO's extrinsic pulls the decoder towards
+       the wrong value.
+     - moderate
+     - For flagged samples the SISO writes L_s = 0 and takes the new hard
+       decision from the sign of L_d.
+     - Not written yet (planned ``test_siso.py::test_asperity_bits``)
+   * - DR-20
+     - With combined reads the expected signal is scaled by the read count,
+       but unscaled event energies and biases make the SISO's costs
+       inconsistent for bits read a different number of times.
+     - moderate
+     - Each error event's energy and bias terms are weighted by the read
+       counts of the bits it covers. Filter taps and prior costs are not
+       scaled.
+     - Not written yet (planned ``test_siso.py::test_combined_read_weights``)

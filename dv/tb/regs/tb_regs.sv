@@ -1,0 +1,889 @@
+// Register block testbench
+
+`timescale 1ns / 1ps
+
+module tb_regs
+  import jh_pkg::*;
+#(
+    parameter int unsigned BUILD_ID = 0
+);
+
+  localparam time PERIOD = 10ns;
+  localparam time SAMPLE = 4ns;
+  localparam int unsigned WATCHDOG = 200000;
+  localparam int unsigned FIELD_COUNT = 59;
+
+  // Table line kinds and access codes written by test_regs.py
+  localparam int LINE_REGISTER = 1;
+  localparam int LINE_UNMAPPED = 2;
+  localparam int LINE_FIELD = 3;
+  localparam int LINE_MISALIGNED = 4;
+  localparam int ACCESS_RO = 0;
+  localparam int ACCESS_ACTIVE = 8;
+
+  // Documented offsets and bits
+  localparam logic [11:0] ID = 12'h000;
+  localparam logic [11:0] CTRL = 12'h004;
+  localparam logic [11:0] STATUS = 12'h008;
+  localparam logic [11:0] IRQ_STATUS = 12'h00C;
+  localparam logic [11:0] IRQ_ENABLE = 12'h010;
+  localparam logic [11:0] FLUSH_RANGE = 12'h014;
+  localparam logic [11:0] COMMIT = 12'h018;
+  localparam logic [11:0] STAT_BASE = 12'h020;
+  localparam logic [11:0] SHADOW_BASE = 12'h200;
+  localparam logic [11:0] ACTIVE_BASE = 12'h400;
+  localparam int unsigned STRIDE = 'h80;
+  localparam int unsigned SET_WORDS = 18;
+  localparam logic [31:0] CTRL_READ_ENABLE = 32'h1;
+  localparam logic [31:0] CTRL_WRITE_ENABLE = 32'h2;
+  localparam logic [31:0] CTRL_SOFT_RESET = 32'h4;
+  localparam logic [31:0] CTRL_REARM = 32'h8;
+  localparam logic [31:0] CTRL_RELEASE_HELD = 32'h10;
+  localparam logic [31:0] STATUS_BUSY = 32'h1;
+  localparam logic [31:0] STATUS_ARMED = 32'h2;
+  localparam logic [31:0] STATUS_HELD = 32'h4;
+  localparam logic [31:0] STATUS_FLUSHING = 32'h8;
+  localparam int unsigned IRQ_COMMIT_DONE = 15;
+  localparam int unsigned IRQ_FLUSHED = 8;
+  localparam int unsigned IRQ_GATE_ERROR = 11;
+
+  logic                             clk;
+  logic                             rst_n_raw;
+  logic                             rst_n;
+  logic                             psel;
+  logic                             penable;
+  logic                             pwrite;
+  logic            [APB_ADDR_W-1:0] paddr;
+  logic            [APB_DATA_W-1:0] pwdata;
+  logic            [           3:0] pstrb;
+  logic            [           2:0] pprot;
+  logic                             pready;
+  logic            [APB_DATA_W-1:0] prdata;
+  logic                             pslverr;
+  jh_ctrl_t                         ctrl;
+  jh_pset_t                         psets             [      PSETS];
+  logic            [     PSETS-1:0] pset_busy;
+  logic            [    EVENTS-1:0] events;
+  logic                             flush_range_valid;
+  jh_tag_t                          flush_first;
+  jh_tag_t                          flush_last;
+  logic                             irq;
+  logic                             held_valid;
+  logic                             status_valid;
+  jh_status_t                       status;
+
+  // Expected map from the table file
+  int unsigned                      reg_offset        [          $];
+  int unsigned                      reg_access        [          $];
+  logic            [          31:0] reg_reset         [          $];
+  logic            [          31:0] reg_mask          [          $];
+  int unsigned                      unmapped          [          $];
+  int unsigned                      misaligned        [          $];
+  int unsigned                      field_word        [FIELD_COUNT];
+  int unsigned                      field_low         [FIELD_COUNT];
+  int unsigned                      field_width       [FIELD_COUNT];
+  logic            [          31:0] field_reset       [FIELD_COUNT];
+  logic            [          31:0] set_reset         [  SET_WORDS];
+  logic            [          31:0] set_mask          [  SET_WORDS];
+
+  int unsigned                      passed;
+  int unsigned                      failed;
+  longint unsigned                  cycle;
+  int unsigned                      soft_reset_pulses;
+  int unsigned                      rearm_pulses;
+  int unsigned                      release_pulses;
+
+  jh_rst_sync u_rst_sync (
+      .clk_i (clk),
+      .rst_ni(rst_n_raw),
+      .rst_no(rst_n)
+  );
+
+  jh_regs #(
+      .BUILD(jh_build_e'(BUILD_ID))
+  ) dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .psel_i             (psel),
+      .penable_i          (penable),
+      .pwrite_i           (pwrite),
+      .paddr_i            (paddr),
+      .pwdata_i           (pwdata),
+      .pstrb_i            (pstrb),
+      .pprot_i            (pprot),
+      .pready_o           (pready),
+      .prdata_o           (prdata),
+      .pslverr_o          (pslverr),
+      .ctrl_o             (ctrl),
+      .psets_o            (psets),
+      .pset_busy_i        (pset_busy),
+      .events_i           (events),
+      .flush_range_valid_i(flush_range_valid),
+      .flush_first_i      (flush_first),
+      .flush_last_i       (flush_last),
+      .irq_o              (irq),
+      .held_valid_i       (held_valid),
+      .status_valid_i     (status_valid),
+      .status_i           (status)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #(PERIOD / 2) clk = ~clk;
+  end
+
+  // Count cycles and command pulses
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (ctrl.soft_reset) begin
+      soft_reset_pulses <= soft_reset_pulses + 1;
+    end
+    if (ctrl.rearm) begin
+      rearm_pulses <= rearm_pulses + 1;
+    end
+    if (ctrl.release_held) begin
+      release_pulses <= release_pulses + 1;
+    end
+    if (cycle > WATCHDOG) begin
+      $display("watchdog: no progress after %0d cycles", cycle);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // Record one check
+  task automatic check(input bit condition, input string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL %s", what);
+    end
+  endtask
+
+  task automatic check_value(input logic [31:0] actual, input logic [31:0] expected,
+                             input string what);
+    check(actual === expected, $sformatf("%s: got %08h, expected %08h", what, actual, expected));
+  endtask
+
+  // Read the expected map
+  task automatic load_table(input string path);
+    int handle;
+    int count;
+    int unsigned kind, first, second, third, fourth, fifth;
+    handle = $fopen(path, "r");
+    if (handle == 0) begin
+      $display("FAIL cannot open table %s", path);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "no table");
+    end
+    while (!$feof(
+        handle
+    )) begin
+      count = $fscanf(handle, "%h %h %h %h %h %h\n", kind, first, second, third, fourth, fifth);
+      if (count != 6) begin
+        break;
+      end
+      case (kind)
+        LINE_REGISTER: begin
+          reg_offset.push_back(first);
+          reg_access.push_back(second);
+          reg_reset.push_back(third);
+          reg_mask.push_back(fourth);
+        end
+        LINE_UNMAPPED: unmapped.push_back(first);
+        LINE_MISALIGNED: misaligned.push_back(first);
+        LINE_FIELD: begin
+          field_word[first]  = second;
+          field_low[first]   = third;
+          field_width[first] = fourth;
+          field_reset[first] = fifth;
+        end
+        default: check(1'b0, $sformatf("unknown table line kind %0d", kind));
+      endcase
+    end
+    $fclose(handle);
+    foreach (set_reset[word]) begin
+      set_reset[word] = '0;
+      set_mask[word]  = '0;
+    end
+    for (int index = 0; index < FIELD_COUNT; index++) begin
+      set_reset[field_word[index]] |= field_reset[index] << field_low[index];
+      set_mask[field_word[index]] |= ((32'h1 << field_width[index]) - 1) << field_low[index];
+    end
+    $display("[table] %0d registers, %0d unmapped, %0d misaligned, %0d fields", reg_offset.size(),
+             unmapped.size(), misaligned.size(), FIELD_COUNT);
+  endtask
+
+  // Field of a set by its documented index
+  function automatic logic [31:0] field_of(jh_pset_t set, int index);
+    case (index)
+      0: return 32'(set.preamble_bits);
+      1: return 32'(set.split_preamble_bits);
+      2: return 32'(set.postamble_bits);
+      3: return 32'(set.mark_primary);
+      4: return 32'(set.mark_len);
+      5: return 32'(set.mark_secondary);
+      6: return 32'(set.mark_tolerance);
+      7: return 32'(set.secondary_offset);
+      8: return 32'(set.search_window);
+      9, 10, 11, 12, 13: return 32'(set.target[index-9]);
+      14: return 32'(set.lms_shift);
+      15: return 32'(set.gain_shift);
+      16: return 32'(set.baseline_shift);
+      17: return 32'(set.plant_delay);
+      18: return 32'(set.ta_threshold);
+      19: return 32'(set.ta_hold);
+      20: return 32'(set.timing_kp_acq);
+      21: return 32'(set.timing_ki_acq);
+      22: return 32'(set.timing_kp_track);
+      23: return 32'(set.timing_ki_track);
+      24: return 32'($unsigned(set.vit_a));
+      25: return 32'($unsigned(set.vit_b));
+      26: return 32'($unsigned(set.siso_f));
+      27: return 32'(set.long_filter_off);
+      28: return 32'(set.min_sum_offset);
+      29: return 32'(set.max_iterations);
+      30: return 32'(set.stall_iterations);
+      31: return 32'(set.event_enable);
+      32: return 32'(set.rs_parity);
+      33: return 32'(set.erase_policy);
+      34: return 32'(set.erase_cap);
+      default: begin
+        if (index < 43) begin
+          return 32'(set.event_bias[index-35]);
+        end
+        return 32'(set.fir_init[index-43]);
+      end
+    endcase
+  endfunction
+
+  // Compare a set's outputs with its documented words
+  task automatic check_set_fields(input int set, input logic [31:0] words[SET_WORDS],
+                                  input string what);
+    int mismatches;
+    logic [31:0] expected;
+    mismatches = 0;
+    for (int index = 0; index < FIELD_COUNT; index++) begin
+      expected = (words[field_word[index]] >> field_low[index]) &
+          ((32'h1 << field_width[index]) - 1);
+      if (field_of(psets[set], index) !== expected) begin
+        mismatches++;
+        $display("  set %0d field %0d: got %0h, expected %0h", set, index, field_of(
+                 psets[set], index), expected);
+      end
+    end
+    check(mismatches == 0, $sformatf("%s: set %0d fields", what, set));
+  endtask
+
+  // APB transfers
+  task automatic apb_access(input logic write, input logic [11:0] address, input logic [31:0] data,
+                            input logic [3:0] strobe, output logic [31:0] read_data,
+                            output logic error);
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = address;
+    pwdata  = data;
+    pstrb   = write ? strobe : 4'h0;
+    @(negedge clk);
+    penable = 1'b1;
+    #(SAMPLE);
+    while (pready !== 1'b1) begin
+      @(negedge clk);
+      #(SAMPLE);
+    end
+    read_data = prdata;
+    error     = pslverr;
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    pstrb   = 4'h0;
+  endtask
+
+  task automatic apb_write(input logic [11:0] address, input logic [31:0] data,
+                           input logic [3:0] strobe = 4'hF, input bit expect_error = 1'b0);
+    logic [31:0] unused_data;
+    logic error;
+    apb_access(1'b1, address, data, strobe, unused_data, error);
+    check(error === expect_error, $sformatf("write %03h pslverr %b", address, error));
+  endtask
+
+  task automatic apb_read(input logic [11:0] address, output logic [31:0] data,
+                          input bit expect_error = 1'b0);
+    logic error;
+    apb_access(1'b0, address, '0, 4'h0, data, error);
+    check(error === expect_error, $sformatf("read %03h pslverr %b", address, error));
+  endtask
+
+  task automatic expect_read(input logic [11:0] address, input logic [31:0] expected,
+                             input string what);
+    logic [31:0] data;
+    apb_read(address, data);
+    check_value(data, expected, what);
+  endtask
+
+  // Pulse inputs for one clock
+  task automatic pulse_events(input logic [EVENTS-1:0] mask);
+    @(negedge clk);
+    events = mask;
+    @(negedge clk);
+    events = '0;
+  endtask
+
+  task automatic pulse_status(input logic [5:0] errors, input logic [ITER_W-1:0] iterations);
+    @(negedge clk);
+    status_valid      = 1'b1;
+    status            = '0;
+    status.rs_errors  = errors;
+    status.iterations = iterations;
+    status.tag        = 8'($urandom);
+    @(negedge clk);
+    status_valid = 1'b0;
+  endtask
+
+  task automatic hardware_reset();
+    @(negedge clk);
+    rst_n_raw = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n_raw = 1'b1;
+    wait (rst_n === 1'b1);
+  endtask
+
+  // Reset values of every register
+  task automatic test_reset_values();
+    logic [31:0] data;
+    for (int index = 0; index < reg_offset.size(); index++) begin
+      apb_read(12'(reg_offset[index]), data);
+      check_value(data, reg_reset[index], $sformatf("reset value of %03h", reg_offset[index]));
+    end
+    for (int set = 0; set < PSETS; set++) begin
+      check_set_fields(set, set_reset, "reset outputs");
+    end
+    check(ctrl === '0, "control outputs reset");
+    check(irq === 1'b0, "irq reset");
+    $display("[test] reset values of %0d registers checked", reg_offset.size());
+  endtask
+
+  // Unmapped, misaligned and read-only addresses
+  task automatic test_errors();
+    logic [31:0] data;
+    logic error;
+    foreach (unmapped[index]) begin
+      apb_access(1'b0, 12'(unmapped[index]), '0, 4'h0, data, error);
+      check(error === 1'b1 && data === '0, $sformatf("unmapped read %03h", unmapped[index]));
+      apb_access(1'b1, 12'(unmapped[index]), $urandom, 4'hF, data, error);
+      check(error === 1'b1, $sformatf("unmapped write %03h", unmapped[index]));
+    end
+    foreach (misaligned[index]) begin
+      apb_access(1'b0, 12'(misaligned[index]), '0, 4'h0, data, error);
+      check(error === 1'b1 && data === '0, $sformatf("misaligned read %03h", misaligned[index]));
+      apb_access(1'b1, 12'(misaligned[index]), '1, 4'hF, data, error);
+      check(error === 1'b1, $sformatf("misaligned write %03h", misaligned[index]));
+    end
+    for (int index = 0; index < reg_offset.size(); index++) begin
+      if (reg_access[index] == ACCESS_RO || reg_access[index] == ACCESS_ACTIVE) begin
+        apb_write(12'(reg_offset[index]), '1, 4'hF, 1'b1);
+        expect_read(12'(reg_offset[index]), reg_reset[index], $sformatf(
+                    "read-only %03h unchanged", reg_offset[index]));
+      end
+    end
+    $display("[test] pslverr on %0d unmapped and %0d misaligned addresses, read-only writes",
+             unmapped.size(), misaligned.size());
+  endtask
+
+  // Write and read back every shadow word
+  task automatic test_shadow_words(output logic [31:0] shadow[PSETS][SET_WORDS]);
+    logic [31:0] data;
+    logic [31:0] merged;
+    logic [ 3:0] strobe;
+    logic [31:0] lanes;
+    for (int set = 0; set < PSETS; set++) begin
+      for (int word = 0; word < SET_WORDS; word++) begin
+        shadow[set][word] = set_reset[word];
+      end
+    end
+    for (int set = 0; set < PSETS; set++) begin
+      for (int word = 0; word < SET_WORDS; word++) begin
+        data = $urandom;
+        apb_write(SHADOW_BASE + 12'(STRIDE * set + 4 * word), data);
+        shadow[set][word] = data & set_mask[word];
+        expect_read(SHADOW_BASE + 12'(STRIDE * set + 4 * word), shadow[set][word], $sformatf(
+                    "shadow %0d word %0d", set, word));
+        strobe = 4'($urandom_range(1, 14));
+        data   = $urandom;
+        for (int lane = 0; lane < 4; lane++) begin
+          lanes[8*lane+:8] = {8{strobe[lane]}};
+        end
+        merged = ((shadow[set][word] & ~lanes) | (data & lanes)) & set_mask[word];
+        apb_write(SHADOW_BASE + 12'(STRIDE * set + 4 * word), data, strobe);
+        shadow[set][word] = merged;
+        expect_read(SHADOW_BASE + 12'(STRIDE * set + 4 * word), merged, $sformatf(
+                    "shadow %0d word %0d strobe %b", set, word, strobe));
+        expect_read(ACTIVE_BASE + 12'(STRIDE * set + 4 * word), set_reset[word], $sformatf(
+                    "active %0d word %0d before commit", set, word));
+      end
+      check_set_fields(set, set_reset, "outputs before commit");
+    end
+    $display("[test] %0d shadow words written and read back", PSETS * SET_WORDS);
+  endtask
+
+  // Commit waits for the set to go idle
+  task automatic test_commit(input logic [31:0] shadow[PSETS][SET_WORDS]);
+    logic [31:0] data;
+    for (int set = 0; set < PSETS; set++) begin
+      apb_write(IRQ_STATUS, 32'hFFFF);
+      @(negedge clk);
+      pset_busy = 4'(1 << set);
+      apb_write(COMMIT, 32'(1 << set));
+      repeat (20) @(negedge clk);
+      expect_read(COMMIT, 32'(1 << set), $sformatf("set %0d commit pending while busy", set));
+      expect_read(STATUS, STATUS_ARMED | STATUS_BUSY, "busy shown while a set is busy");
+      for (int word = 0; word < SET_WORDS; word++) begin
+        expect_read(ACTIVE_BASE + 12'(STRIDE * set + 4 * word), set_reset[word], $sformatf(
+                    "active %0d word %0d held while busy", set, word));
+      end
+      check_set_fields(set, set_reset, "outputs held while busy");
+      apb_read(IRQ_STATUS, data);
+      check(data[IRQ_COMMIT_DONE] === 1'b0, "no commit event while busy");
+      @(negedge clk);
+      pset_busy = '0;
+      @(negedge clk);
+      check_set_fields(set, shadow[set], "outputs one clock after busy drops");
+      expect_read(COMMIT, 32'h0, $sformatf("set %0d commit done", set));
+      apb_read(IRQ_STATUS, data);
+      check(data[IRQ_COMMIT_DONE] === 1'b1, "commit event raised");
+      for (int word = 0; word < SET_WORDS; word++) begin
+        expect_read(ACTIVE_BASE + 12'(STRIDE * set + 4 * word), shadow[set][word], $sformatf(
+                    "active %0d word %0d after commit", set, word));
+      end
+    end
+    $display("[test] commit blocked by pset_busy_i and done when it drops, all sets");
+  endtask
+
+  // Commit copy against a shadow write and a new request
+  task automatic test_commit_races(input logic [31:0] shadow[PSETS][SET_WORDS]);
+    logic [31:0] old_word;
+    logic [31:0] new_word;
+    logic [11:0] address;
+    old_word = shadow[2][7];
+    new_word = $urandom & set_mask[7];
+    address  = SHADOW_BASE + 12'(STRIDE * 2 + 4 * 7);
+    @(negedge clk);
+    pset_busy = 4'b0100;
+    apb_write(COMMIT, 32'h4);
+
+    // Drop busy in the access phase of the shadow write
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = address;
+    pwdata  = new_word;
+    pstrb   = 4'hF;
+    @(negedge clk);
+    penable   = 1'b1;
+    pset_busy = '0;
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    expect_read(ACTIVE_BASE + 12'(STRIDE * 2 + 4 * 7), old_word, "copy takes the old shadow");
+    expect_read(address, new_word, "shadow keeps the new write");
+    expect_read(COMMIT, 32'h0, "commit cleared after the race");
+
+    // Request again in the copy clock
+    pset_busy = 4'b0100;
+    apb_write(COMMIT, 32'h4);
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = COMMIT;
+    pwdata  = 32'h4;
+    pstrb   = 4'hF;
+    @(negedge clk);
+    penable   = 1'b1;
+    pset_busy = '0;
+    @(negedge clk);
+    psel      = 1'b0;
+    penable   = 1'b0;
+    pwrite    = 1'b0;
+    pset_busy = 4'b0100;
+    expect_read(COMMIT, 32'h4, "request in the copy clock stays pending");
+    expect_read(ACTIVE_BASE + 12'(STRIDE * 2 + 4 * 7), new_word, "first copy took the new word");
+    @(negedge clk);
+    pset_busy = '0;
+    repeat (2) @(negedge clk);
+    expect_read(COMMIT, 32'h0, "second copy done");
+    $display("[test] commit races with a shadow write and a new request");
+  endtask
+
+  // Interrupt status, enables and irq_o
+  task automatic test_interrupts();
+    logic [31:0] data;
+    apb_write(IRQ_STATUS, 32'hFFFF);
+    apb_write(IRQ_ENABLE, 32'h0);
+    expect_read(IRQ_STATUS, 32'h0, "interrupts cleared");
+    for (int bit_index = 0; bit_index < EVENTS - 1; bit_index++) begin
+      pulse_events(EVENTS'(1 << bit_index));
+      expect_read(IRQ_STATUS, 32'(1 << bit_index), $sformatf("event %0d sets its bit", bit_index));
+      check(irq === 1'b0, $sformatf("event %0d masked", bit_index));
+      apb_write(IRQ_ENABLE, 32'(1 << bit_index));
+      @(negedge clk);
+      check(irq === 1'b1, $sformatf("event %0d enabled raises irq", bit_index));
+      apb_write(IRQ_STATUS, 32'(1 << bit_index));
+      @(negedge clk);
+      check(irq === 1'b0, $sformatf("event %0d cleared drops irq", bit_index));
+      expect_read(IRQ_STATUS, 32'h0, $sformatf("event %0d W1C", bit_index));
+      // Re-arm after the gate error
+      if (bit_index == IRQ_GATE_ERROR) begin
+        apb_write(CTRL, CTRL_REARM);
+      end
+    end
+
+    // Bit 15 belongs to the commit logic
+    pulse_events(EVENTS'(1 << IRQ_COMMIT_DONE));
+    expect_read(IRQ_STATUS, 32'h0, "event input 15 ignored");
+
+    // Event wins over a clear in the same clock
+    pulse_events(16'h0001);
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = IRQ_STATUS;
+    pwdata  = 32'h1;
+    pstrb   = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    events  = 16'h0001;
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    events  = '0;
+    expect_read(IRQ_STATUS, 32'h1, "event and W1C together leave the bit set");
+
+    // Strobes guard the enable bytes
+    apb_write(IRQ_ENABLE, 32'h0000_A5A5);
+    apb_write(IRQ_ENABLE, 32'h0000_3C3C, 4'b0010);
+    expect_read(IRQ_ENABLE, 32'h0000_3CA5, "IRQ_ENABLE byte strobes");
+    apb_write(IRQ_STATUS, 32'h0000_0001, 4'b0010);
+    apb_read(IRQ_STATUS, data);
+    check(data[0] === 1'b1, "W1C needs its byte strobe");
+    apb_write(IRQ_STATUS, 32'hFFFF);
+    apb_write(IRQ_ENABLE, 32'h0);
+    $display("[test] interrupt bits, enables, W1C and irq_o");
+  endtask
+
+  // Statistics counters
+  task automatic test_counters();
+    int unsigned expected[7];
+    int unsigned count;
+    logic [5:0] errors;
+    logic [ITER_W-1:0] iterations;
+    for (int index = 0; index < 7; index++) begin
+      apb_write(STAT_BASE + 12'(4 * index), 32'h0);
+      expected[index] = 0;
+    end
+    for (int round = 0; round < 40; round++) begin
+      logic [EVENTS-1:0] mask;
+      mask = EVENTS'($urandom) & 16'b0000_0110_0000_0111;
+      pulse_events(mask);
+      expected[0] += mask[EV_READ_DONE];
+      expected[1] += mask[EV_READ_FAILED];
+      expected[3] += mask[EV_OVERRUN];
+      expected[4] += mask[EV_SECDED_SINGLE];
+      expected[5] += mask[EV_SECDED_DOUBLE];
+      errors     = 6'($urandom);
+      iterations = ITER_W'($urandom);
+      pulse_status(errors, iterations);
+      expected[2] += errors;
+      expected[6] += iterations;
+    end
+    for (int index = 0; index < 7; index++) begin
+      expect_read(STAT_BASE + 12'(4 * index), expected[index], $sformatf("counter %0d", index));
+    end
+
+    // Clear and increment in the same clock
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = STAT_BASE;
+    pwdata  = 32'h0;
+    pstrb   = 4'h1;
+    @(negedge clk);
+    penable = 1'b1;
+    events  = 16'h0001;
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    events  = '0;
+    expect_read(STAT_BASE, 32'h1, "clear keeps the same clock's increment");
+    apb_write(STAT_BASE + 12'h8, 32'h0);
+    expect_read(STAT_BASE + 12'h8, 32'h0, "write clears a counter");
+    apb_write(STAT_BASE + 12'h18, 32'h0, 4'h0);
+    expect_read(STAT_BASE + 12'h18, expected[6], "write without strobes keeps a counter");
+    count = 0;
+    for (int index = 0; index < 7; index++) begin
+      apb_write(STAT_BASE + 12'(4 * index), 32'h0);
+      count++;
+    end
+    $display("[test] counters over 40 rounds of events and status records, %0d cleared", count);
+  endtask
+
+  // Control pulses, arming and flushing
+  task automatic test_control();
+    int unsigned pulses;
+    int unsigned rearms;
+    int unsigned releases;
+    rearms   = rearm_pulses;
+    releases = release_pulses;
+    apb_write(CTRL, CTRL_READ_ENABLE | CTRL_WRITE_ENABLE);
+    expect_read(CTRL, 32'h3, "enables read back");
+    @(negedge clk);
+    check(ctrl.read_enable === 1'b1 && ctrl.write_enable === 1'b1, "enable outputs");
+    apb_write(CTRL, 32'h0, 4'h0);
+    expect_read(CTRL, 32'h3, "CTRL without strobe unchanged");
+    expect_read(STATUS, STATUS_ARMED, "armed after reset");
+
+    // Soft reset gives one pulse and starts a flush
+    pulses = soft_reset_pulses;
+    apb_write(CTRL, CTRL_READ_ENABLE | CTRL_WRITE_ENABLE | CTRL_SOFT_RESET);
+    repeat (3) @(negedge clk);
+    check(soft_reset_pulses == pulses + 1, "soft reset is one pulse");
+    expect_read(CTRL, 32'h3, "soft reset reads as 0, enables kept");
+    expect_read(STATUS, STATUS_FLUSHING, "flushing and disarmed");
+
+    // Commands during a flush are ignored
+    pulses = soft_reset_pulses;
+    apb_write(CTRL, 32'h3 | CTRL_SOFT_RESET);
+    apb_write(CTRL, 32'h3 | CTRL_REARM);
+    repeat (2) @(negedge clk);
+    check(soft_reset_pulses == pulses, "soft reset ignored while flushing");
+    check(rearm_pulses == rearms, "rearm ignored while flushing");
+    pulse_events(EVENTS'(1 << IRQ_FLUSHED));
+    expect_read(STATUS, 32'h0, "flush done, still disarmed");
+
+    // Rearm once, then only when disarmed
+    apb_write(CTRL, 32'h3 | CTRL_REARM);
+    repeat (2) @(negedge clk);
+    check(rearm_pulses == rearms + 1, "rearm taken when disarmed");
+    expect_read(STATUS, STATUS_ARMED, "armed after rearm");
+    apb_write(CTRL, 32'h3 | CTRL_REARM);
+    repeat (2) @(negedge clk);
+    check(rearm_pulses == rearms + 1, "rearm ignored while armed");
+    pulse_events(EVENTS'(1 << IRQ_GATE_ERROR));
+    expect_read(STATUS, 32'h0, "gate error disarms");
+
+    // Soft reset and rearm together
+    pulses = soft_reset_pulses;
+    apb_write(CTRL, 32'h3 | CTRL_REARM | CTRL_SOFT_RESET);
+    repeat (2) @(negedge clk);
+    check(soft_reset_pulses == pulses + 1 && rearm_pulses == rearms + 1,
+          "soft reset wins over rearm");
+    pulse_events(EVENTS'(1 << IRQ_FLUSHED));
+    apb_write(CTRL, 32'h3 | CTRL_REARM);
+    repeat (2) @(negedge clk);
+    check(rearm_pulses == rearms + 2, "rearm after the flush");
+
+    // Release of the held slot and the held and busy status
+    apb_write(CTRL, 32'h3 | CTRL_RELEASE_HELD);
+    repeat (2) @(negedge clk);
+    check(release_pulses == releases + 1, "release_held is one pulse");
+    held_valid = 1'b1;
+    pset_busy  = 4'b1000;
+    expect_read(STATUS, STATUS_ARMED | STATUS_HELD | STATUS_BUSY, "held and busy shown");
+    held_valid = 1'b0;
+    pset_busy  = '0;
+    apb_write(CTRL, 32'h0);
+    apb_write(IRQ_STATUS, 32'hFFFF);
+    $display("[test] control pulses, arming and flushing");
+  endtask
+
+  // Flush range capture
+  task automatic test_flush_range();
+    @(negedge clk);
+    flush_range_valid = 1'b1;
+    flush_first       = 8'hFE;
+    flush_last        = 8'h03;
+    @(negedge clk);
+    flush_range_valid = 1'b0;
+    expect_read(FLUSH_RANGE, 32'h8000_03FE, "flush range captured");
+    apb_write(FLUSH_RANGE, 32'h8000_0000, 4'b0111);
+    expect_read(FLUSH_RANGE, 32'h8000_03FE, "VALID needs its byte strobe");
+    apb_write(FLUSH_RANGE, 32'hFFFF_FFFF);
+    expect_read(FLUSH_RANGE, 32'h0000_03FE, "VALID cleared, range kept");
+
+    // Report against a clear in the same clock
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = FLUSH_RANGE;
+    pwdata  = 32'h8000_0000;
+    pstrb   = 4'hF;
+    @(negedge clk);
+    penable           = 1'b1;
+    flush_range_valid = 1'b1;
+    flush_first       = 8'h10;
+    flush_last        = 8'h12;
+    @(negedge clk);
+    psel              = 1'b0;
+    penable           = 1'b0;
+    pwrite            = 1'b0;
+    flush_range_valid = 1'b0;
+    expect_read(FLUSH_RANGE, 32'h8000_1210, "report wins over a clear");
+    apb_write(FLUSH_RANGE, 32'h8000_0000);
+    $display("[test] flush range capture and W1C");
+  endtask
+
+  // Accesses around a hardware reset
+  task automatic test_resets();
+    logic [31:0] data;
+    logic error;
+
+    // Write in the first clock after reset
+    @(negedge clk);
+    rst_n_raw = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n_raw = 1'b1;
+    wait (rst_n === 1'b1);
+    check(pready === 1'b1, "pready high after reset");
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = IRQ_ENABLE;
+    pwdata  = 32'h0000_1234;
+    pstrb   = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    #(SAMPLE);
+    check(pready === 1'b1 && pslverr === 1'b0, "write in the first clock after reset");
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    expect_read(IRQ_ENABLE, 32'h0000_1234, "first-clock write landed");
+
+    // Read whose access phase is the first clock after reset
+    @(negedge clk);
+    rst_n_raw = 1'b0;
+    @(negedge clk);
+    rst_n_raw = 1'b1;
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = ID;
+    @(negedge clk);
+    check(rst_n === 1'b1, "reset has ended at the access phase");
+    penable = 1'b1;
+    #(SAMPLE);
+    check(pready === 1'b1 && prdata === reg_reset[0], "read in the first clock after reset");
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    expect_read(IRQ_ENABLE, 32'h0, "reset cleared IRQ_ENABLE");
+
+    // Reset in the access phase stalls the write until reset ends
+    apb_write(SHADOW_BASE, 32'h0102_0304);
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = SHADOW_BASE + 12'h4;
+    pwdata  = 32'h0011_2233;
+    pstrb   = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    #1ns;
+    rst_n_raw = 1'b0;
+    #1ns;
+    check(pready === 1'b0, "pready low as reset asserts");
+    repeat (3) @(negedge clk);
+    check(pready === 1'b0, "pready low in reset");
+    rst_n_raw = 1'b1;
+    while (pready !== 1'b1) begin
+      @(negedge clk);
+    end
+    #(SAMPLE);
+    error = pslverr;
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    check(error === 1'b0, "stalled write completes after reset");
+    expect_read(SHADOW_BASE, set_reset[0], "reset restored shadow word 0");
+    expect_read(SHADOW_BASE + 12'h4, 32'h0011_2233 & set_mask[1], "stalled write landed");
+    apb_read(STATUS, data);
+    check_value(data, STATUS_ARMED, "status after reset");
+    for (int set = 0; set < PSETS; set++) begin
+      check_set_fields(set, set_reset, "outputs after reset");
+    end
+    $display("[test] access in the first clock after reset and reset in mid-access");
+  endtask
+
+  initial begin
+    string path;
+    logic [31:0] shadow[PSETS][SET_WORDS];
+    passed            = 0;
+    failed            = 0;
+    cycle             = 0;
+    soft_reset_pulses = 0;
+    rearm_pulses      = 0;
+    release_pulses    = 0;
+    rst_n_raw         = 1'b1;
+    psel              = 1'b0;
+    penable           = 1'b0;
+    pwrite            = 1'b0;
+    paddr             = '0;
+    pwdata            = '0;
+    pstrb             = '0;
+    pprot             = '0;
+    pset_busy         = '0;
+    events            = '0;
+    flush_range_valid = 1'b0;
+    flush_first       = '0;
+    flush_last        = '0;
+    held_valid        = 1'b0;
+    status_valid      = 1'b0;
+    status            = '0;
+    if (!$value$plusargs("table=%s", path)) begin
+      $display("FAIL no +table= given");
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "no table");
+    end
+    load_table(path);
+
+    // Give the asynchronous reset a falling edge over the random initial state
+    rst_n_raw = 1'b1;
+    #1ns;
+    rst_n_raw = 1'b0;
+    repeat (2) @(negedge clk);
+    check(pready === 1'b0, "pready low in reset");
+    rst_n_raw = 1'b1;
+    wait (rst_n === 1'b1);
+
+    test_reset_values();
+    test_errors();
+    test_shadow_words(shadow);
+    test_commit(shadow);
+    test_commit_races(shadow);
+    test_interrupts();
+    test_counters();
+    test_control();
+    test_flush_range();
+    test_resets();
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "register test failed");
+    end
+    $finish;
+  end
+
+endmodule
