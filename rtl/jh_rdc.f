@@ -7,6 +7,15 @@ rtl/jh_rst_sync.sv
 rtl/jh_regs_pset.sv
 rtl/jh_regs.sv
 rtl/jh_recov.sv
+rtl/jh_ldpc_enc.sv
+rtl/jh_wenc_mod.sv
+rtl/jh_wenc_rs.sv
+rtl/jh_wenc_buf.sv
+rtl/jh_wenc_enc.sv
+rtl/jh_wenc_layout.sv
+rtl/jh_wenc_feed.sv
+rtl/jh_wenc_frame.sv
+rtl/jh_wenc_status.sv
 rtl/jh_wenc.sv
 rtl/jh_fe.sv
 rtl/jh_tr.sv

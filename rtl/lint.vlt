@@ -5,7 +5,6 @@ lint_off -rule UNUSEDPARAM -file "*/jh_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/jh_siso.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/jh_fe.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/jh_tr.sv"
-lint_off -rule UNUSEDSIGNAL -file "*/jh_wenc.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/jh_vit.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/jh_isched.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/jh_sbuf.sv"
@@ -15,7 +14,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/jh_regs.sv"
 lint_off -rule UNUSEDPARAM -file "*/jh_siso.sv"
 lint_off -rule UNUSEDPARAM -file "*/jh_fe.sv"
 lint_off -rule UNUSEDPARAM -file "*/jh_tr.sv"
-lint_off -rule UNUSEDPARAM -file "*/jh_wenc.sv"
 lint_off -rule UNUSEDPARAM -file "*/jh_vit.sv"
 lint_off -rule UNUSEDPARAM -file "*/jh_isched.sv"
 lint_off -rule UNUSEDPARAM -file "*/jh_sbuf.sv"
@@ -30,3 +28,5 @@ lint_off -rule UNUSEDPARAM -file "*/jh_recov.sv" -match "*BUILD*"
 lint_off -rule UNUSEDSIGNAL -file "*/jh_recov.sv" -match "*ctrl_i*"
 // The reset synchronizer output is itself a flop with an asynchronous reset
 lint_off -rule SYNCASYNCNET -file "*/jh_sync.sv"
+// The fault-injection hook takes plain integer arguments
+lint_off -rule UNUSEDSIGNAL -file "*/jh_ram_sp.sv" -match "*flip_bit*"

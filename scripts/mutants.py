@@ -10,7 +10,9 @@ its line is gone.
 """
 
 import argparse
+import concurrent.futures
 import csv
+import os
 import random
 import re
 import shutil
@@ -119,46 +121,48 @@ def draw(args):
     write_table(rows)
 
 
+def run_one(row):
+    """Apply one row to a copy of the tree and run its test; return the verdict."""
+    folder = ROOT / "build" / "mutants" / row["id"]
+    if folder.exists():
+        shutil.rmtree(folder)
+    folder.mkdir(parents=True)
+    for part in ("rtl", "dv", "formal", "scripts"):
+        if (ROOT / part).exists():
+            shutil.copytree(ROOT / part, folder / part,
+                            ignore=shutil.ignore_patterns("__pycache__"))
+    target = folder / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return row, "moved"
+    lines[index] = lines[index].replace(row["old"], row["new"])
+    target.write_text("".join(lines))
+    environment = {**os.environ, "JH_BUILD": str(folder / "build")}
+    result = subprocess.run([sys.executable, "-m", "pytest", "-x", "-q", row["test"]],
+                            cwd=folder, capture_output=True, text=True, env=environment)
+    output = result.stdout + result.stderr
+    if re.search(r"build of \S+ failed", output):
+        return row, "no build"
+    return row, ("killed" if result.returncode != 0 else "survived")
+
+
 def run(args):
     rows = [row for row in read_table() if row["enabled"] == "yes"
             and (not args.unit or row["unit"] == args.unit)]
     if not rows:
         print("[mutants] no enabled rows")
         return 1
-    killed = survived = 0
-    for row in rows:
-        folder = ROOT / "build" / "mutants" / row["id"]
-        if folder.exists():
-            shutil.rmtree(folder)
-        folder.mkdir(parents=True)
-        for part in ("rtl", "dv", "formal", "scripts"):
-            if (ROOT / part).exists():
-                shutil.copytree(ROOT / part, folder / part)
-        target = folder / row["file"]
-        lines = target.read_text().splitlines(keepends=True)
-        index = int(row["line"]) - 1
-        if index >= len(lines) or lines[index].strip() != row["old"]:
-            print(f"[mutants] {row['id']} FAILED: line {row['file']}:{row['line']} has moved")
-            survived += 1
-            continue
-        lines[index] = lines[index].replace(row["old"], row["new"])
-        target.write_text("".join(lines))
-        print(f"[mutants] {row['id']} {row['file']}:{row['line']} {row['operator']}", flush=True)
-        result = subprocess.run([sys.executable, "-m", "pytest", "-x", "-q", row["test"]],
-                                cwd=folder, capture_output=True, text=True,
-                                env={**__import__("os").environ, "JH_BUILD": str(folder / "build")})
-        output = result.stdout + result.stderr
-        if "build of" in output and "failed" in output:
-            print(f"[mutants] {row['id']} FAILED: mutant does not build")
-            survived += 1
-        elif result.returncode != 0:
-            print(f"[mutants] {row['id']} killed")
-            killed += 1
-        else:
-            print(f"[mutants] {row['id']} SURVIVED")
-            survived += 1
-    print(f"mutants: {killed} passed, {survived} failed")
-    return 0 if survived == 0 else 1
+    workers = max(1, (os.cpu_count() or 2) // 2)
+    print(f"[mutants] {len(rows)} rows on {workers} workers", flush=True)
+    killed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        for row, verdict in pool.map(run_one, rows):
+            print(f"[mutants] {row['id']} {row['file']}:{row['line']} {row['operator']}: {verdict}",
+                  flush=True)
+            killed += verdict == "killed"
+    print(f"mutants: {killed} passed, {len(rows) - killed} failed")
+    return 0 if killed == len(rows) else 1
 
 
 def main():
