@@ -1,6 +1,7 @@
 rtl/jh_pkg.sv
 rtl/jh_code_main_pkg.sv
 rtl/jh_code_proof_pkg.sv
+rtl/jh_vit_pkg.sv
 rtl/jh_ram_sp.sv
 rtl/jh_sync.sv
 rtl/jh_rst_sync.sv
@@ -19,6 +20,13 @@ rtl/jh_wenc_status.sv
 rtl/jh_wenc.sv
 rtl/jh_fe.sv
 rtl/jh_tr.sv
+rtl/jh_vit_mf.sv
+rtl/jh_vit_acs.sv
+rtl/jh_vit_best.sv
+rtl/jh_vit_engine.sv
+rtl/jh_vit_early.sv
+rtl/jh_vit_gather.sv
+rtl/jh_vit_syndrome.sv
 rtl/jh_vit.sv
 rtl/jh_isched.sv
 rtl/jh_sbuf.sv

@@ -5,7 +5,6 @@ lint_off -rule UNUSEDPARAM -file "*/jh_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/jh_siso.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/jh_fe.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/jh_tr.sv"
-lint_off -rule UNUSEDSIGNAL -file "*/jh_vit.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/jh_isched.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/jh_sbuf.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/jh_ldpc.sv"
@@ -14,7 +13,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/jh_regs.sv"
 lint_off -rule UNUSEDPARAM -file "*/jh_siso.sv"
 lint_off -rule UNUSEDPARAM -file "*/jh_fe.sv"
 lint_off -rule UNUSEDPARAM -file "*/jh_tr.sv"
-lint_off -rule UNUSEDPARAM -file "*/jh_vit.sv"
 lint_off -rule UNUSEDPARAM -file "*/jh_isched.sv"
 lint_off -rule UNUSEDPARAM -file "*/jh_sbuf.sv"
 lint_off -rule UNUSEDPARAM -file "*/jh_ldpc.sv"

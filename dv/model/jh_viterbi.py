@@ -1,0 +1,122 @@
+"""16-state matched-filter Viterbi detector with radix-4 windows."""
+
+import numpy as np
+
+STATES = 16
+METRIC_MAX = 131071
+METRIC_MIN = -131072
+FINAL_SPAN = 64
+FINAL_WARMUP = 32
+FINAL_TAIL = 32
+EARLY_WARMUP = 16
+EARLY_TAIL = 8
+
+
+def signed(value, bits):
+    value = int(value) & ((1 << bits) - 1)
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def target_taps(target, a, b):
+    """Detector target h[0..6] from g[0..4] and the whitening integers."""
+    g = [int(v) for v in target] + [0, 0]
+    return [16 * g[i] + a * (g[i - 1] if i >= 1 else 0) + b * (g[i - 2] if i >= 2 else 0)
+            for i in range(7)]
+
+
+def metric_inputs(samples, target, a, b):
+    """Metric input M[p] for p over the stream, plus the correlation terms C[1..4]."""
+    y = np.asarray(samples, dtype=np.int64)
+    count = y.size
+    h = target_taps(target, a, b)
+    extended = np.concatenate([np.zeros(2, dtype=np.int64), y, np.zeros(16, dtype=np.int64)])
+    # u[q] for q = 0 .. count + 13
+    u = 16 * extended[2:] + a * extended[1:-1] + b * extended[:-2]
+    m = np.zeros(count + 8, dtype=np.int64)
+    for i in range(7):
+        m += h[i] * u[i:i + count + 8]
+    metric = np.clip(m >> 8, METRIC_MIN, METRIC_MAX)
+    corr = [0] + [sum(h[i] * h[i + d] for i in range(7 - d)) >> 8 for d in range(1, 5)]
+    return metric, corr
+
+
+def _state_tables(corr):
+    """Q[s] per state and the radix-4 predecessor structure."""
+    def x(bit):
+        return 2 * bit - 1
+    q = np.zeros(STATES, dtype=np.int64)
+    for s in range(STATES):
+        b1, b2, b3, b4 = (s >> 3) & 1, (s >> 2) & 1, (s >> 1) & 1, s & 1
+        q[s] = corr[1] * x(b1) + corr[2] * x(b2) + corr[3] * x(b3) + corr[4] * x(b4)
+    pred = np.zeros((STATES, 4), dtype=np.int64)
+    mid = np.zeros((STATES, 4), dtype=np.int64)
+    for sn in range(STATES):
+        for j in range(4):
+            pred[sn, j] = 4 * (sn % 4) + j
+            mid[sn, j] = 8 * ((sn >> 2) & 1) + 2 * (sn % 4) + (j >> 1)
+    xp = 2 * ((np.arange(STATES) >> 2) & 1) - 1
+    xp1 = 2 * ((np.arange(STATES) >> 3) & 1) - 1
+    return q, pred, mid, xp, xp1
+
+
+def run_windows(metric, corr, starts, stops):
+    """Run independent windows in parallel; each covers positions start..stop-1.
+
+    Every window must have the same even length. Returns decisions of shape
+    (windows, length).
+    """
+    q, pred, mid, xp, xp1 = _state_tables(corr)
+    starts = np.asarray(starts, dtype=np.int64)
+    length = int(stops[0] - starts[0])
+    windows = starts.size
+    metrics = np.zeros((windows, STATES), dtype=np.int64)
+    choices = np.zeros((length // 2, windows, STATES), dtype=np.int64)
+    for step in range(length // 2):
+        p = starts + 2 * step
+        mp = metric[p][:, None, None]
+        mp1 = metric[p + 1][:, None, None]
+        cand = (metrics[:, pred] + xp[None, :, None] * (mp - q[pred][None])
+                + xp1[None, :, None] * (mp1 - q[mid][None]))
+        best = cand.argmax(axis=2)
+        choices[step] = best
+        metrics = np.take_along_axis(cand, best[:, :, None], axis=2)[:, :, 0]
+    state = metrics.argmax(axis=1)
+    bits = np.zeros((windows, length), dtype=np.uint8)
+    rows = np.arange(windows)
+    for step in range(length // 2 - 1, -1, -1):
+        bits[:, 2 * step + 1] = (state >> 3) & 1
+        bits[:, 2 * step] = (state >> 2) & 1
+        j = choices[step, rows, state]
+        state = 4 * (state % 4) + j
+    return bits
+
+
+def _decide(metric, corr, count, span, warmup, tail):
+    """Decisions of positions 0..count-1 with windows of the given span."""
+    out = np.zeros(count, dtype=np.uint8)
+    windows = (count + span - 1) // span
+    # Window 0 has no warm-up, so it runs alone
+    first_len = span + tail
+    bits = run_windows(metric, corr, [0], [first_len])
+    out[:min(span, count)] = bits[0, :min(span, count)]
+    if windows > 1:
+        ks = np.arange(1, windows)
+        starts = ks * span - warmup
+        stops = starts + warmup + span + tail
+        bits = run_windows(metric, corr, starts, stops)
+        decided = bits[:, warmup:warmup + span].reshape(-1)
+        out[span:] = decided[:count - span]
+    return out
+
+
+def detect(samples, target, a, b, lanes=8):
+    """Final and early decisions for one window stream of equalized samples."""
+    samples = np.asarray(samples, dtype=np.int64)
+    count = samples.size
+    # Positions past the stream see zero samples
+    pad = FINAL_SPAN + FINAL_TAIL + 8
+    metric, corr = metric_inputs(np.concatenate([samples, np.zeros(pad, dtype=np.int64)]),
+                                 target, a, b)
+    final = _decide(metric, corr, count, FINAL_SPAN, FINAL_WARMUP, FINAL_TAIL)
+    early = _decide(metric, corr, count, lanes, EARLY_WARMUP, EARLY_TAIL)
+    return final, early

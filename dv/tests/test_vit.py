@@ -1,0 +1,308 @@
+"""Viterbi detector unit tests against the bit-exact model and a full-length Viterbi."""
+
+import os
+from pathlib import Path
+
+import numpy as np
+import pytest
+
+import jh_code
+import jh_viterbi
+import simrun
+
+BUILDS = {"large": (0, 8), "small": (1, 4)}
+CW_BITS = 35328
+INFO_BITS = 33792
+TARGET = [6, 20, 24, 12, 2]
+SHORT_TARGET = [10, 28, 20, 4, 0]
+ROOT = Path(__file__).resolve().parents[2]
+PSET = {"preamble_bits": 64, "postamble_bits": 32, "mark_primary": 0x00A3C5,
+        "mark_secondary": 0x005A93, "mark_len": 16, "secondary_offset": 17664}
+
+_binaries = {}
+
+
+def binary(build):
+    """Build the testbench once per build."""
+    if build not in _binaries:
+        index, _ = BUILDS[build]
+        sources = simrun.read_filelist("dv/tb/vit/tb_vit.f")
+        _binaries[build] = simrun.build(f"vit_{build}", "tb_vit", sources,
+                                        parameters={"BUILD": index})
+    return _binaries[build]
+
+
+def equalize(nrz, target, sigma, rng):
+    """Samples of NRZ bits (+-1) through the target, with integer noise, clamped to 8 bits."""
+    x = 2.0 * np.asarray(nrz, dtype=np.int64) - 1
+    lead = np.array([1, 1, -1, -1, 1, 1, -1, -1], dtype=np.float64)
+    y = np.convolve(np.concatenate([lead, x]), target)[lead.size:lead.size + x.size]
+    if sigma > 0:
+        y = y + np.rint(rng.normal(0.0, sigma, y.size))
+    return np.clip(np.rint(y), -128, 127).astype(np.int64)
+
+
+def full_viterbi(samples, target, a, b):
+    """Independent radix-2 Viterbi over the whole stream with the same integer metric."""
+    y = np.concatenate([np.zeros(2, np.int64), np.asarray(samples, np.int64),
+                        np.zeros(16, np.int64)])
+    g = np.concatenate([np.asarray(target, np.int64), [0, 0]])
+    h = np.convolve([16, a, b], np.asarray(target, np.int64))
+    assert np.array_equal(h[:7], 16 * g + a * np.roll(g, 1) * (np.arange(7) >= 1)
+                          + b * np.roll(g, 2) * (np.arange(7) >= 2))
+    u = np.convolve(y, [16, a, b])[2:2 + len(samples) + 14]
+    m = np.correlate(u, h, mode="full")[h.size - 1:h.size - 1 + len(samples)]
+    metric = np.clip(m >> 8, -131072, 131071)
+    corr = [int(np.dot(h[:7 - d], h[d:7])) >> 8 for d in range(5)]
+    count = len(samples)
+    states = np.arange(16)
+    bits = (states[:, None] >> np.arange(3, -1, -1)[None, :]) & 1
+    q = (2 * bits - 1) @ np.array(corr[1:5])
+    pm = np.zeros(16, np.int64)
+    choice = np.zeros((count, 16), np.uint8)
+    for p in range(count):
+        new = np.empty(16, np.int64)
+        for bit in (0, 1):
+            nxt = bit * 8 + (states >> 1)
+            cand = pm + (2 * bit - 1) * (metric[p] - q)
+            # states s and s^1 share a successor; keep the lower on ties
+            lo, hi = states[0::2], states[1::2]
+            take_hi = cand[hi] > cand[lo]
+            nxt_pair = nxt[lo]
+            new[nxt_pair] = np.where(take_hi, cand[hi], cand[lo])
+            choice[p, nxt_pair] = take_hi
+        pm = new
+    state = int(np.argmax(pm))
+    out = np.zeros(count, np.uint8)
+    for p in range(count - 1, -1, -1):
+        out[p] = state >> 3
+        state = ((state << 1) & 15) | int(choice[p, state])
+    return out
+
+
+def pack_blocks(bits, lanes):
+    blocks = np.asarray(bits, np.int64).reshape(-1, lanes)
+    return (blocks << np.arange(lanes)).sum(axis=1)
+
+
+def written_to_info(decisions, origin, pset, code):
+    """Codeword from the decisions at the framed positions."""
+    offset = int(pset["secondary_offset"])
+    length = int(pset["mark_len"])
+    written = np.concatenate([decisions[origin:origin + offset],
+                              decisions[origin + offset + length:origin + CW_BITS + length]])
+    codeword = np.empty(CW_BITS, np.uint8)
+    codeword[code.written_to_codeword()] = written
+    return codeword
+
+
+EARLY_WARM = 16
+EARLY_TAIL = 8
+
+
+def windowed(samples, target, a, b, span, warm, tail):
+    """Decisions of the windows defined for the detector, window n deciding span bits."""
+    count = samples.size
+    padded = np.concatenate([samples, np.zeros(2 * span + tail + 16, np.int64)])
+    metric, corr = jh_viterbi.metric_inputs(padded, target, a, b)
+    windows = -(-count // span)
+    out = np.zeros(windows * span, np.uint8)
+    clipped = [n for n in range(windows) if n * span - warm < 0]
+    for n in clipped:
+        bits = jh_viterbi.run_windows(metric, corr, [0], [n * span + span + tail])
+        out[n * span:(n + 1) * span] = bits[0, n * span:(n + 1) * span]
+    rest = np.arange(len(clipped), windows)
+    if rest.size:
+        starts = rest * span - warm
+        bits = jh_viterbi.run_windows(metric, corr, starts, starts + warm + span + tail)
+        out[rest[0] * span:] = bits[:, warm:warm + span].reshape(-1)
+    return out[:count]
+
+
+def run_case(tmp_path, build, samples, target, a, b, origin=-1, sync_block=-1, gaps=0,
+             expect_info=True, restart=0, pset=PSET, code=None, seed=1):
+    """Write one case, run the testbench and return the model decisions."""
+    _, lanes = BUILDS[build]
+    samples = np.asarray(samples, np.int64)
+    assert samples.size % lanes == 0
+    final, _ = jh_viterbi.detect(samples, target, a, b, lanes=lanes)
+    assert np.array_equal(final, windowed(samples, target, a, b, 64, 32, 32))
+    early = windowed(samples, target, a, b, lanes, EARLY_WARM, EARLY_TAIL)
+    words = []
+    syndrome = 0
+    if origin >= 0 and code is not None and expect_info:
+        offset = int(pset["secondary_offset"])
+        length = int(pset["mark_len"])
+        stream = np.concatenate([final, np.zeros(CW_BITS + origin + length, np.uint8)])
+        codeword = written_to_info(stream, origin, pset, code)
+        written = np.arange(CW_BITS)
+        positions = origin + written + np.where(written >= offset, length, 0)
+        available = int(np.count_nonzero(positions < samples.size))
+        complete = code.codeword_to_written()[:INFO_BITS].reshape(-1, 64).max(axis=1) < available
+        info = codeword[:INFO_BITS].reshape(-1, 64).astype(np.uint64)
+        values = (info << np.arange(64, dtype=np.uint64)).sum(axis=1, dtype=np.uint64)
+        words = [(i, int(v)) for i, v in enumerate(values) if complete[i]]
+        if available == CW_BITS:
+            syndrome = int(not code.syndrome(codeword).any())
+    case = tmp_path / f"case_{build}"
+    case.mkdir(parents=True, exist_ok=True)
+    blocks = samples.size // lanes
+    config = [blocks, sync_block, origin, gaps, syndrome, len(words), restart]
+    config += list(target) + [a, b, int(pset["mark_len"]), int(pset["secondary_offset"])]
+    (case / "config.txt").write_text(" ".join(str(int(v)) for v in config) + "\n")
+    np.savetxt(case / "samples.txt", samples.reshape(blocks, lanes), fmt="%d")
+    lines = [f"{h} {e}" for h, e in zip(pack_blocks(final, lanes), pack_blocks(early, lanes))]
+    lines += [f"{i} {v:016x}" for i, v in words]
+    (case / "expect.txt").write_text("\n".join(lines) + "\n")
+    output = simrun.run(binary(build), [f"+case={case}"], seed=seed)
+    return final, early, output
+
+
+def random_stream(rng, blocks, lanes):
+    return rng.integers(0, 2, blocks * lanes).astype(np.uint8)
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+@pytest.mark.parametrize("target,a,b", [(TARGET, 0, 0), (SHORT_TARGET, -3, 1),
+                                        (SHORT_TARGET, 2, -2)])
+def test_clean_stream(tmp_path, build, target, a, b):
+    """Clean samples give back the written bits, in both paths and across every window."""
+    rng = np.random.default_rng(11)
+    _, lanes = BUILDS[build]
+    nrz = random_stream(rng, 600 // lanes * 4, lanes)
+    samples = equalize(nrz, target, 0, rng)
+    print(f"[vit] clean {build} target {target} a={a} b={b}: {nrz.size} bits", flush=True)
+    assert np.array_equal(full_viterbi(samples, target, a, b), nrz)
+    final, early, _ = run_case(tmp_path, build, samples, target, a, b)
+    assert np.array_equal(final, nrz)
+    assert np.array_equal(early, nrz)
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+@pytest.mark.parametrize("a,b", [(0, 0), (-2, 1)])
+def test_noisy_stream(tmp_path, build, a, b):
+    """Noisy samples match the model bit for bit, and the windows stay near a full-length run."""
+    rng = np.random.default_rng(23 + a)
+    _, lanes = BUILDS[build]
+    nrz = random_stream(rng, 4096 // lanes, lanes)
+    samples = equalize(nrz, SHORT_TARGET, 10.0, rng)
+    final, early, _ = run_case(tmp_path, build, samples, SHORT_TARGET, a, b, gaps=0)
+    full = full_viterbi(samples, SHORT_TARGET, a, b)
+    differences = int(np.count_nonzero(final != full))
+    errors = int(np.count_nonzero(full != nrz))
+    early_differences = int(np.count_nonzero(early != full))
+    print(f"[vit] noisy {build} a={a} b={b}: {errors} full-length errors, {differences} final "
+          f"and {early_differences} early differences from full length in {nrz.size} bits",
+          flush=True)
+    assert errors > 0, "noise too weak to exercise the detector"
+    assert differences <= max(2, nrz.size // 1000)
+    assert early_differences <= nrz.size // 20
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_valid_gaps(tmp_path, build):
+    """Gaps in the sample valid change the timing only."""
+    rng = np.random.default_rng(5)
+    _, lanes = BUILDS[build]
+    nrz = random_stream(rng, 1024 // lanes, lanes)
+    samples = equalize(nrz, SHORT_TARGET, 5.0, rng)
+    print(f"[vit] gaps {build}", flush=True)
+    run_case(tmp_path, build, samples, SHORT_TARGET, -1, 1, gaps=30, seed=3)
+
+
+def two_t(count):
+    return np.resize(np.array([1, 1, 0, 0], np.uint8), count)
+
+
+def mark(pattern, length):
+    return np.array([(pattern >> (length - 1 - i)) & 1 for i in range(length)], np.uint8)
+
+
+def frame(written, pset):
+    """Preamble, primary mark, codeword with the secondary mark at its offset, postamble."""
+    offset = int(pset["secondary_offset"])
+    length = int(pset["mark_len"])
+    return np.concatenate([two_t(int(pset["preamble_bits"])), mark(pset["mark_primary"], length),
+                           written[:offset], mark(pset["mark_secondary"], length),
+                           written[offset:], two_t(int(pset["postamble_bits"]))])
+
+
+def sector(rng, pset, corrupt=0):
+    """NRZ of one framed random codeword, and the code."""
+    code = jh_code.Code.load(ROOT / "rtl" / "jh_code_main_pkg.sv")
+    info = rng.integers(0, 2, INFO_BITS).astype(np.uint8)
+    codeword = code.encode(info)
+    assert not code.syndrome(codeword).any()
+    written = codeword[code.written_to_codeword()]
+    nrz = frame(written, pset)
+    origin = int(pset["preamble_bits"]) + int(pset["mark_len"])
+    for position in rng.choice(CW_BITS - 100, corrupt, replace=False) + 50:
+        nrz[origin + position] ^= 1
+    code.info = info
+    return nrz, origin, code
+
+
+def pad_to_blocks(nrz, lanes):
+    extra = (-nrz.size) % lanes
+    return np.concatenate([nrz, np.array([1, 1, 0, 0] * 2, np.uint8)[:extra]])
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_clean_codeword(tmp_path, build):
+    """A clean codeword gives its info words and a zero syndrome one clock after its last bit."""
+    rng = np.random.default_rng(7)
+    _, lanes = BUILDS[build]
+    nrz, origin, code = sector(rng, PSET)
+    nrz = pad_to_blocks(nrz, lanes)
+    samples = equalize(nrz, TARGET, 2.0, rng)
+    print(f"[vit] clean codeword {build}: {nrz.size} stream bits, origin {origin}", flush=True)
+    final, _, output = run_case(tmp_path, build, samples, TARGET, 0, 0, origin=origin,
+                                sync_block=(origin + 40) // lanes, code=code)
+    # The last bits see the zero samples appended after the stream
+    assert np.array_equal(final[:-8], nrz[:-8])
+    decided = written_to_info(final, origin, PSET, code)
+    assert not code.syndrome(decided).any()
+    assert np.array_equal(decided[:INFO_BITS], code.info)
+    assert "syndrome zero" not in output
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_corrupt_codeword(tmp_path, build):
+    """Flipped written bits leave checks unsatisfied."""
+    rng = np.random.default_rng(9)
+    _, lanes = BUILDS[build]
+    nrz, origin, code = sector(rng, PSET, corrupt=3)
+    nrz = pad_to_blocks(nrz, lanes)
+    samples = equalize(nrz, TARGET, 0, rng)
+    print(f"[vit] corrupt codeword {build}", flush=True)
+    final, _, _ = run_case(tmp_path, build, samples, TARGET, 0, 0, origin=origin,
+                           sync_block=(origin + 40) // lanes, code=code)
+    assert code.syndrome(written_to_info(final, origin, PSET, code)).any()
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_late_and_missed_sync(tmp_path, build):
+    """An origin behind the released decisions, or a missed sync, gives a non-zero syndrome pulse only."""
+    rng = np.random.default_rng(13)
+    _, lanes = BUILDS[build]
+    nrz, origin, code = sector(rng, PSET)
+    nrz = pad_to_blocks(nrz[:8000], lanes)
+    samples = equalize(nrz, TARGET, 0, rng)
+    print(f"[vit] late sync {build}", flush=True)
+    run_case(tmp_path, build, samples, TARGET, 0, 0, origin=origin,
+             sync_block=(origin + 1200) // lanes, expect_info=False, code=code)
+    print(f"[vit] missed sync {build}", flush=True)
+    run_case(tmp_path, build, samples, TARGET, 0, 0, origin=-1, sync_block=100, code=code)
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_restart_and_short_stream(tmp_path, build):
+    """A new sector after an abandoned window starts clean, and a stream cut inside the codeword closes."""
+    rng = np.random.default_rng(17)
+    _, lanes = BUILDS[build]
+    nrz, origin, code = sector(rng, PSET)
+    nrz = pad_to_blocks(nrz[:12000], lanes)
+    samples = equalize(nrz, TARGET, 3.0, rng)
+    print(f"[vit] restart {build}", flush=True)
+    run_case(tmp_path, build, samples, TARGET, 0, 0, origin=origin,
+             sync_block=(origin + 40) // lanes, restart=37, code=code)

@@ -1,0 +1,239 @@
+// Viterbi final-decision window engine
+
+module jh_vit_engine
+  import jh_vit_pkg::*;
+#(
+    parameter int unsigned L       = 8,
+    parameter int unsigned ENGINES = 8,
+    parameter int unsigned ENGINE  = 0
+) (
+    input logic clk_i,
+    // The flops take this reset asynchronously and the assertions sample it
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input logic clear_i,
+
+    // Metric blocks and the count of positions written so far
+    input logic                    write_valid_i,
+    input jh_vit_pos_t             write_block_i,
+    input jh_vit_m_t       [L-1:0] metric_i,
+    input jh_vit_pos_t             written_i,
+    input jh_vit_k_table_t         k_i,
+
+    // Decided window
+    output logic                       done_valid_o,
+    output jh_vit_pos_t                done_window_o,
+    output logic        [WIN_DATA-1:0] done_bits_o
+);
+
+  `include "jh_assert.svh"
+
+  localparam int unsigned INDEX_W = $clog2(WIN_SPAN);
+  localparam int unsigned STEP_W = $clog2(WIN_STEPS);
+  localparam int unsigned ENGINE_W = (ENGINES > 1) ? $clog2(ENGINES) : 1;
+  localparam int unsigned WIN_SHIFT = $clog2(WIN_DATA);
+
+  typedef logic [INDEX_W-1:0] index_t;
+  typedef logic [STEP_W-1:0] step_t;
+
+  // Place the block in the windows that cover it. The engine count is a power of
+  // two, so the low bits of a window number name its engine.
+  jh_vit_pos_t block_position;
+  jh_vit_pos_t covering;
+  logic [ENGINE_W-1:0] owner_now;
+  logic [ENGINE_W-1:0] owner_before;
+  logic write_here;
+  logic start_window;
+  logic start_first;
+  index_t write_index;
+
+  assign block_position = write_block_i << $clog2(L);
+  assign covering = (block_position + jh_vit_pos_t'(WIN_WARM)) >> WIN_SHIFT;
+  assign owner_now = ENGINE_W'(covering);
+  assign owner_before = ENGINE_W'(covering - 1'b1);
+  assign write_here = write_valid_i &&
+      ((owner_now == ENGINE_W'(ENGINE)) || ((covering != '0) && (owner_before == ENGINE_W'(ENGINE))));
+  assign write_index = index_t'(block_position + jh_vit_pos_t'(WIN_WARM));
+  assign start_window = write_valid_i && (owner_now == ENGINE_W'(ENGINE)) &&
+      (block_position[WIN_SHIFT-1:0] == WIN_SHIFT'(WIN_WARM));
+  assign start_first = write_valid_i && (ENGINE == 0) && (write_block_i == '0);
+
+  jh_vit_m_t [WIN_SPAN-1:0] buffer_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buffer_q <= '0;
+    end else if (write_here && !clear_i) begin
+      for (int lane = 0; lane < L; lane++) begin
+        buffer_q[write_index+index_t'(lane)] <= metric_i[lane];
+      end
+    end
+  end
+
+  // Fetch two positions a step once they are written
+  logic active_q;
+  jh_vit_pos_t window_q;
+  step_t step_q;
+  logic fetch;
+  index_t fetch_index;
+  jh_vit_pos_t fetch_end;
+
+  assign fetch_end = (window_q << WIN_SHIFT) + jh_vit_pos_t'({step_q, 1'b1});
+  assign fetch = active_q && (fetch_end < written_i + jh_vit_pos_t'(WIN_WARM));
+  assign fetch_index = index_t'({window_q[0], {WIN_SHIFT{1'b0}}}) + index_t'({step_q, 1'b0});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+      window_q <= '0;
+      step_q   <= '0;
+    end else if (clear_i) begin
+      active_q <= 1'b0;
+      window_q <= '0;
+      step_q   <= '0;
+    end else if (start_first) begin
+      active_q <= 1'b1;
+      window_q <= '0;
+      step_q   <= step_t'(WIN_FIRST_DATA_STEP);
+    end else if (start_window) begin
+      active_q <= 1'b1;
+      window_q <= covering;
+      step_q   <= '0;
+    end else if (fetch) begin
+      step_q <= step_q + 1'b1;
+      if (step_q == step_t'(WIN_STEPS - 1)) begin
+        active_q <= 1'b0;
+      end
+    end
+  end
+
+  logic fetch_valid_q;
+  logic fetch_first_q;
+  logic fetch_last_q;
+  step_t fetch_step_q;
+  jh_vit_m_t metric0_q;
+  jh_vit_m_t metric1_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_valid_q <= 1'b0;
+      fetch_first_q <= 1'b0;
+      fetch_last_q  <= 1'b0;
+      fetch_step_q  <= '0;
+      metric0_q     <= '0;
+      metric1_q     <= '0;
+    end else begin
+      fetch_valid_q <= fetch && !clear_i;
+      if (fetch) begin
+        fetch_first_q <= (step_q == '0) || ((window_q == '0) &&
+            (step_q == step_t'(WIN_FIRST_DATA_STEP)));
+        fetch_last_q <= (step_q == step_t'(WIN_STEPS - 1));
+        fetch_step_q <= step_q;
+        metric0_q <= buffer_q[fetch_index];
+        metric1_q <= buffer_q[fetch_index+1'b1];
+      end
+    end
+  end
+
+  // Form the branch metrics
+  logic branch_valid_q;
+  logic branch_first_q;
+  logic branch_last_q;
+  step_t branch_step_q;
+  jh_vit_bm_table_t bm_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      branch_valid_q <= 1'b0;
+      branch_first_q <= 1'b0;
+      branch_last_q  <= 1'b0;
+      branch_step_q  <= '0;
+      bm_q           <= '0;
+    end else begin
+      branch_valid_q <= fetch_valid_q && !clear_i;
+      if (fetch_valid_q) begin
+        branch_first_q <= fetch_first_q;
+        branch_last_q  <= fetch_last_q;
+        branch_step_q  <= fetch_step_q;
+        bm_q           <= branch_metrics(metric0_q, metric1_q, k_i);
+      end
+    end
+  end
+
+  // Add, compare and select
+  jh_vit_pm_t [STATES-1:0] pm_q;
+  jh_vit_pm_t [STATES-1:0] pm_next;
+  logic [STATES-1:0][STEP_BITS-1:0] select;
+  logic [STATES-1:0][WIN_DATA-1:0] survivor_q;
+  logic finished_q;
+  jh_vit_pos_t finished_window_q;
+
+  jh_vit_acs u_acs (
+      .start_i (branch_first_q),
+      .pm_i    (pm_q),
+      .bm_i    (bm_q),
+      .pm_o    (pm_next),
+      .select_o(select)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pm_q <= '0;
+    end else if (branch_valid_q) begin
+      pm_q <= pm_next;
+    end
+  end
+
+  // Exchange survivors over the decided span only
+  always_ff @(posedge clk_i) begin
+    if (branch_valid_q && (branch_step_q >= step_t'(WIN_FIRST_DATA_STEP))) begin
+      for (int next = 0; next < STATES; next++) begin
+        int unsigned previous;
+        previous = previous_state(next, int'(select[next]));
+        survivor_q[next] <= survivor_q[previous];
+        if (branch_step_q <= step_t'(WIN_LAST_DATA_STEP)) begin
+          int unsigned offset;
+          offset = 2 * (int'(branch_step_q) - WIN_FIRST_DATA_STEP);
+          survivor_q[next][offset]   <= next[2];
+          survivor_q[next][offset+1] <= next[3];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      finished_q        <= 1'b0;
+      finished_window_q <= '0;
+    end else begin
+      finished_q <= branch_valid_q && branch_last_q && !clear_i;
+      if (fetch && (step_q == step_t'(WIN_STEPS - 1))) begin
+        finished_window_q <= window_q;
+      end
+    end
+  end
+
+  // Trace from the best end state
+  logic best_valid;
+  jh_vit_state_t best_state;
+
+  jh_vit_best u_best (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(finished_q && !clear_i),
+      .pm_i   (pm_q),
+      .valid_o(best_valid),
+      .state_o(best_state)
+  );
+
+  assign done_valid_o  = best_valid && !clear_i;
+  assign done_window_o = finished_window_q;
+  assign done_bits_o   = survivor_q[best_state];
+
+  `JH_ASSERT_NEVER(
+      a_start_busy, clk_i, rst_ni,
+      (start_window || start_first) && active_q && !(fetch && (step_q == step_t'(WIN_STEPS - 1))))
+  `JH_ASSERT_KNOWN(a_done_known, clk_i, rst_ni, done_valid_o)
+
+endmodule

@@ -1,0 +1,333 @@
+// Viterbi info-bit gatherer
+
+module jh_vit_gather
+  import jh_pkg::*;
+  import jh_vit_pkg::*;
+  import jh_code_main_pkg::PAIR_OFFSET;
+  import jh_code_main_pkg::PAIRS_FULL;
+  import jh_code_main_pkg::GROUPS_FULL;
+#(
+    parameter int unsigned L = 8
+) (
+    input logic clk_i,
+    // The flops take this reset asynchronously and the assertions sample it
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input logic clear_i,
+
+    // Codeword framing
+    input logic                         origin_valid_i,
+    input jh_vit_pos_t                  origin_i,
+    input logic        [MARK_LEN_W-1:0] mark_len_i,
+    input jh_index_t                    secondary_offset_i,
+
+    // Final decisions in stream order
+    input logic                valid_i,
+    input jh_vit_pos_t         position_i,
+    input logic        [L-1:0] bits_i,
+
+    // Info words
+    output logic                   info_valid_o,
+    output jh_index_t              info_index_o,
+    output logic      [DATA_W-1:0] info_word_o,
+
+    // Completed block columns
+    output logic                  info_column_valid_o,
+    output logic [  COLUMN_W-1:0] info_column_o,
+    output logic [GROUP_BITS-1:0] info_column_bits_o,
+    output logic                  parity_column_valid_o,
+    output logic [  COLUMN_W-1:0] parity_column_o,
+    output logic [GROUP_BITS-1:0] parity_column_bits_o,
+
+    // Last codeword bit seen, aligned with the columns
+    output logic last_o,
+    output logic seen_last_o
+);
+
+  `include "jh_assert.svh"
+
+  localparam int unsigned GROUP_W = $clog2(GROUP_BITS);
+  localparam int unsigned WORD_W = $clog2(DATA_W);
+  localparam int unsigned INFO_W = $clog2(INFO_BITS);
+  localparam int unsigned PARITY_W = $clog2(PARITY_BITS);
+  localparam int unsigned LANE_COUNT_W = $clog2(L + 1);
+
+  typedef logic signed [POS_W:0] offset_t;
+
+  // Map stream positions to written codeword bits
+  logic [L-1:0] codeword_d;
+  jh_index_t [L-1:0] written_d;
+
+  always_comb begin
+    for (int lane = 0; lane < L; lane++) begin
+      offset_t relative;
+      relative = offset_t'(position_i) + offset_t'(lane) - offset_t'(origin_i);
+      codeword_d[lane] = 1'b0;
+      written_d[lane] = '0;
+      if (origin_valid_i && (relative >= 0)) begin
+        if (relative < offset_t'(secondary_offset_i)) begin
+          codeword_d[lane] = 1'b1;
+          written_d[lane]  = jh_index_t'(relative);
+        end else if (relative >= offset_t'(secondary_offset_i) + offset_t'(mark_len_i)) begin
+          codeword_d[lane] = (relative - offset_t'(mark_len_i)) < offset_t'(CW_BITS);
+          written_d[lane]  = jh_index_t'(relative - offset_t'(mark_len_i));
+        end
+      end
+    end
+  end
+
+  logic map_valid_q;
+  logic [L-1:0] map_codeword_q;
+  jh_index_t [L-1:0] map_written_q;
+  logic [L-1:0] map_bits_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      map_valid_q    <= 1'b0;
+      map_codeword_q <= '0;
+      map_written_q  <= '0;
+      map_bits_q     <= '0;
+    end else begin
+      map_valid_q <= valid_i && !clear_i;
+      if (valid_i) begin
+        map_codeword_q <= codeword_d;
+        map_written_q  <= written_d;
+        map_bits_q     <= bits_i;
+      end
+    end
+  end
+
+  // Sort each bit into info or parity and number it
+  logic [L-1:0] is_info;
+  logic [L-1:0] is_parity;
+  logic [INFO_W-1:0] info_count_q;
+  logic [PARITY_W-1:0] parity_count_q;
+
+  always_comb begin
+    for (int lane = 0; lane < L; lane++) begin
+      logic [GROUP_W-1:0] offset;
+      logic in_pair;
+      int unsigned pairs;
+      offset = map_written_q[lane][GROUP_W-1:0];
+      pairs = (int'(map_written_q[lane][INDEX_W-1:GROUP_W]) < GROUPS_FULL) ? PAIRS_FULL :
+          PAIRS_FULL - 1;
+      in_pair = 1'b0;
+      for (int pair = 0; pair < PAIRS_FULL; pair++) begin
+        if ((pair < pairs) && ((int'(offset) == PAIR_OFFSET[pair]) ||
+                               (int'(offset) == PAIR_OFFSET[pair] + 1))) begin
+          in_pair = 1'b1;
+        end
+      end
+      is_parity[lane] = map_codeword_q[lane] && in_pair;
+      is_info[lane]   = map_codeword_q[lane] && !in_pair;
+    end
+  end
+
+  logic sort_valid_q;
+  logic [L-1:0] sort_info_q;
+  logic [L-1:0] sort_parity_q;
+  logic [L-1:0][INFO_W-1:0] sort_info_index_q;
+  logic [L-1:0][PARITY_W-1:0] sort_parity_index_q;
+  logic [L-1:0] sort_bits_q;
+  logic sort_last_q;
+  logic [L:0][LANE_COUNT_W-1:0] info_before;
+  logic [L:0][LANE_COUNT_W-1:0] parity_before;
+  logic last_here;
+
+  // Count the info and parity bits ahead of each lane
+  always_comb begin
+    logic [LANE_COUNT_W-1:0] info_running;
+    logic [LANE_COUNT_W-1:0] parity_running;
+    info_running = '0;
+    parity_running = '0;
+    last_here = 1'b0;
+    for (int lane = 0; lane < L; lane++) begin
+      info_before[lane] = info_running;
+      parity_before[lane] = parity_running;
+      info_running = info_running + LANE_COUNT_W'(is_info[lane]);
+      parity_running = parity_running + LANE_COUNT_W'(is_parity[lane]);
+      if (map_codeword_q[lane] && (map_written_q[lane] == jh_index_t'(CW_BITS - 1))) begin
+        last_here = 1'b1;
+      end
+    end
+    info_before[L]   = info_running;
+    parity_before[L] = parity_running;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sort_valid_q        <= 1'b0;
+      sort_info_q         <= '0;
+      sort_parity_q       <= '0;
+      sort_info_index_q   <= '0;
+      sort_parity_index_q <= '0;
+      sort_bits_q         <= '0;
+      sort_last_q         <= 1'b0;
+      info_count_q        <= '0;
+      parity_count_q      <= '0;
+    end else if (clear_i) begin
+      sort_valid_q   <= 1'b0;
+      sort_info_q    <= '0;
+      sort_parity_q  <= '0;
+      sort_last_q    <= 1'b0;
+      info_count_q   <= '0;
+      parity_count_q <= '0;
+    end else begin
+      sort_valid_q <= map_valid_q;
+      sort_last_q  <= map_valid_q && last_here;
+      if (map_valid_q) begin
+        for (int lane = 0; lane < L; lane++) begin
+          sort_info_index_q[lane]   <= info_count_q + INFO_W'(info_before[lane]);
+          sort_parity_index_q[lane] <= parity_count_q + PARITY_W'(parity_before[lane]);
+        end
+        sort_info_q    <= is_info;
+        sort_parity_q  <= is_parity;
+        sort_bits_q    <= map_bits_q;
+        info_count_q   <= info_count_q + INFO_W'(info_before[L]);
+        parity_count_q <= parity_count_q + PARITY_W'(parity_before[L]);
+      end else begin
+        sort_info_q   <= '0;
+        sort_parity_q <= '0;
+      end
+    end
+  end
+
+  // Fill info words and block columns, two of each in turn
+  logic [1:0][DATA_W-1:0] word_q;
+  logic [1:0][GROUP_BITS-1:0] info_column_q;
+  logic [1:0][GROUP_BITS-1:0] parity_column_q;
+  logic [1:0][DATA_W-1:0] word_d;
+  logic [1:0][GROUP_BITS-1:0] info_column_d;
+  logic [1:0][GROUP_BITS-1:0] parity_column_d;
+  logic word_done;
+  logic word_side;
+  jh_index_t word_index;
+  logic info_column_done;
+  logic info_column_side;
+  logic [COLUMN_W-1:0] info_column_index;
+  logic parity_column_done;
+  logic parity_column_side;
+  logic [COLUMN_W-1:0] parity_column_index;
+
+  always_comb begin
+    word_d = word_q;
+    info_column_d = info_column_q;
+    parity_column_d = parity_column_q;
+    word_done = 1'b0;
+    word_side = 1'b0;
+    word_index = '0;
+    info_column_done = 1'b0;
+    info_column_side = 1'b0;
+    info_column_index = '0;
+    parity_column_done = 1'b0;
+    parity_column_side = 1'b0;
+    parity_column_index = '0;
+    for (int lane = 0; lane < L; lane++) begin
+      logic [  INFO_W-1:0] info_index;
+      logic [PARITY_W-1:0] parity_index;
+      info_index   = sort_info_index_q[lane];
+      parity_index = sort_parity_index_q[lane];
+      if (sort_info_q[lane]) begin
+        word_d[info_index[WORD_W]][info_index[WORD_W-1:0]] = sort_bits_q[lane];
+        info_column_d[info_index[GROUP_W]][info_index[GROUP_W-1:0]] = sort_bits_q[lane];
+        if (&info_index[WORD_W-1:0]) begin
+          word_done  = 1'b1;
+          word_side  = info_index[WORD_W];
+          word_index = jh_index_t'(info_index >> WORD_W);
+        end
+        if (&info_index[GROUP_W-1:0]) begin
+          info_column_done  = 1'b1;
+          info_column_side  = info_index[GROUP_W];
+          info_column_index = COLUMN_W'(info_index >> GROUP_W);
+        end
+      end
+      if (sort_parity_q[lane]) begin
+        parity_column_d[parity_index[GROUP_W]][parity_index[GROUP_W-1:0]] = sort_bits_q[lane];
+        if (&parity_index[GROUP_W-1:0]) begin
+          parity_column_done  = 1'b1;
+          parity_column_side  = parity_index[GROUP_W];
+          parity_column_index = COLUMN_W'(parity_index >> GROUP_W);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    word_q          <= word_d;
+    info_column_q   <= info_column_d;
+    parity_column_q <= parity_column_d;
+  end
+
+  // Register the completed words and columns
+  logic info_valid_q;
+  jh_index_t info_index_q;
+  logic [DATA_W-1:0] info_word_q;
+  logic info_column_valid_q;
+  logic [COLUMN_W-1:0] info_column_index_q;
+  logic [GROUP_BITS-1:0] info_column_bits_q;
+  logic parity_column_valid_q;
+  logic [COLUMN_W-1:0] parity_column_index_q;
+  logic [GROUP_BITS-1:0] parity_column_bits_q;
+  logic last_q;
+  logic seen_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      info_valid_q          <= 1'b0;
+      info_index_q          <= '0;
+      info_word_q           <= '0;
+      info_column_valid_q   <= 1'b0;
+      info_column_index_q   <= '0;
+      info_column_bits_q    <= '0;
+      parity_column_valid_q <= 1'b0;
+      parity_column_index_q <= '0;
+      parity_column_bits_q  <= '0;
+      last_q                <= 1'b0;
+      seen_last_q           <= 1'b0;
+    end else if (clear_i) begin
+      info_valid_q          <= 1'b0;
+      info_column_valid_q   <= 1'b0;
+      parity_column_valid_q <= 1'b0;
+      last_q                <= 1'b0;
+      seen_last_q           <= 1'b0;
+    end else begin
+      info_valid_q          <= word_done;
+      info_column_valid_q   <= info_column_done;
+      parity_column_valid_q <= parity_column_done;
+      last_q                <= sort_last_q;
+      if (sort_last_q) begin
+        seen_last_q <= 1'b1;
+      end
+      if (word_done) begin
+        info_index_q <= word_index;
+        info_word_q  <= word_d[word_side];
+      end
+      if (info_column_done) begin
+        info_column_index_q <= info_column_index;
+        info_column_bits_q  <= info_column_d[info_column_side];
+      end
+      if (parity_column_done) begin
+        parity_column_index_q <= parity_column_index;
+        parity_column_bits_q  <= parity_column_d[parity_column_side];
+      end
+    end
+  end
+
+  assign info_valid_o          = info_valid_q;
+  assign info_index_o          = info_index_q;
+  assign info_word_o           = info_word_q;
+  assign info_column_valid_o   = info_column_valid_q;
+  assign info_column_o         = info_column_index_q;
+  assign info_column_bits_o    = info_column_bits_q;
+  assign parity_column_valid_o = parity_column_valid_q;
+  assign parity_column_o       = parity_column_index_q;
+  assign parity_column_bits_o  = parity_column_bits_q;
+  assign last_o                = last_q;
+  assign seen_last_o           = seen_last_q || sort_last_q;
+
+  `JH_ASSERT_KNOWN(a_info_valid_known, clk_i, rst_ni, info_valid_o)
+  `JH_ASSERT_NEVER(a_info_overflow, clk_i, rst_ni,
+                   sort_valid_q && (info_count_q > INFO_W'(INFO_BITS)))
+
+endmodule
