@@ -28,7 +28,10 @@ rtl/jh_vit_early.sv
 rtl/jh_vit_gather.sv
 rtl/jh_vit_syndrome.sv
 rtl/jh_vit.sv
+rtl/jh_isched_pkg.sv
 rtl/jh_isched.sv
+rtl/jh_sbuf_entry.sv
+rtl/jh_sbuf_llr.sv
 rtl/jh_sbuf.sv
 rtl/jh_siso.sv
 rtl/jh_ldpc.sv

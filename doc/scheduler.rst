@@ -1,0 +1,389 @@
+Iteration scheduler
+===================
+
+The iteration scheduler (``jh_isched``) owns the three buffer pools of the
+sector buffer and decides, at fixed phase boundaries, which sector the SISO and
+the decoder work on. It keeps a sector table in tag order and hands sectors to
+the RS decoder in that order. Every rule below is exact to the clock, so you can
+reproduce the scheduler's timeline, iteration counts and exit reasons from the
+port activity alone.
+
+Clock numbering in this document is the cycle index of the rising edge at
+which a signal is sampled. An input pulse at cycle ``x`` is seen by a decision
+made at cycle ``d`` only when ``x < d``. An output decided at cycle ``d`` is
+asserted from cycle ``d + 1``.
+
+Build constants
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constant
+     - Large
+     - Small
+     - Proof
+     - Meaning
+   * - ``SISO_CLOCKS``
+     - 1,150
+     - 2,300
+     - 6
+     - padded length of a SISO pass
+   * - ``DEC_CLOCKS``
+     - 1,040
+     - 1,530
+     - 4
+     - padded length of a decoder pass, entry write included
+   * - ``GATE_CLOCKS``
+     - 4,480
+     - 8,960
+     - 24
+     - shortest time from one read gate rise to the next
+   * - ``DRAIN_CLOCKS``
+     - 960
+     - 960
+     - 4
+     - time the RS decoder needs to release a decision entry
+   * - ``ITER_SPAN``
+     - 2,304
+     - 4,604
+     - 16
+     - ``2 * (SISO_CLOCKS + 2)``, the longest time between two iteration ends
+   * - ``SLOT_STOP_AGE``
+     - 2,168
+     - 4,348
+     - 0
+     - ``GATE_CLOCKS - ITER_SPAN - 8``, floored at zero
+   * - ``ENTRY_STOP_AGE``
+     - 1,208
+     - 3,388
+     - 0
+     - ``SLOT_STOP_AGE - DRAIN_CLOCKS``, floored at zero
+   * - slots, LLR contexts, entries
+     - 6, 2, 8
+     - 6, 2, 8
+     - 2, 2, 2
+     -
+   * - sector table rows
+     - 16
+     - 16
+     - 4
+     -
+
+``GATE_CLOCKS`` is the 4,416 (8,832) clocks of the written codeword plus 64
+(128) clocks for the shortest preamble, marks and postamble that a parameter
+set may program.
+
+Owners
+------
+
+Every sample slot, LLR context and decision entry has exactly one owner code
+(``jh_owner_e``) at every clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Resource
+     - Owner sequence
+   * - Slot
+     - ``OWN_FREE``, ``OWN_FE`` at the read gate, ``OWN_SISO`` once the
+       sector has arrived and waits for or runs in the loop, ``OWN_FREE`` when
+       it leaves the loop or arrives clean
+   * - Entry
+     - ``OWN_FREE``, ``OWN_FE`` at the read gate, ``OWN_DEC`` while the sector
+       waits for or runs in the loop, ``OWN_RS`` when it leaves the loop or
+       arrives clean, ``OWN_FREE`` at ``entry_free_valid_i``
+   * - LLR context
+     - ``OWN_FREE``, then the unit that runs the sector's next pass
+       (``OWN_SISO`` or ``OWN_DEC``), ``OWN_FREE`` when the sector leaves the
+       loop
+
+``OWN_HELD`` is reserved for re-read combining and is never granted yet, so
+``held_valid_o`` stays low and ``release_held_i`` and ``rs_success_i`` are not
+used.
+
+Arrival
+-------
+
+At ``rd_start_i`` the scheduler appends a row to the sector table with the
+fields of ``rd_sector_i``. The lowest-numbered free slot and the
+lowest-numbered free entry are granted, as seen at that cycle. If both exist,
+``fe_store_o`` is asserted with ``fe_slot_o`` and ``fe_entry_o`` from the next
+cycle until the next ``rd_start_i``. If either is missing, ``fe_store_o`` is
+low, the row is complete at once with ``SC_OVERRUN`` and ``stored = 0``, and
+``EV_OVERRUN`` pulses.
+
+Every read gate must be followed by exactly one ``arrival_valid_i`` pulse,
+which belongs to the oldest read gate still without one. Two sectors can be in
+arrival at once because the Viterbi latency overlaps the next gate. A third
+``rd_start_i`` closes the oldest of them as aborted.
+
+At ``arrival_valid_i`` of a stored sector the first matching rule applies:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Action
+   * - ``arrival_aborted_i``
+     - slot and entry freed, row complete with ``SC_ABORTED`` and ``stored = 0``
+   * - ``arrival_sync_missed_i``
+     - slot and entry freed, row complete with ``SC_SYNC_MISSED`` and
+       ``stored = 0``
+   * - ``arrival_clean_i``
+     - slot freed, entry to ``OWN_RS``, row complete with ``EXIT_CLEAN`` and
+       zero iterations
+   * - otherwise
+     - the sector waits for the loop
+
+``arrival_secondary_i`` and ``arrival_asperity_i`` are kept in the row and
+passed on in the release. For a sector that was not stored the arrival pulse is
+consumed and ignored.
+
+The loop
+--------
+
+The loop runs in phases. A phase contains at most one SISO pass and at most one
+decoder pass. The two oldest sectors that have arrived and not yet left are
+the active pair, and each holds one LLR context for as long as it stays in the
+loop. Each active sector's next pass alternates between SISO and decoder,
+starting with the SISO. An outer iteration is one SISO pass followed by one
+decoder pass, and the iteration count is the number of decoder passes.
+
+The loop controller has three states.
+
+Open
+   At an open cycle ``o``, if fewer than two sectors are active and a sector is
+   waiting, the oldest waiting sector joins and takes the lower-numbered free
+   LLR context. Then the older active sector gets its next pass. The younger
+   active sector gets its next pass too if that pass is on the other unit, and
+   otherwise it sits out the phase. If no pass is issued, the controller stays
+   in open, so the first cycle at which a newly arrived sector can join is one
+   cycle after its ``arrival_valid_i``.
+
+Run
+   The commands are asserted from ``s = o + 1`` and held until their
+   ``*_ready_i``. The phase length ``P`` is ``SISO_CLOCKS`` when a SISO pass was
+   issued and ``DEC_CLOCKS`` otherwise. A unit must pulse ``*_done_i`` no later
+   than cycle ``s + P - 1``. The close cycle is ``c = s + P``, or one cycle after
+   the last done pulse if that is later.
+
+Close
+   At the close cycle the results are applied (below). The next open cycle is
+   ``c + 1``, so consecutive phases start ``P + 2`` clocks apart.
+
+A unit that finishes early changes nothing, because the phase waits for its
+padded length. This makes the timeline independent of the actual pass times.
+
+Commands
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``siso_cmd_o.slot``, ``llr_context``, ``pset``
+     - the sector's slot, context and parameter set
+   * - ``siso_cmd_o.iteration``
+     - decoder passes completed so far. At 0 the SISO must take its prior as
+       zero, because the context still holds the previous sector's values.
+   * - ``dec_cmd_o.llr_context``, ``entry``, ``pset``
+     - the sector's context, entry and parameter set
+   * - ``dec_cmd_o.iteration``
+     - decoder passes completed before this one
+   * - ``dec_cmd_o.first``
+     - 1 when ``iteration`` is 0
+   * - ``dec_cmd_o.final_pass``
+     - always 1
+
+Convergence is only known at the end of a decoder pass, and a forced stop is
+decided there too, so the decoder writes the hard decisions (and later the
+erasure map) into the entry after every pass, and ``DEC_CLOCKS`` includes that
+write. A sector that leaves the loop therefore finds its final info bits in its
+entry with no extra command. In a ping-pong phase the SISO pass is the longer
+one, so the write costs nothing there. ``DEC_CLOCKS`` covers the entry write
+at 64 bits a clock (528 clocks). A wider entry port would shorten it to the
+specification's 660 (1,320) clocks.
+
+Close rules
+-----------
+
+At a close cycle ``c`` the sector that ran a SISO pass moves its context to
+``OWN_DEC``. The sector that ran a decoder pass increments its iteration count
+to ``n`` and the first matching rule applies:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Condition
+     - Exit
+   * - converged
+     - ``dec_result_i.converged``
+     - ``EXIT_CONVERGED``
+   * - stalled
+     - ``dec_result_i.stalled``
+     - ``EXIT_STALLED``, ``EV_STALLED``
+   * - budget
+     - ``n >= budget``
+     - ``EXIT_STOPPED`` with ``budget_hit = 1``
+   * - forced stop
+     - the sector is the older active one, and either no slot is free and
+       ``age > SLOT_STOP_AGE``, or no entry is free and
+       ``age > ENTRY_STOP_AGE``
+     - ``EXIT_STOPPED``, ``EV_FORCED_STOP``
+   * - none
+     - otherwise
+     - the sector stays, context to ``OWN_SISO``
+
+The free counts are taken at cycle ``c`` before this close frees anything.
+``age`` is ``c - r``, where ``r`` is the cycle of the latest ``rd_start_i``
+before ``c``. It saturates at 32,767 and starts there after a reset or flush.
+
+A sector that leaves frees its slot and its LLR context and passes its entry to
+``OWN_RS``, and its row is complete with ``SC_OK`` and ``stored = 1``.
+
+Budget
+------
+
+With ``m`` the parameter set's ``max_iterations`` (taken as 1 when it is 0) and
+``h`` the smaller of the free slot and free entry counts at the close cycle, the
+budget is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Budget
+   * - the sector has ``extended`` set and is the only row in the table
+     - 15
+   * - the sector is the older active one
+     - ``m``
+   * - the younger active sector, ``h >= 2``
+     - ``m``
+   * - the younger active sector, ``h < 2``
+     - ``max(m / 2, 1)``, rounded down
+
+Forced stop
+-----------
+
+The next read gate can rise ``GATE_CLOCKS`` after the last one. If no slot is
+free at that time, the sector that arrives then overruns. The scheduler
+therefore stops the older active sector at the last of its iteration ends that
+lies before that time. At each of its iteration ends it checks whether one more
+iteration, which ends at most ``ITER_SPAN`` later, would still end before the
+next possible gate. If not, and no slot is free, it leaves now. A shortage that
+clears before the iteration end (a slot or entry freed by a clean arrival, a
+leaving sector or the RS decoder) cancels the stop, so the stop is a mark that
+is only acted on at an iteration end.
+
+When entries are short the stop comes ``DRAIN_CLOCKS`` earlier, so that the RS
+decoder can release the stopped sector's entry before the gate. The decision
+write is already part of the decoder pass. The younger active sector is never
+forced to stop, and its budget shrinks instead.
+
+Release
+-------
+
+When the oldest row of the table is complete, ``release_valid_o`` is asserted
+with ``release_o`` from that row (tag, LBA, parameter set, entry, ``stored``,
+code, exit reason, ``budget_hit``, iterations, the last ``unsatisfied`` count,
+secondary and asperity flags, ``reads = 1``). It stays asserted with the same
+value until ``release_ready_i``, and then the row is removed. A row that
+becomes complete at cycle ``d`` can be released from ``d + 1``.
+
+For every release with ``stored = 1`` the RS decoder must pulse
+``entry_free_valid_i`` with that entry exactly once, after its last read of
+the entry. Releases with ``stored = 0`` have no entry and get no free pulse.
+
+The table holds 16 rows (4 in the proof build). A read gate that finds it full
+cannot be recorded, and it is counted as an overrun with no release. With eight
+entries this needs eight or more unstored sectors waiting behind a read stream
+that is held back, which you must avoid.
+
+Flush
+-----
+
+``flush_i`` discards the sector table and returns every slot, context and entry
+to ``OWN_FREE`` on the next cycle. Pending commands are dropped, because the
+SISO, the decoder and the RS decoder take the same flush and close their own
+work. ``age`` returns to its saturated value.
+
+Properties
+----------
+
+The scheduler carries these properties as concurrent assertions, and the proof
+build checks their single-expression forms with SymbiYosys
+(``formal/isched``):
+
+* every slot, context and entry that is not free is named by exactly one live
+  sector (or, for an entry, by one released sector awaiting its free pulse),
+  its owner code matches that sector's state, and every free one is named by
+  none;
+* releases leave in tag order, once each, with ``stored = 1`` exactly when the
+  code is ``SC_OK`` and the code is one of ``SC_OK``, ``SC_OVERRUN``,
+  ``SC_SYNC_MISSED`` or ``SC_ABORTED``;
+* no sector runs more decoder passes than ``max(max_iterations, 1)`` unless it
+  has ``extended`` set;
+* with the harness below, a sector is released at most 80 clocks after the
+  previous release while any sector is in the table.
+
+The proof harness gives every parameter set a budget of 2 iterations, answers
+commands within 2 clocks, finishes passes within 6 clocks, sends each arrival
+within 4 clocks and returns each entry within 2 clocks of its release. The
+results are free inputs, and so are the read gates, arrival codes and flush.
+The same harness runs 200,000 random clocks in Verilator with the properties
+as concurrent assertions.
+
+The ``bmc`` task of ``formal/isched/isched.sby`` is a bounded proof of depth 12
+(smtbmc with bitwuzla, about one minute), which covers ownership and order for
+the first sectors but is too shallow to reach the progress bound. The
+``prove`` task (abc pdr, every property) and the ``ownership`` task (abc pdr,
+ownership alone) state the properties without a bound. Neither has converged
+yet, after 25 and 15 minutes.
+
+Sector buffer
+-------------
+
+The sector buffer (``jh_sbuf``) holds the pools that the scheduler grants.
+Every RAM word carries SECDED over each 64 data bits (``secded_check`` and
+``secded_decode`` of the shared package). A single error is corrected and
+pulses ``EV_SECDED_SINGLE``. A double error pulses ``EV_SECDED_DOUBLE``. In an
+entry it raises ``rs_read_error_o`` with that read, and in an LLR word the 64
+bits of that word read as zero.
+
+Each decision entry is two RAMs, so the three writers and the RS reader of
+different entries never meet. Index i of the RS port (128 bits) is word i of
+the entry. Info words 0 to 263 and erasure words 264 to 285 follow the RS
+decoder's address map. Indexes 0 to 255 sit in a 256-word RAM and 256 to 285
+in a 64-word RAM, both 144 bits wide. The writers deliver 64-bit words, and
+two of them (even index first, then the odd one) make one RAM word, so every
+writer must write each even word before its odd partner. Erasure words read
+as zero until the decoder writes them, counting from the Viterbi write of info
+word 0 of the next sector in that entry. An RS read answers exactly 2 clocks
+later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pool
+     - RAMs (words x bits)
+     - Ports
+   * - Decision entry
+     - per entry, 256 x 144 and 64 x 144
+     - Viterbi info words, decoder info and erasure words, RS reads
+   * - LLR context L_d
+     - per context, two banks of 69 x 2,304 (large) or 138 x 1,152 (small)
+     - decoder reads and writes, one column a clock each
+
+The decoder's read and write can meet in one bank in the same clock. The read
+goes first and the write waits in a queue of four. The queue drains in any
+clock in which its bank is not read, and it never needs to forward data,
+because the decoder reads a column only at its first touch in a pass and
+writes it at its last.
+
+The sample slots, the SISO side of the LLR contexts (prior reads and L_s
+writes through the write-combining port) and the re-read merge are not built
+yet. Until they are, ``siso_read_valid_o`` stays low, ``combine_done_o`` stays
+low and ``dec_extrinsic_o`` reads as zero.

@@ -1,0 +1,63 @@
+// Random run of the scheduler proof harness
+
+module tb_isched_formal;
+
+  localparam int unsigned CYCLES = 200000;
+
+  logic clk = 1'b0;
+  logic [12:0] stimulus;
+  int cycle = 0;
+  int releases = 0;
+
+  always #5 clk = ~clk;
+
+  jh_isched_formal harness (
+      .clk_i          (clk),
+      .flush_i        (stimulus[0]),
+      .start_i        (stimulus[1]),
+      .arrive_i       (stimulus[2]),
+      .arrive_kind_i  (stimulus[4:3]),
+      .siso_ready_i   (stimulus[5]),
+      .siso_finish_i  (stimulus[6]),
+      .dec_ready_i    (stimulus[7]),
+      .dec_finish_i   (stimulus[8]),
+      .converged_i    (stimulus[9]),
+      .stalled_i      (stimulus[10]),
+      .release_ready_i(stimulus[11]),
+      .free_now_i     (stimulus[12])
+  );
+
+  // Draw new inputs after each rising edge; flush is rare
+  always @(negedge clk) begin
+    stimulus <= 13'($urandom);
+    stimulus[0] <= ($urandom_range(4095, 0) == 0);
+    stimulus[1] <= ($urandom_range(7, 0) == 0);
+    stimulus[9] <= ($urandom_range(5, 0) == 0);
+    stimulus[10] <= ($urandom_range(15, 0) == 0);
+    cycle <= cycle + 1;
+  end
+
+  always @(posedge clk) begin
+    if (harness.release_valid && harness.release_ready) releases <= releases + 1;
+  end
+
+  initial begin
+    $display("[tb_isched_formal] %0d random cycles on the proof harness", CYCLES);
+    wait (cycle == CYCLES);
+    $display("[tb_isched_formal] %0d sectors released", releases);
+    if (releases < 100) begin
+      $display("0 passed, 1 failed");
+      $fatal(1, "too few releases");
+    end
+    $display("%0d passed, 0 failed", releases);
+    $finish;
+  end
+
+  // Watchdog
+  initial begin
+    #(64'd10 * 64'd400_000);
+    $display("0 passed, 1 failed");
+    $fatal(1, "watchdog");
+  end
+
+endmodule

@@ -1,0 +1,426 @@
+// Sector buffer testbench
+
+module tb_sbuf
+  import jh_pkg::*;
+#(
+    parameter jh_build_e BUILD = BUILD_LARGE,
+    localparam int unsigned L = lanes(BUILD),
+    localparam int unsigned S = siso_lanes(BUILD),
+    localparam int unsigned R = dec_rows(BUILD)
+);
+
+  localparam int unsigned INFO_WORDS = INFO_BITS / DATA_W;
+  localparam int unsigned ERASE_WORDS = 44;
+  localparam int unsigned READ_WORDS = 286;
+  localparam int unsigned COLUMNS = GROUPS * GROUP_BITS / R;
+  localparam int unsigned FLIP_ENTRY = 1;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  logic fe_store;
+  jh_entry_t fe_entry;
+  logic info_valid;
+  jh_index_t info_index;
+  logic [DATA_W-1:0] info_word;
+  logic dec_read;
+  jh_ctx_t dec_context;
+  jh_index_t dec_read_column;
+  logic dec_read_valid;
+  logic [R-1:0][LS_W-1:0] dec_extrinsic;
+  logic [R-1:0][LD_W-1:0] dec_message_sum;
+  logic dec_write;
+  jh_index_t dec_write_column;
+  logic [R-1:0][LD_W-1:0] dec_write_message_sum;
+  logic dec_entry_write;
+  jh_entry_t dec_entry;
+  jh_index_t dec_entry_index;
+  logic [DATA_W-1:0] dec_entry_word;
+  logic dec_erase_write;
+  jh_index_t dec_erase_index;
+  logic [DATA_W-1:0] dec_erase_word;
+  logic rs_read;
+  jh_entry_t rs_entry;
+  jh_index_t rs_read_index;
+  logic rs_read_valid;
+  logic [2*DATA_W-1:0] rs_read_data;
+  logic [2*DATA_W-1:0] rs_read_erase;
+  logic rs_read_error;
+  logic [EVENTS-1:0] events;
+  logic siso_read_valid;
+  logic [S-1:0][SUM_W-1:0] siso_sample;
+  logic [S-1:0][READ_COUNT_W-1:0] siso_count;
+  logic [S-1:0] siso_asperity;
+  logic [S-1:0] siso_hard;
+  logic [S-1:0][LS_W-1:0] siso_prior;
+  logic combine_done;
+
+  jh_sbuf #(
+      .BUILD(BUILD)
+  ) dut (
+      .clk_i                  (clk),
+      .rst_ni                 (rst_n),
+      .flush_i                (1'b0),
+      .fe_store_i             (fe_store),
+      .fe_slot_i              ('0),
+      .fe_entry_i             (fe_entry),
+      .window_start_i         (1'b0),
+      .sample_valid_i         (1'b0),
+      .sample_i               ('0),
+      .asperity_i             (1'b0),
+      .hard_valid_i           (1'b0),
+      .hard_bits_i            ('0),
+      .info_valid_i           (info_valid),
+      .info_index_i           (info_index),
+      .info_word_i            (info_word),
+      .siso_read_i            (1'b0),
+      .siso_slot_i            ('0),
+      .siso_context_i         ('0),
+      .siso_read_position_i   ('0),
+      .siso_read_valid_o      (siso_read_valid),
+      .siso_sample_o          (siso_sample),
+      .siso_count_o           (siso_count),
+      .siso_asperity_o        (siso_asperity),
+      .siso_hard_o            (siso_hard),
+      .siso_prior_o           (siso_prior),
+      .siso_write_i           (1'b0),
+      .siso_write_position_i  ('0),
+      .siso_write_hard_i      ('0),
+      .siso_write_extrinsic_i ('0),
+      .dec_read_i             (dec_read),
+      .dec_context_i          (dec_context),
+      .dec_read_column_i      (dec_read_column),
+      .dec_read_valid_o       (dec_read_valid),
+      .dec_extrinsic_o        (dec_extrinsic),
+      .dec_message_sum_o      (dec_message_sum),
+      .dec_write_i            (dec_write),
+      .dec_write_column_i     (dec_write_column),
+      .dec_write_message_sum_i(dec_write_message_sum),
+      .dec_entry_write_i      (dec_entry_write),
+      .dec_entry_i            (dec_entry),
+      .dec_entry_index_i      (dec_entry_index),
+      .dec_entry_word_i       (dec_entry_word),
+      .dec_erase_write_i      (dec_erase_write),
+      .dec_erase_index_i      (dec_erase_index),
+      .dec_erase_word_i       (dec_erase_word),
+      .rs_read_i              (rs_read),
+      .rs_entry_i             (rs_entry),
+      .rs_read_index_i        (rs_read_index),
+      .rs_read_valid_o        (rs_read_valid),
+      .rs_read_data_o         (rs_read_data),
+      .rs_read_erase_o        (rs_read_erase),
+      .rs_read_error_o        (rs_read_error),
+      .combine_valid_i        (1'b0),
+      .combine_source_i       ('0),
+      .combine_target_i       ('0),
+      .combine_done_o         (combine_done),
+      .events_o               (events)
+  );
+
+  // Reference contents
+  logic [DATA_W-1:0] entry_model[MAX_ENTRIES][INFO_WORDS + ERASE_WORDS];
+  logic [R*LD_W-1:0] llr_model[CONTEXTS][COLUMNS];
+
+  int passed = 0;
+  int failed = 0;
+  int singles = 0;
+  int doubles = 0;
+
+  task automatic check(input bit condition, input string message);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed < 20) $display("FAIL: %s", message);
+    end
+  endtask
+
+  always_ff @(posedge clk) begin
+    if (rst_n && events[EV_SECDED_SINGLE]) singles <= singles + 1;
+    if (rst_n && events[EV_SECDED_DOUBLE]) doubles <= doubles + 1;
+  end
+
+  task automatic idle();
+    fe_store <= 1'b0;
+    info_valid <= 1'b0;
+    dec_entry_write <= 1'b0;
+    dec_erase_write <= 1'b0;
+    rs_read <= 1'b0;
+    dec_read <= 1'b0;
+    dec_write <= 1'b0;
+  endtask
+
+  // Fill an entry through the Viterbi port, with gaps as at line rate
+  task automatic fill_from_viterbi(input int entry);
+    int gap;
+    fe_store <= 1'b1;
+    fe_entry <= jh_entry_t'(entry);
+    for (int word = 0; word < int'(INFO_WORDS); word++) begin
+      entry_model[entry][word] = {$urandom, $urandom};
+      info_valid <= 1'b1;
+      info_index <= jh_index_t'(word);
+      info_word  <= entry_model[entry][word];
+      @(negedge clk);
+      gap = $urandom_range(2, 0);
+      if (gap != 0 || word + 1 == int'(INFO_WORDS)) begin
+        info_valid <= 1'b0;
+        repeat (gap) @(negedge clk);
+      end
+    end
+    fe_store <= 1'b0;
+    for (int word = 0; word < int'(ERASE_WORDS); word++) begin
+      entry_model[entry][INFO_WORDS+word] = '0;
+    end
+  endtask
+
+  // Fill an entry through the decoder port, info then erasure words
+  task automatic fill_from_decoder(input int entry, input bit erasures);
+    dec_entry <= jh_entry_t'(entry);
+    for (int word = 0; word < int'(INFO_WORDS); word++) begin
+      entry_model[entry][word] = {$urandom, $urandom};
+      dec_entry_write <= 1'b1;
+      dec_entry_index <= jh_index_t'(word);
+      dec_entry_word  <= entry_model[entry][word];
+      @(negedge clk);
+    end
+    dec_entry_write <= 1'b0;
+    for (int word = 0; word < int'(ERASE_WORDS); word++) begin
+      entry_model[entry][INFO_WORDS+word] = erasures ? {$urandom, $urandom} : '0;
+      if (erasures) begin
+        dec_erase_write <= 1'b1;
+        dec_erase_index <= jh_index_t'(word);
+        dec_erase_word  <= entry_model[entry][INFO_WORDS+word];
+        @(negedge clk);
+      end
+    end
+    dec_erase_write <= 1'b0;
+    @(negedge clk);
+  endtask
+
+  // Read a whole entry at one index a clock and compare 2 clocks later
+  task automatic read_entry(input int entry, input bit expect_error, input int error_index);
+    int issued;
+    int received;
+    int index_queue[$];
+    issued   = 0;
+    received = 0;
+    while (received < int'(READ_WORDS)) begin
+      if (issued < int'(READ_WORDS)) begin
+        rs_read <= 1'b1;
+        rs_entry <= jh_entry_t'(entry);
+        rs_read_index <= jh_index_t'(issued);
+        index_queue.push_back(issued);
+        issued++;
+      end else begin
+        rs_read <= 1'b0;
+      end
+      @(negedge clk);
+      if (rs_read_valid) begin
+        int index;
+        logic [2*DATA_W-1:0] want;
+        index = index_queue.pop_front();
+        want  = {entry_model[entry][2*index+1], entry_model[entry][2*index]};
+        if (index < int'(INFO_WORDS / 2)) begin
+          check(rs_read_data == want && rs_read_erase == '0, $sformatf(
+                "entry %0d info word %0d", entry, index));
+        end else begin
+          check(rs_read_erase == want && rs_read_data == '0, $sformatf(
+                "entry %0d erasure word %0d", entry, index));
+        end
+        check(rs_read_error == (expect_error && index == error_index), $sformatf(
+              "entry %0d word %0d error flag %0b", entry, index, rs_read_error));
+        received++;
+      end
+    end
+    rs_read <= 1'b0;
+    @(negedge clk);
+  endtask
+
+  // Check the read latency on a lone read
+  task automatic check_latency();
+    rs_read <= 1'b1;
+    rs_entry <= '0;
+    rs_read_index <= '0;
+    @(negedge clk);
+    rs_read <= 1'b0;
+    check(!rs_read_valid, "entry read valid after one clock");
+    @(negedge clk);
+    check(rs_read_valid, "entry read valid after two clocks");
+    @(negedge clk);
+  endtask
+
+  // Write every L_d column of a context while reading the other context
+  task automatic llr_fill(input int context_index);
+    for (int column = 0; column < int'(COLUMNS); column++) begin
+      for (int lane = 0; lane < int'(R * LD_W / 32); lane++) begin
+        llr_model[context_index][column][32*lane+:32] = $urandom;
+      end
+      dec_write <= 1'b1;
+      dec_context <= jh_ctx_t'(context_index);
+      dec_write_column <= jh_index_t'(column);
+      dec_write_message_sum <= llr_model[context_index][column];
+      @(negedge clk);
+    end
+    dec_write <= 1'b0;
+    @(negedge clk);
+  endtask
+
+  // Read columns back; writes to other columns collide on purpose
+  task automatic llr_check(input int context_index, input int erased_column, input int erased_word);
+    int queue[$];
+    int issued;
+    int received;
+    issued   = 0;
+    received = 0;
+    while (received < int'(COLUMNS)) begin
+      logic read_now;
+      logic write_now;
+      int   column;
+      read_now = issued < int'(COLUMNS) && $urandom_range(2, 0) != 0;
+      write_now = 1'b0;
+      column = 0;
+      if (read_now) begin
+        dec_context <= jh_ctx_t'(context_index);
+        dec_read_column <= jh_index_t'(issued);
+        queue.push_back(issued);
+        issued++;
+        // Rewrite a column that has been read already, with the same value
+        if (issued > 3 && $urandom_range(1, 0) == 0) begin
+          write_now = 1'b1;
+          column = $urandom_range(issued - 2, 0);
+          dec_write_column <= jh_index_t'(column);
+          dec_write_message_sum <= llr_model[context_index][column];
+        end
+      end
+      dec_read  <= read_now;
+      dec_write <= write_now;
+      @(negedge clk);
+      if (dec_read_valid) begin
+        int column;
+        logic [R*LD_W-1:0] want;
+        column = queue.pop_front();
+        want   = llr_model[context_index][column];
+        if (column == erased_column) want[erased_word*64+:64] = '0;
+        check(dec_message_sum == want && dec_extrinsic == '0, $sformatf(
+              "context %0d column %0d", context_index, column));
+        received++;
+      end
+    end
+    dec_read  <= 1'b0;
+    dec_write <= 1'b0;
+    repeat (8) @(negedge clk);
+  endtask
+
+  initial begin
+    int single_before;
+    int double_before;
+    int main_address;
+    idle();
+    fe_entry = '0;
+    dec_entry = '0;
+    dec_context = '0;
+    $display("[tb_sbuf] build %0d, R %0d, %0d columns", BUILD, R, COLUMNS);
+    repeat (3) @(negedge clk);
+    rst_n <= 1'b1;
+    @(negedge clk);
+
+    // Round trips through both writers
+    $display("[tb_sbuf] entry round trips");
+    for (int entry = 0; entry < int'(entries(BUILD)); entry++) begin
+      if (entry % 2 == 0) fill_from_viterbi(entry);
+      else fill_from_decoder(entry, entry == 3);
+    end
+    check_latency();
+    for (int entry = 0; entry < int'(entries(BUILD)); entry++) begin
+      read_entry(entry, 1'b0, -1);
+    end
+    check(singles == 0 && doubles == 0, $sformatf(
+          "no SECDED event on clean reads (%0d, %0d)", singles, doubles));
+
+    // Single errors are corrected and counted
+    $display("[tb_sbuf] SECDED single errors");
+    single_before = singles;
+    main_address  = 17;
+    dut.u_entry.g_entry[FLIP_ENTRY].u_main.flip_bit(main_address, 5);
+    dut.u_entry.g_entry[FLIP_ENTRY].u_main.flip_bit(main_address + 1, 64 + 72 + 3);
+    dut.u_entry.g_entry[FLIP_ENTRY].u_tail.flip_bit(2, 70);
+    read_entry(FLIP_ENTRY, 1'b0, -1);
+    check(singles == single_before + 3, $sformatf("single events %0d", singles - single_before));
+
+    // A double error fails the sector
+    $display("[tb_sbuf] SECDED double errors");
+    double_before = doubles;
+    dut.u_entry.g_entry[FLIP_ENTRY].u_main.flip_bit(40, 72 + 10);
+    dut.u_entry.g_entry[FLIP_ENTRY].u_main.flip_bit(40, 72 + 20);
+    read_entry_partial(FLIP_ENTRY, 40);
+    check(doubles == double_before + 1, $sformatf("double events %0d", doubles - double_before));
+
+    // LLR contexts through the decoder port
+    $display("[tb_sbuf] LLR round trips");
+    llr_fill(0);
+    llr_fill(1);
+    llr_check(0, -1, 0);
+    llr_check(1, -1, 0);
+    single_before = singles;
+    dut.u_llr.g_context[1].g_bank[1].u_ld.flip_bit(3, 72 * 2 + 9);
+    llr_check(1, -1, 0);
+    check(singles == single_before + 1, "LLR single error counted");
+    double_before = doubles;
+    dut.u_llr.g_context[0].g_bank[0].u_ld.flip_bit(5, 72 * 4 + 1);
+    dut.u_llr.g_context[0].g_bank[0].u_ld.flip_bit(5, 72 * 4 + 2);
+    llr_check(0, 10, 4);
+    check(doubles == double_before + 1, "LLR double error counted");
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "sector buffer checks failed");
+    $finish;
+  end
+
+  // Only the word with the double error is flagged
+  task automatic read_entry_partial(input int entry, input int error_index);
+    int issued;
+    int received;
+    int index_queue[$];
+    issued   = 0;
+    received = 0;
+    while (received < int'(READ_WORDS)) begin
+      if (issued < int'(READ_WORDS)) begin
+        rs_read <= 1'b1;
+        rs_entry <= jh_entry_t'(entry);
+        rs_read_index <= jh_index_t'(issued);
+        index_queue.push_back(issued);
+        issued++;
+      end else begin
+        rs_read <= 1'b0;
+      end
+      @(negedge clk);
+      if (rs_read_valid) begin
+        int index;
+        index = index_queue.pop_front();
+        check(rs_read_error == (index == error_index), $sformatf(
+              "entry %0d word %0d error flag %0b", entry, index, rs_read_error));
+        if (index != error_index && index < int'(INFO_WORDS / 2)) begin
+          check(rs_read_data == {entry_model[entry][2*index+1], entry_model[entry][2*index]},
+                $sformatf("entry %0d word %0d beside the double error", entry, index));
+        end
+        if (index == error_index) begin
+          check(rs_read_data[DATA_W-1:0] == entry_model[entry][2*index],
+                "the clean half of the failing word");
+        end
+        received++;
+      end
+    end
+    rs_read <= 1'b0;
+    @(negedge clk);
+  endtask
+
+  // Watchdog
+  initial begin
+    #(64'd10 * 64'd400_000);
+    $display("watchdog expired");
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "watchdog");
+  end
+
+endmodule
