@@ -1,6 +1,7 @@
 rtl/jh_pkg.sv
 rtl/jh_code_main_pkg.sv
 rtl/jh_code_proof_pkg.sv
+rtl/jh_ldpc_table_pkg.sv
 rtl/jh_vit_pkg.sv
 rtl/jh_ram_sp.sv
 rtl/jh_sync.sv
@@ -34,6 +35,16 @@ rtl/jh_sbuf_entry.sv
 rtl/jh_sbuf_llr.sv
 rtl/jh_sbuf.sv
 rtl/jh_siso.sv
+rtl/jh_ldpc_rotate.sv
+rtl/jh_ldpc_cnu.sv
+rtl/jh_ldpc_msg.sv
+rtl/jh_ldpc_post.sv
+rtl/jh_ldpc_form.sv
+rtl/jh_ldpc_layer.sv
+rtl/jh_ldpc_finish.sv
+rtl/jh_ldpc_synd.sv
+rtl/jh_ldpc_decision.sv
+rtl/jh_ldpc_core.sv
 rtl/jh_ldpc.sv
 rtl/jh_rsdec.sv
 rtl/jh_rdc.sv

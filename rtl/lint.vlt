@@ -5,13 +5,11 @@ lint_off -rule UNUSEDPARAM -file "*/jh_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/jh_siso.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/jh_fe.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/jh_tr.sv"
-lint_off -rule UNUSEDSIGNAL -file "*/jh_ldpc.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/jh_rsdec.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/jh_regs.sv"
 lint_off -rule UNUSEDPARAM -file "*/jh_siso.sv"
 lint_off -rule UNUSEDPARAM -file "*/jh_fe.sv"
 lint_off -rule UNUSEDPARAM -file "*/jh_tr.sv"
-lint_off -rule UNUSEDPARAM -file "*/jh_ldpc.sv"
 lint_off -rule UNUSEDPARAM -file "*/jh_rsdec.sv"
 lint_off -rule UNUSEDPARAM -file "*/jh_regs.sv"
 // Combining inputs wait for the combining engine

@@ -1,0 +1,293 @@
+LDPC decoder
+============
+
+jh_ldpc is a layered offset min-sum decoder for the quasi-cyclic LDPC code of
+the generated code package. One command runs one decoder pass, which is one
+layered iteration over the MB block rows (layers) of the code for one sector.
+The sector's soft values live in one of the two LLR contexts of the sector
+buffer. The decoder keeps its own compressed check messages for each context,
+so a sector resumes where its previous pass stopped while the other sector of
+the active pair runs through the SISO.
+
+A pass processes one circulant (Z = 256 rows of one layer) per clock in the
+large build, so a pass reads 6 x 69 = 414 circulants. The small build reads
+the buffer 128 rows at a time and takes two clocks per circulant. The results
+of both builds are identical bit for bit.
+
+Code and schedule
+-----------------
+
+The code tables come from the generated package (jh_code_main_pkg, or
+jh_code_proof_pkg for the proof core). Layer l (0 to MB-1) consists of the
+entries j = 0 to DC-1 of ``LAYER_COL[l]`` and ``LAYER_SHIFT[l]``, in that
+order. Entries with ``LAYER_VALID = 0`` are skipped and take no time.
+
+Check row r of layer l and entry j (column c, shift s) connect to bit
+(r + s) mod Z of block column c. This is the circulant convention
+(P^s x)[r] = x[(r + s) mod Z] of the code package. Bit z of block column c is
+codeword bit Z*c + z.
+
+A column is touched once in each of its layers (three in the product code). Its first touch in a
+pass is the entry with ``LAYER_FIRST = 1`` and its last touch the entry with
+``LAYER_LAST = 1``.
+
+Number formats
+--------------
+
+Every value is a two's complement integer. A positive LLR means bit 0 and a
+negative one means bit 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Name
+     - Bits
+     - Range
+   * - SISO extrinsic
+     - L_s
+     - 6 (LS_W)
+     - -32 to +31
+   * - Sum of a column's check messages
+     - L_d
+     - 8 (LD_W)
+     - -128 to +127 on read, -127 to +127 on write
+   * - Posterior
+     - P
+     - 9 (POST_W)
+     - -255 to +255
+   * - Variable-to-check value
+     - Q
+     - 9
+     - -255 to +255
+   * - Check message
+     - R
+     - 6 (MSG_W)
+     - -31 to +31
+
+Saturation is symmetric. sat9(x) clamps x to -255 to +255 and sat8(x) clamps
+x to -127 to +127. Nothing is rounded, because every step is an addition, a
+subtraction or a comparison.
+
+In normal operation no saturation ever takes effect. L_d is always the exact
+sum of the column's three stored messages, so |P| <= 31 + 93 and |Q| <= 31 +
+62 at every step. The clamps only bound values that a corrupted buffer word
+could produce.
+
+Pass arithmetic
+---------------
+
+The stored message of check row r, layer l and entry j is R(l, r, j). When the
+command has ``first = 1`` every stored message of the context is taken as 0,
+and so is the L_d that the buffer returns. (The buffer holds zeros before the
+first pass. The decoder does not depend on that.)
+
+For each layer l in order 0 to MB-1:
+
+1. For every valid entry j (column c, shift s) and every row r, form the
+   column value x = P(c, (r + s) mod Z). If this entry is the column's first
+   touch, P(c, z) is first set to L_s(c, z) + L_d(c, z) for every z, with L_d
+   read as 0 when ``first = 1``.
+2. Q(r, j) = sat9(x - R(l, r, j)).
+3. For every row r, over the valid entries of the layer:
+
+   * m1 = the smallest |Q(r, j)|, and i = the smallest j at which it occurs;
+   * m2 = the smallest |Q(r, k)| over the valid k other than i (so m2 = m1 on
+     a tie);
+   * S = the exclusive OR of the signs of Q(r, j), where a sign is 1 when
+     Q < 0 and 0 when Q >= 0.
+
+4. With the offset o = ``psets_i[cmd.pset].min_sum_offset`` (0 to 7),
+   M1 = min(max(m1 - o, 0), 31) and M2 = min(max(m2 - o, 0), 31).
+5. The new message of entry j is R'(l, r, j) = +M or -M, with M = M2 when
+   j = i and M1 otherwise. It is negative when the sign of Q(r, j) differs
+   from S. A zero magnitude gives 0 whatever the sign.
+6. P(c, (r + s) mod Z) = sat9(Q(r, j) + R'(l, r, j)) for every valid entry,
+   and R(l, r, j) = R'(l, r, j) is stored.
+7. At a column's last touch, the buffer receives
+   L_d(c, z) = sat8(P(c, z) - L_s(c, z)) for every z, where L_s is the value
+   read at the first touch of the same pass.
+
+All entries of a layer read P before any of them writes it, which is exact
+because a layer touches a column at most once. The decoder stalls where the
+hardware would otherwise read a posterior before the previous layer has
+written it, so stalls change the pass length and never the values.
+
+Note that a message sum past the SISO's range comes out right. A column with
+three messages of +18 stores L_d = +54. With a new L_s = -20 its first touch
+gives P = +34, and the layer that holds one of the +18 messages forms
+Q = +16.
+
+Hard decisions and convergence
+------------------------------
+
+After the pass, the hard decision of codeword bit Z*c + z is 1 when the final
+P(c, z) < 0 and 0 otherwise. These decisions are exactly the ones written to
+the decision entry.
+
+The syndrome bit of row r in layer l is the exclusive OR, over the valid
+entries j of the layer, of the hard decision of bit (r + s_j) mod Z of column
+c_j. The pass result is reported as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field of ``result_o``
+     - Value
+   * - ``unsatisfied``
+     - number of syndrome bits equal to 1, saturating at 2,047
+   * - ``converged``
+     - 1 exactly when every syndrome bit is 0
+   * - ``stalled``
+     - always 0 (stall detection is not built yet)
+
+Decision entry write
+--------------------
+
+The decoder writes the sector's info bits into decision entry ``cmd.entry``
+after a pass whose command has ``final_pass = 1`` and also after a pass that
+converged, whatever ``final_pass`` says. The scheduler therefore needs no
+extra command for a sector that leaves because it converged. The entry is
+complete when ``done_o`` is asserted.
+
+The write is 528 words of 64 bits, one per clock on consecutive clocks, with
+``entry_index_o`` = w from 0 to 527. Bit b of word w is the hard decision of
+info bit 64w + b, which is bit 64w + b of the codeword. Parity bits are not
+written. The erasure map is not built yet, so ``erase_write_o`` stays low.
+
+Interface
+---------
+
+``cmd_ready_o`` is high only when the decoder is idle, so commands run one at
+a time. The decoder ignores ``cmd.iteration``. ``done_o`` is a one-clock pulse that ends every accepted command
+exactly once, after the last L_d write and the entry write, if any.
+``result_o`` is valid with ``done_o`` and holds until the next ``done_o``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Use
+   * - ``read_o``, ``context_o``, ``read_column_o``
+     - read L_s and L_d of context ``cmd.llr_context``
+   * - ``read_valid_i``, ``extrinsic_i``, ``message_sum_i``
+     - the answer, exactly 2 clocks after ``read_o``
+   * - ``write_o``, ``write_column_o``, ``write_message_sum_o``
+     - write the new L_d of the same context
+   * - ``entry_write_o``, ``entry_o``, ``entry_index_o``, ``entry_word_o``
+     - final info bits into the decision entry
+
+In the large build every access carries R = 256 rows, and the column index is
+the block column c (0 to 137). In the small build R = 128 and the index is
+2c + h, where half h = 0 holds rows 0 to 127 of the block column and h = 1
+rows 128 to 255. Lane k of ``extrinsic_i``, ``message_sum_i`` and
+``write_message_sum_o`` is bit hR + k of the block column. The decoder reads
+a column once per pass (at its first touch) and writes it once (at its last
+touch). It may read one column and write another in the same clock.
+
+Timing
+------
+
+A pass has a fixed length, because it depends only on the code tables and
+never on the data. ``done_o`` is asserted the following number of clocks
+after the clock in which the command is accepted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Circulant reads
+     - No entry write
+     - ``final_pass = 1``
+     - Converged, ``final_pass = 0``
+     - Budget of the specification
+   * - Large
+     - 414
+     - 507
+     - 1,028
+     - 1,037
+     - 520, plus 140 for the entry write
+   * - Small
+     - 828
+     - 990
+     - 1,510
+     - 1,520
+     - 1,040, plus the entry write
+
+The entry write of a final pass starts as soon as the last decisions are
+stored. After a pass without ``final_pass`` it starts once the syndrome shows
+convergence, which is 9 or 10 clocks later.
+
+Note that the entry write does not fit in 140 clocks. At 64 bits a clock it
+takes 528 clocks. A 256-bit entry port would take 132.
+
+A posterior is written back 79 clocks after it is read in the large build
+(148 in the small one). A column whose next touch comes sooner waits for the
+write, and the clocks it waits are counted as stalls. The generated schedule
+keeps every column at least 93 circulants apart between its touches, so no
+pass of either build stalls.
+
+Implementation
+--------------
+
+The decoder reads one circulant a clock, rotates it to check-row order, and
+subtracts the stored messages. The check-node unit keeps both minima, the
+index and the sign parity of every row while the layer streams through. Each
+layer's values wait in a layer buffer until its check nodes finish. They are
+then read back in the same order, the new messages are added, and the result
+is rotated back to column order. The posterior goes to the posterior store,
+or at the column's last touch L_d goes to the buffer and the hard decisions
+go to the decision store and the syndrome.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Organization (large build)
+     - Bits
+   * - Posterior store
+     - 2 banks of 138 words of 256 x (9 + 6) bits
+     - 1,060 k
+   * - Layer buffer
+     - 2 banks of 69 words of 256 x (9 + 6) bits
+     - 530 k
+   * - Edge signs
+     - 3 banks of 276 words of 256 bits
+     - 212 k
+   * - Layer records
+     - 12 words of 256 x 17 bits
+     - 52 k
+   * - Decision store
+     - 132 words of 256 bits
+     - 34 k
+
+The posterior store needs one read and one write every clock. It is built
+from two single-port banks, and a 138-bit table records which bank holds each
+column's latest value. A write goes to the bank that is not being read. The
+layer buffer alternates banks between even and odd layers, and the sign
+store uses three banks so that a layer's late writes never meet the reads of
+the next two layers.
+
+The small build keeps the same datapath of 256 rows and takes two clocks per
+circulant, gathering or splitting the halves at the buffer port.
+
+Flush
+-----
+
+``flush_i`` abandons the command in progress within one clock, with no
+``done_o``, and returns the decoder to idle. The stored check messages of
+both contexts are undefined afterwards, so the next pass of every sector must
+have ``first = 1``.
+
+Proof
+-----
+
+The proof core is the same RTL built on the proof code (Z = 8, four block
+columns, two layers). Its harness keeps its own copy of every decision the
+core stores, recomputes the syndrome from the code table, and asserts at every
+``done_o`` that ``converged`` is set only when that syndrome is zero. It also
+asserts that every entry word equals the copied info bits. The bounded proof
+runs to depth 46, which holds a complete pass from reset with its entry write.
+The stored check messages start from arbitrary values and the buffer answers
+with arbitrary values, so this one pass stands for any pass. The same two
+properties run as concurrent assertions in Verilator on 400 random passes.

@@ -1,0 +1,333 @@
+// Decoder unit testbench
+
+module tb_ldpc;
+  import jh_pkg::*;
+
+  parameter int unsigned BUILD_SEL = 0;
+  parameter int unsigned PASS_BUDGET = 520;
+
+  localparam jh_build_e BUILD = jh_build_e'(BUILD_SEL);
+  localparam int unsigned R = dec_rows(BUILD);
+  localparam int unsigned Z = jh_code_main_pkg::Z;
+  localparam int unsigned NB = jh_code_main_pkg::NB;
+  localparam int unsigned HALVES = Z / R;
+  localparam int unsigned BITS = Z * NB;
+  localparam int unsigned ENTRY_WORDS = INFO_BITS / DATA_W;
+  localparam int unsigned MAX_COMMANDS = 24;
+  localparam int unsigned MAX_IMAGES = 16;
+  localparam int unsigned MAX_ENTRY_PASSES = 16;
+  localparam int unsigned WATCHDOG = 400000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic flush = 1'b0;
+
+  always #5 clk = ~clk;
+
+  // Device under test
+  jh_pset_t                              psets             [PSETS];
+  logic                                  cmd_valid = 1'b0;
+  logic                                  cmd_ready;
+  jh_dec_cmd_t                           cmd = '0;
+  logic                                  done;
+  jh_dec_result_t                        result;
+  logic                                  read;
+  jh_ctx_t                               read_context;
+  jh_index_t                             read_column;
+  logic                                  read_valid;
+  logic           [     R-1:0][LS_W-1:0] extrinsic;
+  logic           [     R-1:0][LD_W-1:0] message_sum;
+  logic                                  write;
+  jh_index_t                             write_column;
+  logic           [     R-1:0][LD_W-1:0] write_message_sum;
+  logic                                  entry_write;
+  jh_entry_t                             entry;
+  jh_index_t                             entry_index;
+  logic           [DATA_W-1:0]           entry_word;
+  logic                                  erase_write;
+  jh_index_t                             erase_index;
+  logic           [DATA_W-1:0]           erase_word;
+
+  jh_ldpc #(
+      .BUILD(BUILD)
+  ) dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .flush_i            (flush),
+      .psets_i            (psets),
+      .cmd_valid_i        (cmd_valid),
+      .cmd_ready_o        (cmd_ready),
+      .cmd_i              (cmd),
+      .done_o             (done),
+      .result_o           (result),
+      .read_o             (read),
+      .context_o          (read_context),
+      .read_column_o      (read_column),
+      .read_valid_i       (read_valid),
+      .extrinsic_i        (extrinsic),
+      .message_sum_i      (message_sum),
+      .write_o            (write),
+      .write_column_o     (write_column),
+      .write_message_sum_o(write_message_sum),
+      .entry_write_o      (entry_write),
+      .entry_o            (entry),
+      .entry_index_o      (entry_index),
+      .entry_word_o       (entry_word),
+      .erase_write_o      (erase_write),
+      .erase_index_o      (erase_index),
+      .erase_word_o       (erase_word)
+  );
+
+  // Scenario files
+  logic        [31:0] commands            [                  MAX_COMMANDS];
+  logic        [31:0] expected            [                  MAX_COMMANDS];
+  logic        [ 7:0] images              [             MAX_IMAGES * BITS];
+  logic        [ 7:0] expected_sums       [           MAX_COMMANDS * BITS];
+  logic        [63:0] expected_words      [MAX_ENTRY_PASSES * ENTRY_WORDS];
+  int unsigned        command_count;
+  int                 out_file;
+
+  // Buffer model of the decoder port
+  logic        [ 7:0] extrinsic_mem       [                      CONTEXTS] [BITS];
+  logic        [ 7:0] sum_mem             [                      CONTEXTS] [BITS];
+  jh_ctx_t            active_context;
+  logic        [ 1:0] read_pipe;
+  jh_ctx_t            read_context_pipe   [                             2];
+  jh_index_t          read_column_pipe    [                             2];
+  int unsigned        column_writes;
+  int unsigned        entry_writes;
+  int unsigned        entry_errors;
+  int unsigned        entry_expected_base;
+  logic               entry_expected;
+  int unsigned        done_count;
+
+  always_ff @(posedge clk) begin
+    read_pipe            <= {read_pipe[0], read};
+    read_context_pipe[0] <= read_context;
+    read_context_pipe[1] <= read_context_pipe[0];
+    read_column_pipe[0]  <= read_column;
+    read_column_pipe[1]  <= read_column_pipe[0];
+  end
+
+  assign read_valid = read_pipe[1];
+
+  always_comb begin
+    for (int unsigned row = 0; row < R; row++) begin
+      int unsigned bit_index;
+      bit_index = int'(read_column_pipe[1]) * R + row;
+      extrinsic[row] = extrinsic_mem[read_context_pipe[1]][bit_index][LS_W-1:0];
+      message_sum[row] = sum_mem[read_context_pipe[1]][bit_index];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (write) begin
+      for (int unsigned row = 0; row < R; row++) begin
+        sum_mem[active_context][int'(write_column)*R+row] = write_message_sum[row];
+      end
+      column_writes++;
+    end
+    if (entry_write) begin
+      if (!entry_expected || entry_index != jh_index_t'(entry_writes) ||
+          entry != cmd.entry ||
+          entry_word != expected_words[entry_expected_base + entry_writes]) begin
+        entry_errors++;
+      end
+      entry_writes++;
+    end
+    if (done) begin
+      done_count++;
+    end
+  end
+
+  // Checks and counts
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+  int unsigned cycles = 0;
+
+  task automatic check(input bit condition, input string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL: %s", what);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    cycles++;
+    if (cycles > WATCHDOG) begin
+      $display("FAIL: watchdog after %0d cycles", cycles);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog");
+    end
+    if (erase_write) begin
+      failed++;
+      $display("FAIL: erasure write while the map is not built");
+    end
+  end
+
+  function automatic logic [31:0] fold(logic [31:0] hash, logic [31:0] value);
+    return (hash * 32'd16777619) ^ value;
+  endfunction
+
+  // Run one command of the scenario
+  task automatic run_command(input int unsigned number);
+    logic        [31:0] word;
+    logic        [31:0] want;
+    int unsigned        image;
+    int unsigned        start;
+    int unsigned        clocks;
+    int unsigned        mismatches;
+    int unsigned        stalls;
+    logic        [31:0] sum_hash;
+    logic               abort;
+    int unsigned        abort_delay;
+    word = commands[number];
+    want = expected[number];
+    image = int'(word[15:8]);
+    abort = word[16];
+    abort_delay = int'(word[31:17]);
+
+    // Load the extrinsic image and scramble L_d before a first pass
+    active_context = jh_ctx_t'(word[0]);
+    for (int unsigned index = 0; index < BITS; index++) begin
+      extrinsic_mem[active_context][index] = images[image*BITS+index];
+      if (word[1]) begin
+        sum_mem[active_context][index] = 8'($urandom);
+      end
+    end
+    column_writes = 0;
+    entry_writes = 0;
+    entry_errors = 0;
+    done_count = 0;
+    entry_expected = want[12];
+
+    // Drive on the falling edge to stay clear of the sampling edge
+    @(negedge clk);
+    cmd_valid = 1'b1;
+    cmd.llr_context = jh_ctx_t'(word[0]);
+    cmd.first = word[1];
+    cmd.final_pass = word[2];
+    cmd.pset = jh_pset_id_t'(word[4:3]);
+    cmd.entry = jh_entry_t'(word[7:5]);
+    cmd.iteration = jh_iter_t'(number);
+    while (!cmd_ready) @(negedge clk);
+    @(posedge clk);
+    start = cycles;
+    @(negedge clk);
+    cmd_valid = 1'b0;
+
+    if (abort) begin
+      repeat (abort_delay) @(negedge clk);
+      flush = 1'b1;
+      @(negedge clk);
+      flush = 1'b0;
+      repeat (600) @(negedge clk);
+      check(done_count == 0, $sformatf("command %0d: no done after flush", number));
+      check(cmd_ready, $sformatf("command %0d: idle after flush", number));
+      $display("[tb] command %0d flushed after %0d clocks", number, abort_delay);
+      $fwrite(out_file, "command %0d flushed\n", number);
+      return;
+    end
+
+    do @(negedge clk); while (!done);
+    clocks = cycles - start;
+    stalls = int'(dut.u_core.stalls_o);
+    repeat (4) @(negedge clk);
+
+    // Compare the pass result and every message sum
+    check(result.converged == want[11] && result.unsatisfied == want[10:0] && !result.stalled,
+          $sformatf(
+          "command %0d: result converged %0d unsatisfied %0d, expected %0d %0d",
+          number,
+          result.converged,
+          result.unsatisfied,
+          want[11],
+          want[10:0]
+          ));
+    check(done_count == 1, $sformatf("command %0d: %0d done pulses", number, done_count));
+    check(column_writes == NB * HALVES, $sformatf(
+          "command %0d: %0d column writes", number, column_writes));
+    mismatches = 0;
+    sum_hash   = 32'h811c9dc5;
+    for (int unsigned index = 0; index < BITS; index++) begin
+      if (sum_mem[active_context][index] != expected_sums[number*BITS+index]) begin
+        if (mismatches < 4) begin
+          $display("  L_d of bit %0d is %0d, expected %0d", index,
+                   $signed(sum_mem[active_context][index]), $signed(
+                                                                expected_sums[number*BITS+index]));
+        end
+        mismatches++;
+      end
+      sum_hash = fold(sum_hash, 32'(sum_mem[active_context][index]));
+    end
+    check(mismatches == 0, $sformatf("command %0d: %0d L_d mismatches", number, mismatches));
+    if (want[12]) begin
+      check(entry_writes == ENTRY_WORDS && entry_errors == 0, $sformatf(
+            "command %0d: %0d entry words, %0d wrong", number, entry_writes, entry_errors));
+      entry_expected_base += ENTRY_WORDS;
+    end else begin
+      check(entry_writes == 0, $sformatf("command %0d: unexpected entry write", number));
+      check(clocks <= PASS_BUDGET, $sformatf(
+            "command %0d: pass took %0d clocks, budget %0d", number, clocks, PASS_BUDGET));
+    end
+
+    $display(
+        "[tb] command %0d context %0d first %0d final %0d: converged %0d unsatisfied %0d, %0d clocks, %0d stalls, %0d entry words",
+        number, word[0], word[1], word[2], result.converged, result.unsatisfied, clocks, stalls,
+        entry_writes);
+    $fwrite(out_file,
+            "command %0d converged %0d unsatisfied %0d sums %08x entry %0d clocks %0d stalls %0d\n",
+            number, result.converged, result.unsatisfied, sum_hash, entry_writes, clocks, stalls);
+  endtask
+
+  initial begin
+    string folder;
+    string out_name;
+    if (!$value$plusargs("cases=%s", folder)) begin
+      $display("FAIL: no +cases folder");
+      $display("0 passed, 1 failed");
+      $fatal(1, "no cases");
+    end
+    if (!$value$plusargs("out=%s", out_name)) begin
+      out_name = {folder, "/observed.txt"};
+    end
+    $readmemh({folder, "/commands.hex"}, commands);
+    $readmemh({folder, "/expected.hex"}, expected);
+    $readmemh({folder, "/images.hex"}, images);
+    $readmemh({folder, "/sums.hex"}, expected_sums);
+    $readmemh({folder, "/entry.hex"}, expected_words);
+    if (!$value$plusargs("commands=%d", command_count)) begin
+      command_count = 0;
+    end
+    out_file = $fopen(out_name, "w");
+    entry_expected_base = 0;
+
+    // Give each parameter set its own offset
+    for (int unsigned index = 0; index < PSETS; index++) begin
+      psets[index] = '0;
+    end
+    psets[0].min_sum_offset = 3'd1;
+    psets[1].min_sum_offset = 3'd2;
+    psets[2].min_sum_offset = 3'd0;
+    psets[3].min_sum_offset = 3'd3;
+
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(negedge clk);
+
+    $display("[tb] build %0d, %0d rows a clock, %0d commands", BUILD_SEL, R, command_count);
+    for (int unsigned number = 0; number < command_count; number++) begin
+      run_command(number);
+    end
+
+    $fclose(out_file);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "decoder test failed");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,169 @@
+// Decoder convergence checker
+
+module jh_ldpc_dec_proof
+  import jh_pkg::*;
+#(
+    localparam int unsigned Z  = jh_code_proof_pkg::Z,
+    localparam int unsigned MB = jh_code_proof_pkg::MB,
+    localparam int unsigned NB = jh_code_proof_pkg::NB,
+    localparam int unsigned KB = jh_code_proof_pkg::KB,
+    localparam int unsigned DC = jh_code_proof_pkg::DC
+) (
+    input  logic                          clk_i,
+    // The flops take this reset asynchronously and the assertions sample it
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                          rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                          flush_i,
+    input  logic        [  2:0]           offset_i,
+    input  logic                          cmd_valid_i,
+    input  jh_dec_cmd_t                   cmd_i,
+    input  logic        [Z-1:0][LS_W-1:0] extrinsic_i,
+    input  logic        [Z-1:0][LD_W-1:0] message_sum_i,
+    output logic                          done_o,
+    output logic                          converged_o
+);
+
+  `include "jh_assert.svh"
+
+  localparam int unsigned COL_W = $clog2(NB);
+
+  typedef logic [Z-1:0] block_t;
+
+  jh_pset_t                              psets             [PSETS];
+  // Ports the proof does not look at
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                  cmd_ready;
+  jh_dec_result_t                        result;
+  logic                                  read;
+  jh_ctx_t                               read_context;
+  jh_index_t                             read_column;
+  logic           [       1:0]           read_pipe_q;
+  logic                                  write;
+  jh_index_t                             write_column;
+  logic           [     Z-1:0][LD_W-1:0] write_message_sum;
+  logic                                  entry_write;
+  jh_entry_t                             entry;
+  jh_index_t                             entry_index;
+  logic           [DATA_W-1:0]           entry_word;
+  logic                                  decision_write;
+  logic           [ COL_W-1:0]           decision_column;
+  block_t                                decision_bits;
+  logic           [    MB-1:0][   Z-1:0] core_syndrome;
+  logic           [      15:0]           stalls;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int unsigned index = 0; index < PSETS; index++) begin
+      psets[index] = '0;
+      psets[index].min_sum_offset = offset_i;
+    end
+  end
+
+  // Answer every buffer read two clocks later
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_pipe_q <= '0;
+    end else begin
+      read_pipe_q <= {read_pipe_q[0], read};
+    end
+  end
+
+  jh_ldpc_core #(
+      .PROOF(1'b1),
+      .ROWS (Z)
+  ) u_core (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .flush_i            (flush_i),
+      .psets_i            (psets),
+      .cmd_valid_i        (cmd_valid_i),
+      .cmd_ready_o        (cmd_ready),
+      .cmd_i              (cmd_i),
+      .done_o             (done_o),
+      .result_o           (result),
+      .read_o             (read),
+      .context_o          (read_context),
+      .read_column_o      (read_column),
+      .read_valid_i       (read_pipe_q[1]),
+      .extrinsic_i        (extrinsic_i),
+      .message_sum_i      (message_sum_i),
+      .write_o            (write),
+      .write_column_o     (write_column),
+      .write_message_sum_o(write_message_sum),
+      .entry_write_o      (entry_write),
+      .entry_o            (entry),
+      .entry_index_o      (entry_index),
+      .entry_word_o       (entry_word),
+      .decision_write_o   (decision_write),
+      .decision_column_o  (decision_column),
+      .decision_bits_o    (decision_bits),
+      .syndrome_o         (core_syndrome),
+      .stalls_o           (stalls)
+  );
+
+  assign converged_o = result.converged;
+
+  // Keep a copy of every released decision
+  block_t [NB-1:0] released_q;
+
+  always_ff @(posedge clk_i) begin
+    if (decision_write) begin
+      released_q[decision_column] <= decision_bits;
+    end
+  end
+
+  // Recompute the syndrome from the code table
+  function automatic block_t align(block_t bits, int unsigned shift);
+    block_t result_bits;
+    for (int unsigned row = 0; row < Z; row++) begin
+      result_bits[row] = bits[(row+shift)%Z];
+    end
+    return result_bits;
+  endfunction
+
+  logic [MB-1:0][Z-1:0] syndrome;
+  logic [DATA_W-1:0]    info_word;
+
+  always_comb begin
+    syndrome = '0;
+    for (int unsigned layer = 0; layer < MB; layer++) begin
+      for (int unsigned position = 0; position < DC; position++) begin
+        if (jh_code_proof_pkg::LAYER_VALID[layer][position]) begin
+          syndrome[layer] ^= align(
+              released_q[jh_code_proof_pkg::LAYER_COL[layer][position]],
+              int'(jh_code_proof_pkg::LAYER_SHIFT[layer][position])
+          );
+        end
+      end
+    end
+    info_word = DATA_W'(released_q[KB-1:0]);
+  end
+
+`ifdef FORMAL
+  // Hold reset in the first clock
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_q) begin
+      assume (!rst_ni);
+    end
+    if (started_q && rst_ni) begin
+      assert (!(done_o && result.converged) || syndrome == '0);
+      assert (!entry_write || entry_word == info_word);
+    end
+    if (started_q && rst_ni) begin
+      cover (done_o && result.converged);
+      cover (done_o && !result.converged);
+    end
+  end
+`endif
+
+  `JH_ASSERT(proof_converged_zero, clk_i, rst_ni, !(done_o && result.converged) || syndrome == '0)
+  `JH_ASSERT(proof_entry_released, clk_i, rst_ni, !entry_write || entry_word == info_word)
+
+endmodule

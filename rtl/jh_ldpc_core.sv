@@ -1,0 +1,755 @@
+// Layered min-sum decoder core
+
+module jh_ldpc_core
+  import jh_pkg::*;
+  import jh_ldpc_table_pkg::*;
+#(
+    parameter bit PROOF = 1'b0,
+    parameter int unsigned ROWS = 256,
+    localparam int unsigned Z = code_z(PROOF),
+    localparam int unsigned NB = code_nb(PROOF),
+    localparam int unsigned MB = code_mb(PROOF),
+    localparam int unsigned COL_W = (NB > 1) ? $clog2(NB) : 1,
+    localparam int unsigned UNSAT_W = 11,
+    localparam int unsigned STALL_W = 16
+) (
+    input logic     clk_i,
+    input logic     rst_ni,
+    input logic     flush_i,
+    input jh_pset_t psets_i[PSETS],
+
+    // Pass command
+    input  logic           cmd_valid_i,
+    output logic           cmd_ready_o,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The iteration number does not change the arithmetic
+    input  jh_dec_cmd_t    cmd_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic           done_o,
+    output jh_dec_result_t result_o,
+
+    // LLR contexts
+    output logic                           read_o,
+    output jh_ctx_t                        context_o,
+    output jh_index_t                      read_column_o,
+    input  logic                           read_valid_i,
+    input  logic      [ROWS-1:0][LS_W-1:0] extrinsic_i,
+    input  logic      [ROWS-1:0][LD_W-1:0] message_sum_i,
+    output logic                           write_o,
+    output jh_index_t                      write_column_o,
+    output logic      [ROWS-1:0][LD_W-1:0] write_message_sum_o,
+
+    // Decision entry
+    output logic                   entry_write_o,
+    output jh_entry_t              entry_o,
+    output jh_index_t              entry_index_o,
+    output logic      [DATA_W-1:0] entry_word_o,
+
+    // Observation
+    output logic                      decision_write_o,
+    output logic [  COL_W-1:0]        decision_column_o,
+    output logic [      Z-1:0]        decision_bits_o,
+    output logic [     MB-1:0][Z-1:0] syndrome_o,
+    output logic [STALL_W-1:0]        stalls_o
+);
+
+  `include "jh_assert.svh"
+
+  // Sizes
+  localparam int unsigned DC = code_dc(PROOF);
+  localparam int unsigned EDGES = edge_count(PROOF);
+  localparam int unsigned HALVES = Z / ROWS;
+  localparam int unsigned HALF_W = (HALVES > 1) ? $clog2(HALVES) : 1;
+  localparam int unsigned EDGE_W = $clog2(EDGES + 1);
+  localparam int unsigned LAYER_W = (MB > 1) ? $clog2(MB) : 1;
+  localparam int unsigned POS_W = (DC > 1) ? $clog2(DC) : 1;
+  localparam int unsigned SHIFT_W = $clog2(Z);
+  localparam int unsigned Q_W = POST_W;
+  localparam int unsigned MAG_W = MSG_W - 1;
+  localparam int unsigned LANE_W = POST_W + LS_W;
+  localparam int unsigned PIPE = HALVES + 6;
+  localparam int unsigned PIPE2 = 5;
+  localparam int unsigned POST_MAX = (1 << (POST_W - 1)) - 1;
+
+  // Stages of the read pipeline, counted from the clock after the issue
+  localparam int unsigned ST_RAM = HALVES - 1;
+  localparam int unsigned ST_FORM = HALVES + 1;
+  localparam int unsigned ST_ROTATE = HALVES + 2;
+  localparam int unsigned ST_OLD = HALVES + 3;
+  localparam int unsigned ST_SUBTRACT = HALVES + 4;
+  localparam int unsigned ST_CHECK = HALVES + 5;
+
+  // Stages of the update pipeline, counted from the clock after the FIFO read
+  localparam int unsigned ST2_ADD = 0;
+  localparam int unsigned ST2_ROTATE = 1;
+  localparam int unsigned ST2_STORE = 3;
+  localparam int unsigned ST2_WRITE = 4;
+
+  typedef struct packed {
+    logic [LAYER_W-1:0] layer;
+    logic [POS_W-1:0]   entry;
+    logic [COL_W-1:0]   column;
+    logic [SHIFT_W-1:0] shift;
+    logic               first;
+    logic               last;
+    logic               layer_start;
+    logic               layer_end;
+  } edge_t;
+
+  typedef edge_t [EDGES-1:0] edge_table_t;
+  typedef logic [MB-1:0][EDGE_W-1:0] layer_table_t;
+
+  typedef struct packed {
+    logic              valid;
+    logic [EDGE_W-1:0] index;
+    edge_t             info;
+  } stage_t;
+
+  typedef logic [Z-1:0][LANE_W-1:0] column_word_t;
+
+  // Flatten the schedule into one list of valid edges
+  function automatic edge_table_t edge_table();
+    edge_table_t table_bits;
+    int unsigned edge_index;
+    edge_index = 0;
+    for (int unsigned layer = 0; layer < MB; layer++) begin
+      int unsigned layer_edges;
+      int unsigned seen;
+      layer_edges = 0;
+      for (int unsigned entry = 0; entry < DC; entry++) begin
+        if (layer_valid(PROOF, layer, entry)) begin
+          layer_edges++;
+        end
+      end
+      seen = 0;
+      for (int unsigned entry = 0; entry < DC; entry++) begin
+        if (layer_valid(PROOF, layer, entry)) begin
+          table_bits[edge_index].layer = LAYER_W'(layer);
+          table_bits[edge_index].entry = POS_W'(entry);
+          table_bits[edge_index].column = COL_W'(layer_col(PROOF, layer, entry));
+          table_bits[edge_index].shift = SHIFT_W'(layer_shift(PROOF, layer, entry));
+          table_bits[edge_index].first = layer_first(PROOF, layer, entry);
+          table_bits[edge_index].last = layer_last(PROOF, layer, entry);
+          table_bits[edge_index].layer_start = (seen == 0);
+          table_bits[edge_index].layer_end = (seen == layer_edges - 1);
+          seen++;
+          edge_index++;
+        end
+      end
+    end
+    return table_bits;
+  endfunction
+
+  function automatic layer_table_t layer_start_table();
+    layer_table_t table_bits;
+    int unsigned  edge_index;
+    edge_index = 0;
+    for (int unsigned layer = 0; layer < MB; layer++) begin
+      table_bits[layer] = EDGE_W'(edge_index);
+      for (int unsigned entry = 0; entry < DC; entry++) begin
+        if (layer_valid(PROOF, layer, entry)) begin
+          edge_index++;
+        end
+      end
+    end
+    return table_bits;
+  endfunction
+
+  localparam edge_table_t EDGE = edge_table();
+  localparam layer_table_t LAYER_START = layer_start_table();
+
+  // Clamp to a symmetric signed range
+  function automatic logic [POST_W-1:0] clamp_post(logic signed [POST_W+1:0] value);
+    if (value > $signed((POST_W + 2)'(POST_MAX))) begin
+      return POST_W'(POST_MAX);
+    end
+    if (value < -$signed((POST_W + 2)'(POST_MAX))) begin
+      return POST_W'(-POST_MAX);
+    end
+    return value[POST_W-1:0];
+  endfunction
+
+
+  // Pass control
+  typedef enum logic [2:0] {
+    PASS_IDLE,
+    PASS_LOAD,
+    PASS_RUN,
+    PASS_DRAIN,
+    PASS_COUNT,
+    PASS_ENTRY,
+    PASS_FINISH
+  } pass_state_e;
+
+  pass_state_e               state_q;
+  jh_ctx_t                   context_q;
+  jh_entry_t                 entry_q;
+  logic                      first_pass_q;
+  logic                      final_pass_q;
+  logic        [        2:0] offset_q;
+  logic        [ EDGE_W-1:0] issue_edge_q;
+  logic        [ HALF_W-1:0] issue_half_q;
+  logic        [     NB-1:0] busy_q;
+  logic        [STALL_W-1:0] stalls_q;
+  logic        [   HALF_W:0] drain_q;
+  edge_t                     issue_info;
+  logic                      issue_ready;
+  logic                      issue;
+  logic                      issue_step;
+  logic                      accept;
+  logic                      drain_event;
+  logic                      count_start;
+  logic                      count_done;
+  logic                      count_converged;
+  logic        [UNSAT_W-1:0] count_unsatisfied;
+  logic                      entry_start;
+  logic                      entry_done;
+  logic                      entry_pending_q;
+
+  assign issue_info = EDGE[issue_edge_q];
+  assign issue_ready = issue_info.first || !busy_q[issue_info.column];
+  assign issue_step = (state_q == PASS_RUN) && (issue_half_q != '0 || issue_ready);
+  assign issue = issue_step && (issue_half_q == '0);
+  assign accept = cmd_valid_i && cmd_ready_o;
+  assign cmd_ready_o = (state_q == PASS_IDLE) && !flush_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q      <= PASS_IDLE;
+      context_q    <= '0;
+      entry_q      <= '0;
+      first_pass_q <= 1'b0;
+      final_pass_q <= 1'b0;
+      offset_q     <= '0;
+      issue_edge_q <= '0;
+      issue_half_q <= '0;
+      stalls_q     <= '0;
+      drain_q      <= '0;
+    end else if (flush_i) begin
+      state_q      <= PASS_IDLE;
+      issue_edge_q <= '0;
+      issue_half_q <= '0;
+      drain_q      <= '0;
+    end else begin
+      unique case (state_q)
+        PASS_IDLE: begin
+          if (accept) begin
+            context_q    <= cmd_i.llr_context;
+            entry_q      <= cmd_i.entry;
+            first_pass_q <= cmd_i.first;
+            final_pass_q <= cmd_i.final_pass;
+            offset_q     <= psets_i[cmd_i.pset].min_sum_offset;
+            stalls_q     <= '0;
+            state_q      <= PASS_LOAD;
+          end
+        end
+        PASS_LOAD: begin
+          issue_edge_q <= '0;
+          issue_half_q <= '0;
+          state_q      <= PASS_RUN;
+        end
+        PASS_RUN: begin
+          if (!issue_step) begin
+            stalls_q <= stalls_q + 1'b1;
+          end else if (issue_half_q == HALF_W'(HALVES - 1)) begin
+            issue_half_q <= '0;
+            if (issue_edge_q == EDGE_W'(EDGES - 1)) begin
+              issue_edge_q <= '0;
+              state_q <= PASS_DRAIN;
+            end else begin
+              issue_edge_q <= issue_edge_q + 1'b1;
+            end
+          end else begin
+            issue_half_q <= issue_half_q + 1'b1;
+          end
+        end
+        PASS_DRAIN: begin
+          // Let the last decisions reach the syndrome before counting
+          if (drain_event || drain_q != '0) begin
+            drain_q <= drain_q + 1'b1;
+          end
+          if (drain_q == (HALF_W + 1)'(HALVES + 1)) begin
+            drain_q <= '0;
+            state_q <= PASS_COUNT;
+          end
+        end
+        PASS_COUNT: begin
+          if (count_done) begin
+            state_q <= (final_pass_q || count_converged) ? PASS_ENTRY : PASS_FINISH;
+          end
+        end
+        PASS_ENTRY: begin
+          if (!entry_pending_q || entry_done) begin
+            state_q <= PASS_FINISH;
+          end
+        end
+        PASS_FINISH: begin
+          state_q <= PASS_IDLE;
+        end
+        default: begin
+          state_q <= PASS_IDLE;
+        end
+      endcase
+    end
+  end
+
+  assign count_start = (state_q == PASS_DRAIN) && (drain_q == (HALF_W + 1)'(HALVES + 1));
+  // Start the entry write of a final pass as soon as the decisions are stored
+  assign entry_start = (state_q == PASS_DRAIN && drain_q == (HALF_W + 1)'(1) && final_pass_q) ||
+      (state_q == PASS_COUNT && count_done && !final_pass_q && count_converged);
+
+  // Remember an entry write in flight, which can end before the count does
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_pending_q <= 1'b0;
+    end else if (flush_i) begin
+      entry_pending_q <= 1'b0;
+    end else if (entry_start) begin
+      entry_pending_q <= 1'b1;
+    end else if (entry_done) begin
+      entry_pending_q <= 1'b0;
+    end
+  end
+
+  // Report the pass
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_o   <= 1'b0;
+      result_o <= '0;
+    end else begin
+      done_o <= (state_q == PASS_FINISH) && !flush_i;
+      if (state_q == PASS_COUNT && count_done) begin
+        result_o.converged   <= count_converged;
+        result_o.stalled     <= 1'b0;
+        result_o.unsatisfied <= count_unsatisfied;
+      end
+    end
+  end
+
+  assign stalls_o = stalls_q;
+
+  // Read the buffer at a column's first touch
+  assign read_o = (state_q == PASS_RUN) && issue_step && issue_info.first && !flush_i;
+  assign context_o = context_q;
+  assign read_column_o = jh_index_t'(int'(issue_info.column) * HALVES + int'(issue_half_q));
+
+  // Carry each edge down the read pipeline
+  stage_t [PIPE-1:0] stage_q;
+  stage_t            stage_in;
+
+  always_comb begin
+    stage_in.valid = issue && !flush_i;
+    stage_in.index = issue_edge_q;
+    stage_in.info  = issue_info;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_q <= '0;
+    end else if (flush_i) begin
+      stage_q <= '0;
+    end else begin
+      stage_q <= {stage_q[PIPE-2:0], stage_in};
+    end
+  end
+
+  // Posterior store and message store
+  logic                     post_read;
+  column_word_t             post_read_data;
+  logic                     post_write;
+  logic         [COL_W-1:0] post_write_column;
+  column_word_t             post_write_data;
+
+  assign post_read = stage_q[ST_RAM].valid && !stage_q[ST_RAM].info.first;
+
+  jh_ldpc_post #(
+      .COLUMNS(NB),
+      .WIDTH  (Z * LANE_W)
+  ) u_post (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .read_i        (post_read),
+      .read_column_i (stage_q[ST_RAM].info.column),
+      .read_data_o   (post_read_data),
+      .write_i       (post_write),
+      .write_column_i(post_write_column),
+      .write_data_i  (post_write_data)
+  );
+
+  logic                                    record_read;
+  logic   [LAYER_W-1:0]                    record_read_layer;
+  logic   [      Z-1:0][        MSG_W-1:0] old_message_q;
+  logic                                    record_write;
+  logic   [LAYER_W-1:0]                    record_write_layer_q;
+  logic   [      Z-1:0][2*MAG_W+POS_W-1:0] record_write_data;
+  logic                                    sign_write;
+  logic   [      Z-1:0]                    sign_write_data;
+  stage_t [  PIPE2-1:0]                    update_q;
+
+  jh_ldpc_msg #(
+      .LANES   (Z),
+      .LAYERS  (MB),
+      .ENTRIES (DC),
+      .EXPAND_DELAY(ST_OLD - ST_RAM - 1)
+  ) u_msg (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .flush_i             (flush_i),
+      .context_i           (context_q),
+      .record_read_i       (record_read),
+      .record_read_layer_i (record_read_layer),
+      .record_write_i      (record_write),
+      .record_write_layer_i(record_write_layer_q),
+      .record_i            (record_write_data),
+      .sign_read_i         (stage_q[ST_RAM].valid),
+      .sign_read_layer_i   (stage_q[ST_RAM].info.layer),
+      .sign_read_entry_i   (stage_q[ST_RAM].info.entry),
+      .sign_write_i        (sign_write),
+      .sign_write_layer_i  (update_q[ST2_ADD].info.layer),
+      .sign_write_entry_i  (update_q[ST2_ADD].info.entry),
+      .sign_i              (sign_write_data),
+      .expand_zero_i       (first_pass_q),
+      .expand_bank_i       (stage_q[ST_OLD].info.layer[0]),
+      .expand_entry_i      (stage_q[ST_OLD].info.entry),
+      .old_message_o       (old_message_q)
+  );
+
+  // Read the next layer's record while this layer runs
+  always_comb begin
+    record_read = 1'b0;
+    record_read_layer = '0;
+    if (state_q == PASS_LOAD) begin
+      record_read = 1'b1;
+    end else if (stage_q[ST_ROTATE].valid && stage_q[ST_ROTATE].info.layer_start &&
+                 stage_q[ST_ROTATE].info.layer != LAYER_W'(MB - 1)) begin
+      record_read = 1'b1;
+      record_read_layer = stage_q[ST_ROTATE].info.layer + 1'b1;
+    end
+  end
+
+  // Form the column at its first touch or take it from the store
+  column_word_t form_q;
+
+  jh_ldpc_form #(
+      .LANES(Z),
+      .ROWS (ROWS)
+  ) u_form (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .read_i       (read_o),
+      .read_half_i  (issue_half_q),
+      .read_valid_i (read_valid_i),
+      .extrinsic_i  (extrinsic_i),
+      .message_sum_i(message_sum_i),
+      .post_i       (post_read_data),
+      .first_touch_i(stage_q[ST_FORM].info.first),
+      .first_pass_i (first_pass_q),
+      .form_o       (form_q)
+  );
+
+  // Align the column to the check rows
+  column_word_t aligned;
+
+  jh_ldpc_rotate #(
+      .LANES(Z),
+      .WIDTH(LANE_W)
+  ) u_rotate_in (
+      .clk_i  (clk_i),
+      .shift_i(stage_q[ST_ROTATE].info.shift),
+      .data_i (form_q),
+      .data_o (aligned)
+  );
+
+  // Subtract the old message
+  logic signed [Z-1:0][ Q_W-1:0] q_value;
+  logic signed [Z-1:0][ Q_W-1:0] q_q;
+  logic        [Z-1:0][LS_W-1:0] aligned_extrinsic;
+
+  always_comb begin
+    for (int unsigned row = 0; row < Z; row++) begin
+      logic signed [POST_W+1:0] difference;
+      difference = (POST_W + 2)'($signed(aligned[row][LANE_W-1:LS_W])) -
+          (POST_W + 2)'($signed(old_message_q[row]));
+      q_value[row] = clamp_post(difference);
+      aligned_extrinsic[row] = aligned[row][LS_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    q_q <= q_value;
+  end
+
+  // Hold each layer's values until its check nodes finish
+  logic                                  record_valid;
+  logic         [     Z-1:0][ MAG_W-1:0] new_min1;
+  logic         [     Z-1:0][ MAG_W-1:0] new_min2;
+  logic         [     Z-1:0][ POS_W-1:0] new_index;
+  logic         [     Z-1:0]             new_parity;
+  logic                                  fifo_read;
+  edge_t                                 fifo_read_info;
+  logic         [EDGE_W-1:0]             fifo_read_index;
+  logic         [     Z-1:0][LANE_W-1:0] fifo_write_data;
+  column_word_t                          updated_q;
+
+  always_comb begin
+    for (int unsigned row = 0; row < Z; row++) begin
+      fifo_write_data[row] = {q_value[row], aligned_extrinsic[row]};
+    end
+  end
+
+  jh_ldpc_layer #(
+      .LANES  (Z),
+      .ENTRIES(DC)
+  ) u_layer (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .write_i      (stage_q[ST_SUBTRACT].valid),
+      .write_bank_i (stage_q[ST_SUBTRACT].info.layer[0]),
+      .write_entry_i(stage_q[ST_SUBTRACT].info.entry),
+      .write_data_i (fifo_write_data),
+      .read_i       (fifo_read),
+      .read_bank_i  (fifo_read_info.layer[0]),
+      .read_entry_i (fifo_read_info.entry),
+      .add_entry_i  (update_q[ST2_ADD].info.entry),
+      .min1_i       (new_min1),
+      .min2_i       (new_min2),
+      .index_i      (new_index),
+      .parity_i     (new_parity),
+      .sign_o       (sign_write_data),
+      .updated_o    (updated_q)
+  );
+
+  // Find both minima of every check row
+
+  jh_ldpc_cnu #(
+      .LANES(Z),
+      .POS_W(POS_W)
+  ) u_cnu (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .flush_i       (flush_i),
+      .offset_i      (offset_q),
+      .valid_i       (stage_q[ST_CHECK].valid),
+      .first_i       (stage_q[ST_CHECK].info.layer_start),
+      .last_i        (stage_q[ST_CHECK].info.layer_end),
+      .index_i       (stage_q[ST_CHECK].info.entry),
+      .q_i           (q_q),
+      .record_valid_o(record_valid),
+      .min1_o        (new_min1),
+      .min2_o        (new_min2),
+      .index_o       (new_index),
+      .parity_o      (new_parity)
+  );
+
+  // Store the finished record
+  always_ff @(posedge clk_i) begin
+    if (stage_q[ST_CHECK].valid && stage_q[ST_CHECK].info.layer_end) begin
+      record_write_layer_q <= stage_q[ST_CHECK].info.layer;
+    end
+  end
+
+  assign record_write = record_valid;
+  always_comb begin
+    for (int unsigned row = 0; row < Z; row++) begin
+      record_write_data[row] = {new_min1[row], new_min2[row], new_index[row]};
+    end
+  end
+
+  // Replay the layer once its check nodes are done
+  logic              update_active_q;
+  logic [EDGE_W-1:0] update_edge_q;
+  logic [HALF_W-1:0] update_half_q;
+  logic              update_start;
+
+  assign update_start = stage_q[ST_CHECK].valid && stage_q[ST_CHECK].info.layer_end;
+
+  always_comb begin
+    fifo_read = 1'b0;
+    fifo_read_index = update_edge_q;
+    if (update_start) begin
+      fifo_read = 1'b1;
+      fifo_read_index = LAYER_START[stage_q[ST_CHECK].info.layer];
+    end else if (update_active_q && update_half_q == '0) begin
+      fifo_read = 1'b1;
+    end
+    fifo_read_info = EDGE[fifo_read_index];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      update_active_q <= 1'b0;
+      update_edge_q   <= '0;
+      update_half_q   <= '0;
+    end else if (flush_i) begin
+      update_active_q <= 1'b0;
+      update_edge_q   <= '0;
+      update_half_q   <= '0;
+    end else begin
+      if (fifo_read) begin
+        update_active_q <= !fifo_read_info.layer_end;
+        update_edge_q   <= fifo_read_info.layer_end ? '0 : fifo_read_index + 1'b1;
+      end
+      if (fifo_read || update_half_q != '0) begin
+        update_half_q <= (update_half_q == HALF_W'(HALVES - 1)) ? '0 : update_half_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      update_q <= '0;
+    end else if (flush_i) begin
+      update_q <= '0;
+    end else begin
+      update_q <= {update_q[PIPE2-2:0], stage_t'{fifo_read, fifo_read_index, fifo_read_info}};
+    end
+  end
+
+  assign sign_write = update_q[ST2_ADD].valid;
+
+  // Return to column order
+  column_word_t               restored;
+  logic         [SHIFT_W-1:0] restore_shift;
+
+  assign restore_shift = SHIFT_W'(Z - int'(update_q[ST2_ROTATE].info.shift));
+
+  jh_ldpc_rotate #(
+      .LANES(Z),
+      .WIDTH(LANE_W)
+  ) u_rotate_out (
+      .clk_i  (clk_i),
+      .shift_i(restore_shift),
+      .data_i (updated_q),
+      .data_o (restored)
+  );
+
+  // Keep the posterior or finish the column
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The store stage needs only the column and its last flag
+  stage_t store_stage;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign store_stage = update_q[ST2_STORE];
+  assign post_write = store_stage.valid && !store_stage.info.last;
+  assign post_write_column = store_stage.info.column;
+  assign post_write_data = restored;
+
+  // Track columns whose posterior is in flight
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= '0;
+    end else if (flush_i) begin
+      busy_q <= '0;
+    end else begin
+      if (store_stage.valid) begin
+        busy_q[store_stage.info.column] <= 1'b0;
+      end
+      if (issue) begin
+        busy_q[issue_info.column] <= 1'b1;
+      end
+    end
+  end
+
+  // Write the new message sums and keep the decisions
+  stage_t         write_stage;
+  logic   [Z-1:0] decision_q;
+
+  assign write_stage = update_q[ST2_WRITE];
+
+  jh_ldpc_finish #(
+      .LANES(Z),
+      .ROWS (ROWS),
+      .COL_W(COL_W)
+  ) u_finish (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .flush_i            (flush_i),
+      .finish_i           (store_stage.valid && store_stage.info.last),
+      .column_i           (restored),
+      .write_i            (write_stage.valid && write_stage.info.last),
+      .write_column_i     (write_stage.info.column),
+      .write_o            (write_o),
+      .write_column_o     (write_column_o),
+      .write_message_sum_o(write_message_sum_o),
+      .decision_o         (decision_q)
+  );
+
+  assign drain_event = write_stage.valid && write_stage.index == EDGE_W'(EDGES - 1);
+
+  // Decisions, syndrome and entry write
+  assign decision_write_o = write_stage.valid && write_stage.info.last && !flush_i;
+  assign decision_column_o = write_stage.info.column;
+  assign decision_bits_o = decision_q;
+
+  jh_ldpc_synd #(
+      .PROOF(PROOF)
+  ) u_synd (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (flush_i),
+      .clear_i      (accept),
+      .valid_i      (decision_write_o),
+      .column_i     (decision_column_o),
+      .bits_i       (decision_q),
+      .count_i      (count_start),
+      .done_o       (count_done),
+      .unsatisfied_o(count_unsatisfied),
+      .converged_o  (count_converged),
+      .syndrome_o   (syndrome_o)
+  );
+
+  jh_ldpc_decision #(
+      .PROOF(PROOF)
+  ) u_decision (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (flush_i),
+      .write_i      (decision_write_o),
+      .column_i     (decision_column_o),
+      .bits_i       (decision_q),
+      .start_i      (entry_start),
+      .entry_i      (entry_q),
+      .done_o       (entry_done),
+      .entry_write_o(entry_write_o),
+      .entry_o      (entry_o),
+      .entry_index_o(entry_index_o),
+      .entry_word_o (entry_word_o)
+  );
+
+  // Handshake, scoreboard and result checks
+  logic busy_pass;
+
+  assign busy_pass = state_q != PASS_IDLE;
+
+  logic outstanding_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outstanding_q <= 1'b0;
+    end else if (flush_i) begin
+      outstanding_q <= 1'b0;
+    end else if (accept) begin
+      outstanding_q <= 1'b1;
+    end else if (done_o) begin
+      outstanding_q <= 1'b0;
+    end
+  end
+
+  `JH_ASSERT_NEVER(ldpc_accept_busy, clk_i, rst_ni, accept && busy_pass)
+  `JH_ASSERT_NEVER(ldpc_done_once, clk_i, rst_ni, done_o && !outstanding_q)
+  `JH_ASSERT_NEVER(ldpc_accept_outstanding, clk_i, rst_ni, accept && outstanding_q && !done_o)
+  `JH_ASSERT_NEVER(ldpc_update_overlap, clk_i, rst_ni, update_start && update_active_q)
+  `JH_ASSERT_NEVER(ldpc_issue_busy, clk_i, rst_ni, issue && busy_q[issue_info.column])
+  `JH_ASSERT_NEVER(ldpc_store_idle, clk_i, rst_ni,
+                   store_stage.valid && !busy_q[store_stage.info.column])
+  `JH_ASSERT_NEVER(
+      ldpc_fifo_collision, clk_i, rst_ni,
+      stage_q[ST_SUBTRACT].valid && fifo_read && stage_q[ST_SUBTRACT].info.layer[0] == fifo_read_info.layer[0])
+  `JH_ASSERT_NEVER(ldpc_entry_done_idle, clk_i, rst_ni, entry_done && !entry_pending_q)
+  `JH_ASSERT_NEVER(ldpc_done_outside_pass, clk_i, rst_ni, done_o && state_q != PASS_IDLE)
+  `JH_ASSERT(ldpc_converged_zero, clk_i, rst_ni,
+             !(done_o && result_o.converged) || syndrome_o == '0)
+  `JH_ASSERT(ldpc_unsatisfied_zero, clk_i, rst_ni,
+             !(done_o && result_o.converged) || result_o.unsatisfied == '0)
+
+endmodule
