@@ -2,6 +2,7 @@ rtl/jh_pkg.sv
 rtl/jh_code_main_pkg.sv
 rtl/jh_code_proof_pkg.sv
 rtl/jh_ldpc_table_pkg.sv
+rtl/jh_siso_pkg.sv
 rtl/jh_vit_pkg.sv
 rtl/jh_ram_sp.sv
 rtl/jh_sync.sv
@@ -34,6 +35,11 @@ rtl/jh_isched.sv
 rtl/jh_sbuf_entry.sv
 rtl/jh_sbuf_llr.sv
 rtl/jh_sbuf.sv
+rtl/jh_siso_class.sv
+rtl/jh_siso_energy.sv
+rtl/jh_siso_residual.sv
+rtl/jh_siso_event.sv
+rtl/jh_siso_llr.sv
 rtl/jh_siso.sv
 rtl/jh_ldpc_rotate.sv
 rtl/jh_ldpc_cnu.sv

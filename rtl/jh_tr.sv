@@ -6,9 +6,9 @@ module jh_tr
     parameter jh_build_e BUILD = BUILD_LARGE,
     localparam int unsigned L = lanes(BUILD)
 ) (
-    input logic     clk_i,
-    input logic     rst_ni,
-    input logic     flush_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic flush_i,
 
     // Sector
     input logic            rd_start_i,
@@ -18,11 +18,11 @@ module jh_tr
     input jh_pset_t        pset_i,
 
     // Samples and decisions
-    input logic            eq_valid_i,
-    input jh_eq_t  [L-1:0] eq_sample_i,
-    input logic            asperity_i,
-    input logic            early_valid_i,
-    input logic    [L-1:0] early_bits_i,
+    input logic           eq_valid_i,
+    input jh_eq_t [L-1:0] eq_sample_i,
+    input logic           asperity_i,
+    input logic           early_valid_i,
+    input logic   [L-1:0] early_bits_i,
 
     // Timing front end
     output logic [PI_W-1:0] pi_code_o,
@@ -37,12 +37,577 @@ module jh_tr
     output logic [EVENTS-1:0] events_o
 );
 
-  assign pi_code_o       = '0;
-  assign hold_o          = 1'b0;
-  assign window_start_o  = 1'b0;
-  assign window_active_o = 1'b0;
-  assign sync_valid_o    = 1'b0;
-  assign sync_o          = '0;
-  assign events_o        = '0;
+  `include "jh_assert.svh"
+
+  // Build constants, with the early-decision latency of jh_vit
+  localparam int unsigned EARLY_LATENCY = (L == 8) ? 22 : 19;
+  localparam int unsigned LANE_SHIFT = $clog2(L);
+  localparam int unsigned FE_LATENCY = 4;
+  localparam int unsigned ZPS_FIRST = 16;
+  localparam int unsigned ZPS_END = 48;
+  localparam int unsigned ZPS_STEPS = 8;
+  localparam int unsigned ZPS_CLOCKS = ZPS_STEPS + 3;
+  localparam int unsigned JUMP_BLOCK = ZPS_END / L + ZPS_CLOCKS - 1;
+  localparam int unsigned PREAMBLE_GUARD = 4;
+  localparam int unsigned PIPE_DELAY = 7;
+  localparam int unsigned PLANT_DELAY_MAX = 7;
+  localparam int unsigned PLANT_DEPTH = PLANT_DELAY_MAX + PIPE_DELAY + EARLY_LATENCY;
+  localparam int unsigned ACQ_LEVEL = 32;
+  localparam int unsigned ERROR_SCALE = 4;
+
+  // Widths
+  localparam int unsigned BLOCK_W = 14;
+  localparam int unsigned CORDIC_W = 16;
+  localparam int unsigned PHASE_FRAC = 8;
+  localparam int unsigned PHASE_W = PI_W + PHASE_FRAC;
+  localparam int unsigned FREQ_W = 16;
+  localparam int unsigned PLANT_W = 24;
+  localparam int unsigned IDEAL_W = TARGET_W + 3;
+  localparam int unsigned TED_W = EQ_W + IDEAL_W + 1;
+  localparam int unsigned SUM_TED_W = TED_W + LANE_SHIFT;
+  localparam int unsigned WIDE_W = 32;
+  localparam int unsigned POS_W = 20;
+  localparam int unsigned COUNT_W = $clog2(MARK_MAX + 1);
+
+  typedef logic signed [CORDIC_W-1:0] cordic_t;
+  typedef logic signed [IDEAL_W-1:0] ideal_t;
+  typedef logic signed [TED_W-1:0] ted_t;
+  typedef logic signed [WIDE_W-1:0] wide_t;
+  typedef logic signed [POS_W-1:0] pos_t;
+
+  // CORDIC angles in 1/16 PI step
+  localparam int ANGLE[ZPS_STEPS] = '{1024, 605, 319, 162, 81, 41, 20, 10};
+
+  logic clear;
+  assign clear = rd_start_i | flush_i;
+
+  // Sector clock and window
+  logic sector_q;
+  logic [BLOCK_W-1:0] block_q;
+  logic window_open_q;
+  logic ended_q;
+  logic [BLOCK_W-1:0] window_block;
+  logic [BLOCK_W-1:0] half_window;
+  logic in_sector;
+  logic stopping;
+
+  assign half_window = BLOCK_W'(pset_i.search_window >> 1);
+  assign window_block = (BLOCK_W'(pset_i.preamble_bits) >= half_window) ?
+      BLOCK_W'((BLOCK_W'(pset_i.preamble_bits) - half_window) >> LANE_SHIFT) : '0;
+  assign in_sector = sector_q & eq_valid_i & ~ended_q;
+  assign window_start_o = in_sector & ~window_open_q & (block_q == window_block);
+  assign window_active_o = in_sector & (window_open_q | (block_q == window_block));
+  assign stopping = ended_q | (window_open_q & ~eq_valid_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sector_q      <= 1'b0;
+      block_q       <= '0;
+      window_open_q <= 1'b0;
+      ended_q       <= 1'b0;
+    end else if (clear) begin
+      sector_q      <= rd_start_i & ~flush_i;
+      block_q       <= '0;
+      window_open_q <= 1'b0;
+      ended_q       <= 1'b0;
+    end else begin
+      if (in_sector && block_q != '1) begin
+        block_q <= block_q + 1'b1;
+      end
+      if (window_start_o) begin
+        window_open_q <= 1'b1;
+      end
+      if (window_open_q && !eq_valid_i) begin
+        ended_q <= 1'b1;
+      end
+    end
+  end
+
+  // Zero-phase start measurement
+  logic zps_block;
+  cordic_t i_sum_q;
+  cordic_t q_sum_q;
+  logic [3:0] zps_step_q;
+  cordic_t x_q;
+  cordic_t y_q;
+  cordic_t z_q;
+  logic jump;
+  logic [PI_W-1:0] jump_steps;
+
+  assign zps_block = in_sector && (block_q >= BLOCK_W'(ZPS_FIRST / L))
+      && (block_q < BLOCK_W'(ZPS_END / L));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      i_sum_q <= '0;
+      q_sum_q <= '0;
+    end else if (clear) begin
+      i_sum_q <= '0;
+      q_sum_q <= '0;
+    end else if (zps_block) begin
+      cordic_t i_sum;
+      cordic_t q_sum;
+      i_sum = i_sum_q;
+      q_sum = q_sum_q;
+      for (int k = 0; k < L; k++) begin
+        case (k % 4)
+          0: i_sum += cordic_t'(eq_sample_i[k]);
+          1: q_sum += cordic_t'(eq_sample_i[k]);
+          2: i_sum -= cordic_t'(eq_sample_i[k]);
+          default: q_sum -= cordic_t'(eq_sample_i[k]);
+        endcase
+      end
+      i_sum_q <= i_sum;
+      q_sum_q <= q_sum;
+    end
+  end
+
+  // Fold, rotate and jump, one step a clock
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      zps_step_q <= '0;
+      x_q        <= '0;
+      y_q        <= '0;
+      z_q        <= '0;
+    end else if (clear) begin
+      zps_step_q <= '0;
+      x_q        <= '0;
+      y_q        <= '0;
+      z_q        <= '0;
+    end else begin
+      if (zps_block && block_q == BLOCK_W'(ZPS_END / L - 1)) begin
+        zps_step_q <= 4'd1;
+      end else if (zps_step_q != 4'd0) begin
+        zps_step_q <= (zps_step_q == 4'(ZPS_STEPS + 2)) ? 4'd0 : zps_step_q + 4'd1;
+      end
+
+      if (zps_step_q == 4'd1) begin
+        z_q <= '0;
+        if ((q_sum_q > 0 && i_sum_q >= 0) || (q_sum_q == 0 && i_sum_q == 0)) begin
+          x_q <= q_sum_q;
+          y_q <= i_sum_q;
+        end else if (q_sum_q <= 0 && i_sum_q > 0) begin
+          x_q <= i_sum_q;
+          y_q <= -q_sum_q;
+        end else if (q_sum_q < 0 && i_sum_q <= 0) begin
+          x_q <= -q_sum_q;
+          y_q <= -i_sum_q;
+        end else begin
+          x_q <= -i_sum_q;
+          y_q <= q_sum_q;
+        end
+      end else if (zps_step_q >= 4'd2 && zps_step_q <= 4'(ZPS_STEPS + 1)) begin
+        int step;
+        step = int'(zps_step_q) - 2;
+        if (y_q >= 0) begin
+          x_q <= x_q + (y_q >>> step);
+          y_q <= y_q - (x_q >>> step);
+          z_q <= z_q + cordic_t'(ANGLE[step]);
+        end else begin
+          x_q <= x_q - (y_q >>> step);
+          y_q <= y_q + (x_q >>> step);
+          z_q <= z_q - cordic_t'(ANGLE[step]);
+        end
+      end
+    end
+  end
+
+  assign jump = (zps_step_q == 4'(ZPS_STEPS + 2));
+  assign jump_steps = PI_W'((cordic_t'(1024) - z_q + cordic_t'(8)) >>> 4);
+
+  // Blocks held for their early decisions
+  typedef struct packed {
+    logic valid;
+    jh_eq_t [L-1:0] y;
+  } line_t;
+
+  line_t [EARLY_LATENCY-1:0] line_q;
+  line_t tail;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_q <= '0;
+    end else if (clear) begin
+      line_q <= '0;
+    end else begin
+      line_q[0] <= '{valid: in_sector, y: eq_sample_i};
+      for (int stage = 1; stage < EARLY_LATENCY; stage++) begin
+        line_q[stage] <= line_q[stage-1];
+      end
+    end
+  end
+
+  assign tail = line_q[EARLY_LATENCY-1];
+
+  // Ideal samples from the early decisions
+  logic [TARGET_TAPS-2:0] decision_q;
+  logic [TARGET_TAPS+L-2:0] decisions;
+  ideal_t [L-1:0] ideal;
+
+  assign decisions = {early_bits_i, decision_q};
+
+  always_comb begin
+    for (int k = 0; k < L; k++) begin
+      ideal[k] = '0;
+      for (int i = 0; i < TARGET_TAPS; i++) begin
+        if (decisions[TARGET_TAPS-1+k-i]) begin
+          ideal[k] += ideal_t'($signed(pset_i.target[i]));
+        end else begin
+          ideal[k] -= ideal_t'($signed(pset_i.target[i]));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decision_q <= '0;
+    end else if (clear) begin
+      decision_q <= '0;
+    end else if (early_valid_i) begin
+      decision_q <= decisions[TARGET_TAPS+L-2-:TARGET_TAPS-1];
+    end
+  end
+
+  // Pick the detector input of this clock
+  logic  acq_block;
+  logic  track_block;
+  logic  tracking_q;
+  wide_t acq_first;
+
+  assign acq_first = wide_t'(JUMP_BLOCK + FE_LATENCY) + wide_t'(pset_i.plant_delay);
+  assign acq_block = in_sector && !tracking_q && (wide_t'(block_q) >= acq_first)
+      && ((wide_t'(block_q) << LANE_SHIFT) + wide_t'(L + PREAMBLE_GUARD)
+          <= wide_t'(pset_i.preamble_bits));
+  assign track_block = early_valid_i & tail.valid & sector_q;
+
+  logic t1_valid_q;
+  logic t1_track_q;
+  jh_eq_t [L-1:0] t1_y_q;
+  ideal_t [L-1:0] t1_ideal_q;
+  jh_eq_t t1_prev_y_q;
+  ideal_t t1_prev_ideal_q;
+  logic loaded_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      t1_valid_q      <= 1'b0;
+      t1_track_q      <= 1'b0;
+      t1_y_q          <= '0;
+      t1_ideal_q      <= '0;
+      t1_prev_y_q     <= '0;
+      t1_prev_ideal_q <= '0;
+      loaded_q        <= 1'b0;
+      tracking_q      <= 1'b0;
+    end else if (clear) begin
+      t1_valid_q      <= 1'b0;
+      t1_track_q      <= 1'b0;
+      t1_y_q          <= '0;
+      t1_ideal_q      <= '0;
+      t1_prev_y_q     <= '0;
+      t1_prev_ideal_q <= '0;
+      loaded_q        <= 1'b0;
+      tracking_q      <= 1'b0;
+    end else begin
+      t1_valid_q <= track_block | acq_block;
+      if (track_block || acq_block) begin
+        // A new mode starts from a zero previous sample
+        if (loaded_q && (t1_track_q == track_block)) begin
+          t1_prev_y_q     <= t1_y_q[L-1];
+          t1_prev_ideal_q <= t1_ideal_q[L-1];
+        end else begin
+          t1_prev_y_q     <= '0;
+          t1_prev_ideal_q <= '0;
+        end
+        loaded_q   <= 1'b1;
+        t1_track_q <= track_block;
+        if (track_block) begin
+          tracking_q <= 1'b1;
+          t1_y_q     <= tail.y;
+          t1_ideal_q <= ideal;
+        end else begin
+          t1_y_q <= eq_sample_i;
+          for (int k = 0; k < L; k++) begin
+            t1_ideal_q[k] <= eq_sample_i[k][EQ_W-1] ? -ideal_t'(ACQ_LEVEL) : ideal_t'(ACQ_LEVEL);
+          end
+        end
+      end
+    end
+  end
+
+  // Mueller-Muller terms
+  logic t2_valid_q;
+  logic t2_track_q;
+  ted_t [L-1:0] t2_term_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      t2_valid_q <= 1'b0;
+      t2_track_q <= 1'b0;
+      t2_term_q  <= '0;
+    end else begin
+      t2_valid_q <= t1_valid_q & ~clear;
+      t2_track_q <= t1_track_q;
+      for (int k = 0; k < L; k++) begin
+        jh_eq_t before_y;
+        ideal_t before_ideal;
+        before_y     = (k == 0) ? t1_prev_y_q : t1_y_q[(k+L-1)%L];
+        before_ideal = (k == 0) ? t1_prev_ideal_q : t1_ideal_q[(k+L-1)%L];
+        t2_term_q[k] <= ted_t'(before_y * t1_ideal_q[k]) - ted_t'(t1_y_q[k] * before_ideal);
+      end
+    end
+  end
+
+  // Sum the block
+  logic t3_valid_q;
+  logic t3_track_q;
+  logic signed [SUM_TED_W-1:0] t3_sum_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      t3_valid_q <= 1'b0;
+      t3_track_q <= 1'b0;
+      t3_sum_q   <= '0;
+    end else begin
+      logic signed [SUM_TED_W-1:0] sum;
+      sum = '0;
+      for (int k = 0; k < L; k++) begin
+        sum += SUM_TED_W'(t2_term_q[k]);
+      end
+      t3_valid_q <= t2_valid_q & ~clear;
+      t3_track_q <= t2_track_q;
+      t3_sum_q   <= sum;
+    end
+  end
+
+  // Loop filter with the plant model
+  // The integral path also takes the compensated error, because a 30-clock
+  // tracking delay in that path makes the loop ring at any useful gain.
+  logic [PHASE_W-1:0] phase_q;
+  logic signed [FREQ_W-1:0] freq_q;
+  logic [PLANT_W-1:0] plant_q;
+  logic [PLANT_DEPTH-1:0][PLANT_W-1:0] plant_line_q;
+  logic running_q;
+  logic error_valid;
+  logic run;
+  wide_t error;
+  wide_t next_delay;
+  logic [PLANT_W-1:0] plant_base;
+  logic [PLANT_W-1:0] recent_q;
+  wide_t recent;
+  wide_t compensated;
+  wide_t correction;
+  wide_t kp;
+  wide_t ki;
+
+  assign error_valid = t3_valid_q & ~stopping & sector_q;
+  assign run = (running_q | error_valid) & ~stopping & sector_q;
+  assign error = (wide_t'(t3_sum_q) <<< ERROR_SCALE) >>> LANE_SHIFT;
+  // Form next clock's sum of recent corrections ahead, so the loop recurrence
+  // holds one add, a shift and one subtract.
+  assign next_delay = wide_t'(pset_i.plant_delay) + wide_t'(PIPE_DELAY)
+      + (t2_track_q ? wide_t'(EARLY_LATENCY) : wide_t'(0));
+  assign plant_base = plant_q - plant_line_q[next_delay-2];
+  assign recent = wide_t'($signed(recent_q));
+  assign compensated = error + recent;
+  assign kp = t3_track_q ? wide_t'(pset_i.timing_kp_track) : wide_t'(pset_i.timing_kp_acq);
+  assign ki = t3_track_q ? wide_t'(pset_i.timing_ki_track) : wide_t'(pset_i.timing_ki_acq);
+  assign correction = error_valid ? -(compensated >>> kp) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= '0;
+    end else begin
+      logic [PHASE_W-1:0] phase;
+      phase = phase_q;
+      if (run) begin
+        phase = phase + PHASE_W'(freq_q) + PHASE_W'(correction);
+      end
+      if (jump && !clear) begin
+        phase = phase + PHASE_W'({jump_steps, PHASE_FRAC'(0)});
+      end
+      phase_q <= phase;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      freq_q       <= '0;
+      plant_q      <= '0;
+      plant_line_q <= '0;
+      recent_q     <= '0;
+      running_q    <= 1'b0;
+    end else if (clear) begin
+      freq_q       <= '0;
+      plant_q      <= '0;
+      plant_line_q <= '0;
+      recent_q     <= '0;
+      running_q    <= 1'b0;
+    end else begin
+      plant_line_q <= {plant_line_q[PLANT_DEPTH-2:0], plant_q};
+      recent_q     <= plant_base + PLANT_W'(correction);
+      if (error_valid) begin
+        wide_t freq;
+        freq = wide_t'(freq_q) - (compensated >>> ki);
+        if (freq > wide_t'(32767)) freq = wide_t'(32767);
+        if (freq < -wide_t'(32768)) freq = -wide_t'(32768);
+        freq_q    <= FREQ_W'(freq);
+        plant_q   <= plant_q + PLANT_W'(correction);
+        running_q <= 1'b1;
+      end
+      if (stopping) begin
+        running_q <= 1'b0;
+      end
+    end
+  end
+
+  assign pi_code_o = phase_q[PHASE_W-1-:PI_W];
+
+  // Sync mark search
+  logic [MARK_MAX-1:0] mark_history_q;
+  logic [MARK_MAX+L-1:0] recent_stream;
+  logic [MARK_MAX-1:0] mark_mask;
+  pos_t early_base_q;
+  pos_t primary_last;
+  pos_t secondary_first;
+  pos_t secondary_last;
+  pos_t nominal;
+  pos_t mark_len;
+  logic searching_q;
+  logic [BLOCK_W-1:0] window_count_q;
+  logic [BLOCK_W-1:0] early_count_q;
+
+  assign recent_stream = {early_bits_i, mark_history_q};
+  assign mark_len = pos_t'(pset_i.mark_len);
+  assign mark_mask = MARK_MAX'((64'd1 << pset_i.mark_len) - 64'd1);
+  assign nominal = pos_t'(pset_i.preamble_bits) - pos_t'({window_block, LANE_SHIFT'(0)});
+  assign primary_last = nominal + (pos_t'(pset_i.search_window) >>> 1);
+  assign secondary_first = nominal + mark_len + pos_t'(pset_i.secondary_offset)
+      - (pos_t'(pset_i.search_window) >>> 1);
+  assign secondary_last = nominal + mark_len + pos_t'(pset_i.secondary_offset)
+      + (pos_t'(pset_i.search_window) >>> 1);
+
+  logic [L-1:0] primary_hit;
+  logic [L-1:0] secondary_hit;
+  logic [L-1:0] past_end;
+
+  always_comb begin
+    for (int k = 0; k < L; k++) begin
+      logic [MARK_MAX-1:0] recent_bits;
+      logic [COUNT_W-1:0] primary_errors;
+      logic [COUNT_W-1:0] secondary_errors;
+      pos_t start;
+      for (int j = 0; j < MARK_MAX; j++) begin
+        recent_bits[j] = recent_stream[MARK_MAX+k-j];
+      end
+      primary_errors = COUNT_W'($countones((recent_bits ^ pset_i.mark_primary) & mark_mask));
+      secondary_errors = COUNT_W'($countones((recent_bits ^ pset_i.mark_secondary) & mark_mask));
+      start = early_base_q + pos_t'(k) - mark_len + pos_t'(1);
+      primary_hit[k] = early_valid_i && start >= 0 && start <= primary_last
+          && primary_errors <= COUNT_W'(pset_i.mark_tolerance);
+      secondary_hit[k] = early_valid_i && start >= 0 && start >= secondary_first
+          && start <= secondary_last && secondary_errors <= COUNT_W'(pset_i.mark_tolerance);
+      past_end[k] = early_valid_i && start > secondary_last;
+    end
+  end
+
+  // Register the hits of one block
+  logic s1_valid_q;
+  logic [L-1:0] s1_primary_q;
+  logic [L-1:0] s1_secondary_q;
+  logic s1_missed_q;
+  pos_t s1_base_q;
+  logic stream_done;
+
+  assign stream_done = ended_q && (early_count_q == window_count_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mark_history_q <= '0;
+      early_base_q   <= '0;
+      window_count_q <= '0;
+      early_count_q  <= '0;
+      s1_valid_q     <= 1'b0;
+      s1_primary_q   <= '0;
+      s1_secondary_q <= '0;
+      s1_missed_q    <= 1'b0;
+      s1_base_q      <= '0;
+    end else if (clear) begin
+      mark_history_q <= '0;
+      early_base_q   <= '0;
+      window_count_q <= '0;
+      early_count_q  <= '0;
+      s1_valid_q     <= 1'b0;
+      s1_primary_q   <= '0;
+      s1_secondary_q <= '0;
+      s1_missed_q    <= 1'b0;
+      s1_base_q      <= '0;
+    end else begin
+      if (window_active_o) begin
+        window_count_q <= window_count_q + 1'b1;
+      end
+      if (early_valid_i) begin
+        mark_history_q <= recent_stream[MARK_MAX+L-1-:MARK_MAX];
+        early_base_q   <= early_base_q + pos_t'(L);
+        early_count_q  <= early_count_q + 1'b1;
+      end
+      s1_valid_q     <= searching_q & (early_valid_i | stream_done);
+      s1_primary_q   <= primary_hit;
+      s1_secondary_q <= secondary_hit;
+      s1_missed_q    <= (|past_end) | (stream_done & ~early_valid_i);
+      s1_base_q      <= early_base_q;
+    end
+  end
+
+  // Report the first hit in stream order
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      searching_q  <= 1'b0;
+      sync_valid_o <= 1'b0;
+      sync_o       <= '0;
+    end else if (clear) begin
+      searching_q  <= rd_start_i & ~flush_i;
+      sync_valid_o <= 1'b0;
+      sync_o       <= '0;
+    end else begin
+      logic found;
+      jh_sync_t result;
+      found  = 1'b0;
+      result = '0;
+      for (int k = 0; k < L; k++) begin
+        pos_t start;
+        start = s1_base_q + pos_t'(k) - mark_len + pos_t'(1);
+        if (!found && s1_primary_q[k]) begin
+          found                = 1'b1;
+          result.found_primary = 1'b1;
+          result.origin        = INDEX_W'(start + mark_len);
+        end else if (!found && s1_secondary_q[k]) begin
+          found                  = 1'b1;
+          result.found_secondary = 1'b1;
+          result.origin          = INDEX_W'(start - pos_t'(pset_i.secondary_offset));
+        end
+      end
+      if (!found && s1_missed_q) begin
+        found         = 1'b1;
+        result.missed = 1'b1;
+      end
+      sync_valid_o <= s1_valid_q & searching_q & found;
+      if (s1_valid_q && searching_q && found) begin
+        sync_o      <= result;
+        searching_q <= 1'b0;
+      end
+    end
+  end
+
+  assign hold_o   = 1'b0;
+  assign events_o = '0;
+
+  // Invariants
+  `JH_ASSERT(tr_one_result_a, clk_i, rst_ni, sync_valid_o |-> $onehot({sync_o.found_primary,
+                                                                       sync_o.found_secondary,
+                                                                       sync_o.missed}))
+  `JH_ASSERT(tr_window_start_once_a, clk_i, rst_ni, window_start_o |-> !window_open_q)
+  `JH_ASSERT(tr_decisions_meet_block_a, clk_i, rst_ni, (early_valid_i && sector_q) |-> tail.valid)
+  `JH_ASSERT_KNOWN(tr_code_known_a, clk_i, rst_ni, pi_code_o)
 
 endmodule

@@ -2,12 +2,10 @@
 // The package holds constants for every unit, and each unit uses only its own
 lint_off -rule UNUSEDPARAM -file "*/jh_pkg.sv"
 // Units not built yet keep their inputs open until their logic lands
-lint_off -rule UNUSEDSIGNAL -file "*/jh_siso.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/jh_fe.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/jh_tr.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/jh_rsdec.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/jh_regs.sv"
-lint_off -rule UNUSEDPARAM -file "*/jh_siso.sv"
 lint_off -rule UNUSEDPARAM -file "*/jh_fe.sv"
 lint_off -rule UNUSEDPARAM -file "*/jh_tr.sv"
 lint_off -rule UNUSEDPARAM -file "*/jh_rsdec.sv"

@@ -1,0 +1,388 @@
+Front end and timing recovery
+=============================
+
+The read front end (``jh_fe``) turns the ADC samples of a read into equalized
+samples for the Viterbi detector. It removes the baseline, applies a gain and
+filters with a 16-tap FIR that adapts to the target of the parameter set.
+Timing recovery (``jh_tr``) drives the phase-interpolator code from the same
+equalized samples, opens the sync search window and finds the sync marks on
+the early decisions of ``jh_vit``.
+
+Every operation below is on integers and is exact, so you can reproduce the
+equalized samples and the PI code of a read clock by clock. ``>>>`` is an
+arithmetic right shift (floor division by a power of two), ``sat(v, lo, hi)``
+clamps v to [lo, hi], and ``sgn(v)`` is +1 for v >= 0 and -1 otherwise. L is
+8 in the large build and 4 in the other builds. A decision bit d maps to the
+symbol s(d) = 2d - 1. Target taps g[0..4] are ``pset.target`` as 7-bit signed
+values.
+
+Build constants
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constant
+     - Large
+     - Small, proof
+     - Meaning
+   * - ``FE_LATENCY``
+     - 4
+     - 4
+     - Clocks from ``adc_sample_i`` to ``eq_sample_o``
+   * - ``EARLY_LATENCY``
+     - 22
+     - 19
+     - Clocks from an equalized block to its early decisions in ``jh_vit``
+   * - ``ZPS_FIRST``, ``ZPS_LAST``
+     - 16, 47
+     - 16, 47
+     - Gate positions that the zero-phase start measures
+   * - ``ZPS_CLOCKS``
+     - 11
+     - 11
+     - Clocks from the last measured block to the PI code jump
+   * - ``PREAMBLE_GUARD``
+     - 4
+     - 4
+     - Preamble bits next to the mark that acquisition does not use
+
+Front end
+---------
+
+Sector state
+~~~~~~~~~~~~
+
+``rd_start_i`` loads the loop state and clears the sample history at the end
+of its clock. A block that arrives in the same clock, as it does when the gate
+rises with ``rd_start_i``, takes B = 0 in its baseline step and the loaded
+values in the later steps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Width
+     - Value at ``rd_start_i``
+     - Meaning
+   * - B
+     - 16 bits signed
+     - 0
+     - Baseline estimate, 1/256 ADC step
+   * - G
+     - 16 bits unsigned
+     - 16,384
+     - Gain, 1.0 = 16,384
+   * - W[i], i = 0..15
+     - 22 bits signed
+     - ``fir_init[i]`` x 4,096
+     - FIR tap i with 12 fraction bits
+   * - FIR history
+     - 15 samples
+     - 0
+     - The last 15 gain outputs x
+   * - Decision history
+     - 4 bits
+     - 0
+     - The last 4 early decisions
+
+Sample path
+~~~~~~~~~~~
+
+Let a be a sample of the block on ``adc_sample_i`` in clock n, taken while
+``rd_gate_i`` is high. The block passes three steps, each with the register
+values of the clock in which it runs:
+
+#. Baseline, in clock n: z = a - (B >>> 8), 9 bits signed.
+#. Gain, in clock n + 1: x = sat((z * (G >>> 6)) >>> 6, -128, 127).
+#. FIR, in clock n + 2: f = sum over i = 0..15 of (W[i] >>> 12) * x[p - i],
+   where x[p] is the gain output of the sample itself and x[p - i] the one i
+   positions earlier. The equalized sample is
+   y = sat(f >>> 7, -128, 127).
+
+Tap 0 multiplies the newest sample, so a coefficient of 128 on tap i alone
+delays the samples by i positions at a gain of 1.0, and an equalized step is
+four ADC steps. The samples of clock n leave on ``eq_sample_o`` in clock
+n + 4 with ``eq_valid_o`` high. Clocks with ``rd_gate_i`` low give no output
+and do not move the history.
+
+Adaptation
+~~~~~~~~~~
+
+The loops adapt only on early decisions. ``jh_vit`` returns the decisions of
+the block that left ``eq_sample_o`` in clock t in clock t + ``EARLY_LATENCY``,
+with ``early_valid_i`` high and bit k of ``early_bits_i`` deciding lane k.
+The front end keeps each block's x and y values in a delay line of
+``EARLY_LATENCY`` clocks, so the decisions meet their own samples. The
+decisions of the blocks ahead of the search window never arrive, and those
+blocks never adapt the loops.
+
+For lane k of such a block, with decision d[k] and the decision history
+before it (lane k-1, and the previous block for the first lanes):
+
+* ideal sample: yi[k] = sum over i = 0..4 of g[i] * s(d[k - i])
+* error: e[k] = y[k] - yi[k]
+
+Over the L lanes of the block the front end forms
+
+* LMS term for tap i: D[i] = sum over k of e[k] * x[p_k - i]
+* gain term: Sg = sum over k of e[k] * sgn(yi[k])
+* baseline term: Sb = sum over k of e[k]
+
+and at the end of clock t + ``EARLY_LATENCY`` + 3 it updates
+
+* W[i] = sat(W[i] - (D[i] >>> ``lms_shift``), -2,097,152, 2,097,151)
+* G = sat(G - ((Sg * 16) >>> ``gain_shift``), 0, 65,535)
+* B = sat(B + ((Sb * 8) >>> ``baseline_shift``), -32,768, 32,767)
+
+so the new values are seen by the steps that run from clock
+t + ``EARLY_LATENCY`` + 4 on. The update is skipped when ``hold_i`` is high in
+the update clock. The decision history advances with every early decision
+whether or not the update is skipped.
+
+Timing recovery
+---------------
+
+Sector clock
+~~~~~~~~~~~~
+
+After ``rd_start_i``, block number b counts the clocks with ``eq_valid_i``
+high, starting from 0 at the first. Its samples sit at gate positions
+b L .. b L + L - 1, counted in bits from the rise of the read gate.
+
+The PI code is the top 7 bits of a 15-bit phase register Phi, so
+``pi_code_o`` = Phi >>> 8 and the code wraps. Phi is reset to 0 by
+``rst_ni`` only and keeps its value from one read to the next.
+
+Zero-phase start
+~~~~~~~~~~~~~~~~
+
+The 2T preamble is a sine wave of period 4T. With y[p] the equalized sample
+at gate position p, the front of the preamble gives
+
+* I = sum of y[p] for p mod 4 = 0, minus the sum for p mod 4 = 2
+* Q = sum of y[p] for p mod 4 = 1, minus the sum for p mod 4 = 3
+
+over ``ZPS_FIRST`` <= p <= ``ZPS_LAST``. The phase of the sine wave is the
+angle of (Q, I). The zero-phase start moves it to the nearest odd multiple of
+45 degrees, where the samples of the 2T pattern come in equal pairs.
+
+#. Fold into the first quadrant, with X = Q and Y = I:
+
+   .. list-table::
+      :header-rows: 1
+
+      * - Case
+        - New (X, Y)
+      * - X > 0 and Y >= 0, or X = Y = 0
+        - (X, Y)
+      * - X <= 0 and Y > 0
+        - (Y, -X)
+      * - X < 0 and Y <= 0
+        - (-X, -Y)
+      * - X >= 0 and Y < 0
+        - (-Y, X)
+
+#. Run eight CORDIC steps i = 0..7 from z = 0. If Y >= 0, then
+   X, Y, z = X + (Y >>> i), Y - (X >>> i), z + A[i], otherwise
+   X, Y, z = X - (Y >>> i), Y + (X >>> i), z - A[i], each step using the old
+   X and Y. A = (1024, 605, 319, 162, 81, 41, 20, 10) is
+   round(16 x 256 / pi x atan(2^-i)).
+#. The jump is J = (1024 - z + 8) >>> 4 in PI steps, and Phi = Phi + 256 J
+   modulo 2^15.
+
+X, Y and z are held in 16 bits signed, which never overflows. The jump shows
+on ``pi_code_o`` in clock ``ZPS_CLOCKS`` after the block that holds gate
+position ``ZPS_LAST``, which is in block b_J = 48 / L + 10.
+
+Timing error
+~~~~~~~~~~~~
+
+The loop uses a Mueller-Muller detector over pairs of adjacent samples. With
+y[k] the equalized sample and yh[k] its ideal value,
+
+    m[k] = y[k-1] * yh[k] - y[k] * yh[k-1]
+
+which is positive when the samples are late. A block gives
+Z = sum over its L lanes of m[k], where lane 0 pairs with the last lane of
+the previous block of the same mode. At the first block of each mode the
+previous sample and its ideal value are both taken as 0. The phase error is
+e = (16 Z) >>> log2 L, in 1/256 PI step. On the 2T preamble e is about 1.2
+times the true phase error, and on random data with the reset target about
+0.8 times.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Blocks used
+     - y and yh
+     - Shifts kp, ki
+   * - Acquisition
+     - Every block b with b >= b_J + ``plant_delay`` + 4 and
+       b L + L + 4 <= ``preamble_bits``, in the clock it arrives
+     - yh[k] = 32 sgn(y[k])
+     - ``timing_kp_acq``, ``timing_ki_acq``
+   * - Tracking
+     - Every block with early decisions, in the clock they arrive
+     - y from the block ``EARLY_LATENCY`` clocks earlier, and
+       yh[k] = sum over i = 0..4 of g[i] s(d[k - i]) as in the front end
+     - ``timing_kp_track``, ``timing_ki_track``
+
+The acquisition window starts where the samples already carry the jump, and
+it ends ``PREAMBLE_GUARD`` bits before the mark so that no mark bit enters
+the slicer. Between the end of acquisition and the first early decision the
+loop coasts on its frequency register.
+
+Loop filter and plant model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A block that enters the detector in clock t gives its error e in clock t + 3.
+The loop state is the phase Phi, the frequency F (16 bits signed, in 1/256 PI
+step a clock, 0 at ``rd_start_i``), and the plant model: an accumulator M of
+the proportional corrections (24 bits, wrapping, in 1/256 PI step, 0 at
+``rd_start_i``) and a delay line of its past values (0 at ``rd_start_i``).
+
+The plant model replicates the latency and integration of the real loop, in
+which a PI code change reaches the error D clocks later:
+
+* D = ``plant_delay`` + 7 in acquisition,
+* D = ``plant_delay`` + 7 + ``EARLY_LATENCY`` in tracking.
+
+``plant_delay`` is the latency of the external interpolator and ADC (4 for the
+testbench ADC model). In a clock with an error e, with kp and ki the shifts of
+the mode,
+
+* S = M - M_(D), 24 bits wrapping, where M_(D) is the value that M held D
+  clocks earlier, so S is the sum of the last D corrections
+* c = e + S, the compensated error
+* u = -(c >>> kp)
+* Phi = Phi + F + u, modulo 2^15
+* F = sat(F - (c >>> ki), -32,768, 32,767), using the F before the update in
+  the line above
+* M = M + u
+
+The proportional path sees every correction at once through S, so its own
+latency drops out. The integral path takes the compensated error too, because
+with the tracking delay of about 30 clocks a delayed integral rings at any
+useful gain. The frequency steps themselves stay out of M, since a steady
+frequency offset moves the written bits at the same rate and would otherwise
+bias the error.
+
+In a clock without an error, u = 0 and Phi = Phi + F. In the clock that
+applies the zero-phase jump, the jump adds to the loop update. The loop runs
+from the first error of the read to the first clock after the window start
+with ``eq_valid_i`` low. Errors still in the pipeline then are dropped, and
+Phi stays where it is until the next read.
+
+Loop gains
+~~~~~~~~~~
+
+With the detector gain near 1, the loop has a proportional gain of
+2^-kp and an integral gain of 2^-ki a clock. A damping factor near 1 needs
+ki between 2 kp + 1 and 2 kp + 3. The testbench locks with ``timing_kp_acq`` = 2,
+``timing_ki_acq`` = 7, ``timing_kp_track`` = 4 and ``timing_ki_track`` = 9.
+The reset values (4, 8, 6 and 10) give a loop that is too slow to follow a
+frequency offset of a few hundred ppm, so you should program the tested
+values or a similar set.
+
+Search window
+~~~~~~~~~~~~~
+
+The search window starts at block b_W = max(``preamble_bits`` -
+``search_window`` / 2, 0) >>> log2 L. ``window_start_o`` is high with the
+``eq_valid_i`` of block b_W, and ``window_active_o`` is high with
+``eq_valid_i`` from block b_W to the end of the read. Stream position 0 of
+``jh_vit`` is lane 0 of block b_W, and the nominal start of the primary mark
+is N0 = ``preamble_bits`` - b_W L.
+
+Sync marks
+~~~~~~~~~~
+
+The mark search runs on the early decisions, at stream positions q counted
+from the window start. With n = ``mark_len`` and the last n decisions
+packed as R[j] = d[q - j], position q holds a mark when q >= n - 1 and
+popcount((R xor mark) over bits 0..n-1) <= ``mark_tolerance``. The mark then
+starts at s = q - n + 1. The first such position in stream order wins.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Search
+     - Accepted starts
+     - Result
+   * - Primary, on ``mark_primary``
+     - 0 <= s <= N0 + ``search_window`` / 2
+     - ``found_primary``, origin = s + n
+   * - Secondary, on ``mark_secondary``, once the primary region has passed
+     - N2 - ``search_window`` / 2 <= s <= N2 + ``search_window`` / 2, with
+       N2 = N0 + n + ``secondary_offset``
+     - ``found_secondary``, origin = s - ``secondary_offset``
+   * - Neither
+     - No accepted start in either region
+     - ``missed``, origin 0
+
+``sync_valid_o`` pulses once a read, two clocks after the early decisions
+that complete the mark. A missed result is given two clocks after the
+decisions that pass the end of the secondary region, or three clocks after the
+last early decision of a read that ends first. The origin is the stream
+position of written codeword bit 0, in the numbering that ``jh_vit`` uses.
+Note that a pattern with a shift that differs from the mark in
+``mark_tolerance`` bits or fewer can win one position early, so a mark must be
+chosen with enough distance from its own shifts and from the 2T preamble.
+
+Preamble length
+~~~~~~~~~~~~~~~
+
+The zero-phase start and acquisition must finish inside the preamble. The
+jump reaches the equalized samples at gate position
+(b_J + ``plant_delay`` + 4) L, which is 192 in the large build and 120 in the
+small build with ``plant_delay`` = 4. A preamble of about 320 bits (large)
+or 256 bits (small) leaves 128 bits of acquisition after the jump, and the
+unit tests use 512. With the reset value of 128 bits the large build jumps
+inside the mark and only the tracking loop adjusts the phase.
+
+Unit tests
+----------
+
+``dv/tests/test_fe.py`` and ``dv/tests/test_tr.py`` drive each unit alone in
+both builds and compare every equalized sample and every PI code with an
+independent model of this document. The front-end channel is random NRZ
+through the ISI response (0.08, 0.38, 0.62, 0.42, 0.16, 0.04) with a DC
+offset of 0.12 of the transition peak. The timing testbench samples a
+target-shaped waveform through the ADC model of the interface specification,
+with a front-end stand-in of gain four and latency ``FE_LATENCY``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Bound
+     - Large
+     - Small
+   * - Mean squared error over the last 1,000 samples (first 200 in brackets),
+       ``lms_shift`` = 3
+     - below 20 and below 1/8 of the start
+     - 14.4 (377)
+     - 13.8 (344)
+   * - Phase error at the end of a 512-bit preamble, 0.3 T step and 400 ppm
+     - 10 PI steps
+     - 3.8
+     - 4.7
+   * - Phase error while tracking, worst and rms
+     - 20 and 8 PI steps
+     - 8.9 and 5.4
+     - 10.5 and 5.2
+   * - Marks with 0 and 2 errors, a primary with 3 errors, both marks
+       corrupted
+     - primary, primary, secondary, missed
+     - pass
+     - pass
+
+Not yet covered
+---------------
+
+Thermal-asperity detection (``asperity_o`` stays low), loop hold from
+``jh_tr`` (``hold_o`` stays low), the second fragment of a split sector,
+secondary-only recovery inside a fragment and the event outputs are not
+implemented yet. ``rd_fragment_i`` is ignored.

@@ -1,0 +1,3 @@
+rtl/jh_pkg.sv
+rtl/jh_tr.sv
+dv/tb/tr/tb_tr.sv

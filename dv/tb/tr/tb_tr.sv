@@ -1,0 +1,264 @@
+// Timing-recovery testbench
+
+module tb_tr #(
+    parameter jh_pkg::jh_build_e BUILD = jh_pkg::BUILD_LARGE
+);
+  import jh_pkg::*;
+
+  localparam int L = lanes(BUILD);
+  localparam int EARLY_LATENCY = (L == 8) ? 22 : 19;
+  localparam int PI_LATENCY = 4;
+  localparam int FE_LATENCY = 4;
+  localparam int MAX_POINTS = 1 << 19;
+  localparam int MAX_BITS = 1 << 14;
+  localparam int MAX_CLOCKS = 1 << 13;
+  localparam int CONFIG_WORDS = 32;
+  localparam int WATCHDOG_CLOCKS = 100_000;
+  localparam int EQ_SCALE = 4;
+
+  // Case configuration words
+  localparam int CFG_START = 0;
+  localparam int CFG_GATE = 1;
+  localparam int CFG_BLOCKS = 2;
+  localparam int CFG_CLOCKS = 3;
+  localparam int CFG_POINTS = 4;
+  localparam int CFG_PREAMBLE = 5;
+  localparam int CFG_WINDOW = 6;
+  localparam int CFG_MARK_LEN = 7;
+  localparam int CFG_PRIMARY = 8;
+  localparam int CFG_SECONDARY = 9;
+  localparam int CFG_TOLERANCE = 10;
+  localparam int CFG_OFFSET = 11;
+  localparam int CFG_PLANT = 12;
+  localparam int CFG_KP_ACQ = 13;
+  localparam int CFG_KI_ACQ = 14;
+  localparam int CFG_KP_TRACK = 15;
+  localparam int CFG_KI_TRACK = 16;
+  localparam int CFG_KIND = 17;
+  localparam int CFG_ORIGIN = 18;
+  localparam int CFG_ADC_GAIN = 19;
+  localparam int CFG_ADC_SHIFT = 20;
+  localparam int CFG_TARGET = 21;
+
+  localparam int KIND_PRIMARY = 1;
+  localparam int KIND_SECONDARY = 2;
+  localparam int KIND_MISSED = 3;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  logic rd_start;
+  logic rd_gate;
+  jh_read_sector_t rd_sector;
+  jh_pset_t pset;
+  logic eq_valid;
+  jh_eq_t [L-1:0] eq_sample;
+  logic early_valid;
+  logic [L-1:0] early_bits;
+  logic [PI_W-1:0] pi_code;
+  logic hold;
+  logic window_start;
+  logic window_active;
+  logic sync_valid;
+  jh_sync_t sync;
+  logic [EVENTS-1:0] events;
+
+  jh_tr #(
+      .BUILD(BUILD)
+  ) u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .flush_i        (1'b0),
+      .rd_start_i     (rd_start),
+      .rd_fragment_i  (1'b0),
+      .rd_gate_i      (rd_gate),
+      .rd_sector_i    (rd_sector),
+      .pset_i         (pset),
+      .eq_valid_i     (eq_valid),
+      .eq_sample_i    (eq_sample),
+      .asperity_i     (1'b0),
+      .early_valid_i  (early_valid),
+      .early_bits_i   (early_bits),
+      .pi_code_o      (pi_code),
+      .hold_o         (hold),
+      .window_start_o (window_start),
+      .window_active_o(window_active),
+      .sync_valid_o   (sync_valid),
+      .sync_o         (sync),
+      .events_o       (events)
+  );
+
+  logic [15:0] wave_mem[MAX_POINTS];
+  logic [0:0] bit_mem[MAX_BITS];
+  logic [7:0] expect_mem[MAX_CLOCKS];
+  logic [31:0] config_mem[CONFIG_WORDS];
+  int passed = 0;
+  int failed = 0;
+
+  // Stop a hung run
+  initial begin
+    repeat (WATCHDOG_CLOCKS) @(posedge clk);
+    $display("watchdog expired");
+    $fatal(1, "0 passed, 1 failed");
+  end
+
+  // Waveform point, zero outside the stored range
+  function automatic longint point(longint index);
+    if (index < 0 || index >= longint'(config_mem[CFG_POINTS])) return 0;
+    return longint'($signed(wave_mem[index]));
+  endfunction
+
+  // ADC model at the effective phase
+  function automatic jh_adc_t adc_model(longint position);
+    longint index;
+    longint twice;
+    longint code;
+    longint gain;
+    int shift;
+    gain  = longint'(config_mem[CFG_ADC_GAIN]);
+    shift = int'(config_mem[CFG_ADC_SHIFT]);
+    index = position >>> 1;
+    twice = position[0] ? point(index) + point(index + 1) : 2 * point(index);
+    code  = (twice * gain + (longint'(1) <<< shift)) >>> (shift + 1);
+    if (code > 31) code = 31;
+    if (code < -32) code = -32;
+    return jh_adc_t'(code);
+  endfunction
+
+  initial begin
+    string folder;
+    int code_file;
+    int clocks;
+    int blocks;
+    int window_blocks;
+    int syncs;
+    int mismatches;
+    int early_block[int];
+    logic [PI_W-1:0] code_history[$];
+    jh_adc_t [L-1:0] adc_history[$];
+    longint phase;
+    int effective_before;
+
+    if (!$value$plusargs("case=%s", folder)) $fatal(1, "no +case= folder");
+    $readmemh({folder, "/config.hex"}, config_mem);
+    $readmemh({folder, "/wave.hex"}, wave_mem);
+    $readmemh({folder, "/bits.hex"}, bit_mem);
+    $readmemh({folder, "/expect_pi.hex"}, expect_mem);
+    code_file = $fopen({folder, "/pi_out.hex"}, "w");
+    clocks = int'(config_mem[CFG_CLOCKS]);
+    blocks = int'(config_mem[CFG_BLOCKS]);
+    $display("[tb_tr] L=%0d clocks=%0d case %s", L, clocks, folder);
+
+    // Load the parameter set
+    pset = '0;
+    rd_sector = '0;
+    pset.preamble_bits = config_mem[CFG_PREAMBLE][11:0];
+    pset.search_window = config_mem[CFG_WINDOW][11:0];
+    pset.mark_len = config_mem[CFG_MARK_LEN][MARK_LEN_W-1:0];
+    pset.mark_primary = config_mem[CFG_PRIMARY][MARK_MAX-1:0];
+    pset.mark_secondary = config_mem[CFG_SECONDARY][MARK_MAX-1:0];
+    pset.mark_tolerance = config_mem[CFG_TOLERANCE][2:0];
+    pset.secondary_offset = config_mem[CFG_OFFSET][INDEX_W-1:0];
+    pset.plant_delay = config_mem[CFG_PLANT][2:0];
+    pset.timing_kp_acq = config_mem[CFG_KP_ACQ][3:0];
+    pset.timing_ki_acq = config_mem[CFG_KI_ACQ][3:0];
+    pset.timing_kp_track = config_mem[CFG_KP_TRACK][3:0];
+    pset.timing_ki_track = config_mem[CFG_KI_TRACK][3:0];
+    for (int i = 0; i < TARGET_TAPS; i++) pset.target[i] = config_mem[CFG_TARGET+i][TARGET_W-1:0];
+
+    rd_start = 1'b0;
+    rd_gate = 1'b0;
+    eq_valid = 1'b0;
+    eq_sample = '0;
+    early_valid = 1'b0;
+    early_bits = '0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    phase = 0;
+    effective_before = 0;
+    window_blocks = 0;
+    syncs = 0;
+    mismatches = 0;
+
+    for (int n = 0; n < clocks; n++) begin
+      int effective;
+      int step;
+      int gate_clock;
+      jh_adc_t [L-1:0] adc_block;
+      @(negedge clk);
+
+      // Check the PI code of clock n
+      $fwrite(code_file, "%02x\n", pi_code);
+      if (pi_code === expect_mem[n][PI_W-1:0]) begin
+        passed++;
+      end else begin
+        failed++;
+        mismatches++;
+        if (mismatches <= 5)
+          $display("clock %0d: pi_code %0d, model %0d", n, pi_code, expect_mem[n]);
+      end
+
+      // Sample at the phase commanded PI_LATENCY clocks ago
+      code_history.push_back(pi_code);
+      effective = (n >= PI_LATENCY) ? int'(code_history[n-PI_LATENCY]) : 0;
+      step = ((effective - effective_before + 64) % 128 + 128) % 128 - 64;
+      phase += step;
+      effective_before = effective;
+      for (int k = 0; k < L; k++) adc_block[k] = adc_model((longint'(n) * L + k) * 128 + phase);
+      adc_history.push_back(adc_block);
+
+      // Front-end stand-in: gain of four and FE_LATENCY clocks
+      gate_clock = n - FE_LATENCY - int'(config_mem[CFG_GATE]);
+      rd_start = (n == int'(config_mem[CFG_START]));
+      rd_gate = (n - int'(config_mem[CFG_GATE]) >= 0 && n - int'(config_mem[CFG_GATE]) < blocks);
+      eq_valid = (gate_clock >= 0 && gate_clock < blocks);
+      for (int k = 0; k < L; k++) begin
+        eq_sample[k] = eq_valid ? jh_eq_t'(EQ_SCALE * int'(adc_history[n-FE_LATENCY][k])) : '0;
+      end
+
+      // Early decisions of the window blocks
+      early_valid = early_block.exists(n);
+      early_bits  = '0;
+      if (early_valid) begin
+        for (int k = 0; k < L; k++) early_bits[k] = bit_mem[early_block[n]*L+k][0];
+      end
+      #1;
+      if (window_start || window_active) begin
+        early_block[n+EARLY_LATENCY] = window_blocks;
+        window_blocks++;
+      end
+
+      // Sync result
+      if (sync_valid) begin
+        int kind;
+        syncs++;
+        kind = sync.found_primary ? KIND_PRIMARY : sync.found_secondary ? KIND_SECONDARY :
+            sync.missed ? KIND_MISSED : 0;
+        $display("[tb_tr] clock %0d: sync kind %0d origin %0d", n, kind, sync.origin);
+        if (kind == int'(config_mem[CFG_KIND]) &&
+            (kind == KIND_MISSED || int'(sync.origin) == int'(config_mem[CFG_ORIGIN]))) begin
+          passed++;
+        end else begin
+          failed++;
+          $display("sync differs: expected kind %0d origin %0d", config_mem[CFG_KIND],
+                   config_mem[CFG_ORIGIN]);
+        end
+      end
+      if (n % 1000 == 0) $display("[tb_tr] clock %0d, %0d mismatches", n, mismatches);
+    end
+
+    // Exactly one sync result a read
+    if (syncs == 1) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("%0d sync results", syncs);
+    end
+    $fclose(code_file);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "timing checks failed");
+    $finish;
+  end
+
+endmodule

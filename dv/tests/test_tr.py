@@ -1,0 +1,339 @@
+"""Timing recovery and sync marks against an independent model of the specification."""
+
+import os
+from pathlib import Path
+
+import numpy as np
+import pytest
+
+import simrun
+
+BUILDS = {"large": (0, 8), "small": (1, 4)}
+EARLY_LATENCY = {8: 22, 4: 19}
+PI_LATENCY = 4
+FE_LATENCY = 4
+OS = 64
+TARGET = [16, 32, 16, 0, 0]
+ANGLE = [1024, 605, 319, 162, 81, 41, 20, 10]
+START = 20
+PLANT_MOD = 1 << 24
+GATE = 20
+PSET = {"preamble_bits": 512, "search_window": 64, "mark_len": 16, "mark_primary": 0xF791,
+        "mark_secondary": 0xF748, "mark_tolerance": 2, "secondary_offset": 1500,
+        "plant_delay": 4, "kp_acq": 2, "ki_acq": 7, "kp_track": 4, "ki_track": 9}
+DATA_BITS = 2500
+KIND = {"primary": 1, "secondary": 2, "missed": 3}
+
+_binaries = {}
+
+
+def binary(build):
+    """Build the testbench once per build."""
+    if build not in _binaries:
+        index, _ = BUILDS[build]
+        sources = simrun.read_filelist("dv/tb/tr/tb_tr.f")
+        _binaries[build] = simrun.build(f"tr_{build}", "tb_tr", sources,
+                                        parameters={"BUILD": index})
+    return _binaries[build]
+
+
+def mark_bits(value, length):
+    return [(value >> (length - 1 - j)) & 1 for j in range(length)]
+
+
+def written_stream(lanes, seed):
+    """NRZ bits from the first sample on: 2T pattern, primary mark, data, secondary mark, data."""
+    rng = np.random.default_rng(seed)
+    lead = GATE * lanes
+    pattern = [1, 1, 0, 0]
+    bits = [pattern[(m - lead) % 4] for m in range(lead + PSET["preamble_bits"])]
+    bits += mark_bits(PSET["mark_primary"], PSET["mark_len"])
+    bits += list(rng.integers(0, 2, PSET["secondary_offset"]))
+    bits += mark_bits(PSET["mark_secondary"], PSET["mark_len"])
+    bits += list(rng.integers(0, 2, DATA_BITS))
+    return [int(b) for b in bits]
+
+
+def raised_cosine(t, beta=0.5):
+    t = np.asarray(t, dtype=np.float64)
+    denominator = 1.0 - (2.0 * beta * t) ** 2
+    safe = np.where(np.abs(denominator) < 1e-9, 1.0, denominator)
+    value = np.sinc(t) * np.cos(np.pi * beta * t) / safe
+    return np.where(np.abs(denominator) < 1e-9, np.pi / 4 * np.sinc(1 / (2 * beta)), value)
+
+
+def waveform(bits, offset, frequency, noise, seed):
+    """Target-shaped signal sampled OS times a bit, bit m centred at m (1 + frequency) + offset."""
+    rng = np.random.default_rng(seed + 1)
+    span = 10
+    points = int((len(bits) * (1 + frequency) + offset + span) * OS)
+    signal = np.zeros(points)
+    symbols = 2 * np.array(bits) - 1
+    pulse_points = np.arange(-span * OS, (span + len(TARGET)) * OS)
+    for m, symbol in enumerate(symbols):
+        centre = m * (1 + frequency) + offset
+        first = int(np.floor(centre * OS)) - span * OS
+        index = first + np.arange(pulse_points.size)
+        keep = (index >= 0) & (index < points)
+        t = index[keep] / OS - centre
+        shape = sum(g * raised_cosine(t - i) for i, g in enumerate(TARGET) if g)
+        signal[index[keep]] += symbol * shape
+    signal += rng.normal(0.0, noise, points)
+    return np.clip(np.floor(64 * signal + 0.5), -32768, 32767).astype(np.int64)
+
+
+def adc_model(wave, position):
+    index = position >> 1
+    def point(i):
+        return int(wave[i]) if 0 <= i < len(wave) else 0
+    twice = point(index) + point(index + 1) if position & 1 else 2 * point(index)
+    return max(-32, min(31, (twice + 256) >> 9))
+
+
+def tr_model(wave, decisions, lanes, clocks, blocks):
+    """Clock-by-clock ADC, front-end stand-in and timing loop of doc/front_end.rst."""
+    p = PSET
+    early_latency = EARLY_LATENCY[lanes]
+    shift = lanes.bit_length() - 1
+    window_block = max(p["preamble_bits"] - p["search_window"] // 2, 0) >> shift
+    jump_block = 48 // lanes + 10
+    acq_first = jump_block + FE_LATENCY + p["plant_delay"]
+    phi, freq, plant = 0, 0, 0
+    plant_history = {}
+    codes = []
+    adc_blocks = []
+    phase, before = 0, 0
+    sector = ended = window_open = running = tracking = False
+    block = 0
+    i_sum = q_sum = 0
+    zps_last = None
+    x = y = z = 0
+    window_count = 0
+    early_at = {}
+    line = {}
+    history = [0, 0, 0, 0]
+    last_load = None
+    errors = {}
+    symbol = lambda d: 1 if d else -1
+    for n in range(clocks):
+        code = phi >> 8
+        codes.append(code)
+        effective = codes[n - PI_LATENCY] if n >= PI_LATENCY else 0
+        phase += ((effective - before + 64) % 128) - 64
+        before = effective
+        adc_blocks.append([adc_model(wave, (n * lanes + k) * 128 + phase) for k in range(lanes)])
+        gate_clock = n - FE_LATENCY - GATE
+        eq_valid = 0 <= gate_clock < blocks
+        eq = [4 * a for a in adc_blocks[n - FE_LATENCY]] if eq_valid else [0] * lanes
+
+        in_sector = sector and eq_valid and not ended
+        window_start = in_sector and not window_open and block == window_block
+        window_active = in_sector and (window_open or block == window_block)
+        stopping = ended or (window_open and not eq_valid)
+        line[n] = (in_sector, eq)
+        if window_active:
+            early_at[n + early_latency] = window_count
+            window_count += 1
+
+        if n == START:
+            sector, ended, window_open, running, tracking = True, False, False, False, False
+            block, i_sum, q_sum, zps_last = 0, 0, 0, None
+            freq, plant, plant_history = 0, 0, {}
+            history, last_load, errors = [0, 0, 0, 0], None, {}
+            continue
+
+        # Zero-phase start
+        if in_sector and 16 // lanes <= block < 48 // lanes:
+            for k in range(lanes):
+                value = eq[k]
+                if k % 4 == 0:
+                    i_sum += value
+                elif k % 4 == 1:
+                    q_sum += value
+                elif k % 4 == 2:
+                    i_sum -= value
+                else:
+                    q_sum -= value
+            if block == 48 // lanes - 1:
+                zps_last = n
+        jump = 0
+        if zps_last is not None:
+            step = n - zps_last
+            if step == 1:
+                if (q_sum > 0 and i_sum >= 0) or (q_sum == 0 and i_sum == 0):
+                    x, y = q_sum, i_sum
+                elif q_sum <= 0 and i_sum > 0:
+                    x, y = i_sum, -q_sum
+                elif q_sum < 0 and i_sum <= 0:
+                    x, y = -q_sum, -i_sum
+                else:
+                    x, y = -i_sum, q_sum
+                z = 0
+            elif 2 <= step <= 9:
+                i = step - 2
+                if y >= 0:
+                    x, y, z = x + (y >> i), y - (x >> i), z + ANGLE[i]
+                else:
+                    x, y, z = x - (y >> i), y + (x >> i), z - ANGLE[i]
+            elif step == 10:
+                jump = (1024 - z + 8) >> 4
+
+        # Detector input of this clock
+        ideal = None
+        if n in early_at:
+            position = early_at[n] * lanes
+            window = history + [decisions[position + k] for k in range(lanes)]
+            ideal = [sum(TARGET[i] * symbol(window[4 + k - i]) for i in range(5))
+                     for k in range(lanes)]
+            history = window[-4:]
+        tail_valid = line.get(n - early_latency, (False, None))[0]
+        load = None
+        if ideal is not None and tail_valid and sector:
+            load = (True, line[n - early_latency][1], ideal)
+            tracking = True
+        elif (in_sector and not tracking and block >= acq_first
+              and block * lanes + lanes + 4 <= p["preamble_bits"]):
+            load = (False, eq, [-32 if v < 0 else 32 for v in eq])
+        if load is not None:
+            mode, samples, ideals = load
+            if last_load is not None and last_load[0] == mode:
+                previous = (last_load[1], last_load[2])
+            else:
+                previous = (0, 0)
+            total = 0
+            for k in range(lanes):
+                before_y, before_ideal = previous if k == 0 else (samples[k - 1], ideals[k - 1])
+                total += before_y * ideals[k] - samples[k] * before_ideal
+            errors[n + 3] = (mode, (total * 16) >> shift)
+            last_load = (mode, samples[-1], ideals[-1])
+
+        # Loop filter with the plant model
+        plant_history[n] = plant
+        error_valid = (n in errors) and not stopping and sector
+        run = (running or error_valid) and not stopping and sector
+        correction = 0
+        if error_valid:
+            mode, e = errors[n]
+            delay = p["plant_delay"] + 7 + (early_latency if mode else 0)
+            recent = (plant - plant_history.get(n - delay, 0)) % PLANT_MOD
+            recent = recent - PLANT_MOD if recent >= PLANT_MOD // 2 else recent
+            kp = p["kp_track"] if mode else p["kp_acq"]
+            ki = p["ki_track"] if mode else p["ki_acq"]
+            correction = -((e + recent) >> kp)
+        if run:
+            phi = (phi + freq + correction) % 32768
+        if jump:
+            phi = (phi + 256 * jump) % 32768
+        if error_valid:
+            plant = (plant + correction) % PLANT_MOD
+            freq = max(-32768, min(32767, freq - ((e + recent) >> ki)))
+            running = True
+        if stopping:
+            running = False
+        if in_sector:
+            block += 1
+        if window_start:
+            window_open = True
+        if window_open and not eq_valid:
+            ended = True
+    return codes
+
+
+def unwrap(codes):
+    """Effective phase in PI steps per clock, as the ADC model sees it."""
+    phase, before, result = 0, 0, []
+    for n in range(len(codes)):
+        effective = codes[n - PI_LATENCY] if n >= PI_LATENCY else 0
+        phase += ((effective - before + 64) % 128) - 64
+        before = effective
+        result.append(phase)
+    return np.array(result)
+
+
+def run_case(build, name, offset, frequency, flips_primary=(), flips_secondary=(), seed=3):
+    _, lanes = BUILDS[build]
+    bits = written_stream(lanes, seed)
+    wave = waveform(bits, offset, frequency, noise=0.01, seed=seed)
+    shift = lanes.bit_length() - 1
+    window_block = (PSET["preamble_bits"] - PSET["search_window"] // 2) >> shift
+    first = (GATE + window_block) * lanes
+    decisions = list(bits[first:])
+    primary = PSET["preamble_bits"] - window_block * lanes
+    secondary = primary + PSET["mark_len"] + PSET["secondary_offset"]
+    for j in flips_primary:
+        decisions[primary + j] ^= 1
+    for j in flips_secondary:
+        decisions[secondary + j] ^= 1
+    blocks = (len(bits) - GATE * lanes) // lanes - 8
+    clocks = GATE + blocks + 64
+    if len(flips_primary) <= PSET["mark_tolerance"]:
+        kind = "primary"
+    elif len(flips_secondary) <= PSET["mark_tolerance"]:
+        kind = "secondary"
+    else:
+        kind = "missed"
+    origin = primary + PSET["mark_len"]
+    print(f"[tr] {build} {name}: modelling {clocks} clocks, expecting {kind} at {origin}",
+          flush=True)
+    codes = tr_model(wave, decisions, lanes, clocks, blocks)
+
+    folder = Path(os.environ.get("JH_BUILD", "build")) / "sim" / f"tr_{build}" / name
+    folder.mkdir(parents=True, exist_ok=True)
+    (folder / "wave.hex").write_text("".join(f"{int(w) & 0xFFFF:04x}\n" for w in wave))
+    (folder / "bits.hex").write_text("".join(f"{b}\n" for b in decisions))
+    (folder / "expect_pi.hex").write_text("".join(f"{c:02x}\n" for c in codes))
+    p = PSET
+    config = [START, GATE, blocks, clocks, len(wave), p["preamble_bits"], p["search_window"],
+              p["mark_len"], p["mark_primary"], p["mark_secondary"], p["mark_tolerance"],
+              p["secondary_offset"], p["plant_delay"], p["kp_acq"], p["ki_acq"],
+              p["kp_track"], p["ki_track"], KIND[kind], origin, 1, 8] + TARGET
+    (folder / "config.hex").write_text("".join(f"{c:08x}\n" for c in config))
+    simrun.run(binary(build), [f"+case={folder}"])
+    got = [int(v, 16) for v in (folder / "pi_out.hex").read_text().split()]
+    assert got == codes, "pi_code_o differs from the model"
+
+    # Phase error of the RTL's own code against the written bit cells
+    phase = unwrap(got)
+    n = np.arange(clocks)
+    ideal = 128 * (offset + frequency * n * lanes)
+    error = (phase - ideal + 64) % 128 - 64
+    # The loop stops with the samples, so only the gated clocks count
+    return error[:GATE + FE_LATENCY + blocks], lanes
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_tr_acquire_and_track(build):
+    """Phase step and frequency offset: acquisition, tracking bound and the primary mark."""
+    error, lanes = run_case(build, "clean", offset=0.3, frequency=400e-6)
+    end_preamble = GATE + FE_LATENCY + PSET["preamble_bits"] // lanes
+    tracking = GATE + FE_LATENCY + (PSET["preamble_bits"] + 400) // lanes
+    settled = np.abs(error[end_preamble - 8:end_preamble]).max()
+    worst = np.abs(error[tracking:]).max()
+    rms = float(np.sqrt(np.mean(error[tracking:] ** 2)))
+    print(f"[tr] {build}: phase error {settled:.1f} steps at the end of the preamble, "
+          f"{worst:.1f} worst and {rms:.1f} rms while tracking", flush=True)
+    assert settled <= 10, "loop did not acquire within the preamble"
+    assert worst <= 20 and rms <= 8, "tracking error too large"
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_tr_negative_phase_and_tolerance(build):
+    """Phase step the other way, falling frequency, two mark errors still found."""
+    error, lanes = run_case(build, "tolerance", offset=-0.35, frequency=-300e-6,
+                            flips_primary=(0, 9), seed=4)
+    tracking = GATE + FE_LATENCY + (PSET["preamble_bits"] + 400) // lanes
+    assert np.abs(error[tracking:]).max() <= 20
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_tr_secondary_recovery(build):
+    """A primary mark with three errors is missed and the origin comes from the secondary."""
+    run_case(build, "secondary", offset=0.1, frequency=200e-6, flips_primary=(1, 5, 12),
+             flips_secondary=(3,), seed=5)
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_tr_missed(build):
+    """Both marks corrupted beyond the tolerance give one missed result."""
+    run_case(build, "missed", offset=0.2, frequency=0.0, flips_primary=(0, 4, 8, 12),
+             flips_secondary=(2, 6, 10), seed=6)
