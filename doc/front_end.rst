@@ -31,8 +31,8 @@ Build constants
      - 4
      - Clocks from ``adc_sample_i`` to ``eq_sample_o``
    * - ``EARLY_LATENCY``
-     - 22
-     - 19
+     - 23
+     - 20
      - Clocks from an equalized block to its early decisions in ``jh_vit``
    * - ``ZPS_FIRST``, ``ZPS_LAST``
      - 16, 47

@@ -377,9 +377,10 @@ If the write gate is still high after the postamble, the 2T pattern continues
 in phase until the gate falls. There is no precoding.
 
 The first preamble bit is ``nrz_o[0]`` of the cycle in which
-``nrz_enable_o`` rises, which is T_WRITE = 4 clocks after the cycle in which
-the write gate rise is taken. ``nrz_enable_o`` falls 4 clocks after the cycle
-in which the write gate is first seen low.
+``nrz_enable_o`` rises, which is T_WRITE = 2 clocks after the cycle in which
+the write gate rise is taken. ``nrz_enable_o`` falls 2 clocks after the cycle
+in which the write gate is first seen low, and ``nrz_o`` is 0 while
+``nrz_enable_o`` is low.
 
 Split sectors
 ~~~~~~~~~~~~~
@@ -986,7 +987,7 @@ both the shadow and the active copy.
    * - 0
      - 11:0
      - ``preamble_bits``
-     - 128
+     - 320
      - Preamble length in bits
    * - 0
      - 23:16
@@ -1041,7 +1042,7 @@ both the shadow and the active copy.
    * - 5
      - 11:8
      - ``lms_shift``
-     - 8
+     - 3
      - LMS step shift
    * - 5
      - 15:12
@@ -1071,22 +1072,22 @@ both the shadow and the active copy.
    * - 6
      - 11:8
      - ``timing_kp_acq``
-     - 4
+     - 2
      - Proportional shift, acquisition
    * - 6
      - 15:12
      - ``timing_ki_acq``
-     - 8
+     - 7
      - Integral shift, acquisition
    * - 6
      - 19:16
      - ``timing_kp_track``
-     - 6
+     - 4
      - Proportional shift, tracking
    * - 6
      - 23:20
      - ``timing_ki_track``
-     - 10
+     - 9
      - Integral shift, tracking
    * - 7
      - 3:0

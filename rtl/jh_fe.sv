@@ -32,7 +32,7 @@ module jh_fe
   `include "jh_assert.svh"
 
   // Early decisions of jh_vit return this many clocks after their block leaves
-  localparam int unsigned EARLY_LATENCY = (L == 8) ? 22 : 19;
+  localparam int unsigned EARLY_LATENCY = early_latency(BUILD);
 
   // Loop state widths and limits
   localparam int unsigned BASE_W = 16;

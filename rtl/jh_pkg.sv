@@ -22,6 +22,11 @@ package jh_pkg;
     return (build == BUILD_LARGE) ? 256 : 128;
   endfunction
 
+  // Clocks from an equalized block to its early decisions
+  function automatic int unsigned early_latency(jh_build_e build);
+    return (build == BUILD_LARGE) ? 23 : 20;
+  endfunction
+
   function automatic int unsigned slots(jh_build_e build);
     return (build == BUILD_PROOF) ? 2 : 6;
   endfunction

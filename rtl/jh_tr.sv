@@ -40,7 +40,7 @@ module jh_tr
   `include "jh_assert.svh"
 
   // Build constants, with the early-decision latency of jh_vit
-  localparam int unsigned EARLY_LATENCY = (L == 8) ? 22 : 19;
+  localparam int unsigned EARLY_LATENCY = early_latency(BUILD);
   localparam int unsigned LANE_SHIFT = $clog2(L);
   localparam int unsigned FE_LATENCY = 4;
   localparam int unsigned ZPS_FIRST = 16;

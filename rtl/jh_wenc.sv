@@ -94,8 +94,8 @@ module jh_wenc
   logic [OWED_W-1:0] owed_q;
 
   // Gate
+  logic [L-1:0] frame_nrz;
   logic gate_q;
-  logic [1:0] enable_q;
   gate_mode_e gate_mode_q;
   logic [QUEUE_W-1:0] gate_entry_q;
   logic gate_buffer_q;
@@ -371,7 +371,7 @@ module jh_wenc
       .mark_len_i      (ctx_mark_len_q[match_buffer]),
       .written_i       (feed_written[gate_buffer_q]),
       .consume_o       (frame_consume),
-      .nrz_o           (nrz_o)
+      .nrz_o           (frame_nrz)
   );
 
   // Codeword buffers, each driven by the encoder while it fills and by the framer after
@@ -607,7 +607,9 @@ module jh_wenc
       .events_o       (events_o)
   );
 
-  // Write driver enable follows the gate through the framer latency
+  // Align the write driver enable with the framer latency
+  logic [1:0] enable_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       enable_q <= '0;
@@ -617,6 +619,7 @@ module jh_wenc
   end
 
   assign nrz_enable_o = enable_q[1];
+  assign nrz_o        = enable_q[1] ? frame_nrz : '0;
 
   `JH_ASSERT(host_holds_beat_a, clk_i, rst_ni,
              s_wr_tvalid_i && !s_wr_tready_o |=> s_wr_tvalid_i && $stable(s_wr_tdata_i) && $stable

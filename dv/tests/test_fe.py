@@ -9,7 +9,7 @@ import pytest
 import simrun
 
 BUILDS = {"large": (0, 8), "small": (1, 4)}
-EARLY_LATENCY = {8: 22, 4: 19}
+EARLY_LATENCY = {8: 23, 4: 20}
 TARGET = [16, 32, 16, 0, 0]
 FIR_INIT = [0] * 7 + [128] + [0] * 8
 CHANNEL = [0.08, 0.38, 0.62, 0.42, 0.16, 0.04]

@@ -198,7 +198,7 @@ def test_written_order_places_parity_pairs(code):
 
 def test_frame_layout():
     data, lba = random_sector(9)
-    pset = jh_write.pset_defaults()
+    pset = jh_write.pset_defaults(preamble_bits=128)
     sector = jh_write.encode_sector(data, lba, pset)
     nrz = sector["nrz"]
     written = sector["written"]
@@ -213,7 +213,7 @@ def test_frame_layout():
 
 def test_frame_split_fragments():
     data, lba = random_sector(10)
-    pset = jh_write.pset_defaults()
+    pset = jh_write.pset_defaults(preamble_bits=128)
     written = jh_write.encode_sector(data, lba, pset)["written"]
     first, second = jh_write.frame_split(written, pset, 10000)
     assert first.size == 128 + 16 + 10000

@@ -9,7 +9,7 @@ import pytest
 import simrun
 
 BUILDS = {"large": (0, 8), "small": (1, 4)}
-EARLY_LATENCY = {8: 22, 4: 19}
+EARLY_LATENCY = {8: 23, 4: 20}
 PI_LATENCY = 4
 FE_LATENCY = 4
 OS = 64

@@ -6,7 +6,7 @@ module tb_fe #(
   import jh_pkg::*;
 
   localparam int L = lanes(BUILD);
-  localparam int EARLY_LATENCY = (L == 8) ? 22 : 19;
+  localparam int EARLY_LATENCY = (L == 8) ? 23 : 20;
   localparam int MAX_SAMPLES = 1 << 16;
   localparam int CONFIG_WORDS = 32;
   localparam int WATCHDOG_CLOCKS = 200_000;

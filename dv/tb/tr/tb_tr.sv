@@ -6,7 +6,7 @@ module tb_tr #(
   import jh_pkg::*;
 
   localparam int L = lanes(BUILD);
-  localparam int EARLY_LATENCY = (L == 8) ? 22 : 19;
+  localparam int EARLY_LATENCY = (L == 8) ? 23 : 20;
   localparam int PI_LATENCY = 4;
   localparam int FE_LATENCY = 4;
   localparam int MAX_POINTS = 1 << 19;

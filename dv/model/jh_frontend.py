@@ -1,0 +1,363 @@
+"""Read front end and timing recovery models, clock by clock and integer-exact."""
+
+FE_LATENCY = 4
+EARLY_LATENCY = {8: 23, 4: 20}
+ZPS_FIRST = 16
+ZPS_LAST = 47
+ZPS_CLOCKS = 11
+PREAMBLE_GUARD = 4
+FIR_TAPS = 16
+TARGET_TAPS = 5
+TAP_FRACTION = 12
+TAP_MIN, TAP_MAX = -(1 << 21), (1 << 21) - 1
+GAIN_RESET = 16384
+GAIN_MAX = 65535
+BASE_MIN, BASE_MAX = -32768, 32767
+FREQ_MIN, FREQ_MAX = -32768, 32767
+FIR_INIT_W = 10
+PHASE_BITS = 15
+PHASE_CODE_SHIFT = 8
+PLANT_BITS = 24
+LOOP_DELAY = 7
+ERROR_DELAY = 3
+UPDATE_DELAY = 3
+GAIN_STEP = 16
+BASE_STEP = 8
+SLICER_LEVEL = 32
+CORDIC_ANGLE = (1024, 605, 319, 162, 81, 41, 20, 10)
+CORDIC_HALF_TURN = 1024
+MISSED_END_DELAY = 3
+SYNC_DELAY = 2
+
+
+def sat(value, low, high):
+    return max(low, min(high, value))
+
+
+def sgn(value):
+    return 1 if value >= 0 else -1
+
+
+def symbol(bit):
+    return 2 * bit - 1
+
+
+def signed(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def ideal_samples(target, history, bits):
+    """yi[k] over a block of decisions, with the four decisions before it in history."""
+    window = list(history) + list(bits)
+    return [sum(target[i] * symbol(window[TARGET_TAPS - 1 + k - i]) for i in range(TARGET_TAPS))
+            for k in range(len(bits))]
+
+
+class FrontEnd:
+    """jh_fe: baseline, gain, 16-tap FIR and their adaptation on early decisions."""
+
+    def __init__(self, pset, lanes):
+        self.pset = pset
+        self.lanes = lanes
+        self.latency = EARLY_LATENCY[lanes]
+        self.target = [signed(g, 7) for g in pset["target"]]
+        self.base = 0
+        self.gain = GAIN_RESET
+        self.taps = self._initial_taps()
+        self.history = [0] * (FIR_TAPS - 1)
+        self.decisions = [0] * (TARGET_TAPS - 1)
+        self.clock_number = 0
+        # Blocks between the steps, keyed by the clock of their next step
+        self.baseline_out = {}
+        self.gain_out = {}
+        self.output = {}
+        self.delay_line = {}
+        self.updates = {}
+
+    def _initial_taps(self):
+        return [signed(v, FIR_INIT_W) << TAP_FRACTION for v in self.pset["fir_init"]]
+
+    def clock(self, rd_start=False, gate=False, adc=None, early_valid=False, early_bits=None,
+              hold=False):
+        """One clock. Returns the equalized block that leaves in this clock, or None."""
+        n = self.clock_number
+        lanes = self.lanes
+
+        # Baseline step
+        if gate:
+            level = 0 if rd_start else self.base >> 8
+            self.baseline_out[n + 1] = [int(a) - level for a in adc]
+
+        # Gain step
+        if n in self.baseline_out:
+            z = self.baseline_out.pop(n)
+            self.gain_out[n + 1] = [sat((v * (self.gain >> 6)) >> 6, -128, 127) for v in z]
+
+        # FIR step, tap 0 on the newest sample
+        if n in self.gain_out:
+            x = self.gain_out.pop(n)
+            window = self.history + x
+            coefficients = [w >> TAP_FRACTION for w in self.taps]
+            y = []
+            for k in range(lanes):
+                newest = FIR_TAPS - 1 + k
+                f = sum(coefficients[i] * window[newest - i] for i in range(FIR_TAPS))
+                y.append(sat(f >> 7, -128, 127))
+            self.history = window[-(FIR_TAPS - 1):]
+            self.output[n + 2] = (window, y)
+
+        # Output and the delay line to the early decisions
+        out = None
+        if n in self.output:
+            window, y = self.output.pop(n)
+            out = y
+            self.delay_line[n + self.latency] = (window, y)
+
+        # Early decisions meet their own samples
+        if early_valid:
+            window, y = self.delay_line.pop(n)
+            ideal = ideal_samples(self.target, self.decisions, early_bits)
+            self.decisions = (self.decisions + list(early_bits))[-(TARGET_TAPS - 1):]
+            terms = [0] * FIR_TAPS
+            gain_term = 0
+            base_term = 0
+            for k in range(lanes):
+                e = y[k] - ideal[k]
+                newest = FIR_TAPS - 1 + k
+                for i in range(FIR_TAPS):
+                    terms[i] += e * window[newest - i]
+                gain_term += e * sgn(ideal[k])
+                base_term += e
+            self.updates[n + UPDATE_DELAY] = (terms, gain_term, base_term)
+        for stale in [t for t in self.delay_line if t <= n]:
+            del self.delay_line[stale]
+
+        # Loop updates at the end of the clock
+        if n in self.updates:
+            terms, gain_term, base_term = self.updates.pop(n)
+            if not hold:
+                p = self.pset
+                self.taps = [sat(self.taps[i] - (terms[i] >> p["lms_shift"]), TAP_MIN, TAP_MAX)
+                             for i in range(FIR_TAPS)]
+                self.gain = sat(self.gain - ((gain_term * GAIN_STEP) >> p["gain_shift"]), 0,
+                                GAIN_MAX)
+                self.base = sat(self.base + ((base_term * BASE_STEP) >> p["baseline_shift"]),
+                                BASE_MIN, BASE_MAX)
+
+        # Sector start loads the loops and clears the histories
+        if rd_start:
+            self.base = 0
+            self.gain = GAIN_RESET
+            self.taps = self._initial_taps()
+            self.history = [0] * (FIR_TAPS - 1)
+            self.decisions = [0] * (TARGET_TAPS - 1)
+        self.clock_number += 1
+        return out
+
+
+def cordic_jump(i_sum, q_sum):
+    """Zero-phase start jump J in PI steps from the preamble sums I and Q."""
+    x, y = q_sum, i_sum
+    if (x > 0 and y >= 0) or (x == 0 and y == 0):
+        pass
+    elif x <= 0 and y > 0:
+        x, y = y, -x
+    elif x < 0 and y <= 0:
+        x, y = -x, -y
+    else:
+        x, y = -y, x
+    z = 0
+    for i, angle in enumerate(CORDIC_ANGLE):
+        if y >= 0:
+            x, y, z = x + (y >> i), y - (x >> i), z + angle
+        else:
+            x, y, z = x - (y >> i), y + (x >> i), z - angle
+    return (CORDIC_HALF_TURN - z + 8) >> 4
+
+
+class MarkSearch:
+    """Primary and secondary sync mark search on the early decisions."""
+
+    def __init__(self, pset, window_block, lanes):
+        self.pset = pset
+        self.length = pset["mark_len"]
+        half = pset["search_window"] // 2
+        self.nominal = pset["preamble_bits"] - window_block * lanes
+        self.primary_last = self.nominal + half
+        second = self.nominal + self.length + pset["secondary_offset"]
+        self.secondary_first = second - half
+        self.secondary_last = second + half
+        self.recent = 0
+        self.position = -1
+        self.result = None
+
+    def _matches(self, mark):
+        mask = (1 << self.length) - 1
+        errors = bin((self.recent ^ mark) & mask).count("1")
+        return self.position >= self.length - 1 and errors <= self.pset["mark_tolerance"]
+
+    def push(self, bits):
+        """Take one block of decisions; return (kind, origin) once the search ends."""
+        if self.result is not None:
+            return None
+        for bit in bits:
+            self.position += 1
+            self.recent = ((self.recent << 1) | bit) & ((1 << self.length) - 1)
+            start = self.position - self.length + 1
+            if start <= self.primary_last:
+                if self._matches(self.pset["mark_primary"]) and start >= 0:
+                    self.result = ("primary", start + self.length)
+                    return self.result
+            elif self.secondary_first <= start <= self.secondary_last:
+                if self._matches(self.pset["mark_secondary"]):
+                    self.result = ("secondary", start - self.pset["secondary_offset"])
+                    return self.result
+            # The search fails with the first decision past the secondary region
+            if start > self.secondary_last:
+                self.result = ("missed", 0)
+                return self.result
+        return None
+
+
+class TimingRecovery:
+    """jh_tr: zero-phase start, acquisition and tracking loop, search window and marks."""
+
+    def __init__(self, pset, lanes):
+        self.pset = pset
+        self.lanes = lanes
+        self.shift = lanes.bit_length() - 1
+        self.latency = EARLY_LATENCY[lanes]
+        self.target = [signed(g, 7) for g in pset["target"]]
+        self.phi = 0
+        self.clock_number = 0
+        self.sector = False
+        self._clear()
+
+    def _clear(self):
+        p = self.pset
+        self.block = 0
+        self.freq = 0
+        self.plant = 0
+        self.plant_past = {}
+        self.running = False
+        self.ended = False
+        self.window_open = False
+        self.tracking = False
+        self.i_sum = 0
+        self.q_sum = 0
+        self.jump_at = None
+        self.errors = {}
+        self.last = {}
+        self.decisions = [0] * (TARGET_TAPS - 1)
+        self.samples = {}
+        self.window_block = max(p["preamble_bits"] - p["search_window"] // 2, 0) >> self.shift
+        self.jump_block = 48 // self.lanes + 10
+        self.acq_first = self.jump_block + p["plant_delay"] + 4
+        self.marks = MarkSearch(p, self.window_block, self.lanes)
+        self.sync_at = {}
+        self.last_early = None
+
+    def _error(self, mode, samples, ideals):
+        """Mueller-Muller error of one block, paired with the last block of the same mode."""
+        before_y, before_ideal = self.last.get(mode, (0, 0))
+        total = 0
+        for k in range(self.lanes):
+            total += before_y * ideals[k] - samples[k] * before_ideal
+            before_y, before_ideal = samples[k], ideals[k]
+        self.last[mode] = (samples[-1], ideals[-1])
+        return (GAIN_STEP * total) >> self.shift
+
+    def clock(self, rd_start=False, eq_valid=False, eq=None, early_valid=False,
+              early_bits=None):
+        """One clock. Returns (pi_code, window_start, window_active, sync) of this clock."""
+        n = self.clock_number
+        p = self.pset
+        pi_code = self.phi >> PHASE_CODE_SHIFT
+        self.clock_number += 1
+        if rd_start:
+            self.sector = True
+            self._clear()
+            return pi_code, False, False, None
+
+        in_sector = self.sector and eq_valid and not self.ended
+        window_start = in_sector and not self.window_open and self.block == self.window_block
+        window_active = in_sector and (self.window_open or window_start)
+        stopping = self.sector and (self.ended or (self.window_open and not eq_valid))
+        if window_active:
+            self.samples[n + self.latency] = list(eq)
+
+        # Zero-phase start sums over the front of the preamble
+        if in_sector:
+            for k in range(self.lanes):
+                position = self.block * self.lanes + k
+                if ZPS_FIRST <= position <= ZPS_LAST:
+                    phase = position % 4
+                    if phase == 0:
+                        self.i_sum += eq[k]
+                    elif phase == 2:
+                        self.i_sum -= eq[k]
+                    elif phase == 1:
+                        self.q_sum += eq[k]
+                    else:
+                        self.q_sum -= eq[k]
+                if position == ZPS_LAST:
+                    self.jump_at = n + ZPS_CLOCKS - 1
+        jump = cordic_jump(self.i_sum, self.q_sum) if self.jump_at == n else 0
+
+        # Timing error of the block that enters the detector
+        if early_valid and self.sector and (n in self.samples):
+            samples = self.samples.pop(n)
+            ideals = ideal_samples(self.target, self.decisions, early_bits)
+            self.decisions = (self.decisions + list(early_bits))[-(TARGET_TAPS - 1):]
+            self.errors[n + ERROR_DELAY] = (True, self._error(True, samples, ideals))
+            self.tracking = True
+        elif (in_sector and not self.tracking and self.block >= self.acq_first
+              and self.block * self.lanes + self.lanes + PREAMBLE_GUARD <= p["preamble_bits"]):
+            ideals = [SLICER_LEVEL * sgn(v) for v in eq]
+            self.errors[n + ERROR_DELAY] = (False, self._error(False, list(eq), ideals))
+
+        # Sync search on the early decisions
+        sync = self.sync_at.pop(n, None)
+        if early_valid and self.sector:
+            found = self.marks.push(list(early_bits))
+            if found is not None:
+                self.sync_at[n + SYNC_DELAY] = found
+            self.last_early = n
+        if (self.ended and self.marks.result is None and self.last_early is not None
+                and n == self.last_early + MISSED_END_DELAY):
+            self.marks.result = ("missed", 0)
+            sync = ("missed", 0)
+
+        # Loop filter with the plant model
+        self.plant_past[n] = self.plant
+        error = self.errors.pop(n, None) if not stopping else None
+        if error is not None:
+            tracking, e = error
+            delay = p["plant_delay"] + LOOP_DELAY + (self.latency if tracking else 0)
+            past = self.plant_past.get(n - delay, 0)
+            recent = signed(self.plant - past, PLANT_BITS)
+            kp = p["timing_kp_track"] if tracking else p["timing_kp_acq"]
+            ki = p["timing_ki_track"] if tracking else p["timing_ki_acq"]
+            c = e + recent
+            u = -(c >> kp)
+            self.phi = (self.phi + self.freq + u) % (1 << PHASE_BITS)
+            self.freq = sat(self.freq - (c >> ki), FREQ_MIN, FREQ_MAX)
+            self.plant = (self.plant + u) % (1 << PLANT_BITS)
+            self.running = True
+        elif self.running and not stopping:
+            self.phi = (self.phi + self.freq) % (1 << PHASE_BITS)
+        if stopping:
+            self.running = False
+            self.errors.clear()
+        if jump:
+            self.phi = (self.phi + 256 * jump) % (1 << PHASE_BITS)
+
+        # Sector clock
+        if in_sector:
+            self.block += 1
+        if window_start:
+            self.window_open = True
+        if self.window_open and not eq_valid:
+            self.ended = True
+        return pi_code, window_start, window_active, sync

@@ -1,0 +1,1164 @@
+// Jinghu-RDC top-level testbench
+
+
+// Behavioural models below use blocking assignments inside clocked processes on purpose
+/* verilator lint_off BLKSEQ */
+// Monitor counters start from their declaration value and are then updated by their process
+/* verilator lint_off PROCASSINIT */
+// The ADC model samples the reset on the clock, the block takes it asynchronously
+/* verilator lint_off SYNCASYNCNET */
+module tb_top
+  import jh_pkg::*;
+#(
+    parameter int unsigned BUILD_ID = 0
+);
+
+  localparam jh_build_e BUILD = jh_build_e'(BUILD_ID);
+  localparam int unsigned L = lanes(BUILD);
+  localparam int unsigned PSET_WORDS = 18;
+  localparam int unsigned MAX_WRITES = 8;
+  localparam int unsigned MAX_READS = 8;
+  localparam int unsigned MAX_FRAG_BITS = 40000;
+  localparam int unsigned WAVE_MAX = 1 << 24;
+  localparam int unsigned OS = 64;
+  localparam int unsigned PI_LATENCY = 4;
+  localparam int unsigned T_WRITE = 2;
+  localparam int unsigned T_READY = 2048;
+  localparam longint unsigned WATCHDOG_CYCLES = (BUILD == BUILD_LARGE) ? 400000 : 700000;
+
+  // Register offsets
+  localparam logic [11:0] REG_ID = 12'h000;
+  localparam logic [11:0] REG_CTRL = 12'h004;
+  localparam logic [11:0] REG_STATUS = 12'h008;
+  localparam logic [11:0] REG_IRQ_STATUS = 12'h00C;
+  localparam logic [11:0] REG_IRQ_ENABLE = 12'h010;
+  localparam logic [11:0] REG_FLUSH_RANGE = 12'h014;
+  localparam logic [11:0] REG_COMMIT = 12'h018;
+  localparam logic [11:0] REG_STAT_READS = 12'h020;
+  localparam logic [11:0] REG_STAT_FAILED = 12'h024;
+  localparam logic [11:0] REG_STAT_ITERATIONS = 12'h038;
+  localparam logic [11:0] REG_PSET_SHADOW = 12'h200;
+  localparam logic [11:0] REG_PSET_ACTIVE = 12'h400;
+
+  localparam logic [31:0] CTRL_READ_ENABLE = 32'h1;
+  localparam logic [31:0] CTRL_WRITE_ENABLE = 32'h2;
+  localparam logic [31:0] CTRL_SOFT_RESET = 32'h4;
+  localparam logic [31:0] CTRL_REARM = 32'h8;
+  localparam logic [31:0] STATUS_ARMED = 32'h2;
+  localparam logic [31:0] STATUS_FLUSHING = 32'h8;
+  localparam logic [31:0] FLUSH_VALID = 32'h8000_0000;
+
+  // Write modes of the scenario file
+  localparam int MODE_NORMAL = 0;
+  localparam int MODE_UNDERRUN = 1;
+  localparam int MODE_BAD_TAG = 2;
+
+  // DUT ports
+  logic                            clk_i;
+  logic                            rst_ni;
+  jh_adc_t        [         L-1:0] adc_sample_i;
+  logic           [      PI_W-1:0] pi_code_o;
+  logic           [         L-1:0] nrz_o;
+  logic                            nrz_enable_o;
+  logic                            rd_gate_i;
+  logic                            wr_gate_i;
+  logic                            servo_gate_i;
+  logic                            desc_valid_i;
+  logic                            desc_ready_o;
+  jh_desc_t                        desc_i;
+  logic                            fmt_status_valid_o;
+  jh_fmt_status_t                  fmt_status_o;
+  logic                            s_wr_tvalid_i;
+  logic                            s_wr_tready_o;
+  logic           [    DATA_W-1:0] s_wr_tdata_i;
+  logic                            s_wr_tlast_i;
+  logic           [ LBA_TAG_W-1:0] s_wr_tuser_i;
+  logic                            m_rd_tvalid_o;
+  logic                            m_rd_tready_i;
+  logic           [    DATA_W-1:0] m_rd_tdata_o;
+  logic                            m_rd_tlast_o;
+  jh_tag_t                         m_rd_tuser_o;
+  logic                            m_st_tvalid_o;
+  logic                            m_st_tready_i;
+  logic           [  STATUS_W-1:0] m_st_tdata_o;
+  logic                            psel_i;
+  logic                            penable_i;
+  logic                            pwrite_i;
+  logic           [APB_ADDR_W-1:0] paddr_i;
+  logic           [APB_DATA_W-1:0] pwdata_i;
+  logic           [           3:0] pstrb_i;
+  logic           [           2:0] pprot_i;
+  logic                            pready_o;
+  logic           [APB_DATA_W-1:0] prdata_o;
+  logic                            pslverr_o;
+  logic                            irq_o;
+
+  jh_rdc #(
+      .BUILD(BUILD)
+  ) u_dut (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .adc_sample_i      (adc_sample_i),
+      .pi_code_o         (pi_code_o),
+      .nrz_o             (nrz_o),
+      .nrz_enable_o      (nrz_enable_o),
+      .rd_gate_i         (rd_gate_i),
+      .wr_gate_i         (wr_gate_i),
+      .servo_gate_i      (servo_gate_i),
+      .desc_valid_i      (desc_valid_i),
+      .desc_ready_o      (desc_ready_o),
+      .desc_i            (desc_i),
+      .fmt_status_valid_o(fmt_status_valid_o),
+      .fmt_status_o      (fmt_status_o),
+      .s_wr_tvalid_i     (s_wr_tvalid_i),
+      .s_wr_tready_o     (s_wr_tready_o),
+      .s_wr_tdata_i      (s_wr_tdata_i),
+      .s_wr_tlast_i      (s_wr_tlast_i),
+      .s_wr_tuser_i      (s_wr_tuser_i),
+      .m_rd_tvalid_o     (m_rd_tvalid_o),
+      .m_rd_tready_i     (m_rd_tready_i),
+      .m_rd_tdata_o      (m_rd_tdata_o),
+      .m_rd_tlast_o      (m_rd_tlast_o),
+      .m_rd_tuser_o      (m_rd_tuser_o),
+      .m_st_tvalid_o     (m_st_tvalid_o),
+      .m_st_tready_i     (m_st_tready_i),
+      .m_st_tdata_o      (m_st_tdata_o),
+      .psel_i            (psel_i),
+      .penable_i         (penable_i),
+      .pwrite_i          (pwrite_i),
+      .paddr_i           (paddr_i),
+      .pwdata_i          (pwdata_i),
+      .pstrb_i           (pstrb_i),
+      .pprot_i           (pprot_i),
+      .pready_o          (pready_o),
+      .prdata_o          (prdata_o),
+      .pslverr_o         (pslverr_o),
+      .irq_o             (irq_o)
+  );
+
+  int passed = 0;
+  int failed = 0;
+
+  // Clock, cycle count and watchdog
+  longint unsigned cycle;
+  initial begin
+    clk_i = 1'b0;
+    forever #5 clk_i = ~clk_i;
+  end
+
+  initial cycle = 0;
+  always @(posedge clk_i) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("[tb] watchdog: %0d cycles", cycle);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog expired");
+    end
+  end
+
+  // Check bookkeeping
+
+  function automatic void check(bit condition, string name);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("[tb] FAIL at cycle %0d: %s", cycle, name);
+    end
+  endfunction
+
+  // Stop the run when a stream is stuck, because its protocol state is lost
+  task automatic abort_test(input string reason);
+    failed++;
+    $display("[tb] FAIL at cycle %0d: %s, run aborted", cycle, reason);
+    $display("%0d passed, %0d failed", passed, failed);
+    $fatal(1, "aborted: %s", reason);
+  endtask
+
+  // Scenario from the model
+  string case_dir;
+  int lanes_in_case;
+  logic [31:0] pset_reset_words[PSET_WORDS];
+  logic [31:0] pset_one_words[PSET_WORDS];
+  int write_count;
+  logic [LBA_W-1:0] write_lba[MAX_WRITES];
+  int write_pset[MAX_WRITES];
+  int write_split[MAX_WRITES];
+  int write_split_bit[MAX_WRITES];
+  int write_mode[MAX_WRITES];
+  int write_frags[MAX_WRITES];
+  int write_gate[MAX_WRITES][2];
+  int write_code[MAX_WRITES];
+  int read_count;
+  logic [LBA_W-1:0] read_lba[MAX_READS];
+  int read_pset[MAX_READS];
+  int read_rise[MAX_READS];
+  int read_gate[MAX_READS];
+  int read_code[MAX_READS];
+  int wave_points;
+
+  logic [DATA_W-1:0] beats[MAX_WRITES][BEATS];
+  logic [DATA_W-1:0] read_beats[MAX_READS][BEATS];
+  logic [DATA_W-1:0] beat_buffer[BEATS];
+  logic nrz_expect[MAX_FRAG_BITS];
+
+  task automatic load_case();
+    int fd;
+    int count;
+    string path;
+    if (!$value$plusargs("case=%s", case_dir)) $fatal(1, "no +case= directory");
+    fd = $fopen({case_dir, "/case.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/case.txt", case_dir);
+    count = $fscanf(fd, "%d", lanes_in_case);
+    for (int w = 0; w < PSET_WORDS; w++) count = $fscanf(fd, "%h", pset_reset_words[w]);
+    for (int w = 0; w < PSET_WORDS; w++) count = $fscanf(fd, "%h", pset_one_words[w]);
+    count = $fscanf(fd, "%d", write_count);
+    for (int k = 0; k < write_count; k++) begin
+      count = $fscanf(
+          fd,
+          "%h %d %d %d %d %d %d %d %d",
+          write_lba[k],
+          write_pset[k],
+          write_split[k],
+          write_split_bit[k],
+          write_mode[k],
+          write_frags[k],
+          write_gate[k][0],
+          write_gate[k][1],
+          write_code[k]
+      );
+      path = $sformatf("%s/w%0d_beats.hex", case_dir, k);
+      $readmemh(path, beat_buffer);
+      for (int b = 0; b < BEATS; b++) beats[k][b] = beat_buffer[b];
+    end
+    count = $fscanf(fd, "%d", read_count);
+    for (int k = 0; k < read_count; k++) begin
+      count = $fscanf(fd, "%h %d %d %d %d", read_lba[k], read_pset[k], read_rise[k], read_gate[k],
+                      read_code[k]);
+      path = $sformatf("%s/r%0d_beats.hex", case_dir, k);
+      $readmemh(path, beat_buffer);
+      for (int b = 0; b < BEATS; b++) read_beats[k][b] = beat_buffer[b];
+    end
+    count = $fscanf(fd, "%d", wave_points);
+    $fclose(fd);
+    if (lanes_in_case != L) $fatal(1, "case is for %0d lanes, build has %0d", lanes_in_case, L);
+    if (count != 1) $fatal(1, "case file ends early");
+    if (write_count < 5 || write_mode[0] != MODE_NORMAL || write_frags[2] != 2 ||
+        write_mode[3] != MODE_UNDERRUN || write_mode[4] != MODE_BAD_TAG)
+      $fatal(1, "case file does not hold the expected write scenario");
+    $display("[tb] case %s: %0d writes, %0d reads, %0d waveform points", case_dir, write_count,
+             read_count, wave_points);
+  endtask
+
+  // ADC model
+  logic [15:0] wave[WAVE_MAX];
+  longint wave_base_points;
+  int adc_gain;
+  int adc_shift;
+  int edges_since_reset;
+  longint adc_clock;
+  longint adc_phase;
+  int adc_prev_effective;
+  logic [PI_W-1:0] code_history[PI_LATENCY];
+  int adc_log;
+  bit adc_logging;
+
+  task automatic load_wave();
+    int fd;
+    int count;
+    fd = $fopen({case_dir, "/wave.bin"}, "rb");
+    if (fd == 0) $fatal(1, "cannot open %s/wave.bin", case_dir);
+    if (wave_points > WAVE_MAX) $fatal(1, "waveform too long");
+    count = $fread(wave, fd);
+    $fclose(fd);
+    if (count != 2 * wave_points) $fatal(1, "waveform read %0d bytes", count);
+  endtask
+
+  function automatic longint wave_point(longint index);
+    longint local_index;
+    local_index = index - wave_base_points;
+    if (local_index < 0 || local_index >= longint'(wave_points)) return 0;
+    return longint'($signed(wave[local_index[23:0]]));
+  endfunction
+
+  function automatic jh_adc_t adc_code(longint x);
+    longint index;
+    longint twice;
+    longint value;
+    index = x >>> 1;
+    twice = x[0] ? wave_point(index) + wave_point(index + 1) : 2 * wave_point(index);
+    value = (twice * longint'(adc_gain) + (longint'(1) <<< adc_shift)) >>> (adc_shift + 1);
+    if (value > 31) value = 31;
+    if (value < -32) value = -32;
+    return jh_adc_t'(value);
+  endfunction
+
+  // Sample each clock at the phase the block commanded PI_LATENCY clocks earlier
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      edges_since_reset <= 0;
+      adc_sample_i <= '0;
+    end else begin
+      automatic int edges = edges_since_reset + 1;
+      automatic longint clock_now;
+      automatic int effective;
+      automatic int delta;
+      automatic jh_adc_t [L-1:0] lanes_out;
+      edges_since_reset <= edges;
+      if (edges >= 2) begin
+        clock_now = longint'(edges) - 2;
+        if (clock_now >= 1) begin
+          if (adc_logging) begin
+            $fwrite(adc_log, "%0d %0d", clock_now - 1, pi_code_o);
+            // Log the samples the block saw in that clock
+            for (int k = 0; k < L; k++) begin
+              automatic logic signed [ADC_W-1:0] seen = adc_sample_i[k];
+              automatic int value = int'(seen);
+              $fwrite(adc_log, " %0d", value);
+            end
+            $fwrite(adc_log, "\n");
+          end
+          for (int j = PI_LATENCY - 1; j > 0; j--) code_history[j] = code_history[j-1];
+          code_history[0] = pi_code_o;
+        end else begin
+          for (int j = 0; j < PI_LATENCY; j++) code_history[j] = '0;
+          adc_phase = 0;
+          adc_prev_effective = 0;
+        end
+        effective = (clock_now >= longint'(PI_LATENCY)) ? int'(code_history[PI_LATENCY-1]) : 0;
+        delta = ((effective - adc_prev_effective + 64) % 128 + 128) % 128 - 64;
+        adc_phase = adc_phase + longint'(delta);
+        adc_prev_effective = effective;
+        for (int k = 0; k < L; k++) begin
+          lanes_out[k] = adc_code((clock_now * L + longint'(k)) * 128 + adc_phase);
+        end
+        adc_clock = clock_now;
+        adc_sample_i <= lanes_out;
+      end else begin
+        adc_sample_i <= '0;
+      end
+    end
+  end
+
+  // APB4 master
+  task automatic apb_access(input bit write, input logic [11:0] address, input logic [31:0] data,
+                            input logic [3:0] strobe, output logic [31:0] rdata,
+                            output logic error);
+    int waited;
+    @(negedge clk_i);
+    psel_i = 1'b1;
+    penable_i = 1'b0;
+    pwrite_i = write;
+    paddr_i = address;
+    pwdata_i = write ? data : '0;
+    pstrb_i = write ? strobe : '0;
+    pprot_i = 3'b000;
+    @(negedge clk_i);
+    penable_i = 1'b1;
+    waited = 0;
+    do begin
+      @(posedge clk_i);
+      waited++;
+    end while (!pready_o && waited < 1000);
+    check(pready_o, $sformatf("APB access to 0x%03h completes", address));
+    rdata = prdata_o;
+    error = pslverr_o;
+    @(negedge clk_i);
+    psel_i = 1'b0;
+    penable_i = 1'b0;
+    pwrite_i = 1'b0;
+  endtask
+
+  task automatic apb_write(input logic [11:0] address, input logic [31:0] data);
+    logic [31:0] unused;
+    logic error;
+    apb_access(1'b1, address, data, 4'hF, unused, error);
+    check(!error, $sformatf("APB write 0x%03h without error", address));
+  endtask
+
+  task automatic apb_read(input logic [11:0] address, output logic [31:0] data);
+    logic error;
+    apb_access(1'b0, address, '0, 4'h0, data, error);
+    check(!error, $sformatf("APB read 0x%03h without error", address));
+  endtask
+
+  task automatic apb_expect(input logic [11:0] address, input logic [31:0] mask,
+                            input logic [31:0] expected, input string name);
+    logic [31:0] data;
+    apb_read(address, data);
+    check((data & mask) == (expected & mask), $sformatf(
+          "%s: read 0x%08h, expected 0x%08h under mask 0x%08h", name, data, expected, mask));
+  endtask
+
+  task automatic idle(input int cycles);
+    repeat (cycles) @(negedge clk_i);
+  endtask
+
+  // Descriptor source
+
+  // Scenario integers are narrowed to their descriptor fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic jh_desc_t make_desc(input jh_op_e op, input logic [LBA_W-1:0] lba,
+                                         input int pset, input int split, input int split_bit);
+    jh_desc_t desc;
+    desc = '0;
+    desc.op = op;
+    desc.lba = lba;
+    desc.pset = jh_pset_id_t'(pset);
+    desc.split = split != 0;
+    desc.split_bit = jh_index_t'(split_bit);
+    return desc;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  longint unsigned last_desc_cycle;
+
+  task automatic push_desc(input jh_desc_t desc, output bit accepted);
+    int waited;
+    @(negedge clk_i);
+    desc_valid_i = 1'b1;
+    desc_i = desc;
+    waited = 0;
+    do begin
+      @(posedge clk_i);
+      waited++;
+    end while (!desc_ready_o && waited < 2000);
+    accepted = desc_ready_o;
+    last_desc_cycle = cycle;
+    @(negedge clk_i);
+    desc_valid_i = 1'b0;
+    desc_i = '0;
+  endtask
+
+  task automatic push_write_desc(input int k);
+    bit accepted;
+    push_desc(make_desc(OP_WRITE, write_lba[k], write_pset[k], write_split[k], write_split_bit[k]),
+              accepted);
+    check(accepted, $sformatf("write descriptor %0d accepted", k));
+  endtask
+
+  task automatic push_read_desc(input int k);
+    bit accepted;
+    push_desc(make_desc(OP_READ, read_lba[k], read_pset[k], 0, 0), accepted);
+    check(accepted, $sformatf("read descriptor %0d accepted", k));
+  endtask
+
+  // Write stream source with random idle beats
+  int write_gap_percent = 25;
+
+  task automatic send_packet(input int k, input logic [LBA_TAG_W-1:0] tuser, input int first_beat,
+                             input int last_beat);
+    int waited;
+    for (int b = first_beat; b <= last_beat; b++) begin
+      @(negedge clk_i);
+      while ($urandom_range(
+          0, 99
+      ) < write_gap_percent) begin
+        s_wr_tvalid_i = 1'b0;
+        @(negedge clk_i);
+      end
+      s_wr_tvalid_i = 1'b1;
+      s_wr_tdata_i = beats[k][b];
+      s_wr_tlast_i = (b == BEATS - 1);
+      s_wr_tuser_i = tuser;
+      waited = 0;
+      do begin
+        @(posedge clk_i);
+        waited++;
+      end while (!s_wr_tready_o && waited < 20000);
+      if (!s_wr_tready_o)
+        abort_test($sformatf("write stream never accepts beat %0d of sector %0d", b, k));
+    end
+    @(negedge clk_i);
+    s_wr_tvalid_i = 1'b0;
+    s_wr_tlast_i  = 1'b0;
+  endtask
+
+  // NRZ capture
+  localparam int unsigned CAPTURE_MASK = (1 << 18) - 1;
+  logic nrz_capture[CAPTURE_MASK+1];
+  int nrz_count = 0;
+  int nrz_idle_violations = 0;
+  longint unsigned enable_rise_cycle;
+  longint unsigned enable_fall_cycle;
+  bit nrz_enable_seen = 1'b0;
+
+  always @(posedge clk_i) begin
+    nrz_enable_seen <= nrz_enable_o;
+    if (nrz_enable_o && !nrz_enable_seen) enable_rise_cycle <= cycle;
+    if (!nrz_enable_o && nrz_enable_seen) enable_fall_cycle <= cycle;
+    if (nrz_enable_o) begin
+      for (int k = 0; k < L; k++) begin
+        nrz_capture[(nrz_count+k)&CAPTURE_MASK] = nrz_o[k];
+      end
+      nrz_count <= nrz_count + L;
+    end else if (nrz_o != '0) begin
+      nrz_idle_violations <= nrz_idle_violations + 1;
+    end
+  end
+
+  task automatic compare_fragment(input int k, input int frag, input int bits, input int start);
+    string path;
+    int mismatches;
+    int first_bad;
+    path = $sformatf("%s/w%0d_f%0d.bin", case_dir, k, frag);
+    for (int i = 0; i < MAX_FRAG_BITS; i++) nrz_expect[i] = 1'b0;
+    $readmemb(path, nrz_expect, 0, bits - 1);
+    mismatches = 0;
+    first_bad  = -1;
+    for (int i = 0; i < bits; i++) begin
+      if (nrz_capture[(start+i)&CAPTURE_MASK] !== nrz_expect[i]) begin
+        mismatches++;
+        if (first_bad < 0) first_bad = i;
+      end
+    end
+    check(nrz_count - start == bits, $sformatf(
+          "sector %0d fragment %0d: %0d NRZ bits captured, %0d expected",
+          k,
+          frag,
+          nrz_count - start,
+          bits
+          ));
+    check(
+        mismatches == 0, $sformatf(
+        "sector %0d fragment %0d: %0d NRZ bits differ, first at %0d", k, frag, mismatches, first_bad
+        ));
+    $display("[tb] write %0d fragment %0d: %0d bits, %0d mismatches", k, frag, bits, mismatches);
+  endtask
+
+  // Drive one write gate pulse and compare the NRZ it produced
+  task automatic write_gate_pulse(input int k, input int frag, input int clocks, input bit compare);
+    longint unsigned rise;
+    int start;
+    @(negedge clk_i);
+    start = nrz_count;
+    wr_gate_i = 1'b1;
+    rise = cycle;
+    repeat (clocks) @(negedge clk_i);
+    wr_gate_i = 1'b0;
+    repeat (T_WRITE + 3) @(negedge clk_i);
+    if (compare) begin
+      check(
+          enable_rise_cycle == rise + longint'(T_WRITE), $sformatf(
+          "sector %0d: nrz_enable_o rose in cycle %0d, gate rose in %0d", k, enable_rise_cycle, rise
+          ));
+      check(enable_fall_cycle == rise + longint'(clocks) + longint'(T_WRITE), $sformatf(
+            "sector %0d: nrz_enable_o fell in cycle %0d, gate fell in %0d",
+            k,
+            enable_fall_cycle,
+            rise + longint'(clocks)
+            ));
+      compare_fragment(k, frag, clocks * L, start);
+    end
+  endtask
+
+  // Formatter result monitor
+  jh_fmt_status_t fmt_queue[$];
+  longint unsigned fmt_cycle_queue[$];
+
+  always @(posedge clk_i) begin
+    if (rst_ni && fmt_status_valid_o) begin
+      fmt_queue.push_back(fmt_status_o);
+      fmt_cycle_queue.push_back(cycle);
+    end
+  end
+
+  task automatic expect_fmt(input jh_tag_t tag, input jh_op_e op, input jh_code_e code,
+                            input string name);
+    int waited;
+    waited = 0;
+    while (fmt_queue.size() == 0 && waited < 20000) begin
+      @(posedge clk_i);
+      waited++;
+    end
+    if (fmt_queue.size() == 0) begin
+      check(1'b0, $sformatf("%s: formatter result arrives", name));
+    end else begin
+      jh_fmt_status_t seen;
+      seen = fmt_queue.pop_front();
+      void'(fmt_cycle_queue.pop_front());
+      check(seen.tag == tag && seen.op == op && seen.code == code && !seen.held, $sformatf(
+            "%s: formatter result tag %0d op %0d code %0d held %0d, expected %0d %0d %0d 0",
+            name,
+            seen.tag,
+            seen.op,
+            seen.code,
+            seen.held,
+            tag,
+            op,
+            code
+            ));
+    end
+  endtask
+
+  // Read stream sink with random back-pressure
+  int read_ready_percent = 70;
+  bit read_hold;
+  int status_ready_percent = 70;
+  logic [DATA_W-1:0] packet_data[$][BEATS];
+  jh_tag_t packet_tag[$];
+  int packet_errors[$];
+  logic [DATA_W-1:0] current_packet[BEATS];
+  int current_beats = 0;
+  int current_errors = 0;
+  jh_tag_t current_tag;
+  int stream_violations = 0;
+  logic held_valid = 1'b0;
+  logic [DATA_W-1:0] held_data;
+  logic held_last;
+  jh_tag_t held_user;
+
+  // Sample the test's hold flag just after the edge it was set on
+  always @(negedge clk_i) begin
+    #1;
+    m_rd_tready_i <= !read_hold && ($urandom_range(0, 99) < read_ready_percent);
+    m_st_tready_i <= ($urandom_range(0, 99) < status_ready_percent);
+  end
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      held_valid <= 1'b0;
+      current_beats <= 0;
+      current_errors <= 0;
+    end else begin
+      // AXI-S stability while the beat waits
+      if (held_valid && (!m_rd_tvalid_o || m_rd_tdata_o != held_data || m_rd_tlast_o != held_last
+                         || m_rd_tuser_o != held_user)) begin
+        stream_violations <= stream_violations + 1;
+      end
+      held_valid <= m_rd_tvalid_o && !m_rd_tready_i;
+      held_data  <= m_rd_tdata_o;
+      held_last  <= m_rd_tlast_o;
+      held_user  <= m_rd_tuser_o;
+      if (m_rd_tvalid_o && m_rd_tready_i) begin
+        automatic int errors = current_errors;
+        if (current_beats == 0) current_tag = m_rd_tuser_o;
+        else if (m_rd_tuser_o != current_tag) errors++;
+        if (m_rd_tlast_o != (current_beats == BEATS - 1)) errors++;
+        current_packet[current_beats] = m_rd_tdata_o;
+        if (m_rd_tlast_o || current_beats == BEATS - 1) begin
+          packet_data.push_back(current_packet);
+          packet_tag.push_back(current_tag);
+          packet_errors.push_back(errors);
+          current_beats  <= 0;
+          current_errors <= 0;
+        end else begin
+          current_beats  <= current_beats + 1;
+          current_errors <= errors;
+        end
+      end
+    end
+  end
+
+  // Status stream sink
+  jh_status_t status_queue[$];
+  int status_upper_nonzero = 0;
+  longint unsigned status_offer_cycle[$];
+  longint unsigned read_fmt_cycle[$];
+  bit status_offered = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      status_offered <= 1'b0;
+    end else begin
+      if (m_st_tvalid_o && !status_offered) status_offer_cycle.push_back(cycle);
+      status_offered <= m_st_tvalid_o && !m_st_tready_i;
+      if (m_st_tvalid_o && m_st_tready_i) begin
+        status_queue.push_back(jh_status_t'(m_st_tdata_o[STATUS_BITS-1:0]));
+        if (m_st_tdata_o[STATUS_W-1:STATUS_BITS] != '0) status_upper_nonzero++;
+      end
+      if (fmt_status_valid_o && fmt_status_o.op == OP_READ) read_fmt_cycle.push_back(cycle);
+    end
+  end
+
+  task automatic wait_packets(input int count, input int limit, input string name);
+    int waited;
+    waited = 0;
+    while ((packet_tag.size() < count || status_queue.size() < count) && waited < limit) begin
+      @(posedge clk_i);
+      waited++;
+    end
+    check(packet_tag.size() >= count && status_queue.size() >= count, $sformatf(
+          "%s: %0d packets and %0d status records of %0d arrive",
+          name,
+          packet_tag.size(),
+          status_queue.size(),
+          count
+          ));
+  endtask
+
+  function automatic jh_status_t expected_status(input jh_tag_t tag, input logic [LBA_W-1:0] lba,
+                                                 input jh_pset_id_t pset, input jh_code_e code);
+    jh_status_t status;
+    status = '0;
+    status.tag = tag;
+    status.lba = lba;
+    status.pset = pset;
+    status.code = code;
+    return status;
+  endfunction
+
+  task automatic compare_status(input jh_status_t seen, input jh_status_t want, input string name);
+    check(seen.tag == want.tag, $sformatf(
+          "%s: status tag %0d, expected %0d", name, seen.tag, want.tag));
+    check(seen.lba == want.lba, $sformatf("%s: status lba %h, expected %h", name, seen.lba, want.lba
+          ));
+    check(seen.pset == want.pset, $sformatf(
+          "%s: status pset %0d, expected %0d", name, seen.pset, want.pset));
+    check(seen.code == want.code, $sformatf(
+          "%s: status code %0d, expected %0d", name, seen.code, want.code));
+    check(seen.cause == want.cause, $sformatf(
+          "%s: status cause %0d, expected %0d", name, seen.cause, want.cause));
+    check(seen.exit_reason == want.exit_reason, $sformatf(
+          "%s: exit_reason %0d, expected %0d", name, seen.exit_reason, want.exit_reason));
+    check(seen.budget_hit == want.budget_hit, $sformatf("%s: budget_hit %0d", name, seen.budget_hit
+          ));
+    check(seen.secondary_sync == want.secondary_sync, $sformatf(
+          "%s: secondary_sync %0d", name, seen.secondary_sync));
+    check(seen.asperity == want.asperity, $sformatf("%s: asperity %0d", name, seen.asperity));
+    check(seen.memory_corrected == want.memory_corrected, $sformatf(
+          "%s: memory_corrected %0d", name, seen.memory_corrected));
+    check(seen.reads == want.reads, $sformatf("%s: reads %0d", name, seen.reads));
+    check(seen.iterations == want.iterations, $sformatf(
+          "%s: iterations %0d, expected %0d", name, seen.iterations, want.iterations));
+    check(seen.rs_errors == want.rs_errors, $sformatf(
+          "%s: rs_errors %0d, expected %0d", name, seen.rs_errors, want.rs_errors));
+    check(seen.rs_erasures == want.rs_erasures, $sformatf(
+          "%s: rs_erasures %0d, expected %0d", name, seen.rs_erasures, want.rs_erasures));
+    check(seen.unsatisfied == want.unsatisfied, $sformatf(
+          "%s: unsatisfied %0d, expected %0d", name, seen.unsatisfied, want.unsatisfied));
+  endtask
+
+  // Compare the oldest received packet against expected data
+  task automatic compare_packet(input jh_tag_t tag, input logic [2:0] read_index,
+                                input bit zero_data, input int zero_from, input string name);
+    logic [DATA_W-1:0] data[BEATS];
+    int errors;
+    int mismatches;
+    int first_bad;
+    if (packet_tag.size() == 0) begin
+      check(1'b0, $sformatf("%s: packet present", name));
+      return;
+    end
+    data   = packet_data.pop_front();
+    errors = packet_errors.pop_front();
+    check(packet_tag.pop_front() == tag, $sformatf("%s: packet TUSER is tag %0d", name, tag));
+    check(errors == 0, $sformatf("%s: TUSER constant and TLAST only on beat 511", name));
+    mismatches = 0;
+    first_bad  = -1;
+    for (int b = 0; b < BEATS; b++) begin
+      logic [DATA_W-1:0] want;
+      want = (zero_data || b >= zero_from) ? '0 : read_beats[read_index][b];
+      if (data[b] !== want) begin
+        mismatches++;
+        if (first_bad < 0) first_bad = b;
+      end
+    end
+    check(mismatches == 0, $sformatf(
+          "%s: %0d data beats differ, first at %0d", name, mismatches, first_bad));
+  endtask
+
+  // Reset helpers
+  task automatic drive_idle();
+    psel_i = 1'b0;
+    penable_i = 1'b0;
+    pwrite_i = 1'b0;
+    paddr_i = '0;
+    pwdata_i = '0;
+    pstrb_i = '0;
+    pprot_i = '0;
+    desc_valid_i = 1'b0;
+    desc_i = '0;
+    s_wr_tvalid_i = 1'b0;
+    s_wr_tdata_i = '0;
+    s_wr_tlast_i = 1'b0;
+    s_wr_tuser_i = '0;
+    rd_gate_i = 1'b0;
+    wr_gate_i = 1'b0;
+    servo_gate_i = 1'b0;
+  endtask
+
+  // Hold reset and check that no port offers or accepts a transfer
+  task automatic hardware_reset(input int cycles);
+    int quiet;
+    @(negedge clk_i);
+    rst_ni = 1'b0;
+    wr_gate_i = 1'b0;
+    rd_gate_i = 1'b0;
+    quiet = 0;
+    repeat (cycles) begin
+      @(negedge clk_i);
+      if (!pready_o && !desc_ready_o && !s_wr_tready_o && !m_rd_tvalid_o && !m_st_tvalid_o &&
+          !fmt_status_valid_o && !nrz_enable_o && nrz_o == '0 && pi_code_o == '0 && !irq_o)
+        quiet++;
+    end
+    check(quiet == cycles, $sformatf("outputs idle in %0d of %0d reset cycles", quiet, cycles));
+    rst_ni = 1'b1;
+    // The block leaves reset on the second rising edge, the next negedge is in its first cycle
+    @(negedge clk_i);
+    fmt_queue.delete();
+    fmt_cycle_queue.delete();
+  endtask
+
+  // APB read and descriptor push together in the first cycle after a reset
+  task automatic first_cycle_access(input logic [11:0] address, input logic [31:0] expected,
+                                    input jh_desc_t desc, input string name);
+    logic [31:0] data;
+    bit accepted;
+    longint unsigned start;
+    start = cycle + 1;
+    fork
+      apb_read(address, data);
+      push_desc(desc, accepted);
+    join
+    check(
+        data == expected, $sformatf(
+        "%s: first-cycle read of 0x%03h gave 0x%08h, expected 0x%08h", name, address, data, expected
+        ));
+    check(accepted && last_desc_cycle == start, $sformatf(
+          "%s: descriptor taken in the first cycle (cycle %0d, first %0d)",
+          name,
+          last_desc_cycle,
+          start
+          ));
+  endtask
+
+  // Soft reset through CTRL; returns in the first cycle after the pulse
+  task automatic soft_reset();
+    apb_write(REG_CTRL, CTRL_READ_ENABLE | CTRL_WRITE_ENABLE | CTRL_SOFT_RESET);
+  endtask
+
+  // Rearm, or recover through a hardware reset so that later phases still run
+  task automatic rearm();
+    logic [31:0] data;
+    apb_write(REG_CTRL, CTRL_READ_ENABLE | CTRL_WRITE_ENABLE | CTRL_REARM);
+    apb_read(REG_STATUS, data);
+    check((data & STATUS_ARMED) != 0, $sformatf("armed after rearm (STATUS 0x%08h)", data));
+    if ((data & STATUS_ARMED) == 0) begin
+      $display("[tb] recovering through a hardware reset");
+      hardware_reset(5);
+      apb_write(REG_CTRL, CTRL_READ_ENABLE | CTRL_WRITE_ENABLE);
+    end
+    packet_data.delete();
+    packet_tag.delete();
+    packet_errors.delete();
+    status_queue.delete();
+    fmt_queue.delete();
+    fmt_cycle_queue.delete();
+  endtask
+
+  // Full write of one sector from the scenario
+  task automatic write_sector(input int k, input jh_tag_t tag, input bit push);
+    if (push) push_write_desc(k);
+    send_packet(k, write_lba[k][LBA_TAG_W-1:0], 0, BEATS - 1);
+    idle(T_READY + 16);
+    write_gate_pulse(k, 0, write_gate[k][0], 1'b1);
+    expect_fmt(tag, OP_WRITE, jh_code_e'(write_code[k]), $sformatf("write %0d", k));
+  endtask
+
+  // Phases of the test
+
+  task automatic phase_registers();
+    logic [31:0] data;
+    logic error;
+    $display("[tb] registers");
+    apb_expect(REG_ID, 32'hFFFF_FF03, {16'h4A48, 8'h01, 6'b0, 2'(BUILD_ID)}, "ID");
+    apb_expect(REG_CTRL, 32'hFFFF_FFFF, 32'h0, "CTRL reset value");
+    apb_expect(REG_STATUS, STATUS_ARMED, STATUS_ARMED, "STATUS.ARMED after reset");
+    for (int w = 0; w < PSET_WORDS; w++) begin
+      apb_expect(REG_PSET_SHADOW + 12'(4 * w), 32'hFFFF_FFFF, pset_reset_words[w], $sformatf(
+                 "PSET_SHADOW[0] word %0d reset", w));
+      apb_expect(REG_PSET_ACTIVE + 12'h180 + 12'(4 * w), 32'hFFFF_FFFF, pset_reset_words[w],
+                 $sformatf("PSET_ACTIVE[3] word %0d reset", w));
+    end
+    apb_access(1'b0, 12'h0FC, '0, 4'h0, data, error);
+    check(error && data == 0, "unmapped read gives PSLVERR and zero");
+    apb_access(1'b1, REG_ID, 32'h1234_5678, 4'hF, data, error);
+    check(error, "write to ID gives PSLVERR");
+    apb_access(1'b0, 12'h201, '0, 4'h0, data, error);
+    check(error, "unaligned read gives PSLVERR");
+
+    // Program set 1 and commit it
+    apb_write(REG_IRQ_ENABLE, 32'h0000_FFFF);
+    for (int w = 0; w < PSET_WORDS; w++)
+      apb_write(REG_PSET_SHADOW + 12'h080 + 12'(4 * w), pset_one_words[w]);
+    apb_write(REG_COMMIT, 32'h2);
+    idle(20);
+    apb_expect(REG_IRQ_STATUS, 32'h0000_8000, 32'h0000_8000, "EV_COMMIT_DONE after commit");
+    apb_expect(REG_COMMIT, 32'hF, 32'h0, "no commit pending");
+    for (int w = 0; w < PSET_WORDS; w++) begin
+      apb_expect(REG_PSET_ACTIVE + 12'h080 + 12'(4 * w), 32'hFFFF_FFFF, pset_one_words[w],
+                 $sformatf("PSET_ACTIVE[1] word %0d after commit", w));
+    end
+    check(irq_o, "irq_o high with EV_COMMIT_DONE enabled");
+    apb_write(REG_IRQ_STATUS, 32'h0000_FFFF);
+    idle(2);
+    check(!irq_o, "irq_o low after W1C");
+
+    // Byte strobes keep the other lanes
+    apb_access(1'b1, REG_PSET_SHADOW + 12'h100, 32'hFFFF_FFFF, 4'h1, data, error);
+    apb_expect(REG_PSET_SHADOW + 12'h100, 32'hFFFF_FFFF, pset_reset_words[0] | 32'h0000_00FF,
+               "PSET_SHADOW[2] word 0 after a one-byte write");
+    apb_access(1'b1, REG_PSET_SHADOW + 12'h100, pset_reset_words[0], 4'hF, data, error);
+
+    apb_write(REG_CTRL, CTRL_READ_ENABLE | CTRL_WRITE_ENABLE);
+    apb_expect(REG_CTRL, 32'h3, 32'h3, "CTRL enables");
+  endtask
+
+  task automatic phase_writes();
+    $display("[tb] writes");
+    // Sector 0's descriptor was taken in the first cycle after reset
+    write_sector(0, 8'd0, 1'b0);
+    write_sector(1, 8'd1, 1'b1);
+
+    // Split sector with a servo wedge between its fragments
+    push_write_desc(2);
+    send_packet(2, write_lba[2][LBA_TAG_W-1:0], 0, BEATS - 1);
+    idle(T_READY + 16);
+    write_gate_pulse(2, 0, write_gate[2][0], 1'b1);
+    servo_gate_i = 1'b1;
+    idle(40);
+    servo_gate_i = 1'b0;
+    idle(10);
+    write_gate_pulse(2, 1, write_gate[2][1], 1'b1);
+    expect_fmt(8'd2, OP_WRITE, SC_WRITTEN, "split write 2");
+
+    // Underrun: the gate rises before the packet is sent
+    push_write_desc(3);
+    idle(10);
+    write_gate_pulse(3, 0, write_gate[3][0], 1'b1);
+    expect_fmt(8'd3, OP_WRITE, SC_UNDERRUN, "underrun write 3");
+    send_packet(3, write_lba[3][LBA_TAG_W-1:0], 0, BEATS - 1);
+
+    // Packet with the wrong LBA tag
+    push_write_desc(4);
+    send_packet(4, write_lba[4][LBA_TAG_W-1:0] ^ 16'h0001, 0, BEATS - 1);
+    idle(T_READY + 16);
+    write_gate_pulse(4, 0, write_gate[4][0], 1'b1);
+    expect_fmt(8'd4, OP_WRITE, SC_WRITE_ERROR, "tag mismatch write 4");
+    check(fmt_queue.size() == 0, "one formatter result per write descriptor");
+    check(nrz_idle_violations == 0, $sformatf(
+          "nrz_o is 0 while disabled (%0d violations)", nrz_idle_violations));
+    apb_expect(REG_IRQ_STATUS, 32'h0000_00E0, 32'h0000_00E0,
+               "EV_WRITE_DONE, EV_UNDERRUN and EV_WRITE_ERROR raised");
+    apb_write(REG_IRQ_STATUS, 32'h0000_FFFF);
+  endtask
+
+  task automatic phase_reads(input jh_tag_t first_tag);
+    longint start;
+    longint gate_clock;
+    int adc_log_base;
+    $display("[tb] reads");
+    for (int k = 0; k < read_count; k++) push_read_desc(k);
+
+    // Place the waveform a few clocks ahead and log the ADC from here
+    start = adc_clock + 20;
+    wave_base_points = start * L * OS;
+    adc_log_base = $fopen({case_dir, "/adc_base.txt"}, "w");
+    $fwrite(adc_log_base, "%0d\n", start);
+    $fclose(adc_log_base);
+    for (int k = 0; k < read_count; k++) begin
+      gate_clock = start + longint'(read_rise[k]);
+      while (adc_clock < gate_clock - 1) @(negedge clk_i);
+      @(negedge clk_i);
+      rd_gate_i = 1'b1;
+      repeat (read_gate[k]) @(negedge clk_i);
+      rd_gate_i = 1'b0;
+    end
+    wait_packets(read_count, 60000, "reads");
+    for (int k = 0; k < read_count; k++) begin
+      jh_status_t want;
+      want = expected_status(
+          first_tag + jh_tag_t'(k),
+          read_lba[k],
+          jh_pset_id_t'(read_pset[k]),
+          jh_code_e'(read_code[k])
+      );
+      compare_packet(first_tag + jh_tag_t'(k), 3'(k), read_code[k] != int'(SC_OK), BEATS, $sformatf(
+                     "read %0d", k));
+      if (status_queue.size() > 0)
+        compare_status(status_queue.pop_front(), want, $sformatf("read %0d", k));
+      expect_fmt(first_tag + jh_tag_t'(k), OP_READ, jh_code_e'(read_code[k]), $sformatf(
+                 "read %0d", k));
+    end
+    check(status_offer_cycle.size() == read_fmt_cycle.size(),
+          "one formatter read result per status record");
+    for (int k = 0; k < status_offer_cycle.size() && k < read_fmt_cycle.size(); k++) begin
+      check(status_offer_cycle[k] == read_fmt_cycle[k], $sformatf(
+            "read result %0d in the cycle its record is first offered", k));
+    end
+    status_offer_cycle.delete();
+    read_fmt_cycle.delete();
+    check(stream_violations == 0, $sformatf(
+          "read stream held steady (%0d violations)", stream_violations));
+    check(status_upper_nonzero == 0, "status record upper bits zero");
+    apb_expect(REG_STAT_READS, 32'hFFFF_FFFF, read_count, "STAT_READS");
+    apb_expect(REG_STAT_FAILED, 32'hFFFF_FFFF, 1, "STAT_FAILED counts the sync-missed read");
+    apb_expect(REG_STAT_ITERATIONS, 32'hFFFF_FFFF, 0, "STAT_ITERATIONS of clean sectors");
+  endtask
+
+  // Soft reset while the host holds the read stream at beat 200 (DR-09)
+  task automatic phase_soft_reset_read(input jh_tag_t first_tag);
+    logic [31:0] data;
+    int waited;
+    $display("[tb] soft reset during a read packet");
+    push_read_desc(read_count - 1);
+    push_read_desc(read_count - 1);
+    idle(L == 8 ? 4600 : 9200);
+    read_ready_percent = 100;
+    @(negedge clk_i);
+    rd_gate_i = 1'b1;
+    repeat (read_gate[read_count-1]) @(negedge clk_i);
+    rd_gate_i = 1'b0;
+
+    // Stop the host at beat 200
+    waited = 0;
+    while (!(current_beats == 200 && m_rd_tvalid_o) && waited < 60000) begin
+      read_hold = (current_beats >= 200);
+      @(negedge clk_i);
+      waited++;
+    end
+    read_hold = 1'b1;
+    check(current_beats == 200 && m_rd_tvalid_o, "read packet held at beat 200");
+    idle(5);
+    soft_reset();
+
+    // First cycle after the pulse: release the host and read STATUS
+    fork
+      apb_read(REG_STATUS, data);
+      begin
+        @(negedge clk_i);
+        read_hold = 1'b0;
+      end
+    join
+    check((data & STATUS_ARMED) == 0, "soft reset disarms the block");
+    wait_packets(1, 20000, "flushed packet");
+    compare_packet(first_tag, 3'(read_count - 1), 1'b1, 0, "flushed read");
+    if (status_queue.size() > 0) begin
+      compare_status(
+          status_queue.pop_front(), expected_status(
+          first_tag, read_lba[read_count-1], jh_pset_id_t'(read_pset[read_count-1]), SC_FLUSHED),
+          "flushed read");
+    end
+    idle(20);
+    check(packet_tag.size() == 0 && status_queue.size() == 0, "queued read discarded");
+    apb_expect(REG_FLUSH_RANGE, 32'h8000_FFFF, {16'h8000, first_tag + 8'd1, first_tag + 8'd1},
+               "FLUSH_RANGE names the discarded tag");
+    apb_expect(REG_IRQ_STATUS, 32'h0000_0100, 32'h0000_0100, "EV_FLUSHED raised");
+    apb_expect(REG_STATUS, STATUS_FLUSHING, 32'h0, "flush complete");
+    apb_write(REG_IRQ_STATUS, 32'h0000_FFFF);
+    apb_write(REG_FLUSH_RANGE, FLUSH_VALID);
+    expect_fmt(first_tag, OP_READ, SC_FLUSHED, "flushed read");
+    fmt_queue.delete();
+    read_ready_percent = 70;
+    rearm();
+  endtask
+
+  // Soft reset in mid-packet and in mid-sector on the write side
+  task automatic phase_soft_reset_write();
+    $display("[tb] soft reset during writes");
+    push_write_desc(0);
+    send_packet(0, write_lba[0][LBA_TAG_W-1:0], 0, 299);
+    soft_reset();
+    @(negedge clk_i);
+    check(!desc_ready_o, "no descriptor accepted while disarmed");
+    // The owed packet is still taken and discarded
+    send_packet(0, write_lba[0][LBA_TAG_W-1:0], 300, BEATS - 1);
+    idle(20);
+    apb_expect(REG_FLUSH_RANGE, 32'h8000_FFFF, 32'h8000_0000, "FLUSH_RANGE after a write flush");
+    apb_write(REG_FLUSH_RANGE, FLUSH_VALID);
+    rearm();
+
+    // A fresh sector after the flush must not pair with the discarded packet
+    write_sector(0, 8'd0, 1'b1);
+
+    // Soft reset while the NRZ is going out
+    push_write_desc(0);
+    send_packet(0, write_lba[0][LBA_TAG_W-1:0], 0, BEATS - 1);
+    idle(T_READY + 16);
+    @(negedge clk_i);
+    wr_gate_i = 1'b1;
+    idle(1000);
+    soft_reset();
+    @(negedge clk_i);
+    begin
+      longint unsigned first_after;
+      first_after = cycle;
+      check(!nrz_enable_o, "nrz_enable_o low in the first cycle after the pulse");
+      idle(20);
+      check(!nrz_enable_o, "nrz_enable_o stays low after a soft reset with the gate high");
+      wr_gate_i = 1'b0;
+      if (enable_fall_cycle != first_after) begin
+        $display("[tb] nrz_enable_o fell in cycle %0d, first cycle after the pulse is %0d",
+                 enable_fall_cycle, first_after);
+      end
+    end
+    check(fmt_queue.size() == 0, "flushed write has no formatter result");
+    apb_write(REG_FLUSH_RANGE, FLUSH_VALID);
+    rearm();
+  endtask
+
+  // Hardware reset in mid-sector, then traffic from the first cycle
+  task automatic phase_hardware_reset();
+    $display("[tb] hardware reset during a write");
+    push_write_desc(1);
+    send_packet(1, write_lba[1][LBA_TAG_W-1:0], 0, BEATS - 1);
+    idle(T_READY + 16);
+    @(negedge clk_i);
+    wr_gate_i = 1'b1;
+    idle(500);
+    hardware_reset(6);
+    first_cycle_access(REG_CTRL, 32'h0, make_desc(OP_WRITE, write_lba[0], write_pset[0], 0, 0),
+                       "hardware reset");
+    apb_write(REG_CTRL, CTRL_READ_ENABLE | CTRL_WRITE_ENABLE);
+    write_sector(0, 8'd0, 1'b0);
+  endtask
+
+  initial begin
+    drive_idle();
+    rst_ni = 1'b0;
+    read_hold = 1'b0;
+    adc_logging = 1'b0;
+    // Keep the waveform away until the read phase places it
+    wave_base_points = 64'sh4000_0000_0000_0000;
+    adc_clock = 0;
+    if (!$value$plusargs("adc_gain=%d", adc_gain)) adc_gain = 1;
+    if (!$value$plusargs("adc_shift=%d", adc_shift)) adc_shift = 8;
+    load_case();
+    load_wave();
+    adc_log = $fopen({case_dir, "/adc.log"}, "w");
+    adc_logging = 1'b1;
+
+    $display("[tb] reset, first-cycle accesses");
+    hardware_reset(5);
+    first_cycle_access(REG_ID, {16'h4A48, 8'h01, 6'b0, 2'(BUILD_ID)}, make_desc(
+                       OP_WRITE, write_lba[0], write_pset[0], 0, 0), "power-on reset");
+
+    phase_registers();
+    phase_writes();
+    // A triage run can leave out the read phases with +skip_reads
+    if (!$test$plusargs("skip_reads")) begin
+      phase_reads(8'd5);
+      adc_logging = 1'b0;
+      $fclose(adc_log);
+      phase_soft_reset_read(8'd5 + 8'(read_count));
+    end else begin
+      $display("[tb] read phases left out");
+      adc_logging = 1'b0;
+      $fclose(adc_log);
+      // Flush the five write tags so the next phase starts from a rearm
+      soft_reset();
+      idle(20);
+      apb_write(REG_FLUSH_RANGE, FLUSH_VALID);
+      rearm();
+    end
+    phase_soft_reset_write();
+    phase_hardware_reset();
+
+    $display("[tb] done at cycle %0d", cycle);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "%0d checks failed", failed);
+    $finish;
+  end
+
+endmodule
