@@ -52,5 +52,15 @@ rtl/jh_ldpc_synd.sv
 rtl/jh_ldpc_decision.sv
 rtl/jh_ldpc_core.sv
 rtl/jh_ldpc.sv
+rtl/jh_rsdec_gf_pkg.sv
+rtl/jh_rsdec_table_pkg.sv
+rtl/jh_rsdec_syndrome.sv
+rtl/jh_rsdec_read.sv
+rtl/jh_rsdec_bm.sv
+rtl/jh_rsdec_gfinv.sv
+rtl/jh_rsdec_chien.sv
+rtl/jh_rsdec_fixlist.sv
+rtl/jh_rsdec_decode.sv
+rtl/jh_rsdec_stream.sv
 rtl/jh_rsdec.sv
 rtl/jh_rdc.sv

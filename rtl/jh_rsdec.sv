@@ -2,13 +2,14 @@
 
 module jh_rsdec
   import jh_pkg::*;
+  import jh_rsdec_gf_pkg::*;
 #(
     parameter jh_build_e BUILD = BUILD_LARGE
 ) (
     input logic     clk_i,
     input logic     rst_ni,
     input logic     flush_i,
-    input jh_pset_t psets_i [PSETS],
+    input jh_pset_t psets_i[PSETS],
 
     // Sectors in tag order
     input  logic        release_valid_i,
@@ -16,23 +17,23 @@ module jh_rsdec
     input  jh_release_t release_i,
 
     // Decision entry
-    output logic                rs_read_o,
-    output jh_entry_t           rs_entry_o,
-    output jh_index_t           rs_read_index_o,
-    input  logic                rs_read_valid_i,
-    input  logic [2*DATA_W-1:0] rs_read_data_i,
-    input  logic [2*DATA_W-1:0] rs_read_erase_i,
-    input  logic                rs_read_error_i,
-    output logic                entry_free_valid_o,
-    output jh_entry_t           entry_free_o,
-    output logic                rs_success_o,
+    output logic                     rs_read_o,
+    output jh_entry_t                rs_entry_o,
+    output jh_index_t                rs_read_index_o,
+    input  logic                     rs_read_valid_i,
+    input  logic      [2*DATA_W-1:0] rs_read_data_i,
+    input  logic      [2*DATA_W-1:0] rs_read_erase_i,
+    input  logic                     rs_read_error_i,
+    output logic                     entry_free_valid_o,
+    output jh_entry_t                entry_free_o,
+    output logic                     rs_success_o,
 
     // Read data stream
-    output logic              m_rd_tvalid_o,
-    input  logic              m_rd_tready_i,
-    output logic [DATA_W-1:0] m_rd_tdata_o,
-    output logic              m_rd_tlast_o,
-    output jh_tag_t           m_rd_tuser_o,
+    output logic                 m_rd_tvalid_o,
+    input  logic                 m_rd_tready_i,
+    output logic    [DATA_W-1:0] m_rd_tdata_o,
+    output logic                 m_rd_tlast_o,
+    output jh_tag_t              m_rd_tuser_o,
 
     // Status stream
     output logic                m_st_tvalid_o,
@@ -46,21 +47,322 @@ module jh_rsdec
     output logic [EVENTS-1:0] events_o
 );
 
-  assign release_ready_o    = 1'b0;
-  assign rs_read_o          = 1'b0;
-  assign rs_entry_o         = '0;
-  assign rs_read_index_o    = '0;
-  assign entry_free_valid_o = 1'b0;
-  assign entry_free_o       = '0;
-  assign rs_success_o       = 1'b0;
-  assign m_rd_tvalid_o      = 1'b0;
-  assign m_rd_tdata_o       = '0;
-  assign m_rd_tlast_o       = 1'b0;
-  assign m_rd_tuser_o       = '0;
-  assign m_st_tvalid_o      = 1'b0;
-  assign m_st_tdata_o       = '0;
-  assign done_valid_o       = 1'b0;
-  assign done_o             = '0;
-  assign events_o           = '0;
+  `include "jh_assert.svh"
+
+  localparam int unsigned CHIEN_LANES = (BUILD == BUILD_LARGE) ? 16 : 8;
+
+  // Read step: one sector at a time
+  logic read_busy_q;
+  jh_release_t read_sector_q;
+  logic [RS_PARITY_W-1:0] read_parity_q;
+  logic [BANK_W-1:0] read_bank_q;
+  logic [BANKS-1:0] bank_busy_q;
+  logic bank_available;
+  logic [BANK_W-1:0] bank_pick;
+  logic release_take;
+  logic read_start;
+  logic read_done;
+  logic read_finished;
+  logic read_to_decode;
+
+  // Lowest free bank
+  always_comb begin
+    bank_available = 1'b0;
+    bank_pick      = '0;
+    for (int b = BANKS - 1; b >= 0; b--) begin
+      if (!bank_busy_q[b]) begin
+        bank_available = 1'b1;
+        bank_pick      = BANK_W'(b);
+      end
+    end
+  end
+
+  logic closing;
+  assign release_ready_o = !read_busy_q && !closing && !flush_i &&
+      (bank_available || !release_i.stored);
+  assign release_take = release_valid_i && release_ready_o;
+  assign read_start = release_take && release_i.stored;
+
+  // Erasures only for a sector that did not converge, capped below 2t
+  // Only the RS fields of the parameter set are used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  jh_pset_t release_pset;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [RS_PARITY_W-1:0] release_parity;
+  logic [RS_PARITY_W-1:0] erase_limit;
+  logic [RS_PARITY_W-1:0] erase_cap;
+  logic erase_enable;
+  assign release_pset = psets_i[release_i.pset];
+  assign release_parity = release_pset.rs_parity;
+  assign erase_limit = (release_parity >= RS_PARITY_W'(2)) ? release_parity - RS_PARITY_W'(2) : '0;
+  assign erase_cap = (release_pset.erase_cap < erase_limit) ? release_pset.erase_cap : erase_limit;
+  assign erase_enable = erase_cap != '0 && release_i.exit_reason != EXIT_CLEAN &&
+      release_i.exit_reason != EXIT_CONVERGED;
+
+  // Entry reader, syndromes and erasure scan
+  logic line_write;
+  logic [$clog2(BANK_LINES)-1:0] line_index;
+  logic [LINE_W-1:0] line_data;
+  gf_t [SYN_MAX-1:0] syndromes;
+  gf_t [SYN_MAX-1:0] erasures;
+  logic [RS_PARITY_W-1:0] erase_count;
+  logic erase_use;
+  logic mem_error;
+
+  jh_rsdec_read u_read (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (flush_i),
+      .start_i        (read_start),
+      .parity_i       (release_parity),
+      .erase_enable_i (erase_enable),
+      .erase_cap_i    (erase_cap),
+      .rs_read_o      (rs_read_o),
+      .rs_read_index_o(rs_read_index_o),
+      .rs_read_valid_i(rs_read_valid_i),
+      .rs_read_data_i (rs_read_data_i),
+      .rs_read_erase_i(rs_read_erase_i),
+      .rs_read_error_i(rs_read_error_i),
+      .line_write_o   (line_write),
+      .line_index_o   (line_index),
+      .line_data_o    (line_data),
+      .done_o         (read_done),
+      .syndromes_o    (syndromes),
+      .erasures_o     (erasures),
+      .erase_count_o  (erase_count),
+      .erase_use_o    (erase_use),
+      .mem_error_o    (mem_error)
+  );
+
+  assign rs_entry_o = read_sector_q.entry;
+  assign read_finished = read_busy_q && (!read_sector_q.stored || read_done);
+
+  // Decode step
+  logic decode_busy_q;
+  jh_release_t decode_sector_q;
+  logic [BANK_W-1:0] decode_bank_q;
+  logic decode_mem_error_q;
+  logic decode_start;
+  logic decode_done;
+  logic decode_take;
+  logic decode_fail;
+  logic [5:0] decode_errors;
+  logic [RS_PARITY_W-1:0] decode_erasures;
+  logic [RS_PARITY_W-1:0] fix_count;
+  logic fix_push;
+  jh_rs_fix_t fix_push_data;
+  logic fix_commit;
+  logic fix_rewind;
+
+  assign read_to_decode = read_finished && !decode_busy_q;
+  assign decode_start   = read_to_decode && read_sector_q.stored;
+
+  jh_rsdec_decode #(
+      .LANES(CHIEN_LANES)
+  ) u_decode (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (flush_i),
+      .start_i      (decode_start),
+      .parity_i     (read_parity_q),
+      .syndromes_i  (syndromes),
+      .erasures_i   (erasures),
+      .erase_count_i(erase_use ? erase_count : '0),
+      .fix_push_o   (fix_push),
+      .fix_o        (fix_push_data),
+      .fix_commit_o (fix_commit),
+      .fix_rewind_o (fix_rewind),
+      .done_o       (decode_done),
+      .take_i       (decode_take && decode_sector_q.stored),
+      .fail_o       (decode_fail),
+      .errors_o     (decode_errors),
+      .erasures_o   (decode_erasures),
+      .fix_count_o  (fix_count)
+  );
+
+  // Corrections waiting for the stream
+  logic fix_valid;
+  jh_rs_fix_t fix_head;
+  logic fix_pop;
+
+  jh_rsdec_fixlist u_fixlist (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (flush_i),
+      .push_i      (fix_push),
+      .push_data_i (fix_push_data),
+      .commit_i    (fix_commit),
+      .rewind_i    (fix_rewind),
+      .pop_i       (fix_pop),
+      .head_valid_o(fix_valid),
+      .head_o      (fix_head)
+  );
+
+  // Build the sector record for the stream
+  logic sector_ready;
+  jh_rs_sector_t sector;
+  logic decode_finished;
+  assign decode_finished = decode_busy_q && (!decode_sector_q.stored || decode_done);
+  assign decode_take = decode_finished && sector_ready;
+
+  always_comb begin
+    jh_status_t status;
+    status                = '0;
+    status.tag            = decode_sector_q.tag;
+    status.lba            = decode_sector_q.lba;
+    status.pset           = decode_sector_q.pset;
+    status.exit_reason    = decode_sector_q.exit_reason;
+    status.budget_hit     = decode_sector_q.budget_hit;
+    status.secondary_sync = decode_sector_q.secondary_sync;
+    status.asperity       = decode_sector_q.asperity;
+    status.reads          = decode_sector_q.reads;
+    status.iterations     = decode_sector_q.iterations;
+    status.unsatisfied    = decode_sector_q.unsatisfied;
+    status.code           = SC_OK;
+    status.cause          = CAUSE_NONE;
+    if (!decode_sector_q.stored) begin
+      status.code = decode_sector_q.code;
+    end else if (decode_mem_error_q) begin
+      status.code = SC_MEM_ERROR;
+    end else if (decode_fail) begin
+      status.code  = SC_FAILED;
+      status.cause = CAUSE_RS;
+    end
+    if (decode_sector_q.stored && !decode_fail) begin
+      status.rs_errors   = decode_errors;
+      status.rs_erasures = decode_erasures;
+    end
+    sector.status    = status;
+    sector.stored    = decode_sector_q.stored;
+    sector.check_crc = (status.code == SC_OK);
+    sector.bank      = decode_bank_q;
+    sector.fix_count = decode_sector_q.stored ? fix_count : '0;
+  end
+
+  assign entry_free_valid_o = decode_take && decode_sector_q.stored;
+  assign entry_free_o = decode_sector_q.entry;
+  assign rs_success_o = entry_free_valid_o && !decode_fail && !decode_mem_error_q;
+
+  // Codeword buffer, reader writes take priority over stream reads
+  logic buffer_read;
+  logic [BUF_ADDR_W-1:0] buffer_read_address;
+  logic buffer_grant;
+  logic [LINE_W-1:0] buffer_data;
+  logic [BUF_ADDR_W-1:0] buffer_address;
+  logic bank_free;
+  logic [BANK_W-1:0] bank_free_id;
+
+  assign buffer_grant = buffer_read && !line_write;
+  assign buffer_address = line_write ?
+      BUF_ADDR_W'(read_bank_q) * BUF_ADDR_W'(BANK_LINES) + BUF_ADDR_W'(line_index) :
+      buffer_read_address;
+
+  jh_ram_sp #(
+      .WORDS(BUF_LINES),
+      .WIDTH(LINE_W)
+  ) u_buffer (
+      .clk_i       (clk_i),
+      .enable_i    (line_write || buffer_read),
+      .write_i     (line_write),
+      .address_i   (buffer_address),
+      .write_data_i(line_data),
+      .read_data_o (buffer_data)
+  );
+
+  jh_rsdec_stream u_stream (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .flush_i       (flush_i),
+      .sector_valid_i(decode_take),
+      .sector_ready_o(sector_ready),
+      .sector_i      (sector),
+      .buf_read_o    (buffer_read),
+      .buf_address_o (buffer_read_address),
+      .buf_grant_i   (buffer_grant),
+      .buf_data_i    (buffer_data),
+      .bank_free_o   (bank_free),
+      .bank_free_id_o(bank_free_id),
+      .fix_valid_i   (fix_valid),
+      .fix_i         (fix_head),
+      .fix_pop_o     (fix_pop),
+      .m_rd_tvalid_o (m_rd_tvalid_o),
+      .m_rd_tready_i (m_rd_tready_i),
+      .m_rd_tdata_o  (m_rd_tdata_o),
+      .m_rd_tlast_o  (m_rd_tlast_o),
+      .m_rd_tuser_o  (m_rd_tuser_o),
+      .m_st_tvalid_o (m_st_tvalid_o),
+      .m_st_tready_i (m_st_tready_i),
+      .m_st_tdata_o  (m_st_tdata_o),
+      .done_valid_o  (done_valid_o),
+      .done_o        (done_o),
+      .closing_o     (closing),
+      .events_o      (events_o)
+  );
+
+  // Step registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_busy_q        <= 1'b0;
+      read_sector_q      <= '0;
+      read_parity_q      <= '0;
+      read_bank_q        <= '0;
+      bank_busy_q        <= '0;
+      decode_busy_q      <= 1'b0;
+      decode_sector_q    <= '0;
+      decode_bank_q      <= '0;
+      decode_mem_error_q <= 1'b0;
+    end else if (flush_i) begin
+      read_busy_q   <= 1'b0;
+      decode_busy_q <= 1'b0;
+      bank_busy_q   <= '0;
+    end else begin
+      if (bank_free) begin
+        bank_busy_q[bank_free_id] <= 1'b0;
+      end
+      if (release_take) begin
+        read_busy_q   <= 1'b1;
+        read_sector_q <= release_i;
+        read_parity_q <= release_parity;
+        read_bank_q   <= bank_pick;
+        if (release_i.stored) begin
+          bank_busy_q[bank_pick] <= 1'b1;
+        end
+      end else if (read_to_decode) begin
+        read_busy_q <= 1'b0;
+      end
+      if (read_to_decode) begin
+        decode_busy_q      <= 1'b1;
+        decode_sector_q    <= read_sector_q;
+        decode_bank_q      <= read_bank_q;
+        decode_mem_error_q <= read_sector_q.stored && mem_error;
+      end else if (decode_take) begin
+        decode_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  // Tags leave in order, one record per sector
+  jh_tag_t next_tag_q;
+  logic tag_seen_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_tag_q <= '0;
+      tag_seen_q <= 1'b0;
+    end else if (flush_i) begin
+      tag_seen_q <= 1'b0;
+    end else if (done_valid_o && done_o.code != SC_FLUSHED) begin
+      next_tag_q <= done_o.tag + 1'b1;
+      tag_seen_q <= 1'b1;
+    end
+  end
+
+  `JH_ASSERT_NEVER(
+      rsdec_tag_order, clk_i, rst_ni,
+      done_valid_o && tag_seen_q && done_o.tag != next_tag_q && done_o.code != SC_FLUSHED)
+  `JH_ASSERT_NEVER(rsdec_status_without_done, clk_i, rst_ni,
+                   done_valid_o && !(m_rd_tvalid_o && m_rd_tready_i && m_rd_tlast_o))
+  `JH_ASSERT_NEVER(rsdec_bank_double, clk_i, rst_ni, read_start && bank_busy_q[bank_pick])
+  `JH_ASSERT_NEVER(rsdec_fix_without_sector, clk_i, rst_ni,
+                   fix_push && !(decode_busy_q && decode_sector_q.stored))
 
 endmodule

@@ -4,11 +4,9 @@ lint_off -rule UNUSEDPARAM -file "*/jh_pkg.sv"
 // Units not built yet keep their inputs open until their logic lands
 lint_off -rule UNUSEDSIGNAL -file "*/jh_fe.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/jh_tr.sv"
-lint_off -rule UNUSEDSIGNAL -file "*/jh_rsdec.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/jh_regs.sv"
 lint_off -rule UNUSEDPARAM -file "*/jh_fe.sv"
 lint_off -rule UNUSEDPARAM -file "*/jh_tr.sv"
-lint_off -rule UNUSEDPARAM -file "*/jh_rsdec.sv"
 lint_off -rule UNUSEDPARAM -file "*/jh_regs.sv"
 // Combining inputs wait for the combining engine
 lint_off -rule UNUSEDSIGNAL -file "*/jh_recov.sv" -match "*held_*"
@@ -20,3 +18,5 @@ lint_off -rule UNUSEDSIGNAL -file "*/jh_recov.sv" -match "*ctrl_i*"
 lint_off -rule SYNCASYNCNET -file "*/jh_sync.sv"
 // The fault-injection hook takes plain integer arguments
 lint_off -rule UNUSEDSIGNAL -file "*/jh_ram_sp.sv" -match "*flip_bit*"
+// Assertions disable on the same asynchronous reset that clears the flops
+lint_off -rule SYNCASYNCNET

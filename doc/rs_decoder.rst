@@ -1,0 +1,189 @@
+Reed-Solomon decoder and read stream
+====================================
+
+jh_rsdec takes released sectors in tag order, reads each sector's decision
+entry once, corrects it with the Reed-Solomon code over GF(2^12), removes the
+modulation masks, checks the CRC and sends 512 data beats and one status
+record per sector.
+
+Entry read port
+---------------
+
+You read a decision entry through ``rs_read_o``, ``rs_entry_o`` and
+``rs_read_index_o``. The buffer answers exactly 2 clocks later with
+``rs_read_valid_i`` and the data, and it must accept one read every clock.
+Every index of the entry is 128 bits wide, and the index selects which of the
+two result buses carries the answer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Index
+     - Bus
+     - Contents
+   * - 0 to 263
+     - ``rs_read_data_i``
+     - info bits 128i to 128i+127, info bit 128i+j at bit j
+   * - 264 to 285
+     - ``rs_read_erase_i``
+     - erasure flags of RS symbols 128(i-264) to 128(i-264)+127, the flag of
+       symbol 128(i-264)+j at bit j
+
+RS symbol 0 is the first symbol of the codeword (the highest-degree
+coefficient, info bits 0 to 11). The bus that the table does not name is
+ignored for that index, and flags of symbols at or past the codeword length
+2,747 + 2t are ignored. ``rs_read_error_i`` is sampled with
+``rs_read_valid_i`` on every read and reports an uncorrectable SECDED error in
+the words that were read.
+
+For a sector with 2t parity symbols the decoder reads info words 0 to
+W-1, where W = ceil(3C/2) and C = ceil((2,747 + 2t)/16). It reads erasure words
+264 to 264 + ceil((2,747 + 2t)/128) - 1 only when the sector may use erasures
+(see below), and it stops reading them once the flag count passes the cap. The
+two kinds of read are interleaved, so the buffer must not assume any order
+between them. Info bits past the end of the codeword are ignored.
+
+Decoding procedure
+------------------
+
+A sector passes through three steps, and each step holds a different sector,
+so the next sector is read and decoded while the current one streams.
+
+1. Read. The entry words are read at one per clock. Every three words are cut
+   into two chunks of 16 symbols, which feed the 2t syndromes, and the words are
+   copied into one of three banks of the codeword buffer. The syndromes are
+   computed over a whole number of chunks and then scaled back over the zero
+   symbols past the end of the codeword. Erasure flags are counted as they
+   arrive and their locators alpha^(n-1-p) are listed one per clock.
+2. Decode. A sector whose syndromes are all zero skips this step. Otherwise the
+   erasure locator is built one erasure per clock, inversionless
+   Berlekamp-Massey runs the remaining 2t - f iterations at two clocks each, and
+   the error evaluator is formed one coefficient per clock. Chien search then
+   evaluates 16 positions per clock (8 in the small build) from degree 2,810
+   down, and each root gets its Forney value through a pipelined inverse by
+   exponentiation. Corrections to data symbols go to a list in position order.
+3. Stream. The buffer lines are read back, the listed corrections are applied,
+   each superblock's mask word is removed (d = w ^ m), and 512 data beats leave
+   on ``m_rd_*`` with TLAST on beat 511 and the tag in TUSER. The CRC is run over
+   the data as it leaves and compared with the stored CRC that follows it.
+
+Erasures are used only when all of these hold:
+
+- the release reports an exit reason other than clean or converged,
+- the sector has at least one flag,
+- the flag count f is no more than min(pset.erase_cap, 2t - 2).
+
+A sector with more flags than that cap is decoded errors-only. The decoder
+corrects any pattern of e errors and f erasures with 2e + f <= 2t. If erasure
+decoding fails, the sector is decoded again errors-only before failure is
+reported. A decode fails when 2L - f > 2t for the final locator degree L, when
+the number of Chien roots differs from L, when a root falls outside the
+codeword, or when a root is repeated. On failure no correction is applied, so
+the data leaves as it was read.
+
+The erasure policy is applied when the map is written, and the decoder applies
+only the cap.
+
+Status record
+-------------
+
+The decoder fills these fields of ``jh_status_t``. The other fields (tag, LBA,
+parameter set, exit reason, budget flag, sync and asperity flags, read count,
+iterations, unsatisfied checks) are copied from the release, and
+``memory_corrected`` is zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - code
+     - cause
+     - rs_errors, rs_erasures
+   * - RS decoded and CRC matches
+     - SC_OK
+     - CAUSE_NONE
+     - L - f and f of the decode that succeeded
+   * - RS decode failed
+     - SC_FAILED
+     - CAUSE_RS
+     - 0 and 0
+   * - RS decoded, CRC mismatch of the LBA kind
+     - SC_FAILED
+     - CAUSE_LBA
+     - as for SC_OK
+   * - RS decoded, any other CRC mismatch
+     - SC_FAILED
+     - CAUSE_CRC
+     - as for SC_OK
+   * - Uncorrectable SECDED error on any entry read
+     - SC_MEM_ERROR
+     - CAUSE_NONE
+     - as decoded
+   * - Sector not stored
+     - code of the release
+     - CAUSE_NONE
+     - 0 and 0
+   * - Packet closed by a flush
+     - SC_FLUSHED
+     - CAUSE_NONE
+     - as queued
+
+A sector whose syndromes are all zero reports zero errors and zero erasures.
+With 2t = 0 the RS step corrects nothing and only the CRC decides.
+
+The CRC is linear, so when the data is right the difference between the stored
+and the computed CRC is A^32768 (P_w ^ P_e), where A is the CRC step over one
+zero bit and P_w and P_e are the presets of the written and expected LBA. The
+decoder multiplies the difference by A^-32768 (a generated constant matrix)
+and reports CAUSE_LBA when the result D is nonzero and D[31:16] is zero, which
+is exactly the mismatch of a written LBA that differs from the expected one in
+bits 15 to 0 only. Any other mismatch, including an LBA difference in bits 47
+to 16, is reported as CAUSE_CRC. Random data errors give CAUSE_LBA with
+probability 2^-16.
+
+Unstored sectors and handshakes
+-------------------------------
+
+A release with ``stored`` low reads nothing and sends 512 zero beats and its
+status record with the release's code. ``entry_free_valid_o`` pulses once for
+every stored sector when its decode step ends, and ``rs_success_o`` pulses with
+it when the RS decode succeeded and no memory error was seen (the CRC is not
+known yet). ``done_valid_o`` pulses in the clock in which the last beat of a
+sector is accepted, with the same code as the status record. The status record
+is queued at that moment, so every record follows its data, records are in tag
+order and there is exactly one per sector.
+
+The decoder pulses these events: ``EV_READ_DONE`` for SC_OK, ``EV_READ_FAILED``
+for SC_FAILED and SC_MEM_ERROR, ``EV_CORRECTED`` for SC_OK with a nonzero count,
+and ``EV_FLUSHED`` for a closed packet.
+
+Flush
+-----
+
+When ``flush_i`` is asserted while a packet is open (a beat is presented or
+some beats were accepted), the packet is completed with zero beats up to TLAST,
+under back-pressure, and its status record carries SC_FLUSHED. Every other
+sector in the decoder is dropped, without status. Status records of completed
+sectors that are already queued are kept. ``release_ready_o`` stays low while
+the packet closes and is high again in the clock after its last beat.
+
+Timing
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Clocks
+   * - Read and syndromes
+     - about 3C/2 + f_words + 20 (264 to 290)
+   * - Decode, errors present
+     - f + 2(2t - f) + 2t + ceil(2,811/16) + roots + 20 (about 450 at 2t = 64)
+   * - Stream
+     - 512 beats plus about 8 clocks of fill
+
+With no back-pressure a sector with zero syndromes leaves its last beat about
+800 clocks after its release is accepted, and a sector with errors adds its
+decode time. Each step is shorter than 512 clocks, so back-to-back sectors
+are never held by the read or decode steps. The stream refill leaves 2 idle
+clocks between the last beat of one sector and the first beat of the next.
