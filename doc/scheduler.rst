@@ -346,12 +346,109 @@ yet, after 25 and 15 minutes.
 Sector buffer
 -------------
 
-The sector buffer (``jh_sbuf``) holds the pools that the scheduler grants.
-Every RAM word carries SECDED over each 64 data bits (``secded_check`` and
-``secded_decode`` of the shared package). A single error is corrected and
-pulses ``EV_SECDED_SINGLE``. A double error pulses ``EV_SECDED_DOUBLE``. In an
-entry it raises ``rs_read_error_o`` with that read, and in an LLR word the 64
-bits of that word read as zero.
+The sector buffer (``jh_sbuf``) holds the pools that the scheduler grants:
+six sample slots (two in the proof build), two LLR contexts and eight decision
+entries (two in the proof build). Every RAM word carries SECDED over each 64
+data bits (``secded_check`` and ``secded_decode`` of the shared package). A
+single error is corrected and pulses ``EV_SECDED_SINGLE``. A double error
+pulses ``EV_SECDED_DOUBLE`` and is handled as the table below says. Only one
+owner touches a slot, context or entry at a time, which the buffer asserts
+but does not arbitrate.
+
+Sample slots
+~~~~~~~~~~~~
+
+A slot holds, for every stream position from the window start on, a 10-bit
+sample sum, a 2-bit read count, an asperity flag and the hard path bit. While
+``fe_store_i`` is high, the front end writes L equalized samples a clock into
+slot ``fe_slot_i``. Each is stored sign-extended with a count of 1 and the
+clock's ``asperity_i``. The Viterbi hard bits arrive later on ``hard_valid_i``,
+also L a clock in stream order. ``window_start_i`` marks stream position 0
+of both streams.
+
+A slot holds 40,960 positions. That covers a search window of 4,095 bits,
+both marks, the 35,328 codeword bits and the SISO's tail and block rounding.
+Positions past the capacity are dropped, and a SISO read that reaches past it
+fires an assertion. Positions that the front end never wrote read as zero
+(sample, count and hard bit), so the SISO sees them as erased.
+
+The first ``sync_valid_i`` of the window whose ``missed`` bit is low fixes the
+slot's layout: the origin, and ``mark_len`` and ``secondary_offset`` of the
+parameter set ``fe_pset_i``. Frame position q of the SISO port is stream
+position ``origin - mark_len + q``, so frame position 0 is the first bit of
+the primary mark.
+
+SISO port
+~~~~~~~~~
+
+The SISO reads S frame positions a clock at ``siso_read_position_i`` (a
+multiple of S) and gets them exactly 2 clocks later. Each lane returns the
+sample sum, count, asperity flag and hard bit of its position, and, at a
+codeword position, the decoder's L_d of that codeword bit saturated to -31 ..
++31. Mark and tail lanes return a prior of 0. A pass must read its blocks in
+increasing order from frame position 0 without a gap, as jh_siso does, because
+the hard path is fetched ahead (see below).
+
+Writes carry S new hard bits and S L_s values at ``siso_write_position_i``,
+for the slot and context of the latest read. They can run at any distance
+behind the reads of the same pass, but each block must be written once, in
+increasing order from frame position 0.
+
+The frame maps to codeword indexes as described for the detector. With ML =
+``mark_len`` and SO = ``secondary_offset``, frame position q holds written
+bit q - ML for ML <= q < ML + SO and written bit q - 2 ML for 2 ML + SO <= q <
+2 ML + 35,328. The written order maps to codeword order through the pair
+offsets of the code package.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Word
+     - Access
+   * - Samples
+     - S positions of 13 bits, two banks by word parity
+     - the front end writes its word every clock, a read fetches two
+       neighbouring words and shifts them by the layout
+   * - Hard path
+     - 64 positions, two banks by word parity
+     - a read of a block whose index is a multiple of 64 / S fetches the
+       two words that hold the next 64 / S blocks, and the later blocks come
+       from that copy. Written blocks are combined into whole words, queued
+       and written in the clocks without a fetch
+   * - L_d
+     - one column, banks for even and odd info columns and even and odd parity
+       columns
+     - a SISO read fetches up to two info and two parity columns at once
+   * - L_s
+     - one column, an info RAM and a parity RAM per context
+     - written blocks fill an info column and a parity column in codeword
+       order, and each is written when its last row arrives
+
+The L_s combining relies on the codeword order of the written bits. Info bits
+arrive in increasing info index, and parity pair j carries parity bits 2j and
+2j+1, so both columns fill row after row. The hard path word that holds the
+last block of a pass (block B - 1 of the detector's pass, from the slot's
+``mark_len``) is written right after that block. The first word of a pass also
+clears the positions before frame position 0, which are never read again.
+
+Decoder port
+~~~~~~~~~~~~
+
+The decoder reads and writes one column of R rows a clock in codeword order.
+Column c holds codeword bits cR to cR + R - 1, so parity block i starts at
+column 132 + i in the large build and at column 264 + 2i in the small one. A read returns the L_s written by the last SISO
+pass (``dec_extrinsic_o``) and the stored L_d (``dec_message_sum_o``) exactly
+2 clocks later.
+
+The decoder's read and write can meet in one L_d bank in the same clock. The
+read goes first and the write waits in a queue of four. The queue drains in
+any clock in which its bank is not read, and it never needs to forward data,
+because the decoder reads a column only at its first touch in a pass and
+writes it at its last.
+
+Decision entries
+~~~~~~~~~~~~~~~~
 
 Each decision entry is two RAMs, so the three writers and the RS reader of
 different entries never meet. Index i of the RS port (128 bits) is word i of
@@ -364,26 +461,51 @@ as zero until the decoder writes them, counting from the Viterbi write of info
 word 0 of the next sector in that entry. An RS read answers exactly 2 clocks
 later.
 
+Memory errors
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Effect of a double error
+   * - Samples
+     - every field that touches the failed 64-bit code reads as sample 0,
+       count 0 and asperity set, so the SISO treats those bits as erased
+   * - Hard path
+     - the 64 positions read their stored bits with the asperity flag set
+   * - L_d, L_s
+     - every value that touches the failed code reads as zero
+   * - Decision entry
+     - ``rs_read_error_o`` rises with that read
+
+A sample word holds 13 S data bits, so its last code is shortened (zero data
+bits are implied and not stored). L_s values are 6 bits wide and can straddle
+two codes.
+
+RAMs
+~~~~
+
 .. list-table::
    :header-rows: 1
 
    * - Pool
-     - RAMs (words x bits)
-     - Ports
+     - RAMs (words x bits), large build
+     - RAMs (words x bits), small build
+   * - Sample slot samples
+     - per slot, two banks of 640 x 472
+     - per slot, two banks of 1,280 x 240
+   * - Sample slot hard path
+     - per slot, two banks of 320 x 72
+     - per slot, two banks of 320 x 72
+   * - LLR context L_d
+     - per context, two banks of 66 x 2,304 and two of 3 x 2,304
+     - per context, two banks of 132 x 1,152 and two of 6 x 1,152
+   * - LLR context L_s
+     - per context, 132 x 1,728 and 6 x 1,728
+     - per context, 264 x 864 and 12 x 864
    * - Decision entry
      - per entry, 256 x 144 and 64 x 144
-     - Viterbi info words, decoder info and erasure words, RS reads
-   * - LLR context L_d
-     - per context, two banks of 69 x 2,304 (large) or 138 x 1,152 (small)
-     - decoder reads and writes, one column a clock each
+     - per entry, 256 x 144 and 64 x 144
 
-The decoder's read and write can meet in one bank in the same clock. The read
-goes first and the write waits in a queue of four. The queue drains in any
-clock in which its bank is not read, and it never needs to forward data,
-because the decoder reads a column only at its first touch in a pass and
-writes it at its last.
-
-The sample slots, the SISO side of the LLR contexts (prior reads and L_s
-writes through the write-combining port) and the re-read merge are not built
-yet. Until they are, ``siso_read_valid_o`` stays low, ``combine_done_o`` stays
-low and ``dec_extrinsic_o`` reads as zero.
+The re-read merge is not built yet, so ``combine_done_o`` stays low.

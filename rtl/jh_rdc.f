@@ -33,6 +33,8 @@ rtl/jh_vit.sv
 rtl/jh_isched_pkg.sv
 rtl/jh_isched.sv
 rtl/jh_sbuf_entry.sv
+rtl/jh_sbuf_place.sv
+rtl/jh_sbuf_slot.sv
 rtl/jh_sbuf_llr.sv
 rtl/jh_sbuf.sv
 rtl/jh_siso_class.sv

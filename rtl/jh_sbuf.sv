@@ -13,18 +13,22 @@ module jh_sbuf
     input logic flush_i,
 
     // Front-end writes
-    input logic                   fe_store_i,
-    input jh_slot_t               fe_slot_i,
-    input jh_entry_t              fe_entry_i,
-    input logic                   window_start_i,
-    input logic                   sample_valid_i,
-    input jh_eq_t    [     L-1:0] sample_i,
-    input logic                   asperity_i,
-    input logic                   hard_valid_i,
-    input logic      [     L-1:0] hard_bits_i,
-    input logic                   info_valid_i,
-    input jh_index_t              info_index_i,
-    input logic      [DATA_W-1:0] info_word_i,
+    input logic                     fe_store_i,
+    input jh_slot_t                 fe_slot_i,
+    input jh_entry_t                fe_entry_i,
+    input logic                     sync_valid_i,
+    input jh_sync_t                 sync_i,
+    input jh_pset_t                 psets_i       [PSETS],
+    input jh_pset_id_t              fe_pset_i,
+    input logic                     window_start_i,
+    input logic                     sample_valid_i,
+    input jh_eq_t      [     L-1:0] sample_i,
+    input logic                     asperity_i,
+    input logic                     hard_valid_i,
+    input logic        [     L-1:0] hard_bits_i,
+    input logic                     info_valid_i,
+    input jh_index_t                info_index_i,
+    input logic        [DATA_W-1:0] info_word_i,
 
     // SISO port, written order
     input  logic                                siso_read_i,
@@ -114,13 +118,130 @@ module jh_sbuf
       .uncorrectable_o  (entry_uncorrectable)
   );
 
-  // LLR contexts, decoder side
+  // The write port follows the slot and context of the pass being read
+  jh_slot_t                    pass_slot_q;
+  jh_ctx_t                     pass_context_q;
+  logic                        write_q;
+  jh_index_t                   write_position_q;
+  logic      [S-1:0]           write_hard_q;
+  logic      [S-1:0][LS_W-1:0] write_extrinsic_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_slot_q       <= '0;
+      pass_context_q    <= '0;
+      write_q           <= 1'b0;
+      write_position_q  <= '0;
+      write_hard_q      <= '0;
+      write_extrinsic_q <= '0;
+    end else begin
+      if (siso_read_i) begin
+        pass_slot_q    <= siso_slot_i;
+        pass_context_q <= siso_context_i;
+      end
+      write_q <= siso_write_i && !flush_i;
+      if (siso_write_i) begin
+        write_position_q  <= siso_write_position_i;
+        write_hard_q      <= siso_write_hard_i;
+        write_extrinsic_q <= siso_write_extrinsic_i;
+      end
+    end
+  end
+
+  // Sample slots
+  logic      [MARK_LEN_W-1:0] read_mark_len;
+  jh_index_t                  read_secondary_offset;
+  logic      [MARK_LEN_W-1:0] write_mark_len;
+  jh_index_t                  write_secondary_offset;
+  logic                       slot_corrected;
+  logic                       slot_uncorrectable;
+
+  jh_sbuf_slot #(
+      .BUILD(BUILD)
+  ) u_slot (
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_ni),
+      .flush_i                 (flush_i),
+      .fe_store_i              (fe_store_i),
+      .fe_slot_i               (fe_slot_i),
+      .sync_valid_i            (sync_valid_i),
+      .sync_i                  (sync_i),
+      .psets_i                 (psets_i),
+      .fe_pset_i               (fe_pset_i),
+      .window_start_i          (window_start_i),
+      .sample_valid_i          (sample_valid_i),
+      .sample_i                (sample_i),
+      .asperity_i              (asperity_i),
+      .hard_valid_i            (hard_valid_i),
+      .hard_bits_i             (hard_bits_i),
+      .read_i                  (siso_read_i),
+      .read_slot_i             (siso_slot_i),
+      .read_position_i         (siso_read_position_i),
+      .read_valid_o            (siso_read_valid_o),
+      .sample_o                (siso_sample_o),
+      .count_o                 (siso_count_o),
+      .asperity_o              (siso_asperity_o),
+      .hard_o                  (siso_hard_o),
+      .write_i                 (write_q),
+      .write_slot_i            (pass_slot_q),
+      .write_position_i        (write_position_q),
+      .write_hard_i            (write_hard_q),
+      .read_mark_len_o         (read_mark_len),
+      .read_secondary_offset_o (read_secondary_offset),
+      .write_mark_len_o        (write_mark_len),
+      .write_secondary_offset_o(write_secondary_offset),
+      .corrected_o             (slot_corrected),
+      .uncorrectable_o         (slot_uncorrectable)
+  );
+
+  // Codeword places of the read and written blocks
+  logic      [S-1:0] read_codeword;
+  logic      [S-1:0] read_parity;
+  jh_index_t         read_index     [S];
+  logic      [S-1:0] write_codeword;
+  logic      [S-1:0] write_parity;
+  jh_index_t         write_index    [S];
+
+  jh_sbuf_place #(
+      .LANES(S)
+  ) u_read_place (
+      .mark_len_i        (read_mark_len),
+      .secondary_offset_i(read_secondary_offset),
+      .position_i        (siso_read_position_i),
+      .codeword_o        (read_codeword),
+      .parity_o          (read_parity),
+      .index_o           (read_index)
+  );
+
+  jh_sbuf_place #(
+      .LANES(S)
+  ) u_write_place (
+      .mark_len_i        (write_mark_len),
+      .secondary_offset_i(write_secondary_offset),
+      .position_i        (write_position_q),
+      .codeword_o        (write_codeword),
+      .parity_o          (write_parity),
+      .index_o           (write_index)
+  );
+
+  // LLR contexts
   jh_sbuf_llr #(
       .BUILD(BUILD)
   ) u_llr (
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
       .flush_i                (flush_i),
+      .siso_read_i            (siso_read_i),
+      .siso_read_context_i    (siso_context_i),
+      .siso_read_codeword_i   (read_codeword),
+      .siso_read_index_i      (read_index),
+      .siso_prior_o           (siso_prior_o),
+      .siso_write_i           (write_q),
+      .siso_write_context_i   (pass_context_q),
+      .siso_write_codeword_i  (write_codeword),
+      .siso_write_parity_i    (write_parity),
+      .siso_write_index_i     (write_index),
+      .siso_write_extrinsic_i (write_extrinsic_q),
       .dec_read_i             (dec_read_i),
       .dec_context_i          (dec_context_i),
       .dec_read_column_i      (dec_read_column_i),
@@ -134,30 +255,19 @@ module jh_sbuf
       .uncorrectable_o        (llr_uncorrectable)
   );
 
-  // Sample slots and the SISO port are not built, so the SISO sees no data
-  assign siso_read_valid_o = 1'b0;
-  assign siso_sample_o     = '0;
-  assign siso_count_o      = '0;
-  assign siso_asperity_o   = '0;
-  assign siso_hard_o       = '0;
-  assign siso_prior_o      = '0;
-
   // Combining merges need the held-slot owner
-  assign combine_done_o    = 1'b0;
+  assign combine_done_o = 1'b0;
 
   always_comb begin
     events_o = '0;
-    events_o[EV_SECDED_SINGLE] = entry_corrected | llr_corrected;
-    events_o[EV_SECDED_DOUBLE] = entry_uncorrectable | llr_uncorrectable;
+    events_o[EV_SECDED_SINGLE] = entry_corrected | llr_corrected | slot_corrected;
+    events_o[EV_SECDED_DOUBLE] = entry_uncorrectable | llr_uncorrectable | slot_uncorrectable;
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // Inputs of the sample slots and the SISO port wait for their logic
-  logic unused_slot_inputs;
-  assign unused_slot_inputs = ^{fe_slot_i, window_start_i, sample_valid_i, sample_i, asperity_i,
-      hard_valid_i, hard_bits_i, siso_read_i, siso_slot_i, siso_context_i, siso_read_position_i,
-      siso_write_i, siso_write_position_i, siso_write_hard_i, siso_write_extrinsic_i,
-      combine_valid_i, combine_source_i, combine_target_i};
+  // Combining inputs wait for the held-slot owner, and reads need no parity flag
+  logic unused_inputs;
+  assign unused_inputs = ^{combine_valid_i, combine_source_i, combine_target_i, read_parity};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

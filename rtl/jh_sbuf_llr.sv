@@ -4,11 +4,27 @@ module jh_sbuf_llr
   import jh_pkg::*;
 #(
     parameter jh_build_e BUILD = BUILD_LARGE,
-    localparam int unsigned R = dec_rows(BUILD)
+    localparam int unsigned R = dec_rows(BUILD),
+    localparam int unsigned S = siso_lanes(BUILD)
 ) (
     input logic clk_i,
     input logic rst_ni,
     input logic flush_i,
+
+    // SISO prior reads, lanes placed in codeword order
+    input  logic                        siso_read_i,
+    input  jh_ctx_t                     siso_read_context_i,
+    input  logic      [S-1:0]           siso_read_codeword_i,
+    input  jh_index_t                   siso_read_index_i   [S],
+    output logic      [S-1:0][LS_W-1:0] siso_prior_o,
+
+    // SISO extrinsic writes, one clock after the port
+    input logic                        siso_write_i,
+    input jh_ctx_t                     siso_write_context_i,
+    input logic      [S-1:0]           siso_write_codeword_i,
+    input logic      [S-1:0]           siso_write_parity_i,
+    input jh_index_t                   siso_write_index_i    [S],
+    input logic      [S-1:0][LS_W-1:0] siso_write_extrinsic_i,
 
     // Decoder port, codeword order by block column
     input  logic                        dec_read_i,
@@ -28,17 +44,44 @@ module jh_sbuf_llr
   `include "jh_assert.svh"
 
   localparam int unsigned COLUMNS = GROUPS * GROUP_BITS / R;
-  localparam int unsigned BANK_WORDS = COLUMNS / 2;
-  localparam int unsigned BANK_ADDR_W = $clog2(BANK_WORDS);
+  localparam int unsigned INFO_COLUMNS = INFO_BITS / R;
+  localparam int unsigned PARITY_COLUMNS = PARITY_BITS / R;
+  localparam int unsigned INFO_BANK_WORDS = INFO_COLUMNS / 2;
+  localparam int unsigned PARITY_BANK_WORDS = PARITY_COLUMNS / 2;
+  localparam int unsigned BANK_ADDR_W = $clog2(INFO_BANK_WORDS);
+  localparam int unsigned ROW_W = $clog2(R);
+  localparam int unsigned LS_DATA_W = R * LS_W;
+  localparam int unsigned LS_CODES = LS_DATA_W / SECDED_DATA_W;
+  localparam int unsigned LS_RAM_W = LS_CODES * (SECDED_DATA_W + SECDED_CHECK_W);
+  localparam int unsigned INFO_ADDR_W = $clog2(INFO_COLUMNS);
+  localparam int unsigned PARITY_ADDR_W = $clog2(PARITY_COLUMNS);
+  localparam int unsigned LD_PER_CODE = SECDED_DATA_W / LD_W;
+  localparam int unsigned LS_MAX = (1 << (LS_W - 1)) - 1;
+  localparam logic signed [LD_W-1:0] PRIOR_MAX = LD_W'(LS_MAX);
+  localparam logic signed [LD_W-1:0] PRIOR_MIN = -PRIOR_MAX;
   localparam int unsigned HALF_W = SECDED_DATA_W + SECDED_CHECK_W;
   localparam int unsigned LD_WORDS = R * LD_W / SECDED_DATA_W;
   localparam int unsigned LD_RAM_W = LD_WORDS * HALF_W;
-  localparam int unsigned BANKS = 2;
+  localparam int unsigned BANKS = 4;
+  localparam int unsigned BANK_W = 2;
   localparam int unsigned QUEUE = 4;
   localparam int unsigned QUEUE_W = $clog2(QUEUE + 1);
   localparam int unsigned SLOT_INDEX_W = $clog2(QUEUE);
 
   typedef logic [R*LD_W-1:0] ld_data_t;
+  typedef logic [BANK_W-1:0] bank_t;
+
+  // Info columns by parity in banks 0 and 1, parity columns in banks 2 and 3
+  function automatic bank_t column_bank(jh_index_t column);
+    return {column >= jh_index_t'(INFO_COLUMNS), column[0]};
+  endfunction
+
+  function automatic logic [BANK_ADDR_W-1:0] column_address(jh_index_t column);
+    jh_index_t local_column;
+    local_column = column >= jh_index_t'(INFO_COLUMNS) ? column - jh_index_t'(INFO_COLUMNS) :
+        column;
+    return BANK_ADDR_W'(local_column >> 1);
+  endfunction
 
   // Pending L_d writes, drained into a bank that is not being read
   logic      [QUEUE_W-1:0] queue_count_q;
@@ -63,9 +106,9 @@ module jh_sbuf_llr
       write_column = queue_column_q[0];
       write_data = queue_data_q[0];
       drain = !(dec_read_i && dec_context_i == write_context &&
-                dec_read_column_i[0] == write_column[0]);
+                column_bank(dec_read_column_i) == column_bank(write_column));
     end else if (dec_write_i) begin
-      bypass = !(dec_read_i && dec_read_column_i[0] == dec_write_column_i[0]);
+      bypass = !(dec_read_i && column_bank(dec_read_column_i) == column_bank(dec_write_column_i));
     end
     write_go = drain || bypass;
   end
@@ -112,59 +155,251 @@ module jh_sbuf_llr
     };
   end
 
+  // SISO prior addresses, one column per bank
+  logic [BANKS-1:0] siso_bank_read;
+  logic [BANK_ADDR_W-1:0] siso_bank_address[BANKS];
+  bank_t siso_lane_bank[S];
+  logic [ROW_W-1:0] siso_lane_row[S];
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      siso_bank_read[bank] = 1'b0;
+      siso_bank_address[bank] = '0;
+    end
+    for (int unsigned lane = 0; lane < S; lane++) begin
+      jh_index_t column;
+      column = siso_read_index_i[lane] >> ROW_W;
+      siso_lane_bank[lane] = column_bank(column);
+      siso_lane_row[lane] = siso_read_index_i[lane][ROW_W-1:0];
+      if (siso_read_i && siso_read_codeword_i[lane]) begin
+        siso_bank_read[siso_lane_bank[lane]] = 1'b1;
+        siso_bank_address[siso_lane_bank[lane]] |= column_address(column);
+      end
+    end
+  end
+
   for (genvar context_index = 0; context_index < CONTEXTS; context_index++) begin : g_context
     for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+      localparam int unsigned WORDS = bank < 2 ? INFO_BANK_WORDS : PARITY_BANK_WORDS;
+      localparam int unsigned ADDR_W = $clog2(WORDS);
       logic reading;
       logic writing;
-      assign reading = dec_read_i && dec_context_i == jh_ctx_t'(context_index) &&
-          dec_read_column_i[0] == 1'(bank);
-      assign writing = write_go && write_context == jh_ctx_t'(context_index) &&
-          write_column[0] == 1'(bank);
+      logic siso_reading;
+      /* verilator lint_off UNUSEDSIGNAL */
+      // Parity banks are shallower and use only the low address bits
+      logic [BANK_ADDR_W-1:0] address;
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign reading = dec_read_i && dec_context_i == jh_ctx_t'(context_index) && column_bank(
+          dec_read_column_i
+      ) == bank_t'(bank);
+      assign writing = write_go && write_context == jh_ctx_t'(context_index) && column_bank(
+          write_column
+      ) == bank_t'(bank);
+      assign siso_reading = siso_bank_read[bank] && siso_read_context_i == jh_ctx_t'(context_index);
+      assign address = writing ? column_address(
+          write_column
+      ) : siso_reading ? siso_bank_address[bank] : column_address(
+          dec_read_column_i
+      );
 
       jh_ram_sp #(
-          .WORDS(BANK_WORDS),
+          .WORDS(WORDS),
           .WIDTH(LD_RAM_W)
       ) u_ld (
           .clk_i(clk_i),
-          .enable_i(reading || writing),
+          .enable_i(reading || writing || siso_reading),
           .write_i(writing),
-          .address_i   (writing ? BANK_ADDR_W'(write_column >> 1) :
-                                  BANK_ADDR_W'(dec_read_column_i >> 1)),
+          .address_i(ADDR_W'(address)),
           .write_data_i(ld_encoded),
           .read_data_o(ld_read[context_index][bank])
       );
 
+      /* verilator lint_off SYNCASYNCNET */
+      // Assertions are disabled by the same asynchronous reset that clears the flops
       `JH_ASSERT(BankOneAccess_A, clk_i, rst_ni, !(reading && writing))
+      `JH_ASSERT(BankOneOwner_A, clk_i, rst_ni, !(siso_reading && (reading || writing)))
+      /* verilator lint_on SYNCASYNCNET */
     end
   end
 
   // Read stage one
   logic    read_q;
   jh_ctx_t read_context_q;
-  logic    read_bank_q;
+  bank_t   read_bank_q;
+  logic    read_parity_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_q         <= 1'b0;
       read_context_q <= '0;
-      read_bank_q    <= 1'b0;
+      read_bank_q    <= '0;
+      read_parity_q  <= 1'b0;
     end else begin
       read_q         <= dec_read_i && !flush_i;
       read_context_q <= dec_context_i;
-      read_bank_q    <= dec_read_column_i[0];
+      read_bank_q    <= column_bank(dec_read_column_i);
+      read_parity_q  <= dec_read_column_i >= jh_index_t'(INFO_COLUMNS);
     end
   end
 
-  // Read stage two, correct or erase each word
-  logic     [LD_RAM_W-1:0] ld_word;
-  ld_data_t                ld_data;
-  logic                    any_corrected;
-  logic                    any_uncorrectable;
+  // Extrinsic write combining, info and parity columns fill in codeword order
+  typedef logic [R-1:0][LS_W-1:0] ls_column_t;
 
-  logic     [LD_WORDS-1:0] word_corrected;
-  logic     [LD_WORDS-1:0] word_uncorrectable;
+  ls_column_t info_acc_q;
+  ls_column_t parity_acc_q;
+  ls_column_t info_acc_next;
+  ls_column_t parity_acc_next;
+  ls_column_t info_column_data;
+  ls_column_t parity_column_data;
+  logic       info_complete;
+  logic       parity_complete;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Column numbers stay in index width, the RAMs take their low bits
+  jh_index_t  info_column;
+  jh_index_t  parity_column;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Gather the lanes of one class and place them at their rows
+  function automatic void combine(input logic [S-1:0] member, input ls_column_t accumulator,
+                                  output ls_column_t current, output ls_column_t following,
+                                  output logic complete, output jh_index_t column);
+    logic        [    S-1:0][LS_W-1:0] packed_values;
+    int unsigned                       count;
+    logic                              found;
+    logic        [ROW_W-1:0]           first_row;
+    packed_values = '0;
+    count = 0;
+    found = 1'b0;
+    first_row = '0;
+    column = '0;
+    for (int unsigned lane = 0; lane < S; lane++) begin
+      if (member[lane]) begin
+        if (!found) begin
+          found = 1'b1;
+          first_row = siso_write_index_i[lane][ROW_W-1:0];
+          column = siso_write_index_i[lane] >> ROW_W;
+        end
+        packed_values[count] = siso_write_extrinsic_i[lane];
+        count++;
+      end
+    end
+    current   = accumulator;
+    following = '0;
+    for (int unsigned row = 0; row < R; row++) begin
+      int unsigned distance;
+      distance = (row + R - 32'(first_row)) % R;
+      if (distance < count) begin
+        if (row >= 32'(first_row)) current[row] = packed_values[distance];
+        else following[row] = packed_values[distance];
+      end
+    end
+    complete = found && 32'(first_row) + count >= R;
+  endfunction
+
+  always_comb begin
+    ls_column_t following;
+    combine(siso_write_codeword_i & ~siso_write_parity_i, info_acc_q, info_column_data, following,
+            info_complete, info_column);
+    info_complete = info_complete && siso_write_i;
+    info_acc_next = info_complete ? following : info_column_data;
+    combine(siso_write_codeword_i & siso_write_parity_i, parity_acc_q, parity_column_data,
+            following, parity_complete, parity_column);
+    parity_complete = parity_complete && siso_write_i;
+    parity_acc_next = parity_complete ? following : parity_column_data;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      info_acc_q   <= '0;
+      parity_acc_q <= '0;
+    end else if (siso_write_i) begin
+      info_acc_q   <= info_acc_next;
+      parity_acc_q <= parity_acc_next;
+    end
+  end
+
+  // Protect the extrinsic columns
+  function automatic logic [LS_RAM_W-1:0] ls_encode(ls_column_t column);
+    logic [ LS_RAM_W-1:0] encoded;
+    logic [LS_DATA_W-1:0] data;
+    data = column;
+    for (int unsigned code = 0; code < LS_CODES; code++) begin
+      encoded[code*HALF_W+:HALF_W] = {
+        secded_check(data[code*SECDED_DATA_W+:SECDED_DATA_W]),
+        data[code*SECDED_DATA_W+:SECDED_DATA_W]
+      };
+    end
+    return encoded;
+  endfunction
+
+  logic [LS_RAM_W-1:0] info_encoded;
+  logic [LS_RAM_W-1:0] parity_encoded;
+  logic [LS_RAM_W-1:0] ls_info_read[CONTEXTS];
+  logic [LS_RAM_W-1:0] ls_parity_read[CONTEXTS];
+
+  assign info_encoded   = ls_encode(info_column_data);
+  assign parity_encoded = ls_encode(parity_column_data);
+
+  for (genvar context_index = 0; context_index < CONTEXTS; context_index++) begin : g_ls
+    logic info_write;
+    logic parity_write;
+    logic info_read;
+    logic parity_read;
+    assign info_write = info_complete && siso_write_context_i == jh_ctx_t'(context_index);
+    assign parity_write = parity_complete && siso_write_context_i == jh_ctx_t'(context_index);
+    assign info_read = dec_read_i && dec_context_i == jh_ctx_t'(context_index) &&
+        dec_read_column_i < jh_index_t'(INFO_COLUMNS);
+    assign parity_read = dec_read_i && dec_context_i == jh_ctx_t'(context_index) &&
+        dec_read_column_i >= jh_index_t'(INFO_COLUMNS);
+
+    jh_ram_sp #(
+        .WORDS(INFO_COLUMNS),
+        .WIDTH(LS_RAM_W)
+    ) u_ls_info (
+        .clk_i(clk_i),
+        .enable_i(info_write || info_read),
+        .write_i(info_write),
+        .address_i(info_write ? INFO_ADDR_W'(info_column) : INFO_ADDR_W'(dec_read_column_i)),
+        .write_data_i(info_encoded),
+        .read_data_o(ls_info_read[context_index])
+    );
+
+    jh_ram_sp #(
+        .WORDS(PARITY_COLUMNS),
+        .WIDTH(LS_RAM_W)
+    ) u_ls_parity (
+        .clk_i(clk_i),
+        .enable_i(parity_write || parity_read),
+        .write_i(parity_write),
+        .address_i(parity_write ? PARITY_ADDR_W'(parity_column - jh_index_t'(INFO_COLUMNS)) :
+                                  PARITY_ADDR_W'(dec_read_column_i - jh_index_t'(INFO_COLUMNS))),
+        .write_data_i(parity_encoded),
+        .read_data_o(ls_parity_read[context_index])
+    );
+
+    /* verilator lint_off SYNCASYNCNET */
+    // Assertions are disabled by the same asynchronous reset that clears the flops
+    `JH_ASSERT(ExtrinsicOneOwner_A, clk_i, rst_ni,
+               !((info_write || parity_write) && (info_read || parity_read)))
+    /* verilator lint_on SYNCASYNCNET */
+  end
+
+  // Read stage two, correct or erase each word
+  logic       [ LD_RAM_W-1:0] ld_word;
+  ld_data_t                   ld_data;
+  logic       [ LS_RAM_W-1:0] ls_word;
+  ls_column_t                 ls_data;
+  logic                       any_corrected;
+  logic                       any_uncorrectable;
+
+  logic       [ LD_WORDS-1:0] word_corrected;
+  logic       [ LD_WORDS-1:0] word_uncorrectable;
+  logic       [ LS_CODES-1:0] ls_corrected;
+  logic       [ LS_CODES-1:0] ls_uncorrectable;
+  logic       [LS_DATA_W-1:0] ls_flat;
 
   assign ld_word = ld_read[read_context_q][read_bank_q];
+  assign ls_word = read_parity_q ? ls_parity_read[read_context_q] : ls_info_read[read_context_q];
 
   for (genvar word = 0; word < LD_WORDS; word++) begin : g_decode
     jh_secded_result_t result;
@@ -176,26 +411,93 @@ module jh_sbuf_llr
     assign word_uncorrectable[word] = result.uncorrectable;
   end
 
-  assign any_corrected = |word_corrected;
-  assign any_uncorrectable = |word_uncorrectable;
+  for (genvar code = 0; code < LS_CODES; code++) begin : g_ls_decode
+    jh_secded_result_t result;
+    assign result = secded_decode(
+        ls_word[code*HALF_W+:SECDED_DATA_W], ls_word[code*HALF_W+SECDED_DATA_W+:SECDED_CHECK_W]
+    );
+    assign ls_flat[code*SECDED_DATA_W+:SECDED_DATA_W] = result.data;
+    assign ls_corrected[code] = result.corrected;
+    assign ls_uncorrectable[code] = result.uncorrectable;
+  end
+
+  // A value that touches a failed code reads as zero
+  for (genvar row = 0; row < R; row++) begin : g_ls_row
+    localparam int unsigned FIRST = row * LS_W / SECDED_DATA_W;
+    localparam int unsigned LAST = (row * LS_W + LS_W - 1) / SECDED_DATA_W;
+    assign ls_data[row] = ls_uncorrectable[LAST:FIRST] != '0 ? '0 : ls_flat[row*LS_W+:LS_W];
+  end
+
+  assign any_corrected = |word_corrected || |ls_corrected;
+  assign any_uncorrectable = |word_uncorrectable || |ls_uncorrectable;
+
+  // SISO prior, one code per lane, saturated to the extrinsic width
+  logic                          siso_read_q;
+  jh_ctx_t                       siso_context_q;
+  logic    [    S-1:0]           siso_codeword_q;
+  bank_t                         siso_bank_q         [S];
+  logic    [ROW_W-1:0]           siso_row_q          [S];
+  logic    [    S-1:0][LS_W-1:0] siso_prior;
+  logic    [    S-1:0]           siso_lane_corrected;
+  logic    [    S-1:0]           siso_lane_failed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      siso_read_q     <= 1'b0;
+      siso_context_q  <= '0;
+      siso_codeword_q <= '0;
+      for (int unsigned lane = 0; lane < S; lane++) begin
+        siso_bank_q[lane] <= '0;
+        siso_row_q[lane]  <= '0;
+      end
+    end else begin
+      siso_read_q     <= siso_read_i && !flush_i;
+      siso_context_q  <= siso_read_context_i;
+      siso_codeword_q <= siso_read_codeword_i;
+      siso_bank_q     <= siso_lane_bank;
+      siso_row_q      <= siso_lane_row;
+    end
+  end
+
+  for (genvar lane = 0; lane < S; lane++) begin : g_prior
+    logic [LD_RAM_W-1:0] bank_word;
+    logic [HALF_W-1:0] code_word;
+    jh_secded_result_t result;
+    logic signed [LD_W-1:0] value;
+    assign bank_word = ld_read[siso_context_q][siso_bank_q[lane]];
+    assign code_word = bank_word[32'(siso_row_q[lane]/ROW_W'(LD_PER_CODE))*HALF_W+:HALF_W];
+    assign result = secded_decode(
+        code_word[SECDED_DATA_W-1:0], code_word[SECDED_DATA_W+:SECDED_CHECK_W]
+    );
+    assign value = result.uncorrectable ? '0 :
+        result.data[32'(siso_row_q[lane]%ROW_W'(LD_PER_CODE))*LD_W+:LD_W];
+    always_comb begin
+      if (!siso_codeword_q[lane]) siso_prior[lane] = '0;
+      else if (value > PRIOR_MAX) siso_prior[lane] = LS_W'(PRIOR_MAX);
+      else if (value < PRIOR_MIN) siso_prior[lane] = LS_W'(PRIOR_MIN);
+      else siso_prior[lane] = LS_W'(value);
+    end
+    assign siso_lane_corrected[lane] = siso_codeword_q[lane] && result.corrected;
+    assign siso_lane_failed[lane] = siso_codeword_q[lane] && result.uncorrectable;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dec_read_valid_o  <= 1'b0;
       dec_extrinsic_o   <= '0;
       dec_message_sum_o <= '0;
+      siso_prior_o      <= '0;
       corrected_o       <= 1'b0;
       uncorrectable_o   <= 1'b0;
     end else begin
       dec_read_valid_o <= read_q && !flush_i;
-
-      // L_s arrives through the SISO port, which is not built, so it reads as zero
       if (read_q) begin
-        dec_extrinsic_o   <= '0;
+        dec_extrinsic_o   <= ls_data;
         dec_message_sum_o <= ld_data;
       end
-      corrected_o     <= read_q && any_corrected;
-      uncorrectable_o <= read_q && any_uncorrectable;
+      if (siso_read_q) siso_prior_o <= siso_prior;
+      corrected_o <= (read_q && any_corrected) || (siso_read_q && siso_lane_corrected != '0);
+      uncorrectable_o <= (read_q && any_uncorrectable) || (siso_read_q && siso_lane_failed != '0);
     end
   end
 

@@ -356,8 +356,9 @@ module tb_sbuf
     read_entry_partial(FLIP_ENTRY, 40);
     check(doubles == double_before + 1, $sformatf("double events %0d", doubles - double_before));
 
-    // LLR contexts through the decoder port
+    // LLR contexts through the decoder port, with L_s cleared as a pass of zeros leaves it
     $display("[tb_sbuf] LLR round trips");
+    clear_extrinsic();
     llr_fill(0);
     llr_fill(1);
     llr_check(0, -1, 0);
@@ -376,6 +377,18 @@ module tb_sbuf
     if (failed != 0) $fatal(1, "sector buffer checks failed");
     $finish;
   end
+
+  // Zero data with zero check bits is a valid SECDED word
+  task automatic clear_extrinsic();
+    for (int column = 0; column < int'(INFO_BITS / R); column++) begin
+      dut.u_llr.g_ls[0].u_ls_info.memory[column] = '0;
+      dut.u_llr.g_ls[1].u_ls_info.memory[column] = '0;
+    end
+    for (int column = 0; column < int'(PARITY_BITS / R); column++) begin
+      dut.u_llr.g_ls[0].u_ls_parity.memory[column] = '0;
+      dut.u_llr.g_ls[1].u_ls_parity.memory[column] = '0;
+    end
+  endtask
 
   // Only the word with the double error is flagged
   task automatic read_entry_partial(input int entry, input int error_index);
