@@ -55,7 +55,8 @@ names the planned test.
      - serious
      - The SISO writes L_s = LLR - L_d and takes the hard decision from the
        sign of the LLR.
-     - Not written yet (planned ``test_siso.py::test_prior_opposes_channel``)
+     - ``test_siso.py::test_mixed_sector`` (a region where the prior opposes
+       the channel, both builds) and ``test_siso_model_xcheck.py``
    * - DR-05
      - The first codeword bit after the secondary mark carries the mark's ISI,
        but a slot holding codeword bits only gives the SISO a wrong expected
@@ -64,7 +65,9 @@ names the planned test.
      - Slots hold samples and hard decisions in written order from the start
        of the sync search window, marks included, and the SISO treats mark
        and pad bits as known.
-     - Not written yet (planned ``test_top.py::test_errors_next_to_marks``)
+     - ``test_siso.py::test_mixed_sector`` (wrong mark and pad bits kept
+       known) and ``test_sbuf.py`` (frame positions with both marks). A
+       top-level case with errors next to both marks is not written yet
    * - DR-06
      - The plan counted 456 excluded mask candidates per superblock. A data
        word excludes at most one candidate, so the bound is 228.
@@ -166,9 +169,9 @@ names the planned test.
        holds ``desc_ready_o`` low and discards its queued descriptors into
        ``FLUSH_RANGE`` until firmware writes ``CTRL.REARM`` with the
        formatter stopped. ``STATUS.ARMED`` shows the state.
-     - ``test_regs.py::test_regs`` (arming and rearm rules). Gate pairing
-       after a soft reset not written yet (planned
-       ``test_top.py::test_rearm_after_soft_reset``)
+     - ``test_recov.py::test_recov`` (gate errors, flush range, gates ignored
+       until rearm, tags restart) and ``test_regs.py::test_regs`` (arming and
+       rearm rules)
    * - DR-17
      - A soft reset during a write packet leaves the rest of that packet on
        the stream, and the write path takes it as the next descriptor's
@@ -189,19 +192,23 @@ names the planned test.
        back-pressure an overrun can still happen, and it is reported.
      - ``test_isched.py::test_forced_stop_entry_shortage`` (both builds)
    * - DR-19
-     - A bit under an asperity flag enters the loop with a confident but
-       wrong channel term, and the SISO's extrinsic pulls the decoder towards
-       the wrong value.
+     - A flagged bit whose three checks each returned +8 has L_d = +24. If the
+       SISO gives it an LLR of 0, it writes L_s = -24, the decoder forms
+       P = 0 and its first layer sends -8 against the value all its checks
+       agreed on.
      - moderate
      - For flagged samples the SISO writes L_s = 0 and takes the new hard
        decision from the sign of L_d.
-     - Not written yet (planned ``test_siso.py::test_asperity_bits``)
+     - ``test_siso.py::test_mixed_sector`` (asperity burst) and
+       ``test_model_siso.py::test_asperity_and_known_bits``
    * - DR-20
-     - With combined reads the expected signal is scaled by the read count,
-       but unscaled event energies and biases make the SISO's costs
-       inconsistent for bits read a different number of times.
+     - Four combined reads with independent noise leave a residual with
+       twice the deviation of one read, but an event's energy term stays at
+       one read's value, so its margin falls from 2 sigma to 1 sigma instead
+       of rising to 4.
      - moderate
      - Each error event's energy and bias terms are weighted by the read
        counts of the bits it covers. Filter taps and prior costs are not
        scaled.
-     - Not written yet (planned ``test_siso.py::test_combined_read_weights``)
+     - ``test_siso.py::test_mixed_sector`` (read counts 2 and 3 and missing
+       reads). Combining itself is not built, so no top-level case exists

@@ -342,23 +342,28 @@ module jh_rsdec
   end
 
   // Tags leave in order, one record per sector
-  jh_tag_t next_tag_q;
+  // Reads and writes share the tag sequence, so read tags may skip values.
+  jh_tag_t last_tag_q;
+  jh_tag_t tag_step;
   logic tag_seen_q;
+
+  assign tag_step = done_o.tag - last_tag_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      next_tag_q <= '0;
+      last_tag_q <= '0;
       tag_seen_q <= 1'b0;
     end else if (flush_i) begin
       tag_seen_q <= 1'b0;
     end else if (done_valid_o && done_o.code != SC_FLUSHED) begin
-      next_tag_q <= done_o.tag + 1'b1;
+      last_tag_q <= done_o.tag;
       tag_seen_q <= 1'b1;
     end
   end
 
   `JH_ASSERT_NEVER(
       rsdec_tag_order, clk_i, rst_ni,
-      done_valid_o && tag_seen_q && done_o.tag != next_tag_q && done_o.code != SC_FLUSHED)
+      done_valid_o && tag_seen_q && done_o.code != SC_FLUSHED && (tag_step == '0 || tag_step[TAG_W-1]))
   `JH_ASSERT_NEVER(rsdec_status_without_done, clk_i, rst_ni,
                    done_valid_o && !(m_rd_tvalid_o && m_rd_tready_i && m_rd_tlast_o))
   `JH_ASSERT_NEVER(rsdec_bank_double, clk_i, rst_ni, read_start && bank_busy_q[bank_pick])
