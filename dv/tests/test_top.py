@@ -57,7 +57,9 @@ def test_adc_model_large(large):
     check_adc(large)
 
 
-@pytest.mark.xfail(reason="read path units (front end, timing, Viterbi, RS output) not complete yet",
+@pytest.mark.xfail(reason="reads run end to end but noise-free sectors are not clean at the Viterbi, "
+                   "records pair with the wrong tags and sync-missed reads are not reported; "
+                   "see the known issues",
                    strict=False)
 def test_top_large(large):
     if large["error"] is not None:
@@ -68,7 +70,9 @@ def test_adc_model_small(small):
     check_adc(small)
 
 
-@pytest.mark.xfail(reason="read path units (front end, timing, Viterbi, RS output) not complete yet",
+@pytest.mark.xfail(reason="reads run end to end but noise-free sectors are not clean at the Viterbi, "
+                   "records pair with the wrong tags and sync-missed reads are not reported; "
+                   "see the known issues",
                    strict=False)
 def test_top_small(small):
     if small["error"] is not None:

@@ -83,7 +83,10 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 
 | Item | Reason |
 | --- | --- |
-| Top-level read path | `test_top.py::test_top_large` and `test_top_small` are xfail. The write path matches the model bit for bit at the top level, but reads have not yet run end to end, so the latency and throughput targets are not measured at the top level |
+| Top-level read path | `test_top.py::test_top_large` and `test_top_small` are xfail. The write path matches the model bit for bit at the top level, and reads run end to end with 512 beats and a status record each, but the large-build run ends with 401 checks passed and 56 failed. Sectors read through a noise-free channel are not clean at the Viterbi, so they iterate to the budget of 12 and fail with wrong data |
+| Top-level status records | Status records and formatter results carry the tag of the previous read sector, the `reads` field is 1 for a single read (the specification gives reads minus one), and a read whose marks are missed is reported as failed, because the sync result is sampled at the arrival pulse instead of being kept per sector |
+| Top-level flush | After a soft reset in mid-read, `FLUSH_RANGE` names the wrong first tag and `STATUS.FLUSHING` stays set, so the rearm is refused |
+| Statistics | `STAT_READS`, `STAT_FAILED` and `STAT_ITERATIONS` disagree with the specification in the top-level run |
 | Latency target (1,500 clocks) | Not measured. The unit figures above add up to about 900 clocks for a clean sector, but no top-level run confirms it |
 | Throughput target | Measured only in the scheduler's own timeline test (`test_isched.py`), not on bursty streams at the top level |
 | Fixed-point loss, recovery rate, 5,000-sector overload | The long runs are not written |
