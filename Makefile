@@ -31,7 +31,7 @@ elab:
 	@for build in $(BUILDS); do \
 	  echo "[elab] yosys read_slang BUILD=$$build"; \
 	  yosys -q -l $(BUILD)/elab/yosys_$$build.log \
-	    -p "read_slang -D SYNTHESIS -Irtl $(RTL_FILES) --top jh_rdc -G jh_rdc.BUILD=jh_pkg::$$build; script syn/elab_check.ys" \
+	    -p "read_slang -D SYNTHESIS --no-proc --unroll-limit=1000000 -Irtl $(RTL_FILES) --top jh_rdc -G jh_rdc.BUILD=jh_pkg::$$build; script syn/elab_check.ys" \
 	    || exit 1; \
 	done
 	@echo "[elab] clean"

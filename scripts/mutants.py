@@ -22,7 +22,8 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
 TABLE = ROOT / "dv" / "mutants.tsv"
-FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "enabled"]
+FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "enabled",
+          "note"]
 SEED = 20261220
 
 # Fixed operator list, tried in this order on a drawn line
@@ -116,7 +117,7 @@ def draw(args):
             rows.append({"id": f"M{len(rows) + 1:03d}", "unit": unit, "file": path,
                          "line": number, "kind": kind, "operator": operator,
                          "old": text.strip(), "new": new.strip(),
-                         "test": f"dv/tests/test_{unit}.py", "enabled": "no"})
+                         "test": f"dv/tests/test_{unit}.py", "enabled": "no", "note": ""})
             print(f"[draw] {rows[-1]['id']} {path}:{number} {operator}", flush=True)
     write_table(rows)
 

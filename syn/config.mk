@@ -1,0 +1,46 @@
+# Jinghu-RDC on ASAP7
+
+JH_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+JH_TOP ?= jh_rdc
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(JH_TOP)
+export DESIGN_NICKNAME = $(JH_TOP)
+
+# Sources
+export VERILOG_FILES = $(addprefix $(JH_ROOT)/,$(shell grep -v '^//' $(JH_ROOT)/rtl/jh_rdc.f))
+export VERILOG_INCLUDE_DIRS = $(JH_ROOT)/rtl
+export VERILOG_DEFINES = -D JH_ASAP7_MACROS
+export SDC_FILE = $(JH_ROOT)/syn/constraint.sdc
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+
+# Raise the unroll limit, because the Galois-field loops of the RS decoder
+# exceed the front end's default of 4,000 iterations.
+export SYNTH_SLANG_ARGS = --unroll-limit=200000
+export ADDER_MAP_FILE =
+
+# Raise the inferred memory limit to let constant code tables through, because
+# yosys turns them into ROMs that this check counts. Writable arrays over
+# 4,096 bits never reach the check, since the RAM wrapper maps them onto macros.
+export SYNTH_MEMORY_MAX_BITS = 16384
+
+# RAM macros that the RAM wrapper can pick
+JH_MACROS = fakeram7_256x256 fakeram7_2048x39 fakeram7_256x32 fakeram7_256x34 \
+            fakeram7_128x64 fakeram7_64x256 fakeram7_64x21 fakeram7_64x25 fakeram7_64x28
+JH_PLATFORM_DIR = $(FLOW_HOME)/platforms/asap7
+export ADDITIONAL_LEFS = $(foreach macro,$(JH_MACROS),$(JH_PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(JH_MACROS),$(JH_PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Corners, slow one for synthesis and setup
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+export CORE_UTILIZATION = 40
+export MACRO_PLACE_HALO = 2 2

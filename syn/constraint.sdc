@@ -1,0 +1,35 @@
+# Jinghu-RDC timing constraints (ASAP7, picoseconds)
+
+set clk_period 3125
+set clk_port_name clk_i
+set rst_port_name rst_ni
+
+# Neighbouring logic launches and captures on the same clock through its own
+# registers, so 30% of the cycle is left outside the block for clock-to-Q,
+# wiring and setup on either side.
+set io_max_delay [expr {0.30 * $clk_period}]
+
+# The fastest neighbouring flop gives about 40 ps of clock-to-Q and wire at the
+# fast corner, which is what hold fixing must cover on inputs.
+set input_min_delay 40
+
+# Outputs must stay stable for the 20 ps hold time of a receiving flop with no
+# logic in front of it.
+set output_min_delay -20
+
+# Clock
+create_clock -name clk -period $clk_period [get_ports $clk_port_name]
+
+# Port delays
+set data_inputs [all_inputs -no_clocks]
+set_input_delay -max $io_max_delay -clock clk $data_inputs
+set_input_delay -min $input_min_delay -clock clk $data_inputs
+set_output_delay -max $io_max_delay -clock clk [all_outputs]
+set_output_delay -min $output_min_delay -clock clk [all_outputs]
+
+# The top-level reset pin is asserted asynchronously and released only through
+# the reset synchronizer, so it has no timing relation to the clock. Inside a
+# unit the same pin is a synchronized net and stays timed.
+if {[current_design] eq "jh_rdc"} {
+  set_false_path -from [get_ports $rst_port_name]
+}
