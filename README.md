@@ -55,7 +55,8 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with y
 | `make lint` | Verilator `-Wall` and slang on both builds, with the waivers of `rtl/lint.vlt` |
 | `make elab` | Yosys reads the whole design and rejects latches, combinational loops, undriven and multiply driven nets |
 | `make test` | every unit and top-level test, the model cross-checks and the proofs (pytest, in parallel) |
-| `make mutants` | the enabled rows of the mutant table, each applied to a copy and run against its test |
+| `make mutants` | the enabled rows of the mutant table (deliberate test bugs), each applied to a copy and run against its test |
+| `make synth-unit UNIT=jh_regs` | synthesis and post-synthesis timing of one unit on ASAP7 through the OpenROAD flow (outside CI) |
 
 The test command is `make lint elab test`. CI runs `bash .ci/run`, which installs the Python packages and runs the same targets, then the enabled mutants.
 
@@ -74,6 +75,16 @@ Every figure below was printed by a unit test that `make test` runs. No top-leve
 | RS release to last data beat, no back-pressure | 799 to 801 clocks | | `test_rsdec.py` |
 | Timing loop, worst tracking error at 400 ppm | 8.9 PI steps | 10.5 PI steps | `test_tr.py` |
 | FIR/LMS mean squared error, last 1,000 samples | 14.4 | 13.8 | `test_fe.py` |
+
+Post-synthesis timing on ASAP7 at the slow corner and a 3,125 ps clock, from `make synth-unit UNIT=<unit>` (synthesis and static timing only, no placement):
+
+| Unit | Cells | Worst setup slack |
+| --- | --- | --- |
+| jh_regs | 19,912 | +695.7 ps |
+| jh_recov | 27,935 | +713.3 ps |
+| jh_wenc | 201,006 | +628.3 ps (run before its 64 x 64 RAMs were mapped to macros) |
+
+The other units and the whole top have not been synthesized. `make synth` (the whole design) and `make pnr` have not been run.
 
 The formal proofs and their depths: the LDPC encoder core gives a zero syndrome for every encoded word (abc pdr, unbounded), the decoder core claims convergence only on a zero syndrome (bounded, depth 46), and the scheduler's ownership, order and progress properties hold to depth 12 (bounded). Each property also runs as concurrent SVA in Verilator.
 
@@ -108,5 +119,6 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | RAM shapes | The slot and hard-path RAMs are not split into fakeram macro shapes |
 | Proof depth | The scheduler proof reaches depth 12, short of the progress bound, and abc pdr did not converge |
 | LDPC code | The parity inverse has 50 circulant terms against a floor of 18. The in-row proximity cycles that in-order filling creates are not reduced |
-| Mutants | See `dv/mutants.tsv`. Rows that survive are listed there with their status |
-| CI time | `make test` and the mutants take well over the ten-minute aim |
+| Mutants | Of the 30 rows in `dv/mutants.tsv`, 23 are killed and run in CI, M016 and M027 are waived as equivalent, and M005, M007, M015, M025 and M026 survive because no test reaches their case yet. Each survivor needs a new test |
+| Timing of units | jh_vit and jh_rsdec did not finish synthesis in the time given (yosys ran for over 10 minutes at about 7 GB). jh_vit's code-table lookups are inferred as ROMs |
+| CI time | `make elab`, `make test` and the mutants take well over the ten-minute aim on eight cores, and longer on two |
