@@ -9,7 +9,7 @@ export TMPDIR ?= /tmp
 RTL_FILES := $(shell grep -v '^//' rtl/jh_rdc.f)
 BUILDS := BUILD_LARGE BUILD_SMALL
 
-.PHONY: all lint test elab formal mutants coverage clean
+.PHONY: all lint test elab formal mutants coverage clean $(ELAB_TARGETS)
 
 all: lint elab test
 
@@ -25,16 +25,18 @@ lint:
 	done
 	@echo "[lint] clean"
 
-# Yosys reads the whole design and checks its structure
-elab:
-	@mkdir -p $(BUILD)/elab
-	@for build in $(BUILDS); do \
-	  echo "[elab] yosys read_slang BUILD=$$build"; \
-	  yosys -q -l $(BUILD)/elab/yosys_$$build.log \
-	    -p "read_slang -D SYNTHESIS --no-proc --unroll-limit=1000000 -Irtl $(RTL_FILES) --top jh_rdc -G jh_rdc.BUILD=jh_pkg::$$build; script syn/elab_check.ys" \
-	    || exit 1; \
-	done
+# Yosys reads the whole design and checks its structure, one build a job
+ELAB_TARGETS := $(addprefix elab-,$(BUILDS))
+
+elab: $(ELAB_TARGETS)
 	@echo "[elab] clean"
+
+elab-%:
+	@mkdir -p $(BUILD)/elab
+	@echo "[elab] yosys read_slang $*"
+	@yosys -q -l $(BUILD)/elab/yosys_$*.log \
+	  -p "read_slang -D SYNTHESIS --no-proc --unroll-limit=1000000 -Irtl $(RTL_FILES) --top jh_rdc -G jh_rdc.BUILD=jh_pkg::$*; script syn/elab_check.ys"
+	@echo "[elab] $* clean"
 
 # Self-checking unit and top-level tests
 test:
