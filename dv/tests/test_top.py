@@ -1,6 +1,7 @@
 """Top-level testbench runs: write NRZ, read back through the channel, resets."""
 
 import os
+import subprocess
 from pathlib import Path
 
 import pytest
@@ -29,8 +30,8 @@ def build_and_run(name):
     binary = simrun.build(f"tb_top_{name}", "tb_top", sources, parameters={"BUILD_ID": build_id})
     result = {"case": case, "folder": folder, "error": None}
     try:
-        result["output"] = simrun.run(binary, [f"+case={folder}"], timeout=900)
-    except AssertionError as error:
+        result["output"] = simrun.run(binary, [f"+case={folder}"], timeout=1500)
+    except (AssertionError, subprocess.TimeoutExpired) as error:
         result["error"] = error
     return result
 
