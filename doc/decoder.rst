@@ -139,7 +139,95 @@ c_j. The pass result is reported as follows.
    * - ``converged``
      - 1 exactly when every syndrome bit is 0
    * - ``stalled``
-     - always 0 (stall detection is not built yet)
+     - 1 when the sector has stalled, as defined below
+
+Stall detection
+---------------
+
+The unsatisfied set of a pass is the set of check rows (l, r) whose syndrome
+bit is 1 after the pass, which is the same syndrome that gives
+``unsatisfied`` and ``converged``. For each LLR context the decoder keeps the
+whole set of the previous pass, all MB x Z = 1,536 bits of it, and a count u
+from 0 to 15. At the end of every pass on context x:
+
+1. If the command has ``first = 1``, u is set to 0.
+2. Otherwise, if the new set equals the stored set of x bit for bit, u is set
+   to min(u + 1, 15), and if not, u is set to 0.
+3. The new set replaces the stored set of x.
+4. ``stalled`` is 1 when the pass did not converge, ``stall_iterations`` of
+   ``psets_i[cmd.pset]`` is not 0, and u >= ``stall_iterations``. A value of
+   0 turns stall detection off.
+
+u therefore counts the consecutive passes, ending with this one, whose set
+did not change. With the reset value of 3 and the sets A, B, B, B, B on
+passes 1 to 5, u is 0, 0, 1, 2 and 3, so pass 5 reports ``stalled``. The two
+contexts are counted separately, so passes of the other sector in between
+change nothing.
+
+Because the stored value is the set itself and not a count or a hash, two
+different sets never compare equal, and two sets with the same number of
+unsatisfied checks are told apart. A flush leaves both stored sets and counts
+undefined, which the rule of ``first = 1`` after a flush already covers.
+
+Erasure map
+-----------
+
+When a sector leaves the loop without converging, the RS decoder can treat
+the least reliable symbols as erasures. The decoder builds that map after
+every pass, because it cannot know which pass is the last, and writes it into
+the decision entry with the info bits. The map is all zero after a pass that
+converged, so a converged sector is decoded errors-only.
+
+The map depends on these values of ``psets_i[cmd.pset]``:
+
+* p = min(``rs_parity`` with bit 0 cleared, 64), the parity symbols 2t, and
+  n = 2,747 + p, the RS codeword length in symbols;
+* the cap C = min(``erase_cap``, p - 2), or C = 0 when p = 0;
+* ``erase_policy``, whose bit 0 enables the check class and bit 1 the
+  asperity class.
+
+Info bit k = 256c + z is bit z of block column c (c from 0 to 131). Its
+unsatisfied count u(k), from 0 to 3, is the number of its checks whose
+syndrome bit is 1 after the pass. Bit z of column c sits in row
+r = (z - s) mod 256 of every layer l that has a valid entry j with column c
+and shift s. The asperity flag a(k) is the ``asperity_i`` lane that the buffer
+returned with bit k at the first touch of column c in this pass (lane k of a
+column in the large build, lane k - 128h of half h in the small one).
+
+RS symbol m (m from 0 to n - 1) holds the 12 info bits 12m to 12m + 11, so
+the symbol of info bit k is floor(k / 12). Bits 12n and above are pad and
+belong to no symbol. Each symbol gets a level:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Level
+     - Condition, the first that holds
+   * - 3
+     - bit 0 of ``erase_policy`` is set and some bit k of the symbol has u(k) = 3
+   * - 2
+     - bit 0 of ``erase_policy`` is set and some bit k of the symbol has u(k) = 2
+   * - 1
+     - bit 1 of ``erase_policy`` is set and some bit k of the symbol has a(k) = 1
+   * - 0
+     - otherwise, and for every symbol after a pass that converged
+
+The candidates are the symbols of level 1 to 3, ranked first by level, the
+highest first, and then by symbol index, the lowest first. The map flags the
+first C candidates in that order. If there are at most C candidates, every
+one is flagged. Otherwise exactly C are flagged: every candidate of the levels
+above the one at which the cap falls, and the lowest-indexed candidates of
+that level. The map never holds more than C flags, so the RS decoder, which
+applies the same cap, always takes it for a sector that stalled or was
+stopped.
+
+For example, with p = 40, ``erase_cap`` = 38 and policy 3, C = 38. A pass
+that leaves 30 symbols at level 3, 20 at level 2 and 5 at level 1 flags the
+30 symbols of level 3 and the 8 lowest-indexed symbols of level 2.
+
+The flag of symbol m is bit m mod 128 of RS word 264 + floor(m / 128) of the
+entry, which is the layout the RS decoder reads. Flags of symbols m >= n are
+0.
 
 Decision entry write
 --------------------
@@ -170,8 +258,9 @@ exactly once, after the last L_d write and the entry write, if any.
      - Use
    * - ``read_o``, ``context_o``, ``read_column_o``
      - read L_s and L_d of context ``cmd.llr_context``
-   * - ``read_valid_i``, ``extrinsic_i``, ``message_sum_i``
-     - the answer, exactly 2 clocks after ``read_o``
+   * - ``read_valid_i``, ``extrinsic_i``, ``message_sum_i``, ``asperity_i``
+     - the answer, exactly 2 clocks after ``read_o``, with one asperity flag
+       per lane
    * - ``write_o``, ``write_column_o``, ``write_message_sum_o``
      - write the new L_d of the same context
    * - ``entry_write_o``, ``entry_o``, ``entry_index_o``, ``entry_word_o``
