@@ -139,3 +139,90 @@ def decode(code, extrinsic, offset, max_passes, exact=True):
         if result["converged"]:
             return result, count
     return result, max_passes
+
+
+# Stall detection and erasure map
+
+STALL_COUNT_MAX = 15
+RS_K = 2747
+RS_PARITY_MAX = 64
+SYMBOL_BITS = 12
+
+
+def stall_update(count, stored, new_set, first):
+    """Count u of one context after a pass, from its stored set and the pass's set."""
+    if first:
+        return 0
+    if stored is not None and np.array_equal(stored, new_set):
+        return min(count + 1, STALL_COUNT_MAX)
+    return 0
+
+
+def stall(count, converged, stall_iterations):
+    """The stalled flag of a pass with count u."""
+    return (not converged) and stall_iterations != 0 and count >= stall_iterations
+
+
+def stall_flags(sets, stall_iterations):
+    """stalled after each pass of one sector, given its unsatisfied sets from the first pass."""
+    flags = []
+    count = 0
+    stored = None
+    for number, new_set in enumerate(sets):
+        count = stall_update(count, stored, new_set, number == 0)
+        stored = new_set
+        flags.append(stall(count, not np.any(new_set), stall_iterations))
+    return flags
+
+
+def check_counts(code, syndrome):
+    """u(k) for every info bit: its checks whose syndrome bit is 1."""
+    syndrome = np.asarray(syndrome, dtype=np.int64).reshape(code.mb, code.z)
+    counts = np.zeros((code.kb, code.z), dtype=np.int64)
+    for layer in range(code.mb):
+        for col, shift in code.edges[layer]:
+            if col < code.kb:
+                # Bit z of the column sits in row (z - shift) mod Z
+                counts[col] += np.roll(syndrome[layer], shift)
+    return counts.reshape(-1)
+
+
+def symbol_levels(code, syndrome, pset, asperity=None):
+    """Level 0 to 3 of every RS symbol of the codeword."""
+    parity = min(int(pset["rs_parity"]) & ~1, RS_PARITY_MAX)
+    length = RS_K + parity
+    policy = int(pset["erase_policy"])
+    level = np.zeros(length, dtype=np.int64)
+    syndrome = np.asarray(syndrome)
+    if not syndrome.any():
+        return level
+    counts = check_counts(code, syndrome)[:SYMBOL_BITS * length].reshape(length, SYMBOL_BITS)
+    if asperity is None:
+        asperity = np.zeros(code.k, dtype=bool)
+    flagged = np.asarray(asperity, dtype=bool)[:SYMBOL_BITS * length].reshape(length, SYMBOL_BITS)
+    if policy & 2:
+        level[flagged.any(axis=1)] = 1
+    if policy & 1:
+        level[(counts == 2).any(axis=1)] = 2
+        level[(counts == 3).any(axis=1)] = 3
+    return level
+
+
+def erasure_cap(pset):
+    """C = min(erase_cap, 2t - 2), or 0 without parity."""
+    parity = min(int(pset["rs_parity"]) & ~1, RS_PARITY_MAX)
+    return 0 if parity == 0 else max(min(int(pset["erase_cap"]), parity - 2), 0)
+
+
+def flag_symbols(level, cap):
+    """The first cap candidates, highest level first and then lowest index."""
+    flags = np.zeros(len(level), dtype=bool)
+    level = np.asarray(level)
+    candidates = [m for lv in (3, 2, 1) for m in np.flatnonzero(level == lv)]
+    flags[candidates[:cap]] = True
+    return flags
+
+
+def erasure_map(code, syndrome, pset, asperity=None):
+    """Flags of the RS symbols after a pass, as a bool array over the codeword's symbols."""
+    return flag_symbols(symbol_levels(code, syndrome, pset, asperity), erasure_cap(pset))

@@ -95,18 +95,56 @@ def _decide(metric, corr, count, span, warmup, tail):
     """Decisions of positions 0..count-1 with windows of the given span."""
     out = np.zeros(count, dtype=np.uint8)
     windows = (count + span - 1) // span
-    # Window 0 has no warm-up, so it runs alone
-    first_len = span + tail
-    bits = run_windows(metric, corr, [0], [first_len])
-    out[:min(span, count)] = bits[0, :min(span, count)]
-    if windows > 1:
-        ks = np.arange(1, windows)
+
+    # Windows that would start before position 0 start there, so they run alone
+    clipped = min(windows, -(-warmup // span))
+    for k in range(clipped):
+        bits = run_windows(metric, corr, [0], [k * span + span + tail])
+        stop = min(k * span + span, count)
+        out[k * span:stop] = bits[0, k * span:stop]
+    if windows > clipped:
+        ks = np.arange(clipped, windows)
         starts = ks * span - warmup
         stops = starts + warmup + span + tail
         bits = run_windows(metric, corr, starts, stops)
         decided = bits[:, warmup:warmup + span].reshape(-1)
-        out[span:] = decided[:count - span]
+        first = clipped * span
+        out[first:] = decided[:count - first]
     return out
+
+
+def metric_range(samples, first, stop, target, a, b):
+    """M[p] for p = first .. stop-1 of a stream whose samples are zero outside the array."""
+    y = np.asarray(samples, dtype=np.int64)
+    h = target_taps(target, a, b)
+    low = first - 2
+    high = stop + 6
+    segment = np.zeros(high - low, dtype=np.int64)
+    inside_low, inside_high = max(low, 0), min(high, y.size)
+    if inside_high > inside_low:
+        segment[inside_low - low:inside_high - low] = y[inside_low:inside_high]
+    # u[q] for q = first .. stop+5
+    u = 16 * segment[2:] + a * segment[1:-1] + b * segment[:-2]
+    m = np.zeros(stop - first, dtype=np.int64)
+    for i in range(7):
+        m += h[i] * u[i:i + stop - first]
+    return np.clip(m >> 8, METRIC_MIN, METRIC_MAX)
+
+
+def correlation(target, a, b):
+    """C[0..4], with C[0] unused."""
+    h = target_taps(target, a, b)
+    return [0] + [sum(h[i] * h[i + d] for i in range(7 - d)) >> 8 for d in range(1, 5)]
+
+
+def final_decisions(samples, target, a, b):
+    """Final decisions of a window stream."""
+    samples = np.asarray(samples, dtype=np.int64)
+    count = samples.size
+    pad = FINAL_SPAN + FINAL_TAIL + 8
+    metric, corr = metric_inputs(np.concatenate([samples, np.zeros(pad, dtype=np.int64)]),
+                                 target, a, b)
+    return _decide(metric, corr, count, FINAL_SPAN, FINAL_WARMUP, FINAL_TAIL)
 
 
 def detect(samples, target, a, b, lanes=8):

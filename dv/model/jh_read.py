@@ -1,0 +1,752 @@
+"""Closed-loop read model of a scenario"""
+
+import numpy as np
+
+import jh_crc
+import jh_decoder
+import jh_frontend
+import jh_ldpc_code
+import jh_rs
+import jh_siso
+import jh_viterbi
+import jh_write
+from jh_adc import ADC_MAX, ADC_MIN, PI_LATENCY, PI_STEPS
+
+# Build constants
+SISO_LANES = {8: 32, 4: 16}
+SISO_CLOCKS = {8: 1150, 4: 2300}
+DEC_CLOCKS = {8: 1040, 4: 1530}
+GATE_CLOCKS = {8: 4480, 4: 8960}
+FINAL_LATENCY = {8: 78, 4: 75}
+DRAIN_CLOCKS = 960
+SLOTS = 6
+ENTRIES = 8
+CONTEXTS = 2
+SLOT_CAPACITY = 40960
+AGE_MAX = 32767
+EXTENDED_BUDGET = 15
+UNSATISFIED_MAX = 2047
+RS_ERRORS_MAX = 63
+EARLY_WARMUP = 16
+EARLY_TAIL = 8
+METRIC_REACH = 6
+PRIOR_MAX = 31
+TAIL_BITS = 4
+
+# Clocks from the formatter's gate rise to rd_start of the front end
+GATE_DELAY = 0
+
+# Completion codes, exit reasons and causes
+SC_OK = 0
+SC_FAILED = 1
+SC_OVERRUN = 2
+SC_SYNC_MISSED = 3
+SC_FLUSHED = 5
+EXIT_CLEAN = 0
+EXIT_CONVERGED = 1
+EXIT_STALLED = 2
+EXIT_STOPPED = 3
+CAUSE_NONE = 0
+CAUSE_RS = 1
+CAUSE_CRC = 2
+CAUSE_LBA = 3
+
+# RS decoder step times, used only to place entry frees on the timeline
+RS_READ_EXTRA = 20
+RS_STREAM_CLOCKS = 520
+RS_DECODE_EXTRA = 20
+CHIEN_DEGREE = 2811
+
+# Decisions closer than this to a timing-dependent threshold are flagged
+TIMING_MARGIN = 64
+RS_MARGIN = 400
+
+
+def signed(value, width):
+    value = int(value) & ((1 << width) - 1)
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def target_of(pset):
+    return [signed(g, 7) for g in pset["target"]]
+
+
+def whitening_of(pset):
+    return signed(pset["vit_a"], 4), signed(pset["vit_b"], 4)
+
+
+def effective_parity(pset):
+    return jh_write.effective_parity(pset["rs_parity"])
+
+
+class Adc:
+    """Testbench ADC model, one clock at a time from clock 0 with all earlier codes 0."""
+
+    def __init__(self, wave, lanes, gain=1, shift=8):
+        self.points = np.asarray(wave, dtype=np.int64).tolist()
+        self.lanes = lanes
+        self.gain = gain
+        self.shift = shift
+        self.codes = []
+        self.phase = 0
+        self.effective = 0
+
+    def _point(self, index):
+        return self.points[index] if 0 <= index < len(self.points) else 0
+
+    def clock(self, n):
+        """Samples of clock n; codes of clocks up to n-1 must be in self.codes."""
+        assert n == len(self.codes)
+        effective = self.codes[n - PI_LATENCY] if n >= PI_LATENCY else 0
+        self.phase += ((effective - self.effective + 64) % 128) - 64
+        self.effective = effective
+        out = []
+        for k in range(self.lanes):
+            x = (n * self.lanes + k) * PI_STEPS + self.phase
+            index = x >> 1
+            if x & 1:
+                twice = self._point(index) + self._point(index + 1)
+            else:
+                twice = 2 * self._point(index)
+            code = (twice * self.gain + (1 << self.shift)) >> (self.shift + 1)
+            out.append(max(ADC_MIN, min(ADC_MAX, code)))
+        return out
+
+
+class EarlyDetector:
+    """Early decisions of one window stream, each from its own short window."""
+
+    def __init__(self, pset, lanes):
+        self.lanes = lanes
+        self.target = target_of(pset)
+        self.a, self.b = whitening_of(pset)
+        self.corr = jh_viterbi.correlation(self.target, self.a, self.b)
+        self.samples = []
+        self.ended = False
+        self.decided = {}
+
+    def push(self, block):
+        self.samples.extend(int(v) for v in block)
+
+    def end(self):
+        self.ended = True
+
+    def _ready(self, window):
+        """The samples that window needs have all arrived."""
+        last = window * self.lanes + self.lanes + EARLY_TAIL - 1 + METRIC_REACH
+        return self.ended or last < len(self.samples)
+
+    def bits(self, window):
+        if window not in self.decided:
+            self._run(window)
+        return self.decided.pop(window)
+
+    def _run(self, first):
+        assert self._ready(first), f"early window {first} decided before its samples arrived"
+        blocks = -(-len(self.samples) // self.lanes)
+        last = first
+        while last + 1 < blocks and self._ready(last + 1):
+            last += 1
+        lanes = self.lanes
+        low = max(0, first * lanes - EARLY_WARMUP)
+        stop = last * lanes + lanes + EARLY_TAIL
+        y = self.samples if not self.ended else self.samples
+        metric = jh_viterbi.metric_range(y, low, stop, self.target, self.a, self.b)
+
+        # Windows that start at position 0 run alone
+        batch = []
+        for n in range(first, last + 1):
+            start = n * lanes - EARLY_WARMUP
+            if start < 0:
+                length = n * lanes + lanes + EARLY_TAIL
+                bits = jh_viterbi.run_windows(metric, self.corr, [0 - low], [length - low])
+                self.decided[n] = [int(v) for v in bits[0, n * lanes:n * lanes + lanes]]
+            else:
+                batch.append(n)
+        if batch:
+            starts = np.array(batch) * lanes - EARLY_WARMUP - low
+            stops = starts + EARLY_WARMUP + lanes + EARLY_TAIL
+            bits = jh_viterbi.run_windows(metric, self.corr, starts, stops)
+            for row, n in enumerate(batch):
+                self.decided[n] = [int(v) for v in bits[row, EARLY_WARMUP:EARLY_WARMUP + lanes]]
+
+
+class ReadFront:
+    """What the front end, the timing loop and the early detector give for one read."""
+
+    def __init__(self, index, read, lanes):
+        self.index = index
+        self.read = read
+        self.pset = read["pset"]
+        self.lanes = lanes
+        self.start = read["rise"] + GATE_DELAY
+        self.gate_end = read["rise"] + read["gate"]
+        self.detector = EarlyDetector(self.pset, lanes)
+        self.blocks = []
+        self.block_clocks = []
+        self.window_clock = None
+        self.end_clock = None
+        self.sync = None
+        self.sync_clock = None
+        self.early = []
+        self.early_clocks = []
+        self.eq = []
+        self.eq_clocks = []
+        self.dropped_early = 0
+
+
+def run_front(wave, reads, lanes, gain=1, shift=8, tail_clocks=200):
+    """Run ADC, front end and timing loop clock by clock over every read of a scenario.
+
+    reads are dicts with rise, gate (clocks the gate is high) and pset, in time
+    order and without overlap. Returns (codes per clock, list of ReadFront).
+    """
+    fronts = [ReadFront(index, read, lanes) for index, read in enumerate(reads)]
+    for before, after in zip(fronts, fronts[1:]):
+        assert before.gate_end < after.read["rise"], "read gates overlap"
+    adc = Adc(wave, lanes, gain, shift)
+    latency = jh_frontend.EARLY_LATENCY[lanes]
+    fe = jh_frontend.FrontEnd(reads[0]["pset"], lanes)
+    tr = jh_frontend.TimingRecovery(reads[0]["pset"], lanes)
+    starts = {f.start: f for f in fronts}
+    pending = {}
+    current = None
+    last_clock = fronts[-1].gate_end + tail_clocks
+    for n in range(last_clock):
+        samples = adc.clock(n)
+        start = n in starts
+        if start:
+            current = starts[n]
+            for unit in (fe, tr):
+                unit.pset = current.pset
+                unit.target = target_of(current.pset)
+        gate = current is not None and current.read["rise"] <= n < current.gate_end
+
+        # Early decisions due in this clock
+        # rd_start clears jh_vit, so a read's decisions still in flight never reach the next
+        due = pending.pop(n, None)
+        early_bits = None
+        if due is not None and due[0] is not current:
+            due[0].dropped_early += 1
+            due = None
+        if due is not None:
+            owner, window = due
+            early_bits = owner.detector.bits(window)
+            owner.early.extend(early_bits)
+            owner.early_clocks.append(n)
+
+        y = fe.clock(rd_start=start, gate=gate, adc=samples, early_valid=due is not None,
+                     early_bits=early_bits)
+        if y is not None and current is not None:
+            current.eq.extend(y)
+            current.eq_clocks.append(n)
+        ended_before = tr.ended
+        code, window_start, window_active, sync = tr.clock(
+            rd_start=start, eq_valid=y is not None, eq=y, early_valid=due is not None,
+            early_bits=early_bits)
+        adc.codes.append(code)
+
+        # Window stream into the detector
+        if window_start:
+            current.window_clock = n
+        if window_active:
+            pending[n + latency] = (current, len(current.blocks))
+            current.blocks.append(list(y))
+            current.block_clocks.append(n)
+            current.detector.push(y)
+        if current is not None and tr.ended and not ended_before and current.end_clock is None:
+            current.end_clock = n
+            current.detector.end()
+            current.loops_end = {"taps": [w >> jh_frontend.TAP_FRACTION for w in fe.taps],
+                                 "gain": fe.gain, "base": fe.base, "freq": tr.freq,
+                                 "phi": tr.phi}
+        if sync is not None and current is not None and current.sync is None:
+            current.sync = sync
+            current.sync_clock = n
+    for front in fronts:
+        assert front.window_clock is not None, f"read {front.index}: the window never opened"
+        assert front.end_clock is not None, f"read {front.index}: the stream never ended"
+        assert len(front.early) + front.dropped_early * lanes == len(front.blocks) * lanes
+    return adc.codes, fronts
+
+
+class Detection:
+    """Final decisions, written bits and the clean test of one read."""
+
+    def __init__(self, front, code):
+        pset = front.pset
+        lanes = front.lanes
+        self.front = front
+        self.stream = np.array([v for block in front.blocks for v in block], dtype=np.int64)
+        target = target_of(pset)
+        a, b = whitening_of(pset)
+        self.final = jh_viterbi.final_decisions(self.stream, target, a, b)
+        kind, origin = front.sync if front.sync is not None else ("missed", 0)
+        self.kind = kind
+        self.origin = origin
+        self.mark_len = int(pset["mark_len"])
+        self.secondary_offset = int(pset["secondary_offset"])
+
+        # Stream position of every written codeword bit
+        written = np.arange(jh_write.CW_BITS)
+        self.positions = origin + written + np.where(written >= self.secondary_offset,
+                                                     self.mark_len, 0)
+        self.complete = kind != "missed" and self.positions[-1] < self.stream.size
+        self.info_words = kind == "primary" and self.complete
+        self.codeword = None
+        self.info = None
+        self.clean = False
+        self.unsatisfied = None
+        if self.info_words:
+            written_bits = self.final[self.positions]
+            self.codeword = np.zeros(jh_write.CW_BITS, dtype=np.uint8)
+            self.codeword[code.written_to_codeword] = written_bits
+            self.info = self.codeword[:jh_write.INFO_BITS].copy()
+            syndrome = code.syndrome_blocks(self.codeword)
+            self.unsatisfied = int(syndrome.sum())
+            self.clean = self.unsatisfied == 0
+
+        # Clock that holds the sample of the last codeword bit
+        self.window_block = front.eq_clocks.index(front.window_clock)
+        last_position = self.window_block * lanes + int(self.positions[-1])
+        self.last_sample_clock = front.start + last_position // lanes
+
+        # Syndrome pulse of the detector, its latest clock by the specification
+        if self.complete and kind == "primary":
+            block = int(self.positions[-1]) // lanes
+        else:
+            block = len(front.blocks) - 1
+        self.arrival_clock = front.block_clocks[block] + FINAL_LATENCY[lanes] + 1
+
+
+class SectorLoop:
+    """SISO and decoder passes of one sector, with a checkpoint per outer iteration."""
+
+    def __init__(self, detection, code, lanes):
+        pset = detection.front.pset
+        self.pset = pset
+        self.code = code
+        ml = detection.mark_len
+        so = detection.secondary_offset
+        siso_lanes = SISO_LANES[lanes]
+        size = jh_siso.blocks(pset, siso_lanes) * siso_lanes
+        q = np.arange(size)
+        position = detection.origin - ml + q
+        stored = (position >= 0) & (position < detection.stream.size) & (position < SLOT_CAPACITY)
+        safe = np.clip(position, 0, max(detection.stream.size - 1, 0))
+        self.sample = np.where(stored, detection.stream[safe], 0)
+        self.count = stored.astype(np.int64)
+        self.hard = np.where(stored, detection.final[safe], 0).astype(np.int64)
+
+        # Codeword index of every frame position, -1 outside the codeword
+        written = np.full(size, -1, dtype=np.int64)
+        first = (q >= ml) & (q < ml + so)
+        second = (q >= 2 * ml + so) & (q < 2 * ml + jh_write.CW_BITS)
+        written[first] = q[first] - ml
+        written[second] = q[second] - 2 * ml
+        self.index = np.where(written >= 0, code.written_to_codeword[np.maximum(written, 0)], -1)
+        self.codeword_frame = self.index >= 0
+        self.ls = np.zeros(jh_write.CW_BITS, dtype=np.int64)
+        self.ld = np.zeros(jh_write.CW_BITS, dtype=np.int64)
+        self.context = jh_decoder.Context(code)
+        self.checkpoints = []
+
+    def outer(self):
+        """One SISO pass and one decoder pass; returns the checkpoint of the iteration."""
+        iteration = len(self.checkpoints)
+        prior = np.zeros(self.sample.size, dtype=np.int64)
+        prior[self.codeword_frame] = np.clip(self.ld[self.index[self.codeword_frame]],
+                                             -PRIOR_MAX, PRIOR_MAX)
+        frame = {"sample": self.sample, "count": self.count,
+                 "asperity": np.zeros(self.sample.size, dtype=np.int64), "hard": self.hard,
+                 "prior": prior}
+        hard, extrinsic = jh_siso.siso_pass(frame, self.pset, iteration)
+        self.hard = np.asarray(hard, dtype=np.int64)
+        self.ls = np.zeros(jh_write.CW_BITS, dtype=np.int64)
+        self.ls[self.index[self.codeword_frame]] = np.asarray(extrinsic)[self.codeword_frame]
+        result = jh_decoder.decode_pass(self.code, self.context, self.ls, self.ld,
+                                        iteration == 0, int(self.pset["min_sum_offset"]))
+        self.ld = np.asarray(result["message_sum"], dtype=np.int64)
+        syndrome = self.code.syndrome_blocks(result["hard"]).reshape(-1)
+        checkpoint = {
+            "iteration": iteration + 1,
+            "siso_hard": self.hard.copy(),
+            "siso_extrinsic": np.asarray(extrinsic, dtype=np.int64),
+            "ls": self.ls.copy(),
+            "ld": self.ld.copy(),
+            "hard": np.asarray(result["hard"], dtype=np.uint8),
+            "unsatisfied": int(result["unsatisfied"]),
+            "converged": bool(result["converged"]),
+            "syndrome": syndrome,
+        }
+        self.checkpoints.append(checkpoint)
+        return checkpoint
+
+    def upto(self, count):
+        while len(self.checkpoints) < count:
+            self.outer()
+        return self.checkpoints[count - 1]
+
+
+def stalled(checkpoints, count, stall_iterations):
+    """The decoder's stalled flag after pass count (1-based) of a sector."""
+    sets = [c["syndrome"] for c in checkpoints[:count]]
+    return jh_decoder.stall_flags(sets, stall_iterations)[count - 1]
+
+
+def rs_read_clocks(parity):
+    chunks = -(-(jh_rs.K + parity) // 16)
+    return -(-3 * chunks // 2) + RS_READ_EXTRA
+
+
+def rs_decode_clocks(parity, roots):
+    return 2 * parity + parity + -(-CHIEN_DEGREE // 16) + roots + RS_DECODE_EXTRA
+
+
+def crc_cause(data, lba, stored):
+    """CAUSE_LBA when the CRC difference is that of a written LBA differing in bits 15..0."""
+    difference = stored ^ jh_crc.crc32(data, lba)
+    register = difference
+    for _ in range(jh_write.DATA_BITS):
+        if register & 1:
+            register = ((register ^ jh_crc.POLY) >> 1) | 0x80000000
+        else:
+            register >>= 1
+    return CAUSE_LBA if register != 0 and (register >> 16) == 0 else CAUSE_CRC
+
+
+def rs_finish(info, lba, pset, flags=None, exit_reason=EXIT_CLEAN):
+    """RS decode, demodulation and CRC of a sector's entry; returns its status fields and data."""
+    parity = effective_parity(pset)
+    received = jh_write.info_to_rs(info, parity)
+    erasures = [] if flags is None else [int(m) for m in np.flatnonzero(flags)]
+    use = (exit_reason not in (EXIT_CLEAN, EXIT_CONVERGED) and 0 < len(erasures)
+           <= jh_decoder.erasure_cap(pset))
+    result = jh_rs.decode(received, parity, erasures) if use else None
+    if result is None:
+        # Erasure decoding that fails is retried errors-only
+        result = jh_rs.decode(received, parity, ())
+    if result is None:
+        data, _ = jh_write.rs_to_user(received)
+        return {"code": SC_FAILED, "cause": CAUSE_RS, "rs_errors": 0, "rs_erasures": 0,
+                "data": data, "roots": 0, "erasures_offered": len(erasures) if use else 0}
+    corrected, errors, erased = result
+    data, stored = jh_write.rs_to_user(corrected)
+    changed = sum(1 for a, b in zip(corrected, received) if a != b)
+    fields = {"rs_errors": min(errors, RS_ERRORS_MAX), "rs_erasures": erased, "data": data,
+              "roots": changed + erased, "erasures_offered": len(erasures) if use else 0}
+    if jh_crc.check(data, lba, stored):
+        fields.update(code=SC_OK, cause=CAUSE_NONE)
+    else:
+        fields.update(code=SC_FAILED, cause=crc_cause(data, lba, stored))
+    return fields
+
+
+class Pool:
+    """Owners of one resource pool; a change at clock x is seen by decisions after x."""
+
+    def __init__(self, size):
+        self.changes = [[(-1, None)] for _ in range(size)]
+
+    def owner(self, index, clock):
+        owner = None
+        for when, who in self.changes[index]:
+            if when < clock:
+                owner = who
+        return owner
+
+    def free(self, clock):
+        return [i for i in range(len(self.changes)) if self.owner(i, clock) is None]
+
+    def set(self, index, clock, owner):
+        self.changes[index].append((clock, owner))
+
+
+class Scheduler:
+    """Loop controller, pools and release order of the iteration scheduler."""
+
+    def __init__(self, sectors, lanes):
+        self.sectors = sorted(sectors, key=lambda s: s["start"])
+        self.lanes = lanes
+        self.siso_clocks = SISO_CLOCKS[lanes]
+        self.dec_clocks = DEC_CLOCKS[lanes]
+        span = 2 * (self.siso_clocks + 2)
+        self.slot_stop_age = max(GATE_CLOCKS[lanes] - span - 8, 0)
+        self.entry_stop_age = max(self.slot_stop_age - DRAIN_CLOCKS, 0)
+        self.slots = Pool(SLOTS)
+        self.entries = Pool(ENTRIES)
+        self.contexts = Pool(CONTEXTS)
+        self.rises = [s["start"] for s in self.sectors]
+        self.inputs = []
+        for sector in self.sectors:
+            sector.update(iterations=0, exit_reason=EXIT_CLEAN, budget_hit=0, unsatisfied=0,
+                          complete=None, stored=False, code=SC_OK, notes=[], phases=[],
+                          arrived=None, entry_free=None, released=None)
+            self.inputs.append((sector["start"], 0, sector))
+        self.waiting = []
+        self.active = []
+        self.read_free = 0
+        self.decode_free = 0
+        self.stream_free = 0
+        self.next_release = 0
+
+    # Inputs
+
+    def advance(self, clock):
+        """Apply every gate rise, arrival and entry free before clock, in time order."""
+        while True:
+            due = [item for item in self.inputs if item[0] < clock]
+            if not due:
+                return
+            item = min(due, key=lambda i: (i[0], i[1], i[2]["tag"]))
+            self.inputs.remove(item)
+            when, kind, sector = item
+            if kind == 0:
+                self.gate(sector, when)
+            elif kind == 1:
+                self.arrive(sector, when)
+            else:
+                self.entries.set(sector["entry"], when, None)
+
+    def gate(self, sector, clock):
+        slots = self.slots.free(clock)
+        entries = self.entries.free(clock)
+        if not slots or not entries:
+            sector.update(stored=False, code=SC_OVERRUN)
+            self.complete(sector, clock)
+            return
+        sector.update(stored=True, slot=slots[0], entry=entries[0])
+        self.slots.set(slots[0], clock, sector["tag"])
+        self.entries.set(entries[0], clock, sector["tag"])
+        self.inputs.append((sector["arrival"], 1, sector))
+
+    def arrive(self, sector, clock):
+        sector["arrived"] = clock
+        if sector["sync_missed"]:
+            self.slots.set(sector["slot"], clock, None)
+            self.entries.set(sector["entry"], clock, None)
+            sector.update(stored=False, code=SC_SYNC_MISSED)
+            self.complete(sector, clock)
+        elif sector["clean"]:
+            self.slots.set(sector["slot"], clock, None)
+            self.complete(sector, clock)
+        else:
+            self.waiting.append(sector)
+
+    # Release to the RS decoder in tag order
+
+    def complete(self, sector, clock):
+        sector["complete"] = clock
+        if sector["stored"]:
+            sector["finish"] = self.finisher(sector)
+        ordered = sorted(self.sectors, key=lambda s: s["tag"])
+        while self.next_release < len(ordered) and ordered[self.next_release]["complete"] is not None:
+            self.release(ordered[self.next_release])
+            self.next_release += 1
+
+    def release(self, sector):
+        accept = max(sector["complete"] + 1, self.read_free)
+        sector["released"] = accept
+        if not sector["stored"]:
+            stream = max(accept + 1, self.stream_free)
+            self.read_free = accept + 1
+        else:
+            parity = effective_parity(sector["pset"])
+            read_end = accept + rs_read_clocks(parity)
+            decode_start = max(read_end, self.decode_free)
+            roots = sector["finish"]["roots"]
+            decode_end = decode_start + (rs_decode_clocks(parity, roots) if roots else 0)
+            stream = max(decode_end, self.stream_free)
+            self.read_free = decode_start
+            self.decode_free = stream
+            sector["entry_free"] = decode_end
+            self.inputs.append((decode_end, 2, sector))
+        sector["stream_start"] = stream
+        self.stream_free = stream + RS_STREAM_CLOCKS
+
+    # Loop controller
+
+    def run(self, finisher):
+        self.finisher = finisher
+        clock = 0
+        for guard in range(1000000):
+            self.advance(clock)
+            if all(s["complete"] is not None for s in self.sectors) and not self.inputs:
+                return
+            if len(self.active) < 2 and any(s["arrived"] < clock for s in self.waiting):
+                self.waiting.sort(key=lambda s: s["tag"])
+                sector = next(s for s in self.waiting if s["arrived"] < clock)
+                self.waiting.remove(sector)
+                context = self.contexts.free(clock)[0]
+                self.contexts.set(context, clock, sector["tag"])
+                sector.update(context=context, next="siso")
+                self.active.append(sector)
+                self.active.sort(key=lambda s: s["tag"])
+            issued = []
+            if self.active:
+                issued.append(self.active[0])
+                if len(self.active) > 1 and self.active[1]["next"] != self.active[0]["next"]:
+                    issued.append(self.active[1])
+            if not issued:
+                upcoming = [item[0] for item in self.inputs if item[0] >= clock]
+                if not upcoming:
+                    clock += 1
+                    continue
+                clock = min(upcoming) + 1
+                continue
+            start = clock + 1
+            siso = any(s["next"] == "siso" for s in issued)
+            close = start + (self.siso_clocks if siso else self.dec_clocks)
+            self.advance(close)
+            older = self.active[0]
+            for sector in issued:
+                self.close(sector, sector is older, start, close)
+            self.active = [s for s in self.active if s["complete"] is None]
+            clock = close + 1
+        raise AssertionError("scheduler model does not progress")
+
+    def close(self, sector, older, start, close):
+        if sector["next"] == "siso":
+            sector["next"] = "dec"
+            sector["phases"].append(("siso", start, close))
+            return
+        sector["next"] = "siso"
+        sector["phases"].append(("dec", start, close))
+        n = sector["iterations"] + 1
+        sector["iterations"] = n
+        loop = sector["loop"]
+        checkpoint = loop.upto(n)
+        sector["unsatisfied"] = checkpoint["unsatisfied"]
+        slots_free = len(self.slots.free(close))
+        entries_free = len(self.entries.free(close))
+        maximum = max(int(sector["pset"]["max_iterations"]), 1)
+        rows = [s for s in self.sectors if s["start"] < close and
+                (s["released"] is None or s["released"] >= close)]
+        if sector.get("extended") and len(rows) == 1:
+            budget = EXTENDED_BUDGET
+        elif older or min(slots_free, entries_free) >= 2:
+            budget = maximum
+        else:
+            budget = max(maximum // 2, 1)
+        before = [r for r in self.rises if r < close]
+        age = min(close - before[-1], AGE_MAX) if before else AGE_MAX
+        leave = None
+        if checkpoint["converged"]:
+            leave = (EXIT_CONVERGED, 0)
+        elif stalled(loop.checkpoints, n, int(sector["pset"]["stall_iterations"])):
+            leave = (EXIT_STALLED, 0)
+        elif n >= budget:
+            leave = (EXIT_STOPPED, 1)
+        elif older and ((slots_free == 0 and age > self.slot_stop_age)
+                        or (entries_free == 0 and age > self.entry_stop_age)):
+            leave = (EXIT_STOPPED, 0)
+            sector["forced_stop"] = True
+        sector["budget"] = budget
+
+        # Flag a decision that a few clocks of timing could change
+        if not checkpoint["converged"] and leave != (EXIT_STALLED, 0):
+            low = min(slots_free, entries_free)
+            exposed = (not older and low <= 2) or (older and low <= 1)
+            near = min([abs(close - r) for r in self.rises] +
+                       [abs(close - s["arrival"]) for s in self.sectors if s["stored"]])
+            if exposed and near < TIMING_MARGIN:
+                sector["notes"].append(f"pass {n} closes {near} clocks from a gate or arrival")
+            frees = [abs(close - s["entry_free"]) for s in self.sectors
+                     if s["entry_free"] is not None]
+            if exposed and frees and min(frees) < RS_MARGIN:
+                sector["notes"].append(f"pass {n} closes near an entry free with "
+                                       f"{entries_free} entries free")
+            if older and slots_free == 0 and abs(age - self.slot_stop_age) < TIMING_MARGIN:
+                sector["notes"].append(f"pass {n} age {age} near the slot stop age")
+            if older and entries_free == 0 and abs(age - self.entry_stop_age) < TIMING_MARGIN:
+                sector["notes"].append(f"pass {n} age {age} near the entry stop age")
+        if leave is not None:
+            sector["exit_reason"], sector["budget_hit"] = leave
+            self.slots.set(sector["slot"], close, None)
+            self.contexts.set(sector["context"], close, None)
+            self.complete(sector, close)
+
+
+def model_reads(wave, reads, lanes, gain=1, shift=8):
+    """Expected results of every read of a scenario.
+
+    reads are dicts with tag, lba, pset (a parameter-set dict), pset_id, rise,
+    gate and optionally extended, in time order. Returns (PI codes per clock,
+    list of result dicts, scheduler).
+    """
+    code = jh_ldpc_code.tables()
+    codes, fronts = run_front(wave, reads, lanes, gain, shift)
+    sectors = []
+    for read, front in zip(reads, fronts):
+        detection = Detection(front, code)
+        sector = {
+            "tag": read["tag"], "lba": read["lba"], "pset": read["pset"],
+            "pset_id": read["pset_id"], "start": front.start, "arrival": detection.arrival_clock,
+            "extended": read.get("extended", 0), "front": front, "detection": detection,
+            "sync_missed": detection.kind == "missed", "secondary": detection.kind == "secondary",
+            "clean": detection.clean, "loop": None,
+        }
+        if not detection.clean and detection.kind != "missed":
+            sector["loop"] = SectorLoop(detection, code, lanes)
+        sectors.append(sector)
+
+    # Entry contents at loop exit go through RS when the sector completes
+    def finish(sector):
+        if sector["clean"]:
+            info = sector["detection"].info
+            flags = None
+        else:
+            checkpoint = sector["loop"].checkpoints[sector["iterations"] - 1]
+            info = checkpoint["hard"][:jh_write.INFO_BITS]
+            flags = jh_decoder.erasure_map(code, checkpoint["syndrome"], sector["pset"])
+        result = rs_finish(info, sector["lba"], sector["pset"], flags, sector["exit_reason"])
+        result["info"] = info
+        result["flags"] = flags
+        return result
+
+    scheduler = Scheduler(sectors, lanes)
+    scheduler.run(finish)
+
+    results = []
+    for sector in sorted(sectors, key=lambda s: s["tag"]):
+        status = {
+            "tag": sector["tag"], "lba": sector["lba"], "pset": sector["pset_id"],
+            "code": sector["code"], "cause": CAUSE_NONE, "exit_reason": sector["exit_reason"],
+            "budget_hit": sector["budget_hit"],
+            "secondary_sync": int(sector["secondary"] and sector["stored"]),
+            "asperity": 0, "memory_corrected": 0, "reads": 0,
+            "iterations": sector["iterations"], "rs_errors": 0, "rs_erasures": 0,
+            "unsatisfied": min(sector["unsatisfied"], UNSATISFIED_MAX),
+        }
+        data = bytes(jh_write.DATA_BYTES)
+        if sector["stored"]:
+            finish_fields = sector["finish"]
+            data = finish_fields["data"]
+            status.update(code=finish_fields["code"], cause=finish_fields["cause"],
+                          rs_errors=finish_fields["rs_errors"],
+                          rs_erasures=finish_fields["rs_erasures"])
+        results.append({"status": status, "data": data, "sector": sector})
+    return codes, results, scheduler
+
+
+STATUS_FIELDS = [
+    ("tag", 8), ("lba", 48), ("pset", 2), ("code", 4), ("cause", 2), ("exit_reason", 2),
+    ("budget_hit", 1), ("secondary_sync", 1), ("asperity", 1), ("memory_corrected", 1),
+    ("reads", 2), ("iterations", 4), ("rs_errors", 6), ("rs_erasures", 7), ("unsatisfied", 11),
+]
+
+
+def pack_status(status):
+    """jh_status_t as an integer, first field in the top bits."""
+    value = 0
+    for name, width in STATUS_FIELDS:
+        value = (value << width) | (int(status[name]) & ((1 << width) - 1))
+    return value
+
+
+def unpack_status(value):
+    fields = {}
+    for name, width in reversed(STATUS_FIELDS):
+        fields[name] = value & ((1 << width) - 1)
+        value >>= width
+    return fields
