@@ -118,6 +118,33 @@ which belongs to the oldest read gate still without one. Two sectors can be in
 arrival at once because the Viterbi latency overlaps the next gate. A third
 ``rd_start_i`` closes the oldest of them as aborted.
 
+While a sector is in its gate, three kinds of report arrive about it, and each
+report is kept in the row of the sector whose gate rose last.
+A report in the clock of a ``rd_start_i`` still belongs to the sector before,
+and a report in the clock of the sector's own arrival counts for it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input
+     - Kept in the row
+   * - ``sync_valid_i`` with ``sync_missed_i``, ``sync_secondary_i``
+     - a mark found (primary or secondary) or a search that found neither.
+       ``sync_secondary_i`` with a found mark sets the secondary flag
+   * - ``asperity_i``
+     - the asperity flag, set by any clock with it high
+   * - ``aborted_i``
+     - the abort flag
+
+At the top level ``aborted_i`` comes from ``jh_recov``, one clock after a read
+gate falls other than at a split. It is raised when the gate was high for fewer
+than ``ceil(B / L)`` clocks, counting the clock of the rise, where B is the
+number of bits from the fragment's first bit to its last codeword bit:
+``preamble_bits`` (``split_preamble_bits`` for a second fragment), the primary
+mark, the fragment's codeword bits, and the secondary mark when it lies before
+the last codeword bit. For a whole sector with the reset values B is 35,680
+bits, so the gate must stay high for 4,460 clocks in the large build.
+
 At ``arrival_valid_i`` of a stored sector the first matching rule applies:
 
 .. list-table::
@@ -125,20 +152,21 @@ At ``arrival_valid_i`` of a stored sector the first matching rule applies:
 
    * - Condition
      - Action
-   * - ``arrival_aborted_i``
-     - slot and entry freed, row complete with ``SC_ABORTED`` and ``stored = 0``
-   * - ``arrival_sync_missed_i``
+   * - a search found no mark and no result found one
      - slot and entry freed, row complete with ``SC_SYNC_MISSED`` and
        ``stored = 0``
+   * - the abort flag
+     - slot and entry freed, row complete with ``SC_ABORTED`` and ``stored = 0``
    * - ``arrival_clean_i``
      - slot freed, entry to ``OWN_RS``, row complete with ``EXIT_CLEAN`` and
        zero iterations
    * - otherwise
      - the sector waits for the loop
 
-``arrival_secondary_i`` and ``arrival_asperity_i`` are kept in the row and
-passed on in the release. For a sector that was not stored the arrival pulse is
-consumed and ignored.
+A missed mark ranks above an abort, because without a mark the sector has no
+codeword position to measure the gate against. The secondary and asperity flags
+are passed on in the release. For a sector that was not stored the reports and
+the arrival pulse are consumed and ignored.
 
 The loop
 --------
@@ -289,9 +317,15 @@ Release
 When the oldest row of the table is complete, ``release_valid_o`` is asserted
 with ``release_o`` from that row (tag, LBA, parameter set, entry, ``stored``,
 code, exit reason, ``budget_hit``, iterations, the last ``unsatisfied`` count,
-secondary and asperity flags, ``reads = 1``). It stays asserted with the same
-value until ``release_ready_i``, and then the row is removed. A row that
-becomes complete at cycle ``d`` can be released from ``d + 1``.
+secondary and asperity flags, and ``reads = 0``, the count of combined reads
+minus one). It stays asserted with the same value until ``release_ready_i``,
+and then the row is removed. A row that becomes complete at cycle ``d`` can be
+released from ``d + 1``.
+
+The scheduler's ``EV_OVERRUN``, ``EV_STALLED`` and ``EV_FORCED_STOP`` pulses
+mark the clock of each decision. The registers raise the interrupt events and
+count the statistics from the status records instead, so these pulses are not
+counted twice.
 
 For every release with ``stored = 1`` the RS decoder must pulse
 ``entry_free_valid_i`` with that entry exactly once, after its last read of
@@ -332,7 +366,8 @@ build checks their single-expression forms with SymbiYosys
 The proof harness gives every parameter set a budget of 2 iterations, answers
 commands within 2 clocks, finishes passes within 6 clocks, sends each arrival
 within 4 clocks and returns each entry within 2 clocks of its release. The
-results are free inputs, and so are the read gates, arrival codes and flush.
+results are free inputs, and so are the read gates, the sync results, aborts
+and asperities, the arrival codes and flush.
 The same harness runs 200,000 random clocks in Verilator with the properties
 as concurrent assertions.
 
@@ -439,7 +474,8 @@ The decoder reads and writes one column of R rows a clock in codeword order.
 Column c holds codeword bits cR to cR + R - 1, so parity block i starts at
 column 132 + i in the large build and at column 264 + 2i in the small one. A read returns the L_s written by the last SISO
 pass (``dec_extrinsic_o``) and the stored L_d (``dec_message_sum_o``) exactly
-2 clocks later.
+2 clocks later. ``dec_asperity_o`` carries an asperity flag per row with the
+answer. The contexts keep no such flag yet, so it is 0.
 
 The decoder's read and write can meet in one L_d bank in the same clock. The
 read goes first and the write waits in a queue of four. The queue drains in
@@ -450,16 +486,17 @@ writes it at its last.
 Decision entries
 ~~~~~~~~~~~~~~~~
 
-Each decision entry is two RAMs, so the three writers and the RS reader of
-different entries never meet. Index i of the RS port (128 bits) is word i of
-the entry. Info words 0 to 263 and erasure words 264 to 285 follow the RS
-decoder's address map. Indexes 0 to 255 sit in a 256-word RAM and 256 to 285
-in a 64-word RAM, both 144 bits wide. The writers deliver 64-bit words, and
-two of them (even index first, then the odd one) make one RAM word, so every
-writer must write each even word before its odd partner. Erasure words read
-as zero until the decoder writes them, counting from the Viterbi write of info
-word 0 of the next sector in that entry. An RS read answers exactly 2 clocks
-later.
+Each decision entry is two RAMs of 143 words of 144 bits, one for the even
+and one for the odd words, so the two writers and the RS reader of different
+entries never meet. Index i of the RS port (128 bits) is word i of the entry,
+held at address floor(i / 2) of RAM i mod 2. Info words 0 to 263 and erasure
+words 264 to 285 follow the RS decoder's address map. The Viterbi writer
+delivers 64-bit words, and two of them (even index first, then the odd one)
+make one RAM word, so it must write each even word before its odd partner.
+The decoder writes one group of 256 bits a clock, and group g fills words 2g
+and 2g + 1 at address g of both RAMs. Erasure words read as zero until the
+decoder writes their group, counting from the Viterbi write of info word 0 of
+the next sector in that entry. An RS read answers exactly 2 clocks later.
 
 Memory errors
 ~~~~~~~~~~~~~

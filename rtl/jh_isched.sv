@@ -14,12 +14,13 @@ module jh_isched
     // Arrivals
     input  logic            rd_start_i,
     input  jh_read_sector_t rd_sector_i,
+    input  logic            sync_valid_i,
+    input  logic            sync_missed_i,
+    input  logic            sync_secondary_i,
+    input  logic            asperity_i,
+    input  logic            aborted_i,
     input  logic            arrival_valid_i,
     input  logic            arrival_clean_i,
-    input  logic            arrival_sync_missed_i,
-    input  logic            arrival_secondary_i,
-    input  logic            arrival_asperity_i,
-    input  logic            arrival_aborted_i,
     output logic            fe_store_o,
     output jh_slot_t        fe_slot_o,
     output jh_entry_t       fe_entry_o,
@@ -159,6 +160,9 @@ module jh_isched
   logic                          waiting_found;
   row_index_t                    waiting_row;
 
+  // Sector whose gate rose last, which takes the sync result, abort and asperity
+  logic                          newest_found;
+  row_index_t                    newest_row;
 
   always_comb begin
     row_index_t distance;
@@ -233,6 +237,10 @@ module jh_isched
     return half;
   endfunction
 
+  assign newest_found = arrival_pending_q[1] ? arrival_recorded_q[1] :
+      (arrival_pending_q[0] && arrival_recorded_q[0]);
+  assign newest_row = arrival_pending_q[1] ? arrival_row_q[1] : arrival_row_q[0];
+
   always_comb begin
     logic       [ARRIVALS-1:0] pending;
     row_index_t                pending_row    [ARRIVALS];
@@ -253,6 +261,7 @@ module jh_isched
     logic                      older;
     logic                      leave;
     logic                      arrival_stored;
+    logic                      missed;
 
     rows_d             = rows_q;
     head_d             = head_q;
@@ -303,6 +312,7 @@ module jh_isched
     older              = 1'b0;
     leave              = 1'b0;
     arrival_stored     = 1'b0;
+    missed             = 1'b0;
 
     // Return entries freed by the RS decoder
     if (entry_free_valid_i && entry_owner_q[entry_free_i] == OWN_RS) begin
@@ -319,6 +329,23 @@ module jh_isched
       end
     end
 
+    // Keep the sync result, gate abort and asperity with the sector in its gate
+    if (newest_found && rows_q[newest_row].stored) begin
+      if (sync_valid_i && sync_missed_i) begin
+        rows_d[newest_row].sync_missed = 1'b1;
+      end
+      if (sync_valid_i && !sync_missed_i) begin
+        rows_d[newest_row].sync_found = 1'b1;
+        rows_d[newest_row].secondary_sync = rows_q[newest_row].secondary_sync | sync_secondary_i;
+      end
+      if (aborted_i) begin
+        rows_d[newest_row].aborted = 1'b1;
+      end
+      if (asperity_i) begin
+        rows_d[newest_row].asperity = 1'b1;
+      end
+    end
+
     // Close the oldest sector in arrival
     if (arrival_valid_i && pending[0]) begin
       row = pending_row[0];
@@ -328,12 +355,11 @@ module jh_isched
       recorded[0] = recorded[1];
       pending[1] = 1'b0;
       if (arrival_stored) begin
-        rows_d[row].secondary_sync = arrival_secondary_i;
-        rows_d[row].asperity = arrival_asperity_i;
-        if (arrival_aborted_i || arrival_sync_missed_i) begin
+        missed = rows_d[row].sync_missed && !rows_d[row].sync_found;
+        if (missed || rows_d[row].aborted) begin
           rows_d[row].state = ROW_DONE;
           rows_d[row].stored = 1'b0;
-          rows_d[row].code = arrival_aborted_i ? SC_ABORTED : SC_SYNC_MISSED;
+          rows_d[row].code = missed ? SC_SYNC_MISSED : SC_ABORTED;
           slot_owner_d[rows_q[row].slot] = OWN_FREE;
           entry_owner_d[rows_q[row].entry] = OWN_FREE;
         end else if (arrival_clean_i) begin
@@ -701,7 +727,7 @@ module jh_isched
     release_o.unsatisfied    = rows_q[head_q].unsatisfied;
     release_o.secondary_sync = rows_q[head_q].secondary_sync;
     release_o.asperity       = rows_q[head_q].asperity;
-    release_o.reads          = 2'd1;
+    release_o.reads          = '0;
   end
 
   // Combining is not granted yet, so no slot is ever held

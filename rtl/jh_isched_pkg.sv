@@ -92,8 +92,11 @@ package jh_isched_pkg;
     logic             budget_hit;
     jh_iter_t         iterations;
     logic [10:0]      unsatisfied;
+    logic             sync_found;
+    logic             sync_missed;
     logic             secondary_sync;
     logic             asperity;
+    logic             aborted;
   } jh_row_t;
 
 endpackage

@@ -86,6 +86,7 @@ module jh_rdc
   logic                                              rd_gate;
   jh_read_sector_t                                   rd_sector;
   jh_pset_t                                          rd_pset;
+  logic                                              rd_aborted;
   logic                                              done_valid;
   jh_fmt_status_t                                    done;
   logic                                              combine_valid;
@@ -254,6 +255,11 @@ module jh_rdc
       .rd_start_o         (rd_start),
       .rd_fragment_o      (rd_fragment),
       .rd_gate_o          (rd_gate),
+      .rd_aborted_o       (rd_aborted),
+      .rd_tvalid_i        (m_rd_tvalid_o),
+      .rd_tready_i        (m_rd_tready_i),
+      .rd_tlast_i         (m_rd_tlast_o),
+      .rd_tuser_i         (m_rd_tuser_o),
       .rd_sector_o        (rd_sector),
       .rd_pset_o          (rd_pset),
       .done_valid_i       (done_valid),
@@ -373,14 +379,15 @@ module jh_rdc
       .rst_ni               (rst_n),
       .flush_i              (flush),
       .psets_i              (psets),
+      .sync_valid_i         (sync_valid),
+      .sync_missed_i        (sync.missed),
+      .sync_secondary_i     (sync.found_secondary),
+      .asperity_i           (asperity & eq_valid),
+      .aborted_i            (rd_aborted),
       .rd_start_i           (rd_start),
       .rd_sector_i          (rd_sector),
       .arrival_valid_i      (syndrome_valid),
       .arrival_clean_i      (syndrome_zero),
-      .arrival_sync_missed_i(sync_valid & sync.missed),
-      .arrival_secondary_i  (sync_valid & sync.found_secondary & ~sync.found_primary),
-      .arrival_asperity_i   (asperity),
-      .arrival_aborted_i    (1'b0),
       .fe_store_o           (fe_store),
       .fe_slot_o            (fe_slot),
       .fe_entry_o           (fe_entry),

@@ -38,6 +38,13 @@ module jh_recov
     output logic            rd_gate_o,
     output jh_read_sector_t rd_sector_o,
     output jh_pset_t        rd_pset_o,
+    output logic            rd_aborted_o,
+
+    // Read stream, to find the packet that a soft reset closes
+    input logic    rd_tvalid_i,
+    input logic    rd_tready_i,
+    input logic    rd_tlast_i,
+    input jh_tag_t rd_tuser_i,
 
     // Sector completion and combining
     input  logic           done_valid_i,
@@ -62,7 +69,6 @@ module jh_recov
   localparam int unsigned QUEUE_DEPTH = 8;
   localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH);
   localparam int unsigned TAGS = 1 << TAG_W;
-  localparam int unsigned BUSY_W = 5;
   localparam int unsigned READS_MAX = 16;
   localparam int unsigned READS_W = $clog2(READS_MAX) + 1;
   localparam int unsigned STATUS_DEPTH = 4;
@@ -70,11 +76,35 @@ module jh_recov
   localparam logic [QUEUE_W:0] QUEUE_FULL = (QUEUE_W + 1)'(QUEUE_DEPTH);
   localparam logic [READS_W-1:0] READS_FULL = READS_W'(READS_MAX);
   localparam logic [STATUS_PTR_W:0] STATUS_FULL = (STATUS_PTR_W + 1)'(STATUS_DEPTH);
+  localparam int unsigned LANE_SHIFT = $clog2(lanes(BUILD));
+  localparam int unsigned GATE_W = 15;
+  localparam int unsigned SPAN_W = GATE_W + LANE_SHIFT;
+  localparam logic [GATE_W-1:0] GATE_MAX = '1;
+
+  typedef logic [SPAN_W-1:0] span_t;
 
   typedef struct packed {
     jh_tag_t  tag;
     jh_desc_t desc;
   } queue_entry_t;
+
+  // Bits from a gate rise to the last codeword bit, or for a write to the last postamble bit
+  function automatic span_t fragment_span(logic [11:0] preamble, logic [MARK_LEN_W-1:0] mark_len,
+                                          jh_index_t secondary_offset, logic [7:0] postamble,
+                                          jh_index_t first_bit, logic write);
+    span_t span;
+    span_t offset;
+    offset = span_t'(secondary_offset);
+    span   = span_t'(preamble) + span_t'(mark_len) + span_t'(CW_BITS) - span_t'(first_bit);
+    if (offset >= span_t'(first_bit) && (offset < span_t'(CW_BITS) ||
+                                         (write && offset == span_t'(CW_BITS)))) begin
+      span += span_t'(mark_len);
+    end
+    if (write) begin
+      span += span_t'(postamble);
+    end
+    return span;
+  endfunction
 
   typedef struct packed {
     logic rise;
@@ -114,6 +144,7 @@ module jh_recov
   logic            [     READS_W-1:0] reads_in_flight_q;
 
   // Active sectors
+  jh_read_sector_t                    head_sector;
   logic                               rd_active_q;
   logic                               rd_split_wait_q;
   logic                               rd_fragment_seen_q;
@@ -124,6 +155,34 @@ module jh_recov
   logic                               wr_split_q;
   logic                               wr_fragment_seen_q;
   jh_tag_t                            wr_tag_q;
+  jh_pset_id_t                        wr_set_q;
+  jh_index_t                          wr_split_bit_q;
+
+  // Gate lengths against the sector's span
+  jh_pset_t                           head_set;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the framing fields of a write's set are needed here
+  jh_pset_t                           write_set;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic            [      GATE_W-1:0] rd_clocks_q;
+  span_t                              rd_span_q;
+  logic                               rd_fall;
+  logic                               rd_last_fall;
+  logic                               rd_aborted_q;
+  logic            [      GATE_W-1:0] wr_clocks_q;
+  span_t                              wr_span_q;
+  logic                               wr_fall;
+  logic                               wr_last_fall;
+  logic            [        TAGS-1:0] wr_aborted_q;
+  jh_fmt_status_t                     wr_result;
+
+  // Read packet on the stream
+  logic                               packet_open_q;
+  jh_tag_t                            packet_tag_q;
+  logic                               packet_handshake;
+  logic                               packet_closing;
+  jh_tag_t                            packet_tag;
+  logic                               flush_quiet_q;
 
   // Tags for the discard report
   logic            [        TAGS-1:0] outstanding_q;
@@ -131,6 +190,8 @@ module jh_recov
   logic            [        TAGS-1:0] outstanding_d;
   logic            [        TAGS-1:0] queued_d;
   logic            [        TAGS-1:0] discard;
+  logic            [        TAGS-1:0] unfinished;
+  logic            [        TAGS-1:0] closed;
   logic            [        TAGS-1:0] discard_rotated_q;
   logic                               discard_stage_q;
   jh_tag_t                            discard_base_q;
@@ -143,7 +204,8 @@ module jh_recov
   jh_tag_t                            discard_base;
 
   // Set usage
-  logic            [      BUSY_W-1:0] busy_q              [       PSETS];
+  logic            [        TAGS-1:0] holding_q;
+  logic            [        TAGS-1:0] holding_d;
   jh_pset_id_t                        pset_of_tag_q       [        TAGS];
 
   // Formatter status queue
@@ -287,9 +349,23 @@ module jh_recov
       rd_split_wait_q    <= 1'b0;
       rd_fragment_seen_q <= 1'b0;
     end else if (rd.take) begin
-      rd_active_q <= 1'b1;
+      rd_active_q        <= 1'b1;
       rd_fragment_seen_q <= 1'b0;
-      rd_sector_q <= '{
+      rd_sector_q        <= head_sector;
+      rd_pset_q          <= head_set;
+    end else if (rd.second) begin
+      rd_active_q        <= 1'b1;
+      rd_split_wait_q    <= 1'b0;
+      rd_fragment_seen_q <= 1'b1;
+    end else if (rd_fall) begin
+      rd_active_q     <= 1'b0;
+      rd_split_wait_q <= rd_sector_q.split & ~rd_fragment_seen_q;
+    end
+  end
+
+  // Give the paired descriptor and its set to the units in the clock of the gate rise
+  assign head_set = psets_i[read_head.desc.pset];
+  assign head_sector = '{
           tag: read_head.tag,
           lba: read_head.desc.lba,
           pset: read_head.desc.pset,
@@ -298,22 +374,12 @@ module jh_recov
           split: read_head.desc.split,
           split_bit: read_head.desc.split_bit
       };
-      rd_pset_q <= psets_i[read_head.desc.pset];
-    end else if (rd.second) begin
-      rd_active_q        <= 1'b1;
-      rd_split_wait_q    <= 1'b0;
-      rd_fragment_seen_q <= 1'b1;
-    end else if (~rd_gate_i && rd_gate_q && rd_active_q) begin
-      rd_active_q     <= 1'b0;
-      rd_split_wait_q <= rd_sector_q.split & ~rd_fragment_seen_q;
-    end
-  end
 
-  assign rd_start_o    = rd.take;
+  assign rd_start_o = rd.take;
   assign rd_fragment_o = rd.second;
-  assign rd_gate_o     = rd_gate_i & (rd_active_q | rd.take | rd.second) & ~flush_i;
-  assign rd_sector_o   = rd_sector_q;
-  assign rd_pset_o     = rd_pset_q;
+  assign rd_gate_o = rd_gate_i & (rd_active_q | rd.take | rd.second) & ~flush_i;
+  assign rd_sector_o = rd.take ? head_sector : rd_sector_q;
+  assign rd_pset_o = rd.take ? head_set : rd_pset_q;
 
   // Follow the write sector through its fragments
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -323,6 +389,8 @@ module jh_recov
       wr_split_q         <= 1'b0;
       wr_fragment_seen_q <= 1'b0;
       wr_tag_q           <= '0;
+      wr_set_q           <= '0;
+      wr_split_bit_q     <= '0;
     end else if (flush_i) begin
       wr_active_q        <= 1'b0;
       wr_split_wait_q    <= 1'b0;
@@ -330,15 +398,104 @@ module jh_recov
     end else if (wr.take) begin
       wr_active_q        <= 1'b1;
       wr_tag_q           <= write_head.tag;
+      wr_set_q           <= write_head.desc.pset;
       wr_split_q         <= write_head.desc.split;
+      wr_split_bit_q     <= write_head.desc.split_bit;
       wr_fragment_seen_q <= 1'b0;
     end else if (wr.second) begin
       wr_active_q        <= 1'b1;
       wr_split_wait_q    <= 1'b0;
       wr_fragment_seen_q <= 1'b1;
-    end else if (~wr_gate_i && wr_gate_q && wr_active_q) begin
+    end else if (wr_fall) begin
       wr_active_q     <= 1'b0;
       wr_split_wait_q <= wr_split_q & ~wr_fragment_seen_q;
+    end
+  end
+
+  // Find gates that fall before the end of their sector
+  assign write_set = psets_i[wr.take?write_head.desc.pset : wr_set_q];
+  assign rd_fall = ~rd_gate_i & rd_gate_q & rd_active_q;
+  assign rd_last_fall = rd_fall & ~(rd_sector_q.split & ~rd_fragment_seen_q) & ~flush_i;
+  assign wr_fall = ~wr_gate_i & wr_gate_q & wr_active_q;
+  assign wr_last_fall = wr_fall & ~(wr_split_q & ~wr_fragment_seen_q) & ~flush_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_clocks_q  <= '0;
+      rd_span_q    <= '0;
+      rd_aborted_q <= 1'b0;
+      wr_clocks_q  <= '0;
+      wr_span_q    <= '0;
+      wr_aborted_q <= '0;
+    end else begin
+      rd_aborted_q <= rd_last_fall && (span_t'(rd_clocks_q) << LANE_SHIFT) < rd_span_q;
+
+      // Count the clocks of each fragment from its gate rise
+      if (rd.take || rd.second) begin
+        rd_clocks_q <= GATE_W'(1);
+      end else if (rd_gate_i && rd_clocks_q != GATE_MAX) begin
+        rd_clocks_q <= rd_clocks_q + 1'b1;
+      end
+      if (rd.take) begin
+        rd_span_q <= fragment_span(
+            head_set.preamble_bits,
+            head_set.mark_len,
+            head_set.secondary_offset,
+            head_set.postamble_bits,
+            '0,
+            1'b0
+        );
+      end else if (rd.second) begin
+        rd_span_q <= fragment_span(
+            12'(rd_pset_q.split_preamble_bits),
+            rd_pset_q.mark_len,
+            rd_pset_q.secondary_offset,
+            rd_pset_q.postamble_bits,
+            rd_sector_q.split_bit,
+            1'b0
+        );
+      end
+
+      if (wr.take || wr.second) begin
+        wr_clocks_q <= GATE_W'(1);
+      end else if (wr_gate_i && wr_clocks_q != GATE_MAX) begin
+        wr_clocks_q <= wr_clocks_q + 1'b1;
+      end
+      if (wr.take) begin
+        wr_span_q <= fragment_span(
+            write_set.preamble_bits,
+            write_set.mark_len,
+            write_set.secondary_offset,
+            write_set.postamble_bits,
+            '0,
+            1'b1
+        );
+      end else if (wr.second) begin
+        wr_span_q <= fragment_span(
+            12'(write_set.split_preamble_bits),
+            write_set.mark_len,
+            write_set.secondary_offset,
+            write_set.postamble_bits,
+            wr_split_bit_q,
+            1'b1
+        );
+      end
+      if (wr.take) begin
+        wr_aborted_q[write_head.tag] <= 1'b0;
+      end
+      if (wr_last_fall) begin
+        wr_aborted_q[wr_tag_q] <= (span_t'(wr_clocks_q) << LANE_SHIFT) < wr_span_q;
+      end
+    end
+  end
+
+  assign rd_aborted_o = rd_aborted_q;
+
+  // A write cut short reports an abort instead of its written result
+  always_comb begin
+    wr_result = wr_done_i;
+    if (wr_done_i.code == SC_WRITTEN && wr_aborted_q[wr_done_i.tag]) begin
+      wr_result.code = SC_ABORTED;
     end
   end
 
@@ -347,25 +504,29 @@ module jh_recov
   assign wr_gate_o  = wr_gate_i & (wr_active_q | wr.take | wr.second) & ~flush_i;
 
   // Hold a set from write acceptance or read start until the formatter result
+  always_comb begin
+    holding_d = holding_q;
+    if (push_write) begin
+      holding_d[next_tag_q] = 1'b1;
+    end
+    if (rd.take) begin
+      holding_d[read_head.tag] = 1'b1;
+    end
+    if (fmt_status_valid_o) begin
+      holding_d[fmt_status_o.tag] = 1'b0;
+    end
+    if (flush_i) begin
+      holding_d = '0;
+    end else if (rd.error || wr.error) begin
+      holding_d = holding_d & ~discard;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int unsigned set = 0; set < PSETS; set++) begin
-        busy_q[set] <= '0;
-      end
-    end else if (flush_i) begin
-      for (int unsigned set = 0; set < PSETS; set++) begin
-        busy_q[set] <= '0;
-      end
+      holding_q <= '0;
     end else begin
-      for (int unsigned set = 0; set < PSETS; set++) begin
-        busy_q[set] <= busy_q[set] +
-            BUSY_W'(push_write && desc_i.pset == jh_pset_id_t'(set)) +
-            BUSY_W'(rd.take && read_head.desc.pset == jh_pset_id_t'(set)) -
-            BUSY_W'(done_valid_i && outstanding_q[done_i.tag] &&
-                    pset_of_tag_q[done_i.tag] == jh_pset_id_t'(set)) -
-            BUSY_W'(wr_done_valid_i && outstanding_q[wr_done_i.tag] &&
-                    pset_of_tag_q[wr_done_i.tag] == jh_pset_id_t'(set));
-      end
+      holding_q <= holding_d;
     end
   end
 
@@ -375,16 +536,33 @@ module jh_recov
     end
   end
 
+  // A sector starting in this clock already holds its set against a commit
   always_comb begin
     for (int unsigned set = 0; set < PSETS; set++) begin
-      pset_busy_o[set] = (busy_q[set] != '0) |
-          (rd.take && read_head.desc.pset == jh_pset_id_t'(set));
+      logic held;
+      held = 1'b0;
+      for (int unsigned tag = 0; tag < TAGS; tag++) begin
+        held |= holding_q[tag] && (pset_of_tag_q[tag] == jh_pset_id_t'(set));
+      end
+      pset_busy_o[set] = held |
+          (rd.take && read_head.desc.pset == jh_pset_id_t'(set)) |
+          (push_write && desc_i.pset == jh_pset_id_t'(set));
     end
   end
 
   // Mark tags queued until their gate, and outstanding until their result
   always_comb begin
-    outstanding_d = outstanding_q;
+    unfinished = outstanding_q;
+    if (done_valid_i) begin
+      unfinished[done_i.tag] = 1'b0;
+    end
+    if (wr_done_valid_i) begin
+      unfinished[wr_done_i.tag] = 1'b0;
+    end
+  end
+
+  always_comb begin
+    outstanding_d = unfinished;
     queued_d      = queued_q;
     if (push) begin
       outstanding_d[next_tag_q] = 1'b1;
@@ -395,12 +573,6 @@ module jh_recov
     end
     if (wr.take) begin
       queued_d[write_head.tag] = 1'b0;
-    end
-    if (done_valid_i) begin
-      outstanding_d[done_i.tag] = 1'b0;
-    end
-    if (wr_done_valid_i) begin
-      outstanding_d[wr_done_i.tag] = 1'b0;
     end
     if (flush_i) begin
       outstanding_d = '0;
@@ -421,9 +593,32 @@ module jh_recov
     end
   end
 
-  // Choose what a disarm discards
+  // Follow the read packet on the stream, as the read stream decides what a soft reset closes
+  assign packet_handshake = rd_tvalid_i & rd_tready_i;
+  assign packet_closing = ~(packet_handshake & rd_tlast_i) & (rd_tvalid_i | packet_open_q);
+  assign packet_tag = rd_tvalid_i ? rd_tuser_i : packet_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      packet_open_q <= 1'b0;
+      packet_tag_q  <= '0;
+      flush_quiet_q <= 1'b0;
+    end else begin
+      if (packet_handshake) begin
+        packet_open_q <= ~rd_tlast_i;
+        packet_tag_q  <= rd_tuser_i;
+      end
+      flush_quiet_q <= flush_i & ~packet_closing;
+    end
+  end
+
+  // Choose what a disarm discards, leaving out a packet that the read stream closes
   always_comb begin
-    discard = flush_i ? outstanding_q : queued_q;
+    closed = '0;
+    if (packet_closing) begin
+      closed[packet_tag] = 1'b1;
+    end
+    discard = flush_i ? (unfinished & ~closed) : queued_q;
     if (push) begin
       discard[next_tag_q] = 1'b1;
     end
@@ -491,7 +686,7 @@ module jh_recov
 
   always_ff @(posedge clk_i) begin
     if (wr_done_valid_i) begin
-      status_q[status_tail_q] <= wr_done_i;
+      status_q[status_tail_q] <= wr_result;
     end
     if (done_valid_i) begin
       status_q[status_tail_q+STATUS_PTR_W'(wr_done_valid_i)] <= done_i;
@@ -507,9 +702,12 @@ module jh_recov
   assign combine_target_o   = '0;
 
   // Report events
+  // EV_FLUSHED is raised here only when no packet was open at the pulse. The read stream raises it
+  // when it closes an open packet.
   always_comb begin
     events_o                = '0;
     events_o[EV_GATE_ERROR] = rd.error | wr.error;
+    events_o[EV_FLUSHED]    = flush_quiet_q;
   end
 
   // Queue and status invariants
@@ -522,5 +720,8 @@ module jh_recov
   `JH_ASSERT(one_gate_take, clk_i, rst_ni, !(rd.take && wr.take))
   `JH_ASSERT(write_forward_taken, clk_i, rst_ni, !(push_write && !wdesc_ready_i))
   `JH_ASSERT(no_accept_disarmed, clk_i, rst_ni, !(push && !armed_q))
+  `JH_ASSERT(closed_packet_unfinished, clk_i, rst_ni,
+             flush_i && packet_closing |-> unfinished[packet_tag])
+  `JH_ASSERT(abort_on_last_fall, clk_i, rst_ni, rd_aborted_q |-> $past(rd_last_fall))
 
 endmodule

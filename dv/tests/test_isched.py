@@ -24,6 +24,12 @@ ARRIVING, WAITING, ACTIVE, DONE = range(4)
 SC_OK, SC_OVERRUN, SC_SYNC_MISSED, SC_ABORTED = 0, 2, 3, 4
 EXIT_CLEAN, EXIT_CONVERGED, EXIT_STALLED, EXIT_STOPPED = range(4)
 FLAG_CLEAN, FLAG_SYNC, FLAG_ABORT, FLAG_SECONDARY, FLAG_ASPERITY = 1, 2, 4, 8, 16
+SYNC_PRIMARY, SYNC_SECONDARY, SYNC_MISSED = 0, 1, 2
+
+# Default times, from the gate rise, of the front end's per-sector reports
+SYNC_DELAY = 120
+ASPERITY_DELAY = 700
+ABORT_DELAY = 2000
 
 
 def stop_ages(c):
@@ -41,6 +47,30 @@ class Sector:
     stall: int = 0         # decoder pass that reports a stall, 0 = never
     pset: int = 0
     extended: int = 0
+    sync_at: int = None    # clock of the sync result, -1 for none
+    sync_kind: int = None
+    abort_at: int = None   # clock of the gate abort pulse, -1 for none
+    asperity_at: int = None
+    found_at: int = -1     # clock of a second sync result that found the primary mark
+
+    def place_reports(self):
+        """Turn the flags into report times unless the test gave them."""
+        if self.sync_at is None:
+            self.sync_at = self.start + SYNC_DELAY
+        if self.sync_kind is None:
+            self.sync_kind = (SYNC_MISSED if self.flags & FLAG_SYNC else
+                              SYNC_SECONDARY if self.flags & FLAG_SECONDARY else SYNC_PRIMARY)
+        if self.abort_at is None:
+            self.abort_at = self.start + ABORT_DELAY if self.flags & FLAG_ABORT else -1
+        if self.asperity_at is None:
+            self.asperity_at = self.start + ASPERITY_DELAY if self.flags & FLAG_ASPERITY else -1
+
+    def shift(self, clocks):
+        self.place_reports()
+        for name in ("start", "arrive", "sync_at", "abort_at", "asperity_at", "found_at"):
+            value = getattr(self, name)
+            if value >= 0:
+                setattr(self, name, value + clocks)
 
 
 @dataclass
@@ -58,6 +88,9 @@ class Row:
     budget_hit: int = 0
     secondary: int = 0
     asperity: int = 0
+    sync_found: bool = False
+    sync_missed: bool = False
+    aborted: bool = False
     pset: int = 0
     extended: int = 0
     index: int = 0
@@ -94,9 +127,30 @@ class Timeline:
     def ready(self, t):
         return not any(a <= t < b for a, b in self.blocks)
 
+    def report(self, t, sectors):
+        """Give this clock's sync result, abort and asperity to the sector whose gate rose last."""
+        if not self.arriving or not self.arriving[-1].stored:
+            return
+        r = self.arriving[-1]
+        for s in sectors:
+            if s.sync_at == t:
+                if s.sync_kind == SYNC_MISSED:
+                    r.sync_missed = True
+                else:
+                    r.sync_found = True
+                    r.secondary |= int(s.sync_kind == SYNC_SECONDARY)
+            if s.found_at == t:
+                r.sync_found = True
+            if s.abort_at == t:
+                r.aborted = True
+            if s.asperity_at == t:
+                r.asperity = 1
+
     def run(self, sectors, cycles):
         starts = {s.start: (i, s) for i, s in enumerate(sectors)}
         arrivals = {s.arrive: s for s in sectors}
+        reports = {t for s in sectors
+                   for t in (s.sync_at, s.abort_at, s.asperity_at, s.found_at) if t >= 0}
         log = []
         for t in range(cycles):
             c = self.c
@@ -118,23 +172,26 @@ class Timeline:
             if self.rows and self.rows[0].state == DONE and self.ready(t):
                 r = self.rows.pop(0)
                 log.append(("release", t, r.tag, int(r.stored), r.code, r.exit, r.iterations,
-                            r.budget_hit, r.secondary, r.asperity))
+                            r.budget_hit, r.secondary, r.asperity, 0))
                 if r.stored:
                     self.released.add(r.entry)
                     self.frees[t + self.drain] = r.entry
 
             self.step_loop(t, free_slots, free_entries, count, age, sectors, log)
 
-            # arrival of the oldest sector in arrival
+            # reports of the sector in its gate
+            if t in reports:
+                self.report(t, sectors)
+
+            # arrival of the oldest sector in arrival, where a missed mark ranks above an abort
             if t in arrivals and self.arriving:
                 s = arrivals[t]
                 r = self.arriving.pop(0)
                 if r.stored:
-                    r.secondary = int(bool(s.flags & FLAG_SECONDARY))
-                    r.asperity = int(bool(s.flags & FLAG_ASPERITY))
-                    if s.flags & (FLAG_ABORT | FLAG_SYNC):
+                    missed = r.sync_missed and not r.sync_found
+                    if missed or r.aborted:
                         r.state, r.stored = DONE, False
-                        r.code = SC_ABORTED if s.flags & FLAG_ABORT else SC_SYNC_MISSED
+                        r.code = SC_SYNC_MISSED if missed else SC_ABORTED
                         self.slot_own[r.slot] = FREE
                         self.entry_own[r.entry] = FREE
                     elif s.flags & FLAG_CLEAN:
@@ -264,7 +321,8 @@ def write_case(path, sectors, cycles, psets, drain, blocks=(), flush_at=-1):
         lines.append(f"block {a} {b}")
     for s in sectors:
         lines.append(f"sector {s.start} {s.arrive} {s.flags} {s.need} {s.stall} {s.pset} "
-                     f"{s.extended}")
+                     f"{s.extended} {s.sync_at} {s.sync_kind} {s.abort_at} {s.asperity_at} "
+                     f"{s.found_at}")
     path.write_text("\n".join(lines) + "\n")
 
 
@@ -292,6 +350,8 @@ def run_case(name, build, sectors, cycles=None, psets=(12, 12, 12, 12), drain=No
     folder.mkdir(parents=True, exist_ok=True)
     case = folder / f"{name}.txt"
     out = folder / f"{name}.out"
+    for s in sectors:
+        s.place_reports()
     write_case(case, sectors, cycles, psets, drain, blocks, flush_at)
     print(f"[isched] {name}: {len(sectors)} sectors, {cycles} cycles, build {build}", flush=True)
     simrun.run(binary(build), [f"+case={case}", f"+out={out}"], seed=seed)
@@ -309,6 +369,8 @@ def run_case(name, build, sectors, cycles=None, psets=(12, 12, 12, 12), drain=No
     assert len(expected) == len(seen), f"{name}: {len(expected)} events expected, {len(seen)} seen"
     releases = [e for e in expected if e[0] == "release"]
     print(f"[isched] {name}: {len(releases)} releases match the model", flush=True)
+    # a single read is recorded as zero reads beyond the first
+    assert all(e[10] == 0 for e in releases), f"{name}: reads field is not 0"
     return releases, expected
 
 
@@ -381,14 +443,52 @@ def test_clean_shortcut():
 
 
 def test_sync_missed_and_aborted():
-    sectors = stream("large", [3, 0, 4, 2, 0])
+    sectors = stream("large", [3, 0, 4, 2, 0, 3, 0, 2, 0])
     sectors[1].flags = FLAG_SYNC
     sectors[3].flags = FLAG_ABORT
+    # a missed mark ranks above an abort
+    sectors[5].flags = FLAG_SYNC | FLAG_ABORT
+    # an abort and an asperity in the clock of the arrival still count
+    sectors[6].arrive = sectors[6].start + ABORT_DELAY
+    sectors[6].abort_at = sectors[6].arrive
+    sectors[7].arrive = sectors[7].start + ABORT_DELAY
+    sectors[7].asperity_at = sectors[7].arrive
+    # a missed result followed by a found one, as from two fragments, leaves the sector found
+    sectors[8].sync_kind = SYNC_MISSED
+    sectors[8].found_at = sectors[8].start + 2 * SYNC_DELAY
     releases, _ = run_case("arrival_codes", "large", sectors)
     tags = by_tag(releases)
     assert tags[1][3] == 0 and tags[1][4] == SC_SYNC_MISSED
     assert tags[3][3] == 0 and tags[3][4] == SC_ABORTED
+    assert tags[5][3] == 0 and tags[5][4] == SC_SYNC_MISSED
+    assert tags[6][3] == 0 and tags[6][4] == SC_ABORTED
+    assert tags[7][4] == SC_OK and tags[7][9] == 1
+    assert tags[8][4] == SC_OK and tags[8][5] == EXIT_CLEAN
     assert tags[2][6] == 4
+
+
+def test_reports_kept_per_sector():
+    """Sync results and asperities land in their own sector while the one before still arrives."""
+    c = BUILDS["large"]
+    sectors = stream("large", [3, 0, 4, 0, 2, 0, 3, 0])
+    sectors[2].flags |= FLAG_SYNC
+    sectors[3].flags |= FLAG_SECONDARY
+    sectors[5].flags |= FLAG_SYNC
+    sectors[6].asperity_at = sectors[6].start + 200
+    for s, previous in zip(sectors[1:], sectors):
+        s.place_reports()
+        assert s.sync_at < previous.arrive, "each report must fall inside the previous arrival"
+    assert sectors[6].asperity_at < sectors[5].arrive
+    releases, _ = run_case("reports", "large", sectors)
+    tags = by_tag(releases)
+    for tag in range(8):
+        want = SC_SYNC_MISSED if tag in (2, 5) else SC_OK
+        assert tags[tag][4] == want, (tag, tags[tag])
+        assert tags[tag][8] == int(tag == 3), (tag, tags[tag])
+        assert tags[tag][9] == int(tag == 6), (tag, tags[tag])
+    assert tags[4][6] == 2 and tags[6][6] == 3
+    print(f"[isched] reports: {c['latency']} clocks of arrival overlap, every flag in its own row",
+          flush=True)
 
 
 def test_overrun_when_no_slot():
@@ -430,11 +530,11 @@ def test_flush_mid_traffic():
     sectors = stream("large", needs)
     flush_at = sectors[4].start + 100
     for s in sectors[5:]:
-        s.start += 3000
-        s.arrive += 3000
+        s.shift(3000)
     # sector 4 never arrives because the flush discards it
     sectors[3].arrive = flush_at - 1
     sectors[4].arrive = -5
+    sectors[4].sync_at = -1
     releases, _ = run_case("flush", "large", sectors, flush_at=flush_at)
     after = [e[2] for e in releases if e[1] > flush_at]
     assert after == list(range(5, 10))

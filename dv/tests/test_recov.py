@@ -1,9 +1,11 @@
-"""Sequencing unit: descriptor queue, tags, gate pairing, arming and flush report."""
+"""Sequencing unit: descriptor queue, tags, gate pairing, arming, gate aborts and flush report."""
 
 import simrun
 
 
 def test_recov():
-    sources = simrun.read_filelist("rtl/jh_rdc.f") + [str(simrun.ROOT / "dv/tb/recov/tb_recov.sv")]
+    root = simrun.ROOT
+    sources = [str(root / "rtl" / name) for name in ("jh_pkg.sv", "jh_recov.sv")]
+    sources.append(str(root / "dv/tb/recov/tb_recov.sv"))
     binary = simrun.build("recov", "tb_recov", sources)
     simrun.run(binary)

@@ -19,12 +19,13 @@ module tb_isched
 
   logic rd_start;
   jh_read_sector_t rd_sector;
+  logic sync_valid;
+  logic sync_missed;
+  logic sync_secondary;
+  logic asperity;
+  logic aborted;
   logic arrival_valid;
   logic arrival_clean;
-  logic arrival_sync_missed;
-  logic arrival_secondary;
-  logic arrival_asperity;
-  logic arrival_aborted;
   logic fe_store;
   jh_slot_t fe_slot;
   jh_entry_t fe_entry;
@@ -51,40 +52,41 @@ module tb_isched
   jh_isched #(
       .BUILD(BUILD)
   ) dut (
-      .clk_i                (clk),
-      .rst_ni               (rst_n),
-      .flush_i              (flush),
-      .psets_i              (psets),
-      .rd_start_i           (rd_start),
-      .rd_sector_i          (rd_sector),
-      .arrival_valid_i      (arrival_valid),
-      .arrival_clean_i      (arrival_clean),
-      .arrival_sync_missed_i(arrival_sync_missed),
-      .arrival_secondary_i  (arrival_secondary),
-      .arrival_asperity_i   (arrival_asperity),
-      .arrival_aborted_i    (arrival_aborted),
-      .fe_store_o           (fe_store),
-      .fe_slot_o            (fe_slot),
-      .fe_entry_o           (fe_entry),
-      .siso_cmd_valid_o     (siso_cmd_valid),
-      .siso_cmd_ready_i     (siso_cmd_ready),
-      .siso_cmd_o           (siso_cmd),
-      .siso_done_i          (siso_done),
-      .dec_cmd_valid_o      (dec_cmd_valid),
-      .dec_cmd_ready_i      (dec_cmd_ready),
-      .dec_cmd_o            (dec_cmd),
-      .dec_done_i           (dec_done),
-      .dec_result_i         (dec_result),
-      .release_valid_o      (release_valid),
-      .release_ready_i      (release_ready),
-      .release_o            (release_sector),
-      .entry_free_valid_i   (entry_free_valid),
-      .entry_free_i         (entry_free),
-      .rs_success_i         (1'b0),
-      .release_held_i       (1'b0),
-      .held_valid_o         (held_valid),
-      .held_slot_o          (held_slot),
-      .events_o             (events)
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .flush_i           (flush),
+      .psets_i           (psets),
+      .rd_start_i        (rd_start),
+      .rd_sector_i       (rd_sector),
+      .sync_valid_i      (sync_valid),
+      .sync_missed_i     (sync_missed),
+      .sync_secondary_i  (sync_secondary),
+      .asperity_i        (asperity),
+      .aborted_i         (aborted),
+      .arrival_valid_i   (arrival_valid),
+      .arrival_clean_i   (arrival_clean),
+      .fe_store_o        (fe_store),
+      .fe_slot_o         (fe_slot),
+      .fe_entry_o        (fe_entry),
+      .siso_cmd_valid_o  (siso_cmd_valid),
+      .siso_cmd_ready_i  (siso_cmd_ready),
+      .siso_cmd_o        (siso_cmd),
+      .siso_done_i       (siso_done),
+      .dec_cmd_valid_o   (dec_cmd_valid),
+      .dec_cmd_ready_i   (dec_cmd_ready),
+      .dec_cmd_o         (dec_cmd),
+      .dec_done_i        (dec_done),
+      .dec_result_i      (dec_result),
+      .release_valid_o   (release_valid),
+      .release_ready_i   (release_ready),
+      .release_o         (release_sector),
+      .entry_free_valid_i(entry_free_valid),
+      .entry_free_i      (entry_free),
+      .rs_success_i      (1'b0),
+      .release_held_i    (1'b0),
+      .held_valid_o      (held_valid),
+      .held_slot_o       (held_slot),
+      .events_o          (events)
   );
 
   // Scenario
@@ -98,6 +100,11 @@ module tb_isched
   int stall_at[MAX_SECTORS];
   int pset_of[MAX_SECTORS];
   int extended_of[MAX_SECTORS];
+  int sync_at[MAX_SECTORS];
+  int sync_kind[MAX_SECTORS];
+  int abort_at[MAX_SECTORS];
+  int asperity_at[MAX_SECTORS];
+  int found_at[MAX_SECTORS];
   int window_count;
   int window_from[MAX_WINDOWS];
   int window_to[MAX_WINDOWS];
@@ -130,7 +137,7 @@ module tb_isched
     int file;
     int code;
     string key;
-    int values[9];
+    int values[12];
     file = $fopen(path, "r");
     if (file == 0) $fatal(1, "cannot open case file %s", path);
     sector_count = 0;
@@ -160,14 +167,19 @@ module tb_isched
         "sector": begin
           code = $fscanf(
               file,
-              "%d %d %d %d %d %d %d",
+              "%d %d %d %d %d %d %d %d %d %d %d %d",
               values[0],
               values[1],
               values[2],
               values[3],
               values[4],
               values[5],
-              values[6]
+              values[6],
+              values[7],
+              values[8],
+              values[9],
+              values[10],
+              values[11]
           );
           start_at[sector_count] = values[0];
           arrive_at[sector_count] = values[1];
@@ -176,6 +188,11 @@ module tb_isched
           stall_at[sector_count] = values[4];
           pset_of[sector_count] = values[5];
           extended_of[sector_count] = values[6];
+          sync_at[sector_count] = values[7];
+          sync_kind[sector_count] = values[8];
+          abort_at[sector_count] = values[9];
+          asperity_at[sector_count] = values[10];
+          found_at[sector_count] = values[11];
           sector_count++;
         end
         default:  $fatal(1, "unknown key %s in case file", key);
@@ -184,16 +201,17 @@ module tb_isched
     $fclose(file);
   endtask
 
-  // Drive the read gates and arrivals
+  // Drive the read gates, sync results, aborts, asperities and arrivals
   always_ff @(posedge clk) begin
     rd_start <= 1'b0;
     rd_sector <= '0;
+    sync_valid <= 1'b0;
+    sync_missed <= 1'b0;
+    sync_secondary <= 1'b0;
+    asperity <= 1'b0;
+    aborted <= 1'b0;
     arrival_valid <= 1'b0;
     arrival_clean <= 1'b0;
-    arrival_sync_missed <= 1'b0;
-    arrival_secondary <= 1'b0;
-    arrival_asperity <= 1'b0;
-    arrival_aborted <= 1'b0;
     flush <= (cycle + 1 == flush_at);
     for (int index = 0; index < sector_count; index++) begin
       if (start_at[index] == cycle + 1) begin
@@ -203,13 +221,17 @@ module tb_isched
         rd_sector.pset <= jh_pset_id_t'(pset_of[index]);
         rd_sector.extended <= extended_of[index][0];
       end
+      if (sync_at[index] == cycle + 1) begin
+        sync_valid <= 1'b1;
+        sync_missed <= (sync_kind[index] == 2);
+        sync_secondary <= (sync_kind[index] == 1);
+      end
+      if (found_at[index] == cycle + 1) sync_valid <= 1'b1;
+      if (abort_at[index] == cycle + 1) aborted <= 1'b1;
+      if (asperity_at[index] == cycle + 1) asperity <= 1'b1;
       if (arrive_at[index] == cycle + 1) begin
         arrival_valid <= 1'b1;
         arrival_clean <= flags[index][0];
-        arrival_sync_missed <= flags[index][1];
-        arrival_aborted <= flags[index][2];
-        arrival_secondary <= flags[index][3];
-        arrival_asperity <= flags[index][4];
       end
     end
   end
@@ -317,10 +339,10 @@ module tb_isched
       check(release_sector.stored == (release_sector.code == SC_OK), $sformatf(
             "tag %0d stored flag against code %0d", release_sector.tag, release_sector.code));
       releases <= releases + 1;
-      $fdisplay(out_file, "release %0d %0d %0d %0d %0d %0d %0d %0d %0d", cycle, release_sector.tag,
-                release_sector.stored, release_sector.code, release_sector.exit_reason,
-                release_sector.iterations, release_sector.budget_hit,
-                release_sector.secondary_sync, release_sector.asperity);
+      $fdisplay(out_file, "release %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", cycle,
+                release_sector.tag, release_sector.stored, release_sector.code,
+                release_sector.exit_reason, release_sector.iterations, release_sector.budget_hit,
+                release_sector.secondary_sync, release_sector.asperity, release_sector.reads);
     end
     if (rst_n && events[EV_FORCED_STOP]) $fdisplay(out_file, "forced %0d", cycle);
     if (rst_n && events[EV_OVERRUN]) $fdisplay(out_file, "overrun %0d", cycle);

@@ -5,35 +5,42 @@ module tb_isched_formal;
   localparam int unsigned CYCLES = 200000;
 
   logic clk = 1'b0;
-  logic [12:0] stimulus;
+  logic [17:0] stimulus;
   int cycle = 0;
   int releases = 0;
 
   always #5 clk = ~clk;
 
   jh_isched_formal harness (
-      .clk_i          (clk),
-      .flush_i        (stimulus[0]),
-      .start_i        (stimulus[1]),
-      .arrive_i       (stimulus[2]),
-      .arrive_kind_i  (stimulus[4:3]),
-      .siso_ready_i   (stimulus[5]),
-      .siso_finish_i  (stimulus[6]),
-      .dec_ready_i    (stimulus[7]),
-      .dec_finish_i   (stimulus[8]),
-      .converged_i    (stimulus[9]),
-      .stalled_i      (stimulus[10]),
-      .release_ready_i(stimulus[11]),
-      .free_now_i     (stimulus[12])
+      .clk_i           (clk),
+      .flush_i         (stimulus[0]),
+      .start_i         (stimulus[1]),
+      .arrive_i        (stimulus[2]),
+      .arrive_clean_i  (stimulus[3]),
+      .sync_valid_i    (stimulus[4]),
+      .sync_missed_i   (stimulus[13]),
+      .sync_secondary_i(stimulus[14]),
+      .asperity_i      (stimulus[15]),
+      .aborted_i       (stimulus[16]),
+      .siso_ready_i    (stimulus[5]),
+      .siso_finish_i   (stimulus[6]),
+      .dec_ready_i     (stimulus[7]),
+      .dec_finish_i    (stimulus[8]),
+      .converged_i     (stimulus[9]),
+      .stalled_i       (stimulus[10]),
+      .release_ready_i (stimulus[11]),
+      .free_now_i      (stimulus[12])
   );
 
-  // Draw new inputs after each rising edge; flush is rare
+  // Draw new inputs after each rising edge; flush, sync results and aborts are rare
   always @(negedge clk) begin
-    stimulus <= 13'($urandom);
+    stimulus <= 18'($urandom);
     stimulus[0] <= ($urandom_range(4095, 0) == 0);
     stimulus[1] <= ($urandom_range(7, 0) == 0);
+    stimulus[4] <= ($urandom_range(7, 0) == 0);
     stimulus[9] <= ($urandom_range(5, 0) == 0);
     stimulus[10] <= ($urandom_range(15, 0) == 0);
+    stimulus[16] <= ($urandom_range(31, 0) == 0);
     cycle <= cycle + 1;
   end
 

@@ -42,9 +42,26 @@ module tb_recov;
   jh_tag_t          flush_last;
   logic [EVENTS-1:0] events;
   logic              status_done;
+  logic              rd_aborted;
+  logic              rd_tvalid;
+  logic              rd_tready;
+  logic              rd_tlast;
+  jh_tag_t           rd_tuser;
   int                gate_errors = 0;
+  int                read_aborts = 0;
+  int                flushed_events = 0;
+  int                flushed_cycle = -1;
+  int                flush_cycle = -1;
 
-  always @(posedge clk) if (rst_n && events[EV_GATE_ERROR]) gate_errors++;
+  always @(posedge clk) begin
+    if (rst_n && events[EV_GATE_ERROR]) gate_errors++;
+    if (rst_n && rd_aborted) read_aborts++;
+    if (rst_n && events[EV_FLUSHED]) begin
+      flushed_events++;
+      flushed_cycle = cycle;
+    end
+    if (rst_n && flush) flush_cycle = cycle;
+  end
 
   jh_recov dut (
       .clk_i              (clk),
@@ -74,6 +91,11 @@ module tb_recov;
       .rd_gate_o          (rd_gate_q),
       .rd_sector_o        (rd_sector),
       .rd_pset_o          (rd_pset),
+      .rd_aborted_o       (rd_aborted),
+      .rd_tvalid_i        (rd_tvalid),
+      .rd_tready_i        (rd_tready),
+      .rd_tlast_i         (rd_tlast),
+      .rd_tuser_i         (rd_tuser),
       .done_valid_i       (done_valid),
       .done_i             (done),
       .status_done_i      (status_done),
@@ -106,7 +128,7 @@ module tb_recov;
   // Watchdog
   always @(posedge clk) begin
     cycle++;
-    if (cycle > 20000) begin
+    if (cycle > 200000) begin
       $display("FAIL: watchdog at cycle %0d", cycle);
       $display("%0d passed, %0d failed", passed, failed + 1);
       $fatal(1, "watchdog");
@@ -133,6 +155,72 @@ module tb_recov;
     end
   end
 
+  // Expected pairing: every accepted descriptor by op, with the tag it was given
+  typedef struct {
+    jh_tag_t  tag;
+    jh_desc_t desc;
+  } accepted_t;
+
+  accepted_t reads_queued[$];
+  accepted_t writes_queued[$];
+  jh_tag_t   expected_tag = '0;
+  jh_tag_t   last_write_tag = '0;
+  bit        armed = 1'b1;
+  int        start_checks = 0;
+  int        start_errors = 0;
+
+  // Check what the datapath sees in the clock of each gate rise
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reads_queued.delete();
+      writes_queued.delete();
+      expected_tag = '0;
+      armed = 1'b1;
+    end else begin
+      if (rd_start) begin
+        start_checks++;
+        if (reads_queued.size() == 0) begin
+          start_errors++;
+          $display("FAIL at cycle %0d: read start with no read queued", cycle);
+        end else begin
+          accepted_t want;
+          want = reads_queued.pop_front();
+          if (rd_sector.tag !== want.tag || rd_sector.lba !== want.desc.lba ||
+              rd_sector.pset !== want.desc.pset || rd_sector.split !== want.desc.split ||
+              rd_sector.split_bit !== want.desc.split_bit || rd_pset !== psets[want.desc.pset]) begin
+            start_errors++;
+            $display("FAIL at cycle %0d: read start shows tag %0d LBA %0h set %0d, paired tag %0d LBA %0h set %0d",
+                     cycle, rd_sector.tag, rd_sector.lba, rd_sector.pset, want.tag, want.desc.lba,
+                     want.desc.pset);
+          end
+        end
+      end
+      if (wr_start) begin
+        start_checks++;
+        if (writes_queued.size() != 0 && wr_tag === writes_queued[0].tag) begin
+          last_write_tag = wr_tag;
+          void'(writes_queued.pop_front());
+        end else if (wr_tag !== last_write_tag) begin
+          start_errors++;
+          $display("FAIL at cycle %0d: write start with tag %0d", cycle, wr_tag);
+        end
+      end
+      if (desc_valid && desc_ready) begin
+        if (desc.op == OP_READ) reads_queued.push_back('{tag: expected_tag, desc: desc});
+        else writes_queued.push_back('{tag: expected_tag, desc: desc});
+        expected_tag++;
+      end
+      if (flush || events[EV_GATE_ERROR]) begin
+        reads_queued.delete();
+        writes_queued.delete();
+        armed = 1'b0;
+      end else if (ctrl.rearm && !armed) begin
+        armed = 1'b1;
+        expected_tag = '0;
+      end
+    end
+  end
+
   // Push one descriptor through the formatter port
   task automatic push(input jh_op_e op, input logic [LBA_W-1:0] lba, input logic split = 1'b0,
                       input jh_pset_id_t set = '0);
@@ -146,6 +234,53 @@ module tb_recov;
     @(posedge clk);
     while (!desc_ready) @(posedge clk);
     desc_valid <= 1'b0;
+  endtask
+
+  // Send read beats, ending with TLAST and the sector's result unless told otherwise
+  task automatic stream_packet(input jh_tag_t tag, input int beats, input bit finish = 1'b1);
+    for (int beat = 0; beat < beats; beat++) begin
+      rd_tvalid   <= 1'b1;
+      rd_tready   <= 1'b1;
+      rd_tuser    <= tag;
+      rd_tlast    <= finish && (beat == beats - 1);
+      done_valid  <= finish && (beat == beats - 1);
+      done        <= '{tag: tag, op: OP_READ, code: SC_OK, held: 1'b0};
+      @(posedge clk);
+    end
+    rd_tvalid  <= 1'b0;
+    rd_tlast   <= 1'b0;
+    done_valid <= 1'b0;
+  endtask
+
+  // Pulse the soft reset and return the range reported for it
+  task automatic soft_reset(output bit reported, output int quiet_event);
+    int events_before;
+    events_before = flushed_events;
+    flush_range_valid_seen = 1'b0;
+    flush <= 1'b1;
+    @(posedge clk);
+    flush <= 1'b0;
+    repeat (6) @(posedge clk);
+    reported = flush_range_valid_seen;
+    quiet_event = (flushed_events == events_before) ? -1 : flushed_cycle - flush_cycle;
+  endtask
+
+  // Finish a write gate with the write path's result a few clocks later
+  task automatic write_sector(input int length, input jh_code_e code, output jh_fmt_status_t seen);
+    jh_tag_t tag;
+    statuses.delete();
+    wr_gate <= 1'b1;
+    @(posedge clk);
+    tag = wr_tag;
+    repeat (length - 1) @(posedge clk);
+    wr_gate <= 1'b0;
+    repeat (3) @(posedge clk);
+    wr_done_valid <= 1'b1;
+    wr_done       <= '{tag: tag, op: OP_WRITE, code: code, held: 1'b0};
+    @(posedge clk);
+    wr_done_valid <= 1'b0;
+    repeat (4) @(posedge clk);
+    seen = (statuses.size() == 1) ? statuses[0] : '{tag: '1, op: OP_READ, code: SC_OK, held: 1'b1};
   endtask
 
   // Raise and drop one gate
@@ -179,10 +314,25 @@ module tb_recov;
     done_valid    = 1'b0;
     done          = '0;
     status_done   = 1'b0;
+    rd_tvalid     = 1'b0;
+    rd_tready     = 1'b0;
+    rd_tlast      = 1'b0;
+    rd_tuser      = '0;
     for (int set = 0; set < PSETS; set++) begin
       psets[set] = '0;
       psets[set].max_iterations = jh_iter_t'(set + 4);
     end
+    // Set 1 frames with the reset values, set 2 with a shorter preamble and longer marks
+    psets[1].preamble_bits       = 12'd320;
+    psets[1].split_preamble_bits = 8'd64;
+    psets[1].postamble_bits      = 8'd32;
+    psets[1].mark_len            = 5'd16;
+    psets[1].secondary_offset    = 16'd17664;
+    psets[2].preamble_bits       = 12'd160;
+    psets[2].split_preamble_bits = 8'd64;
+    psets[2].postamble_bits      = 8'd40;
+    psets[2].mark_len            = 5'd20;
+    psets[2].secondary_offset    = 16'd20000;
     reset_all();
     ctrl.read_enable  = 1'b1;
     ctrl.write_enable = 1'b1;
@@ -237,6 +387,7 @@ module tb_recov;
     push(OP_WRITE, 48'h180);
     gate(0, 10);
     check(gate_errors == 1, "read gate with only a write queued is an error");
+    check(pset_busy == 4'b0000, "a write discarded by a gate error frees its set");
     check(flush_range_valid_seen && flush_first == 8'd3 && flush_last == 8'd3,
           $sformatf("queued write reported, range %0d..%0d", flush_first, flush_last));
     desc_valid <= 1'b1;
@@ -359,6 +510,163 @@ module tb_recov;
     push(OP_READ, 48'h800);
     gate(0, 10);
     check(rd_sector.tag == 8'd0 && rd_sector.lba == 48'h800, "fresh tags after reset");
+
+    // Read gates against the codeword span (preamble, two marks and 35,328 bits)
+    $display("[recov] read gate abort");
+    begin
+      // Set 1: 320 + 16 + 35,328 + 16 = 35,680 bits, 4,460 clocks of 8 bits
+      // Set 2: 160 + 20 + 35,328 + 20 = 35,528 bits, 4,441 clocks
+      // Split at 1,000, set 1: 64 + 16 + 34,328 + 16 = 34,424 bits, 4,303 clocks
+      int aborts;
+      aborts = read_aborts;
+      push(OP_READ, 48'h900, 1'b0, 2'd1);
+      gate(0, 4460);
+      check(read_aborts == aborts, "a set 1 read gate of 4,460 clocks covers the codeword");
+      push(OP_READ, 48'h901, 1'b0, 2'd1);
+      gate(0, 4459);
+      check(read_aborts == aborts + 1, "a set 1 read gate of 4,459 clocks is an abort");
+      push(OP_READ, 48'h902, 1'b0, 2'd2);
+      gate(0, 4441);
+      check(read_aborts == aborts + 1, "a set 2 read gate of 4,441 clocks covers the codeword");
+      push(OP_READ, 48'h903, 1'b0, 2'd2);
+      gate(0, 4440);
+      check(read_aborts == aborts + 2, "a set 2 read gate of 4,440 clocks is an abort");
+      push(OP_READ, 48'h904, 1'b1, 2'd1);
+      gate(0, 100);
+      check(read_aborts == aborts + 2, "the gate fall at a split is not an abort");
+      gate(0, 4303);
+      check(read_aborts == aborts + 2, "a second fragment of 4,303 clocks covers the codeword");
+      push(OP_READ, 48'h905, 1'b1, 2'd1);
+      gate(0, 100);
+      gate(0, 4302);
+      check(read_aborts == aborts + 3, "a second fragment of 4,302 clocks is an abort");
+    end
+
+    // Write gates against the sector span, postamble included
+    $display("[recov] write gate abort");
+    begin
+      // Set 1: 35,680 + 32 = 35,712 bits, 4,464 clocks
+      // Set 2: 35,528 + 40 = 35,568 bits, 4,446 clocks
+      // Split at 1,000, set 1: 34,424 + 32 = 34,456 bits, 4,307 clocks
+      jh_fmt_status_t seen;
+      push(OP_WRITE, 48'hA00, 1'b0, 2'd1);
+      write_sector(4464, SC_WRITTEN, seen);
+      check(seen.op == OP_WRITE && seen.code == SC_WRITTEN, $sformatf(
+            "a set 1 write gate of 4,464 clocks is written (code %0d)", seen.code));
+      push(OP_WRITE, 48'hA01, 1'b0, 2'd1);
+      write_sector(4463, SC_WRITTEN, seen);
+      check(seen.code == SC_ABORTED, $sformatf(
+            "a set 1 write gate of 4,463 clocks is aborted (code %0d)", seen.code));
+      push(OP_WRITE, 48'hA02, 1'b0, 2'd2);
+      write_sector(4446, SC_WRITTEN, seen);
+      check(seen.code == SC_WRITTEN, "a set 2 write gate of 4,446 clocks is written");
+      push(OP_WRITE, 48'hA03, 1'b0, 2'd2);
+      write_sector(4445, SC_WRITTEN, seen);
+      check(seen.code == SC_ABORTED, "a set 2 write gate of 4,445 clocks is aborted");
+      push(OP_WRITE, 48'hA04, 1'b0, 2'd1);
+      write_sector(100, SC_UNDERRUN, seen);
+      check(seen.code == SC_UNDERRUN, "an underrun stays an underrun on a short gate");
+      push(OP_WRITE, 48'hA05, 1'b1, 2'd1);
+      gate(1, 100);
+      write_sector(4307, SC_WRITTEN, seen);
+      check(seen.code == SC_WRITTEN, "a split write whose second gate covers 4,307 clocks");
+      push(OP_WRITE, 48'hA06, 1'b1, 2'd1);
+      gate(1, 100);
+      write_sector(4306, SC_WRITTEN, seen);
+      check(seen.code == SC_ABORTED, "a split write whose second gate falls one clock early");
+      check(pset_busy == 4'b0111, "started reads hold their sets, finished writes do not");
+    end
+
+    // Soft reset against the read packet on the stream
+    $display("[recov] flush range and flush event");
+    begin
+      bit reported;
+      int quiet;
+      reset_all();
+
+      // Tag 0 has left, tag 1's packet is open and held, tag 2 is queued
+      push(OP_READ, 48'hB00);
+      push(OP_READ, 48'hB01);
+      push(OP_READ, 48'hB02);
+      gate(0, 10);
+      gate(0, 10);
+      stream_packet(8'd0, 4);
+      rd_tvalid <= 1'b1;
+      rd_tready <= 1'b1;
+      rd_tuser  <= 8'd1;
+      repeat (3) @(posedge clk);
+      rd_tready <= 1'b0;
+      @(posedge clk);
+      soft_reset(reported, quiet);
+      check(reported && flush_first == 8'd2 && flush_last == 8'd2, $sformatf(
+            "open packet left out of the range, %0d..%0d", flush_first, flush_last));
+      check(quiet == -1, "no flush event while the read stream closes a packet");
+      stream_packet(8'd1, 2);
+
+      // No packet open: the event follows the pulse
+      ctrl.rearm <= 1'b1;
+      @(posedge clk);
+      ctrl.rearm <= 1'b0;
+      @(posedge clk);
+      push(OP_READ, 48'hB10);
+      push(OP_READ, 48'hB11);
+      gate(0, 10);
+      soft_reset(reported, quiet);
+      check(reported && flush_first == 8'd0 && flush_last == 8'd1, $sformatf(
+            "started and queued reads discarded, %0d..%0d", flush_first, flush_last));
+      check(quiet == 1, $sformatf("flush event in the cycle after the pulse (%0d)", quiet));
+
+      // A TLAST in the pulse clock completes its sector
+      ctrl.rearm <= 1'b1;
+      @(posedge clk);
+      ctrl.rearm <= 1'b0;
+      @(posedge clk);
+      push(OP_READ, 48'hB20);
+      push(OP_READ, 48'hB21);
+      push(OP_READ, 48'hB22);
+      gate(0, 10);
+      gate(0, 10);
+      stream_packet(8'd0, 3, 1'b0);
+      quiet = flushed_events;
+      rd_tvalid  <= 1'b1;
+      rd_tready  <= 1'b1;
+      rd_tuser   <= 8'd0;
+      rd_tlast   <= 1'b1;
+      done_valid <= 1'b1;
+      done       <= '{tag: 8'd0, op: OP_READ, code: SC_OK, held: 1'b0};
+      flush      <= 1'b1;
+      @(posedge clk);
+      rd_tvalid  <= 1'b0;
+      rd_tlast   <= 1'b0;
+      done_valid <= 1'b0;
+      flush      <= 1'b0;
+      repeat (6) @(posedge clk);
+      check(flush_first == 8'd1 && flush_last == 8'd2, $sformatf(
+            "sector finished in the pulse clock kept out, %0d..%0d", flush_first, flush_last));
+      check(flushed_events == quiet + 1 && flushed_cycle == flush_cycle + 1,
+            "flush event in the cycle after the pulse once the packet has ended");
+
+      // A presented beat that has not transferred opens the packet
+      ctrl.rearm <= 1'b1;
+      @(posedge clk);
+      ctrl.rearm <= 1'b0;
+      @(posedge clk);
+      push(OP_READ, 48'hB30);
+      push(OP_READ, 48'hB31);
+      gate(0, 10);
+      rd_tvalid <= 1'b1;
+      rd_tready <= 1'b0;
+      rd_tuser  <= 8'd0;
+      @(posedge clk);
+      soft_reset(reported, quiet);
+      check(reported && flush_first == 8'd1 && flush_last == 8'd1, $sformatf(
+            "presented packet left out of the range, %0d..%0d", flush_first, flush_last));
+      check(quiet == -1, "no flush event while a presented packet is closed");
+      stream_packet(8'd0, 2);
+    end
+
+    check(start_checks > 40 && start_errors == 0, $sformatf(
+          "%0d gate rises show their paired descriptor, %0d wrong", start_checks, start_errors));
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "checks failed");
