@@ -232,24 +232,41 @@ entry, which is the layout the RS decoder reads. Flags of symbols m >= n are
 Decision entry write
 --------------------
 
-The decoder writes the sector's info bits into decision entry ``cmd.entry``
-after a pass whose command has ``final_pass = 1`` and also after a pass that
-converged, whatever ``final_pass`` says. The scheduler therefore needs no
-extra command for a sector that leaves because it converged. The entry is
-complete when ``done_o`` is asserted.
+The decoder writes the sector's info bits and its erasure map into decision
+entry ``cmd.entry`` in every pass, because any pass can turn out to be the
+last one. The scheduler therefore needs no extra command for a sector that
+leaves, and the entry is complete when ``done_o`` is asserted.
 
-The write is 528 words of 64 bits, one per clock on consecutive clocks, with
-``entry_index_o`` = w from 0 to 527. Bit b of word w is the hard decision of
-info bit 64w + b, which is bit 64w + b of the codeword. Parity bits are not
-written. The erasure map is not built yet, so ``erase_write_o`` stays low.
+Each write carries one group of 256 bits, which fills RS words 2g and 2g + 1
+of the entry for ``entry_index_o`` = g. Every group is written exactly once
+per pass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group g
+     - Contents of ``entry_word_o``
+     - When
+   * - 0 to 131
+     - bit z is the hard decision of info bit 256g + z, which is bit z of
+       block column g
+     - at the last touch of column g, in schedule order
+   * - 132 to 142
+     - bit j is the erasure flag of RS symbol 256(g - 132) + j
+     - after the pass, in increasing g
+
+Parity bits are not written. The info groups reach the entry with the same
+decisions that enter the syndrome, so a pass that converges leaves exactly the
+codeword whose syndrome was counted.
 
 Interface
 ---------
 
 ``cmd_ready_o`` is high only when the decoder is idle, so commands run one at
-a time. The decoder ignores ``cmd.iteration``. ``done_o`` is a one-clock pulse that ends every accepted command
-exactly once, after the last L_d write and the entry write, if any.
-``result_o`` is valid with ``done_o`` and holds until the next ``done_o``.
+a time. The decoder ignores ``cmd.iteration`` and ``cmd.final_pass``.
+``done_o`` is a one-clock pulse that ends every accepted command exactly once,
+after the last L_d write and the last entry write. ``result_o`` is valid with
+``done_o`` and holds until the next ``done_o``.
 
 .. list-table::
    :header-rows: 1
@@ -264,7 +281,7 @@ exactly once, after the last L_d write and the entry write, if any.
    * - ``write_o``, ``write_column_o``, ``write_message_sum_o``
      - write the new L_d of the same context
    * - ``entry_write_o``, ``entry_o``, ``entry_index_o``, ``entry_word_o``
-     - final info bits into the decision entry
+     - info bits and erasure map into the decision entry, one group a clock
 
 In the large build every access carries R = 256 rows, and the column index is
 the block column c (0 to 137). In the small build R = 128 and the index is
@@ -278,37 +295,32 @@ Timing
 ------
 
 A pass has a fixed length, because it depends only on the code tables and
-never on the data. ``done_o`` is asserted the following number of clocks
-after the clock in which the command is accepted.
+never on the data. The result is known when the syndrome count ends, and the
+map follows. ``done_o`` is asserted the following number of clocks after the
+clock in which the command is accepted.
 
 .. list-table::
    :header-rows: 1
 
    * - Build
      - Circulant reads
-     - No entry write
-     - ``final_pass = 1``
-     - Converged, ``final_pass = 0``
-     - Budget of the specification
+     - Result known
+     - ``done_o``
+     - ``DEC_CLOCKS`` of the specification
    * - Large
      - 414
      - 507
-     - 1,028
-     - 1,037
-     - 520, plus 140 for the entry write
+     - 599
+     - 660
    * - Small
      - 828
      - 990
-     - 1,510
-     - 1,520
-     - 1,040, plus the entry write
+     - 1,082
+     - 1,320
 
-The entry write of a final pass starts as soon as the last decisions are
-stored. After a pass without ``final_pass`` it starts once the syndrome shows
-convergence, which is 9 or 10 clocks later.
-
-Note that the entry write does not fit in 140 clocks. At 64 bits a clock it
-takes 528 clocks. A 256-bit entry port would take 132.
+The info groups leave during the pass, so only the map adds to its length.
+The map takes 92 clocks in both builds: 66 clocks to scan the info columns
+two at a time, 22 to rank the symbol words and a few of pipeline.
 
 A posterior is written back 79 clocks after it is read in the large build
 (148 in the small one). A column whose next touch comes sooner waits for the
@@ -326,7 +338,7 @@ layer's values wait in a layer buffer until its check nodes finish. They are
 then read back in the same order, the new messages are added, and the result
 is rotated back to column order. The posterior goes to the posterior store,
 or at the column's last touch L_d goes to the buffer and the hard decisions
-go to the decision store and the syndrome.
+go to the entry and the syndrome.
 
 .. list-table::
    :header-rows: 1
@@ -346,9 +358,12 @@ go to the decision store and the syndrome.
    * - Layer records
      - 12 words of 256 x 17 bits
      - 52 k
-   * - Decision store
-     - 132 words of 256 bits
-     - 34 k
+   * - Symbol levels of the map
+     - 22 words of 128 x 2 bits
+     - 6 k
+   * - Unsatisfied sets, asperity symbols
+     - flops, 2 x 1,536 and 2,816 bits
+     - 6 k
 
 The posterior store needs one read and one write every clock. It is built
 from two single-port banks, and a 138-bit table records which bank holds each
@@ -359,6 +374,15 @@ the next two layers.
 
 The small build keeps the same datapath of 256 rows and takes two clocks per
 circulant, gathering or splitting the halves at the buffer port.
+
+The stall unit compares and replaces one layer of the stored set a clock
+while the syndrome is counted. The map unit marks a symbol as an asperity
+candidate as soon as the buffer answers a first-touch read with a flag in its
+bits. Once the syndrome is final it scans the info columns two at a time,
+rotating each column's three syndrome rows back to column order, and gathers
+six columns (exactly 128 symbols) into one word of symbol levels. A second
+scan reads the 22 words back, ranks the candidates at the level where the cap
+falls by their position in the word, and writes two words a clock.
 
 Flush
 -----
@@ -375,8 +399,9 @@ The proof core is the same RTL built on the proof code (Z = 8, four block
 columns, two layers). Its harness keeps its own copy of every decision the
 core stores, recomputes the syndrome from the code table, and asserts at every
 ``done_o`` that ``converged`` is set only when that syndrome is zero. It also
-asserts that every entry word equals the copied info bits. The bounded proof
-runs to depth 46, which holds a complete pass from reset with its entry write.
+asserts that every info group written to the entry equals the copied
+decisions of its column. The bounded proof
+runs to depth 46, which holds a complete pass from reset (the cover of ``done_o`` is reached at step 43).
 The stored check messages start from arbitrary values and the buffer answers
 with arbitrary values, so this one pass stands for any pass. The same two
 properties run as concurrent assertions in Verilator on 400 random passes.

@@ -28,18 +28,16 @@ module jh_ldpc
     input  logic                        read_valid_i,
     input  logic      [R-1:0][LS_W-1:0] extrinsic_i,
     input  logic      [R-1:0][LD_W-1:0] message_sum_i,
+    input  logic      [R-1:0]           asperity_i,
     output logic                        write_o,
     output jh_index_t                   write_column_o,
     output logic      [R-1:0][LD_W-1:0] write_message_sum_o,
 
     // Decision entry
-    output logic                   entry_write_o,
-    output jh_entry_t              entry_o,
-    output jh_index_t              entry_index_o,
-    output logic      [DATA_W-1:0] entry_word_o,
-    output logic                   erase_write_o,
-    output jh_index_t              erase_index_o,
-    output logic      [DATA_W-1:0] erase_word_o
+    output logic                       entry_write_o,
+    output jh_entry_t                  entry_o,
+    output jh_index_t                  entry_index_o,
+    output logic      [GROUP_BITS-1:0] entry_word_o
 );
 
   localparam int unsigned STALL_W = 16;
@@ -76,6 +74,7 @@ module jh_ldpc
       .read_valid_i       (read_valid_i),
       .extrinsic_i        (extrinsic_i),
       .message_sum_i      (message_sum_i),
+      .asperity_i         (asperity_i),
       .write_o            (write_o),
       .write_column_o     (write_column_o),
       .write_message_sum_o(write_message_sum_o),
@@ -89,10 +88,5 @@ module jh_ldpc
       .syndrome_o         (syndrome),
       .stalls_o           (stalls)
   );
-
-  // Leave the erasure map idle until it is built
-  assign erase_write_o = 1'b0;
-  assign erase_index_o = '0;
-  assign erase_word_o  = '0;
 
 endmodule

@@ -22,7 +22,7 @@ module jh_ldpc_core
     input  logic           cmd_valid_i,
     output logic           cmd_ready_o,
     /* verilator lint_off UNUSEDSIGNAL */
-    // The iteration number does not change the arithmetic
+    // The iteration number and the final flag do not change the pass
     input  jh_dec_cmd_t    cmd_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic           done_o,
@@ -35,15 +35,16 @@ module jh_ldpc_core
     input  logic                           read_valid_i,
     input  logic      [ROWS-1:0][LS_W-1:0] extrinsic_i,
     input  logic      [ROWS-1:0][LD_W-1:0] message_sum_i,
+    input  logic      [ROWS-1:0]           asperity_i,
     output logic                           write_o,
     output jh_index_t                      write_column_o,
     output logic      [ROWS-1:0][LD_W-1:0] write_message_sum_o,
 
-    // Decision entry
-    output logic                   entry_write_o,
-    output jh_entry_t              entry_o,
-    output jh_index_t              entry_index_o,
-    output logic      [DATA_W-1:0] entry_word_o,
+    // Decision entry, one info column or two map words a clock
+    output logic                       entry_write_o,
+    output jh_entry_t                  entry_o,
+    output jh_index_t                  entry_index_o,
+    output logic      [GROUP_BITS-1:0] entry_word_o,
 
     // Observation
     output logic                      decision_write_o,
@@ -57,6 +58,7 @@ module jh_ldpc_core
 
   // Sizes
   localparam int unsigned DC = code_dc(PROOF);
+  localparam int unsigned KB = code_kb(PROOF);
   localparam int unsigned EDGES = edge_count(PROOF);
   localparam int unsigned HALVES = Z / ROWS;
   localparam int unsigned HALF_W = (HALVES > 1) ? $clog2(HALVES) : 1;
@@ -177,34 +179,38 @@ module jh_ldpc_core
     PASS_RUN,
     PASS_DRAIN,
     PASS_COUNT,
-    PASS_ENTRY,
+    PASS_MAP,
     PASS_FINISH
   } pass_state_e;
 
-  pass_state_e               state_q;
-  jh_ctx_t                   context_q;
-  jh_entry_t                 entry_q;
-  logic                      first_pass_q;
-  logic                      final_pass_q;
-  logic        [        2:0] offset_q;
-  logic        [ EDGE_W-1:0] issue_edge_q;
-  logic        [ HALF_W-1:0] issue_half_q;
-  logic        [     NB-1:0] busy_q;
-  logic        [STALL_W-1:0] stalls_q;
-  logic        [   HALF_W:0] drain_q;
-  edge_t                     issue_info;
-  logic                      issue_ready;
-  logic                      issue;
-  logic                      issue_step;
-  logic                      accept;
-  logic                      drain_event;
-  logic                      count_start;
-  logic                      count_done;
-  logic                      count_converged;
-  logic        [UNSAT_W-1:0] count_unsatisfied;
-  logic                      entry_start;
-  logic                      entry_done;
-  logic                      entry_pending_q;
+  pass_state_e                        state_q;
+  jh_ctx_t                            context_q;
+  jh_entry_t                          entry_q;
+  logic                               first_pass_q;
+  logic             [            2:0] offset_q;
+  logic             [            3:0] stall_limit_q;
+  logic             [RS_PARITY_W-1:0] parity_q;
+  jh_erase_policy_e                   policy_q;
+  logic             [RS_PARITY_W-1:0] cap_q;
+  logic             [     EDGE_W-1:0] issue_edge_q;
+  logic             [     HALF_W-1:0] issue_half_q;
+  logic             [         NB-1:0] busy_q;
+  logic             [    STALL_W-1:0] stalls_q;
+  logic             [       HALF_W:0] drain_q;
+  edge_t                              issue_info;
+  logic                               issue_ready;
+  logic                               issue;
+  logic                               issue_step;
+  logic                               accept;
+  logic                               drain_event;
+  logic                               count_start;
+  logic                               count_done;
+  logic                               count_converged;
+  logic             [    UNSAT_W-1:0] count_unsatisfied;
+  logic                               stall_done;
+  logic                               stall_hit;
+  logic                               map_done;
+  logic                               map_pending_q;
 
   assign issue_info = EDGE[issue_edge_q];
   assign issue_ready = issue_info.first || !busy_q[issue_info.column];
@@ -215,16 +221,19 @@ module jh_ldpc_core
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q      <= PASS_IDLE;
-      context_q    <= '0;
-      entry_q      <= '0;
-      first_pass_q <= 1'b0;
-      final_pass_q <= 1'b0;
-      offset_q     <= '0;
-      issue_edge_q <= '0;
-      issue_half_q <= '0;
-      stalls_q     <= '0;
-      drain_q      <= '0;
+      state_q       <= PASS_IDLE;
+      context_q     <= '0;
+      entry_q       <= '0;
+      first_pass_q  <= 1'b0;
+      offset_q      <= '0;
+      stall_limit_q <= '0;
+      parity_q      <= '0;
+      policy_q      <= ERASE_OFF;
+      cap_q         <= '0;
+      issue_edge_q  <= '0;
+      issue_half_q  <= '0;
+      stalls_q      <= '0;
+      drain_q       <= '0;
     end else if (flush_i) begin
       state_q      <= PASS_IDLE;
       issue_edge_q <= '0;
@@ -234,13 +243,16 @@ module jh_ldpc_core
       unique case (state_q)
         PASS_IDLE: begin
           if (accept) begin
-            context_q    <= cmd_i.llr_context;
-            entry_q      <= cmd_i.entry;
-            first_pass_q <= cmd_i.first;
-            final_pass_q <= cmd_i.final_pass;
-            offset_q     <= psets_i[cmd_i.pset].min_sum_offset;
-            stalls_q     <= '0;
-            state_q      <= PASS_LOAD;
+            context_q     <= cmd_i.llr_context;
+            entry_q       <= cmd_i.entry;
+            first_pass_q  <= cmd_i.first;
+            offset_q      <= psets_i[cmd_i.pset].min_sum_offset;
+            stall_limit_q <= psets_i[cmd_i.pset].stall_iterations;
+            parity_q      <= psets_i[cmd_i.pset].rs_parity;
+            policy_q      <= psets_i[cmd_i.pset].erase_policy;
+            cap_q         <= psets_i[cmd_i.pset].erase_cap;
+            stalls_q      <= '0;
+            state_q       <= PASS_LOAD;
           end
         end
         PASS_LOAD: begin
@@ -275,11 +287,11 @@ module jh_ldpc_core
         end
         PASS_COUNT: begin
           if (count_done) begin
-            state_q <= (final_pass_q || count_converged) ? PASS_ENTRY : PASS_FINISH;
+            state_q <= PASS_MAP;
           end
         end
-        PASS_ENTRY: begin
-          if (!entry_pending_q || entry_done) begin
+        PASS_MAP: begin
+          if (!map_pending_q || map_done) begin
             state_q <= PASS_FINISH;
           end
         end
@@ -294,21 +306,15 @@ module jh_ldpc_core
   end
 
   assign count_start = (state_q == PASS_DRAIN) && (drain_q == (HALF_W + 1)'(HALVES + 1));
-  // Start the entry write of a final pass as soon as the decisions are stored
-  assign entry_start = (state_q == PASS_DRAIN && drain_q == (HALF_W + 1)'(1) && final_pass_q) ||
-      (state_q == PASS_COUNT && count_done && !final_pass_q && count_converged);
 
-  // Remember an entry write in flight, which can end before the count does
-
+  // Remember the map in flight, which the proof core finishes at once
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      entry_pending_q <= 1'b0;
+      map_pending_q <= 1'b0;
     end else if (flush_i) begin
-      entry_pending_q <= 1'b0;
-    end else if (entry_start) begin
-      entry_pending_q <= 1'b1;
-    end else if (entry_done) begin
-      entry_pending_q <= 1'b0;
+      map_pending_q <= 1'b0;
+    end else if (count_start || map_done) begin
+      map_pending_q <= count_start && !map_done;
     end
   end
 
@@ -321,7 +327,7 @@ module jh_ldpc_core
       done_o <= (state_q == PASS_FINISH) && !flush_i;
       if (state_q == PASS_COUNT && count_done) begin
         result_o.converged   <= count_converged;
-        result_o.stalled     <= 1'b0;
+        result_o.stalled     <= stall_hit && !count_converged;
         result_o.unsatisfied <= count_unsatisfied;
       end
     end
@@ -698,26 +704,102 @@ module jh_ldpc_core
       .syndrome_o   (syndrome_o)
   );
 
-  jh_ldpc_decision #(
-      .PROOF(PROOF)
-  ) u_decision (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .flush_i      (flush_i),
-      .write_i      (decision_write_o),
-      .column_i     (decision_column_o),
-      .bits_i       (decision_q),
-      .start_i      (entry_start),
-      .entry_i      (entry_q),
-      .done_o       (entry_done),
-      .entry_write_o(entry_write_o),
-      .entry_o      (entry_o),
-      .entry_index_o(entry_index_o),
-      .entry_word_o (entry_word_o)
+  // Detect a sector whose unsatisfied set stopped changing
+  jh_ldpc_stall #(
+      .LAYERS(MB),
+      .LANES (Z)
+  ) u_stall (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .flush_i   (flush_i),
+      .start_i   (count_start),
+      .context_i (context_q),
+      .first_i   (first_pass_q),
+      .limit_i   (stall_limit_q),
+      .syndrome_i(syndrome_o),
+      .done_o    (stall_done),
+      .stall_o   (stall_hit)
   );
+
+  // Write each info column's decisions at its last touch
+  logic                       info_write_q;
+  logic      [     COL_W-1:0] info_column_q;
+  logic      [GROUP_BITS-1:0] info_word_q;
+  logic                       map_write;
+  jh_index_t                  map_index;
+  logic      [GROUP_BITS-1:0] map_word;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      info_write_q  <= 1'b0;
+      info_column_q <= '0;
+    end else begin
+      info_write_q  <= decision_write_o && int'(decision_column_o) < KB;
+      info_column_q <= decision_column_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (decision_write_o) begin
+      info_word_q <= GROUP_BITS'(decision_q);
+    end
+  end
+
+  if (!PROOF) begin : g_map
+    // Build the erasure map after the syndrome is final
+    jh_ldpc_erase #(
+        .ROWS(ROWS)
+    ) u_erase (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .flush_i          (flush_i),
+        .clear_i          (accept),
+        .read_i           (read_o),
+        .read_column_i    (read_column_o),
+        .read_valid_i     (read_valid_i),
+        .asperity_i       (asperity_i),
+        .parity_i         (parity_q),
+        .policy_i         (policy_q),
+        .cap_i            (cap_q),
+        .start_i          (count_start),
+        .syndrome_i       (syndrome_o),
+        .converged_valid_i(count_done),
+        .converged_i      (count_converged),
+        .write_o          (map_write),
+        .write_index_o    (map_index),
+        .write_word_o     (map_word),
+        .done_o           (map_done)
+    );
+  end else begin : g_no_map
+    // The proof code has no RS symbols
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_map;
+    assign unused_map = ^{asperity_i, parity_q, policy_q, cap_q};
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign map_write  = 1'b0;
+    assign map_index  = '0;
+    assign map_word   = '0;
+    assign map_done   = count_start;
+  end
+
+  assign entry_write_o = (info_write_q || map_write) && !flush_i;
+  assign entry_o       = entry_q;
+  assign entry_index_o = info_write_q ? jh_index_t'(info_column_q) : map_index;
+  assign entry_word_o  = info_write_q ? info_word_q : map_word;
 
   // Handshake, scoreboard and result checks
   logic busy_pass;
+  logic stall_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stall_done_q <= 1'b0;
+    end else if (count_start || flush_i) begin
+      stall_done_q <= 1'b0;
+    end else if (stall_done) begin
+      stall_done_q <= 1'b1;
+    end
+  end
 
   assign busy_pass = state_q != PASS_IDLE;
 
@@ -745,7 +827,9 @@ module jh_ldpc_core
   `JH_ASSERT_NEVER(
       ldpc_fifo_collision, clk_i, rst_ni,
       stage_q[ST_SUBTRACT].valid && fifo_read && stage_q[ST_SUBTRACT].info.layer[0] == fifo_read_info.layer[0])
-  `JH_ASSERT_NEVER(ldpc_entry_done_idle, clk_i, rst_ni, entry_done && !entry_pending_q)
+  `JH_ASSERT_NEVER(ldpc_map_done_idle, clk_i, rst_ni, map_done && !map_pending_q && !count_start)
+  `JH_ASSERT_NEVER(ldpc_entry_overlap, clk_i, rst_ni, info_write_q && map_write)
+  `JH_ASSERT_NEVER(ldpc_stall_late, clk_i, rst_ni, count_done && !stall_done_q)
   `JH_ASSERT_NEVER(ldpc_done_outside_pass, clk_i, rst_ni, done_o && state_q != PASS_IDLE)
   `JH_ASSERT(ldpc_converged_zero, clk_i, rst_ni,
              !(done_o && result_o.converged) || syndrome_o == '0)

@@ -51,7 +51,8 @@ rtl/jh_ldpc_form.sv
 rtl/jh_ldpc_layer.sv
 rtl/jh_ldpc_finish.sv
 rtl/jh_ldpc_synd.sv
-rtl/jh_ldpc_decision.sv
+rtl/jh_ldpc_stall.sv
+rtl/jh_ldpc_erase.sv
 rtl/jh_ldpc_core.sv
 rtl/jh_ldpc.sv
 rtl/jh_rsdec_gf_pkg.sv

@@ -164,10 +164,8 @@ module jh_rdc
   logic                                              dec_entry_write;
   jh_entry_t                                         dec_entry;
   jh_index_t                                         dec_entry_index;
-  logic             [  DATA_W-1:0]                   dec_entry_word;
-  logic                                              dec_erase_write;
-  jh_index_t                                         dec_erase_index;
-  logic             [  DATA_W-1:0]                   dec_erase_word;
+  logic             [4*DATA_W-1:0]                   dec_entry_word;
+  logic             [       R-1:0]                   dec_asperity;
 
   // RS decoder to buffer
   logic                                              rs_read;
@@ -454,6 +452,7 @@ module jh_rdc
       .dec_read_valid_o       (dec_read_valid),
       .dec_extrinsic_o        (dec_extrinsic),
       .dec_message_sum_o      (dec_message_sum),
+      .dec_asperity_o         (dec_asperity),
       .dec_write_i            (dec_write),
       .dec_write_column_i     (dec_write_column),
       .dec_write_message_sum_i(dec_write_message_sum),
@@ -461,9 +460,6 @@ module jh_rdc
       .dec_entry_i            (dec_entry),
       .dec_entry_index_i      (dec_entry_index),
       .dec_entry_word_i       (dec_entry_word),
-      .dec_erase_write_i      (dec_erase_write),
-      .dec_erase_index_i      (dec_erase_index),
-      .dec_erase_word_i       (dec_erase_word),
       .rs_read_i              (rs_read),
       .rs_entry_i             (rs_entry),
       .rs_read_index_i        (rs_read_index),
@@ -523,16 +519,14 @@ module jh_rdc
       .read_valid_i       (dec_read_valid),
       .extrinsic_i        (dec_extrinsic),
       .message_sum_i      (dec_message_sum),
+      .asperity_i         (dec_asperity),
       .write_o            (dec_write),
       .write_column_o     (dec_write_column),
       .write_message_sum_o(dec_write_message_sum),
       .entry_write_o      (dec_entry_write),
       .entry_o            (dec_entry),
       .entry_index_o      (dec_entry_index),
-      .entry_word_o       (dec_entry_word),
-      .erase_write_o      (dec_erase_write),
-      .erase_index_o      (dec_erase_index),
-      .erase_word_o       (dec_erase_word)
+      .entry_word_o       (dec_entry_word)
   );
 
   jh_rsdec #(

@@ -47,22 +47,20 @@ module jh_sbuf
     input  logic      [S-1:0][        LS_W-1:0] siso_write_extrinsic_i,
 
     // Decoder port, codeword order by block column
-    input  logic                             dec_read_i,
-    input  jh_ctx_t                          dec_context_i,
-    input  jh_index_t                        dec_read_column_i,
-    output logic                             dec_read_valid_o,
-    output logic      [     R-1:0][LS_W-1:0] dec_extrinsic_o,
-    output logic      [     R-1:0][LD_W-1:0] dec_message_sum_o,
-    input  logic                             dec_write_i,
-    input  jh_index_t                        dec_write_column_i,
-    input  logic      [     R-1:0][LD_W-1:0] dec_write_message_sum_i,
-    input  logic                             dec_entry_write_i,
-    input  jh_entry_t                        dec_entry_i,
-    input  jh_index_t                        dec_entry_index_i,
-    input  logic      [DATA_W-1:0]           dec_entry_word_i,
-    input  logic                             dec_erase_write_i,
-    input  jh_index_t                        dec_erase_index_i,
-    input  logic      [DATA_W-1:0]           dec_erase_word_i,
+    input  logic                                 dec_read_i,
+    input  jh_ctx_t                              dec_context_i,
+    input  jh_index_t                            dec_read_column_i,
+    output logic                                 dec_read_valid_o,
+    output logic      [         R-1:0][LS_W-1:0] dec_extrinsic_o,
+    output logic      [         R-1:0][LD_W-1:0] dec_message_sum_o,
+    output logic      [         R-1:0]           dec_asperity_o,
+    input  logic                                 dec_write_i,
+    input  jh_index_t                            dec_write_column_i,
+    input  logic      [         R-1:0][LD_W-1:0] dec_write_message_sum_i,
+    input  logic                                 dec_entry_write_i,
+    input  jh_entry_t                            dec_entry_i,
+    input  jh_index_t                            dec_entry_index_i,
+    input  logic      [GROUP_BITS-1:0]           dec_entry_word_i,
 
     // RS decoder port
     input  logic                     rs_read_i,
@@ -104,9 +102,6 @@ module jh_sbuf
       .dec_entry_i      (dec_entry_i),
       .dec_entry_index_i(dec_entry_index_i),
       .dec_entry_word_i (dec_entry_word_i),
-      .dec_erase_write_i(dec_erase_write_i),
-      .dec_erase_index_i(dec_erase_index_i),
-      .dec_erase_word_i (dec_erase_word_i),
       .rs_read_i        (rs_read_i),
       .rs_entry_i       (rs_entry_i),
       .rs_read_index_i  (rs_read_index_i),
@@ -254,6 +249,9 @@ module jh_sbuf
       .corrected_o            (llr_corrected),
       .uncorrectable_o        (llr_uncorrectable)
   );
+
+  // The contexts keep no per-bit asperity flag, so the decoder sees none
+  assign dec_asperity_o = '0;
 
   // Combining merges need the held-slot owner
   assign combine_done_o = 1'b0;

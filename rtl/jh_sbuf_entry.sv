@@ -15,14 +15,11 @@ module jh_sbuf_entry
     input jh_index_t              info_index_i,
     input logic      [DATA_W-1:0] info_word_i,
 
-    // Decoder info bits and erasure flags
-    input logic                   dec_entry_write_i,
-    input jh_entry_t              dec_entry_i,
-    input jh_index_t              dec_entry_index_i,
-    input logic      [DATA_W-1:0] dec_entry_word_i,
-    input logic                   dec_erase_write_i,
-    input jh_index_t              dec_erase_index_i,
-    input logic      [DATA_W-1:0] dec_erase_word_i,
+    // Decoder info bits and erasure flags, one group of two RAM words a clock
+    input logic                       dec_entry_write_i,
+    input jh_entry_t                  dec_entry_i,
+    input jh_index_t                  dec_entry_index_i,
+    input logic      [GROUP_BITS-1:0] dec_entry_word_i,
 
     // RS decoder reads, 2 clocks of latency
     input  logic                     rs_read_i,
@@ -42,86 +39,72 @@ module jh_sbuf_entry
   localparam int unsigned ENTRIES = entries(BUILD);
   localparam int unsigned HALF_W = SECDED_DATA_W + SECDED_CHECK_W;
   localparam int unsigned WORD_W = 2 * HALF_W;
-  localparam int unsigned MAIN_WORDS = 256;
-  localparam int unsigned TAIL_WORDS = 64;
-  localparam int unsigned MAIN_ADDR_W = $clog2(MAIN_WORDS);
-  localparam int unsigned TAIL_ADDR_W = $clog2(TAIL_WORDS);
   localparam int unsigned INFO_WORDS = INFO_BITS / (2 * DATA_W);
   localparam int unsigned ERASE_WORDS = 22;
-  localparam int unsigned ERASE_W = $clog2(ERASE_WORDS + 1);
   localparam int unsigned ENTRY_WORDS = INFO_WORDS + ERASE_WORDS;
-  localparam int unsigned WORD_INDEX_W = $clog2(ENTRY_WORDS);
-  localparam int unsigned WRITERS = 3;
-  localparam int unsigned WRITER_FE = 0;
-  localparam int unsigned WRITER_DEC = 1;
-  localparam int unsigned WRITER_ERASE = 2;
+  localparam int unsigned BANK_WORDS = ENTRY_WORDS / 2;
+  localparam int unsigned BANK_ADDR_W = $clog2(BANK_WORDS);
+  localparam int unsigned INFO_GROUPS = INFO_WORDS / 2;
+  localparam int unsigned ERASE_GROUPS = ERASE_WORDS / 2;
+  localparam int unsigned ERASE_W = $clog2(ERASE_GROUPS);
+  localparam int unsigned GROUP_CODES = GROUP_BITS / DATA_W;
 
-  typedef logic [WORD_INDEX_W-1:0] word_index_t;
+  typedef logic [BANK_ADDR_W-1:0] bank_address_t;
 
-  // Writers pair 64-bit words into one 128-bit RAM word
-  logic        [WRITERS-1:0] write_valid;
-  jh_entry_t                 write_entry  [WRITERS];
-  word_index_t               write_index  [WRITERS];
-  logic        [WRITERS-1:0] write_odd;
-  logic        [ DATA_W-1:0] write_data   [WRITERS];
-  logic        [WRITERS-1:0] even_valid_q;
-  logic        [ DATA_W-1:0] even_data_q  [WRITERS];
-  word_index_t               even_index_q [WRITERS];
-  logic        [WRITERS-1:0] commit;
-  logic        [ WORD_W-1:0] commit_word  [WRITERS];
+  // Encode one 128-bit RAM word
+  function automatic logic [WORD_W-1:0] encode_word(logic [2*DATA_W-1:0] data);
+    return {
+      secded_check(data[DATA_W+:DATA_W]),
+      data[DATA_W+:DATA_W],
+      secded_check(data[0+:DATA_W]),
+      data[0+:DATA_W]
+    };
+  endfunction
 
-  always_comb begin
-    write_valid[WRITER_FE] = info_valid_i && fe_store_i;
-    write_entry[WRITER_FE] = fe_entry_i;
-    write_index[WRITER_FE] = word_index_t'(info_index_i >> 1);
-    write_odd[WRITER_FE] = info_index_i[0];
-    write_data[WRITER_FE] = info_word_i;
+  // Pair the 64-bit Viterbi words into one RAM word
+  logic                   fe_write;
+  logic                   fe_commit;
+  logic                   fe_even_valid_q;
+  logic      [DATA_W-1:0] fe_even_data_q;
+  jh_index_t              fe_even_index_q;
+  logic      [WORD_W-1:0] fe_word;
+  jh_index_t              fe_ram_index;
 
-    write_valid[WRITER_DEC] = dec_entry_write_i;
-    write_entry[WRITER_DEC] = dec_entry_i;
-    write_index[WRITER_DEC] = word_index_t'(dec_entry_index_i >> 1);
-    write_odd[WRITER_DEC] = dec_entry_index_i[0];
-    write_data[WRITER_DEC] = dec_entry_word_i;
-
-    write_valid[WRITER_ERASE] = dec_erase_write_i;
-    write_entry[WRITER_ERASE] = dec_entry_i;
-    write_index[WRITER_ERASE] = word_index_t'(INFO_WORDS) + word_index_t'(dec_erase_index_i >> 1);
-    write_odd[WRITER_ERASE] = dec_erase_index_i[0];
-    write_data[WRITER_ERASE] = dec_erase_word_i;
-
-    for (int unsigned writer = 0; writer < WRITERS; writer++) begin
-      commit[writer] = write_valid[writer] && write_odd[writer];
-      commit_word[writer] = {
-        secded_check(write_data[writer]),
-        write_data[writer],
-        secded_check(even_data_q[writer]),
-        even_data_q[writer]
-      };
-    end
-  end
+  assign fe_write = info_valid_i && fe_store_i;
+  assign fe_commit = fe_write && info_index_i[0];
+  assign fe_ram_index = info_index_i >> 1;
+  assign fe_word = encode_word({info_word_i, fe_even_data_q});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      even_valid_q <= '0;
-      for (int unsigned writer = 0; writer < WRITERS; writer++) begin
-        even_data_q[writer]  <= '0;
-        even_index_q[writer] <= '0;
-      end
-    end else begin
-      for (int unsigned writer = 0; writer < WRITERS; writer++) begin
-        if (write_valid[writer]) begin
-          even_valid_q[writer] <= !write_odd[writer];
-          if (!write_odd[writer]) begin
-            even_data_q[writer]  <= write_data[writer];
-            even_index_q[writer] <= write_index[writer];
-          end
-        end
+      fe_even_valid_q <= 1'b0;
+      fe_even_data_q  <= '0;
+      fe_even_index_q <= '0;
+    end else if (fe_write) begin
+      fe_even_valid_q <= !info_index_i[0];
+      if (!info_index_i[0]) begin
+        fe_even_data_q  <= info_word_i;
+        fe_even_index_q <= info_index_i;
       end
     end
   end
 
-  // Erasure words read as zero until the decoder writes them
-  logic [ERASE_WORDS-1:0] erase_written_q[ENTRIES];
+  // Encode the decoder's group, which fills the same address of both banks
+  logic [1:0][WORD_W-1:0] dec_words;
+
+  always_comb begin
+    for (int unsigned half = 0; half < 2; half++) begin
+      dec_words[half] = encode_word(dec_entry_word_i[half*2*DATA_W+:2*DATA_W]);
+    end
+  end
+
+  // Erasure groups read as zero until the decoder writes them
+  logic [ERASE_GROUPS-1:0] erase_written_q [ENTRIES];
+  logic                    dec_erase_write;
+  logic [     ERASE_W-1:0] dec_erase_group;
+
+  assign dec_erase_write = dec_entry_write_i && dec_entry_index_i >= jh_index_t'(INFO_GROUPS);
+  assign dec_erase_group = ERASE_W'(dec_entry_index_i - jh_index_t'(INFO_GROUPS));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -130,87 +113,78 @@ module jh_sbuf_entry
       end
     end else begin
       for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-        if (write_valid[WRITER_FE] && write_entry[WRITER_FE] == jh_entry_t'(entry) &&
-            info_index_i == '0) begin
+        if (fe_write && fe_entry_i == jh_entry_t'(entry) && info_index_i == '0) begin
           erase_written_q[entry] <= '0;
-        end else if (commit[WRITER_ERASE] && write_entry[WRITER_ERASE] == jh_entry_t'(entry)) begin
-          erase_written_q[entry][ERASE_W'(write_index[WRITER_ERASE]-word_index_t'(INFO_WORDS))]
-              <= 1'b1;
+        end else if (dec_erase_write && dec_entry_i == jh_entry_t'(entry)) begin
+          erase_written_q[entry][dec_erase_group] <= 1'b1;
         end
       end
     end
   end
 
-  // Per-entry RAMs, each used by its one owner
-  logic        [ENTRIES-1:0] main_enable;
-  logic        [ENTRIES-1:0] tail_enable;
-  logic        [ENTRIES-1:0] ram_write;
-  word_index_t               ram_index   [ENTRIES];
-  logic        [ WORD_W-1:0] ram_data    [ENTRIES];
-  logic        [ WORD_W-1:0] main_read   [ENTRIES];
-  logic        [ WORD_W-1:0] tail_read   [ENTRIES];
-  logic        [        2:0] users       [ENTRIES];
-  logic                      rs_in_range;
+  // Two banks per entry by RAM word parity, each used by its one owner
+  logic                             rs_in_range;
+  logic          [ENTRIES-1:0][1:0] bank_enable;
+  logic          [ENTRIES-1:0][1:0] bank_write;
+  bank_address_t                    bank_address[ENTRIES] [2];
+  logic          [ WORD_W-1:0]      bank_data   [ENTRIES] [2];
+  logic          [ WORD_W-1:0]      bank_read   [ENTRIES] [2];
+  logic          [        1:0]      users       [ENTRIES];
 
   assign rs_in_range = (rs_read_index_i < jh_index_t'(ENTRY_WORDS));
 
   always_comb begin
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      logic access;
-      access = 1'b0;
-      ram_write[entry] = 1'b0;
-      ram_index[entry] = '0;
-      ram_data[entry] = '0;
       users[entry] = '0;
-      for (int unsigned writer = 0; writer < WRITERS; writer++) begin
-        if (commit[writer] && write_entry[writer] == jh_entry_t'(entry)) begin
-          access = 1'b1;
-          ram_write[entry] = 1'b1;
-          ram_index[entry] = write_index[writer];
-          ram_data[entry] = commit_word[writer];
-          users[entry] = users[entry] + 1'b1;
+      for (int unsigned bank = 0; bank < 2; bank++) begin
+        bank_enable[entry][bank] = 1'b0;
+        bank_write[entry][bank] = 1'b0;
+        bank_address[entry][bank] = '0;
+        bank_data[entry][bank] = dec_words[bank];
+      end
+      if (dec_entry_write_i && dec_entry_i == jh_entry_t'(entry)) begin
+        users[entry] = users[entry] + 1'b1;
+        for (int unsigned bank = 0; bank < 2; bank++) begin
+          bank_enable[entry][bank]  = 1'b1;
+          bank_write[entry][bank]   = 1'b1;
+          bank_address[entry][bank] = bank_address_t'(dec_entry_index_i);
         end
       end
-      if (rs_read_i && rs_in_range && rs_entry_i == jh_entry_t'(entry)) begin
-        access = 1'b1;
-        ram_index[entry] = word_index_t'(rs_read_index_i);
+      if (fe_commit && fe_entry_i == jh_entry_t'(entry)) begin
         users[entry] = users[entry] + 1'b1;
+        bank_enable[entry][fe_ram_index[0]] = 1'b1;
+        bank_write[entry][fe_ram_index[0]] = 1'b1;
+        bank_address[entry][fe_ram_index[0]] = bank_address_t'(fe_ram_index >> 1);
+        bank_data[entry][fe_ram_index[0]] = fe_word;
       end
-      main_enable[entry] = access && (ram_index[entry] < word_index_t'(MAIN_WORDS));
-      tail_enable[entry] = access && (ram_index[entry] >= word_index_t'(MAIN_WORDS));
+      if (rs_read_i && rs_in_range && rs_entry_i == jh_entry_t'(entry)) begin
+        users[entry] = users[entry] + 1'b1;
+        bank_enable[entry][rs_read_index_i[0]] = 1'b1;
+        bank_address[entry][rs_read_index_i[0]] = bank_address_t'(rs_read_index_i >> 1);
+      end
     end
   end
 
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry
-    jh_ram_sp #(
-        .WORDS(MAIN_WORDS),
-        .WIDTH(WORD_W)
-    ) u_main (
-        .clk_i       (clk_i),
-        .enable_i    (main_enable[entry]),
-        .write_i     (ram_write[entry]),
-        .address_i   (MAIN_ADDR_W'(ram_index[entry])),
-        .write_data_i(ram_data[entry]),
-        .read_data_o (main_read[entry])
-    );
-
-    jh_ram_sp #(
-        .WORDS(TAIL_WORDS),
-        .WIDTH(WORD_W)
-    ) u_tail (
-        .clk_i       (clk_i),
-        .enable_i    (tail_enable[entry]),
-        .write_i     (ram_write[entry]),
-        .address_i   (TAIL_ADDR_W'(ram_index[entry] - word_index_t'(MAIN_WORDS))),
-        .write_data_i(ram_data[entry]),
-        .read_data_o (tail_read[entry])
-    );
+    for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+      jh_ram_sp #(
+          .WORDS(BANK_WORDS),
+          .WIDTH(WORD_W)
+      ) u_ram (
+          .clk_i       (clk_i),
+          .enable_i    (bank_enable[entry][bank]),
+          .write_i     (bank_write[entry][bank]),
+          .address_i   (bank_address[entry][bank]),
+          .write_data_i(bank_data[entry][bank]),
+          .read_data_o (bank_read[entry][bank])
+      );
+    end
   end
 
   // Read stage one, RAM access
   logic      read_q;
   jh_entry_t read_entry_q;
-  logic      read_tail_q;
+  logic      read_bank_q;
   logic      read_erase_q;
   logic      read_blank_q;
   logic      read_range_q;
@@ -219,18 +193,18 @@ module jh_sbuf_entry
     if (!rst_ni) begin
       read_q       <= 1'b0;
       read_entry_q <= '0;
-      read_tail_q  <= 1'b0;
+      read_bank_q  <= 1'b0;
       read_erase_q <= 1'b0;
       read_blank_q <= 1'b0;
       read_range_q <= 1'b0;
     end else begin
       read_q <= rs_read_i;
       read_entry_q <= rs_entry_i;
-      read_tail_q <= (rs_read_index_i >= jh_index_t'(MAIN_WORDS));
+      read_bank_q <= rs_read_index_i[0];
       read_erase_q <= (rs_read_index_i >= jh_index_t'(INFO_WORDS));
       read_range_q <= rs_in_range;
       read_blank_q <= rs_in_range && (rs_read_index_i >= jh_index_t'(INFO_WORDS)) &&
-          !erase_written_q[rs_entry_i][ERASE_W'(rs_read_index_i - jh_index_t'(INFO_WORDS))];
+          !erase_written_q[rs_entry_i][ERASE_W'((rs_read_index_i - jh_index_t'(INFO_WORDS)) >> 1)];
     end
   end
 
@@ -240,7 +214,7 @@ module jh_sbuf_entry
   jh_secded_result_t              high_result;
   logic                           read_live;
 
-  assign stored_word = read_tail_q ? tail_read[read_entry_q] : main_read[read_entry_q];
+  assign stored_word = bank_read[read_entry_q][read_bank_q];
   assign read_live = read_q && read_range_q && !read_blank_q;
   assign low_result = secded_decode(
       stored_word[SECDED_DATA_W-1:0], stored_word[HALF_W-1:SECDED_DATA_W]
@@ -276,15 +250,19 @@ module jh_sbuf_entry
   /* verilator lint_off SYNCASYNCNET */
   // Assertions are disabled by the same asynchronous reset that clears the flops
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_check
-    `JH_ASSERT(OnePortPerEntry_A, clk_i, rst_ni, users[entry] <= 3'd1)
+    `JH_ASSERT(OnePortPerEntry_A, clk_i, rst_ni, users[entry] <= 2'd1)
   end
-  for (genvar writer = 0; writer < WRITERS; writer++) begin : g_pair
-    `JH_ASSERT(
-        EvenBeforeOdd_A, clk_i, rst_ni,
-        commit[writer] |-> even_valid_q[writer] && even_index_q[writer] == write_index[writer])
-  end
+  `JH_ASSERT(EvenBeforeOdd_A, clk_i, rst_ni,
+             fe_commit |-> fe_even_valid_q && (fe_even_index_q >> 1) == fe_ram_index)
+  `JH_ASSERT(DecoderInRange_A, clk_i, rst_ni,
+             dec_entry_write_i |-> dec_entry_index_i < jh_index_t'(INFO_GROUPS + ERASE_GROUPS))
   `JH_ASSERT(ReadInRange_A, clk_i, rst_ni, rs_read_i |-> rs_in_range)
   `JH_ASSERT_KNOWN(ReadValidKnown_A, clk_i, rst_ni, rs_read_valid_o)
   /* verilator lint_on SYNCASYNCNET */
+
+  // Group and code counts follow from the widths
+  if (GROUP_CODES != 4 || 2 * BANK_WORDS != ENTRY_WORDS) begin : g_shape_error
+    $error("decision entry: a decoder group must be four codes and two RAM words");
+  end
 
 endmodule

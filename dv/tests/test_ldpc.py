@@ -1,4 +1,4 @@
-"""Decoder unit tests: bit-exact passes against the team decoder model."""
+"""Decoder unit tests: bit-exact passes, stalls and erasure maps against the decoder model."""
 
 import os
 from pathlib import Path
@@ -13,17 +13,26 @@ import simrun
 
 ROOT = simrun.ROOT
 TB = ROOT / "dv" / "tb" / "ldpc" / "tb_ldpc.sv"
-BUILDS = {"large": (0, 520), "small": (1, 1040)}
-OFFSETS = [1, 2, 0, 3]
-ENTRY_WORDS = 528
+# Build select and DEC_CLOCKS of the specification, the padded pass with its entry write
+BUILDS = {"large": (0, 660), "small": (1, 1320)}
 MAX_PASSES = 7
+MAP_GROUPS = 11
+ASPERITY_FLAG = 0x80
+
+# Offset, stall_iterations, rs_parity, erase_policy and erase_cap of each parameter set
+PSETS = [
+    (1, 3, 40, 3, 38),
+    (2, 2, 17, 1, 60),
+    (0, 0, 100, 2, 70),
+    (3, 1, 0, 3, 5),
+]
 
 
 def rtl_sources():
     sources = [ROOT / "rtl" / name for name in (
         "jh_pkg.sv", "jh_code_main_pkg.sv", "jh_code_proof_pkg.sv", "jh_ldpc_table_pkg.sv",
         "jh_ram_sp.sv", "jh_ldpc_rotate.sv", "jh_ldpc_cnu.sv", "jh_ldpc_msg.sv",
-        "jh_ldpc_post.sv", "jh_ldpc_form.sv", "jh_ldpc_layer.sv", "jh_ldpc_finish.sv", "jh_ldpc_synd.sv", "jh_ldpc_decision.sv", "jh_ldpc_core.sv",
+        "jh_ldpc_post.sv", "jh_ldpc_form.sv", "jh_ldpc_layer.sv", "jh_ldpc_finish.sv", "jh_ldpc_synd.sv", "jh_ldpc_stall.sv", "jh_ldpc_erase.sv", "jh_ldpc_core.sv",
         "jh_ldpc.sv")]
     return [str(path) for path in sources] + [str(TB)]
 
@@ -39,13 +48,18 @@ class Scenario:
     def __init__(self, code):
         self.code = code
         self.images = []
+        self.asperity = []
         self.commands = []
         self.contexts = {}
-        self.entry_words = []
+        self.stall = {}
+        self.entry_groups = []
         self.labels = []
+        self.levels = {}
 
-    def image(self, values):
+    def image(self, values, asperity=None):
         self.images.append(np.asarray(values, dtype=np.int64))
+        flags = np.zeros(self.code.n, dtype=bool) if asperity is None else asperity
+        self.asperity.append(np.asarray(flags, dtype=bool))
         return len(self.images) - 1
 
     def run(self, label, context, image, pset, entry, first, final=False):
@@ -54,32 +68,46 @@ class Scenario:
             self.contexts[context] = (jh_decoder.Context(code), np.zeros(code.n, dtype=np.int64))
         model, message_sum = self.contexts[context]
         result = jh_decoder.decode_pass(code, model, self.images[image], message_sum, first,
-                                        OFFSETS[pset])
+                                        PSETS[pset][0])
         self.contexts[context] = (model, result["message_sum"])
         assert np.array_equal(result["message_sum"], message_sums(code, model)), label
-        writes_entry = bool(final or result["converged"])
-        if writes_entry:
-            bits = result["hard"][:code.k].reshape(ENTRY_WORDS, 64).astype(np.uint64)
-            words = (bits << np.arange(64, dtype=np.uint64)).sum(axis=1, dtype=np.uint64)
-            self.entry_words.extend(int(word) for word in words)
+
+        # Stall count of the context and the erasure map of the pass
+        syndrome = code.syndrome_blocks(result["hard"])
+        assert min(int(syndrome.sum()), 2047) == result["unsatisfied"], label
+        count, stored = self.stall.get(context, (0, None))
+        count = jh_decoder.stall_update(count, stored, syndrome, first)
+        self.stall[context] = (count, syndrome)
+        stalled = jh_decoder.stall(count, result["converged"], PSETS[pset][1])
+        fields = pset_fields(pset)
+        asperity = self.asperity[image][:code.k]
+        flags = jh_decoder.erasure_map(code, syndrome, fields, asperity)
+        levels = jh_decoder.symbol_levels(code, syndrome, fields, asperity)
+        self.levels[label] = [int((levels == value).sum()) for value in (3, 2, 1)]
+        self.levels[label].append(jh_decoder.erasure_cap(fields))
+        self.entry_groups.extend(entry_groups(code, result["hard"], flags))
         self.commands.append({
             "word": context | (first << 1) | (final << 2) | (pset << 3) | (entry << 5)
                     | (image << 8),
             "expected": result["unsatisfied"] | (int(result["converged"]) << 11)
-                        | (int(writes_entry) << 12),
+                        | (1 << 12) | (int(stalled) << 13),
             "sums": result["message_sum"],
         })
         self.labels.append(label)
+        result["stalled"] = stalled
+        result["flags"] = int(flags.sum())
         return result
 
     def flush(self, label, context, image, delay):
         self.contexts.pop(0, None)
         self.contexts.pop(1, None)
+        self.stall.clear()
         self.commands.append({
             "word": context | (1 << 1) | (image << 8) | (1 << 16) | (delay << 17),
             "expected": 0,
             "sums": np.zeros(self.code.n, dtype=np.int64),
         })
+        self.entry_groups.extend([0] * (self.code.kb + MAP_GROUPS))
         self.labels.append(label)
 
     def write(self, folder):
@@ -89,13 +117,38 @@ class Scenario:
             mask = (1 << (4 * digits)) - 1
             return "\n".join(f"{int(value) & mask:0{digits}x}" for value in values) + "\n"
 
+        images = [np.where(flags, ASPERITY_FLAG, 0) | (values & 0x3F)
+                  for values, flags in zip(self.images, self.asperity)]
+        psets = [offset | (stall << 3) | (parity << 7) | (policy << 14) | (cap << 16)
+                 for offset, stall, parity, policy, cap in PSETS]
         (folder / "commands.hex").write_text(lines([c["word"] for c in self.commands], 8))
         (folder / "expected.hex").write_text(lines([c["expected"] for c in self.commands], 8))
-        (folder / "images.hex").write_text(lines(np.concatenate(self.images), 2))
+        (folder / "images.hex").write_text(lines(np.concatenate(images), 2))
         (folder / "sums.hex").write_text(
             lines(np.concatenate([c["sums"] for c in self.commands]), 2))
-        (folder / "entry.hex").write_text(lines(self.entry_words or [0], 16))
+        (folder / "entry.hex").write_text(lines(self.entry_groups, 64))
+        (folder / "psets.hex").write_text(lines(psets, 8))
         return len(self.commands)
+
+
+def pset_fields(pset):
+    """The erasure fields of one parameter set, as the model takes them."""
+    _, _, rs_parity, policy, erase_cap = PSETS[pset]
+    return {"rs_parity": rs_parity, "erase_policy": policy, "erase_cap": erase_cap}
+
+
+def entry_groups(code, hard, flags):
+    """Info columns, then the map in groups of 256 symbols, as 256-bit integers."""
+    groups = []
+    info = np.asarray(hard[:code.k], dtype=np.uint8).reshape(code.kb, code.z)
+    for column in range(code.kb):
+        groups.append(int("".join(str(bit) for bit in info[column][::-1]), 2))
+    padded = np.zeros(MAP_GROUPS * 256, dtype=np.uint8)
+    padded[:len(flags)] = flags
+    for group in range(MAP_GROUPS):
+        bits = padded[group * 256:(group + 1) * 256]
+        groups.append(int("".join(str(bit) for bit in bits[::-1]), 2))
+    return groups
 
 
 def message_sums(code, model):
@@ -129,9 +182,18 @@ def build_scenario(code, alone=False):
     weak = noisy_llrs(rng, weak_word, 350, 10, 28)
     strong = np.where(strong_word == 0, 31, -32)
     noise = rng.integers(-20, 21, code.n)
-    weak_image = scenario.image(weak)
-    strong_image = scenario.image(strong)
-    noise_image = scenario.image(noise)
+
+    # Asperity bursts, one of them over parity columns that the map ignores
+    def burst(*spans):
+        flags = np.zeros(code.n, dtype=bool)
+        for first, length in spans:
+            flags[first:first + length] = True
+        return flags
+
+    weak_flags = burst((1000, 100), (20005, 40))
+    weak_image = scenario.image(weak, weak_flags)
+    strong_image = scenario.image(strong, burst((5000, 300)))
+    noise_image = scenario.image(noise, burst((30001, 1000), (34000, 500)))
     weak_context = 1 if alone else 0
     noise_passes = 0
 
@@ -157,7 +219,7 @@ def build_scenario(code, alone=False):
     targets = np.flatnonzero(result["message_sum"] >= 32)[:40]
     assert targets.size > 0, "no message sum past the SISO range"
     swung[targets] = -20
-    swing_image = scenario.image(swung)
+    swing_image = scenario.image(swung, weak_flags)
 
     weak_done = False
     for number in range(3, MAX_PASSES + 1):
@@ -172,13 +234,38 @@ def build_scenario(code, alone=False):
             break
     assert weak_done, "the weak sector did not converge in the model"
 
+    # A sector whose strong wrong bits pin the unsatisfied set, so it stalls
+    stuck_word = code.encode(rng.integers(0, 2, code.k))
+    stuck = np.where(stuck_word == 0, 31, -31)
+    wrong = rng.choice(code.n, 1000, replace=False)
+    stuck[wrong] = -stuck[wrong]
+    stuck_image = scenario.image(stuck)
+    stalls = []
+    for number in range(1, 5):
+        result = scenario.run(f"stuck {number}", weak_context, stuck_image, 1, 7, number == 1)
+        stalls.append(result["stalled"])
+    assert stalls == [False, False, True, True], f"stuck sector stalls {stalls}"
+
     if not alone:
         # Abandon a pass, then start over on both contexts
         scenario.flush("flushed", 0, strong_image, 150)
         result = scenario.run("strong again", 0, strong_image, 2, 5, True)
         assert result["converged"]
-        result = scenario.run("noise again", 1, noise_image, 3, 6, True, True)
+        result = scenario.run("noise again", 1, noise_image, 2, 6, True, True)
         assert not result["converged"]
+
+        # The cap must fall at each level in some pass, and above every level in another
+        falls = set()
+        for three, two, one, cap in filter(None, scenario.levels.values()):
+            if cap and three >= cap:
+                falls.add(3)
+            elif cap and three + two >= cap:
+                falls.add(2)
+            elif cap and three + two + one >= cap:
+                falls.add(1)
+            elif cap and three + two + one:
+                falls.add(0)
+        assert falls == {0, 1, 2, 3}, f"the cap falls only at levels {sorted(falls)}"
     return scenario
 
 
@@ -208,10 +295,21 @@ def code():
 
 @pytest.mark.parametrize("name", ["large", "small"])
 def test_decoder_passes(code, name):
-    print(f"[ldpc] {name} build: interleaved contexts, first pass, resume, flush", flush=True)
+    print(f"[ldpc] {name} build: interleaved contexts, first pass, resume, flush, stall, map",
+          flush=True)
     together = run_build(name, build_scenario(code), "interleaved")
-    print(f"[ldpc] {name} build: weak sector alone on the other context", flush=True)
+    print(f"[ldpc] {name} build: weak and stuck sectors alone on the other context", flush=True)
     alone = run_build(name, build_scenario(code, alone=True), "alone")
     for label, line in alone.items():
         assert strip_timing(line) == strip_timing(together[label]), label
         print(f"[ldpc] {label}: alone matches interleaved", flush=True)
+
+    # Pass length up to the result, and with the entry write up to done
+    lengths = [line.split() for line in together.values() if "clocks" in line]
+    result = sorted(int(words[words.index("clocks") + 1]) for words in lengths)
+    done = sorted(int(words[words.index("clocks") + 2]) for words in lengths)
+    limit = BUILDS[name][1]
+    print(f"[ldpc] {name} build: pass without the entry write {result[0]} to {result[-1]} "
+          f"clocks, with the info bits and the map {done[0]} to {done[-1]} clocks "
+          f"(DEC_CLOCKS {limit})", flush=True)
+    assert done[-1] < limit

@@ -30,27 +30,27 @@ module jh_ldpc_dec_proof
 
   typedef logic [Z-1:0] block_t;
 
-  jh_pset_t                              psets             [PSETS];
+  jh_pset_t                                  psets             [PSETS];
   // Ports the proof does not look at
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                  cmd_ready;
-  jh_dec_result_t                        result;
-  logic                                  read;
-  jh_ctx_t                               read_context;
-  jh_index_t                             read_column;
-  logic           [       1:0]           read_pipe_q;
-  logic                                  write;
-  jh_index_t                             write_column;
-  logic           [     Z-1:0][LD_W-1:0] write_message_sum;
-  logic                                  entry_write;
-  jh_entry_t                             entry;
-  jh_index_t                             entry_index;
-  logic           [DATA_W-1:0]           entry_word;
-  logic                                  decision_write;
-  logic           [ COL_W-1:0]           decision_column;
-  block_t                                decision_bits;
-  logic           [    MB-1:0][   Z-1:0] core_syndrome;
-  logic           [      15:0]           stalls;
+  logic                                      cmd_ready;
+  jh_dec_result_t                            result;
+  logic                                      read;
+  jh_ctx_t                                   read_context;
+  jh_index_t                                 read_column;
+  logic           [           1:0]           read_pipe_q;
+  logic                                      write;
+  jh_index_t                                 write_column;
+  logic           [         Z-1:0][LD_W-1:0] write_message_sum;
+  logic                                      entry_write;
+  jh_entry_t                                 entry;
+  jh_index_t                                 entry_index;
+  logic           [GROUP_BITS-1:0]           entry_word;
+  logic                                      decision_write;
+  logic           [     COL_W-1:0]           decision_column;
+  block_t                                    decision_bits;
+  logic           [        MB-1:0][   Z-1:0] core_syndrome;
+  logic           [          15:0]           stalls;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
@@ -88,6 +88,7 @@ module jh_ldpc_dec_proof
       .read_valid_i       (read_pipe_q[1]),
       .extrinsic_i        (extrinsic_i),
       .message_sum_i      (message_sum_i),
+      .asperity_i         ('0),
       .write_o            (write),
       .write_column_o     (write_column),
       .write_message_sum_o(write_message_sum),
@@ -123,7 +124,7 @@ module jh_ldpc_dec_proof
   endfunction
 
   logic [MB-1:0][Z-1:0] syndrome;
-  logic [DATA_W-1:0]    info_word;
+  logic                 entry_released;
 
   always_comb begin
     syndrome = '0;
@@ -137,7 +138,8 @@ module jh_ldpc_dec_proof
         end
       end
     end
-    info_word = DATA_W'(released_q[KB-1:0]);
+    entry_released = int'(entry_index) < KB &&
+        entry_word == GROUP_BITS'(released_q[entry_index[COL_W-1:0]]);
   end
 
 `ifdef FORMAL
@@ -154,7 +156,7 @@ module jh_ldpc_dec_proof
     end
     if (started_q && rst_ni) begin
       assert (!(done_o && result.converged) || syndrome == '0);
-      assert (!entry_write || entry_word == info_word);
+      assert (!entry_write || entry_released);
     end
     if (started_q && rst_ni) begin
       cover (done_o && result.converged);
@@ -164,6 +166,6 @@ module jh_ldpc_dec_proof
 `endif
 
   `JH_ASSERT(proof_converged_zero, clk_i, rst_ni, !(done_o && result.converged) || syndrome == '0)
-  `JH_ASSERT(proof_entry_released, clk_i, rst_ni, !entry_write || entry_word == info_word)
+  `JH_ASSERT(proof_entry_released, clk_i, rst_ni, !entry_write || entry_released)
 
 endmodule

@@ -12,11 +12,12 @@ module tb_ldpc;
   localparam int unsigned NB = jh_code_main_pkg::NB;
   localparam int unsigned HALVES = Z / R;
   localparam int unsigned BITS = Z * NB;
-  localparam int unsigned ENTRY_WORDS = INFO_BITS / DATA_W;
-  localparam int unsigned MAX_COMMANDS = 24;
+  localparam int unsigned KB = jh_code_main_pkg::KB;
+  localparam int unsigned ENTRY_GROUPS = KB + 11;
+  localparam int unsigned MAX_COMMANDS = 32;
   localparam int unsigned MAX_IMAGES = 16;
-  localparam int unsigned MAX_ENTRY_PASSES = 16;
   localparam int unsigned WATCHDOG = 400000;
+  localparam int unsigned ASPERITY_BIT = 7;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -25,28 +26,26 @@ module tb_ldpc;
   always #5 clk = ~clk;
 
   // Device under test
-  jh_pset_t                              psets             [PSETS];
-  logic                                  cmd_valid = 1'b0;
-  logic                                  cmd_ready;
-  jh_dec_cmd_t                           cmd = '0;
-  logic                                  done;
-  jh_dec_result_t                        result;
-  logic                                  read;
-  jh_ctx_t                               read_context;
-  jh_index_t                             read_column;
-  logic                                  read_valid;
-  logic           [     R-1:0][LS_W-1:0] extrinsic;
-  logic           [     R-1:0][LD_W-1:0] message_sum;
-  logic                                  write;
-  jh_index_t                             write_column;
-  logic           [     R-1:0][LD_W-1:0] write_message_sum;
-  logic                                  entry_write;
-  jh_entry_t                             entry;
-  jh_index_t                             entry_index;
-  logic           [DATA_W-1:0]           entry_word;
-  logic                                  erase_write;
-  jh_index_t                             erase_index;
-  logic           [DATA_W-1:0]           erase_word;
+  jh_pset_t                                  psets             [PSETS];
+  logic                                      cmd_valid = 1'b0;
+  logic                                      cmd_ready;
+  jh_dec_cmd_t                               cmd = '0;
+  logic                                      done;
+  jh_dec_result_t                            result;
+  logic                                      read;
+  jh_ctx_t                                   read_context;
+  jh_index_t                                 read_column;
+  logic                                      read_valid;
+  logic           [         R-1:0][LS_W-1:0] extrinsic;
+  logic           [         R-1:0][LD_W-1:0] message_sum;
+  logic           [         R-1:0]           asperity;
+  logic                                      write;
+  jh_index_t                                 write_column;
+  logic           [         R-1:0][LD_W-1:0] write_message_sum;
+  logic                                      entry_write;
+  jh_entry_t                                 entry;
+  jh_index_t                                 entry_index;
+  logic           [GROUP_BITS-1:0]           entry_word;
 
   jh_ldpc #(
       .BUILD(BUILD)
@@ -66,40 +65,41 @@ module tb_ldpc;
       .read_valid_i       (read_valid),
       .extrinsic_i        (extrinsic),
       .message_sum_i      (message_sum),
+      .asperity_i         (asperity),
       .write_o            (write),
       .write_column_o     (write_column),
       .write_message_sum_o(write_message_sum),
       .entry_write_o      (entry_write),
       .entry_o            (entry),
       .entry_index_o      (entry_index),
-      .entry_word_o       (entry_word),
-      .erase_write_o      (erase_write),
-      .erase_index_o      (erase_index),
-      .erase_word_o       (erase_word)
+      .entry_word_o       (entry_word)
   );
 
   // Scenario files
-  logic        [31:0] commands            [                  MAX_COMMANDS];
-  logic        [31:0] expected            [                  MAX_COMMANDS];
-  logic        [ 7:0] images              [             MAX_IMAGES * BITS];
-  logic        [ 7:0] expected_sums       [           MAX_COMMANDS * BITS];
-  logic        [63:0] expected_words      [MAX_ENTRY_PASSES * ENTRY_WORDS];
-  int unsigned        command_count;
-  int                 out_file;
+  logic        [          31:0] commands          [               MAX_COMMANDS];
+  logic        [          31:0] expected          [               MAX_COMMANDS];
+  logic        [           7:0] images            [          MAX_IMAGES * BITS];
+  logic        [           7:0] expected_sums     [        MAX_COMMANDS * BITS];
+  logic        [GROUP_BITS-1:0] expected_groups   [MAX_COMMANDS * ENTRY_GROUPS];
+  logic        [          31:0] pset_words        [                      PSETS];
+  int unsigned                  command_count;
+  int                           out_file;
 
   // Buffer model of the decoder port
-  logic        [ 7:0] extrinsic_mem       [                      CONTEXTS] [BITS];
-  logic        [ 7:0] sum_mem             [                      CONTEXTS] [BITS];
-  jh_ctx_t            active_context;
-  logic        [ 1:0] read_pipe;
-  jh_ctx_t            read_context_pipe   [                             2];
-  jh_index_t          read_column_pipe    [                             2];
-  int unsigned        column_writes;
-  int unsigned        entry_writes;
-  int unsigned        entry_errors;
-  int unsigned        entry_expected_base;
-  logic               entry_expected;
-  int unsigned        done_count;
+  logic        [           7:0] extrinsic_mem     [                   CONTEXTS] [BITS];
+  logic        [           7:0] sum_mem           [                   CONTEXTS] [BITS];
+  jh_ctx_t                      active_context;
+  logic        [           1:0] read_pipe;
+  jh_ctx_t                      read_context_pipe [                          2];
+  jh_index_t                    read_column_pipe  [                          2];
+  int unsigned                  column_writes;
+  int unsigned                  entry_writes;
+  int unsigned                  entry_errors;
+  int unsigned                  group_writes      [               ENTRY_GROUPS];
+  logic        [GROUP_BITS-1:0] group_words       [               ENTRY_GROUPS];
+  int unsigned                  last_column_cycle;
+  int unsigned                  last_info_cycle;
+  int unsigned                  done_count;
 
   always_ff @(posedge clk) begin
     read_pipe            <= {read_pipe[0], read};
@@ -116,6 +116,7 @@ module tb_ldpc;
       int unsigned bit_index;
       bit_index = int'(read_column_pipe[1]) * R + row;
       extrinsic[row] = extrinsic_mem[read_context_pipe[1]][bit_index][LS_W-1:0];
+      asperity[row] = extrinsic_mem[read_context_pipe[1]][bit_index][ASPERITY_BIT];
       message_sum[row] = sum_mem[read_context_pipe[1]][bit_index];
     end
   end
@@ -126,12 +127,17 @@ module tb_ldpc;
         sum_mem[active_context][int'(write_column)*R+row] = write_message_sum[row];
       end
       column_writes++;
+      last_column_cycle = cycles;
     end
     if (entry_write) begin
-      if (!entry_expected || entry_index != jh_index_t'(entry_writes) ||
-          entry != cmd.entry ||
-          entry_word != expected_words[entry_expected_base + entry_writes]) begin
+      if (entry != cmd.entry || entry_index >= jh_index_t'(ENTRY_GROUPS)) begin
         entry_errors++;
+      end else begin
+        group_writes[entry_index]++;
+        group_words[entry_index] = entry_word;
+        if (entry_index < jh_index_t'(KB)) begin
+          last_info_cycle = cycles;
+        end
       end
       entry_writes++;
     end
@@ -161,10 +167,6 @@ module tb_ldpc;
       $display("%0d passed, %0d failed", passed, failed + 1);
       $fatal(1, "watchdog");
     end
-    if (erase_write) begin
-      failed++;
-      $display("FAIL: erasure write while the map is not built");
-    end
   end
 
   function automatic logic [31:0] fold(logic [31:0] hash, logic [31:0] value);
@@ -178,8 +180,11 @@ module tb_ldpc;
     int unsigned        image;
     int unsigned        start;
     int unsigned        clocks;
+    int unsigned        result_clocks;
     int unsigned        mismatches;
     int unsigned        stalls;
+    int unsigned        group_errors;
+    int unsigned        map_flags;
     logic        [31:0] sum_hash;
     logic               abort;
     int unsigned        abort_delay;
@@ -201,7 +206,11 @@ module tb_ldpc;
     entry_writes = 0;
     entry_errors = 0;
     done_count = 0;
-    entry_expected = want[12];
+    last_column_cycle = 0;
+    last_info_cycle = 0;
+    for (int unsigned group = 0; group < ENTRY_GROUPS; group++) begin
+      group_writes[group] = 0;
+    end
 
     // Drive on the falling edge to stay clear of the sampling edge
     @(negedge clk);
@@ -223,29 +232,41 @@ module tb_ldpc;
       flush = 1'b1;
       @(negedge clk);
       flush = 1'b0;
-      repeat (600) @(negedge clk);
+      repeat (PASS_BUDGET) @(negedge clk);
       check(done_count == 0, $sformatf("command %0d: no done after flush", number));
       check(cmd_ready, $sformatf("command %0d: idle after flush", number));
+      check(entry_errors == 0, $sformatf("command %0d: stray entry write", number));
       $display("[tb] command %0d flushed after %0d clocks", number, abort_delay);
       $fwrite(out_file, "command %0d flushed\n", number);
       return;
     end
 
-    do @(negedge clk); while (!done);
+    // The result is known when the count ends, the map follows
+    result_clocks = 0;
+    do begin
+      @(negedge clk);
+      if (dut.u_core.count_done) begin
+        result_clocks = cycles - start + 2;
+      end
+    end while (!done);
     clocks = cycles - start;
     stalls = int'(dut.u_core.stalls_o);
     repeat (4) @(negedge clk);
 
     // Compare the pass result and every message sum
-    check(result.converged == want[11] && result.unsatisfied == want[10:0] && !result.stalled,
-          $sformatf(
-          "command %0d: result converged %0d unsatisfied %0d, expected %0d %0d",
-          number,
-          result.converged,
-          result.unsatisfied,
-          want[11],
-          want[10:0]
-          ));
+    check(
+        result.converged == want[11] && result.unsatisfied == want[10:0] &&
+          result.stalled == want[13],
+        $sformatf(
+        "command %0d: converged %0d unsatisfied %0d stalled %0d, expected %0d %0d %0d",
+        number,
+        result.converged,
+        result.unsatisfied,
+        result.stalled,
+        want[11],
+        want[10:0],
+        want[13]
+        ));
     check(done_count == 1, $sformatf("command %0d: %0d done pulses", number, done_count));
     check(column_writes == NB * HALVES, $sformatf(
           "command %0d: %0d column writes", number, column_writes));
@@ -263,23 +284,45 @@ module tb_ldpc;
       sum_hash = fold(sum_hash, 32'(sum_mem[active_context][index]));
     end
     check(mismatches == 0, $sformatf("command %0d: %0d L_d mismatches", number, mismatches));
-    if (want[12]) begin
-      check(entry_writes == ENTRY_WORDS && entry_errors == 0, $sformatf(
-            "command %0d: %0d entry words, %0d wrong", number, entry_writes, entry_errors));
-      entry_expected_base += ENTRY_WORDS;
-    end else begin
-      check(entry_writes == 0, $sformatf("command %0d: unexpected entry write", number));
-      check(clocks <= PASS_BUDGET, $sformatf(
-            "command %0d: pass took %0d clocks, budget %0d", number, clocks, PASS_BUDGET));
+
+    // Every info column and map group exactly once, with its expected bits
+    group_errors = 0;
+    map_flags = 0;
+    for (int unsigned group = 0; group < ENTRY_GROUPS; group++) begin
+      if (group_writes[group] != 1 ||
+          group_words[group] != expected_groups[number*ENTRY_GROUPS+group]) begin
+        if (group_errors < 4) begin
+          $display(
+              "  entry group %0d written %0d times, bits %0s", group, group_writes[group],
+              group_writes[group] == 0 ? "missing" : (group_words[group] == expected_groups[number*ENTRY_GROUPS+group] ? "match" : "differ"));
+        end
+        group_errors++;
+      end
+      if (group >= KB) begin
+        map_flags += $countones(group_words[group]);
+      end
     end
+    check(entry_errors == 0 && group_errors == 0 && entry_writes == ENTRY_GROUPS, $sformatf(
+          "command %0d: %0d entry writes, %0d to the wrong entry, %0d groups wrong",
+          number,
+          entry_writes,
+          entry_errors,
+          group_errors
+          ));
+    check(last_info_cycle <= last_column_cycle + 2, $sformatf(
+          "command %0d: info bits written after the pass", number));
+    check(clocks < PASS_BUDGET, $sformatf(
+          "command %0d: pass took %0d clocks, limit %0d", number, clocks, PASS_BUDGET - 1));
 
     $display(
-        "[tb] command %0d context %0d first %0d final %0d: converged %0d unsatisfied %0d, %0d clocks, %0d stalls, %0d entry words",
-        number, word[0], word[1], word[2], result.converged, result.unsatisfied, clocks, stalls,
-        entry_writes);
-    $fwrite(out_file,
-            "command %0d converged %0d unsatisfied %0d sums %08x entry %0d clocks %0d stalls %0d\n",
-            number, result.converged, result.unsatisfied, sum_hash, entry_writes, clocks, stalls);
+        "[tb] command %0d context %0d first %0d: converged %0d stalled %0d unsatisfied %0d, %0d erasures, result at %0d, done at %0d clocks, %0d stalls",
+        number, word[0], word[1], result.converged, result.stalled, result.unsatisfied, map_flags,
+        result_clocks, clocks, stalls);
+    $fwrite(
+        out_file,
+        "command %0d converged %0d stalled %0d unsatisfied %0d sums %08x erasures %0d clocks %0d %0d stalls %0d\n",
+        number, result.converged, result.stalled, result.unsatisfied, sum_hash, map_flags,
+        result_clocks, clocks, stalls);
   endtask
 
   initial begin
@@ -297,21 +340,22 @@ module tb_ldpc;
     $readmemh({folder, "/expected.hex"}, expected);
     $readmemh({folder, "/images.hex"}, images);
     $readmemh({folder, "/sums.hex"}, expected_sums);
-    $readmemh({folder, "/entry.hex"}, expected_words);
+    $readmemh({folder, "/entry.hex"}, expected_groups);
+    $readmemh({folder, "/psets.hex"}, pset_words);
     if (!$value$plusargs("commands=%d", command_count)) begin
       command_count = 0;
     end
     out_file = $fopen(out_name, "w");
-    entry_expected_base = 0;
 
-    // Give each parameter set its own offset
+    // Give each parameter set its own decoder and erasure fields
     for (int unsigned index = 0; index < PSETS; index++) begin
       psets[index] = '0;
+      psets[index].min_sum_offset = pset_words[index][2:0];
+      psets[index].stall_iterations = pset_words[index][6:3];
+      psets[index].rs_parity = pset_words[index][13:7];
+      psets[index].erase_policy = jh_erase_policy_e'(pset_words[index][15:14]);
+      psets[index].erase_cap = pset_words[index][22:16];
     end
-    psets[0].min_sum_offset = 3'd1;
-    psets[1].min_sum_offset = 3'd2;
-    psets[2].min_sum_offset = 3'd0;
-    psets[3].min_sum_offset = 3'd3;
 
     repeat (5) @(negedge clk);
     rst_n = 1'b1;

@@ -14,9 +14,13 @@ module tb_sbuf
   localparam int unsigned READ_WORDS = 286;
   localparam int unsigned COLUMNS = GROUPS * GROUP_BITS / R;
   localparam int unsigned FLIP_ENTRY = 1;
+  localparam int unsigned GROUP_WORDS = GROUP_BITS / DATA_W;
+  localparam int unsigned INFO_GROUPS = INFO_WORDS / GROUP_WORDS;
+  localparam int unsigned ERASE_GROUPS = ERASE_WORDS / GROUP_WORDS;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic flush = 1'b0;
   always #5 clk = ~clk;
 
   logic fe_store;
@@ -30,16 +34,14 @@ module tb_sbuf
   logic dec_read_valid;
   logic [R-1:0][LS_W-1:0] dec_extrinsic;
   logic [R-1:0][LD_W-1:0] dec_message_sum;
+  logic [R-1:0] dec_asperity;
   logic dec_write;
   jh_index_t dec_write_column;
   logic [R-1:0][LD_W-1:0] dec_write_message_sum;
   logic dec_entry_write;
   jh_entry_t dec_entry;
   jh_index_t dec_entry_index;
-  logic [DATA_W-1:0] dec_entry_word;
-  logic dec_erase_write;
-  jh_index_t dec_erase_index;
-  logic [DATA_W-1:0] dec_erase_word;
+  logic [GROUP_BITS-1:0] dec_entry_word;
   logic rs_read;
   jh_entry_t rs_entry;
   jh_index_t rs_read_index;
@@ -61,7 +63,7 @@ module tb_sbuf
   ) dut (
       .clk_i                  (clk),
       .rst_ni                 (rst_n),
-      .flush_i                (1'b0),
+      .flush_i                (flush),
       .fe_store_i             (fe_store),
       .fe_slot_i              ('0),
       .fe_entry_i             (fe_entry),
@@ -94,6 +96,7 @@ module tb_sbuf
       .dec_read_valid_o       (dec_read_valid),
       .dec_extrinsic_o        (dec_extrinsic),
       .dec_message_sum_o      (dec_message_sum),
+      .dec_asperity_o         (dec_asperity),
       .dec_write_i            (dec_write),
       .dec_write_column_i     (dec_write_column),
       .dec_write_message_sum_i(dec_write_message_sum),
@@ -101,9 +104,6 @@ module tb_sbuf
       .dec_entry_i            (dec_entry),
       .dec_entry_index_i      (dec_entry_index),
       .dec_entry_word_i       (dec_entry_word),
-      .dec_erase_write_i      (dec_erase_write),
-      .dec_erase_index_i      (dec_erase_index),
-      .dec_erase_word_i       (dec_erase_word),
       .rs_read_i              (rs_read),
       .rs_entry_i             (rs_entry),
       .rs_read_index_i        (rs_read_index),
@@ -145,7 +145,6 @@ module tb_sbuf
     fe_store <= 1'b0;
     info_valid <= 1'b0;
     dec_entry_write <= 1'b0;
-    dec_erase_write <= 1'b0;
     rs_read <= 1'b0;
     dec_read <= 1'b0;
     dec_write <= 1'b0;
@@ -174,27 +173,44 @@ module tb_sbuf
     end
   endtask
 
-  // Fill an entry through the decoder port, info then erasure words
+  // Fill an entry through the decoder port, info groups in a shuffled order as
+  // their last touches come, then the map groups
   task automatic fill_from_decoder(input int entry, input bit erasures);
+    int order[INFO_GROUPS];
     dec_entry <= jh_entry_t'(entry);
+    foreach (order[group]) order[group] = group;
+    order.shuffle();
     for (int word = 0; word < int'(INFO_WORDS); word++) begin
       entry_model[entry][word] = {$urandom, $urandom};
+    end
+    foreach (order[position]) begin
       dec_entry_write <= 1'b1;
-      dec_entry_index <= jh_index_t'(word);
-      dec_entry_word  <= entry_model[entry][word];
+      dec_entry_index <= jh_index_t'(order[position]);
+      for (int part = 0; part < int'(GROUP_WORDS); part++) begin
+        dec_entry_word[part*DATA_W+:DATA_W] <= entry_model[entry][order[position]*GROUP_WORDS+part];
+      end
       @(negedge clk);
+      if ($urandom_range(3, 0) == 0) begin
+        dec_entry_write <= 1'b0;
+        @(negedge clk);
+      end
     end
     dec_entry_write <= 1'b0;
     for (int word = 0; word < int'(ERASE_WORDS); word++) begin
       entry_model[entry][INFO_WORDS+word] = erasures ? {$urandom, $urandom} : '0;
+    end
+    for (int group = 0; group < int'(ERASE_GROUPS); group++) begin
       if (erasures) begin
-        dec_erase_write <= 1'b1;
-        dec_erase_index <= jh_index_t'(word);
-        dec_erase_word  <= entry_model[entry][INFO_WORDS+word];
+        dec_entry_write <= 1'b1;
+        dec_entry_index <= jh_index_t'(INFO_GROUPS + group);
+        for (int part = 0; part < int'(GROUP_WORDS); part++) begin
+          dec_entry_word[part*DATA_W+:DATA_W] <=
+              entry_model[entry][INFO_WORDS+group*GROUP_WORDS+part];
+        end
         @(negedge clk);
       end
     end
-    dec_erase_write <= 1'b0;
+    dec_entry_write <= 1'b0;
     @(negedge clk);
   endtask
 
@@ -277,18 +293,21 @@ module tb_sbuf
       logic read_now;
       logic write_now;
       int   column;
-      read_now = issued < int'(COLUMNS) && $urandom_range(2, 0) != 0;
+      read_now  = issued < int'(COLUMNS) && $urandom_range(2, 0) != 0;
       write_now = 1'b0;
-      column = 0;
       if (read_now) begin
         dec_context <= jh_ctx_t'(context_index);
         dec_read_column <= jh_index_t'(issued);
         queue.push_back(issued);
         issued++;
-        // Rewrite a column that has been read already, with the same value
-        if (issued > 3 && $urandom_range(1, 0) == 0) begin
+        // Rewrite a column whose answer is back, with new values that the
+        // next check reads, so a queued write that is lost shows up there
+        column = (issued > 5) ? $urandom_range(issued - 5, 0) : 0;
+        if (issued > 5 && column != erased_column && $urandom_range(1, 0) == 0) begin
           write_now = 1'b1;
-          column = $urandom_range(issued - 2, 0);
+          for (int lane = 0; lane < int'(R * LD_W / 32); lane++) begin
+            llr_model[context_index][column][32*lane+:32] = $urandom;
+          end
           dec_write_column <= jh_index_t'(column);
           dec_write_message_sum <= llr_model[context_index][column];
         end
@@ -342,17 +361,17 @@ module tb_sbuf
     $display("[tb_sbuf] SECDED single errors");
     single_before = singles;
     main_address  = 17;
-    dut.u_entry.g_entry[FLIP_ENTRY].u_main.flip_bit(main_address, 5);
-    dut.u_entry.g_entry[FLIP_ENTRY].u_main.flip_bit(main_address + 1, 64 + 72 + 3);
-    dut.u_entry.g_entry[FLIP_ENTRY].u_tail.flip_bit(2, 70);
+    dut.u_entry.g_entry[FLIP_ENTRY].g_bank[1].u_ram.flip_bit(main_address / 2, 5);
+    dut.u_entry.g_entry[FLIP_ENTRY].g_bank[0].u_ram.flip_bit((main_address + 1) / 2, 64 + 72 + 3);
+    dut.u_entry.g_entry[FLIP_ENTRY].g_bank[0].u_ram.flip_bit(258 / 2, 70);
     read_entry(FLIP_ENTRY, 1'b0, -1);
     check(singles == single_before + 3, $sformatf("single events %0d", singles - single_before));
 
     // A double error fails the sector
     $display("[tb_sbuf] SECDED double errors");
     double_before = doubles;
-    dut.u_entry.g_entry[FLIP_ENTRY].u_main.flip_bit(40, 72 + 10);
-    dut.u_entry.g_entry[FLIP_ENTRY].u_main.flip_bit(40, 72 + 20);
+    dut.u_entry.g_entry[FLIP_ENTRY].g_bank[0].u_ram.flip_bit(40 / 2, 72 + 10);
+    dut.u_entry.g_entry[FLIP_ENTRY].g_bank[0].u_ram.flip_bit(40 / 2, 72 + 20);
     read_entry_partial(FLIP_ENTRY, 40);
     check(doubles == double_before + 1, $sformatf("double events %0d", doubles - double_before));
 
@@ -372,10 +391,65 @@ module tb_sbuf
     dut.u_llr.g_context[0].g_bank[0].u_ld.flip_bit(5, 72 * 4 + 2);
     llr_check(0, 10, 4);
     check(doubles == double_before + 1, "LLR double error counted");
+    llr_write(0, 10);
+
+    // Columns rewritten behind the reads come back with their new values
+    $display("[tb_sbuf] LLR rewrites queued behind reads");
+    llr_check(0, -1, 0);
+    llr_check(1, -1, 0);
+    check(queued_writes > 0, $sformatf("%0d writes queued behind reads", queued_writes));
+
+    // A flush with writes queued leaves the store working
+    $display("[tb_sbuf] LLR flush with writes queued");
+    llr_flush_queued(1);
+    llr_fill(1);
+    llr_check(1, -1, 0);
+    llr_check(0, -1, 0);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "sector buffer checks failed");
     $finish;
+  end
+
+  // Write one column of a context
+  task automatic llr_write(input int context_index, input int column);
+    dec_write <= 1'b1;
+    dec_context <= jh_ctx_t'(context_index);
+    dec_write_column <= jh_index_t'(column);
+    dec_write_message_sum <= llr_model[context_index][column];
+    @(negedge clk);
+    dec_write <= 1'b0;
+    repeat (4) @(negedge clk);
+  endtask
+
+  // Queue writes behind reads of the same bank and flush before they drain
+  task automatic llr_flush_queued(input int context_index);
+    int depth;
+    dec_context <= jh_ctx_t'(context_index);
+    for (int step = 0; step < 3; step++) begin
+      dec_read <= 1'b1;
+      dec_read_column <= jh_index_t'(2 * step);
+      dec_write <= 1'b1;
+      dec_write_column <= jh_index_t'(2 * step + 8);
+      dec_write_message_sum <= '0;
+      @(negedge clk);
+    end
+    depth = int'(dut.u_llr.queue_count_q);
+    check(depth > 0, $sformatf("%0d writes queued at the flush", depth));
+    dec_write <= 1'b0;
+    flush <= 1'b1;
+    @(negedge clk);
+    flush <= 1'b0;
+    dec_read <= 1'b0;
+    check(dut.u_llr.queue_count_q == '0, "queue empty after the flush");
+    repeat (4) @(negedge clk);
+  endtask
+
+  // Count writes that wait behind a read
+  int queued_writes = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dec_write && !dut.u_llr.bypass) queued_writes++;
   end
 
   // Zero data with zero check bits is a valid SECDED word
