@@ -35,10 +35,12 @@ module jh_regs
     input  jh_tag_t              flush_last_i,
     output logic                 irq_o,
 
-    // Held slot and status records for statistics
-    input logic       held_valid_i,
-    input logic       status_valid_i,
-    input jh_status_t status_i
+    // Held slot, status records and formatter results for events and statistics
+    input logic           held_valid_i,
+    input logic           status_valid_i,
+    input jh_status_t     status_i,
+    input logic           fmt_status_valid_i,
+    input jh_fmt_status_t fmt_status_i
 );
 
   `include "jh_assert.svh"
@@ -52,6 +54,10 @@ module jh_regs
   localparam logic [15:0] ID_MAGIC = 16'h4A48;
   localparam logic [7:0] ID_VERSION = 8'h01;
   localparam int unsigned PSET_WORDS = 18;
+
+  // Events taken from the units, the others come from status records, write results and commits
+  localparam logic [EVENTS-1:0] UNIT_EVENTS = EVENTS'((1 << EV_FLUSHED) |
+      (1 << EV_SECDED_SINGLE) | (1 << EV_SECDED_DOUBLE) | (1 << EV_GATE_ERROR));
 
   // Address windows of 32 words
   localparam logic [WINDOW_W-1:0] WINDOW_CONTROL = 5'd0;
@@ -125,6 +131,7 @@ module jh_regs
   logic [EVENTS-1:0] irq_status_d, irq_status_q;
   logic [EVENTS-1:0] irq_enable_d, irq_enable_q;
   logic [EVENTS-1:0] event_set;
+  logic [EVENTS-1:0] result_events;
   logic flush_valid_d, flush_valid_q;
   jh_tag_t flush_first_d, flush_first_q;
   jh_tag_t flush_last_d, flush_last_q;
@@ -284,9 +291,30 @@ module jh_regs
     end
   end
 
+  // Raise one event per transferred status record and per write result
+  always_comb begin
+    result_events = '0;
+    if (status_valid_i) begin
+      result_events[EV_READ_DONE]   = 1'b1;
+      result_events[EV_READ_FAILED] = (status_i.code != SC_OK) && (status_i.code != SC_FLUSHED);
+      result_events[EV_OVERRUN]     = (status_i.code == SC_OVERRUN);
+      result_events[EV_SYNC_MISSED] = (status_i.code == SC_SYNC_MISSED);
+      result_events[EV_ASPERITY]    = status_i.asperity;
+      result_events[EV_FORCED_STOP] = (status_i.exit_reason == EXIT_STOPPED);
+      result_events[EV_STALLED]     = (status_i.exit_reason == EXIT_STALLED);
+      result_events[EV_CORRECTED]   = (status_i.code == SC_OK) && (status_i.rs_errors != '0);
+    end
+    if (fmt_status_valid_i && fmt_status_i.op == OP_WRITE) begin
+      result_events[EV_WRITE_DONE] = (fmt_status_i.code == SC_WRITTEN);
+      result_events[EV_UNDERRUN] = (fmt_status_i.code == SC_UNDERRUN);
+      result_events[EV_WRITE_ERROR] = (fmt_status_i.code == SC_WRITE_ERROR) ||
+          (fmt_status_i.code == SC_ABORTED);
+    end
+  end
+
   // Set and clear interrupt bits
   always_comb begin
-    event_set = events_i;
+    event_set = (events_i & UNIT_EVENTS) | result_events;
     event_set[EV_COMMIT_DONE] = |commit;
 
     irq_status_d = irq_status_q;
@@ -318,11 +346,11 @@ module jh_regs
   // Count events and status record sums
   always_comb begin
     increment = '0;
-    increment[STAT_READS] = COUNTER_W'(events_i[EV_READ_DONE]);
-    increment[STAT_FAILED] = COUNTER_W'(events_i[EV_READ_FAILED]);
-    increment[STAT_OVERRUNS] = COUNTER_W'(events_i[EV_OVERRUN]);
-    increment[STAT_SECDED_SINGLE] = COUNTER_W'(events_i[EV_SECDED_SINGLE]);
-    increment[STAT_SECDED_DOUBLE] = COUNTER_W'(events_i[EV_SECDED_DOUBLE]);
+    increment[STAT_READS] = COUNTER_W'(event_set[EV_READ_DONE]);
+    increment[STAT_FAILED] = COUNTER_W'(event_set[EV_READ_FAILED]);
+    increment[STAT_OVERRUNS] = COUNTER_W'(event_set[EV_OVERRUN]);
+    increment[STAT_SECDED_SINGLE] = COUNTER_W'(event_set[EV_SECDED_SINGLE]);
+    increment[STAT_SECDED_DOUBLE] = COUNTER_W'(event_set[EV_SECDED_DOUBLE]);
     if (status_valid_i) begin
       increment[STAT_CORRECTED]  = COUNTER_W'(status_i.rs_errors);
       increment[STAT_ITERATIONS] = COUNTER_W'(status_i.iterations);
@@ -427,6 +455,6 @@ module jh_regs
 
   // pprot_i carries nothing this block uses
   logic unused;
-  assign unused = ^{pprot_i, status_i};
+  assign unused = ^{pprot_i, status_i, fmt_status_i};
 
 endmodule

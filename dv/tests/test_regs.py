@@ -226,3 +226,15 @@ def test_regs(build):
                           parameters={"BUILD_ID": BUILDS[build]})
     output = simrun.run(binary, plusargs=[f"+table={table}"], timeout=120)
     assert "reset values" in output
+
+
+def test_pset_commit_traffic():
+    """Commits against reads and writes that are queued, in flight and at the RS decoder."""
+    root = simrun.ROOT
+    sources = [str(root / "rtl" / name) for name in (
+        "jh_pkg.sv", "jh_isched_pkg.sv", "jh_sync.sv", "jh_rst_sync.sv", "jh_regs_pset.sv",
+        "jh_regs.sv", "jh_recov.sv", "jh_isched.sv")]
+    sources.append(str(root / "dv" / "tb" / "regs" / "tb_pset_traffic.sv"))
+    binary = simrun.build("pset_traffic", "tb_pset_traffic", sources)
+    output = simrun.run(binary, timeout=600)
+    assert "kept one set from start to result" in output

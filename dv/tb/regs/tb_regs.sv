@@ -46,6 +46,8 @@ module tb_regs
   localparam int unsigned IRQ_COMMIT_DONE = 15;
   localparam int unsigned IRQ_FLUSHED = 8;
   localparam int unsigned IRQ_GATE_ERROR = 11;
+  localparam logic [EVENTS-1:0] UNIT_EVENTS = EVENTS'((1 << EV_FLUSHED) |
+      (1 << EV_SECDED_SINGLE) | (1 << EV_SECDED_DOUBLE) | (1 << EV_GATE_ERROR));
 
   logic                             clk;
   logic                             rst_n_raw;
@@ -71,6 +73,8 @@ module tb_regs
   logic                             held_valid;
   logic                             status_valid;
   jh_status_t                       status;
+  logic                             fmt_status_valid;
+  jh_fmt_status_t                   fmt_status;
 
   // Expected map from the table file
   int unsigned                      reg_offset        [          $];
@@ -124,7 +128,9 @@ module tb_regs
       .irq_o              (irq),
       .held_valid_i       (held_valid),
       .status_valid_i     (status_valid),
-      .status_i           (status)
+      .status_i           (status),
+      .fmt_status_valid_i (fmt_status_valid),
+      .fmt_status_i       (fmt_status)
   );
 
   initial begin
@@ -333,17 +339,6 @@ module tb_regs
     events = '0;
   endtask
 
-  task automatic pulse_status(input logic [5:0] errors, input logic [ITER_W-1:0] iterations);
-    @(negedge clk);
-    status_valid      = 1'b1;
-    status            = '0;
-    status.rs_errors  = errors;
-    status.iterations = iterations;
-    status.tag        = 8'($urandom);
-    @(negedge clk);
-    status_valid = 1'b0;
-  endtask
-
   task automatic hardware_reset();
     @(negedge clk);
     rst_n_raw = 1'b0;
@@ -521,120 +516,348 @@ module tb_regs
     $display("[test] commit races with a shadow write and a new request");
   endtask
 
-  // Interrupt status, enables and irq_o
+  // Events each source raises, from the event table of the specification
+  function automatic logic [EVENTS-1:0] record_events(jh_status_t record);
+    logic [EVENTS-1:0] raised;
+    raised                 = '0;
+    raised[EV_READ_DONE]   = 1'b1;
+    raised[EV_READ_FAILED] = (record.code != SC_OK) && (record.code != SC_FLUSHED);
+    raised[EV_OVERRUN]     = (record.code == SC_OVERRUN);
+    raised[EV_SYNC_MISSED] = (record.code == SC_SYNC_MISSED);
+    raised[EV_ASPERITY]    = record.asperity;
+    raised[EV_FORCED_STOP] = (record.exit_reason == EXIT_STOPPED);
+    raised[EV_STALLED]     = (record.exit_reason == EXIT_STALLED);
+    raised[EV_CORRECTED]   = (record.code == SC_OK) && (record.rs_errors != '0);
+    return raised;
+  endfunction
+
+  function automatic logic [EVENTS-1:0] result_events(jh_fmt_status_t result);
+    logic [EVENTS-1:0] raised;
+    raised = '0;
+    if (result.op == OP_WRITE) begin
+      raised[EV_WRITE_DONE]  = (result.code == SC_WRITTEN);
+      raised[EV_UNDERRUN]    = (result.code == SC_UNDERRUN);
+      raised[EV_WRITE_ERROR] = (result.code == SC_WRITE_ERROR) || (result.code == SC_ABORTED);
+    end
+    return raised;
+  endfunction
+
+  // The source that raises event bit_index, as a record, a write result, a unit pulse or a commit
+  jh_status_t     source_record;
+  jh_fmt_status_t source_result;
+
+  task automatic prepare_source(input int bit_index);
+    source_record = '0;
+    source_record.tag = 8'($urandom);
+    source_record.lba = {16'h0, $urandom};
+    source_result = '0;
+    source_result.tag = 8'($urandom);
+    source_result.op = OP_WRITE;
+    case (bit_index)
+      EV_READ_DONE: source_record.code = SC_OK;
+      EV_READ_FAILED: source_record.code = SC_FAILED;
+      EV_OVERRUN: source_record.code = SC_OVERRUN;
+      EV_SYNC_MISSED: source_record.code = SC_SYNC_MISSED;
+      EV_ASPERITY: source_record.asperity = 1'b1;
+      EV_WRITE_DONE: source_result.code = SC_WRITTEN;
+      EV_UNDERRUN: source_result.code = SC_UNDERRUN;
+      EV_WRITE_ERROR:
+      source_result.code = ($urandom_range(1, 0) == 0) ? SC_ABORTED : SC_WRITE_ERROR;
+      EV_FORCED_STOP: source_record.exit_reason = EXIT_STOPPED;
+      EV_STALLED: source_record.exit_reason = EXIT_STALLED;
+      EV_CORRECTED: source_record.rs_errors = 6'd9;
+      EV_COMMIT_DONE: begin
+        pset_busy = 4'b1000;
+        apb_write(COMMIT, 32'h8);
+      end
+      default: ;
+    endcase
+  endtask
+
+  function automatic logic [EVENTS-1:0] source_events(input int bit_index);
+    case (bit_index)
+      EV_READ_DONE, EV_READ_FAILED, EV_OVERRUN, EV_SYNC_MISSED, EV_ASPERITY, EV_FORCED_STOP,
+          EV_STALLED, EV_CORRECTED:
+      return record_events(source_record);
+      EV_WRITE_DONE, EV_UNDERRUN, EV_WRITE_ERROR: return result_events(source_result);
+      default: return EVENTS'(1 << bit_index);
+    endcase
+  endfunction
+
+  task automatic drive_source(input int bit_index, input bit on);
+    case (bit_index)
+      EV_READ_DONE, EV_READ_FAILED, EV_OVERRUN, EV_SYNC_MISSED, EV_ASPERITY, EV_FORCED_STOP,
+          EV_STALLED, EV_CORRECTED: begin
+        status_valid = on;
+        status = source_record;
+      end
+      EV_WRITE_DONE, EV_UNDERRUN, EV_WRITE_ERROR: begin
+        fmt_status_valid = on;
+        fmt_status = source_result;
+      end
+      EV_COMMIT_DONE: pset_busy = on ? 4'b0000 : 4'b1000;
+      default: events = on ? EVENTS'(1 << bit_index) : '0;
+    endcase
+  endtask
+
+  // Start an APB write and stop in its access phase
+  task automatic begin_access_write(input logic [11:0] address, input logic [31:0] data,
+                                    input logic [3:0] strobe = 4'hF);
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = address;
+    pwdata  = data;
+    pstrb   = strobe;
+    @(negedge clk);
+    penable = 1'b1;
+  endtask
+
+  task automatic end_access();
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    pstrb   = 4'h0;
+  endtask
+
+  // Interrupt status, enables and irq_o, each event from its own source
   task automatic test_interrupts();
     logic [31:0] data;
+    logic [EVENTS-1:0] raised;
     apb_write(IRQ_STATUS, 32'hFFFF);
     apb_write(IRQ_ENABLE, 32'h0);
     expect_read(IRQ_STATUS, 32'h0, "interrupts cleared");
-    for (int bit_index = 0; bit_index < EVENTS - 1; bit_index++) begin
-      pulse_events(EVENTS'(1 << bit_index));
-      expect_read(IRQ_STATUS, 32'(1 << bit_index), $sformatf("event %0d sets its bit", bit_index));
+    for (int bit_index = 0; bit_index < EVENTS; bit_index++) begin
+      // The source sets its bit, and the enable masks it from irq_o
+      prepare_source(bit_index);
+      @(negedge clk);
+      drive_source(bit_index, 1'b1);
+      raised = source_events(bit_index);
+      @(negedge clk);
+      drive_source(bit_index, 1'b0);
+      pset_busy = '0;
+      check(raised[bit_index], $sformatf("event %0d source raises it", bit_index));
+      expect_read(IRQ_STATUS, 32'(raised), $sformatf("event %0d sets its bits", bit_index));
       check(irq === 1'b0, $sformatf("event %0d masked", bit_index));
       apb_write(IRQ_ENABLE, 32'(1 << bit_index));
       @(negedge clk);
       check(irq === 1'b1, $sformatf("event %0d enabled raises irq", bit_index));
+      apb_write(IRQ_ENABLE, 32'(~(1 << bit_index)) & 32'hFFFF);
+      @(negedge clk);
+      check(irq === |(raised & ~EVENTS'(1 << bit_index)), $sformatf(
+            "event %0d disabled leaves irq to the others", bit_index));
+      apb_write(IRQ_ENABLE, 32'(1 << bit_index));
+
+      // A write of one clears only its bit
       apb_write(IRQ_STATUS, 32'(1 << bit_index));
       @(negedge clk);
       check(irq === 1'b0, $sformatf("event %0d cleared drops irq", bit_index));
-      expect_read(IRQ_STATUS, 32'h0, $sformatf("event %0d W1C", bit_index));
+      expect_read(IRQ_STATUS, 32'(raised & ~EVENTS'(1 << bit_index)), $sformatf(
+                  "event %0d W1C clears its bit alone", bit_index));
+      apb_write(IRQ_STATUS, 32'hFFFF);
+
+      // A new event in the clock of the clear wins
+      prepare_source(bit_index);
+      apb_write(IRQ_STATUS, 32'hFFFF);
+      begin_access_write(IRQ_STATUS, 32'(1 << bit_index));
+      drive_source(bit_index, 1'b1);
+      end_access();
+      drive_source(bit_index, 1'b0);
+      pset_busy = '0;
+      apb_read(IRQ_STATUS, data);
+      check(data[bit_index] === 1'b1, $sformatf("event %0d and W1C together leave it set", bit_index
+            ));
+      check(irq === 1'b1, $sformatf("event %0d raised with its clear still drives irq", bit_index));
+      apb_write(IRQ_STATUS, 32'hFFFF);
+      apb_write(IRQ_ENABLE, 32'h0);
+
       // Re-arm after the gate error
       if (bit_index == IRQ_GATE_ERROR) begin
         apb_write(CTRL, CTRL_REARM);
       end
     end
 
-    // Bit 15 belongs to the commit logic
-    pulse_events(EVENTS'(1 << IRQ_COMMIT_DONE));
-    expect_read(IRQ_STATUS, 32'h0, "event input 15 ignored");
+    // Unit pulses of record, result and commit events are not a second source
+    pulse_events(~UNIT_EVENTS);
+    expect_read(IRQ_STATUS, 32'h0, "unit pulses of per-record events ignored");
 
-    // Event wins over a clear in the same clock
-    pulse_events(16'h0001);
+    // A read result to the formatter raises no write event
     @(negedge clk);
-    psel    = 1'b1;
-    penable = 1'b0;
-    pwrite  = 1'b1;
-    paddr   = IRQ_STATUS;
-    pwdata  = 32'h1;
-    pstrb   = 4'hF;
+    fmt_status_valid = 1'b1;
+    fmt_status = '{tag: 8'd3, op: OP_READ, code: SC_ABORTED, held: 1'b0};
     @(negedge clk);
-    penable = 1'b1;
-    events  = 16'h0001;
-    @(negedge clk);
-    psel    = 1'b0;
-    penable = 1'b0;
-    pwrite  = 1'b0;
-    events  = '0;
-    expect_read(IRQ_STATUS, 32'h1, "event and W1C together leave the bit set");
+    fmt_status_valid = 1'b0;
+    expect_read(IRQ_STATUS, 32'h0, "read results raise no write event");
 
     // Strobes guard the enable bytes
     apb_write(IRQ_ENABLE, 32'h0000_A5A5);
     apb_write(IRQ_ENABLE, 32'h0000_3C3C, 4'b0010);
     expect_read(IRQ_ENABLE, 32'h0000_3CA5, "IRQ_ENABLE byte strobes");
-    apb_write(IRQ_STATUS, 32'h0000_0001, 4'b0010);
+    pulse_events(16'h0100);
+    apb_write(IRQ_STATUS, 32'h0000_0100, 4'b0001);
     apb_read(IRQ_STATUS, data);
-    check(data[0] === 1'b1, "W1C needs its byte strobe");
+    check(data[8] === 1'b1, "W1C needs its byte strobe");
     apb_write(IRQ_STATUS, 32'hFFFF);
     apb_write(IRQ_ENABLE, 32'h0);
-    $display("[test] interrupt bits, enables, W1C and irq_o");
+    $display("[test] %0d events from their sources: set, masked, W1C, and kept against a clear",
+             EVENTS);
   endtask
 
-  // Statistics counters
+  // A random status record
+  function automatic jh_status_t random_record();
+    jh_status_t record;
+    jh_code_e codes[7] = '{
+        SC_OK,
+        SC_FAILED,
+        SC_OVERRUN,
+        SC_SYNC_MISSED,
+        SC_ABORTED,
+        SC_FLUSHED,
+        SC_MEM_ERROR
+    };
+    record = '0;
+    record.tag = 8'($urandom);
+    record.code = codes[$urandom_range(6, 0)];
+    record.exit_reason = jh_exit_e'($urandom_range(3, 0));
+    record.asperity = 1'($urandom);
+    record.iterations = ITER_W'($urandom);
+    record.rs_errors = 6'($urandom);
+    record.rs_erasures = RS_PARITY_W'($urandom);
+    return record;
+  endfunction
+
+  // Counter increments that a record and a unit pulse give, from the register table
+  function automatic void add_increments(inout longint unsigned expected[7], input bit record_valid,
+                                         input jh_status_t record, input logic [EVENTS-1:0] unit);
+    if (record_valid) begin
+      expected[0] += 1;
+      expected[1] += (record.code != SC_OK && record.code != SC_FLUSHED);
+      expected[2] += record.rs_errors;
+      expected[3] += (record.code == SC_OVERRUN);
+      expected[6] += record.iterations;
+    end
+    expected[4] += unit[EV_SECDED_SINGLE];
+    expected[5] += unit[EV_SECDED_DOUBLE];
+  endfunction
+
+  task automatic read_counters(input longint unsigned expected[7], input string what);
+    for (int index = 0; index < 7; index++) begin
+      longint unsigned want;
+      want = (expected[index] > 64'hFFFF_FFFF) ? 64'hFFFF_FFFF : expected[index];
+      expect_read(STAT_BASE + 12'(4 * index), 32'(want), $sformatf("%s: counter %0d", what, index));
+    end
+  endtask
+
+  // Statistics counters, every one against the events it defines
   task automatic test_counters();
-    int unsigned expected[7];
-    int unsigned count;
-    logic [5:0] errors;
-    logic [ITER_W-1:0] iterations;
+    longint unsigned expected[7];
+    logic [EVENTS-1:0] irq_expected;
+    int records;
     for (int index = 0; index < 7; index++) begin
       apb_write(STAT_BASE + 12'(4 * index), 32'h0);
       expected[index] = 0;
     end
-    for (int round = 0; round < 40; round++) begin
-      logic [EVENTS-1:0] mask;
-      mask = EVENTS'($urandom) & 16'b0000_0110_0000_0111;
-      pulse_events(mask);
-      expected[0] += mask[EV_READ_DONE];
-      expected[1] += mask[EV_READ_FAILED];
-      expected[3] += mask[EV_OVERRUN];
-      expected[4] += mask[EV_SECDED_SINGLE];
-      expected[5] += mask[EV_SECDED_DOUBLE];
-      errors     = 6'($urandom);
-      iterations = ITER_W'($urandom);
-      pulse_status(errors, iterations);
-      expected[2] += errors;
-      expected[6] += iterations;
+    apb_write(IRQ_STATUS, 32'hFFFF);
+    irq_expected = '0;
+    records = 0;
+
+    // Random records, results and unit pulses, sometimes in one clock
+    for (int round = 0; round < 400; round++) begin
+      bit record_valid;
+      jh_status_t record;
+      logic [EVENTS-1:0] unit;
+      jh_fmt_status_t result;
+      record_valid = ($urandom_range(2, 0) != 0);
+      record = random_record();
+      unit = EVENTS'($urandom) & ~EVENTS'(1 << EV_GATE_ERROR) & ~EVENTS'(1 << EV_FLUSHED);
+      result = '{
+          tag: 8'($urandom),
+          op: jh_op_e'($urandom_range(1, 0)),
+          code: jh_code_e'($urandom_range(10, 0)),
+          held: 1'b0
+      };
+      @(negedge clk);
+      status_valid = record_valid;
+      status = record;
+      events = unit;
+      fmt_status_valid = 1'b1;
+      fmt_status = result;
+      @(negedge clk);
+      status_valid = 1'b0;
+      events = '0;
+      fmt_status_valid = 1'b0;
+      add_increments(expected, record_valid, record, unit);
+      records += record_valid;
+      if (record_valid) irq_expected |= record_events(record);
+      irq_expected |= result_events(result) | (unit & UNIT_EVENTS);
     end
+    read_counters(expected, "400 rounds");
+    expect_read(IRQ_STATUS, 32'(irq_expected), "events of 400 rounds");
+    apb_write(IRQ_STATUS, 32'hFFFF);
+
+    // A clear with an increment in the same clock keeps the increment alone
     for (int index = 0; index < 7; index++) begin
-      expect_read(STAT_BASE + 12'(4 * index), expected[index], $sformatf("counter %0d", index));
+      jh_status_t record;
+      record = '0;
+      record.code = SC_OVERRUN;
+      record.rs_errors = 6'd7;
+      record.iterations = 4'd5;
+      begin_access_write(STAT_BASE + 12'(4 * index), 32'h0, 4'h1);
+      status_valid = 1'b1;
+      status = record;
+      events = EVENTS'((1 << EV_SECDED_SINGLE) | (1 << EV_SECDED_DOUBLE));
+      end_access();
+      status_valid = 1'b0;
+      events = '0;
+      expected[index] = 0;
+      add_increments(expected, 1'b1, record,
+                     EVENTS'((1 << EV_SECDED_SINGLE) | (1 << EV_SECDED_DOUBLE)));
+      read_counters(expected, $sformatf("clear of counter %0d with an increment", index));
     end
 
-    // Clear and increment in the same clock
-    @(negedge clk);
-    psel    = 1'b1;
-    penable = 1'b0;
-    pwrite  = 1'b1;
-    paddr   = STAT_BASE;
-    pwdata  = 32'h0;
-    pstrb   = 4'h1;
-    @(negedge clk);
-    penable = 1'b1;
-    events  = 16'h0001;
-    @(negedge clk);
-    psel    = 1'b0;
-    penable = 1'b0;
-    pwrite  = 1'b0;
-    events  = '0;
-    expect_read(STAT_BASE, 32'h1, "clear keeps the same clock's increment");
-    apb_write(STAT_BASE + 12'h8, 32'h0);
-    expect_read(STAT_BASE + 12'h8, 32'h0, "write clears a counter");
+    // A write without strobes keeps a counter
     apb_write(STAT_BASE + 12'h18, 32'h0, 4'h0);
-    expect_read(STAT_BASE + 12'h18, expected[6], "write without strobes keeps a counter");
-    count = 0;
+    read_counters(expected, "write without strobes");
+
+    // Every counter saturates and then clears
+    for (int index = 0; index < 7; index++) begin
+      jh_status_t record;
+      logic [6:0][31:0] preload;
+      @(negedge clk);
+      preload = dut.counter_q;
+      preload[index] = 32'hFFFF_FFF0;
+      force dut.counter_q = preload;
+      #1ns;
+      release dut.counter_q;
+      expected[index] = 64'hFFFF_FFF0;
+      for (int step = 0; step < 20; step++) begin
+        record = '0;
+        record.code = SC_OVERRUN;
+        record.rs_errors = 6'd63;
+        record.iterations = 4'd15;
+        @(negedge clk);
+        status_valid = 1'b1;
+        status = record;
+        events = EVENTS'((1 << EV_SECDED_SINGLE) | (1 << EV_SECDED_DOUBLE));
+        @(negedge clk);
+        status_valid = 1'b0;
+        events = '0;
+        add_increments(expected, 1'b1, record,
+                       EVENTS'((1 << EV_SECDED_SINGLE) | (1 << EV_SECDED_DOUBLE)));
+      end
+      expect_read(STAT_BASE + 12'(4 * index), 32'hFFFF_FFFF, $sformatf(
+                  "counter %0d saturates", index));
+      apb_write(STAT_BASE + 12'(4 * index), 32'h0);
+      expected[index] = 0;
+      expect_read(STAT_BASE + 12'(4 * index), 32'h0, $sformatf("counter %0d clears", index));
+    end
     for (int index = 0; index < 7; index++) begin
       apb_write(STAT_BASE + 12'(4 * index), 32'h0);
-      count++;
     end
-    $display("[test] counters over 40 rounds of events and status records, %0d cleared", count);
+    apb_write(IRQ_STATUS, 32'hFFFF);
+    $display("[test] 7 counters over %0d records, clear races and saturation", records);
   endtask
 
   // Control pulses, arming and flushing
@@ -852,6 +1075,8 @@ module tb_regs
     held_valid        = 1'b0;
     status_valid      = 1'b0;
     status            = '0;
+    fmt_status_valid  = 1'b0;
+    fmt_status        = '0;
     if (!$value$plusargs("table=%s", path)) begin
       $display("FAIL no +table= given");
       $display("%0d passed, %0d failed", passed, failed + 1);
