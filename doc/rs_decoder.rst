@@ -4,7 +4,10 @@ Reed-Solomon decoder and read stream
 jh_rsdec takes released sectors in tag order, reads each sector's decision
 entry once, corrects it with the Reed-Solomon code over GF(2^12), removes the
 modulation masks, checks the CRC and sends 512 data beats and one status
-record per sector.
+record per sector. The Chien search and the Forney values of a sector run
+alongside its own stream, so a sector with errors leaves almost as soon as a
+clean one, and the next sector is read and decoded while the current one
+streams.
 
 Entry read port
 ---------------
@@ -32,40 +35,58 @@ two result buses carries the answer.
 RS symbol 0 is the first symbol of the codeword (the highest-degree
 coefficient, info bits 0 to 11). The bus that the table does not name is
 ignored for that index, and flags of symbols at or past the codeword length
-2,747 + 2t are ignored. ``rs_read_error_i`` is sampled with
+n = 2,747 + 2t are ignored. ``rs_read_error_i`` is sampled with
 ``rs_read_valid_i`` on every read and reports an uncorrectable SECDED error in
 the words that were read.
 
-For a sector with 2t parity symbols the decoder reads info words 0 to
-W-1, where W = ceil(3C/2) and C = ceil((2,747 + 2t)/16). It reads erasure words
-264 to 264 + ceil((2,747 + 2t)/128) - 1 only when the sector may use erasures
-(see below), and it stops reading them once the flag count passes the cap. The
-two kinds of read are interleaved, so the buffer must not assume any order
-between them. Info bits past the end of the codeword are ignored.
+For a sector with 2t parity symbols the decoder reads info words 0 to W-1,
+where W = ceil(12n/128). It reads erasure words 264 to 264 + ceil(n/128) - 1
+only when the sector may use erasures (see below), and it stops reading them
+once the flag count passes the cap. The two kinds of read are interleaved, so
+the buffer must not assume any order between them. Info bits past the end of
+the codeword are ignored.
+
+The decoder takes ``rs_parity`` of the sector's parameter set with bit 0
+cleared and capped at 64.
 
 Decoding procedure
 ------------------
 
-A sector passes through three steps, and each step holds a different sector,
-so the next sector is read and decoded while the current one streams.
+A sector passes through four steps. Each step holds one sector at a time, and
+the stream holds up to two.
 
-1. Read. The entry words are read at one per clock. Every three words are cut
-   into two chunks of 16 symbols, which feed the 2t syndromes, and the words are
-   copied into one of three banks of the codeword buffer. The syndromes are
-   computed over a whole number of chunks and then scaled back over the zero
-   symbols past the end of the codeword. Erasure flags are counted as they
-   arrive and their locators alpha^(n-1-p) are listed one per clock.
-2. Decode. A sector whose syndromes are all zero skips this step. Otherwise the
-   erasure locator is built one erasure per clock, inversionless
-   Berlekamp-Massey runs the remaining 2t - f iterations at two clocks each, and
-   the error evaluator is formed one coefficient per clock. Chien search then
-   evaluates 16 positions per clock (8 in the small build) from degree 2,810
-   down, and each root gets its Forney value through a pipelined inverse by
-   exponentiation. Corrections to data symbols go to a list in position order.
-3. Stream. The buffer lines are read back, the listed corrections are applied,
-   each superblock's mask word is removed (d = w ^ m), and 512 data beats leave
-   on ``m_rd_*`` with TLAST on beat 511 and the tag in TUSER. The CRC is run over
-   the data as it leaves and compared with the stored CRC that follows it.
+1. Read. The entry words are read at one per clock and copied into one of
+   three banks of the codeword buffer. Every three words give chunks of 10, 11
+   and 11 symbols, and each chunk is added into the 2t syndromes by a Horner
+   step. Symbols past the end of the codeword count as zero. Erasure flags are
+   counted as they arrive and their locators are listed one per clock.
+2. Locate. A sector whose syndromes are all zero skips this step and the
+   next. Otherwise the erasure locator is built one erasure per clock,
+   inversionless Berlekamp-Massey runs the remaining 2t - f iterations at one
+   clock each, and the L terms of the error evaluator follow at one per clock,
+   where L is the final locator length.
+3. Search. Chien search evaluates the locator at 16 positions per clock (8 in
+   the small build) in stream order. Each root is taken in turn, and its
+   Forney value comes out of an 8-stage pipeline (four Horner chains of the
+   evaluator and an inverse of the derivative). Corrections to data symbols
+   go to a list in stream order, and a marker closes each sector's list. The
+   search stops early once it has found L roots.
+4. Stream. The buffer lines are read back, and each line is corrected once
+   the search has passed it. Each superblock's mask word is removed
+   (d = w ^ m), and 512 data beats leave on ``m_rd_*`` with TLAST on beat 511
+   and the tag in TUSER. The CRC is run over the data as it leaves and
+   compared with the stored CRC that follows it.
+
+A sector decoded without erasures enters the stream when its search starts.
+The search runs 16 (8) positions a clock against the 5.3 symbols a clock that
+the stream takes, so it stays ahead after the first few lines. A sector
+decoded with erasures enters the stream only after its search has passed,
+because a failed erasure decode must fall back to errors-only decoding first.
+
+The stream is fed without a gap from one sector to the next. With no
+back-pressure the first beat of a sector follows the last beat of the sector
+before it in the next clock, as long as the next sector has finished its read
+and Berlekamp-Massey by then.
 
 Erasures are used only when all of these hold:
 
@@ -75,11 +96,17 @@ Erasures are used only when all of these hold:
 
 A sector with more flags than that cap is decoded errors-only. The decoder
 corrects any pattern of e errors and f erasures with 2e + f <= 2t. If erasure
-decoding fails, the sector is decoded again errors-only before failure is
-reported. A decode fails when 2L - f > 2t for the final locator degree L, when
+decoding fails, its corrections are dropped and the sector is decoded again
+errors-only before failure is reported. A decode fails when 2L - f > 2t, when
 the number of Chien roots differs from L, when a root falls outside the
-codeword, or when a root is repeated. On failure no correction is applied, so
-the data leaves as it was read.
+codeword, or when a root is repeated.
+
+When an errors-only decode fails in the search, the sector has already begun
+to stream. Every correction that the search found is still applied, which is
+the Forney value at each root of the locator that falls on a data symbol and
+is not repeated. When it fails in Berlekamp-Massey, no correction is applied
+and the data leaves as it was read. In both cases the status reports the
+failure, so you must not use the data of a failed sector.
 
 The erasure policy is applied when the map is written, and the decoder applies
 only the cap.
@@ -146,12 +173,14 @@ Unstored sectors and handshakes
 
 A release with ``stored`` low reads nothing and sends 512 zero beats and its
 status record with the release's code. ``entry_free_valid_o`` pulses once for
-every stored sector when its decode step ends, and ``rs_success_o`` pulses with
-it when the RS decode succeeded and no memory error was seen (the CRC is not
-known yet). ``done_valid_o`` pulses in the clock in which the last beat of a
-sector is accepted, with the same code as the status record. The status record
-is queued at that moment, so every record follows its data, records are in tag
-order and there is exactly one per sector.
+every stored sector when its decode ends, which is after its last read of the
+entry. ``rs_success_o`` pulses with it when the RS decode succeeded and no
+memory error was seen (the CRC is not known yet). A sector without errors can
+end its decode while an older sector's search still runs, so entries are not
+always freed in tag order. ``done_valid_o`` pulses in the clock in which the
+last beat of a sector is accepted, with the same code as the status record.
+The status record is queued at that moment, so every record follows its data,
+records are in tag order and there is exactly one per sector.
 
 The decoder pulses these events: ``EV_READ_DONE`` for SC_OK, ``EV_READ_FAILED``
 for SC_FAILED and SC_MEM_ERROR, ``EV_CORRECTED`` for SC_OK with a nonzero count,
@@ -170,20 +199,46 @@ the packet closes and is high again in the clock after its last beat.
 Timing
 ------
 
+The table gives the clocks of each step for 2t = 64, which is the longest
+case.
+
 .. list-table::
    :header-rows: 1
 
    * - Step
      - Clocks
    * - Read and syndromes
-     - about 3C/2 + f_words + 20 (264 to 290)
-   * - Decode, errors present
-     - f + 2(2t - f) + 2t + ceil(2,811/16) + roots + 20 (about 450 at 2t = 64)
+     - W + f_words + 5 (263 to 292)
+   * - Locate, errors present
+     - 2t + L + 3 (99 with 32 errors, up to 130 with erasures)
+   * - Search
+     - 2,816/16 + roots + 10 (2,816/8 in the small build), stopping at the
+       last root
    * - Stream
-     - 512 beats plus about 8 clocks of fill
+     - 512 beats and about 8 clocks of fill
 
-With no back-pressure a sector with zero syndromes leaves its last beat about
-800 clocks after its release is accepted, and a sector with errors adds its
-decode time. Each step is shorter than 512 clocks, so back-to-back sectors
-are never held by the read or decode steps. The stream refill leaves 2 idle
-clocks between the last beat of one sector and the first beat of the next.
+Release to last beat with no back-pressure, from ``test_rsdec.py::test_latency``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sector
+     - Large build
+     - Small build
+   * - Clean, 2t = 64
+     - 790
+     - 790
+   * - 32 errors, 2t = 64
+     - 898
+     - 899
+   * - Clean, 2t = 16
+     - 786
+     - 786
+   * - 8 errors, 2t = 16
+     - 825
+     - 829
+
+The budget is 950 clocks. The stream leaves no idle clock between sectors
+(``test_rsdec.py::test_back_to_back``). A sector that waits for erasure
+decoding or its errors-only retry adds the search time and a second locate
+and search before it streams.

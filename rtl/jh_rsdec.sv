@@ -93,12 +93,11 @@ module jh_rsdec
   logic [RS_PARITY_W-1:0] erase_cap;
   logic erase_enable;
   assign release_pset = psets_i[release_i.pset];
-  assign release_parity = release_pset.rs_parity;
+  assign release_parity = legal_parity(release_pset.rs_parity);
   assign erase_limit = (release_parity >= RS_PARITY_W'(2)) ? release_parity - RS_PARITY_W'(2) : '0;
   assign erase_cap = (release_pset.erase_cap < erase_limit) ? release_pset.erase_cap : erase_limit;
   assign erase_enable = erase_cap != '0 && release_i.exit_reason != EXIT_CLEAN &&
       release_i.exit_reason != EXIT_CONVERGED;
-
   // Entry reader, syndromes and erasure scan
   logic line_write;
   logic [$clog2(BANK_LINES)-1:0] line_index;
@@ -137,47 +136,63 @@ module jh_rsdec
   assign rs_entry_o = read_sector_q.entry;
   assign read_finished = read_busy_q && (!read_sector_q.stored || read_done);
 
-  // Decode step
-  logic decode_busy_q;
-  jh_release_t decode_sector_q;
-  logic [BANK_W-1:0] decode_bank_q;
-  logic decode_mem_error_q;
-  logic decode_start;
-  logic decode_done;
-  logic decode_take;
-  logic decode_fail;
-  logic [5:0] decode_errors;
-  logic [RS_PARITY_W-1:0] decode_erasures;
-  logic [RS_PARITY_W-1:0] fix_count;
+  // Decode step, then a search that runs alongside the sector's stream
+  jh_release_t bm_sector_q;
+  logic [BANK_W-1:0] bm_bank_q;
+  logic bm_mem_error_q;
+  jh_entry_t search_entry_q;
+  logic search_mem_error_q;
+  logic decode_ready;
+  logic record_valid;
+  logic record_ready;
+  logic record_pending;
+  logic record_searched;
+  jh_rs_result_t record_result;
+  logic move;
+  logic result_valid;
+  jh_rs_result_t result;
+  logic finish_valid;
+  logic finish_search;
+  logic finish_success;
+  logic fix_room;
+  logic fix_mark;
   logic fix_push;
   jh_rs_fix_t fix_push_data;
-  logic fix_commit;
   logic fix_rewind;
+  logic [LINE_COUNT_W-1:0] progress_line;
 
-  assign read_to_decode = read_finished && !decode_busy_q;
-  assign decode_start   = read_to_decode && read_sector_q.stored;
+  assign read_to_decode = read_finished && decode_ready;
 
   jh_rsdec_decode #(
       .LANES(CHIEN_LANES)
   ) u_decode (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .flush_i      (flush_i),
-      .start_i      (decode_start),
-      .parity_i     (read_parity_q),
-      .syndromes_i  (syndromes),
-      .erasures_i   (erasures),
-      .erase_count_i(erase_use ? erase_count : '0),
-      .fix_push_o   (fix_push),
-      .fix_o        (fix_push_data),
-      .fix_commit_o (fix_commit),
-      .fix_rewind_o (fix_rewind),
-      .done_o       (decode_done),
-      .take_i       (decode_take && decode_sector_q.stored),
-      .fail_o       (decode_fail),
-      .errors_o     (decode_errors),
-      .erasures_o   (decode_erasures),
-      .fix_count_o  (fix_count)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .flush_i          (flush_i),
+      .start_valid_i    (read_finished),
+      .start_ready_o    (decode_ready),
+      .stored_i         (read_sector_q.stored),
+      .parity_i         (read_parity_q),
+      .syndromes_i      (syndromes),
+      .erasures_i       (erasures),
+      .erase_count_i    (erase_use ? erase_count : '0),
+      .record_valid_o   (record_valid),
+      .record_ready_i   (record_ready),
+      .record_pending_o (record_pending),
+      .record_searched_o(record_searched),
+      .record_result_o  (record_result),
+      .move_o           (move),
+      .result_valid_o   (result_valid),
+      .result_o         (result),
+      .finish_valid_o   (finish_valid),
+      .finish_search_o  (finish_search),
+      .finish_success_o (finish_success),
+      .fix_room_i       (fix_room),
+      .fix_mark_o       (fix_mark),
+      .fix_push_o       (fix_push),
+      .fix_o            (fix_push_data),
+      .fix_rewind_o     (fix_rewind),
+      .progress_line_o  (progress_line)
   );
 
   // Corrections waiting for the stream
@@ -189,59 +204,58 @@ module jh_rsdec
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (flush_i),
+      .mark_i      (fix_mark),
       .push_i      (fix_push),
       .push_data_i (fix_push_data),
-      .commit_i    (fix_commit),
       .rewind_i    (fix_rewind),
+      .room_o      (fix_room),
       .pop_i       (fix_pop),
       .head_valid_o(fix_valid),
       .head_o      (fix_head)
   );
 
   // Build the sector record for the stream
-  logic sector_ready;
   jh_rs_sector_t sector;
-  logic decode_finished;
-  assign decode_finished = decode_busy_q && (!decode_sector_q.stored || decode_done);
-  assign decode_take = decode_finished && sector_ready;
-
   always_comb begin
     jh_status_t status;
     status                = '0;
-    status.tag            = decode_sector_q.tag;
-    status.lba            = decode_sector_q.lba;
-    status.pset           = decode_sector_q.pset;
-    status.exit_reason    = decode_sector_q.exit_reason;
-    status.budget_hit     = decode_sector_q.budget_hit;
-    status.secondary_sync = decode_sector_q.secondary_sync;
-    status.asperity       = decode_sector_q.asperity;
-    status.reads          = decode_sector_q.reads;
-    status.iterations     = decode_sector_q.iterations;
-    status.unsatisfied    = decode_sector_q.unsatisfied;
+    status.tag            = bm_sector_q.tag;
+    status.lba            = bm_sector_q.lba;
+    status.pset           = bm_sector_q.pset;
+    status.exit_reason    = bm_sector_q.exit_reason;
+    status.budget_hit     = bm_sector_q.budget_hit;
+    status.secondary_sync = bm_sector_q.secondary_sync;
+    status.asperity       = bm_sector_q.asperity;
+    status.reads          = bm_sector_q.reads;
+    status.iterations     = bm_sector_q.iterations;
+    status.unsatisfied    = bm_sector_q.unsatisfied;
     status.code           = SC_OK;
     status.cause          = CAUSE_NONE;
-    if (!decode_sector_q.stored) begin
-      status.code = decode_sector_q.code;
-    end else if (decode_mem_error_q) begin
+    if (!bm_sector_q.stored) begin
+      status.code = bm_sector_q.code;
+    end else if (bm_mem_error_q) begin
       status.code = SC_MEM_ERROR;
-    end else if (decode_fail) begin
+    end else if (!record_pending && record_result.fail) begin
       status.code  = SC_FAILED;
       status.cause = CAUSE_RS;
     end
-    if (decode_sector_q.stored && !decode_fail) begin
-      status.rs_errors   = decode_errors;
-      status.rs_erasures = decode_erasures;
+    if (bm_sector_q.stored && !record_pending && !record_result.fail) begin
+      status.rs_errors   = record_result.errors;
+      status.rs_erasures = record_result.erasures;
     end
-    sector.status    = status;
-    sector.stored    = decode_sector_q.stored;
-    sector.check_crc = (status.code == SC_OK);
-    sector.bank      = decode_bank_q;
-    sector.fix_count = decode_sector_q.stored ? fix_count : '0;
+    sector.status   = status;
+    sector.stored   = bm_sector_q.stored;
+    sector.searched = record_searched;
+    sector.pending  = record_pending;
+    sector.bank     = bm_bank_q;
   end
 
-  assign entry_free_valid_o = decode_take && decode_sector_q.stored;
-  assign entry_free_o = decode_sector_q.entry;
-  assign rs_success_o = entry_free_valid_o && !decode_fail && !decode_mem_error_q;
+  // Entries leave when their decode ends
+  logic finish_mem_error;
+  assign finish_mem_error = finish_search ? search_mem_error_q : bm_mem_error_q;
+  assign entry_free_valid_o = finish_valid;
+  assign entry_free_o = finish_search ? search_entry_q : bm_sector_q.entry;
+  assign rs_success_o = finish_valid && finish_success && !finish_mem_error;
 
   // Codeword buffer, reader writes take priority over stream reads
   logic buffer_read;
@@ -270,33 +284,36 @@ module jh_rsdec
   );
 
   jh_rsdec_stream u_stream (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .flush_i       (flush_i),
-      .sector_valid_i(decode_take),
-      .sector_ready_o(sector_ready),
-      .sector_i      (sector),
-      .buf_read_o    (buffer_read),
-      .buf_address_o (buffer_read_address),
-      .buf_grant_i   (buffer_grant),
-      .buf_data_i    (buffer_data),
-      .bank_free_o   (bank_free),
-      .bank_free_id_o(bank_free_id),
-      .fix_valid_i   (fix_valid),
-      .fix_i         (fix_head),
-      .fix_pop_o     (fix_pop),
-      .m_rd_tvalid_o (m_rd_tvalid_o),
-      .m_rd_tready_i (m_rd_tready_i),
-      .m_rd_tdata_o  (m_rd_tdata_o),
-      .m_rd_tlast_o  (m_rd_tlast_o),
-      .m_rd_tuser_o  (m_rd_tuser_o),
-      .m_st_tvalid_o (m_st_tvalid_o),
-      .m_st_tready_i (m_st_tready_i),
-      .m_st_tdata_o  (m_st_tdata_o),
-      .done_valid_o  (done_valid_o),
-      .done_o        (done_o),
-      .closing_o     (closing),
-      .events_o      (events_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (flush_i),
+      .sector_valid_i (record_valid),
+      .sector_ready_o (record_ready),
+      .sector_i       (sector),
+      .result_valid_i (result_valid),
+      .result_i       (result),
+      .buf_read_o     (buffer_read),
+      .buf_address_o  (buffer_read_address),
+      .buf_grant_i    (buffer_grant),
+      .buf_data_i     (buffer_data),
+      .bank_free_o    (bank_free),
+      .bank_free_id_o (bank_free_id),
+      .fix_valid_i    (fix_valid),
+      .fix_i          (fix_head),
+      .fix_pop_o      (fix_pop),
+      .progress_line_i(progress_line),
+      .m_rd_tvalid_o  (m_rd_tvalid_o),
+      .m_rd_tready_i  (m_rd_tready_i),
+      .m_rd_tdata_o   (m_rd_tdata_o),
+      .m_rd_tlast_o   (m_rd_tlast_o),
+      .m_rd_tuser_o   (m_rd_tuser_o),
+      .m_st_tvalid_o  (m_st_tvalid_o),
+      .m_st_tready_i  (m_st_tready_i),
+      .m_st_tdata_o   (m_st_tdata_o),
+      .done_valid_o   (done_valid_o),
+      .done_o         (done_o),
+      .closing_o      (closing),
+      .events_o       (events_o)
   );
 
   // Step registers
@@ -307,14 +324,14 @@ module jh_rsdec
       read_parity_q      <= '0;
       read_bank_q        <= '0;
       bank_busy_q        <= '0;
-      decode_busy_q      <= 1'b0;
-      decode_sector_q    <= '0;
-      decode_bank_q      <= '0;
-      decode_mem_error_q <= 1'b0;
+      bm_sector_q        <= '0;
+      bm_bank_q          <= '0;
+      bm_mem_error_q     <= 1'b0;
+      search_entry_q     <= '0;
+      search_mem_error_q <= 1'b0;
     end else if (flush_i) begin
-      read_busy_q   <= 1'b0;
-      decode_busy_q <= 1'b0;
-      bank_busy_q   <= '0;
+      read_busy_q <= 1'b0;
+      bank_busy_q <= '0;
     end else begin
       if (bank_free) begin
         bank_busy_q[bank_free_id] <= 1'b0;
@@ -330,13 +347,14 @@ module jh_rsdec
       end else if (read_to_decode) begin
         read_busy_q <= 1'b0;
       end
+      if (move) begin
+        search_entry_q     <= bm_sector_q.entry;
+        search_mem_error_q <= bm_mem_error_q;
+      end
       if (read_to_decode) begin
-        decode_busy_q      <= 1'b1;
-        decode_sector_q    <= read_sector_q;
-        decode_bank_q      <= read_bank_q;
-        decode_mem_error_q <= read_sector_q.stored && mem_error;
-      end else if (decode_take) begin
-        decode_busy_q <= 1'b0;
+        bm_sector_q    <= read_sector_q;
+        bm_bank_q      <= read_bank_q;
+        bm_mem_error_q <= read_sector_q.stored && mem_error;
       end
     end
   end
@@ -367,7 +385,7 @@ module jh_rsdec
   `JH_ASSERT_NEVER(rsdec_status_without_done, clk_i, rst_ni,
                    done_valid_o && !(m_rd_tvalid_o && m_rd_tready_i && m_rd_tlast_o))
   `JH_ASSERT_NEVER(rsdec_bank_double, clk_i, rst_ni, read_start && bank_busy_q[bank_pick])
-  `JH_ASSERT_NEVER(rsdec_fix_without_sector, clk_i, rst_ni,
-                   fix_push && !(decode_busy_q && decode_sector_q.stored))
+  `JH_ASSERT_NEVER(rsdec_free_unstored, clk_i, rst_ni,
+                   entry_free_valid_o && !finish_search && !bm_sector_q.stored)
 
 endmodule

@@ -1,4 +1,4 @@
-// RS correction list with commit and rewind
+// RS correction list with rewind
 
 module jh_rsdec_fixlist
   import jh_pkg::*;
@@ -8,11 +8,12 @@ module jh_rsdec_fixlist
     input logic rst_ni,
     input logic flush_i,
 
-    // Decoder side, entries become visible at commit
-    input logic       push_i,
-    input jh_rs_fix_t push_data_i,
-    input logic       commit_i,
-    input logic       rewind_i,
+    // Decoder side, a rewind drops every entry pushed since the last mark
+    input  logic       mark_i,
+    input  logic       push_i,
+    input  jh_rs_fix_t push_data_i,
+    input  logic       rewind_i,
+    output logic       room_o,
 
     // Stream side
     input  logic       pop_i,
@@ -22,28 +23,31 @@ module jh_rsdec_fixlist
 
   `include "jh_assert.svh"
 
-jh_rs_fix_t [LIST_DEPTH-1:0] entries_q;
+  jh_rs_fix_t [LIST_DEPTH-1:0] entries_q;
   logic [LIST_PTR_W:0] write_q;
-  logic [LIST_PTR_W:0] commit_q;
+  logic [LIST_PTR_W:0] mark_q;
   logic [LIST_PTR_W:0] read_q;
+  logic [LIST_PTR_W:0] used;
+
+  assign used = write_q - read_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      write_q  <= '0;
-      commit_q <= '0;
-      read_q   <= '0;
+      write_q <= '0;
+      mark_q  <= '0;
+      read_q  <= '0;
     end else if (flush_i) begin
-      write_q  <= '0;
-      commit_q <= '0;
-      read_q   <= '0;
+      write_q <= '0;
+      mark_q  <= '0;
+      read_q  <= '0;
     end else begin
       if (rewind_i) begin
-        write_q <= commit_q;
+        write_q <= mark_q;
       end else if (push_i) begin
         write_q <= write_q + 1'b1;
       end
-      if (commit_i) begin
-        commit_q <= write_q;
+      if (mark_i) begin
+        mark_q <= write_q;
       end
       if (pop_i) begin
         read_q <= read_q + 1'b1;
@@ -57,12 +61,17 @@ jh_rs_fix_t [LIST_DEPTH-1:0] entries_q;
     end
   end
 
-  assign head_valid_o = (read_q != commit_q);
+  // Room for one more sector, its corrections and its marker
+  assign room_o = used <= (LIST_PTR_W + 1)'(LIST_DEPTH - LIST_SECTOR);
+
+  assign head_valid_o = (read_q != write_q);
   assign head_o = entries_q[read_q[LIST_PTR_W-1:0]];
 
   `JH_ASSERT_NEVER(fixlist_overflow, clk_i, rst_ni,
-                   push_i && (write_q - read_q) == (LIST_PTR_W + 1)'(LIST_DEPTH))
+                   push_i && used == (LIST_PTR_W + 1)'(LIST_DEPTH))
   `JH_ASSERT_NEVER(fixlist_underflow, clk_i, rst_ni, pop_i && !head_valid_o)
-  `JH_ASSERT_NEVER(fixlist_push_commit, clk_i, rst_ni, push_i && commit_i)
+  `JH_ASSERT_NEVER(fixlist_push_rewind, clk_i, rst_ni, push_i && rewind_i)
+  `JH_ASSERT_NEVER(fixlist_rewind_consumed, clk_i, rst_ni,
+                   rewind_i && (write_q - mark_q) > used)
 
 endmodule

@@ -3,6 +3,7 @@
 module jh_rsdec_read
   import jh_pkg::*;
   import jh_rsdec_gf_pkg::*;
+  import jh_rsdec_table_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -38,7 +39,6 @@ module jh_rsdec_read
 
   `include "jh_assert.svh"
 
-  localparam int unsigned WORD_COUNT_W = 9;
   localparam int unsigned ERASE_COUNT_W = 5;
   localparam int unsigned FLAG_COUNT_W = 12;
   localparam int unsigned FLAG_FIFO_DEPTH = 4;
@@ -48,45 +48,25 @@ module jh_rsdec_read
 
   typedef logic [FLAG_COUNT_W-1:0] flag_count_t;
 
-  // First erasure base alpha^(n-1) for every parity count
-  typedef logic [RS_PARITY_MAX:0][GF_W-1:0] top_table_t;
+  // Locator of the first flag word, alpha^-offset, for every parity count
+  gf_t [RS_PARITY_MAX/2:0] first_base_table;
+  for (genvar half = 0; half <= RS_PARITY_MAX / 2; half++) begin : g_first_base
+    assign first_base_table[half] = ALPHA_POWER[power_index(-int'(frame_offset(2 * half)))];
+  end
 
-  function automatic top_table_t top_table();
-    top_table_t value;
-    gf_t power;
-    power = gf_t'(1);
-    for (int unsigned k = 0; k < RS_K + RS_PARITY_MAX; k++) begin
-      if (k >= RS_K - 1) begin
-        value[k-(RS_K-1)] = power;
+  function automatic gf_t first_base(gf_t [RS_PARITY_MAX/2:0] table_value,
+                                     logic [RS_PARITY_W-2:0] half_parity);
+    gf_t value;
+    value = '0;
+    for (int unsigned half = 0; half <= RS_PARITY_MAX / 2; half++) begin
+      if (half_parity == (RS_PARITY_W - 1)'(half)) begin
+        value = table_value[half];
       end
-      power = gf_mul(power, gf_t'(2));
     end
     return value;
   endfunction
 
-  localparam top_table_t ALPHA_TOP = top_table();
-
-  // Negative powers for a position inside one flag word, and one word
-  typedef logic [WORD_W:0][GF_W-1:0] offset_table_t;
-
-  function automatic offset_table_t offset_table();
-    offset_table_t value;
-    gf_t inverse;
-    gf_t power;
-    inverse = gf_t'(1);
-    for (int unsigned k = 0; k < GF_ORDER - 1; k++) begin
-      inverse = gf_mul(inverse, gf_t'(2));
-    end
-    power = gf_t'(1);
-    for (int unsigned j = 0; j <= WORD_W; j++) begin
-      value[j] = power;
-      power = gf_mul(power, inverse);
-    end
-    return value;
-  endfunction
-
-  localparam offset_table_t ALPHA_OFFSET = offset_table();
-  localparam gf_t ALPHA_WORD_STEP = ALPHA_OFFSET[WORD_W];
+  localparam gf_matrix_t WORD_STEP = gf_const_matrix(ALPHA_POWER[power_index(-int'(WORD_W))]);
 
   // Sector sizes
   logic running_q;
@@ -94,12 +74,14 @@ module jh_rsdec_read
   logic [ERASE_COUNT_W-1:0] erase_total_q;
   flag_count_t symbol_total_q;
   logic [RS_PARITY_W-1:0] erase_cap_q;
-  logic [RS_PARITY_W-1:0] parity_q;
+  gf_t first_base_q;
 
   flag_count_t symbol_total;
-  logic [7:0] chunk_total;
+  logic [15:0] bit_total;
+  logic [WORD_COUNT_W-1:0] word_total;
   assign symbol_total = flag_count_t'(RS_K) + flag_count_t'(parity_i);
-  assign chunk_total  = 8'((symbol_total + flag_count_t'(CHUNK_SYMS - 1)) >> $clog2(CHUNK_SYMS));
+  assign bit_total = 16'(symbol_total) * 16'(GF_W);
+  assign word_total = WORD_COUNT_W'((bit_total + 16'(WORD_W - 1)) >> BIT_INDEX_W);
 
   // Read issue
   logic [WORD_COUNT_W-1:0] data_issued_q;
@@ -154,7 +136,8 @@ module jh_rsdec_read
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .start_i     (start_i),
-      .parity_i    (parity_i),
+      .length_i    (FRAME_W'(symbol_total)),
+      .words_i     (word_total),
       .word_valid_i(data_return && running_q),
       .word_i      (rs_read_data_i),
       .done_o      (syndrome_done),
@@ -172,6 +155,7 @@ module jh_rsdec_read
   logic hit_valid_q, hit_valid_d;
   logic [BIT_INDEX_W-1:0] hit_index_q, hit_index_d;
   gf_t hit_base_q;
+  gf_t hit_locator;
   logic [RS_PARITY_W-1:0] list_count_q;
   gf_t [SYN_MAX-1:0] list_q;
 
@@ -227,8 +211,7 @@ module jh_rsdec_read
 
     // Load the next word, or drop it past the cap
     if (flag_pop && !over_cap_q) begin
-      scan_base_d = scan_first_q ? gf_t'(ALPHA_TOP[parity_q]) :
-          gf_mul(scan_base_q, ALPHA_WORD_STEP);
+      scan_base_d = scan_first_q ? first_base_q : gf_apply(WORD_STEP, scan_base_q);
       flag_total_d = flag_total_q + loaded_count;
       if (flag_total_d > flag_count_t'(erase_cap_q)) begin
         over_cap_d = 1'b1;
@@ -245,7 +228,7 @@ module jh_rsdec_read
       erase_total_q    <= '0;
       symbol_total_q   <= '0;
       erase_cap_q      <= '0;
-      parity_q         <= '0;
+      first_base_q     <= '0;
       data_issued_q    <= '0;
       data_received_q  <= '0;
       erase_issued_q   <= '0;
@@ -278,12 +261,12 @@ module jh_rsdec_read
       hit_valid_q     <= 1'b0;
     end else if (start_i) begin
       running_q <= 1'b1;
-      data_total_q <= WORD_COUNT_W'((10'(chunk_total) * 3 + 1) >> 1);
+      data_total_q <= word_total;
       erase_total_q    <= erase_enable_i ?
           ERASE_COUNT_W'((symbol_total + flag_count_t'(WORD_W - 1)) >> BIT_INDEX_W) : '0;
       symbol_total_q <= symbol_total;
       erase_cap_q <= erase_cap_i;
-      parity_q <= parity_i;
+      first_base_q <= first_base(first_base_table, parity_i[RS_PARITY_W-1:1]);
       data_issued_q <= '0;
       data_received_q <= '0;
       erase_issued_q <= '0;
@@ -347,11 +330,20 @@ module jh_rsdec_read
       hit_index_q  <= hit_index_d;
       hit_base_q   <= scan_base_q;
       if (hit_valid_q && !over_cap_q && list_count_q < RS_PARITY_W'(SYN_MAX)) begin
-        list_q[list_count_q] <= gf_mul(hit_base_q, gf_t'(ALPHA_OFFSET[hit_index_q]));
+        list_q       <= {list_q[SYN_MAX-2:0], hit_locator};
         list_count_q <= list_count_q + 1'b1;
       end
     end
   end
+
+  // Locator alpha^-(p + offset) of the flag at this index, one index bit a step
+  gf_t [BIT_INDEX_W:0] hit_chain;
+  assign hit_chain[0] = hit_base_q;
+  for (genvar b = 0; b < BIT_INDEX_W; b++) begin : g_locator
+    localparam gf_matrix_t Step = gf_const_matrix(ALPHA_POWER[power_index(-(1 << b))]);
+    assign hit_chain[b+1] = hit_index_q[b] ? gf_apply(Step, hit_chain[b]) : hit_chain[b];
+  end
+  assign hit_locator = hit_chain[BIT_INDEX_W];
 
   // Finished when every word is in and the scan is empty
   logic erase_done;

@@ -9,10 +9,12 @@ module jh_rsdec_stream
     input logic rst_ni,
     input logic flush_i,
 
-    // Decoded sectors
+    // Sectors in order, an RS result may follow while the sector streams
     input  logic          sector_valid_i,
     output logic          sector_ready_o,
     input  jh_rs_sector_t sector_i,
+    input  logic          result_valid_i,
+    input  jh_rs_result_t result_i,
 
     // Codeword buffer reads
     output logic                  buf_read_o,
@@ -22,10 +24,11 @@ module jh_rsdec_stream
     output logic                  bank_free_o,
     output logic [    BANK_W-1:0] bank_free_id_o,
 
-    // Corrections
-    input  logic       fix_valid_i,
-    input  jh_rs_fix_t fix_i,
-    output logic       fix_pop_o,
+    // Corrections in stream order, ended by a marker per searched sector
+    input  logic                    fix_valid_i,
+    input  jh_rs_fix_t              fix_i,
+    output logic                    fix_pop_o,
+    input  logic [LINE_COUNT_W-1:0] progress_line_i,
 
     // Read data stream
     output logic                 m_rd_tvalid_o,
@@ -55,14 +58,13 @@ module jh_rsdec_stream
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_PTR_W = 3;
   localparam int unsigned STATUS_DEPTH = 2;
-  localparam int unsigned LINE_COUNT_W = 8;
   localparam int unsigned UNIT_PTR_W = 5;
-  localparam int unsigned BIT_POS_W = 16;
-  localparam int unsigned LINE_SHIFT = $clog2(LINE_W);
-  localparam int unsigned LAST_SUPERBLOCK = SUPERBLOCKS - 1;
-  localparam int unsigned LAST_BLOCK_BEATS = BEATS - LAST_SUPERBLOCK * BEATS_PER_SUPERBLOCK;
+  localparam int unsigned UNIT_W = $clog2(UNITS_PER_LINE);
+  localparam int unsigned LAST_LINE = LINES_USED - 1;
+  localparam int unsigned CRC_UNITS = CRC_W / MOD_WORD_W;
 
   typedef logic [MOD_WORD_W-1:0] unit_t;
+  typedef logic [UNIT_PTR_W-1:0] unit_ptr_t;
 
   typedef struct packed {
     logic [DATA_W-1:0] data;
@@ -76,13 +78,16 @@ module jh_rsdec_stream
   logic [RECORDS-1:0] crc_ok_q;
   logic [RECORDS-1:0] lba_case_q;
   logic [PTR_W-1:0] write_ptr_q;
+  logic pending_index_q;
   logic [PTR_W-1:0] fetch_ptr_q;
   logic [PTR_W-1:0] correct_ptr_q;
   logic [PTR_W-1:0] extract_ptr_q;
   logic [PTR_W-1:0] out_ptr_q;
   logic closing_q;
+  logic sector_take;
 
   assign sector_ready_o = (write_ptr_q - out_ptr_q) < PTR_W'(RECORDS) && !closing_q;
+  assign sector_take = sector_valid_i && sector_ready_o && !flush_i;
 
   // ------------------------------------------------------------------
   // Fetch buffer lines
@@ -107,7 +112,7 @@ module jh_rsdec_stream
   assign fetch_active = (fetch_ptr_q != write_ptr_q);
   assign raw_room = (raw_write_q - raw_read_q) + RAW_PTR_W'(read_inflight_q) <
       RAW_PTR_W'(RAW_DEPTH - 1);
-  assign fetch_last = (fetch_line_q == LINE_COUNT_W'(LINES_USED - 1));
+  assign fetch_last = (fetch_line_q == LINE_COUNT_W'(LAST_LINE));
 
   assign buf_read_o = fetch_active && raw_room && fetch_record.stored;
   assign buf_address_o = BUF_ADDR_W'(fetch_record.bank) * BUF_ADDR_W'(BANK_LINES) +
@@ -122,26 +127,43 @@ module jh_rsdec_stream
   assign bank_free_id_o = fetch_record.bank;
 
   // ------------------------------------------------------------------
-  // Apply corrections to each line
+  // Apply corrections to each line as the search clears it
   logic line_valid_q;
   logic [LINE_W-1:0] line_q;
   logic [LINE_COUNT_W-1:0] line_index_q;
+  logic line_searched_q;
   logic [LINE_COUNT_W-1:0] correct_line_q;
   logic [GF_W-1:0] spill_q;
-  logic [RS_PARITY_W-1:0] fixes_left_q;
   logic [LINE_W-1:0] fixed_q[FIXED_DEPTH];
   logic [1:0] fixed_write_q;
   logic [1:0] fixed_read_q;
-  logic fixed_push;
+  logic fixed_room;
   logic fix_apply;
+  logic line_last;
+  logic line_clear;
+  logic line_done;
   logic line_load;
-  logic [BIT_POS_W-1:0] fix_bit;
   logic [LINE_W+GF_W-1:0] fix_pattern;
 
-  assign fix_bit = BIT_POS_W'(fix_i.position) * BIT_POS_W'(GF_W);
-  assign fix_apply = line_valid_q && fixes_left_q != '0 && fix_valid_i &&
-      (fix_bit >> LINE_SHIFT) == BIT_POS_W'(line_index_q);
-  assign fix_pop_o = fix_apply;
+  assign line_last = (line_index_q == LINE_COUNT_W'(LAST_LINE));
+  assign fix_apply = line_valid_q && line_searched_q && fix_valid_i && !fix_i.marker &&
+      fix_i.line == line_index_q;
+
+  // The last line waits for the marker, so the RS result is known before the
+  // sector's last beat
+  always_comb begin
+    if (!line_searched_q) begin
+      line_clear = 1'b1;
+    end else if (fix_valid_i) begin
+      line_clear = fix_i.marker || (fix_i.line > line_index_q && !line_last);
+    end else begin
+      line_clear = progress_line_i > line_index_q && !line_last;
+    end
+  end
+
+  assign fixed_room = (fixed_write_q - fixed_read_q) != 2'(FIXED_DEPTH);
+  assign line_done = line_valid_q && !fix_apply && line_clear && fixed_room;
+  assign fix_pop_o = fix_apply || (line_done && line_searched_q && line_last);
 
   // Place the symbol MSB first at its stream position
   always_comb begin
@@ -150,22 +172,15 @@ module jh_rsdec_stream
     for (int unsigned b = 0; b < GF_W; b++) begin
       symbol_bits[b] = fix_i.value[GF_W-1-b];
     end
-    fix_pattern = symbol_bits << fix_bit[LINE_SHIFT-1:0];
+    fix_pattern = symbol_bits << fix_i.offset;
   end
 
-  assign fixed_push = line_valid_q && !fix_apply && (fixed_write_q - fixed_read_q) != 2'(FIXED_DEPTH);
-  assign raw_pop = (raw_write_q != raw_read_q) && (!line_valid_q || fixed_push) &&
+  assign raw_pop = (raw_write_q != raw_read_q) && (!line_valid_q || line_done) &&
       (correct_ptr_q != write_ptr_q);
   assign line_load = raw_pop;
 
   // ------------------------------------------------------------------
   // Extract beats from two line halves
-  typedef enum logic [1:0] {
-    EXT_MASK,
-    EXT_BEAT,
-    EXT_CHECK
-  } ext_step_e;
-
   // Each step reads only some fields of the record
   /* verilator lint_off UNUSEDSIGNAL */
   jh_rs_sector_t extract_record;
@@ -174,10 +189,7 @@ module jh_rsdec_stream
   logic [1:0] half_valid_q;
   logic [LINE_W-1:0] half_q[2];
   logic fill_half_q;
-  logic [LINE_COUNT_W-1:0] extract_lines_q;
-  logic [UNIT_PTR_W-1:0] unit_ptr_q;
-  ext_step_e step_q;
-  logic [3:0] superblock_q;
+  unit_ptr_t unit_ptr_q;
   logic [5:0] block_beat_q;
   logic [BEAT_W-1:0] beat_q;
   unit_t mask_q;
@@ -186,29 +198,53 @@ module jh_rsdec_stream
 
   assign extract_record = records_q[extract_ptr_q[0]];
   assign extract_active = (extract_ptr_q != write_ptr_q);
-  assign half_fill = (fixed_write_q != fixed_read_q) && !half_valid_q[fill_half_q] &&
-      extract_lines_q != LINE_COUNT_W'(LINES_USED);
+  assign half_fill = (fixed_write_q != fixed_read_q) && !half_valid_q[fill_half_q];
 
-  function automatic unit_t unit_at(logic [UNIT_PTR_W-1:0] pointer, logic [LINE_W-1:0] low_half,
+  function automatic unit_t unit_at(unit_ptr_t pointer, logic [LINE_W-1:0] low_half,
                                     logic [LINE_W-1:0] high_half);
     logic [LINE_W-1:0] half;
     half = pointer[UNIT_PTR_W-1] ? high_half : low_half;
-    return half[pointer[UNIT_PTR_W-2:0]*MOD_WORD_W+:MOD_WORD_W];
+    return half[pointer[UNIT_W-1:0]*MOD_WORD_W+:MOD_WORD_W];
   endfunction
 
-  // Gather four demasked units in stream order
+  // A superblock's first beat also takes its mask word, and the last beat
+  // needs the stored CRC behind it
+  logic mask_step;
+  logic last_beat;
+  unit_ptr_t data_ptr;
+  unit_ptr_t span_end;
+  unit_t mask_unit;
   logic [DATA_W-1:0] beat_bits;
   logic units_ready;
-  logic mask_ready;
+  assign mask_step = (block_beat_q == '0);
+  assign last_beat = (beat_q == BEAT_W'(BEATS - 1));
+  assign data_ptr = unit_ptr_q + unit_ptr_t'(mask_step);
+  assign span_end = data_ptr + unit_ptr_t'(UNITS_PER_BEAT - 1) +
+      (last_beat ? unit_ptr_t'(CRC_UNITS) : '0);
+  assign mask_unit = mask_step ? unit_at(unit_ptr_q, half_q[0], half_q[1]) : mask_q;
+  assign units_ready = half_valid_q[unit_ptr_q[UNIT_PTR_W-1]] &&
+      half_valid_q[span_end[UNIT_PTR_W-1]];
+
   always_comb begin
-    logic [UNIT_PTR_W-1:0] pointer;
+    unit_ptr_t pointer;
     for (int unsigned u = 0; u < UNITS_PER_BEAT; u++) begin
-      pointer = unit_ptr_q + UNIT_PTR_W'(u);
-      beat_bits[u*MOD_WORD_W+:MOD_WORD_W] = unit_at(pointer, half_q[0], half_q[1]) ^ mask_q;
+      pointer = data_ptr + unit_ptr_t'(u);
+      beat_bits[u*MOD_WORD_W+:MOD_WORD_W] = unit_at(pointer, half_q[0], half_q[1]) ^ mask_unit;
     end
-    pointer = unit_ptr_q + UNIT_PTR_W'(UNITS_PER_BEAT - 1);
-    units_ready = half_valid_q[unit_ptr_q[UNIT_PTR_W-1]] && half_valid_q[pointer[UNIT_PTR_W-1]];
-    mask_ready = half_valid_q[unit_ptr_q[UNIT_PTR_W-1]];
+  end
+
+  // Stored CRC, register bit 31 first
+  logic [CRC_W-1:0] crc_stored;
+  always_comb begin
+    unit_ptr_t pointer;
+    logic [CRC_UNITS*MOD_WORD_W-1:0] stored_bits;
+    for (int unsigned u = 0; u < CRC_UNITS; u++) begin
+      pointer = data_ptr + unit_ptr_t'(UNITS_PER_BEAT + u);
+      stored_bits[u*MOD_WORD_W+:MOD_WORD_W] = unit_at(pointer, half_q[0], half_q[1]) ^ mask_unit;
+    end
+    for (int unsigned i = 0; i < CRC_W; i++) begin
+      crc_stored[CRC_W-1-i] = stored_bits[i];
+    end
   end
 
   // Output FIFO
@@ -216,47 +252,36 @@ module jh_rsdec_stream
   logic [OUT_PTR_W-1:0] out_write_q;
   logic [OUT_PTR_W-1:0] out_read_q;
   logic out_room;
-  assign out_room = (out_write_q - out_read_q) != OUT_PTR_W'(OUT_DEPTH);
-
-  logic take_mask;
   logic take_beat;
-  logic take_check;
-  assign take_mask  = extract_active && step_q == EXT_MASK && mask_ready;
-  assign take_beat  = extract_active && step_q == EXT_BEAT && units_ready && out_room;
-  assign take_check = extract_active && step_q == EXT_CHECK && units_ready;
+  assign out_room = (out_write_q - out_read_q) != OUT_PTR_W'(OUT_DEPTH);
+  assign take_beat = extract_active && units_ready && out_room;
 
   // CRC preset carries the LBA
   logic [CRC_W-1:0] crc_in;
   logic [CRC_W-1:0] crc_next;
   logic [LBA_W-1:0] extract_lba;
   assign extract_lba = extract_record.status.lba;
-  assign crc_in = (beat_q == '0 && block_beat_q == '0 && superblock_q == '0) ?
+  assign crc_in = (beat_q == '0) ?
       (extract_lba[CRC_W-1:0] ^ {extract_lba[LBA_W-1:CRC_W], 16'h0000}) : crc_q;
   assign crc_next = crc_update(crc_in, beat_bits);
 
-  // Compare the stored CRC, register bit 31 first
-  logic [CRC_W-1:0] crc_stored;
+  // Advance the unit pointer, and jump to the next sector's first line
+  unit_ptr_t unit_next;
+  logic half_release;
+  assign unit_next = last_beat ? {~unit_ptr_q[UNIT_PTR_W-1], UNIT_W'(0)} :
+      data_ptr + unit_ptr_t'(UNITS_PER_BEAT);
+  assign half_release = take_beat && (last_beat || unit_next[UNIT_PTR_W-1] != unit_ptr_q[UNIT_PTR_W-1]);
+
+  // Compare the stored CRC with the last beat
   logic [CRC_W-1:0] crc_difference;
   logic [CRC_W-1:0] preset_difference;
   always_comb begin
-    for (int unsigned i = 0; i < CRC_W; i++) begin
-      crc_stored[CRC_W-1-i] = beat_bits[i];
-    end
-    crc_difference = crc_stored ^ crc_q;
+    crc_difference = crc_stored ^ crc_next;
     preset_difference = '0;
     for (int unsigned i = 0; i < CRC_W; i++) begin
       preset_difference ^= crc_difference[i] ? CRC_UNWIND[i] : '0;
     end
   end
-
-  // Advance the unit pointer and release a finished half
-  logic [UNIT_PTR_W-1:0] unit_step;
-  logic [UNIT_PTR_W-1:0] unit_next;
-  logic half_release;
-  assign unit_step = take_mask ? UNIT_PTR_W'(1) : (take_beat ? UNIT_PTR_W'(UNITS_PER_BEAT) : '0);
-  assign unit_next = unit_ptr_q + unit_step;
-  assign half_release = (take_mask || take_beat) &&
-      (unit_next[UNIT_PTR_W-1] != unit_ptr_q[UNIT_PTR_W-1]);
 
   // ------------------------------------------------------------------
   // Output register and status
@@ -279,19 +304,17 @@ module jh_rsdec_stream
   /* verilator lint_off UNUSEDSIGNAL */
   jh_rs_sector_t out_record;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic out_result_valid;
   logic status_push;
   jh_status_t status_value;
 
   assign out_head = out_fifo_q[out_read_q[OUT_PTR_W-2:0]];
   assign out_record = records_q[out_ptr_q[0]];
-  assign out_result_valid = result_valid_q[out_ptr_q[0]];
   assign status_room = (status_write_q - status_read_q) != 2'(STATUS_DEPTH);
   assign out_handshake = tvalid_q && m_rd_tready_i;
 
-  // Hold the last beat until its result and a status slot are there
+  // The CRC result is written with the last beat, before that beat can load
   assign out_load = !closing_q && (!tvalid_q || m_rd_tready_i) && out_write_q != out_read_q &&
-      (!out_head.last || (out_result_valid && status_room)) && !flush_i;
+      (!out_head.last || status_room) && !flush_i;
   assign out_load_zero = closing_q && (!tvalid_q || m_rd_tready_i) &&
       beats_loaded_q != (BEAT_W + 1)'(BEATS) &&
       (beats_loaded_q != (BEAT_W + 1)'(BEATS - 1) || status_room) && !flush_i;
@@ -311,12 +334,29 @@ module jh_rsdec_stream
     if (closing_q) begin
       status_value.code  = SC_FLUSHED;
       status_value.cause = CAUSE_NONE;
-    end else if (out_record.check_crc && !crc_ok_q[out_ptr_q[0]]) begin
+    end else if (out_record.status.code == SC_OK && !crc_ok_q[out_ptr_q[0]]) begin
       status_value.code  = SC_FAILED;
       status_value.cause = lba_case_q[out_ptr_q[0]] ? CAUSE_LBA : CAUSE_CRC;
     end
   end
   assign status_push = out_handshake && tlast_q;
+
+  // RS result of the sector that streams while its search runs
+  function automatic jh_rs_sector_t with_result(jh_rs_sector_t record, jh_rs_result_t result);
+    jh_rs_sector_t value;
+    value = record;
+    value.pending = 1'b0;
+    if (result.fail) begin
+      if (value.status.code == SC_OK) begin
+        value.status.code  = SC_FAILED;
+        value.status.cause = CAUSE_RS;
+      end
+    end else begin
+      value.status.rs_errors   = result.errors;
+      value.status.rs_erasures = result.erasures;
+    end
+    return value;
+  endfunction
 
   // ------------------------------------------------------------------
   // State
@@ -329,10 +369,11 @@ module jh_rsdec_stream
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       records_q        <= '0;
-      result_valid_q   <= '0;
+      result_valid_q        <= '0;
       crc_ok_q         <= '0;
       lba_case_q       <= '0;
       write_ptr_q      <= '0;
+      pending_index_q  <= 1'b0;
       fetch_ptr_q      <= '0;
       correct_ptr_q    <= '0;
       extract_ptr_q    <= '0;
@@ -343,18 +384,16 @@ module jh_rsdec_stream
       raw_write_q      <= '0;
       raw_read_q       <= '0;
       line_valid_q     <= 1'b0;
+      line_q           <= '0;
       line_index_q     <= '0;
+      line_searched_q  <= 1'b0;
       correct_line_q   <= '0;
       spill_q          <= '0;
-      fixes_left_q     <= '0;
       fixed_write_q    <= '0;
       fixed_read_q     <= '0;
       half_valid_q     <= '0;
       fill_half_q      <= 1'b0;
-      extract_lines_q  <= '0;
       unit_ptr_q       <= '0;
-      step_q           <= EXT_MASK;
-      superblock_q     <= '0;
       block_beat_q     <= '0;
       beat_q           <= '0;
       mask_q           <= '0;
@@ -371,11 +410,17 @@ module jh_rsdec_stream
       status_write_q   <= '0;
       status_read_q    <= '0;
     end else begin
-      // Records
-      if (sector_valid_i && sector_ready_o && !flush_i) begin
-        records_q[write_ptr_q[0]]      <= sector_i;
+      // Records and late RS results
+      if (result_valid_i) begin
+        records_q[pending_index_q] <= with_result(records_q[pending_index_q], result_i);
+      end
+      if (sector_take) begin
+        records_q[write_ptr_q[0]] <= sector_i;
         result_valid_q[write_ptr_q[0]] <= 1'b0;
-        write_ptr_q                    <= write_ptr_q + 1'b1;
+        write_ptr_q               <= write_ptr_q + 1'b1;
+        if (sector_i.pending) begin
+          pending_index_q <= write_ptr_q[0];
+        end
       end
 
       // Fetch
@@ -398,21 +443,18 @@ module jh_rsdec_stream
         raw_read_q <= raw_read_q + 1'b1;
       end
       if (fix_apply) begin
-        line_q       <= line_q ^ fix_pattern[LINE_W-1:0];
-        spill_q      <= spill_q ^ fix_pattern[LINE_W+:GF_W];
-        fixes_left_q <= fixes_left_q - 1'b1;
+        line_q  <= line_q ^ fix_pattern[LINE_W-1:0];
+        spill_q <= spill_q ^ fix_pattern[LINE_W+:GF_W];
       end
-      if (fixed_push) begin
+      if (line_done) begin
         fixed_q[fixed_write_q[0]] <= line_q;
         fixed_write_q <= fixed_write_q + 1'b1;
       end
       if (line_load) begin
-        line_q       <= raw_q[raw_read_q[RAW_PTR_W-2:0]] ^ LINE_W'(spill_q);
-        spill_q      <= '0;
-        line_index_q <= correct_line_q;
-        if (correct_line_q == '0) begin
-          fixes_left_q <= records_q[correct_ptr_q[0]].fix_count;
-        end
+        line_q          <= raw_q[raw_read_q[RAW_PTR_W-2:0]] ^ LINE_W'(spill_q);
+        spill_q         <= '0;
+        line_index_q    <= correct_line_q;
+        line_searched_q <= records_q[correct_ptr_q[0]].searched;
         if (correct_line_q == LINE_COUNT_W'(LINES_USED - 1)) begin
           correct_line_q <= '0;
           correct_ptr_q  <= correct_ptr_q + 1'b1;
@@ -420,7 +462,7 @@ module jh_rsdec_stream
           correct_line_q <= correct_line_q + 1'b1;
         end
       end
-      line_valid_q <= line_load || (line_valid_q && !fixed_push);
+      line_valid_q <= line_load || (line_valid_q && !line_done);
 
       // Extract
       if (half_fill) begin
@@ -428,50 +470,36 @@ module jh_rsdec_stream
         half_valid_q[fill_half_q] <= 1'b1;
         fill_half_q               <= ~fill_half_q;
         fixed_read_q              <= fixed_read_q + 1'b1;
-        extract_lines_q           <= extract_lines_q + 1'b1;
       end
       if (half_release) begin
         half_valid_q[unit_ptr_q[UNIT_PTR_W-1]] <= 1'b0;
       end
-      unit_ptr_q <= unit_next;
-      if (take_mask) begin
-        mask_q <= unit_at(unit_ptr_q, half_q[0], half_q[1]);
-        step_q <= EXT_BEAT;
-      end
       if (take_beat) begin
         out_fifo_q[out_write_q[OUT_PTR_W-2:0]] <= '{
             data: beat_bits,
-            last: (beat_q == BEAT_W'(BEATS - 1)),
+            last: last_beat,
             tag: extract_record.status.tag
         };
         out_write_q <= out_write_q + 1'b1;
-        crc_q <= crc_next;
-        beat_q <= beat_q + 1'b1;
-        if (superblock_q == 4'(LAST_SUPERBLOCK) && block_beat_q == 6'(LAST_BLOCK_BEATS - 1)) begin
-          step_q <= EXT_CHECK;
-        end else if (block_beat_q == 6'(BEATS_PER_SUPERBLOCK - 1)) begin
-          step_q       <= EXT_MASK;
-          block_beat_q <= '0;
-          superblock_q <= superblock_q + 1'b1;
+        unit_ptr_q  <= unit_next;
+        crc_q       <= crc_next;
+        mask_q      <= mask_unit;
+        if (last_beat) begin
+          result_valid_q[extract_ptr_q[0]] <= 1'b1;
+          crc_ok_q[extract_ptr_q[0]] <= (crc_difference == '0);
+          lba_case_q[extract_ptr_q[0]] <= preset_difference != '0 &&
+              preset_difference[CRC_W-1:LBA_TAG_W] == '0;
+          extract_ptr_q <= extract_ptr_q + 1'b1;
+          beat_q        <= '0;
+          block_beat_q  <= '0;
         end else begin
-          block_beat_q <= block_beat_q + 1'b1;
+          beat_q <= beat_q + 1'b1;
+          if (block_beat_q == 6'(BEATS_PER_SUPERBLOCK - 1)) begin
+            block_beat_q <= '0;
+          end else begin
+            block_beat_q <= block_beat_q + 1'b1;
+          end
         end
-      end
-      if (take_check) begin
-        result_valid_q[extract_ptr_q[0]] <= 1'b1;
-        crc_ok_q[extract_ptr_q[0]] <= (crc_difference == '0);
-        lba_case_q[extract_ptr_q[0]]     <= preset_difference != '0 &&
-            preset_difference[CRC_W-1:LBA_TAG_W] == '0;
-        extract_ptr_q <= extract_ptr_q + 1'b1;
-        half_valid_q <= '0;
-        fill_half_q <= 1'b0;
-        extract_lines_q <= '0;
-        unit_ptr_q <= '0;
-        step_q <= EXT_MASK;
-        superblock_q <= '0;
-        block_beat_q <= '0;
-        beat_q <= '0;
-        mask_q <= '0;
       end
 
       // Output register
@@ -512,7 +540,7 @@ module jh_rsdec_stream
         correct_ptr_q   <= '0;
         extract_ptr_q   <= '0;
         out_ptr_q       <= '0;
-        result_valid_q  <= '0;
+        result_valid_q       <= '0;
         fetch_line_q    <= '0;
         read_inflight_q <= 1'b0;
         raw_write_q     <= '0;
@@ -520,15 +548,11 @@ module jh_rsdec_stream
         line_valid_q    <= 1'b0;
         correct_line_q  <= '0;
         spill_q         <= '0;
-        fixes_left_q    <= '0;
         fixed_write_q   <= '0;
         fixed_read_q    <= '0;
         half_valid_q    <= '0;
         fill_half_q     <= 1'b0;
-        extract_lines_q <= '0;
         unit_ptr_q      <= '0;
-        step_q          <= EXT_MASK;
-        superblock_q    <= '0;
         block_beat_q    <= '0;
         beat_q          <= '0;
         mask_q          <= '0;
@@ -577,8 +601,19 @@ module jh_rsdec_stream
   `JH_ASSERT_NEVER(rd_packet_length, clk_i, rst_ni,
                    out_handshake && (tlast_q != (beats_accepted_q == (BEAT_W + 1)'(BEATS - 1))))
   `JH_ASSERT_NEVER(rd_status_overflow, clk_i, rst_ni, status_push && !status_room)
-  `JH_ASSERT_NEVER(rd_fixes_left_over, clk_i, rst_ni,
-                   line_load && correct_line_q == '0 && fixes_left_q != '0 && !fix_apply)
   `JH_ASSERT_NEVER(rd_out_overflow, clk_i, rst_ni, take_beat && !out_room)
+
+  // Results are known before they are used
+  `JH_ASSERT_NEVER(rd_status_unchecked, clk_i, rst_ni,
+                   status_push && !closing_q && !result_valid_q[out_ptr_q[0]])
+  `JH_ASSERT_NEVER(rd_status_pending, clk_i, rst_ni,
+                   status_push && !closing_q && out_record.pending)
+  `JH_ASSERT_NEVER(rd_last_line_pending, clk_i, rst_ni,
+                   line_done && line_last && line_searched_q && result_valid_i)
+  `JH_ASSERT_NEVER(rd_fix_behind, clk_i, rst_ni,
+                   line_valid_q && line_searched_q && fix_valid_i && !fix_i.marker &&
+                   fix_i.line < line_index_q)
+  `JH_ASSERT_NEVER(rd_result_without_pending, clk_i, rst_ni,
+                   result_valid_i && !records_q[pending_index_q].pending)
 
 endmodule

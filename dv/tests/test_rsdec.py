@@ -1,13 +1,13 @@
-"""RS decoder and read stream tests against reedsolo, galois and bitwise references."""
+"""RS decoder and read stream tests against the RS model, reedsolo, galois and bitwise references."""
 
 import os
 import random
 import re
 
-import numpy as np
 import pytest
 import reedsolo
 
+import jh_rs
 import simrun
 
 os.environ.setdefault("NUMBA_CACHE_DIR", str(simrun.BUILD / "numba"))
@@ -26,10 +26,11 @@ DATA_INDEXES = INFO_BITS // WORD_BITS
 ERASE_INDEXES = 22
 BEATS = 512
 LATENCY_LIMIT = 950
+BUILDS = {"large": 0, "small": 1}
 
 SC_OK, SC_FAILED, SC_OVERRUN, SC_FLUSHED, SC_MEM_ERROR = 0, 1, 2, 5, 6
 CAUSE_NONE, CAUSE_RS, CAUSE_CRC, CAUSE_LBA = 0, 1, 2, 3
-EXIT_CLEAN, EXIT_CONVERGED, EXIT_STALLED = 0, 1, 2
+EXIT_CLEAN, EXIT_CONVERGED, EXIT_STALLED, EXIT_STOPPED = 0, 1, 2, 3
 
 GF = None
 CODES = {}
@@ -137,6 +138,104 @@ def rs_decode(received, parity, erasures):
     return codeword
 
 
+def berlekamp_massey(synd, parity, locators):
+    """Errata locator, lowest degree first, and its length L, started from the erasures."""
+    sigma = [1]
+    for x in locators:
+        sigma = [a ^ jh_rs.mul(x, b) for a, b in zip(sigma + [0], [0] + sigma)]
+    f = len(locators)
+    prev = list(sigma)
+    length = f
+    shift = 1
+    prev_disc = 1
+    for r in range(f, parity):
+        disc = 0
+        for j, coef in enumerate(sigma):
+            if j <= r:
+                disc ^= jh_rs.mul(coef, synd[r - j])
+        if disc == 0:
+            shift += 1
+            continue
+        scale = jh_rs.mul(disc, jh_rs.inv(prev_disc))
+        candidate = sigma + [0] * max(0, len(prev) + shift - len(sigma))
+        for j, coef in enumerate(prev):
+            candidate[j + shift] ^= jh_rs.mul(scale, coef)
+        if 2 * length <= r + f:
+            length = r + 1 + f - length
+            prev = sigma
+            prev_disc = disc
+            shift = 1
+        else:
+            shift += 1
+        sigma = candidate
+    return sigma, length
+
+
+def evaluate(poly, x):
+    result = 0
+    for coef in reversed(poly):
+        result = jh_rs.mul(result, x) ^ coef
+    return result
+
+
+def decode_attempt(received, parity, erasures):
+    """One attempt as the decoder makes it: (locator passed, search passed, L, corrections).
+
+    The corrections are the Forney values at every root of the locator that
+    falls on a data symbol and is not repeated. They are applied even when the
+    search fails, because the search runs alongside the stream.
+    """
+    n = len(received)
+    synd = jh_rs.syndromes(received, parity)
+    locators = [jh_rs.power(n - 1 - p) for p in erasures]
+    sigma, length = berlekamp_massey(synd, parity, locators)
+    f = len(erasures)
+    if 2 * length - f > parity:
+        return False, False, length, {}
+    omega = [0] * length
+    for k in range(length):
+        for i in range(min(k + 1, len(sigma))):
+            omega[k] ^= jh_rs.mul(sigma[i], synd[k - i])
+    derivative = [sigma[j] if j % 2 == 1 else 0 for j in range(1, len(sigma))]
+    roots = 0
+    repeated = False
+    corrections = {}
+    for p in range(n):
+        x_inv = jh_rs.power(-(n - 1 - p))
+        if evaluate(sigma, x_inv):
+            continue
+        roots += 1
+        denominator = evaluate(derivative, x_inv)
+        if denominator == 0:
+            repeated = True
+        elif p < RS_K:
+            corrections[p] = jh_rs.mul(evaluate(omega, x_inv), jh_rs.inv(denominator))
+    return True, roots == length and not repeated, length, corrections
+
+
+def reference_decode(received, parity, erasures):
+    """Return (success, corrected word, errors, erasures, attempts) of the decoder's procedure.
+
+    Each attempt is (erasures used, locator passed, search passed, corrections found).
+    """
+    if parity == 0 or not any(jh_rs.syndromes(received, parity)):
+        return True, list(received), 0, 0, []
+    tried = []
+    plans = [sorted(erasures), []] if erasures else [[]]
+    for flags in plans:
+        located, searched, length, corrections = decode_attempt(received, parity, flags)
+        tried.append((len(flags), located, searched, len(corrections)))
+        last = flags is plans[-1]
+        if searched or (located and last):
+            word = list(received)
+            for position, value in corrections.items():
+                word[position] ^= value
+            if searched:
+                return True, word, length - len(flags), len(flags), tried
+            return False, word, 0, 0, tried
+    return False, list(received), 0, 0, tried
+
+
 def symbols_to_bits(symbols):
     return [bit for symbol in symbols for bit in int_to_bits(symbol, SYM_W)]
 
@@ -220,29 +319,20 @@ class Sector:
         flags = set(positions[:erased_errors]) | set(positions[errors:])
         flag_count = len(flags)
 
-        # Decide as the specification says
+        # Decide as the specification says, and check the success cases with reedsolo
         limit = min(erase_cap, max(parity - 2, 0))
         use_erasures = (exit_reason not in (EXIT_CLEAN, EXIT_CONVERGED) and 0 < flag_count <= limit)
-        decoded = None
-        self.rs_errors = 0
-        self.rs_erasures = 0
-        if received == codeword or parity == 0:
-            decoded = list(received)
-        else:
-            if use_erasures:
-                decoded = rs_decode(received, parity, sorted(flags))
-                if decoded is not None and 2 * (errors - erased_errors) + flag_count <= parity:
-                    self.rs_errors = errors - erased_errors
-                    self.rs_erasures = flag_count
-                else:
-                    decoded = None
-            if decoded is None:
-                decoded = rs_decode(received, parity, [])
-                if decoded is not None:
-                    assert 2 * errors <= parity
-                    self.rs_errors = errors
-        rs_ok = decoded is not None
-        output = decoded if rs_ok else received
+        erasures = sorted(flags) if use_erasures else []
+        rs_ok, output, self.rs_errors, self.rs_erasures, self.attempts = reference_decode(
+            received, parity, erasures)
+        # Only data symbols are corrected, parity symbols do not leave
+        if rs_ok and received != codeword and parity:
+            check = rs_decode(received, parity, erasures if self.rs_erasures else [])
+            assert output[:RS_K] == check[:RS_K], "the reference decoder and reedsolo disagree"
+        if use_erasures and 2 * (errors - erased_errors) + flag_count <= parity:
+            assert rs_ok and output[:RS_K] == codeword[:RS_K]
+        if 2 * errors <= parity:
+            assert rs_ok and output[:RS_K] == codeword[:RS_K]
         data_bits = host_data_from_codeword(output)
         crc_ok = crc32_bits(data_bits[:DATA_BITS], self.lba) == bits_to_int(data_bits[DATA_BITS:DATA_BITS + 32])
 
@@ -262,7 +352,7 @@ class Sector:
             difference = (self.lba ^ written_lba)
             low_only = difference != 0 and difference >> 16 == 0
             self.expect_code = SC_FAILED
-            self.expect_cause = CAUSE_LBA if low_only and output == codeword else CAUSE_CRC
+            self.expect_cause = CAUSE_LBA if low_only and output[:RS_K] == codeword[:RS_K] else CAUSE_CRC
         else:
             self.expect_code, self.expect_cause = SC_OK, CAUSE_NONE
         if mode == 1:
@@ -281,24 +371,28 @@ class Sector:
 # ----------------------------------------------------------------------
 # Build once and run each case
 
-@pytest.fixture(scope="module")
-def binary():
+@pytest.fixture(scope="module", params=list(BUILDS))
+def binary(request):
     names = ["jh_rsdec_gf_pkg.sv", "jh_rsdec_table_pkg.sv", "jh_rsdec_syndrome.sv",
-             "jh_rsdec_read.sv", "jh_rsdec_bm.sv", "jh_rsdec_gfinv.sv", "jh_rsdec_chien.sv",
-             "jh_rsdec_fixlist.sv", "jh_rsdec_decode.sv", "jh_rsdec_stream.sv"]
+             "jh_rsdec_read.sv", "jh_rsdec_bm.sv", "jh_rsdec_gfinv.sv",
+             "jh_rsdec_chien.sv", "jh_rsdec_fixlist.sv", "jh_rsdec_decode.sv",
+             "jh_rsdec_stream.sv"]
     root = simrun.ROOT
     wanted = [str(root / "rtl" / "jh_pkg.sv")]
     wanted += [str(root / "rtl" / name) for name in names]
     wanted += [str(root / "rtl" / "jh_ram_sp.sv"), str(root / "rtl" / "jh_rsdec.sv"),
                str(root / "dv" / "tb" / "rsdec" / "tb_rsdec.sv")]
-    return simrun.build("rsdec", "tb_rsdec", wanted)
+    build = request.param
+    print(f"[build] RS decoder, {build} build", flush=True)
+    return simrun.build(f"rsdec_{build}", "tb_rsdec", wanted,
+                        parameters={"BUILD_ID": BUILDS[build]})
 
 
 def run_case(binary, name, sectors, psets, ready=100, status_ready=100, gap=0,
              flush_sector=-1, flush_beat=-1):
     folder = simrun.BUILD / "rsdec_cases"
     folder.mkdir(parents=True, exist_ok=True)
-    path = folder / f"{name}.txt"
+    path = folder / f"{name}_{binary.parent.parent.name}.txt"
     lines = [f"{len(sectors)} {ready} {status_ready} {gap} {flush_sector} {flush_beat}"]
     lines += [f"{parity} {cap}" for parity, cap in psets]
     for sector in sectors:
@@ -312,6 +406,15 @@ def run_case(binary, name, sectors, psets, ready=100, status_ready=100, gap=0,
 
 
 PSETS = [(16, 14), (32, 30), (64, 62), (0, 0)]
+
+
+def find_sector(rng, wanted, tag, parity, tries=200, **options):
+    """Draw sectors until one meets the wanted condition."""
+    for _ in range(tries):
+        sector = Sector(rng, tag, parity, **options)
+        if wanted(sector):
+            return sector
+    raise AssertionError(f"no sector of tag {tag} met the condition in {tries} draws")
 
 
 def test_clean(binary):
@@ -329,6 +432,18 @@ def test_max_errors(binary):
                Sector(rng, 2, 64, pset=2, errors=32)]
     latencies, _ = run_case(binary, "max_errors", sectors, PSETS, gap=-1)
     print(f"[result] max errors latency {latencies}")
+
+
+def test_latency(binary):
+    rng = random.Random(21)
+    sectors = [Sector(rng, 0, 64, pset=2), Sector(rng, 1, 64, pset=2, errors=32),
+               Sector(rng, 2, 16, pset=0), Sector(rng, 3, 16, pset=0, errors=8)]
+    latencies, _ = run_case(binary, "latency", sectors, PSETS, gap=-2)
+    for k, label in enumerate(["clean, 2t = 64", "32 errors, 2t = 64", "clean, 2t = 16",
+                               "8 errors, 2t = 16"]):
+        print(f"[result] release to last beat, {label}: {latencies[k]} clocks "
+              f"(limit {LATENCY_LIMIT})")
+    assert all(latencies[k] < LATENCY_LIMIT for k in range(len(sectors)))
 
 
 def test_errors_and_erasures(binary):
@@ -355,6 +470,33 @@ def test_too_many_errors(binary):
     run_case(binary, "too_many", sectors, PSETS, gap=-1)
 
 
+def test_search_failure(binary):
+    rng = random.Random(22)
+
+    # Locator of the right length whose roots fall short, some on data symbols
+    def search_fails(sector):
+        return any(located and not searched and found
+                   for _, located, searched, found in sector.attempts)
+
+    errors_only = find_sector(rng, search_fails, 0, 16, pset=0, errors=9)
+    assert errors_only.expect_cause == CAUSE_RS
+
+    # The erasure search fails after its locator passed, and errors-only succeeds
+    def erasure_search_fails(sector):
+        return (len(sector.attempts) == 2 and search_fails(sector) and sector.attempts[0][0]
+                and sector.rs_erasures == 0 and sector.expect_code == SC_OK)
+
+    fallback = find_sector(rng, erasure_search_fails, 1, 16, pset=0, errors=4, clean_flags=12,
+                           exit_reason=EXIT_STALLED, erase_cap=14)
+    sectors = [errors_only, fallback, Sector(rng, 2, 16, pset=0, errors=3),
+               find_sector(rng, erasure_search_fails, 3, 32, pset=1, errors=10, clean_flags=16,
+                           exit_reason=EXIT_STOPPED, erase_cap=30)]
+    for sector in sectors:
+        print(f"[case] sector {sector.tag}: attempts {sector.attempts}, "
+              f"expected code {sector.expect_code} cause {sector.expect_cause}")
+    run_case(binary, "search_failure", sectors, PSETS, gap=0)
+
+
 def test_erasure_fallback(binary):
     rng = random.Random(15)
     sectors = [Sector(rng, 0, 16, pset=0, errors=4, clean_flags=12, exit_reason=EXIT_STALLED,
@@ -375,7 +517,6 @@ def test_no_parity_and_checks(binary):
     run_case(binary, "checks", sectors, PSETS)
 
 
-@pytest.mark.xfail(reason="the stream leaves 2 idle clocks between sectors", strict=False)
 def test_back_to_back(binary):
     rng = random.Random(17)
     sectors = [Sector(rng, 0, 16), Sector(rng, 1, 16, errors=3), Sector(rng, 2, 16),

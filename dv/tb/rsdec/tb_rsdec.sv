@@ -1,6 +1,8 @@
 // RS decoder testbench
 
-module tb_rsdec;
+module tb_rsdec #(
+    parameter int BUILD_ID = 0
+);
   import jh_pkg::*;
 
   localparam int MAX_SECTORS = 16;
@@ -40,7 +42,7 @@ module tb_rsdec;
   logic [EVENTS-1:0] events;
 
   jh_rsdec #(
-      .BUILD(BUILD_LARGE)
+      .BUILD(jh_build_e'(BUILD_ID))
   ) dut (
       .clk_i             (clk),
       .rst_ni            (rst_n),
@@ -367,19 +369,26 @@ module tb_rsdec;
     end
   end
 
-  // Entry release and decode success, checked without flush
-  int free_sector;
+  // Entry release and decode success, checked without flush; a sector
+  // without errors may finish before an older one whose search still runs
+  int free_count;
   int success_count;
+  logic freed[MAX_SECTORS];
+  logic released[MAX_SECTORS];
   always @(posedge clk) begin
+    int k;
     if (rst_n && entry_free_valid && flush_sector < 0) begin
-      while (free_sector < sector_count && !sectors[free_sector].stored) begin
-        free_sector++;
+      k = 0;
+      while (k < sector_count && !(released[k] && sectors[k].stored && !freed[k] &&
+                                   sectors[k].entry == entry_free)) begin
+        k++;
       end
-      check(free_sector < sector_count && entry_free == sectors[free_sector].entry, $sformatf(
-            "entry free of sector %0d", free_sector));
-      check(rs_success == expect_success[free_sector][0], $sformatf(
-            "decode success of sector %0d", free_sector));
-      free_sector++;
+      check(k < sector_count, $sformatf("entry free of entry %0d", entry_free));
+      if (k < sector_count) begin
+        freed[k] = 1'b1;
+        check(rs_success == expect_success[k][0], $sformatf("decode success of sector %0d", k));
+      end
+      free_count++;
     end
     if (rst_n && rs_success) begin
       success_count++;
@@ -387,9 +396,14 @@ module tb_rsdec;
   end
 
   // Release sectors in order, driving and sampling at the falling edge
+  // A gap of -1 draws 0 to 20 clocks, and -2 waits until the stream is idle
   task automatic release_one(int k);
     int gap;
-    gap = (release_gap < 0) ? $urandom_range(20) : release_gap;
+    gap = (release_gap == -1) ? $urandom_range(20) : ((release_gap < 0) ? 0 : release_gap);
+    if (release_gap == -2) begin
+      while (out_sector < k || status_sector < k) @(negedge clk);
+      repeat (4) @(negedge clk);
+    end
     repeat (gap) @(negedge clk);
     if (after_flush[k] != 0) begin
       while (!flush_done) @(negedge clk);
@@ -402,6 +416,7 @@ module tb_rsdec;
     end
     @(posedge clk);
     release_cycle[k] = cycle;
+    released[k] = 1'b1;
     @(negedge clk);
     release_valid = 1'b0;
   endtask
@@ -421,7 +436,7 @@ module tb_rsdec;
     rd_tready = 1'b0;
     st_tready = 1'b0;
     out_beat = 0;
-    free_sector = 0;
+    free_count = 0;
     success_count = 0;
     for (int e = 0; e < MAX_ENTRIES; e++) begin
       entry_owner[e] = -1;
@@ -429,6 +444,8 @@ module tb_rsdec;
     for (int k = 0; k < MAX_SECTORS; k++) begin
       release_cycle[k]   = 0;
       last_beat_cycle[k] = 0;
+      freed[k]           = 1'b0;
+      released[k]        = 1'b0;
     end
     if (!$value$plusargs("case=%s", path)) begin
       $fatal(1, "no +case= file given");
@@ -461,8 +478,9 @@ module tb_rsdec;
     end
     check(done_sector >= sector_count, "every completion seen");
     if (flush_sector < 0) begin
-      check(free_sector == sector_count || !sectors[sector_count-1].stored,
-            "every stored entry freed");
+      for (int k = 0; k < sector_count; k++) begin
+        check(freed[k] == sectors[k].stored, $sformatf("entry of sector %0d freed once", k));
+      end
       check(success_count == success_expected, "decode success count");
     end
     check(!rd_tvalid && !st_tvalid, "streams idle at the end");
