@@ -18,7 +18,7 @@ module jh_ram_sp #(
   // takes several times the area of its macros.
   localparam int unsigned MACRO_MIN_BITS = 4096;
 
-  // ASAP7 fakeram shapes
+  // ASAP7 fakeram and fakeregfile shapes
   typedef enum int unsigned {
     RAM_256X256,
     RAM_2048X39,
@@ -29,11 +29,40 @@ module jh_ram_sp #(
     RAM_64X21,
     RAM_64X25,
     RAM_64X28,
+    REGFILE_128X64,
+    REGFILE_64X64,
+    REGFILE_32X46,
     RAM_SHAPES
   } shape_e;
 
-  localparam int unsigned SHAPE_WORDS[RAM_SHAPES] = '{256, 2048, 256, 256, 128, 64, 64, 64, 64};
-  localparam int unsigned SHAPE_BITS[RAM_SHAPES] = '{256, 39, 32, 34, 64, 256, 21, 25, 28};
+  localparam int unsigned SHAPE_WORDS[RAM_SHAPES] = '{
+      256,
+      2048,
+      256,
+      256,
+      128,
+      64,
+      64,
+      64,
+      64,
+      128,
+      64,
+      32
+  };
+  localparam int unsigned SHAPE_BITS[RAM_SHAPES] = '{
+      256,
+      39,
+      32,
+      34,
+      64,
+      256,
+      21,
+      25,
+      28,
+      64,
+      64,
+      46
+  };
 
   // Footprints in square microns with the 2 um placement halo on every side,
   // so that a few large macros win over many small ones of the same bit area.
@@ -46,7 +75,10 @@ module jh_ram_sp #(
       1892,
       145,
       171,
-      186
+      186,
+      465,
+      396,
+      210
   };
 
   // Pick the shape whose tiling takes the least macro area
@@ -210,6 +242,47 @@ module jh_ram_sp #(
                 .addr_in(macro_address),
                 .wd_in  (write_data),
                 .rd_out (read_data)
+            );
+          end
+          // Drive both ports of a register file from the one address, so that
+          // it serves one access a clock like the single-port macros.
+          REGFILE_128X64: begin : g_rf128x64
+            fakeregfile_128x64 u_macro (
+                .rclk     (clk_i),
+                .wclk     (clk_i),
+                .ren_in   (select & ~write_i),
+                .wen_in   (select & write_i),
+                .raddr_in (macro_address),
+                .waddr_in (macro_address),
+                .wdata_in (write_data),
+                .wmask_in ('1),
+                .rdata_out(read_data)
+            );
+          end
+          REGFILE_64X64: begin : g_rf64x64
+            fakeregfile_64x64 u_macro (
+                .rclk     (clk_i),
+                .wclk     (clk_i),
+                .ren_in   (select & ~write_i),
+                .wen_in   (select & write_i),
+                .raddr_in (macro_address),
+                .waddr_in (macro_address),
+                .wdata_in (write_data),
+                .wmask_in ('1),
+                .rdata_out(read_data)
+            );
+          end
+          REGFILE_32X46: begin : g_rf32x46
+            fakeregfile_32x46 u_macro (
+                .rclk     (clk_i),
+                .wclk     (clk_i),
+                .ren_in   (select & ~write_i),
+                .wen_in   (select & write_i),
+                .raddr_in (macro_address),
+                .waddr_in (macro_address),
+                .wdata_in (write_data),
+                .wmask_in ('1),
+                .rdata_out(read_data)
             );
           end
         endcase

@@ -27,9 +27,10 @@ export ADDER_MAP_FILE =
 # 4,096 bits never reach the check, since the RAM wrapper maps them onto macros.
 export SYNTH_MEMORY_MAX_BITS = 16384
 
-# RAM macros that the RAM wrapper can pick
+# RAM and register file macros that the RAM wrapper can pick
 JH_MACROS = fakeram7_256x256 fakeram7_2048x39 fakeram7_256x32 fakeram7_256x34 \
-            fakeram7_128x64 fakeram7_64x256 fakeram7_64x21 fakeram7_64x25 fakeram7_64x28
+            fakeram7_128x64 fakeram7_64x256 fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 \
+            fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 JH_PLATFORM_DIR = $(FLOW_HOME)/platforms/asap7
 export ADDITIONAL_LEFS = $(foreach macro,$(JH_MACROS),$(JH_PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(JH_MACROS),$(JH_PLATFORM_DIR)/lib/NLDM/$(macro).lib)
