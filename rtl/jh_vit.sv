@@ -60,6 +60,10 @@ module jh_vit
   localparam int unsigned LANE_SHIFT = $clog2(L);
   localparam int unsigned WIN_SHIFT = $clog2(WIN_DATA);
   localparam int unsigned HARD_DELAY = 7;
+  localparam int unsigned EARLY_DUE_DEPTH = early_latency(BUILD) - 1;
+  localparam int unsigned EARLY_QUEUE = 4;
+  localparam int unsigned EARLY_QUEUE_W = $clog2(EARLY_QUEUE + 1);
+  localparam int unsigned EARLY_OWED_W = 6;
   localparam int unsigned RESULTS = 2;
   localparam int unsigned RESULT_COUNT_W = $clog2(RESULTS + 1);
 
@@ -327,6 +331,69 @@ module jh_vit
       .bits_o  (early_bits)
   );
 
+  // Keep the decisions of received blocks, drop those of pad blocks
+  logic early_push;
+  assign early_push = early_valid && (!ended_q || (early_count_q < blocks_q));
+
+  // Mark each block when its decisions are due
+  // Inside the stream a window's decisions are ready a clock before they are
+  // due and at the end of the stream only when due, so they wait in a small
+  // queue to leave exactly EARLY_LATENCY clocks after their block.
+  logic [EARLY_DUE_DEPTH-1:0] early_due_q;
+  logic [EARLY_OWED_W-1:0] early_owed_q;
+  logic [EARLY_OWED_W-1:0] early_owed;
+  logic [EARLY_QUEUE-1:0][L-1:0] early_queue_q;
+  logic [EARLY_QUEUE_W-1:0] early_queue_count_q;
+  logic early_pop;
+  logic [L-1:0] early_head;
+
+  assign early_owed = early_owed_q + EARLY_OWED_W'(early_due_q[EARLY_DUE_DEPTH-1]);
+  assign early_pop  = (early_owed != '0) && ((early_queue_count_q != '0) || early_push);
+  assign early_head = (early_queue_count_q != '0) ? early_queue_q[0] : early_bits;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      early_due_q <= '0;
+      early_owed_q <= '0;
+    end else if (clear) begin
+      early_due_q <= EARLY_DUE_DEPTH'(start);
+      early_owed_q <= '0;
+    end else begin
+      early_due_q <= {early_due_q[EARLY_DUE_DEPTH-2:0], take};
+      early_owed_q <= early_owed - EARLY_OWED_W'(early_pop);
+    end
+  end
+
+  // Queue the decisions until due
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      early_queue_q       <= '0;
+      early_queue_count_q <= '0;
+    end else if (clear) begin
+      early_queue_count_q <= '0;
+    end else begin
+      case ({
+        early_push, early_pop
+      })
+        2'b10: begin
+          early_queue_q[early_queue_count_q] <= early_bits;
+          early_queue_count_q <= early_queue_count_q + 1'b1;
+        end
+        2'b01: begin
+          early_queue_q <= early_queue_q >> L;
+          early_queue_count_q <= early_queue_count_q - 1'b1;
+        end
+        2'b11: begin
+          if (early_queue_count_q != '0) begin
+            early_queue_q <= early_queue_q >> L;
+            early_queue_q[early_queue_count_q-1'b1] <= early_bits;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       early_valid_q <= 1'b0;
@@ -336,9 +403,9 @@ module jh_vit
       early_valid_q <= 1'b0;
       early_count_q <= '0;
     end else begin
-      early_valid_q <= early_valid && (!ended_q || (early_count_q < blocks_q));
-      early_bits_q  <= early_bits;
-      if (early_valid && (!ended_q || (early_count_q < blocks_q))) begin
+      early_valid_q <= early_pop;
+      early_bits_q  <= early_head;
+      if (early_push) begin
         early_count_q <= early_count_q + 1'b1;
       end
     end
@@ -443,6 +510,9 @@ module jh_vit
                    result_push && !result_pop && (result_count_q == RESULT_COUNT_W'(RESULTS)))
   `JH_ASSERT_NEVER(a_result_order, clk_i, rst_ni,
                    result_pop && (result_window_q[result_read_q] != next_window_q))
+  `JH_ASSERT_NEVER(a_early_queue_overflow, clk_i, rst_ni,
+                   early_push && !early_pop && (early_queue_count_q == EARLY_QUEUE_W'(EARLY_QUEUE)))
+  `JH_ASSERT_NEVER(a_early_owed_overflow, clk_i, rst_ni, early_owed_q == '1)
   `JH_ASSERT_NEVER(a_hard_ahead, clk_i, rst_ni, ended_q && (hard_count_q > blocks_q))
   `JH_ASSERT_NEVER(a_syndrome_twice, clk_i, rst_ni, syndrome_valid && abort_q)
   `JH_ASSERT_KNOWN(a_hard_valid_known, clk_i, rst_ni, hard_valid_o)

@@ -172,6 +172,12 @@ module tb_vit
               early_bits,
               expect_early[early_count]
               ));
+        // Every block's decisions, not only the slowest, leave at the fixed latency
+        if (gap_percent == 0) begin
+          check(int'(cycle - block_cycle[early_count]) == EARLY_LATENCY, $sformatf(
+                "early block %0d after %0d clocks, expected %0d", early_count,
+                int'(cycle - block_cycle[early_count]), EARLY_LATENCY));
+        end
         if (int'(cycle - block_cycle[early_count]) > early_latency_max) begin
           early_latency_max = int'(cycle - block_cycle[early_count]);
         end
