@@ -354,6 +354,11 @@ module jh_isched
       pending_row[0] = pending_row[1];
       recorded[0] = recorded[1];
       pending[1] = 1'b0;
+
+      // End the front end's store so that the slot has one owner from here
+      if (arrival_stored && fe_store_q && (fe_slot_q == rows_q[row].slot)) begin
+        fe_store_d = 1'b0;
+      end
       if (arrival_stored) begin
         missed = rows_d[row].sync_missed && !rows_d[row].sync_found;
         if (missed || rows_d[row].aborted) begin
@@ -825,6 +830,8 @@ module jh_isched
   `JH_ASSERT(OwnershipExact_A, clk_i, rst_ni, ownership_ok)
   `JH_ASSERT(IterationBound_A, clk_i, rst_ni, budget_ok)
   `JH_ASSERT(TableBound_A, clk_i, rst_ni, count_q <= row_count_t'(ROWS))
+  `JH_ASSERT(StoreOwnsSlot_A, clk_i, rst_ni,
+             fe_store_q |-> (slot_owner_q[fe_slot_q] == OWN_FE))
   `JH_ASSERT(ReleaseHeld_A, clk_i, rst_ni,
              release_valid_o && !release_ready_i && !flush_i |=> release_valid_o && $stable
              (release_o))
