@@ -116,7 +116,10 @@ low, the row is complete at once with ``SC_OVERRUN`` and ``stored = 0``, and
 Every read gate must be followed by exactly one ``arrival_valid_i`` pulse,
 which belongs to the oldest read gate still without one. Two sectors can be in
 arrival at once because the Viterbi latency overlaps the next gate. A third
-``rd_start_i`` closes the oldest of them as aborted.
+``rd_start_i`` closes the oldest of them as aborted. The front end must have
+written its last sample and hard bit of the sector by the arrival pulse,
+because a sector that is not clean can start its first SISO pass, which reads
+the slot, two cycles after the pulse.
 
 While a sector is in its gate, three kinds of report arrive about it, and each
 report is kept in the row of the sector whose gate rose last.
