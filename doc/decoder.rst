@@ -338,7 +338,9 @@ layer's values wait in a layer buffer until its check nodes finish. They are
 then read back in the same order, the new messages are added, and the result
 is rotated back to column order. The posterior goes to the posterior store,
 or at the column's last touch L_d goes to the buffer and the hard decisions
-go to the entry and the syndrome.
+go to the entry and the syndrome. L_s does not travel with the posterior. It
+is kept in its own store from the column's first touch until its last, where
+L_d = P - L_s is formed.
 
 .. list-table::
    :header-rows: 1
@@ -347,11 +349,14 @@ go to the entry and the syndrome.
      - Organization (large build)
      - Bits
    * - Posterior store
-     - 2 banks of 138 words of 256 x (9 + 6) bits
-     - 1,060 k
+     - 138 words of 256 x 9 bits, one read and one write a clock
+     - 318 k
+   * - L_s store
+     - 138 words of 256 x 6 bits, one read and one write a clock
+     - 212 k
    * - Layer buffer
-     - 2 banks of 69 words of 256 x (9 + 6) bits
-     - 530 k
+     - 70 words of 256 x 9 bits, one read and one write a clock
+     - 161 k
    * - Edge signs
      - 3 banks of 276 words of 256 bits
      - 212 k
@@ -361,16 +366,23 @@ go to the entry and the syndrome.
    * - Symbol levels of the map
      - 22 words of 128 x 2 bits
      - 6 k
-   * - Unsatisfied sets, asperity symbols
-     - flops, 2 x 1,536 and 2,816 bits
-     - 6 k
+   * - Total in RAM
+     -
+     - 961 k
 
-The posterior store needs one read and one write every clock. It is built
-from two single-port banks, and a 138-bit table records which bank holds each
-column's latest value. A write goes to the bank that is not being read. The
-layer buffer alternates banks between even and odd layers, and the sign
-store uses three banks so that a layer's late writes never meet the reads of
-the next two layers.
+The unsatisfied sets (2 x 1,536 bits) and the asperity symbols (2,816 bits)
+are flops. The posterior store, the L_s store and the layer buffer sit behind
+the one-read one-write wrapper ``jh_ram_1r1w``, which maps them onto the
+ASAP7 register-file macros. A column's read and write never fall in the same
+clock, because the scoreboard keeps the next touch of a column behind its
+write-back.
+
+The layer buffer is a ring of DC + 1 = 70 words addressed by the edge number
+of the pass modulo 70. The replay of layer l reads entry j no later than the
+clock in which layer l + 1 writes its entry j, so at most DC words wait at
+any time, and a write never lands on a word that is still to be read. The
+sign store uses three banks so that a layer's late writes never meet the
+reads of the next two layers.
 
 The small build keeps the same datapath of 256 rows and takes two clocks per
 circulant, gathering or splitting the halves at the buffer port.

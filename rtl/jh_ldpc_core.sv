@@ -68,7 +68,8 @@ module jh_ldpc_core
   localparam int unsigned SHIFT_W = $clog2(Z);
   localparam int unsigned Q_W = POST_W;
   localparam int unsigned MAG_W = MSG_W - 1;
-  localparam int unsigned LANE_W = POST_W + LS_W;
+  localparam int unsigned LAYER_SLOTS = DC + 1;
+  localparam int unsigned LAYER_SLOT_W = $clog2(LAYER_SLOTS);
   localparam int unsigned PIPE = HALVES + 6;
   localparam int unsigned PIPE2 = 5;
   localparam int unsigned POST_MAX = (1 << (POST_W - 1)) - 1;
@@ -88,14 +89,15 @@ module jh_ldpc_core
   localparam int unsigned ST2_WRITE = 4;
 
   typedef struct packed {
-    logic [LAYER_W-1:0] layer;
-    logic [POS_W-1:0]   entry;
-    logic [COL_W-1:0]   column;
-    logic [SHIFT_W-1:0] shift;
-    logic               first;
-    logic               last;
-    logic               layer_start;
-    logic               layer_end;
+    logic [LAYER_W-1:0]      layer;
+    logic [POS_W-1:0]        entry;
+    logic [COL_W-1:0]        column;
+    logic [SHIFT_W-1:0]      shift;
+    logic [LAYER_SLOT_W-1:0] slot;
+    logic                    first;
+    logic                    last;
+    logic                    layer_start;
+    logic                    layer_end;
   } edge_t;
 
   typedef edge_t [EDGES-1:0] edge_table_t;
@@ -107,7 +109,7 @@ module jh_ldpc_core
     edge_t             info;
   } stage_t;
 
-  typedef logic [Z-1:0][LANE_W-1:0] column_word_t;
+  typedef logic [Z-1:0][POST_W-1:0] column_word_t;
 
   // Flatten the schedule into one list of valid edges
   function automatic edge_table_t edge_table();
@@ -130,6 +132,7 @@ module jh_ldpc_core
           table_bits[edge_index].entry = POS_W'(entry);
           table_bits[edge_index].column = COL_W'(layer_col(PROOF, layer, entry));
           table_bits[edge_index].shift = SHIFT_W'(layer_shift(PROOF, layer, entry));
+          table_bits[edge_index].slot = LAYER_SLOT_W'(edge_index % LAYER_SLOTS);
           table_bits[edge_index].first = layer_first(PROOF, layer, entry);
           table_bits[edge_index].last = layer_last(PROOF, layer, entry);
           table_bits[edge_index].layer_start = (seen == 0);
@@ -369,18 +372,18 @@ module jh_ldpc_core
 
   assign post_read = stage_q[ST_RAM].valid && !stage_q[ST_RAM].info.first;
 
-  jh_ldpc_post #(
-      .COLUMNS(NB),
-      .WIDTH  (Z * LANE_W)
+  jh_ram_1r1w #(
+      .WORDS(NB),
+      .WIDTH(Z * POST_W)
   ) u_post (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .read_i        (post_read),
-      .read_column_i (stage_q[ST_RAM].info.column),
-      .read_data_o   (post_read_data),
-      .write_i       (post_write),
-      .write_column_i(post_write_column),
-      .write_data_i  (post_write_data)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .read_i         (post_read),
+      .read_address_i (stage_q[ST_RAM].info.column),
+      .read_data_o    (post_read_data),
+      .write_i        (post_write),
+      .write_address_i(post_write_column),
+      .write_data_i   (post_write_data)
   );
 
   logic                                    record_read;
@@ -435,7 +438,8 @@ module jh_ldpc_core
   end
 
   // Form the column at its first touch or take it from the store
-  column_word_t form_q;
+  column_word_t                   form_q;
+  logic         [Z-1:0][LS_W-1:0] form_extrinsic;
 
   jh_ldpc_form #(
       .LANES(Z),
@@ -451,7 +455,28 @@ module jh_ldpc_core
       .post_i       (post_read_data),
       .first_touch_i(stage_q[ST_FORM].info.first),
       .first_pass_i (first_pass_q),
-      .form_o       (form_q)
+      .form_o       (form_q),
+      .extrinsic_o  (form_extrinsic)
+  );
+
+  // Keep L_s from the first touch for the last one, beside the datapath
+  logic                   extrinsic_read;
+  logic [Z-1:0][LS_W-1:0] extrinsic_read_data;
+
+  assign extrinsic_read = update_q[ST2_STORE-1].valid && update_q[ST2_STORE-1].info.last;
+
+  jh_ram_1r1w #(
+      .WORDS(NB),
+      .WIDTH(Z * LS_W)
+  ) u_extrinsic (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .read_i         (extrinsic_read),
+      .read_address_i (update_q[ST2_STORE-1].info.column),
+      .read_data_o    (extrinsic_read_data),
+      .write_i        (stage_q[ST_FORM].valid && stage_q[ST_FORM].info.first),
+      .write_address_i(stage_q[ST_FORM].info.column),
+      .write_data_i   (form_extrinsic)
   );
 
   // Align the column to the check rows
@@ -459,7 +484,7 @@ module jh_ldpc_core
 
   jh_ldpc_rotate #(
       .LANES(Z),
-      .WIDTH(LANE_W)
+      .WIDTH(POST_W)
   ) u_rotate_in (
       .clk_i  (clk_i),
       .shift_i(stage_q[ST_ROTATE].info.shift),
@@ -468,17 +493,15 @@ module jh_ldpc_core
   );
 
   // Subtract the old message
-  logic signed [Z-1:0][ Q_W-1:0] q_value;
-  logic signed [Z-1:0][ Q_W-1:0] q_q;
-  logic        [Z-1:0][LS_W-1:0] aligned_extrinsic;
+  logic signed [Z-1:0][Q_W-1:0] q_value;
+  logic signed [Z-1:0][Q_W-1:0] q_q;
 
   always_comb begin
     for (int unsigned row = 0; row < Z; row++) begin
       logic signed [POST_W+1:0] difference;
-      difference = (POST_W + 2)'($signed(aligned[row][LANE_W-1:LS_W])) -
+      difference = (POST_W + 2)'($signed(aligned[row])) -
           (POST_W + 2)'($signed(old_message_q[row]));
       q_value[row] = clamp_post(difference);
-      aligned_extrinsic[row] = aligned[row][LS_W-1:0];
     end
   end
 
@@ -487,43 +510,35 @@ module jh_ldpc_core
   end
 
   // Hold each layer's values until its check nodes finish
-  logic                                  record_valid;
-  logic         [     Z-1:0][ MAG_W-1:0] new_min1;
-  logic         [     Z-1:0][ MAG_W-1:0] new_min2;
-  logic         [     Z-1:0][ POS_W-1:0] new_index;
-  logic         [     Z-1:0]             new_parity;
-  logic                                  fifo_read;
-  edge_t                                 fifo_read_info;
-  logic         [EDGE_W-1:0]             fifo_read_index;
-  logic         [     Z-1:0][LANE_W-1:0] fifo_write_data;
-  column_word_t                          updated_q;
-
-  always_comb begin
-    for (int unsigned row = 0; row < Z; row++) begin
-      fifo_write_data[row] = {q_value[row], aligned_extrinsic[row]};
-    end
-  end
+  logic                                 record_valid;
+  logic         [     Z-1:0][MAG_W-1:0] new_min1;
+  logic         [     Z-1:0][MAG_W-1:0] new_min2;
+  logic         [     Z-1:0][POS_W-1:0] new_index;
+  logic         [     Z-1:0]            new_parity;
+  logic                                 fifo_read;
+  edge_t                                fifo_read_info;
+  logic         [EDGE_W-1:0]            fifo_read_index;
+  column_word_t                         updated_q;
 
   jh_ldpc_layer #(
       .LANES  (Z),
-      .ENTRIES(DC)
+      .ENTRIES(DC),
+      .SLOTS  (LAYER_SLOTS)
   ) u_layer (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .write_i      (stage_q[ST_SUBTRACT].valid),
-      .write_bank_i (stage_q[ST_SUBTRACT].info.layer[0]),
-      .write_entry_i(stage_q[ST_SUBTRACT].info.entry),
-      .write_data_i (fifo_write_data),
-      .read_i       (fifo_read),
-      .read_bank_i  (fifo_read_info.layer[0]),
-      .read_entry_i (fifo_read_info.entry),
-      .add_entry_i  (update_q[ST2_ADD].info.entry),
-      .min1_i       (new_min1),
-      .min2_i       (new_min2),
-      .index_i      (new_index),
-      .parity_i     (new_parity),
-      .sign_o       (sign_write_data),
-      .updated_o    (updated_q)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .write_i     (stage_q[ST_SUBTRACT].valid),
+      .write_slot_i(stage_q[ST_SUBTRACT].info.slot),
+      .write_data_i(q_value),
+      .read_i      (fifo_read),
+      .read_slot_i (fifo_read_info.slot),
+      .add_entry_i (update_q[ST2_ADD].info.entry),
+      .min1_i      (new_min1),
+      .min2_i      (new_min2),
+      .index_i     (new_index),
+      .parity_i    (new_parity),
+      .sign_o      (sign_write_data),
+      .updated_o   (updated_q)
   );
 
   // Find both minima of every check row
@@ -622,7 +637,7 @@ module jh_ldpc_core
 
   jh_ldpc_rotate #(
       .LANES(Z),
-      .WIDTH(LANE_W)
+      .WIDTH(POST_W)
   ) u_rotate_out (
       .clk_i  (clk_i),
       .shift_i(restore_shift),
@@ -672,6 +687,7 @@ module jh_ldpc_core
       .flush_i            (flush_i),
       .finish_i           (store_stage.valid && store_stage.info.last),
       .column_i           (restored),
+      .extrinsic_i        (extrinsic_read_data),
       .write_i            (write_stage.valid && write_stage.info.last),
       .write_column_i     (write_stage.info.column),
       .write_o            (write_o),
@@ -788,7 +804,20 @@ module jh_ldpc_core
   assign entry_word_o  = info_write_q ? info_word_q : map_word;
 
   // Handshake, scoreboard and result checks
-  logic busy_pass;
+  logic                  busy_pass;
+  logic [LAYER_SLOT_W:0] layer_fill_q;
+
+  // Count the layer values that wait for their replay
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      layer_fill_q <= '0;
+    end else if (flush_i) begin
+      layer_fill_q <= '0;
+    end else begin
+      layer_fill_q <= layer_fill_q + (LAYER_SLOT_W + 1)'(stage_q[ST_SUBTRACT].valid) -
+          (LAYER_SLOT_W + 1)'(fifo_read);
+    end
+  end
   logic stall_done_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -824,9 +853,8 @@ module jh_ldpc_core
   `JH_ASSERT_NEVER(ldpc_issue_busy, clk_i, rst_ni, issue && busy_q[issue_info.column])
   `JH_ASSERT_NEVER(ldpc_store_idle, clk_i, rst_ni,
                    store_stage.valid && !busy_q[store_stage.info.column])
-  `JH_ASSERT_NEVER(
-      ldpc_fifo_collision, clk_i, rst_ni,
-      stage_q[ST_SUBTRACT].valid && fifo_read && stage_q[ST_SUBTRACT].info.layer[0] == fifo_read_info.layer[0])
+  `JH_ASSERT_NEVER(ldpc_layer_full, clk_i, rst_ni,
+                   stage_q[ST_SUBTRACT].valid && layer_fill_q == (LAYER_SLOT_W + 1)'(LAYER_SLOTS))
   `JH_ASSERT_NEVER(ldpc_map_done_idle, clk_i, rst_ni, map_done && !map_pending_q && !count_start)
   `JH_ASSERT_NEVER(ldpc_entry_overlap, clk_i, rst_ni, info_write_q && map_write)
   `JH_ASSERT_NEVER(ldpc_stall_late, clk_i, rst_ni, count_done && !stall_done_q)

@@ -104,6 +104,42 @@ module jh_ldpc_erase
 
   localparam touch_table_t TOUCH = touch_table();
 
+  typedef logic [PREFIX_W-1:0] count_t;
+  typedef logic [BLOCKS-1:0][PREFIX_W-1:0] block_counts_t;
+
+  // Count the set bits of a word with a tree of adders
+  function automatic count_t count_word(logic [WORD_SYMBOLS-1:0] bits);
+    count_t partial[WORD_SYMBOLS];
+    for (int unsigned index = 0; index < WORD_SYMBOLS; index++) begin
+      partial[index] = count_t'(bits[index]);
+    end
+    for (int unsigned width = WORD_SYMBOLS / 2; width >= 1; width /= 2) begin
+      for (int unsigned index = 0; index < width; index++) begin
+        partial[index] = partial[2*index] + partial[2*index+1];
+      end
+    end
+    return partial[0];
+  endfunction
+
+  // Sum the blocks before each block in log2(BLOCKS) adder levels
+  function automatic block_counts_t block_bases(block_counts_t counts);
+    block_counts_t inclusive;
+    block_counts_t bases;
+    inclusive = counts;
+    for (int unsigned distance = 1; distance < BLOCKS; distance *= 2) begin
+      block_counts_t previous;
+      previous = inclusive;
+      for (int unsigned block = distance; block < BLOCKS; block++) begin
+        inclusive[block] = previous[block] + previous[block-distance];
+      end
+    end
+    bases[0] = '0;
+    for (int unsigned block = 1; block < BLOCKS; block++) begin
+      bases[block] = inclusive[block-1];
+    end
+    return bases;
+  endfunction
+
   // Note the asperity symbols of every first-touch answer
   jh_index_t               answer_unit_q[2];
   logic      [  UNITS-1:0] unit_match;
@@ -122,14 +158,13 @@ module jh_ldpc_erase
       unit_match[unit] = read_valid_i && answer_unit_q[1] == jh_index_t'(unit);
     end
     for (int unsigned symbol = 0; symbol < SYMBOLS; symbol++) begin
-      asperity_hit[symbol] = 1'b0;
+      logic hit;
+      hit = 1'b0;
       for (int unsigned offset = 0; offset < SYM_W; offset++) begin
-        int unsigned info_bit;
-        info_bit = symbol * SYM_W + offset;
-        if (unit_match[info_bit/ROWS] && asperity_i[info_bit%ROWS]) begin
-          asperity_hit[symbol] = 1'b1;
-        end
+        hit = hit | (unit_match[(symbol*SYM_W+offset)/ROWS] &
+                     asperity_i[(symbol*SYM_W+offset)%ROWS]);
       end
+      asperity_hit[symbol] = hit;
     end
   end
 
@@ -160,15 +195,19 @@ module jh_ldpc_erase
   end
 
   // Walk the info columns two at a time
-  logic              scan_q;
-  logic [STEP_W-1:0] step_q;
-  logic              converged_seen_q;
-  logic              converged_q;
+  logic                   scan_q;
+  logic [     STEP_W-1:0] step_q;
+  logic [WORD_SLOT_W-1:0] step_slot_q;
+  logic [     WORD_W-1:0] step_word_q;
+  logic                   converged_seen_q;
+  logic                   converged_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       scan_q           <= 1'b0;
       step_q           <= '0;
+      step_slot_q      <= '0;
+      step_word_q      <= '0;
       converged_seen_q <= 1'b0;
       converged_q      <= 1'b0;
     end else if (flush_i) begin
@@ -179,9 +218,17 @@ module jh_ldpc_erase
       if (start_i) begin
         scan_q <= 1'b1;
         step_q <= '0;
+        step_slot_q <= '0;
+        step_word_q <= '0;
         converged_seen_q <= 1'b0;
       end else if (scan_q) begin
         step_q <= step_q + 1'b1;
+        if (step_slot_q == WORD_SLOT_W'(WORD_STEPS - 1)) begin
+          step_slot_q <= '0;
+          step_word_q <= step_word_q + 1'b1;
+        end else begin
+          step_slot_q <= step_slot_q + 1'b1;
+        end
         if (step_q == STEP_W'(STEPS - 1)) begin
           scan_q <= 1'b0;
         end
@@ -194,11 +241,12 @@ module jh_ldpc_erase
   end
 
   // Pick the syndrome rows of each touch
-  logic [ROTATORS-1:0]              touch_valid_q;
-  logic [ROTATORS-1:0][      Z-1:0] touch_row_q;
-  logic [ROTATORS-1:0][SHIFT_W-1:0] touch_shift_q;
-  logic [         2:0]              scan_valid_q;
-  logic [         2:0][ STEP_W-1:0] scan_step_q;
+  logic [ROTATORS-1:0]                  touch_valid_q;
+  logic [ROTATORS-1:0][          Z-1:0] touch_row_q;
+  logic [ROTATORS-1:0][    SHIFT_W-1:0] touch_shift_q;
+  logic [         2:0]                  scan_valid_q;
+  logic [         2:0][WORD_SLOT_W-1:0] scan_slot_q;
+  logic [         2:0][     WORD_W-1:0] scan_word_q;
 
   always_ff @(posedge clk_i) begin
     for (int unsigned column = 0; column < STEP_COLUMNS; column++) begin
@@ -218,12 +266,14 @@ module jh_ldpc_erase
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       scan_valid_q <= '0;
-      scan_step_q  <= '0;
+      scan_slot_q  <= '0;
+      scan_word_q  <= '0;
     end else if (flush_i) begin
       scan_valid_q <= '0;
     end else begin
       scan_valid_q <= {scan_valid_q[1:0], scan_q};
-      scan_step_q  <= {scan_step_q[1:0], step_q};
+      scan_slot_q  <= {scan_slot_q[1:0], step_slot_q};
+      scan_word_q  <= {scan_word_q[1:0], step_word_q};
     end
   end
 
@@ -259,7 +309,7 @@ module jh_ldpc_erase
   logic [     WORD_W-1:0] gathered_word_q;
   logic [WORD_SLOT_W-1:0] slot;
 
-  assign slot = WORD_SLOT_W'(scan_step_q[2] % STEP_W'(WORD_STEPS));
+  assign slot = scan_slot_q[2];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -269,24 +319,32 @@ module jh_ldpc_erase
       gathered_q <= 1'b0;
     end else begin
       gathered_q      <= scan_valid_q[2] && slot == WORD_SLOT_W'(WORD_STEPS - 1);
-      gathered_word_q <= WORD_W'(scan_step_q[2] / STEP_W'(WORD_STEPS));
+      gathered_word_q <= scan_word_q[2];
+    end
+  end
+
+  logic [STEP_COLUMNS*Z-1:0] three_step;
+  logic [STEP_COLUMNS*Z-1:0] two_step;
+
+  always_comb begin
+    for (int unsigned column = 0; column < STEP_COLUMNS; column++) begin
+      for (int unsigned lane = 0; lane < Z; lane++) begin
+        logic [DV-1:0] hits;
+        for (int unsigned touch = 0; touch < DV; touch++) begin
+          hits[touch] = touch_valid_pipe_q[1][column*DV+touch] &
+              column_check[column*DV+touch][lane];
+        end
+        three_step[column*Z+lane] = &hits;
+        two_step[column*Z+lane]   = (hits[0] & hits[1]) | (hits[0] & hits[2]) | (hits[1] & hits[2]);
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (scan_valid_q[2]) begin
-      for (int unsigned column = 0; column < STEP_COLUMNS; column++) begin
-        for (int unsigned lane = 0; lane < Z; lane++) begin
-          int unsigned count;
-          count = 0;
-          for (int unsigned touch = 0; touch < DV; touch++) begin
-            if (touch_valid_pipe_q[1][column*DV+touch] && column_check[column*DV+touch][lane]) begin
-              count++;
-            end
-          end
-          three_q[(int'(slot)*STEP_COLUMNS+column)*Z+lane] <= (count == 3);
-          two_q[(int'(slot)*STEP_COLUMNS+column)*Z+lane]   <= (count >= 2);
-        end
+    for (int unsigned word_slot = 0; word_slot < WORD_STEPS; word_slot++) begin
+      if (scan_valid_q[2] && slot == WORD_SLOT_W'(word_slot)) begin
+        three_q[word_slot*STEP_COLUMNS*Z+:STEP_COLUMNS*Z] <= three_step;
+        two_q[word_slot*STEP_COLUMNS*Z+:STEP_COLUMNS*Z]   <= two_step;
       end
     end
   end
@@ -298,7 +356,7 @@ module jh_ldpc_erase
   logic        [ WORD_W-1:0] level_word_q;
   logic        [COUNT_W-1:0] word_base;
 
-  assign word_base = COUNT_W'(gathered_word_q) * COUNT_W'(WORD_SYMBOLS);
+  assign word_base = COUNT_W'(gathered_word_q) << $clog2(WORD_SYMBOLS);
 
   always_comb begin
     for (int unsigned symbol = 0; symbol < WORD_SYMBOLS; symbol++) begin
@@ -351,14 +409,11 @@ module jh_ldpc_erase
   always_ff @(posedge clk_i) begin
     if (level_valid_q) begin
       for (int unsigned level = 1; level <= LEVELS; level++) begin
-        int unsigned count;
-        count = 0;
+        logic [WORD_SYMBOLS-1:0] match;
         for (int unsigned symbol = 0; symbol < WORD_SYMBOLS; symbol++) begin
-          if (level_q[symbol] == LEVEL_W'(level)) begin
-            count++;
-          end
+          match[symbol] = level_q[symbol] == LEVEL_W'(level);
         end
-        tally_q[level] <= PREFIX_W'(count);
+        tally_q[level] <= count_word(match);
       end
     end
   end
@@ -479,29 +534,27 @@ module jh_ldpc_erase
   end
 
   // Split the candidates at the threshold into blocks and rank inside each
-  logic [WORD_SYMBOLS-1:0]              above_q;
-  logic [WORD_SYMBOLS-1:0]              at_q;
-  logic [WORD_SYMBOLS-1:0][INNER_W-1:0] inner_q;
-  logic [      BLOCKS-1:0][  INNER_W:0] block_count_q;
+  logic          [WORD_SYMBOLS-1:0]              above_q;
+  logic          [WORD_SYMBOLS-1:0]              at_q;
+  logic          [WORD_SYMBOLS-1:0][INNER_W-1:0] inner_q;
+  block_counts_t                                 block_count_q;
 
   always_ff @(posedge clk_i) begin
     if (pick_valid_q[0]) begin
       for (int unsigned block = 0; block < BLOCKS; block++) begin
-        int unsigned count;
-        count = 0;
+        logic [INNER_W:0] count;
+        count = '0;
         for (int unsigned offset = 0; offset < BLOCK; offset++) begin
-          int unsigned symbol;
           logic [LEVEL_W-1:0] level;
-          symbol = block * BLOCK + offset;
-          level  = ram_read_data[symbol];
-          above_q[symbol] <= level > threshold_q;
-          at_q[symbol] <= level == threshold_q && threshold_q != LEVEL_NONE;
-          inner_q[symbol] <= INNER_W'(count);
-          if (level == threshold_q && threshold_q != LEVEL_NONE) begin
-            count++;
-          end
+          logic               at;
+          level = ram_read_data[block*BLOCK+offset];
+          at = level == threshold_q && threshold_q != LEVEL_NONE;
+          above_q[block*BLOCK+offset] <= level > threshold_q;
+          at_q[block*BLOCK+offset] <= at;
+          inner_q[block*BLOCK+offset] <= INNER_W'(count);
+          count = count + (INNER_W + 1)'(at);
         end
-        block_count_q[block] <= (INNER_W + 1)'(count);
+        block_count_q[block] <= PREFIX_W'(count);
       end
     end
   end
@@ -515,13 +568,8 @@ module jh_ldpc_erase
 
   always_ff @(posedge clk_i) begin
     if (pick_valid_q[1]) begin
-      logic [PREFIX_W-1:0] running;
-      running = '0;
-      for (int unsigned block = 0; block < BLOCKS; block++) begin
-        block_base_q[block] <= running;
-        running = running + PREFIX_W'(block_count_q[block]);
-      end
-      word_count_q <= running;
+      block_base_q <= block_bases(block_count_q);
+      word_count_q <= block_bases(block_count_q) [BLOCKS-1] + block_count_q[BLOCKS-1];
       above_b_q    <= above_q;
       at_b_q       <= at_q;
       inner_b_q    <= inner_q;
@@ -561,7 +609,7 @@ module jh_ldpc_erase
           even_flags_q <= flags;
         end else begin
           write_o       <= 1'b1;
-          write_index_o <= jh_index_t'(KB + int'(pick_word_q[2]) / 2);
+          write_index_o <= jh_index_t'(KB) + jh_index_t'(pick_word_q[2][WORD_W-1:1]);
           write_word_o  <= {flags, even_flags_q};
           done_o        <= pick_word_q[2] == WORD_W'(WORDS - 1);
         end

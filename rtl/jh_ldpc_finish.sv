@@ -3,18 +3,18 @@
 module jh_ldpc_finish
   import jh_pkg::*;
 #(
-    parameter  int unsigned LANES  = 256,
-    parameter  int unsigned ROWS   = 256,
-    parameter  int unsigned COL_W  = 8,
-    localparam int unsigned LANE_W = POST_W + LS_W
+    parameter int unsigned LANES = 256,
+    parameter int unsigned ROWS  = 256,
+    parameter int unsigned COL_W = 8
 ) (
     input logic clk_i,
     input logic rst_ni,
     input logic flush_i,
 
-    // Column in column order
+    // Posterior and L_s in column order
     input logic                         finish_i,
-    input logic [LANES-1:0][LANE_W-1:0] column_i,
+    input logic [LANES-1:0][POST_W-1:0] column_i,
+    input logic [LANES-1:0][  LS_W-1:0] extrinsic_i,
 
     // Buffer write of the finished column, a clock later
     input  logic                            write_i,
@@ -48,10 +48,10 @@ module jh_ldpc_finish
     if (finish_i) begin
       for (int unsigned row = 0; row < LANES; row++) begin
         logic signed [POST_W+1:0] difference;
-        difference = (POST_W + 2)'($signed(column_i[row][LANE_W-1:LS_W])) -
-            (POST_W + 2)'($signed(column_i[row][LS_W-1:0]));
+        difference = (POST_W + 2)'($signed(column_i[row])) -
+            (POST_W + 2)'($signed(extrinsic_i[row]));
         sum_q[row]      <= clamp_sum(difference);
-        decision_o[row] <= column_i[row][LANE_W-1];
+        decision_o[row] <= column_i[row][POST_W-1];
       end
     end
   end

@@ -6,8 +6,7 @@ module jh_ldpc_form
     parameter  int unsigned LANES  = 256,
     parameter  int unsigned ROWS   = 256,
     localparam int unsigned HALVES = LANES / ROWS,
-    localparam int unsigned HALF_W = (HALVES > 1) ? $clog2(HALVES) : 1,
-    localparam int unsigned LANE_W = POST_W + LS_W
+    localparam int unsigned HALF_W = (HALVES > 1) ? $clog2(HALVES) : 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -20,12 +19,15 @@ module jh_ldpc_form
     input logic [  ROWS-1:0][LD_W-1:0] message_sum_i,
 
     // Stored posterior, a clock after its read
-    input logic [LANES-1:0][LANE_W-1:0] post_i,
+    input logic [LANES-1:0][POST_W-1:0] post_i,
 
     // Column of the edge at this stage
     input  logic                         first_touch_i,
     input  logic                         first_pass_i,
-    output logic [LANES-1:0][LANE_W-1:0] form_o
+    output logic [LANES-1:0][POST_W-1:0] form_o,
+
+    // L_s of the column formed at this stage
+    output logic [LANES-1:0][LS_W-1:0] extrinsic_o
 );
 
   `include "jh_assert.svh"
@@ -47,7 +49,7 @@ module jh_ldpc_form
   // Gather the halves of a column
   logic [LANES-1:0][  LS_W-1:0] extrinsic_q;
   logic [LANES-1:0][  LD_W-1:0] sum_q;
-  logic [LANES-1:0][LANE_W-1:0] post_q;
+  logic [LANES-1:0][POST_W-1:0] post_q;
 
   always_ff @(posedge clk_i) begin
     if (read_valid_i) begin
@@ -67,12 +69,14 @@ module jh_ldpc_form
         logic signed [POST_W-1:0] sum;
         extrinsic = POST_W'($signed(extrinsic_q[row]));
         sum = first_pass_i ? '0 : POST_W'($signed(sum_q[row]));
-        form_o[row] <= {POST_W'(extrinsic + sum), extrinsic_q[row]};
+        form_o[row] <= POST_W'(extrinsic + sum);
       end
     end else begin
       form_o <= post_q;
     end
   end
+
+  assign extrinsic_o = extrinsic_q;
 
   `JH_ASSERT(form_read_latency, clk_i, rst_ni, read_valid_i == read_pipe_q[1])
 

@@ -87,8 +87,13 @@ module jh_ldpc_stall
   end
 
   always_ff @(posedge clk_i) begin
-    if (active_q && !start_i && !flush_i) begin
-      stored_q[context_i][layer_q] <= syndrome_i[layer_q];
+    for (int unsigned index = 0; index < CONTEXTS; index++) begin
+      for (int unsigned layer = 0; layer < LAYERS; layer++) begin
+        if (active_q && !start_i && !flush_i && context_i == jh_ctx_t'(index) &&
+            layer_q == LAYER_W'(layer)) begin
+          stored_q[index][layer] <= syndrome_i[layer];
+        end
+      end
     end
   end
 

@@ -5,6 +5,7 @@ rtl/jh_ldpc_table_pkg.sv
 rtl/jh_siso_pkg.sv
 rtl/jh_vit_pkg.sv
 rtl/jh_ram_sp.sv
+rtl/jh_ram_1r1w.sv
 rtl/jh_sync.sv
 rtl/jh_rst_sync.sv
 rtl/jh_regs_pset.sv
@@ -46,7 +47,6 @@ rtl/jh_siso.sv
 rtl/jh_ldpc_rotate.sv
 rtl/jh_ldpc_cnu.sv
 rtl/jh_ldpc_msg.sv
-rtl/jh_ldpc_post.sv
 rtl/jh_ldpc_form.sv
 rtl/jh_ldpc_layer.sv
 rtl/jh_ldpc_finish.sv

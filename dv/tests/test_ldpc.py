@@ -31,8 +31,8 @@ PSETS = [
 def rtl_sources():
     sources = [ROOT / "rtl" / name for name in (
         "jh_pkg.sv", "jh_code_main_pkg.sv", "jh_code_proof_pkg.sv", "jh_ldpc_table_pkg.sv",
-        "jh_ram_sp.sv", "jh_ldpc_rotate.sv", "jh_ldpc_cnu.sv", "jh_ldpc_msg.sv",
-        "jh_ldpc_post.sv", "jh_ldpc_form.sv", "jh_ldpc_layer.sv", "jh_ldpc_finish.sv", "jh_ldpc_synd.sv", "jh_ldpc_stall.sv", "jh_ldpc_erase.sv", "jh_ldpc_core.sv",
+        "jh_ram_sp.sv", "jh_ram_1r1w.sv", "jh_ldpc_rotate.sv", "jh_ldpc_cnu.sv", "jh_ldpc_msg.sv",
+        "jh_ldpc_form.sv", "jh_ldpc_layer.sv", "jh_ldpc_finish.sv", "jh_ldpc_synd.sv", "jh_ldpc_stall.sv", "jh_ldpc_erase.sv", "jh_ldpc_core.sv",
         "jh_ldpc.sv")]
     return [str(path) for path in sources] + [str(TB)]
 
@@ -313,3 +313,14 @@ def test_decoder_passes(code, name):
           f"clocks, with the info bits and the map {done[0]} to {done[-1]} clocks "
           f"(DEC_CLOCKS {limit})", flush=True)
     assert done[-1] < limit
+
+
+def test_message_store_posted_write():
+    """A record write that meets a record read waits a clock and still lands."""
+    sources = [str(ROOT / "rtl" / name) for name in (
+        "jh_pkg.sv", "jh_ram_sp.sv", "jh_ldpc_msg.sv")]
+    sources.append(str(ROOT / "dv" / "tb" / "ldpc" / "tb_ldpc_msg.sv"))
+    print("[ldpc] message store: reads with colliding and queued record writes", flush=True)
+    binary = simrun.build("ldpc_msg", "tb_ldpc_msg", sources)
+    output = simrun.run(binary, timeout=300)
+    assert "[tb_msg] " in output
