@@ -107,6 +107,7 @@ def tr_model(wave, decisions, lanes, clocks, blocks):
     block = 0
     i_sum = q_sum = 0
     zps_last = None
+    fold = None
     x = y = z = 0
     window_count = 0
     early_at = {}
@@ -160,6 +161,7 @@ def tr_model(wave, decisions, lanes, clocks, blocks):
         if zps_last is not None:
             step = n - zps_last
             if step == 1:
+                fold = (i_sum, q_sum)
                 if (q_sum > 0 and i_sum >= 0) or (q_sum == 0 and i_sum == 0):
                     x, y = q_sum, i_sum
                 elif q_sum <= 0 and i_sum > 0:
@@ -236,7 +238,7 @@ def tr_model(wave, decisions, lanes, clocks, blocks):
             window_open = True
         if window_open and not eq_valid:
             ended = True
-    return codes
+    return codes, fold
 
 
 def unwrap(codes):
@@ -250,15 +252,17 @@ def unwrap(codes):
     return np.array(result)
 
 
-def run_case(build, name, offset, frequency, flips_primary=(), flips_secondary=(), seed=3):
+def run_case(build, name, offset, frequency, flips_primary=(), flips_secondary=(), seed=3,
+             delay=0):
+    """Model and simulate one read; the loop settles with sample k on written bit k - delay."""
     _, lanes = BUILDS[build]
     bits = written_stream(lanes, seed)
     wave = waveform(bits, offset, frequency, noise=0.01, seed=seed)
     shift = lanes.bit_length() - 1
     window_block = (PSET["preamble_bits"] - PSET["search_window"] // 2) >> shift
     first = (GATE + window_block) * lanes
-    decisions = list(bits[first:])
-    primary = PSET["preamble_bits"] - window_block * lanes
+    decisions = list(bits[first - delay:])
+    primary = PSET["preamble_bits"] - window_block * lanes + delay
     secondary = primary + PSET["mark_len"] + PSET["secondary_offset"]
     for j in flips_primary:
         decisions[primary + j] ^= 1
@@ -275,7 +279,14 @@ def run_case(build, name, offset, frequency, flips_primary=(), flips_secondary=(
     origin = primary + PSET["mark_len"]
     print(f"[tr] {build} {name}: modelling {clocks} clocks, expecting {kind} at {origin}",
           flush=True)
-    codes = tr_model(wave, decisions, lanes, clocks, blocks)
+    codes, fold = tr_model(wave, decisions, lanes, clocks, blocks)
+    print(f"[tr] {build} {name}: zero-phase sums I = {fold[0]}, Q = {fold[1]}", flush=True)
+
+    # Check that the decisions line up with the bit cells the loop has settled on
+    end_preamble = GATE + FE_LATENCY + PSET["preamble_bits"] // lanes
+    sample = end_preamble * lanes
+    settled_bit = (sample + unwrap(codes)[end_preamble] / 128 - offset) / (1 + frequency)
+    assert round(sample - settled_bit) == delay, "the loop settled on other bit cells"
 
     folder = Path(os.environ.get("JH_BUILD", "build")) / "sim" / f"tr_{build}" / name
     folder.mkdir(parents=True, exist_ok=True)
@@ -298,13 +309,13 @@ def run_case(build, name, offset, frequency, flips_primary=(), flips_secondary=(
     ideal = 128 * (offset + frequency * n * lanes)
     error = (phase - ideal + 64) % 128 - 64
     # The loop stops with the samples, so only the gated clocks count
-    return error[:GATE + FE_LATENCY + blocks], lanes
+    return error[:GATE + FE_LATENCY + blocks], lanes, fold
 
 
 @pytest.mark.parametrize("build", ["large", "small"])
 def test_tr_acquire_and_track(build):
     """Phase step and frequency offset: acquisition, tracking bound and the primary mark."""
-    error, lanes = run_case(build, "clean", offset=0.3, frequency=400e-6)
+    error, lanes, _ = run_case(build, "clean", offset=0.3, frequency=400e-6)
     end_preamble = GATE + FE_LATENCY + PSET["preamble_bits"] // lanes
     tracking = GATE + FE_LATENCY + (PSET["preamble_bits"] + 400) // lanes
     settled = np.abs(error[end_preamble - 8:end_preamble]).max()
@@ -319,10 +330,27 @@ def test_tr_acquire_and_track(build):
 @pytest.mark.parametrize("build", ["large", "small"])
 def test_tr_negative_phase_and_tolerance(build):
     """Phase step the other way, falling frequency, two mark errors still found."""
-    error, lanes = run_case(build, "tolerance", offset=-0.35, frequency=-300e-6,
-                            flips_primary=(0, 9), seed=4)
+    error, lanes, _ = run_case(build, "tolerance", offset=-0.35, frequency=-300e-6,
+                               flips_primary=(0, 9), seed=4)
     tracking = GATE + FE_LATENCY + (PSET["preamble_bits"] + 400) // lanes
     assert np.abs(error[tracking:]).max() <= 20
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_tr_zero_in_phase_sum(build):
+    """Preamble zero crossings on the I samples: I is exactly 0 and Q negative, so the fold
+    takes the (-X, -Y) row and the loop settles two bit cells behind the written stream."""
+    error, lanes, fold = run_case(build, "zero_i", offset=1.5, frequency=100e-6, seed=7,
+                                  delay=2)
+    assert fold[0] == 0 and fold[1] < 0, "stimulus did not give I = 0 with Q < 0"
+    end_preamble = GATE + FE_LATENCY + PSET["preamble_bits"] // lanes
+    tracking = GATE + FE_LATENCY + (PSET["preamble_bits"] + 400) // lanes
+    settled = np.abs(error[end_preamble - 8:end_preamble]).max()
+    worst = np.abs(error[tracking:]).max()
+    print(f"[tr] {build}: phase error {settled:.1f} steps at the end of the preamble, "
+          f"{worst:.1f} worst while tracking", flush=True)
+    assert settled <= 10, "loop did not acquire within the preamble"
+    assert worst <= 20, "tracking error too large"
 
 
 @pytest.mark.parametrize("build", ["large", "small"])
