@@ -109,17 +109,19 @@ At ``rd_start_i`` the scheduler appends a row to the sector table with the
 fields of ``rd_sector_i``. The lowest-numbered free slot and the
 lowest-numbered free entry are granted, as seen at that cycle. If both exist,
 ``fe_store_o`` is asserted with ``fe_slot_o`` and ``fe_entry_o`` from the next
-cycle until the next ``rd_start_i``. If either is missing, ``fe_store_o`` is
+cycle until the sector's arrival or the next ``rd_start_i``, whichever comes
+first. If either is missing, ``fe_store_o`` is
 low, the row is complete at once with ``SC_OVERRUN`` and ``stored = 0``, and
 ``EV_OVERRUN`` pulses.
 
 Every read gate must be followed by exactly one ``arrival_valid_i`` pulse,
 which belongs to the oldest read gate still without one. Two sectors can be in
 arrival at once because the Viterbi latency overlaps the next gate. A third
-``rd_start_i`` closes the oldest of them as aborted. The front end must have
-written its last sample and hard bit of the sector by the arrival pulse,
-because a sector that is not clean can start its first SISO pass, which reads
-the slot, two cycles after the pulse.
+``rd_start_i`` closes the oldest of them as aborted. Because the store ends
+at the arrival, the front end must have written its last sample and hard bit
+of the sector, the SISO tail included, by the arrival pulse. A sector that is
+not clean can start its first SISO pass, which reads the slot, two cycles
+after the pulse.
 
 While a sector is in its gate, three kinds of report arrive about it, and each
 report is kept in the row of the sector whose gate rose last.
