@@ -3,7 +3,6 @@
 module jh_rsdec_bm
   import jh_pkg::*;
   import jh_rsdec_gf_pkg::*;
-  import jh_rsdec_table_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -51,15 +50,6 @@ module jh_rsdec_bm
   gf_t [LOC_LEN-1:0] helper_q, helper_d;
   gf_t [SYN_MAX-1:0] omega_q, omega_d;
   gf_t gamma_q, gamma_d;
-
-  // Move the syndromes into the search frame, S_j alpha^(-j * top)
-  gf_t [SYN_MAX-1:0] syndromes_framed;
-  for (genvar j = 0; j < SYN_MAX; j++) begin : g_frame
-    localparam gf_matrix_t Frame = gf_const_matrix(
-        ALPHA_POWER[power_index(-(j + 1) * int'(FRAME_TOP))]
-    );
-    assign syndromes_framed[j] = gf_apply(Frame, syndromes_i[j]);
-  end
 
   // Discrepancy, the window holds S(r-j) at j
   gf_t discrepancy;
@@ -220,10 +210,10 @@ module jh_rsdec_bm
   always_ff @(posedge clk_i) begin
     if (start_i || retry_i) begin
       if (start_i) begin
-        syndromes_q <= syndromes_framed;
+        syndromes_q <= syndromes_i;
         erasures_q  <= erasures_i;
         window_q    <= '0;
-        window_q[0] <= syndromes_framed[0];
+        window_q[0] <= syndromes_i[0];
       end else begin
         window_q    <= '0;
         window_q[0] <= syndromes_q[0];

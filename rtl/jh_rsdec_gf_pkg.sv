@@ -104,15 +104,39 @@ package jh_rsdec_gf_pkg;
 
   localparam gf_fold_t GF_FOLD = gf_fold_table();
 
-  // General multiply, partial-product array and fixed fold
+  // Carry-less products, split twice by Karatsuba to save partial products
+  function automatic logic [4:0] clmul3(logic [2:0] a, logic [2:0] b);
+    logic [4:0] product;
+    product = '0;
+    for (int unsigned i = 0; i < 3; i++) begin
+      product ^= 5'(a & {3{b[i]}}) << i;
+    end
+    return product;
+  endfunction
+
+  function automatic logic [10:0] clmul6(logic [5:0] a, logic [5:0] b);
+    logic [4:0] low;
+    logic [4:0] high;
+    logic [4:0] middle;
+    low    = clmul3(a[2:0], b[2:0]);
+    high   = clmul3(a[5:3], b[5:3]);
+    middle = clmul3(a[2:0] ^ a[5:3], b[2:0] ^ b[5:3]) ^ low ^ high;
+    return 11'(low) ^ (11'(middle) << 3) ^ (11'(high) << 6);
+  endfunction
+
+  // General multiply, Karatsuba product and fixed fold
   function automatic gf_t gf_mul(gf_t a, gf_t b);
+    logic [10:0] low;
+    logic [10:0] high;
+    logic [10:0] middle;
     logic [2*GF_W-2:0] product;
     gf_t result;
-    product = '0;
-    for (int unsigned i = 0; i < GF_W; i++) begin
-      product ^= (2 * GF_W - 1)'(a & {GF_W{b[i]}}) << i;
-    end
-    result = product[GF_W-1:0];
+    low     = clmul6(a[5:0], b[5:0]);
+    high    = clmul6(a[11:6], b[11:6]);
+    middle  = clmul6(a[5:0] ^ a[11:6], b[5:0] ^ b[11:6]) ^ low ^ high;
+    product = (2 * GF_W - 1)'(low) ^ ((2 * GF_W - 1)'(middle) << 6) ^
+        ((2 * GF_W - 1)'(high) << 12);
+    result  = product[GF_W-1:0];
     for (int unsigned k = 0; k < GF_W - 1; k++) begin
       result ^= GF_FOLD[k] & {GF_W{product[GF_W+k]}};
     end

@@ -64,7 +64,8 @@ module jh_rsdec_syndrome
     assign slot_symbol[s] = symbol_from_stream(chunk_masked[s*GF_W+:GF_W]);
   end
 
-  // Sum the chunk for every syndrome, then accumulate by Horner steps
+  // Sum the chunk for every syndrome, then accumulate by Horner steps. Every
+  // weight carries beta^-top, which puts the syndromes in the search frame.
   for (genvar j = 0; j < SYN_MAX; j++) begin : g_syndrome
     localparam gf_matrix_t ShortStep = gf_const_matrix(
         ALPHA_POWER[power_index((j + 1) * SHORT_SLOTS)]
@@ -76,7 +77,7 @@ module jh_rsdec_syndrome
 
     for (genvar s = 0; s < CHUNK_SLOTS; s++) begin : g_term
       localparam gf_matrix_t Weight = gf_const_matrix(
-          ALPHA_POWER[power_index((j + 1) * (CHUNK_SLOTS - 1 - s))]
+          ALPHA_POWER[power_index((j + 1) * (int'(CHUNK_SLOTS - 1 - s) - int'(FRAME_TOP)))]
       );
       assign term[s] = gf_apply(Weight, slot_symbol[s]);
     end
