@@ -1,4 +1,4 @@
-"""Top-level scenario model: sectors, expected NRZ, read waveform and expected results."""
+"""Top-level scenarios: sectors, expected NRZ, read waveform and expected read results"""
 
 from pathlib import Path
 
@@ -7,13 +7,17 @@ import numpy as np
 import jh_adc
 import jh_channel
 import jh_pset
+import jh_read
 import jh_write
 
 READ_FIRST_GATE = 100
-READ_LEAD_CLOCKS = 0
 WRITE_EXTRA_CLOCKS = 3
 SHORT_GATE_CLOCKS = 100
-SERVO_CLOCKS = 40
+GATE_EXTRA_CLOCKS = 16
+SPAN_LEAD_BITS = 64
+# The gate falls this early so that a stream ends before the next rd_start
+GATE_GAP_CLOCKS = 12
+WRITE_TAGS = 5
 
 # Write modes understood by the testbench
 MODE_NORMAL = 0
@@ -26,17 +30,39 @@ SC_WRITTEN = 8
 SC_UNDERRUN = 9
 SC_WRITE_ERROR = 10
 
+# FIR start that suits the testbench channel at the default ADC scaling
+CHANNEL_FIR = [0, 1, -6, 1, 15, -27, -47, 198, 15, -26, -4, 8, -3, -1, 1, 0]
+
+LBAS = [0x0000_1234_5678, 0x0ABC_0000_0042, 0x7FFF_FFFF_0001, 0x0000_0000_0100,
+        0x0000_0000_0200]
+
+
+def tuned_pset():
+    """Reset values with an FIR start fitted to the channel."""
+    pset = jh_pset.defaults()
+    pset["fir_init"] = list(CHANNEL_FIR)
+    return pset
+
+
+def scenario_psets():
+    """Set 0 keeps its reset values, because a write descriptor holds it from the first cycle."""
+    return {0: jh_pset.defaults(), 1: second_pset(), 2: tuned_pset()}
+
+
+# Set of the scenarios' reads with the reset framing
+READ_SET = 2
+
 
 def second_pset():
     """A parameter set that differs from the reset values in its framing and RS parity."""
-    pset = jh_pset.defaults()
+    pset = tuned_pset()
     pset.update(preamble_bits=160, postamble_bits=40, mark_len=20, mark_primary=0x0F0F3,
                 mark_secondary=0x0E8B5, secondary_offset=20000, rs_parity=16)
     return pset
 
 
 def gate_period(lanes):
-    """Read gate spacing, above the shortest allowed gate-to-gate time."""
+    """Relaxed read gate spacing, above the shortest allowed gate-to-gate time."""
     return 4600 if lanes == 8 else 9200
 
 
@@ -59,28 +85,26 @@ def write_bits(path, bits):
     path.write_text("".join("1\n" if b else "0\n" for b in bits))
 
 
-def build_case(folder, lanes, seed=1, snr_db=None):
-    """Write every file the top-level testbench reads; returns a summary dict."""
-    folder = Path(folder)
-    folder.mkdir(parents=True, exist_ok=True)
-    rng = np.random.default_rng(seed)
-    psets = [jh_pset.defaults(), second_pset()]
+def write_blocks(path, bits, lanes):
+    """One hex word of L bits per line, bit k of a word is lane k."""
+    bits = np.asarray(bits, dtype=np.int64).reshape(-1, lanes)
+    words = (bits << np.arange(lanes)).sum(axis=1)
+    width = (lanes + 3) // 4
+    path.write_text("".join(f"{int(w):0{width}x}\n" for w in words))
 
-    def sector(lba, pset_id):
-        data = rng.integers(0, 256, jh_write.DATA_BYTES, dtype=np.uint8).tobytes()
-        return data, jh_write.encode_sector(data, lba, psets[pset_id])
 
-    # Write sectors
-    lbas = [0x0000_1234_5678, 0x0ABC_0000_0042, 0x7FFF_FFFF_0001, 0x0000_0000_0100, 0x0000_0000_0200]
+def write_scenario(lanes, rng, psets):
+    """The write sectors of the base scenario: normal, second set, split, underrun, bad tag."""
     writes = []
-    for index, (lba, pset_id, split, mode) in enumerate([
-            (lbas[0], 0, 0, MODE_NORMAL),
-            (lbas[1], 1, 0, MODE_NORMAL),
-            (lbas[2], 0, 10000, MODE_NORMAL),
-            (lbas[3], 0, 0, MODE_UNDERRUN),
-            (lbas[4], 0, 0, MODE_BAD_TAG)]):
-        data, encoded = sector(lba, pset_id)
+    for lba, pset_id, split, mode in [
+            (LBAS[0], 0, 0, MODE_NORMAL),
+            (LBAS[1], 1, 0, MODE_NORMAL),
+            (LBAS[2], 0, 10000, MODE_NORMAL),
+            (LBAS[3], 0, 0, MODE_UNDERRUN),
+            (LBAS[4], 0, 0, MODE_BAD_TAG)]:
+        data = rng.integers(0, 256, jh_write.DATA_BYTES, dtype=np.uint8).tobytes()
         pset = psets[pset_id]
+        encoded = jh_write.encode_sector(data, lba, pset)
         if mode != MODE_NORMAL:
             gates = [SHORT_GATE_CLOCKS]
             frags = [jh_write.two_t_pattern(SHORT_GATE_CLOCKS * lanes)]
@@ -96,50 +120,148 @@ def build_case(folder, lanes, seed=1, snr_db=None):
             gates = [-(-nrz.size // lanes) + WRITE_EXTRA_CLOCKS]
             frags = [continue_pattern(nrz, gates[0] * lanes, int(pset["postamble_bits"]))]
             code = SC_WRITTEN
-        write_beats(folder / f"w{index}_beats.hex", data)
-        for number, bits in enumerate(frags):
-            write_bits(folder / f"w{index}_f{number}.bin", bits)
         writes.append({"lba": lba, "pset": pset_id, "split": split, "mode": mode, "gates": gates,
-                       "code": code, "data": data, "encoded": encoded})
+                       "code": code, "data": data, "encoded": encoded, "frags": frags})
+    return writes
 
-    # Read sectors: the first two writes read back, then an empty gate
+
+def scenario(name, lanes):
+    """Settings of a named scenario.
+
+    Each read is (source, pset id, rise, lba, snr_db): source "write k" reads
+    back a write sector, "random" reads a fresh sector, None an empty gate.
+    snr_db None gives a noise-free sector.
+    """
     period = gate_period(lanes)
+    full = jh_read.GATE_CLOCKS[lanes]
+    first = READ_FIRST_GATE
+    if name == "base":
+        return {"writes": True, "soft_reset_read": True, "ready": (70, 70),
+                "reads": [("write 0", READ_SET, first, None, None),
+                          ("write 1", 1, first + period, None, None),
+                          (None, READ_SET, first + 2 * period, 0x0000_0000_0300, None)]}
+    if name == "noisy":
+        snrs = [24.0, 20.0, None, 18.0, 24.0, 22.0]
+        return {"writes": False, "soft_reset_read": False, "ready": (70, 70),
+                "reads": [("random", READ_SET, first + k * period, 0x100 + k, snr)
+                          for k, snr in enumerate(snrs)]}
+    if name == "fullrate":
+        snrs = [None, 22.0, 24.0, 20.0, None, 18.0, 24.0, None]
+        return {"writes": False, "soft_reset_read": False, "ready": (100, 100),
+                "reads": [("random", READ_SET, first + k * full, 0x200 + k, snr)
+                          for k, snr in enumerate(snrs)]}
+    if name == "backpressure":
+        snrs = [24.0, 20.0, None, 22.0, 24.0, None]
+        return {"writes": False, "soft_reset_read": False, "ready": (25, 40),
+                "reads": [("random", READ_SET, first + k * period, 0x300 + k, snr)
+                          for k, snr in enumerate(snrs)]}
+    if name == "latency":
+        return {"writes": False, "soft_reset_read": False, "ready": (100, 100),
+                "reads": [("random", READ_SET, first + k * period, 0x400 + k, None)
+                          for k in range(3)]}
+    raise ValueError(f"unknown scenario {name}")
+
+
+def read_waveform(reads, segments, total_bits, lanes, seed):
+    """Each read's span rendered at its own SNR, the spans pasted into one waveform."""
+    wave = np.zeros(total_bits * jh_adc.OS, dtype=np.int16)
+    starts = [max(read["rise"] * lanes - SPAN_LEAD_BITS, 0) for read in reads] + [total_bits]
+    for index, read in enumerate(reads):
+        first, stop = starts[index], starts[index + 1]
+        own = [(start - first, bits) for start, bits in segments if first <= start < stop]
+        part = jh_channel.waveform(own, stop - first, snr_db=read["snr_db"], phase=0.5,
+                                   seed=seed * 1000 + index)
+        wave[first * jh_adc.OS:stop * jh_adc.OS] = part
+    return wave
+
+
+def build_case(folder, lanes, name="base", seed=1):
+    """Write every file the top-level testbench reads; returns a summary dict."""
+    folder = Path(folder)
+    folder.mkdir(parents=True, exist_ok=True)
+    settings = scenario(name, lanes)
+    rng = np.random.default_rng(seed)
+    psets = scenario_psets()
+    writes = write_scenario(lanes, rng, psets) if settings["writes"] else []
+    for index, w in enumerate(writes):
+        write_beats(folder / f"w{index}_beats.hex", w["data"])
+        for number, bits in enumerate(w["frags"]):
+            write_bits(folder / f"w{index}_f{number}.bin", bits)
+
+    # Read sectors and the waveform under them
+    first_tag = WRITE_TAGS if settings["writes"] else 0
     reads = []
     segments = []
-    for index, source in enumerate([0, 1, None]):
-        rise = READ_FIRST_GATE + index * period
+    for index, (source, pset_id, rise, lba, snr_db) in enumerate(settings["reads"]):
+        pset = psets[pset_id]
         if source is None:
-            lba, pset_id = 0x0000_0000_0300, 0
-            data = bytes(jh_write.DATA_BYTES)
-            length = 35520
-            code = SC_SYNC_MISSED
+            data = None
+            length = jh_write.CW_BITS + 192
         else:
-            lba, pset_id = writes[source]["lba"], writes[source]["pset"]
-            data = writes[source]["data"]
-            nrz = writes[source]["encoded"]["nrz"]
-            segments.append(((rise + READ_LEAD_CLOCKS) * lanes, nrz))
+            if source.startswith("write"):
+                write = writes[int(source.split()[1])]
+                lba, data, nrz = write["lba"], write["data"], write["encoded"]["nrz"]
+            else:
+                data = rng.integers(0, 256, jh_write.DATA_BYTES, dtype=np.uint8).tobytes()
+                nrz = jh_write.encode_sector(data, lba, pset)["nrz"]
+            segments.append((rise * lanes, nrz))
             length = nrz.size
-            code = SC_OK
-        gate = READ_LEAD_CLOCKS + -(-length // lanes) + 16
-        write_beats(folder / f"r{index}_beats.hex", data)
-        reads.append({"lba": lba, "pset": pset_id, "rise": rise, "gate": gate, "code": code})
-    total_bits = (READ_FIRST_GATE + len(reads) * period + 200) * lanes
-    wave = jh_channel.waveform(segments, total_bits, snr_db=snr_db, phase=0.5, seed=seed)
+        gate = -(-length // lanes) + GATE_EXTRA_CLOCKS
+        if index + 1 < len(settings["reads"]):
+            gate = min(gate, settings["reads"][index + 1][2] - rise - GATE_GAP_CLOCKS)
+        reads.append({"tag": (first_tag + index) & 0xFF, "lba": lba, "pset": pset,
+                      "pset_id": pset_id, "rise": rise, "gate": gate, "written": data,
+                      "snr_db": snr_db})
+    last = max(r["rise"] + r["gate"] for r in reads)
+    total_bits = (last + 300) * lanes
+    wave = read_waveform(reads, segments, total_bits, lanes, seed)
     wave.astype(">i2").tofile(folder / "wave.bin")
 
+    # Expected read results from the closed-loop model
+    print(f"[model] {name}: {len(reads)} reads through the read model", flush=True)
+    codes, results, scheduler = jh_read.model_reads(wave, reads, lanes)
+    for index, (read, result) in enumerate(zip(reads, results)):
+        detection = result["sector"]["detection"]
+        write_beats(folder / f"r{index}_beats.hex", result["data"])
+        write_blocks(folder / f"r{index}_hard.hex", detection.final, lanes)
+        write_blocks(folder / f"r{index}_early.hex", result["sector"]["front"].early, lanes)
+        read["result"] = result
+    (folder / "model_pi.txt").write_text("".join(f"{c}\n" for c in codes))
+
+    # Statistics over the main read phase
+    statuses = [r["result"]["status"] for r in reads]
+    stat_reads = len(statuses)
+    stat_failed = sum(1 for s in statuses if s["code"] not in (jh_read.SC_OK, jh_read.SC_FLUSHED))
+    stat_iterations = sum(s["iterations"] for s in statuses)
+
     # Header read by the testbench
-    lines = [f"{lanes}", " ".join(f"{w:08x}" for w in jh_pset.words(psets[0])),
-             " ".join(f"{w:08x}" for w in jh_pset.words(psets[1])), f"{len(writes)}"]
+    lines = [f"{lanes}", f"{1 if settings['writes'] else 0} {1 if settings['soft_reset_read'] else 0} "
+             f"{settings['ready'][0]} {settings['ready'][1]}",
+             " ".join(f"{w:08x}" for w in jh_pset.words(jh_pset.defaults()))]
+    programmed = [index for index in sorted(psets) if index != 0]
+    lines.append(f"{len(programmed)}")
+    for index in programmed:
+        lines.append(f"{index} " + " ".join(f"{w:08x}" for w in jh_pset.words(psets[index])))
+    lines.append(f"{len(writes)}")
     for w in writes:
         gates = w["gates"] + [0]
         lines.append(f"{w['lba']:012x} {w['pset']} {1 if w['split'] else 0} {w['split']} "
                      f"{w['mode']} {len(w['gates'])} {gates[0]} {gates[1]} {w['code']}")
     lines.append(f"{len(reads)}")
     for r in reads:
-        lines.append(f"{r['lba']:012x} {r['pset']} {r['rise']} {r['gate']} {r['code']}")
+        result = r["result"]
+        status = result["status"]
+        detection = result["sector"]["detection"]
+        latency = 1 if detection.clean else 0
+        lines.append(f"{r['lba']:012x} {r['pset_id']} {r['rise']} {r['gate']} {r['tag']} "
+                     f"{status['code']} {jh_read.pack_status(status):025x} "
+                     f"{detection.final.size // lanes} {latency} "
+                     f"{detection.last_sample_clock}")
+    lines.append(f"{stat_reads} {stat_failed} {stat_iterations}")
     lines.append(f"{wave.size}")
     (folder / "case.txt").write_text("\n".join(lines) + "\n")
-    return {"writes": writes, "reads": reads, "wave": wave, "lanes": lanes}
+    return {"writes": writes, "reads": reads, "wave": wave, "lanes": lanes, "codes": codes,
+            "scheduler": scheduler, "settings": settings, "name": name}
 
 
 def check_adc_log(folder, wave, lanes, gain=1, shift=8):
@@ -160,3 +282,14 @@ def check_adc_log(folder, wave, lanes, gain=1, shift=8):
     seen = rows[:, 2:2 + lanes]
     assert np.array_equal(rows[:, 0], np.arange(rows.shape[0]))
     return rows.shape[0], int((expected != seen).any(axis=1).sum())
+
+
+def logged_codes(folder):
+    """PI codes per clock from the ADC log, counted from the waveform base."""
+    base = int(Path(folder, "adc_base.txt").read_text().split()[0])
+    codes = []
+    for line in Path(folder, "adc.log").read_text().splitlines():
+        fields = line.split()
+        if fields and int(fields[0]) >= base:
+            codes.append(int(fields[1]))
+    return codes

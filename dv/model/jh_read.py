@@ -223,10 +223,11 @@ def run_front(wave, reads, lanes, gain=1, shift=8, tail_clocks=200):
         gate = current is not None and current.read["rise"] <= n < current.gate_end
 
         # Early decisions due in this clock
-        # rd_start clears jh_vit, so a read's decisions still in flight never reach the next
+        # rd_start clears jh_vit at the end of its clock, so an older read's decision still reaches
+        # the front end in that clock and none after it
         due = pending.pop(n, None)
         early_bits = None
-        if due is not None and due[0] is not current:
+        if due is not None and due[0] is not current and not start:
             due[0].dropped_early += 1
             due = None
         if due is not None:
@@ -368,6 +369,7 @@ class SectorLoop:
                                         iteration == 0, int(self.pset["min_sum_offset"]))
         self.ld = np.asarray(result["message_sum"], dtype=np.int64)
         syndrome = self.code.syndrome_blocks(result["hard"]).reshape(-1)
+        erasures = jh_decoder.erasure_map(self.code, syndrome, self.pset)
         checkpoint = {
             "iteration": iteration + 1,
             "siso_hard": self.hard.copy(),
@@ -378,6 +380,7 @@ class SectorLoop:
             "unsatisfied": int(result["unsatisfied"]),
             "converged": bool(result["converged"]),
             "syndrome": syndrome,
+            "erasures": erasures,
         }
         self.checkpoints.append(checkpoint)
         return checkpoint

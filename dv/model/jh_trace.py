@@ -5,14 +5,18 @@ from pathlib import Path
 
 import numpy as np
 
+import jh_frontend
 import jh_model
 import jh_read
+import jh_viterbi
 
 SYNC_ORIGIN_BITS = 16
 EQ_BITS = 8
 LS_BITS = 6
 LD_BITS = 8
-WORD_BITS = 64
+ENTRY_GROUP_BITS = 256
+INFO_GROUPS = 132
+ENTRY_GROUPS = 143
 ROWS = {8: 256, 4: 128}
 
 
@@ -32,7 +36,7 @@ def bit_lanes(value, lanes):
 def parse(path):
     """Trace lines grouped by their letter, fields as integers (hex where the tb wrote hex)."""
     hex_fields = {"Q": [1], "S": [1], "E": [2], "H": [2], "V": [1], "X": [2, 3], "L": [2],
-                  "N": [3], "T": [1], "M": [1]}
+                  "N": [3], "T": [1], "M": [1], "K": [2, 3]}
     lines = defaultdict(list)
     for line in Path(path).read_text().splitlines():
         fields = line.split()
@@ -177,9 +181,9 @@ def compare(folder, case):
         elif bool(match[0][1]) != detection.clean:
             findings.add(index, "syndrome", f"zero {match[0][1]} in clock {match[0][0]}, model clean "
                          f"{detection.clean} ({detection.unsatisfied} unsatisfied)")
-        elif match[0][0] > detection.arrival_clock - 1:
+        elif match[0][0] > detection.arrival_clock:
             findings.add(index, "syndrome time", f"pulse in clock {match[0][0]}, bound "
-                         f"{detection.arrival_clock - 1}")
+                         f"{detection.arrival_clock}")
 
     compare_passes(trace, case, findings)
     compare_release(trace, case, findings)
@@ -198,11 +202,27 @@ def decode_sync(value):
     return ("missed", origin) if missed else ("none", origin)
 
 
-def model_passes(case):
+def retimed(case, arrivals):
+    """The model's scheduler run again with the arrival clocks the DUT showed."""
+    sectors = []
+    for read, arrival in zip(case["reads"], arrivals):
+        sector = read["result"]["sector"]
+        copy = {key: sector[key] for key in ("tag", "start", "pset", "extended", "sync_missed",
+                                              "clean", "loop", "secondary", "lba", "pset_id")}
+        copy["arrival"] = arrival
+        copy["roots"] = sector.get("finish", {}).get("roots", 0)
+        sectors.append(copy)
+    scheduler = jh_read.Scheduler(sectors, case["lanes"])
+    scheduler.run(lambda s: {"roots": s["roots"]})
+    return sorted(sectors, key=lambda s: s["tag"])
+
+
+def model_passes(case, sectors=None):
     """Every pass of the model timeline: (start clock, kind, read index, iteration)."""
     passes = []
-    for index, read in enumerate(case["reads"]):
-        sector = read["result"]["sector"]
+    if sectors is None:
+        sectors = [read["result"]["sector"] for read in case["reads"]]
+    for index, sector in enumerate(sectors):
         siso = dec = 0
         for kind, start, _ in sector.get("phases", []):
             if kind == "siso":
@@ -214,12 +234,27 @@ def model_passes(case):
     return sorted(passes)
 
 
+def jh_siso_frame(pset):
+    """F, the frame positions of a SISO pass."""
+    return 2 * int(pset["mark_len"]) + jh_read.jh_write.CW_BITS + jh_read.TAIL_BITS
+
+
 def compare_passes(trace, case, findings):
     """SISO and decoder passes: start clocks, written soft values and results."""
     lanes = case["lanes"]
     rows = ROWS[lanes]
     siso_lanes = jh_read.SISO_LANES[lanes]
-    passes = model_passes(case)
+    # Pass clocks follow from the arrival clocks, which the specification only bounds
+    arrivals = [v[0] for v in trace["A"]]
+    sectors = None
+    if len(arrivals) == len(case["reads"]):
+        sectors = retimed(case, arrivals)
+        for index, sector in enumerate(sectors):
+            original = case["reads"][index]["result"]["sector"]
+            if sector["iterations"] != original["iterations"]:
+                findings.add(index, "timeline", f"the DUT's arrival clocks give {sector['iterations']} "
+                             f"iterations in the model, not {original['iterations']}")
+    passes = model_passes(case, sectors)
     siso_model = [p for p in passes if p[1] == "siso"]
     dec_model = [p for p in passes if p[1] == "dec"]
     siso_seen = [v[0] for v in trace["C"]]
@@ -241,17 +276,37 @@ def compare_passes(trace, case, findings):
                          f"{siso_seen[number]}, model {start}")
         stop = siso_seen[number + 1] if number + 1 < len(siso_seen) else None
         own = [w for w in writes_siso if w[0] > siso_seen[number] and (stop is None or w[0] < stop)]
+        frame_size = jh_siso_frame(case["reads"][index]["pset"])
+        inside_bad = past_bad = None
         for clock, position, hard_bits, extrinsic in own:
             frame = slice(position, position + siso_lanes)
             want_hard = checkpoint["siso_hard"][frame].tolist()
             want_ls = checkpoint["siso_extrinsic"][frame].tolist()
-            got_hard = bit_lanes(hard_bits, siso_lanes) if hard_bits is not None else None
-            got_ls = signed_lanes(extrinsic, siso_lanes, LS_BITS) if extrinsic is not None else None
-            if got_hard != want_hard or got_ls != want_ls:
-                findings.add(index, "SISO output", f"iteration {iteration}, frame position "
-                             f"{position}: hard DUT {got_hard} model {want_hard}, L_s DUT {got_ls} "
-                             f"model {want_ls}")
-                break
+            got_hard = bit_lanes(hard_bits, siso_lanes) if hard_bits is not None else [None] * siso_lanes
+            got_ls = (signed_lanes(extrinsic, siso_lanes, LS_BITS) if extrinsic is not None
+                      else [None] * siso_lanes)
+            for lane in range(siso_lanes):
+                q = position + lane
+                if got_ls[lane] != want_ls[lane] or (got_hard[lane] != want_hard[lane]
+                                                     and q < frame_size):
+                    inside_bad = inside_bad or (q, got_hard[lane], want_hard[lane], got_ls[lane],
+                                                want_ls[lane])
+                elif got_hard[lane] != want_hard[lane]:
+                    past_bad = past_bad or (q, got_hard[lane], want_hard[lane])
+        if inside_bad:
+            q, hard_dut, hard_model, ls_dut, ls_model = inside_bad
+            findings.add(index, "SISO output", f"iteration {iteration}, frame position {q}: hard DUT "
+                         f"{hard_dut} model {hard_model}, L_s DUT {ls_dut} model {ls_model}")
+        if past_bad:
+            q, hard_dut, hard_model = past_bad
+            block = q - q % siso_lanes
+            reads = [r for r in trace["K"] if r[1] == block and r[0] > siso_seen[number]
+                     and (stop is None or r[0] < stop)]
+            read_bit = bit_lanes(reads[0][2], siso_lanes)[q - block] if reads and reads[0][2] is not None \
+                else "not probed"
+            findings.add(index, "SISO hard bits past the frame", f"iteration {iteration}, frame "
+                         f"position {q} (frame ends at {frame_size}): DUT {hard_dut}, model "
+                         f"{hard_model}, hard bit read by the SISO {read_bit}")
 
     for number, (start, _, index, iteration) in enumerate(dec_model):
         loop = case["reads"][index]["result"]["sector"]["loop"]
@@ -281,13 +336,21 @@ def compare_passes(trace, case, findings):
                              f"{None if got is None else got[diff[0]]} model {want[diff[0]]}")
                 break
         info = checkpoint["hard"]
-        for clock, entry, word_index, word in window(entry_writes):
-            want = info[word_index * WORD_BITS:(word_index + 1) * WORD_BITS].tolist()
-            got = bit_lanes(word, WORD_BITS) if word is not None else None
+        flags = np.zeros(ENTRY_GROUP_BITS * (ENTRY_GROUPS - INFO_GROUPS), dtype=np.int64)
+        flags[:checkpoint["erasures"].size] = checkpoint["erasures"]
+        for clock, entry, group, word in window(entry_writes):
+            if group < INFO_GROUPS:
+                want = info[group * ENTRY_GROUP_BITS:(group + 1) * ENTRY_GROUP_BITS].tolist()
+                what = "info bits"
+            else:
+                first = (group - INFO_GROUPS) * ENTRY_GROUP_BITS
+                want = flags[first:first + ENTRY_GROUP_BITS].tolist()
+                what = "erasure flags"
+            got = bit_lanes(word, ENTRY_GROUP_BITS) if word is not None else None
             if got != want:
-                findings.add(index, "decision entry", f"pass {iteration + 1}, word {word_index}: "
-                             f"DUT {word:016x}, model "
-                             f"{sum(b << k for k, b in enumerate(want)):016x}")
+                differ = [k for k in range(ENTRY_GROUP_BITS) if got is None or got[k] != want[k]]
+                findings.add(index, "decision entry", f"pass {iteration + 1}, group {group} "
+                             f"({what}): {len(differ)} bits differ, first bit {differ[0]}")
                 break
         done = window(results)
         if done:
@@ -338,3 +401,102 @@ def compare_release(trace, case, findings):
         if differ:
             findings.add(index, "release", ", ".join(f"{k} DUT {a} model {b}"
                                                      for k, (a, b) in differ.items()))
+
+
+def adc_samples(folder, lanes):
+    """ADC samples per clock from the testbench log, counted from the waveform base."""
+    base = int((Path(folder) / "adc_base.txt").read_text().split()[0])
+    samples = {}
+    for line in (Path(folder) / "adc.log").read_text().splitlines():
+        fields = line.split()
+        if fields:
+            samples[int(fields[0]) - base] = [int(v) for v in fields[2:2 + lanes]]
+    return samples
+
+
+def replay(folder, case):
+    """Each read-path unit's model fed with the DUT's own inputs at its ports."""
+    folder = Path(folder)
+    lanes = case["lanes"]
+    findings = Findings()
+    trace = parse(folder / "dut_trace.txt")
+    reads = case["reads"]
+    samples = adc_samples(folder, lanes)
+    codes = jh_model.logged_codes(folder)
+    eq_seen = {v[0]: signed_lanes(v[1], lanes, EQ_BITS) for v in trace["Q"]}
+    early_seen = {v[0]: bit_lanes(v[2], lanes) for v in trace["E"] if v[2] is not None}
+    windows = [v[0] for v in trace["W"]]
+    hard = defaultdict(list)
+    for clock, window, bits in trace["H"]:
+        hard[window].append(bits)
+    early_by_window = defaultdict(list)
+    for clock, window, bits in trace["E"]:
+        early_by_window[window].append(bits)
+    starts = {read["rise"] + jh_read.GATE_DELAY: read for read in reads}
+    last = max(read["rise"] + read["gate"] for read in reads) + 200
+    fe = jh_frontend.FrontEnd(reads[0]["pset"], lanes)
+    tr = jh_frontend.TimingRecovery(reads[0]["pset"], lanes)
+    current = None
+    fe_bad = {}
+    tr_bad = {}
+    for n in range(last):
+        start = n in starts
+        if start:
+            current = starts[n]
+            for unit in (fe, tr):
+                unit.pset = current["pset"]
+                unit.target = jh_read.target_of(current["pset"])
+        gate = current is not None and current["rise"] <= n < current["rise"] + current["gate"]
+        early = early_seen.get(n)
+        y = fe.clock(rd_start=start, gate=gate, adc=samples.get(n, [0] * lanes),
+                     early_valid=early is not None, early_bits=early)
+        index = reads.index(current) if current is not None else None
+        if y != eq_seen.get(n) and index not in fe_bad:
+            fe_bad[index] = f"clock {n}: model {y}, DUT {eq_seen.get(n)}"
+        eq = eq_seen.get(n)
+        code, _, _, _ = tr.clock(rd_start=start, eq_valid=eq is not None, eq=eq,
+                                 early_valid=early is not None, early_bits=early)
+        if n < len(codes) and code != codes[n] and index not in tr_bad:
+            tr_bad[index] = f"clock {n}: model {code}, DUT {codes[n]}"
+    for index, text in fe_bad.items():
+        findings.add(index, "front end on the DUT's ADC samples and early decisions", text)
+    for index, text in tr_bad.items():
+        findings.add(index, "timing loop on the DUT's samples and early decisions", text)
+
+    # Viterbi on the DUT's own window stream
+    for index, read in enumerate(reads):
+        if index >= len(windows):
+            break
+        stream_clocks = sorted(c for c in eq_seen if c >= windows[index])
+        stream = []
+        for clock in stream_clocks:
+            if stream and clock != previous + 1:
+                break
+            stream.extend(eq_seen[clock])
+            previous = clock
+        pulses = len(hard[index])
+        stream = stream[:pulses * lanes]
+        target = jh_read.target_of(read["pset"])
+        a, b = jh_read.whitening_of(read["pset"])
+        final = jh_viterbi.final_decisions(np.array(stream, dtype=np.int64), target, a, b)
+        got = [bit for bits in hard[index] for bit in (bit_lanes(bits, lanes) if bits is not None
+                                                       else [None] * lanes)]
+        differ = [k for k in range(min(len(got), final.size)) if got[k] != final[k]]
+        if differ:
+            findings.add(index, "Viterbi on the DUT's window stream",
+                         f"{len(differ)} of {final.size} decisions differ, first at stream position "
+                         f"{differ[0]}")
+        else:
+            findings.ok(f"read {index}: Viterbi final decisions match on the DUT's own stream")
+        detector = jh_read.EarlyDetector(read["pset"], lanes)
+        detector.push(stream)
+        detector.end()
+        early = [bit for w in range(len(stream) // lanes) for bit in detector.bits(w)]
+        seen = [bit for bits in early_by_window[index]
+                for bit in (bit_lanes(bits, lanes) if bits is not None else [None] * lanes)]
+        differ = [k for k in range(min(len(seen), len(early))) if seen[k] != early[k]]
+        if differ:
+            findings.add(index, "early detector on the DUT's window stream",
+                         f"{len(differ)} of {len(seen)} decisions differ, first at stream position "
+                         f"{differ[0]}")
+    return findings

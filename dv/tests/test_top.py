@@ -1,80 +1,125 @@
-"""Top-level testbench runs: write NRZ, read back through the channel, resets."""
+"""Top-level testbench runs: writes, reads against the closed-loop read model, resets."""
 
-import os
 import subprocess
-from pathlib import Path
 
 import pytest
 
 import jh_model
+import jh_trace
 import simrun
 
-ROOT = Path(__file__).resolve().parents[2]
 BUILDS = {"large": (0, 8), "small": (1, 4)}
+SCENARIOS = ["base", "noisy", "fullrate", "backpressure", "latency"]
+RUN_TIMEOUT = 3600
+ERROR_LIMIT = "+verilator+error+limit+1000"
+ASSERTION_FAILED = "Assertion failed"
+
+_binaries = {}
+_runs = {}
 
 
 def rtl_sources():
     """The design's file list with every package ahead of the modules that import it."""
     listed = simrun.read_filelist("rtl/jh_rdc.f")
     packages = [f for f in listed if f.endswith("_pkg.sv")]
-    packages += [str(f) for f in sorted((ROOT / "rtl").glob("jh_*_pkg.sv")) if str(f) not in listed]
+    packages += [str(f) for f in sorted((simrun.ROOT / "rtl").glob("jh_*_pkg.sv"))
+                 if str(f) not in listed]
     return packages + [f for f in listed if not f.endswith("_pkg.sv")]
 
 
-def build_and_run(name):
-    build_id, lanes = BUILDS[name]
-    folder = simrun.BUILD / "top" / name
-    print(f"[top] writing the {name} scenario to {folder}", flush=True)
-    case = jh_model.build_case(folder, lanes, seed=1)
-    sources = rtl_sources() + [str(ROOT / "dv" / "tb" / "top" / "tb_top.sv")]
-    binary = simrun.build(f"tb_top_{name}", "tb_top", sources, parameters={"BUILD_ID": build_id})
-    result = {"case": case, "folder": folder, "error": None}
-    try:
-        result["output"] = simrun.run(binary, [f"+case={folder}"], timeout=1500)
-    except (AssertionError, subprocess.TimeoutExpired) as error:
-        result["error"] = error
-    return result
+def binary(build):
+    """Build the top-level testbench once per build."""
+    if build not in _binaries:
+        build_id, _ = BUILDS[build]
+        sources = rtl_sources() + [str(simrun.ROOT / "dv" / "tb" / "top" / "tb_top.sv")]
+        _binaries[build] = simrun.build(f"tb_top_{build}", "tb_top", sources,
+                                        parameters={"BUILD_ID": build_id})
+    return _binaries[build]
 
 
-@pytest.fixture(scope="module")
-def large():
-    return build_and_run("large")
+def run(build, scenario):
+    """Write the scenario and its model results, run the testbench once, compare its trace."""
+    key = (build, scenario)
+    if key not in _runs:
+        _, lanes = BUILDS[build]
+        folder = simrun.BUILD / "top" / build / scenario
+        print(f"[top] writing the {build} {scenario} scenario to {folder}", flush=True)
+        case = jh_model.build_case(folder, lanes, scenario, seed=1)
+        for index, read in enumerate(case["reads"]):
+            status = read["result"]["status"]
+            notes = read["result"]["sector"]["notes"]
+            print(f"[top] read {index}: tag {status['tag']} code {status['code']} exit "
+                  f"{status['exit_reason']} iterations {status['iterations']} unsatisfied "
+                  f"{status['unsatisfied']} rs_errors {status['rs_errors']}"
+                  + (f", timing notes {notes}" if notes else ""), flush=True)
+        result = {"case": case, "folder": folder, "error": None, "findings": None}
+        # Keep running past a failed design assertion so that the trace covers every read
+        try:
+            output = simrun.run(binary(build), [f"+case={folder}", ERROR_LIMIT], timeout=RUN_TIMEOUT)
+            result["output"] = output
+            if ASSERTION_FAILED in output:
+                raise AssertionError(f"{output.count(ASSERTION_FAILED)} design assertions failed")
+        except (AssertionError, subprocess.TimeoutExpired) as error:
+            result["error"] = error
+        if (folder / "dut_trace.txt").exists():
+            result["findings"] = jh_trace.compare(folder, case)
+            print(result["findings"].report(), flush=True)
+            if result["findings"].items:
+                print(jh_trace.replay(folder, case).report(), flush=True)
+        _runs[key] = result
+    return _runs[key]
 
 
-@pytest.fixture(scope="module")
-def small():
-    return build_and_run("small")
+def timing_notes(case):
+    return [note for read in case["reads"] for note in read["result"]["sector"]["notes"]]
 
 
-def check_adc(run):
-    checked, mismatches = jh_model.check_adc_log(run["folder"], run["case"]["wave"],
-                                                 run["case"]["lanes"])
+@pytest.mark.parametrize("build", list(BUILDS))
+def test_adc_model(build):
+    result = run(build, "base")
+    checked, mismatches = jh_model.check_adc_log(result["folder"], result["case"]["wave"],
+                                                 result["case"]["lanes"])
     print(f"[top] ADC log: {checked} clocks, {mismatches} differ from the model")
     assert checked > 1000
     assert mismatches == 0
 
 
-def test_adc_model_large(large):
-    check_adc(large)
+FIRST_CYCLE = ("a write descriptor offered in the first cycle after reset is taken a cycle late, and "
+               "nrz_enable_o falls two cycles after a soft reset pulse")
+FULL_RATE = ("at full rate the next read's rd_start clears jh_vit before the last decisions of a sector "
+             "leave, so the sector ends SC_ABORTED; front-end updates in flight at rd_start are dropped")
+SISO_TAIL = "the SISO writes hard bit 0 instead of the read hard path past the end of its frame"
 
 
-@pytest.mark.xfail(reason="reads run end to end but noise-free sectors are not clean at the Viterbi, "
-                   "records pair with the wrong tags and sync-missed reads are not reported; "
-                   "see the known issues",
-                   strict=False)
-def test_top_large(large):
-    if large["error"] is not None:
-        raise large["error"]
+def cases(reasons):
+    """Every build and scenario, with an expected failure where reasons names one.
+
+    A key of reasons is a scenario, or a (build, scenario) pair for one build alone.
+    """
+    params = []
+    for build in BUILDS:
+        for scenario in SCENARIOS:
+            reason = reasons.get((build, scenario), reasons.get(scenario))
+            marks = [pytest.mark.xfail(reason=reason, strict=False)] if reason else []
+            params.append(pytest.param(build, scenario, marks=marks, id=f"{build}-{scenario}"))
+    return params
 
 
-def test_adc_model_small(small):
-    check_adc(small)
+@pytest.mark.parametrize("build,scenario", cases({"base": FIRST_CYCLE, "fullrate": FULL_RATE}))
+def test_top(build, scenario):
+    """Every testbench check: data, status fields, formatter results, decisions, latency."""
+    result = run(build, scenario)
+    assert not timing_notes(result["case"]), "the model's iteration counts depend on timing here"
+    if result["error"] is not None:
+        raise result["error"]
 
 
-@pytest.mark.xfail(reason="reads run end to end but noise-free sectors are not clean at the Viterbi, "
-                   "records pair with the wrong tags and sync-missed reads are not reported; "
-                   "see the known issues",
-                   strict=False)
-def test_top_small(small):
-    if small["error"] is not None:
-        raise small["error"]
+@pytest.mark.parametrize("build,scenario", cases({("large", "base"): SISO_TAIL, "noisy": SISO_TAIL,
+                                                  "fullrate": FULL_RATE,
+                                                  "backpressure": SISO_TAIL}))
+def test_top_trace(build, scenario):
+    """Probe trace against the model: PI codes, samples, sync, decisions, passes, releases."""
+    result = run(build, scenario)
+    findings = result["findings"]
+    assert findings is not None, "the run left no trace"
+    assert not findings.items, findings.report()

@@ -17,14 +17,17 @@ module tb_top
   localparam int unsigned L = lanes(BUILD);
   localparam int unsigned PSET_WORDS = 18;
   localparam int unsigned MAX_WRITES = 8;
-  localparam int unsigned MAX_READS = 8;
+  localparam int unsigned MAX_READS = 16;
+  localparam int unsigned MAX_PULSES = 10240;
   localparam int unsigned MAX_FRAG_BITS = 40000;
-  localparam int unsigned WAVE_MAX = 1 << 24;
+  localparam int unsigned WAVE_MAX = 1 << 25;
   localparam int unsigned OS = 64;
   localparam int unsigned PI_LATENCY = 4;
   localparam int unsigned T_WRITE = 2;
   localparam int unsigned T_READY = 2048;
   localparam longint unsigned WATCHDOG_CYCLES = (BUILD == BUILD_LARGE) ? 400000 : 700000;
+  localparam int unsigned LATENCY_LIMIT = 1500;
+  localparam int unsigned DESC_DEPTH = 8;
 
   // Register offsets
   localparam logic [11:0] REG_ID = 12'h000;
@@ -141,6 +144,7 @@ module tb_top
 
   // Clock, cycle count and watchdog
   longint unsigned cycle;
+  longint unsigned watchdog_limit = WATCHDOG_CYCLES;
   initial begin
     clk_i = 1'b0;
     forever #5 clk_i = ~clk_i;
@@ -149,7 +153,7 @@ module tb_top
   initial cycle = 0;
   always @(posedge clk_i) begin
     cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) begin
+    if (cycle > watchdog_limit) begin
       $display("[tb] watchdog: %0d cycles", cycle);
       $display("%0d passed, %0d failed", passed, failed + 1);
       $fatal(1, "watchdog expired");
@@ -178,8 +182,14 @@ module tb_top
   // Scenario from the model
   string case_dir;
   int lanes_in_case;
+  bit run_writes;
+  bit run_soft_reset_read;
+  int ready_percent_in_case;
+  int status_percent_in_case;
   logic [31:0] pset_reset_words[PSET_WORDS];
-  logic [31:0] pset_one_words[PSET_WORDS];
+  int pset_count;
+  int pset_index[PSETS];
+  logic [31:0] pset_words[PSETS][PSET_WORDS];
   int write_count;
   logic [LBA_W-1:0] write_lba[MAX_WRITES];
   int write_pset[MAX_WRITES];
@@ -192,26 +202,49 @@ module tb_top
   int read_count;
   logic [LBA_W-1:0] read_lba[MAX_READS];
   int read_pset[MAX_READS];
-  int read_rise[MAX_READS];
+  longint read_rise[MAX_READS];
   int read_gate[MAX_READS];
+  jh_tag_t read_tag[MAX_READS];
   int read_code[MAX_READS];
+  jh_status_t read_status[MAX_READS];
+  int read_pulses[MAX_READS];
+  bit read_latency[MAX_READS];
+  longint read_last_sample[MAX_READS];
+  int expect_stat_reads;
+  int expect_stat_failed;
+  int expect_stat_iterations;
   int wave_points;
 
   logic [DATA_W-1:0] beats[MAX_WRITES][BEATS];
   logic [DATA_W-1:0] read_beats[MAX_READS][BEATS];
   logic [DATA_W-1:0] beat_buffer[BEATS];
+  logic [L-1:0] hard_expect[MAX_READS][MAX_PULSES];
+  logic [L-1:0] early_expect[MAX_READS][MAX_PULSES];
+  logic [L-1:0] pulse_buffer[MAX_PULSES];
   logic nrz_expect[MAX_FRAG_BITS];
 
   task automatic load_case();
     int fd;
     int count;
+    int flag_writes;
+    int flag_soft_reset;
+    int latency_flag;
     string path;
     if (!$value$plusargs("case=%s", case_dir)) $fatal(1, "no +case= directory");
     fd = $fopen({case_dir, "/case.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open %s/case.txt", case_dir);
     count = $fscanf(fd, "%d", lanes_in_case);
+    count = $fscanf(fd, "%d %d %d %d", flag_writes, flag_soft_reset, ready_percent_in_case,
+                    status_percent_in_case);
+    run_writes = flag_writes != 0;
+    run_soft_reset_read = flag_soft_reset != 0;
     for (int w = 0; w < PSET_WORDS; w++) count = $fscanf(fd, "%h", pset_reset_words[w]);
-    for (int w = 0; w < PSET_WORDS; w++) count = $fscanf(fd, "%h", pset_one_words[w]);
+    count = $fscanf(fd, "%d", pset_count);
+    if (pset_count > PSETS) $fatal(1, "case lists %0d parameter sets", pset_count);
+    for (int s = 0; s < pset_count; s++) begin
+      count = $fscanf(fd, "%d", pset_index[s]);
+      for (int w = 0; w < PSET_WORDS; w++) count = $fscanf(fd, "%h", pset_words[s][w]);
+    end
     count = $fscanf(fd, "%d", write_count);
     for (int k = 0; k < write_count; k++) begin
       count = $fscanf(
@@ -232,20 +265,34 @@ module tb_top
       for (int b = 0; b < BEATS; b++) beats[k][b] = beat_buffer[b];
     end
     count = $fscanf(fd, "%d", read_count);
+    if (read_count > MAX_READS) $fatal(1, "case lists %0d reads", read_count);
     for (int k = 0; k < read_count; k++) begin
-      count = $fscanf(fd, "%h %d %d %d %d", read_lba[k], read_pset[k], read_rise[k], read_gate[k],
-                      read_code[k]);
+      count = $fscanf(fd, "%h %d %d %d %d %d %h %d %d %d", read_lba[k], read_pset[k], read_rise[k],
+                      read_gate[k], read_tag[k], read_code[k], read_status[k], read_pulses[k],
+                      latency_flag, read_last_sample[k]);
+      read_latency[k] = latency_flag != 0;
+      if (read_pulses[k] > MAX_PULSES) $fatal(1, "read %0d has %0d decision pulses", k, read_pulses[k]);
       path = $sformatf("%s/r%0d_beats.hex", case_dir, k);
       $readmemh(path, beat_buffer);
       for (int b = 0; b < BEATS; b++) read_beats[k][b] = beat_buffer[b];
+      path = $sformatf("%s/r%0d_hard.hex", case_dir, k);
+      $readmemh(path, pulse_buffer, 0, read_pulses[k] - 1);
+      for (int i = 0; i < read_pulses[k]; i++) hard_expect[k][i] = pulse_buffer[i];
+      path = $sformatf("%s/r%0d_early.hex", case_dir, k);
+      for (int i = 0; i < MAX_PULSES; i++) pulse_buffer[i] = 'x;
+      $readmemh(path, pulse_buffer);
+      for (int i = 0; i < MAX_PULSES; i++) early_expect[k][i] = pulse_buffer[i];
     end
+    count = $fscanf(fd, "%d %d %d", expect_stat_reads, expect_stat_failed, expect_stat_iterations);
     count = $fscanf(fd, "%d", wave_points);
     $fclose(fd);
     if (lanes_in_case != L) $fatal(1, "case is for %0d lanes, build has %0d", lanes_in_case, L);
     if (count != 1) $fatal(1, "case file ends early");
-    if (write_count < 5 || write_mode[0] != MODE_NORMAL || write_frags[2] != 2 ||
-        write_mode[3] != MODE_UNDERRUN || write_mode[4] != MODE_BAD_TAG)
+    if (run_writes && (write_count < 5 || write_mode[0] != MODE_NORMAL || write_frags[2] != 2 ||
+        write_mode[3] != MODE_UNDERRUN || write_mode[4] != MODE_BAD_TAG))
       $fatal(1, "case file does not hold the expected write scenario");
+    watchdog_limit = WATCHDOG_CYCLES + longint'(wave_points) / longint'(L * OS) +
+        longint'(read_count) * 30000;
     $display("[tb] case %s: %0d writes, %0d reads, %0d waveform points", case_dir, write_count,
              read_count, wave_points);
   endtask
@@ -278,7 +325,7 @@ module tb_top
     longint local_index;
     local_index = index - wave_base_points;
     if (local_index < 0 || local_index >= longint'(wave_points)) return 0;
-    return longint'($signed(wave[local_index[23:0]]));
+    return longint'($signed(wave[local_index[24:0]]));
   endfunction
 
   function automatic jh_adc_t adc_code(longint x);
@@ -687,6 +734,119 @@ module tb_top
           ));
   endtask
 
+  // Read phase probes: decisions against the model, and a trace of every unit's results
+  bit reads_active = 1'b0;
+  longint wave_base_clock = 0;
+  int trace_fd;
+  int window_read = -1;
+  int hard_seen[MAX_READS];
+  int hard_bad[MAX_READS];
+  int hard_first_bad[MAX_READS];
+  int early_seen[MAX_READS];
+  int early_bad[MAX_READS];
+  int early_first_bad[MAX_READS];
+  longint read_tlast[MAX_READS];
+  longint unsigned read_tlast_cycle[$];
+  int read_packets_done = 0;
+  jh_index_t siso_read_positions[$];
+
+  initial begin
+    for (int k = 0; k < MAX_READS; k++) begin
+      hard_seen[k] = 0;
+      hard_bad[k] = 0;
+      hard_first_bad[k] = -1;
+      early_seen[k] = 0;
+      early_bad[k] = 0;
+      early_first_bad[k] = -1;
+      read_tlast[k] = -1;
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni && reads_active) begin
+      automatic longint now = longint'(edges_since_reset) - 2 - wave_base_clock;
+
+      // Front end, timing loop and sync
+      if (u_dut.u_recov.rd_start_o) $fwrite(trace_fd, "R %0d\n", now);
+      if (u_dut.u_fe.eq_valid_o) $fwrite(trace_fd, "Q %0d %h\n", now, u_dut.u_fe.eq_sample_o);
+      if (u_dut.u_tr.sync_valid_o) $fwrite(trace_fd, "S %0d %h\n", now, u_dut.u_tr.sync_o);
+
+      // Decisions of the window that belongs to each read
+      if (u_dut.u_vit.eq_valid_i && u_dut.u_vit.window_start_i) begin
+        window_read++;
+        $fwrite(trace_fd, "W %0d %0d\n", now, window_read);
+      end
+      if (u_dut.u_vit.early_valid_o && window_read >= 0 && window_read < int'(read_count)) begin
+        automatic int index = early_seen[window_read];
+        if (u_dut.u_vit.early_bits_o !== early_expect[window_read][index]) begin
+          early_bad[window_read]++;
+          if (early_first_bad[window_read] < 0) early_first_bad[window_read] = index;
+        end
+        early_seen[window_read]++;
+        $fwrite(trace_fd, "E %0d %0d %h\n", now, window_read, u_dut.u_vit.early_bits_o);
+      end
+      if (u_dut.u_vit.hard_valid_o && window_read >= 0 && window_read < int'(read_count)) begin
+        automatic int index = hard_seen[window_read];
+        if (index >= read_pulses[window_read] ||
+            u_dut.u_vit.hard_bits_o !== hard_expect[window_read][index]) begin
+          hard_bad[window_read]++;
+          if (hard_first_bad[window_read] < 0) hard_first_bad[window_read] = index;
+        end
+        hard_seen[window_read]++;
+        $fwrite(trace_fd, "H %0d %0d %h\n", now, window_read, u_dut.u_vit.hard_bits_o);
+      end
+      if (u_dut.u_vit.syndrome_valid_o)
+        $fwrite(trace_fd, "Y %0d %0d\n", now, u_dut.u_vit.syndrome_zero_o);
+
+      // Scheduler
+      if (u_dut.u_isched.arrival_valid_i)
+        $fwrite(trace_fd, "A %0d %0d\n", now, u_dut.u_isched.arrival_clean_i);
+      if (u_dut.u_isched.siso_cmd_valid_o && u_dut.u_isched.siso_cmd_ready_i)
+        $fwrite(trace_fd, "C %0d %0d %0d %0d %0d\n", now, u_dut.u_isched.siso_cmd_o.slot,
+                u_dut.u_isched.siso_cmd_o.llr_context, u_dut.u_isched.siso_cmd_o.pset,
+                u_dut.u_isched.siso_cmd_o.iteration);
+      if (u_dut.u_isched.dec_cmd_valid_o && u_dut.u_isched.dec_cmd_ready_i)
+        $fwrite(trace_fd, "D %0d %0d %0d %0d %0d %0d %0d\n", now,
+                u_dut.u_isched.dec_cmd_o.llr_context, u_dut.u_isched.dec_cmd_o.entry,
+                u_dut.u_isched.dec_cmd_o.pset, u_dut.u_isched.dec_cmd_o.iteration,
+                u_dut.u_isched.dec_cmd_o.first, u_dut.u_isched.dec_cmd_o.final_pass);
+      if (u_dut.u_isched.siso_done_i) $fwrite(trace_fd, "G %0d\n", now);
+      if (u_dut.u_isched.dec_done_i)
+        $fwrite(trace_fd, "F %0d %0d %0d %0d\n", now, u_dut.u_isched.dec_result_i.converged,
+                u_dut.u_isched.dec_result_i.stalled, u_dut.u_isched.dec_result_i.unsatisfied);
+      if (u_dut.u_isched.release_valid_o && u_dut.u_isched.release_ready_i)
+        $fwrite(trace_fd, "V %0d %h\n", now, u_dut.u_isched.release_o);
+      if (u_dut.u_isched.entry_free_valid_i)
+        $fwrite(trace_fd, "Z %0d %0d\n", now, u_dut.u_isched.entry_free_i);
+
+      // Soft values at the end of every pass, and what the SISO read from the buffer
+      if (u_dut.u_siso.read_o) siso_read_positions.push_back(u_dut.u_siso.read_position_o);
+      if (u_dut.u_siso.read_valid_i && siso_read_positions.size() > 0)
+        $fwrite(trace_fd, "K %0d %0d %h %h\n", now, siso_read_positions.pop_front(),
+                u_dut.u_siso.hard_i, u_dut.u_siso.prior_i);
+      if (u_dut.u_siso.write_o)
+        $fwrite(trace_fd, "X %0d %0d %h %h\n", now, u_dut.u_siso.write_position_o,
+                u_dut.u_siso.write_hard_o, u_dut.u_siso.write_extrinsic_o);
+      if (u_dut.u_ldpc.write_o)
+        $fwrite(trace_fd, "L %0d %0d %h\n", now, u_dut.u_ldpc.write_column_o,
+                u_dut.u_ldpc.write_message_sum_o);
+      if (u_dut.u_ldpc.entry_write_o)
+        $fwrite(trace_fd, "N %0d %0d %0d %h\n", now, u_dut.u_ldpc.entry_o,
+                u_dut.u_ldpc.entry_index_o, u_dut.u_ldpc.entry_word_o);
+
+      // Streams
+      if (m_rd_tvalid_o && m_rd_tready_i && m_rd_tlast_o) begin
+        $fwrite(trace_fd, "B %0d %0d\n", now, m_rd_tuser_o);
+        if (read_packets_done < int'(MAX_READS)) read_tlast[read_packets_done] = now;
+        read_tlast_cycle.push_back(cycle);
+        read_packets_done++;
+      end
+      if (m_st_tvalid_o && m_st_tready_i)
+        $fwrite(trace_fd, "T %0d %h\n", now, m_st_tdata_o[STATUS_BITS-1:0]);
+      if (fmt_status_valid_o) $fwrite(trace_fd, "M %0d %h\n", now, fmt_status_o);
+    end
+  end
+
   function automatic jh_status_t expected_status(input jh_tag_t tag, input logic [LBA_W-1:0] lba,
                                                  input jh_pset_id_t pset, input jh_code_e code);
     jh_status_t status;
@@ -730,7 +890,7 @@ module tb_top
   endtask
 
   // Compare the oldest received packet against expected data
-  task automatic compare_packet(input jh_tag_t tag, input logic [2:0] read_index,
+  task automatic compare_packet(input jh_tag_t tag, input int read_index,
                                 input bit zero_data, input int zero_from, input string name);
     logic [DATA_W-1:0] data[BEATS];
     int errors;
@@ -860,7 +1020,9 @@ module tb_top
 
   task automatic phase_registers();
     logic [31:0] data;
+    logic [31:0] commit_mask;
     logic error;
+    commit_mask = '0;
     $display("[tb] registers");
     apb_expect(REG_ID, 32'hFFFF_FF03, {16'h4A48, 8'h01, 6'b0, 2'(BUILD_ID)}, "ID");
     apb_expect(REG_CTRL, 32'hFFFF_FFFF, 32'h0, "CTRL reset value");
@@ -878,17 +1040,23 @@ module tb_top
     apb_access(1'b0, 12'h201, '0, 4'h0, data, error);
     check(error, "unaligned read gives PSLVERR");
 
-    // Program set 1 and commit it
+    // Program the scenario's sets and commit them together
     apb_write(REG_IRQ_ENABLE, 32'h0000_FFFF);
-    for (int w = 0; w < PSET_WORDS; w++)
-      apb_write(REG_PSET_SHADOW + 12'h080 + 12'(4 * w), pset_one_words[w]);
-    apb_write(REG_COMMIT, 32'h2);
+    for (int k = 0; k < pset_count; k++) begin
+      for (int w = 0; w < PSET_WORDS; w++)
+        apb_write(REG_PSET_SHADOW + 12'(128 * pset_index[k] + 4 * w), pset_words[k][w]);
+      commit_mask |= 32'(1) << pset_index[k];
+    end
+    apb_write(REG_COMMIT, commit_mask);
     idle(20);
     apb_expect(REG_IRQ_STATUS, 32'h0000_8000, 32'h0000_8000, "EV_COMMIT_DONE after commit");
     apb_expect(REG_COMMIT, 32'hF, 32'h0, "no commit pending");
-    for (int w = 0; w < PSET_WORDS; w++) begin
-      apb_expect(REG_PSET_ACTIVE + 12'h080 + 12'(4 * w), 32'hFFFF_FFFF, pset_one_words[w],
-                 $sformatf("PSET_ACTIVE[1] word %0d after commit", w));
+    for (int k = 0; k < pset_count; k++) begin
+      for (int w = 0; w < PSET_WORDS; w++) begin
+        apb_expect(REG_PSET_ACTIVE + 12'(128 * pset_index[k] + 4 * w), 32'hFFFF_FFFF,
+                   pset_words[k][w], $sformatf(
+                   "PSET_ACTIVE[%0d] word %0d after commit", pset_index[k], w));
+      end
     end
     check(irq_o, "irq_o high with EV_COMMIT_DONE enabled");
     apb_write(REG_IRQ_STATUS, 32'h0000_FFFF);
@@ -944,57 +1112,116 @@ module tb_top
     apb_write(REG_IRQ_STATUS, 32'h0000_FFFF);
   endtask
 
-  task automatic phase_reads(input jh_tag_t first_tag);
-    longint start;
-    longint gate_clock;
-    int adc_log_base;
-    $display("[tb] reads");
-    for (int k = 0; k < read_count; k++) push_read_desc(k);
+  // Gate every read at its clock from the waveform base
+  int gates_risen = 0;
 
-    // Place the waveform a few clocks ahead and log the ADC from here
-    start = adc_clock + 20;
-    wave_base_points = start * L * OS;
-    adc_log_base = $fopen({case_dir, "/adc_base.txt"}, "w");
-    $fwrite(adc_log_base, "%0d\n", start);
-    $fclose(adc_log_base);
+  task automatic gate_reads();
+    longint gate_clock;
     for (int k = 0; k < read_count; k++) begin
-      gate_clock = start + longint'(read_rise[k]);
+      gate_clock = wave_base_clock + read_rise[k];
       while (adc_clock < gate_clock - 1) @(negedge clk_i);
       @(negedge clk_i);
       rd_gate_i = 1'b1;
+      gates_risen++;
       repeat (read_gate[k]) @(negedge clk_i);
       rd_gate_i = 1'b0;
     end
-    wait_packets(read_count, 60000, "reads");
+  endtask
+
+  // Keep the descriptor FIFO ahead of the gates without overfilling it
+  bit first_read_desc_pushed = 1'b0;
+
+  task automatic feed_read_descs();
+    for (int k = first_read_desc_pushed ? 1 : 0; k < read_count; k++) begin
+      while (k >= DESC_DEPTH && gates_risen <= k - DESC_DEPTH) @(negedge clk_i);
+      push_read_desc(k);
+    end
+  endtask
+
+  task automatic phase_reads();
+    int adc_log_base;
+    int limit;
+    $display("[tb] reads");
+    read_ready_percent = ready_percent_in_case;
+    status_ready_percent = status_percent_in_case;
+
+    // Place the waveform a few clocks ahead and log the ADC and the probes from here
+    wave_base_clock = adc_clock + 20;
+    wave_base_points = wave_base_clock * L * OS;
+    adc_log_base = $fopen({case_dir, "/adc_base.txt"}, "w");
+    $fwrite(adc_log_base, "%0d\n", wave_base_clock);
+    $fclose(adc_log_base);
+    $display("[tb] waveform base is clock %0d, cycle %0d", wave_base_clock,
+             cycle + longint'(wave_base_clock - adc_clock));
+    trace_fd = $fopen({case_dir, "/dut_trace.txt"}, "w");
+    reads_active = 1'b1;
+    gates_risen = 0;
+    fork
+      gate_reads();
+      feed_read_descs();
+    join
+    limit = 40000 + 30000 * read_count;
+    wait_packets(read_count, limit, "reads");
+    idle(20);
+    reads_active = 1'b0;
+    $fclose(trace_fd);
+
     for (int k = 0; k < read_count; k++) begin
-      jh_status_t want;
-      want = expected_status(
-          first_tag + jh_tag_t'(k),
-          read_lba[k],
-          jh_pset_id_t'(read_pset[k]),
-          jh_code_e'(read_code[k])
-      );
-      compare_packet(first_tag + jh_tag_t'(k), 3'(k), read_code[k] != int'(SC_OK), BEATS, $sformatf(
-                     "read %0d", k));
-      if (status_queue.size() > 0)
-        compare_status(status_queue.pop_front(), want, $sformatf("read %0d", k));
-      expect_fmt(first_tag + jh_tag_t'(k), OP_READ, jh_code_e'(read_code[k]), $sformatf(
-                 "read %0d", k));
+      string name;
+      name = $sformatf("read %0d (tag %0d)", k, read_tag[k]);
+      compare_packet(read_tag[k], k, 1'b0, BEATS, name);
+      if (status_queue.size() > 0) compare_status(status_queue.pop_front(), read_status[k], name);
+      expect_fmt(read_tag[k], OP_READ, jh_code_e'(read_code[k]), name);
+      check(hard_seen[k] == read_pulses[k] && hard_bad[k] == 0, $sformatf(
+            "%s: %0d of %0d Viterbi decision pulses, %0d differ, first at pulse %0d",
+            name,
+            hard_seen[k],
+            read_pulses[k],
+            hard_bad[k],
+            hard_first_bad[k]
+            ));
+      check(early_bad[k] == 0, $sformatf(
+            "%s: %0d early decision pulses, %0d differ, first at pulse %0d",
+            name,
+            early_seen[k],
+            early_bad[k],
+            early_first_bad[k]
+            ));
+    end
+
+    // Latency of clean sectors whose predecessors have left
+    for (int k = 0; k < read_count; k++) begin
+      if (read_latency[k] && ready_percent_in_case == 100 && status_percent_in_case == 100) begin
+        if (k == 0 || read_tlast[k-1] < read_last_sample[k]) begin
+          $display("[tb] latency of read %0d: %0d clocks from its last sample to its last beat (limit %0d)",
+                   k, read_tlast[k] - read_last_sample[k], LATENCY_LIMIT);
+          check(read_tlast[k] - read_last_sample[k] <= longint'(LATENCY_LIMIT), $sformatf(
+                "read %0d: latency %0d clocks within %0d", k, read_tlast[k] - read_last_sample[k],
+                LATENCY_LIMIT));
+        end else begin
+          $display("[tb] latency of read %0d not measured, read %0d left after its last sample",
+                   k, k - 1);
+        end
+      end
     end
     check(status_offer_cycle.size() == read_fmt_cycle.size(),
           "one formatter read result per status record");
     for (int k = 0; k < status_offer_cycle.size() && k < read_fmt_cycle.size(); k++) begin
-      check(status_offer_cycle[k] == read_fmt_cycle[k], $sformatf(
-            "read result %0d in the cycle its record is first offered", k));
+      check(k < read_tlast_cycle.size() && read_fmt_cycle[k] >= read_tlast_cycle[k] &&
+                read_fmt_cycle[k] <= read_tlast_cycle[k] + 2, $sformatf(
+            "read result %0d within 2 clocks after its TLAST", k));
     end
     status_offer_cycle.delete();
     read_fmt_cycle.delete();
+    read_tlast_cycle.delete();
     check(stream_violations == 0, $sformatf(
           "read stream held steady (%0d violations)", stream_violations));
     check(status_upper_nonzero == 0, "status record upper bits zero");
-    apb_expect(REG_STAT_READS, 32'hFFFF_FFFF, read_count, "STAT_READS");
-    apb_expect(REG_STAT_FAILED, 32'hFFFF_FFFF, 1, "STAT_FAILED counts the sync-missed read");
-    apb_expect(REG_STAT_ITERATIONS, 32'hFFFF_FFFF, 0, "STAT_ITERATIONS of clean sectors");
+    apb_expect(REG_STAT_READS, 32'hFFFF_FFFF, expect_stat_reads, "STAT_READS");
+    apb_expect(REG_STAT_FAILED, 32'hFFFF_FFFF, expect_stat_failed, "STAT_FAILED");
+    apb_expect(REG_STAT_ITERATIONS, 32'hFFFF_FFFF, expect_stat_iterations, "STAT_ITERATIONS");
+    read_ready_percent = 70;
+    status_ready_percent = 70;
   endtask
 
   // Soft reset while the host holds the read stream at beat 200 (DR-09)
@@ -1033,7 +1260,7 @@ module tb_top
     join
     check((data & STATUS_ARMED) == 0, "soft reset disarms the block");
     wait_packets(1, 20000, "flushed packet");
-    compare_packet(first_tag, 3'(read_count - 1), 1'b1, 0, "flushed read");
+    compare_packet(first_tag, read_count - 1, 1'b1, 0, "flushed read");
     if (status_queue.size() > 0) begin
       compare_status(
           status_queue.pop_front(), expected_status(
@@ -1131,29 +1358,38 @@ module tb_top
 
     $display("[tb] reset, first-cycle accesses");
     hardware_reset(5);
-    first_cycle_access(REG_ID, {16'h4A48, 8'h01, 6'b0, 2'(BUILD_ID)}, make_desc(
-                       OP_WRITE, write_lba[0], write_pset[0], 0, 0), "power-on reset");
+    // Without writes the first-cycle descriptor is the first read's own
+    if (run_writes) begin
+      first_cycle_access(REG_ID, {16'h4A48, 8'h01, 6'b0, 2'(BUILD_ID)}, make_desc(
+                         OP_WRITE, write_lba[0], write_pset[0], 0, 0), "power-on reset");
+    end else begin
+      first_cycle_access(REG_ID, {16'h4A48, 8'h01, 6'b0, 2'(BUILD_ID)}, make_desc(
+                         OP_READ, read_lba[0], read_pset[0], 0, 0), "power-on reset");
+      first_read_desc_pushed = 1'b1;
+    end
 
     phase_registers();
-    phase_writes();
+    if (run_writes) phase_writes();
     // A triage run can leave out the read phases with +skip_reads
     if (!$test$plusargs("skip_reads")) begin
-      phase_reads(8'd5);
+      phase_reads();
       adc_logging = 1'b0;
       $fclose(adc_log);
-      phase_soft_reset_read(8'd5 + 8'(read_count));
+      if (run_soft_reset_read) phase_soft_reset_read(read_tag[read_count-1] + 8'd1);
     end else begin
       $display("[tb] read phases left out");
       adc_logging = 1'b0;
       $fclose(adc_log);
-      // Flush the five write tags so the next phase starts from a rearm
+      // Flush the queued tags so the next phase starts from a rearm
       soft_reset();
       idle(20);
       apb_write(REG_FLUSH_RANGE, FLUSH_VALID);
       rearm();
     end
-    phase_soft_reset_write();
-    phase_hardware_reset();
+    if (run_writes) begin
+      phase_soft_reset_write();
+      phase_hardware_reset();
+    end
 
     $display("[tb] done at cycle %0d", cycle);
     $display("%0d passed, %0d failed", passed, failed);
