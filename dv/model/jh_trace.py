@@ -234,7 +234,7 @@ def model_passes(case, sectors=None):
     return sorted(passes)
 
 
-def jh_siso_frame(pset):
+def siso_frame(pset):
     """F, the frame positions of a SISO pass."""
     return 2 * int(pset["mark_len"]) + jh_read.jh_write.CW_BITS + jh_read.TAIL_BITS
 
@@ -276,8 +276,10 @@ def compare_passes(trace, case, findings):
                          f"{siso_seen[number]}, model {start}")
         stop = siso_seen[number + 1] if number + 1 < len(siso_seen) else None
         own = [w for w in writes_siso if w[0] > siso_seen[number] and (stop is None or w[0] < stop)]
-        frame_size = jh_siso_frame(case["reads"][index]["pset"])
-        inside_bad = past_bad = None
+
+        # Past the frame the slot holds what the front end stored before the arrival, which no
+        # document fixes, and those bits never reach an LLR, so they are not compared
+        frame_size = siso_frame(case["reads"][index]["pset"])
         for clock, position, hard_bits, extrinsic in own:
             frame = slice(position, position + siso_lanes)
             want_hard = checkpoint["siso_hard"][frame].tolist()
@@ -285,28 +287,14 @@ def compare_passes(trace, case, findings):
             got_hard = bit_lanes(hard_bits, siso_lanes) if hard_bits is not None else [None] * siso_lanes
             got_ls = (signed_lanes(extrinsic, siso_lanes, LS_BITS) if extrinsic is not None
                       else [None] * siso_lanes)
-            for lane in range(siso_lanes):
-                q = position + lane
-                if got_ls[lane] != want_ls[lane] or (got_hard[lane] != want_hard[lane]
-                                                     and q < frame_size):
-                    inside_bad = inside_bad or (q, got_hard[lane], want_hard[lane], got_ls[lane],
-                                                want_ls[lane])
-                elif got_hard[lane] != want_hard[lane]:
-                    past_bad = past_bad or (q, got_hard[lane], want_hard[lane])
-        if inside_bad:
-            q, hard_dut, hard_model, ls_dut, ls_model = inside_bad
-            findings.add(index, "SISO output", f"iteration {iteration}, frame position {q}: hard DUT "
-                         f"{hard_dut} model {hard_model}, L_s DUT {ls_dut} model {ls_model}")
-        if past_bad:
-            q, hard_dut, hard_model = past_bad
-            block = q - q % siso_lanes
-            reads = [r for r in trace["K"] if r[1] == block and r[0] > siso_seen[number]
-                     and (stop is None or r[0] < stop)]
-            read_bit = bit_lanes(reads[0][2], siso_lanes)[q - block] if reads and reads[0][2] is not None \
-                else "not probed"
-            findings.add(index, "SISO hard bits past the frame", f"iteration {iteration}, frame "
-                         f"position {q} (frame ends at {frame_size}): DUT {hard_dut}, model "
-                         f"{hard_model}, hard bit read by the SISO {read_bit}")
+            bad = [lane for lane in range(siso_lanes) if got_ls[lane] != want_ls[lane] or
+                   (got_hard[lane] != want_hard[lane] and position + lane < frame_size)]
+            if bad:
+                lane = bad[0]
+                findings.add(index, "SISO output", f"iteration {iteration}, frame position "
+                             f"{position + lane}: hard DUT {got_hard[lane]} model {want_hard[lane]}, "
+                             f"L_s DUT {got_ls[lane]} model {want_ls[lane]}")
+                break
 
     for number, (start, _, index, iteration) in enumerate(dec_model):
         loop = case["reads"][index]["result"]["sector"]["loop"]

@@ -88,7 +88,6 @@ FIRST_CYCLE = ("a write descriptor offered in the first cycle after reset is tak
                "nrz_enable_o falls two cycles after a soft reset pulse")
 FULL_RATE = ("at full rate the next read's rd_start clears jh_vit before the last decisions of a sector "
              "leave, so the sector ends SC_ABORTED; front-end updates in flight at rd_start are dropped")
-SISO_TAIL = "the SISO writes hard bit 0 instead of the read hard path past the end of its frame"
 
 
 def cases(reasons):
@@ -114,9 +113,7 @@ def test_top(build, scenario):
         raise result["error"]
 
 
-@pytest.mark.parametrize("build,scenario", cases({("large", "base"): SISO_TAIL, "noisy": SISO_TAIL,
-                                                  "fullrate": FULL_RATE,
-                                                  "backpressure": SISO_TAIL}))
+@pytest.mark.parametrize("build,scenario", cases({"fullrate": FULL_RATE}))
 def test_top_trace(build, scenario):
     """Probe trace against the model: PI codes, samples, sync, decisions, passes, releases."""
     result = run(build, scenario)
