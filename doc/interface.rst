@@ -98,7 +98,8 @@ exceptions:
   stays on the bus until it is transferred, the remaining beats carry zero
   data, the last one carries TLAST, and the sector gets a status record with
   code ``SC_FLUSHED``. A packet is in progress from the cycle in which its
-  first beat is presented until its TLAST transfer.
+  first beat is presented until its TLAST transfer, so a packet whose TLAST
+  transfers in the pulse clock is not in progress.
 * Status records of sectors whose TLAST was transferred before the pulse are
   still delivered.
 * The write stream keeps its position in the packet in progress and the count
@@ -947,8 +948,9 @@ FLUSH_RANGE (0x014)
 
 A report sets ``VALID`` and overwrites ``FIRST`` and ``LAST``. After a gate
 error the range covers the queued descriptors. After a soft reset ``FIRST`` is
-the oldest tag that had no status yet, other than the sector whose packet was
-closed, and ``LAST`` is the newest accepted tag. Every tag from ``FIRST`` to
+the oldest accepted tag that has no formatter result by the end of the pulse
+clock, other than the sector whose packet is closed, and ``LAST`` is the newest
+accepted tag. Every tag from ``FIRST`` to
 ``LAST``, modulo 256, that never produces a status record or a formatter
 result was discarded. Nothing is reported when no tag was discarded. Writes to
 bits other than ``VALID`` are ignored.
@@ -1123,7 +1125,8 @@ both the shadow and the active copy.
      - 27:24
      - ``stall_iterations``
      - 3
-     - Iterations with an unchanged unsatisfied set before a stall
+     - Iterations with an unchanged unsatisfied set before a stall, 0 turns
+       stall detection off
    * - 8
      - 7:0
      - ``event_enable``
@@ -1372,7 +1375,13 @@ Errors
      - The sector fails
      - ``SC_MEM_ERROR``
    * - Read gate falls before the last codeword bit (not at a split)
-     - The sector ends with zero data
+     - The sector ends with zero data. The gate falls early when it is high
+       for fewer than ceil(B / L) clocks, counting the clock of its rise,
+       where B is ``preamble_bits`` (``split_preamble_bits`` for a second
+       fragment) plus ``mark_len`` plus the fragment's codeword bits, plus
+       ``mark_len`` again when the secondary mark lies before its last
+       codeword bit. A sector in which no mark was found is
+       ``SC_SYNC_MISSED`` whatever its gate length
      - ``SC_ABORTED``
    * - No slot or entry free at a read gate rise
      - The sector is not stored
