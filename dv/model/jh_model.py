@@ -33,6 +33,9 @@ SC_WRITE_ERROR = 10
 # FIR start that suits the testbench channel at the default ADC scaling
 CHANNEL_FIR = [0, 1, -6, 1, 15, -27, -47, 198, 15, -26, -4, 8, -3, -1, 1, 0]
 
+# A read that names this LBA difference from the written one fails its CRC check
+WRONG_LBA_BITS = 0x0005
+
 LBAS = [0x0000_1234_5678, 0x0ABC_0000_0042, 0x7FFF_FFFF_0001, 0x0000_0000_0100,
         0x0000_0000_0200]
 
@@ -155,6 +158,13 @@ def scenario(name, lanes):
         return {"writes": False, "soft_reset_read": False, "ready": (25, 40),
                 "reads": [("random", READ_SET, first + k * period, 0x300 + k, snr)
                           for k, snr in enumerate(snrs)]}
+    if name == "recovery":
+        # Set 1's long pad stalls, low SNR runs to the budget, and one read names the wrong LBA
+        return {"writes": False, "soft_reset_read": False, "ready": (70, 70),
+                "reads": [("random", 1, first, 0x500, 22.0),
+                          ("random", READ_SET, first + period, 0x501, 16.0),
+                          ("wrong lba", READ_SET, first + 2 * period, 0x502, None),
+                          ("random", READ_SET, first + 3 * period, 0x503, 15.0)]}
     if name == "latency":
         return {"writes": False, "soft_reset_read": False, "ready": (100, 100),
                 "reads": [("random", READ_SET, first + k * period, 0x400 + k, None)
@@ -203,7 +213,8 @@ def build_case(folder, lanes, name="base", seed=1):
                 lba, data, nrz = write["lba"], write["data"], write["encoded"]["nrz"]
             else:
                 data = rng.integers(0, 256, jh_write.DATA_BYTES, dtype=np.uint8).tobytes()
-                nrz = jh_write.encode_sector(data, lba, pset)["nrz"]
+                written_lba = lba ^ WRONG_LBA_BITS if source == "wrong lba" else lba
+                nrz = jh_write.encode_sector(data, written_lba, pset)["nrz"]
             segments.append((rise * lanes, nrz))
             length = nrz.size
         gate = -(-length // lanes) + GATE_EXTRA_CLOCKS

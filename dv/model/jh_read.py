@@ -121,12 +121,21 @@ class EarlyDetector:
         self.target = target_of(pset)
         self.a, self.b = whitening_of(pset)
         self.corr = jh_viterbi.correlation(self.target, self.a, self.b)
-        self.samples = []
+        self.buffer = np.zeros(SLOT_CAPACITY, dtype=np.int64)
+        self.count = 0
         self.ended = False
         self.decided = {}
 
+    @property
+    def samples(self):
+        return self.buffer[:self.count]
+
     def push(self, block):
-        self.samples.extend(int(v) for v in block)
+        block = np.asarray(block, dtype=np.int64)
+        if self.count + block.size > self.buffer.size:
+            self.buffer = np.concatenate([self.buffer, np.zeros(self.buffer.size, dtype=np.int64)])
+        self.buffer[self.count:self.count + block.size] = block
+        self.count += block.size
 
     def end(self):
         self.ended = True
@@ -150,8 +159,7 @@ class EarlyDetector:
         lanes = self.lanes
         low = max(0, first * lanes - EARLY_WARMUP)
         stop = last * lanes + lanes + EARLY_TAIL
-        y = self.samples if not self.ended else self.samples
-        metric = jh_viterbi.metric_range(y, low, stop, self.target, self.a, self.b)
+        metric = jh_viterbi.metric_range(self.samples, low, stop, self.target, self.a, self.b)
 
         # Windows that start at position 0 run alone
         batch = []

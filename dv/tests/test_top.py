@@ -9,7 +9,7 @@ import jh_trace
 import simrun
 
 BUILDS = {"large": (0, 8), "small": (1, 4)}
-SCENARIOS = ["base", "noisy", "fullrate", "backpressure", "latency"]
+SCENARIOS = ["base", "noisy", "fullrate", "backpressure", "recovery", "latency"]
 RUN_TIMEOUT = 3600
 ERROR_LIMIT = "+verilator+error+limit+1000"
 ASSERTION_FAILED = "Assertion failed"
@@ -86,6 +86,8 @@ def test_adc_model(build):
 
 FIRST_CYCLE = ("a write descriptor offered in the first cycle after reset is taken a cycle late, and "
                "nrz_enable_o falls two cycles after a soft reset pulse")
+RS_FAILED_DATA = ("a sector whose RS decode fails, with erasures and then errors-only, leaves with two "
+                  "data beats changed instead of its data as read")
 FULL_RATE = ("at full rate the next read's rd_start clears jh_vit before the last decisions of a sector "
              "leave, so the sector ends SC_ABORTED; front-end updates in flight at rd_start are dropped")
 
@@ -104,7 +106,8 @@ def cases(reasons):
     return params
 
 
-@pytest.mark.parametrize("build,scenario", cases({"base": FIRST_CYCLE, "fullrate": FULL_RATE}))
+@pytest.mark.parametrize("build,scenario", cases({"base": FIRST_CYCLE, "fullrate": FULL_RATE,
+                                                  ("small", "recovery"): RS_FAILED_DATA}))
 def test_top(build, scenario):
     """Every testbench check: data, status fields, formatter results, decisions, latency."""
     result = run(build, scenario)

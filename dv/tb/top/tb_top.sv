@@ -890,8 +890,8 @@ module tb_top
   endtask
 
   // Compare the oldest received packet against expected data
-  task automatic compare_packet(input jh_tag_t tag, input int read_index,
-                                input bit zero_data, input int zero_from, input string name);
+  task automatic compare_packet(input jh_tag_t tag, input int read_index, input bit zero_data,
+                                input int zero_from, input string name, input string dump_name);
     logic [DATA_W-1:0] data[BEATS];
     int errors;
     int mismatches;
@@ -916,6 +916,14 @@ module tb_top
     end
     check(mismatches == 0, $sformatf(
           "%s: %0d data beats differ, first at %0d", name, mismatches, first_bad));
+
+    // Keep what the read stream delivered next to the model's beats
+    if (dump_name != "") begin
+      int fd;
+      fd = $fopen($sformatf("%s/%s", case_dir, dump_name), "w");
+      for (int b = 0; b < BEATS; b++) $fwrite(fd, "%016h\n", data[b]);
+      $fclose(fd);
+    end
   endtask
 
   // Reset helpers
@@ -1169,7 +1177,7 @@ module tb_top
     for (int k = 0; k < read_count; k++) begin
       string name;
       name = $sformatf("read %0d (tag %0d)", k, read_tag[k]);
-      compare_packet(read_tag[k], k, 1'b0, BEATS, name);
+      compare_packet(read_tag[k], k, 1'b0, BEATS, name, $sformatf("r%0d_dut_beats.hex", k));
       if (status_queue.size() > 0) compare_status(status_queue.pop_front(), read_status[k], name);
       expect_fmt(read_tag[k], OP_READ, jh_code_e'(read_code[k]), name);
       check(hard_seen[k] == read_pulses[k] && hard_bad[k] == 0, $sformatf(
@@ -1260,7 +1268,7 @@ module tb_top
     join
     check((data & STATUS_ARMED) == 0, "soft reset disarms the block");
     wait_packets(1, 20000, "flushed packet");
-    compare_packet(first_tag, read_count - 1, 1'b1, 0, "flushed read");
+    compare_packet(first_tag, read_count - 1, 1'b1, 0, "flushed read", "");
     if (status_queue.size() > 0) begin
       compare_status(
           status_queue.pop_front(), expected_status(
