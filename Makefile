@@ -9,7 +9,7 @@ export TMPDIR ?= /tmp
 RTL_FILES := $(shell grep -v '^//' rtl/jh_rdc.f)
 BUILDS := BUILD_LARGE BUILD_SMALL
 
-.PHONY: all lint test elab formal mutants coverage clean $(ELAB_TARGETS)
+.PHONY: all lint test test-top-long elab formal mutants coverage clean $(ELAB_TARGETS)
 
 all: lint elab test
 
@@ -41,6 +41,11 @@ elab-%:
 # Self-checking unit and top-level tests
 test:
 	JH_BUILD=$(abspath $(BUILD)) $(PYTHON) -m pytest -q -rxXs -n $(JOBS) --dist loadfile dv/tests
+
+# Every top-level scenario (noisy, full rate, back-pressure, recovery, latency), outside CI
+test-top-long:
+	JH_BUILD=$(abspath $(BUILD)) JH_TOP_SCENARIOS=base,noisy,fullrate,backpressure,recovery,latency \
+	  $(PYTHON) -m pytest -q -rxXs -s dv/tests/test_top.py
 
 mutants:
 	$(PYTHON) scripts/mutants.py run

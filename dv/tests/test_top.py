@@ -1,5 +1,6 @@
 """Top-level testbench runs: writes, reads against the closed-loop read model, resets."""
 
+import os
 import subprocess
 
 import pytest
@@ -9,7 +10,10 @@ import jh_trace
 import simrun
 
 BUILDS = {"large": (0, 8), "small": (1, 4)}
-SCENARIOS = ["base", "noisy", "fullrate", "backpressure", "recovery", "latency"]
+ALL_SCENARIOS = ["base", "noisy", "fullrate", "backpressure", "recovery", "latency"]
+# make test runs the base scenario, and make test-top-long every scenario
+SCENARIOS = [name for name in os.environ.get("JH_TOP_SCENARIOS", "base").split(",")
+             if name in ALL_SCENARIOS]
 RUN_TIMEOUT = 3600
 ERROR_LIMIT = "+verilator+error+limit+1000"
 ASSERTION_FAILED = "Assertion failed"
