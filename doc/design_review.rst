@@ -103,9 +103,9 @@ names the planned test.
        status. Everything else is discarded and its tag range is reported in
        ``FLUSH_RANGE`` with an interrupt.
      - ``test_isched.py::test_flush_mid_traffic`` and
-       ``test_regs.py::test_regs`` (flush range, access after reset).
-       Top-level case not written yet (planned
-       ``test_top.py::test_soft_reset_mid_packet``)
+       ``test_regs.py::test_regs`` (flush range, access after reset), and
+       the soft reset at beat 200 under back-pressure in the base scenario
+       of ``test_top.py::test_top``
    * - DR-10
      - A write underruns, its packet arrives late and is written at the next
        gate with the next sector's LBA seeding the CRC, and every later
@@ -123,8 +123,10 @@ names the planned test.
      - Erase symbols with a bit in at least two unsatisfied checks, then
        asperity symbols, capped below 2t. A converged sector is decoded
        errors-only, and a failed erasure decode falls back to errors-only.
-     - Not written yet (planned ``test_rsdec.py::test_erasure_fallback`` and
-       ``test_top.py::test_asperity_on_converging_sector``)
+     - ``test_ldpc.py`` (the ranked and capped map against the model),
+       ``test_rsdec.py::test_erasure_fallback`` and the ``recovery`` scenario
+       of ``make test-top-long``. The asperity case on a converging sector is
+       not written, because asperity detection is not built
    * - DR-12
      - A split at bit 10,000 drops the gate inside the codeword, which reads
        as an abort, and the second fragment takes a new slot and the next
@@ -142,7 +144,8 @@ names the planned test.
      - The latency target applies to a clean sector whose predecessors have
        left. The RS decoder overlaps the next sector's syndromes and
        Berlekamp-Massey with the current stream.
-     - Not written yet (planned ``test_top.py::test_latency``)
+     - ``test_rsdec.py::test_back_to_back`` and ``test_rsdec.py::test_latency``,
+       and the ``latency`` scenario of ``make test-top-long``
    * - DR-14
      - A whole-block proof at 8-bit circulants cannot hold a 4 KiB sector,
        and a progress proof through Viterbi, 12 iterations and RS is over
