@@ -165,6 +165,12 @@ def scenario(name, lanes):
                           ("random", READ_SET, first + period, 0x501, 16.0),
                           ("wrong lba", READ_SET, first + 2 * period, 0x502, None),
                           ("random", READ_SET, first + 3 * period, 0x503, 15.0)]}
+    if name == "overload":
+        # Sectors that never converge fill the slots, so the older sector is stopped early
+        flips = [900, 900, 20, 900, 900, 900, 0, 900, 60, 900]
+        return {"writes": False, "soft_reset_read": False, "ready": (100, 100),
+                "reads": [(f"corrupt {count}", READ_SET, first + k * period, 0x600 + k, None)
+                          for k, count in enumerate(flips)]}
     if name == "latency":
         return {"writes": False, "soft_reset_read": False, "ready": (100, 100),
                 "reads": [("random", READ_SET, first + k * period, 0x400 + k, None)
@@ -214,7 +220,15 @@ def build_case(folder, lanes, name="base", seed=1):
             else:
                 data = rng.integers(0, 256, jh_write.DATA_BYTES, dtype=np.uint8).tobytes()
                 written_lba = lba ^ WRONG_LBA_BITS if source == "wrong lba" else lba
-                nrz = jh_write.encode_sector(data, written_lba, pset)["nrz"]
+                encoded = jh_write.encode_sector(data, written_lba, pset)
+                nrz = encoded["nrz"]
+
+                # Flip written codeword bits, so the sector is hard to decode on a clean channel
+                if source.startswith("corrupt"):
+                    written = encoded["written"].copy()
+                    flips = rng.choice(jh_write.CW_BITS, int(source.split()[1]), replace=False)
+                    written[flips] ^= 1
+                    nrz = jh_write.frame(written, pset)
             segments.append((rise * lanes, nrz))
             length = nrz.size
         gate = -(-length // lanes) + GATE_EXTRA_CLOCKS

@@ -654,17 +654,21 @@ class Scheduler:
             sector["forced_stop"] = True
         sector["budget"] = budget
 
-        # Flag a decision that a few clocks of timing could change
+        # Flag a decision that one resource more or less, a few clocks earlier or later, would change
         if not checkpoint["converged"] and leave != (EXIT_STALLED, 0):
-            low = min(slots_free, entries_free)
-            exposed = (not older and low <= 2) or (older and low <= 1)
+            slot_exposed = ((not older and slots_free in (1, 2) and slots_free <= entries_free)
+                            or (older and slots_free in (0, 1)
+                                and age > self.slot_stop_age - TIMING_MARGIN))
+            entry_exposed = ((not older and entries_free in (1, 2) and entries_free <= slots_free)
+                             or (older and entries_free in (0, 1)
+                                 and age > self.entry_stop_age - TIMING_MARGIN))
             near = min([abs(close - r) for r in self.rises] +
                        [abs(close - s["arrival"]) for s in self.sectors if s["stored"]])
-            if exposed and near < TIMING_MARGIN:
+            if (slot_exposed or entry_exposed) and near < TIMING_MARGIN:
                 sector["notes"].append(f"pass {n} closes {near} clocks from a gate or arrival")
             frees = [abs(close - s["entry_free"]) for s in self.sectors
                      if s["entry_free"] is not None]
-            if exposed and frees and min(frees) < RS_MARGIN:
+            if entry_exposed and frees and min(frees) < RS_MARGIN:
                 sector["notes"].append(f"pass {n} closes near an entry free with "
                                        f"{entries_free} entries free")
             if older and slots_free == 0 and abs(age - self.slot_stop_age) < TIMING_MARGIN:

@@ -10,7 +10,7 @@ import jh_trace
 import simrun
 
 BUILDS = {"large": (0, 8), "small": (1, 4)}
-ALL_SCENARIOS = ["base", "noisy", "fullrate", "backpressure", "recovery", "latency"]
+ALL_SCENARIOS = ["base", "noisy", "fullrate", "backpressure", "recovery", "overload", "latency"]
 # make test runs the base scenario, and make test-top-long every scenario
 SCENARIOS = [name for name in os.environ.get("JH_TOP_SCENARIOS", "base").split(",")
              if name in ALL_SCENARIOS]
@@ -90,8 +90,8 @@ def test_adc_model(build):
 
 FIRST_CYCLE = ("a write descriptor offered in the first cycle after reset is taken a cycle late, and "
                "nrz_enable_o falls two cycles after a soft reset pulse")
-RS_FAILED_DATA = ("a sector whose RS decode fails, with erasures and then errors-only, leaves with two "
-                  "data beats changed instead of its data as read")
+RS_FAILED_DATA = ("a sector whose RS decode fails leaves with one or two data beats changed instead "
+                  "of its data as read")
 FULL_RATE = ("at full rate the next read's rd_start clears jh_vit before the last decisions of a sector "
              "leave, so the sector ends SC_ABORTED; front-end updates in flight at rd_start are dropped")
 
@@ -111,7 +111,8 @@ def cases(reasons):
 
 
 @pytest.mark.parametrize("build,scenario", cases({"base": FIRST_CYCLE, "fullrate": FULL_RATE,
-                                                  ("small", "recovery"): RS_FAILED_DATA}))
+                                                  ("small", "recovery"): RS_FAILED_DATA,
+                                                  "overload": RS_FAILED_DATA}))
 def test_top(build, scenario):
     """Every testbench check: data, status fields, formatter results, decisions, latency."""
     result = run(build, scenario)
