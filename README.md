@@ -23,14 +23,14 @@ The specification is `doc/interface.rst`. The arithmetic of each datapath unit i
 | jh_wenc | CRC-32 seeded from the LBA, mask modulation code (rate 0.9954), RS encoder with 2t from 0 to 64, QC-LDPC encoder by rotated accumulation and a parity-inverse multiply-accumulate, parity-pair placement, framing with two sync marks, split sectors, two codeword buffers, underrun and write-error handling, packet position kept through a soft reset |
 | jh_fe | baseline and gain loops, 16-tap FIR with LMS adaptation to the programmable target on early decisions |
 | jh_tr | zero-phase start, acquisition and tracking PI loop with a plant model that cancels the loop delay, sync-mark search with error tolerance and secondary-mark recovery |
-| jh_vit | 16-state radix-4 Viterbi with the matched-filter metric and whitening integers a and b, block-parallel engines over overlapped windows, early decisions, info gathering and the LDPC syndrome on the fly |
-| jh_sbuf | six sample slots, two LLR contexts, eight decision entries, SECDED on every RAM word, SISO and decoder ports |
-| jh_isched | sector table in tag order, single ownership of slots, contexts and entries, ping-pong of the active pair with fixed pass lengths, dynamic budget, deadline-based forced stop, overrun, in-order release |
+| jh_vit | 16-state radix-4 Viterbi with the matched-filter metric and whitening integers a and b, block-parallel engines over overlapped windows, early decisions released exactly `EARLY_LATENCY` clocks after their block, info gathering and the LDPC syndrome on the fly |
+| jh_sbuf | six sample slots, two LLR contexts, eight decision entries banked by word parity behind a 256-bit decoder port, SECDED on every RAM word, SISO and decoder ports |
+| jh_isched | sector table in tag order with each sector's sync result, abort and asperity, single ownership of slots, contexts and entries, ping-pong of the active pair with fixed pass lengths, dynamic budget, deadline-based forced stop, overrun, in-order release |
 | jh_siso | error-event SISO with eight events at 32 (16) positions a clock, context bias, prior cost, L_s = LLR - L_d, known mark and pad bits, erased asperity bits, read-count weighting |
-| jh_ldpc | layered offset min-sum at one circulant a clock, compressed check messages for two contexts, exact L_d sums, scoreboard, convergence only on a zero syndrome of the released decisions |
-| jh_rsdec | syndromes at 128 bits a clock, inversionless Berlekamp-Massey with erasures and errors-only fallback, Chien and Forney, mask decoder, CRC and LBA check, read stream and status records, packet close on a soft reset |
-| jh_regs | APB4 registers, four shadowed parameter sets committed only when no sector uses them, statistics, interrupts, C header `sw/jh_rdc_regs.h` |
-| jh_recov | descriptor FIFO, sequence tags, gate pairing per op, arming and re-arming, flush range report, formatter status |
+| jh_ldpc | layered offset min-sum at one circulant a clock, compressed check messages for two contexts, exact L_d sums, one posterior copy behind a one-read one-write wrapper, info bits written at each column's last touch, stall detection on the whole unsatisfied set, the ranked and capped erasure map, convergence only on a zero syndrome of the released decisions |
+| jh_rsdec | syndromes at 128 bits a clock, inversionless Berlekamp-Massey with erasures and errors-only fallback, Chien search and Forney values alongside the read stream, gap-free back-to-back sectors, mask decoder, CRC and LBA check, read stream and status records, packet close on a soft reset |
+| jh_regs | APB4 registers, four shadowed parameter sets committed only when no sector uses them, statistics and interrupts raised from the status records and formatter results, C header `sw/jh_rdc_regs.h` |
+| jh_recov | descriptor FIFO, sequence tags, gate pairing per op with the paired descriptor handed to the datapath at the gate rise, gate-length abort detection, arming and re-arming, flush range report, formatter status |
 
 ## Layout
 
@@ -54,7 +54,8 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with y
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on both builds, with the waivers of `rtl/lint.vlt` |
 | `make elab` | Yosys reads the whole design and rejects latches, combinational loops, undriven and multiply driven nets |
-| `make test` | every unit and top-level test, the model cross-checks and the proofs (pytest, in parallel) |
+| `make test` | every unit test, the model cross-checks, the proofs and the base top-level scenario in both builds (pytest, in parallel) |
+| `make test-top-long` | every top-level scenario (base, noisy, full rate, back-pressure, recovery, latency) against the read model, outside CI |
 | `make mutants` | the enabled rows of the mutant table (deliberate test bugs), each applied to a copy and run against its test |
 | `make synth-unit UNIT=jh_regs` | synthesis and post-synthesis timing of one unit on ASAP7 through the OpenROAD flow (outside CI) |
 
@@ -62,29 +63,39 @@ The test command is `make lint elab test`. CI runs `bash .ci/run`, which install
 
 ## Measured results
 
-Every figure below was printed by a unit test that `make test` runs. No top-level figure exists yet, because the read path does not yet run end to end.
+Every figure below was printed by the test named beside it, which `make test` runs unless the row says otherwise.
 
 | Quantity | Large | Small | Test |
 | --- | --- | --- | --- |
 | Write encode, packet start to sector ready | about 2,043 clocks | | `test_wenc.py` |
-| Viterbi early decisions after the samples | 23 clocks | 20 clocks | `test_vit.py` |
+| Viterbi early decisions after their block, every block | 23 clocks | 20 clocks | `test_vit.py` |
 | Viterbi final decisions after the samples | 78 clocks | 75 clocks | `test_vit.py` |
 | SISO pass, command to done (mark length 24) | 1,134 clocks (limit 1,150) | 2,240 clocks (limit 2,300) | `test_siso.py` |
-| Decoder pass without entry write | 507 clocks (limit 520) | 990 clocks | `test_ldpc.py` |
-| Decoder pass with entry write | 1,028 clocks (limit 660) | 1,510 clocks | `test_ldpc.py` |
-| RS release to last data beat, no back-pressure | 799 to 801 clocks | | `test_rsdec.py` |
+| Decoder pass, result known | 507 clocks | 990 clocks | `test_ldpc.py` |
+| Decoder pass with its info bits and erasure map written | 599 clocks (limit 660) | 1,082 clocks (limit 1,320) | `test_ldpc.py` |
+| RS release to last beat, clean, 2t = 64 | 790 clocks | 790 clocks | `test_rsdec.py::test_latency` |
+| RS release to last beat, 32 errors, 2t = 64 | 898 clocks | 899 clocks | `test_rsdec.py::test_latency` |
+| Idle clocks between back-to-back sectors on the read stream | 0 | 0 | `test_rsdec.py::test_back_to_back` |
 | Timing loop, worst tracking error at 400 ppm | 8.9 PI steps | 10.5 PI steps | `test_tr.py` |
 | FIR/LMS mean squared error, last 1,000 samples | 14.4 | 13.8 | `test_fe.py` |
+| Decoder memory | 961,024 bits (plan about 710 kbit) | | sum of the RAM sizes in `doc/decoder.rst` |
 
-Post-synthesis timing on ASAP7 at the slow corner and a 3,125 ps clock, from `make synth-unit UNIT=<unit>` (synthesis and static timing only, no placement):
+At the top level, `test_top.py` writes each scenario with the closed-loop read model (`dv/model/jh_read.py`), runs it through `tb_top` and compares every read against the model. The testbench checks the data beats, every status-record field, the formatter results, the decisions and the latency. `jh_trace.py` then compares the probe trace: PI codes, equalized samples, sync results, decisions, pass boundaries, soft values and releases. In the base scenario of both builds, 544 testbench checks pass and 3 fail, all three from the two reset faults in the known issues, so the base run is xfail. A noise-free sector that needs one outer iteration, a clean sector and a sync-missed empty gate all match the model in decisions, iteration counts, status and data. The noisy, back-pressure, recovery and latency scenarios run under `make test-top-long`. 
+
+Post-synthesis timing on ASAP7 at the slow corner and a 3,125 ps clock, from `make synth-unit UNIT=<unit>` (synthesis and static timing only, no placement). Every unit was synthesized on its own with the one config and SDC of `syn/`, because the whole design did not finish synthesis (see the known issues).
 
 | Unit | Cells | Worst setup slack |
 | --- | --- | --- |
-| jh_regs | 19,912 | +695.7 ps |
-| jh_recov | 27,935 | +713.3 ps |
+| jh_regs | 19,008 | +641.7 ps |
+| jh_recov | 31,794 | +678.0 ps |
 | jh_wenc | 201,006 | +628.3 ps (run before its 64 x 64 RAMs were mapped to macros) |
+| jh_fe | 179,184 | +723.7 ps |
+| jh_tr | 28,544 | +550.2 ps |
+| jh_isched | 13,692 | +1,357.0 ps |
+| jh_siso | 478,685 | +1,153.6 ps |
+| jh_rsdec | 223,061 | +985.7 ps |
 
-The other units and the whole top have not been synthesized. `make synth` (the whole design) and `make pnr` have not been run.
+`make pnr` has not been run.
 
 The formal proofs and their depths: the LDPC encoder core gives a zero syndrome for every encoded word (abc pdr, unbounded), the decoder core claims convergence only on a zero syndrome (bounded, depth 46), and the scheduler's ownership, order and progress properties hold to depth 12 (bounded). Each property also runs as concurrent SVA in Verilator.
 
@@ -94,31 +105,25 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 
 | Item | Reason |
 | --- | --- |
-| Top-level read path | `test_top.py::test_top_large` and `test_top_small` are xfail. The write path matches the model bit for bit at the top level, and reads run end to end with 512 beats and a status record each, but the large-build run ends with 401 checks passed and 56 failed. Sectors read through a noise-free channel are not clean at the Viterbi, so they iterate to the budget of 12 and fail with wrong data |
-| Top-level status records | Status records and formatter results carry the tag of the previous read sector, the `reads` field is 1 for a single read (the specification gives reads minus one), and a read whose marks are missed is reported as failed, because the sync result is sampled at the arrival pulse instead of being kept per sector |
-| Top-level flush | After a soft reset in mid-read, `FLUSH_RANGE` names the wrong first tag and `STATUS.FLUSHING` stays set, so the rearm is refused |
-| Statistics | `STAT_READS`, `STAT_FAILED` and `STAT_ITERATIONS` disagree with the specification in the top-level run |
-| Latency target (1,500 clocks) | Not measured. The unit figures above add up to about 900 clocks for a clean sector, but no top-level run confirms it |
-| Throughput target | Measured only in the scheduler's own timeline test (`test_isched.py`), not on bursty streams at the top level |
+| Write descriptor after reset | A write descriptor offered in the first cycle after reset is taken one cycle later, so `test_top.py::test_top[large-base]` and `[small-base]` are xfail |
+| NRZ enable after a soft reset | `nrz_enable_o` falls two cycles after the pulse, not one (same xfail). Dropping the enable on the pulse is not enough, because the write unit's own test expects the 2T pattern to continue while its gate stays high after a soft reset, where the specification keeps the output idle until the next write sector |
+| Full-rate reads | With read gates `GATE_CLOCKS` apart, the next read's start clears `jh_vit` before the last decisions of a sector leave, so that sector ends `SC_ABORTED`, and front-end updates still in flight at the start are dropped. The `fullrate` scenario of `make test-top-long` is xfail. The Viterbi must carry one window's tail across the next read's start |
+| Throughput target | Not met at the top level, because of the full-rate fault above. The scheduler's own timeline test (`test_isched.py`) holds the load patterns of the design review |
+| Decoder pass padding | The decoder now finishes a pass with its decision write in 599 (1,082) clocks, but the scheduler and the model still pad a decoder pass to 1,040 (1,530) clocks instead of `DEC_CLOCKS` = 660 (1,320) |
+| Decoder memory | 961 kbit against about 710 kbit in the plan. The L_s store (212 kbit) could go if the buffer gave a second L_s read at each column's last touch |
+| RS failure in the small build | In the `recovery` scenario of `make test-top-long`, a small-build sector whose RS decode fails, with erasures and then errors-only, leaves with two data beats changed instead of its data as read (xfail) |
+| Latency target (1,500 clocks) | Measured only by the `latency` scenario of `make test-top-long`, outside CI |
 | Fixed-point loss, recovery rate, 5,000-sector overload | The long runs are not written |
-| Decoder entry write | The 64-bit entry port takes 528 clocks against the 140 planned, so the padded decoder pass is 1,040 (1,530) clocks, not 660 (1,320). Throughput still rests on the longer SISO pass |
-| Decoder memory | About 1.89 Mbit against about 710 kbit in the plan, because the posterior store is two full banks |
-| RS back-to-back gap | Two idle clocks between sectors on the read stream (`test_rsdec.py::test_back_to_back` is xfail) |
-| RS decode time | A sector with errors takes 1,000 to 1,400 clocks from release to its last beat, because Chien search finishes before streaming starts |
-| RS small build | Only the large build's RS decoder is tested |
-| Stall detection and erasure map | Not built. `stalled` is always 0 and no erasure flags are written, so RS decodes errors only |
-| Thermal asperity, loop hold | Not built in the front end. `asperity_o` and `hold_o` stay low |
+| Thermal asperity, loop hold | Not built in the front end. `asperity_o` and `hold_o` stay low, and the buffer ties the decoder's asperity flags to 0, so the asperity level of the erasure map is reached only in the decoder's own test |
 | Split sectors on read | The read path treats a second fragment as a new window |
-| Sector abort | A read gate that falls inside the codeword is not detected (`arrival_aborted_i` is tied low), and a write gate that falls early reports `SC_WRITTEN` |
+| Gate-abort rule | A read gate is judged against the nominal sector length from its rise. A sector whose data arrives up to half a search window late and whose gate falls in that margin is not flagged and decodes as `SC_FAILED`. Samples still in the front-end pipeline when the next gate rises count toward the next sector's asperity flag |
 | Re-read combining, retries, extended mode | Not built (`jh_recov` has no combining engine, `jh_sbuf` no merge) |
-| Write descriptor after reset | A write descriptor offered in the first cycle after reset is taken one cycle later |
-| NRZ enable after a soft reset | `nrz_enable_o` falls two cycles after the pulse, not one |
 | SISO density filter | `siso_f` has no effect; the SISO uses the equalizer target |
 | Viterbi whitening | The lag-5 and lag-6 terms are left out to stay at 16 states |
-| Timing closure | No synthesis or layout result yet. The sector buffer's SISO read placement and L_s write path, the Viterbi ACS and the framer are the paths to watch |
-| RAM shapes | The slot and hard-path RAMs are not split into fakeram macro shapes |
+| Whole-design synthesis | `make synth` did not finish: the flow's canonicalize step ran for 50 minutes in `PROC_PRUNE` before it was stopped. The units are synthesized one by one instead |
+| Timing of units | jh_vit, jh_ldpc and jh_sbuf have no synthesis result yet. jh_vit did not finish in earlier attempts (over 10 minutes at about 7 GB) because its code-table lookups are inferred as ROMs |
+| Layout | `make pnr` is not written or run |
 | Proof depth | The scheduler proof reaches depth 12, short of the progress bound, and abc pdr did not converge |
 | LDPC code | The parity inverse has 50 circulant terms against a floor of 18. The in-row proximity cycles that in-order filling creates are not reduced |
-| Mutants | Of the 30 rows in `dv/mutants.tsv`, 23 are killed and run in CI, M016 and M027 are waived as equivalent, and M005, M007, M015, M025 and M026 survive because no test reaches their case yet. Each survivor needs a new test |
-| Timing of units | jh_vit and jh_rsdec did not finish synthesis in the time given (yosys ran for over 10 minutes at about 7 GB). jh_vit's code-table lookups are inferred as ROMs |
+| Mutants | Of the 30 rows in `dv/mutants.tsv`, 27 are killed and run in CI, M016 and M027 are waived as equivalent, and M025 survives because the gather test does not reach its column side. M020's line was removed when the RS syndrome unit was rewritten, and M031 was drawn in its place. `scripts/mutants.py draw` numbers a new row by the row count, so it repeats an id after a removal, and the id of M031 was set by hand |
 | CI time | `make elab`, `make test` and the mutants take well over the ten-minute aim on eight cores, and longer on two |
