@@ -42,9 +42,9 @@ elab-%:
 test:
 	JH_BUILD=$(abspath $(BUILD)) $(PYTHON) -m pytest -q -rxXs -n $(JOBS) --dist loadfile dv/tests
 
-# Every top-level scenario (noisy, full rate, back-pressure, recovery, latency), outside CI
+# Every top-level scenario (noisy, full rate, back-pressure, recovery, overload, latency), outside CI
 test-top-long:
-	JH_BUILD=$(abspath $(BUILD)) JH_TOP_SCENARIOS=base,noisy,fullrate,backpressure,recovery,latency \
+	JH_BUILD=$(abspath $(BUILD)) JH_TOP_SCENARIOS=base,noisy,fullrate,backpressure,recovery,overload,latency \
 	  $(PYTHON) -m pytest -q -rxXs -s dv/tests/test_top.py
 
 mutants:
