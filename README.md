@@ -55,7 +55,7 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with y
 | `make lint` | Verilator `-Wall` and slang on both builds, with the waivers of `rtl/lint.vlt` |
 | `make elab` | Yosys reads the whole design and rejects latches, combinational loops, undriven and multiply driven nets |
 | `make test` | every unit test, the model cross-checks, the proofs and the base top-level scenario in both builds (pytest, in parallel) |
-| `make test-top-long` | every top-level scenario (base, noisy, full rate, back-pressure, recovery, latency) against the read model, outside CI |
+| `make test-top-long` | every top-level scenario (base, noisy, full rate, back-pressure, recovery, overload, latency) against the read model, outside CI |
 | `make mutants` | the enabled rows of the mutant table (deliberate test bugs), each applied to a copy and run against its test |
 | `make synth-unit UNIT=jh_regs` | synthesis and post-synthesis timing of one unit on ASAP7 through the OpenROAD flow (outside CI) |
 
@@ -80,7 +80,7 @@ Every figure below was printed by the test named beside it, which `make test` ru
 | FIR/LMS mean squared error, last 1,000 samples | 14.4 | 13.8 | `test_fe.py` |
 | Decoder memory | 961,024 bits (plan about 710 kbit) | | sum of the RAM sizes in `doc/decoder.rst` |
 
-At the top level, `test_top.py` writes each scenario with the closed-loop read model (`dv/model/jh_read.py`), runs it through `tb_top` and compares every read against the model. The testbench checks the data beats, every status-record field, the formatter results, the decisions and the latency. `jh_trace.py` then compares the probe trace: PI codes, equalized samples, sync results, decisions, pass boundaries, soft values and releases. In the base scenario of both builds, 544 testbench checks pass and 3 fail, all three from the two reset faults in the known issues, so the base run is xfail. A noise-free sector that needs one outer iteration, a clean sector and a sync-missed empty gate all match the model in decisions, iteration counts, status and data. The noisy, back-pressure, recovery and latency scenarios run under `make test-top-long`. 
+At the top level, `test_top.py` writes each scenario with the closed-loop read model (`dv/model/jh_read.py`), runs it through `tb_top` and compares every read against the model. The testbench checks the data beats, every status-record field, the formatter results, the decisions and the latency. `jh_trace.py` then compares the probe trace: PI codes, equalized samples, sync results, decisions, pass boundaries, soft values and releases. In the base scenario of both builds, 544 testbench checks pass and 3 fail, all three from the two reset faults in the known issues, so the base run is xfail. A noise-free sector that needs one outer iteration, a clean sector and a sync-missed empty gate all match the model in decisions, iteration counts, status and data. The noisy, full-rate, back-pressure, recovery, overload and latency scenarios run under `make test-top-long`. 
 
 Post-synthesis timing on ASAP7 at the slow corner and a 3,125 ps clock, from `make synth-unit UNIT=<unit>` (synthesis and static timing only, no placement). Every unit was synthesized on its own with the one config and SDC of `syn/`, because the whole design did not finish synthesis (see the known issues).
 
