@@ -79,6 +79,7 @@ Every figure below was printed by the test named beside it, which `make test` ru
 | Timing loop, worst tracking error at 400 ppm | 8.9 PI steps | 10.5 PI steps | `test_tr.py` |
 | FIR/LMS mean squared error, last 1,000 samples | 14.4 | 13.8 | `test_fe.py` |
 | Decoder memory | 961,024 bits (plan about 710 kbit) | | sum of the RAM sizes in `doc/decoder.rst` |
+| Latency, last sample of a clean sector to its last data beat (limit 1,500) | 872 clocks | 869 clocks | `latency` scenario of `make test-top-long` |
 
 At the top level, `test_top.py` writes each scenario with the closed-loop read model (`dv/model/jh_read.py`), runs it through `tb_top` and compares every read against the model. The testbench checks the data beats, every status-record field, the formatter results, the decisions and the latency. `jh_trace.py` then compares the probe trace: PI codes, equalized samples, sync results, decisions, pass boundaries, soft values and releases. In the base scenario of both builds, 544 testbench checks pass and 3 fail, all three from the two reset faults in the known issues, so the base run is xfail. A noise-free sector that needs one outer iteration, a clean sector and a sync-missed empty gate all match the model in decisions, iteration counts, status and data. The noisy, full-rate, back-pressure, recovery, overload and latency scenarios run under `make test-top-long`. 
 
@@ -112,7 +113,6 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Decoder pass padding | The decoder now finishes a pass with its decision write in 599 (1,082) clocks, but the scheduler and the model still pad a decoder pass to 1,040 (1,530) clocks instead of `DEC_CLOCKS` = 660 (1,320) |
 | Decoder memory | 961 kbit against about 710 kbit in the plan. The L_s store (212 kbit) could go if the buffer gave a second L_s read at each column's last touch |
 | RS failure in the small build | In the `recovery` scenario of `make test-top-long`, a small-build sector whose RS decode fails, with erasures and then errors-only, leaves with two data beats changed instead of its data as read (xfail) |
-| Latency target (1,500 clocks) | Measured only by the `latency` scenario of `make test-top-long`, outside CI |
 | Fixed-point loss, recovery rate, 5,000-sector overload | The long runs are not written |
 | Thermal asperity, loop hold | Not built in the front end. `asperity_o` and `hold_o` stay low, and the buffer ties the decoder's asperity flags to 0, so the asperity level of the erasure map is reached only in the decoder's own test |
 | Split sectors on read | The read path treats a second fragment as a new window |
