@@ -5,3 +5,35 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
+
+# Slowest files first, so that no worker starts a long file last. pytest-xdist queues a second
+# file behind the first on every worker, so the third file here waits for the top-level runs
+# and must be short.
+ORDER = [
+    "test_top.py",
+    "test_sbuf.py",
+    "test_model_pset.py",
+    "test_rsdec.py",
+    "test_wenc.py",
+    "test_vit.py",
+    "test_siso.py",
+    "test_siso_model_xcheck.py",
+    "test_isched.py",
+    "test_isched_formal.py",
+    "test_ldpc.py",
+    "test_ldpc_formal.py",
+    "test_tr.py",
+    "test_fe_model_xcheck.py",
+    "test_fe.py",
+    "test_regs.py",
+    "test_ldpc_enc_formal.py",
+    "test_recov.py",
+    "test_model_rs.py",
+    "test_model_write.py",
+]
+
+
+def pytest_collection_modifyitems(session, config, items):
+    """Sort the files by ORDER, keeping the order of tests inside each file."""
+    rank = {name: index for index, name in enumerate(ORDER)}
+    items.sort(key=lambda item: rank.get(item.path.name, len(ORDER)))
