@@ -2,7 +2,8 @@
 """Mutation testing of the RTL: draw one-line faults, then run each against its test.
 
   mutants.py draw UNIT [UNIT ...] --count N   add N rows drawn from the named units
-  mutants.py run [--unit UNIT]                apply each enabled row to a copy and run its test
+  mutants.py run [--unit UNIT] [--id ID ...]  apply each enabled (or named) row to a copy and
+                                              run its test
 
 The table dv/mutants.tsv holds deliberate test bugs. It is committed before any run,
 rows are only added by later draws, and a row leaves it only if it does not build or
@@ -18,10 +19,17 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
 TABLE = ROOT / "dv" / "mutants.tsv"
+BUILD = Path(os.environ.get("JH_BUILD", ROOT / "build"))
+TIMEOUT = 3600
+
+# Signs that a test could not run at all, which never counts as a kill
+BROKEN = re.compile(r"ModuleNotFoundError|INTERNALERROR|ERROR: (file or directory )?not found|"
+                    r"no tests ran|No such file or directory: '(verilator|sby|yosys|slang|cc)'")
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "enabled",
           "note"]
 SEED = 20261220
@@ -124,7 +132,8 @@ def draw(args):
 
 def run_one(row):
     """Apply one row to a copy of the tree and run its test; return the verdict."""
-    folder = ROOT / "build" / "mutants" / row["id"]
+    start = time.monotonic()
+    folder = BUILD / "mutants" / row["id"]
     if folder.exists():
         shutil.rmtree(folder)
     folder.mkdir(parents=True)
@@ -136,32 +145,68 @@ def run_one(row):
     lines = target.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return row, "moved"
+        return row, "moved", time.monotonic() - start
     lines[index] = lines[index].replace(row["old"], row["new"])
     target.write_text("".join(lines))
-    environment = {**os.environ, "JH_BUILD": str(folder / "build")}
-    result = subprocess.run([sys.executable, "-m", "pytest", "-x", "-q", row["test"]],
-                            cwd=folder, capture_output=True, text=True, env=environment)
+
+    # Testbenches without the mutated line come from the main build's cache
+    environment = {**os.environ, "JH_BUILD": str(folder / "build"),
+                   "JH_SHARED_BUILD": str(BUILD)}
+    tests = row["test"].split()
+    command = [sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider"] + tests
+    try:
+        result = subprocess.run(command, cwd=folder, capture_output=True, text=True,
+                                env=environment, timeout=TIMEOUT)
+    except subprocess.TimeoutExpired:
+        return row, "timed out", time.monotonic() - start
     output = result.stdout + result.stderr
+    (folder / "pytest.log").write_text(output)
     if re.search(r"build of \S+ failed", output):
-        return row, "no build"
-    return row, ("killed" if result.returncode != 0 else "survived")
+        verdict = "no build"
+    elif BROKEN.search(output):
+        verdict = "test broken"
+    elif result.returncode == 0:
+        verdict = "survived"
+    elif result.returncode == 1 and re.search(r"\b\d+ (failed|error)", output):
+        verdict = "killed"
+    else:
+        verdict = f"pytest exit {result.returncode}"
+    if verdict == "killed":
+        shutil.rmtree(folder / "build", ignore_errors=True)
+    return row, verdict, time.monotonic() - start
 
 
 def run(args):
-    rows = [row for row in read_table() if row["enabled"] == "yes"
-            and (not args.unit or row["unit"] == args.unit)]
+    if args.id:
+        rows = [row for row in read_table() if row["id"] in args.id]
+        missing = set(args.id) - {row["id"] for row in rows}
+        if missing:
+            print(f"[mutants] no such rows: {' '.join(sorted(missing))}")
+            return 1
+    else:
+        rows = [row for row in read_table() if row["enabled"] == "yes"
+                and (not args.unit or row["unit"] == args.unit)]
     if not rows:
         print("[mutants] no enabled rows")
         return 1
-    workers = max(1, (os.cpu_count() or 2) // 2)
-    print(f"[mutants] {len(rows)} rows on {workers} workers", flush=True)
+
+    # One row a core, because a row spends most of its time in single-threaded steps
+    cores = len(os.sched_getaffinity(0))
+    workers = args.workers or cores
+    print(f"[mutants] {len(rows)} rows on {workers} workers ({cores} cores)", flush=True)
+    if not (BUILD / "sim" / "cache").is_dir():
+        print(f"[mutants] no testbench cache in {BUILD}; every testbench is built afresh",
+              flush=True)
     killed = 0
+    start = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        for row, verdict in pool.map(run_one, rows):
-            print(f"[mutants] {row['id']} {row['file']}:{row['line']} {row['operator']}: {verdict}",
-                  flush=True)
+        futures = [pool.submit(run_one, row) for row in rows]
+        for future in concurrent.futures.as_completed(futures):
+            row, verdict, seconds = future.result()
+            print(f"[mutants] {row['id']} {row['file']}:{row['line']} {row['operator']}: "
+                  f"{verdict} ({seconds:.0f} s)", flush=True)
             killed += verdict == "killed"
+    print(f"[mutants] {time.monotonic() - start:.0f} s in all", flush=True)
     print(f"mutants: {killed} passed, {len(rows) - killed} failed")
     return 0 if killed == len(rows) else 1
 
@@ -175,6 +220,8 @@ def main():
     draw_parser.add_argument("--count", type=int, required=True)
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--unit")
+    run_parser.add_argument("--id", nargs="+", help="rows to run, enabled or not")
+    run_parser.add_argument("--workers", type=int, help="rows run at once (default: cores)")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
