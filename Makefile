@@ -3,44 +3,57 @@
 SHELL := /bin/bash
 PYTHON ?= python3
 BUILD ?= build
-JOBS ?= auto
+CORES := $(shell nproc)
+JOBS ?= $(CORES)
 export TMPDIR ?= /tmp
 
 RTL_FILES := $(shell grep -v '^//' rtl/jh_rdc.f)
 BUILDS := BUILD_LARGE BUILD_SMALL
+INDEX_BUILD_LARGE := 0
+INDEX_BUILD_SMALL := 1
 
-.PHONY: all lint test test-top-long elab formal mutants coverage clean $(ELAB_TARGETS)
+VERILATOR_LINT := $(addprefix lint-verilator-,$(BUILDS))
+SLANG_LINT := $(addprefix lint-slang-,$(BUILDS))
+LINT_TARGETS := $(VERILATOR_LINT) $(SLANG_LINT)
+ELAB_TARGETS := $(addprefix elab-,$(BUILDS))
+
+.PHONY: all lint test test-top-long elab formal mutants coverage clean $(LINT_TARGETS) $(ELAB_TARGETS)
 
 all: lint elab test
 
-# Verilator -Wall and slang on each shipped build
-lint:
-	@for build in $(BUILDS); do \
-	  echo "[lint] verilator -Wall BUILD=$$build"; \
-	  index=$$([ $$build = BUILD_LARGE ] && echo 0 || echo 1); \
-	  verilator --lint-only -Wall -Irtl rtl/lint.vlt $(RTL_FILES) \
-	    --top-module jh_rdc -GBUILD=$$index || exit 1; \
-	  echo "[lint] slang BUILD=$$build"; \
-	  slang -q -Irtl $(RTL_FILES) --top jh_rdc -G jh_rdc.BUILD=jh_pkg::$$build || exit 1; \
-	done
+# Verilator -Wall and slang on each shipped build, one target each so that make -j runs them together
+lint: $(LINT_TARGETS)
 	@echo "[lint] clean"
 
-# Yosys reads the whole design and checks its structure, one build a job
-ELAB_TARGETS := $(addprefix elab-,$(BUILDS))
+$(VERILATOR_LINT): lint-verilator-%:
+	@echo "[lint] verilator -Wall $*"
+	@start=$$SECONDS; \
+	  verilator --lint-only -Wall -Irtl rtl/lint.vlt $(RTL_FILES) \
+	    --top-module jh_rdc -GBUILD=$(INDEX_$*) && \
+	  echo "[lint] verilator $* clean in $$((SECONDS - start)) s"
 
+$(SLANG_LINT): lint-slang-%:
+	@echo "[lint] slang $*"
+	@slang -q -Irtl $(RTL_FILES) --top jh_rdc -G jh_rdc.BUILD=jh_pkg::$*
+	@echo "[lint] slang $* clean"
+
+# Yosys reads the whole design and checks its structure, one build a job. Each job peaks
+# near 11 GB, so run them together only where memory allows (make -j2 elab).
 elab: $(ELAB_TARGETS)
 	@echo "[elab] clean"
 
-elab-%:
+$(ELAB_TARGETS): elab-%:
 	@mkdir -p $(BUILD)/elab
 	@echo "[elab] yosys read_slang $*"
-	@yosys -q -l $(BUILD)/elab/yosys_$*.log \
-	  -p "read_slang -D SYNTHESIS --no-proc --unroll-limit=1000000 -Irtl $(RTL_FILES) --top jh_rdc -G jh_rdc.BUILD=jh_pkg::$*; script syn/elab_check.ys"
-	@echo "[elab] $* clean"
+	@start=$$SECONDS; \
+	  yosys -q -l $(BUILD)/elab/yosys_$*.log \
+	    -p "read_slang -D SYNTHESIS --no-proc --unroll-limit=1000000 -Irtl $(RTL_FILES) --top jh_rdc -G jh_rdc.BUILD=jh_pkg::$*; script syn/elab_check.ys" && \
+	  echo "[elab] $* clean in $$((SECONDS - start)) s"
 
-# Self-checking unit and top-level tests
+# Self-checking unit and top-level tests, one file a worker, slowest files first (see dv/tests/conftest.py)
 test:
-	JH_BUILD=$(abspath $(BUILD)) $(PYTHON) -m pytest -q -rxXs -n $(JOBS) --dist loadfile dv/tests
+	JH_BUILD=$(abspath $(BUILD)) $(PYTHON) -m pytest -q -rxXs -p no:cacheprovider --durations=20 \
+	  -n $(JOBS) --dist loadfile --no-loadscope-reorder dv/tests
 
 # Every top-level scenario (noisy, full rate, back-pressure, recovery, overload, latency), outside CI
 test-top-long:
@@ -48,7 +61,7 @@ test-top-long:
 	  $(PYTHON) -m pytest -q -rxXs -s dv/tests/test_top.py
 
 mutants:
-	$(PYTHON) scripts/mutants.py run
+	JH_BUILD=$(abspath $(BUILD)) $(PYTHON) scripts/mutants.py run
 
 clean:
 	rm -rf $(BUILD)
