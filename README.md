@@ -112,7 +112,9 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Throughput target | Not met at the top level, because of the full-rate fault above. The scheduler's own timeline test (`test_isched.py`) holds the load patterns of the design review |
 | Decoder pass padding | The decoder now finishes a pass with its decision write in 599 (1,082) clocks, but the scheduler and the model still pad a decoder pass to 1,040 (1,530) clocks instead of `DEC_CLOCKS` = 660 (1,320) |
 | Decoder memory | 961 kbit against about 710 kbit in the plan. The L_s store (212 kbit) could go if the buffer gave a second L_s read at each column's last touch |
-| RS failure in the small build | In the `recovery` scenario of `make test-top-long`, a small-build sector whose RS decode fails, with erasures and then errors-only, leaves with two data beats changed instead of its data as read (xfail) |
+| RS failure data | In the `recovery` (small build) and `overload` scenarios of `make test-top-long`, a sector whose erasure decode and errors-only retry both fail leaves with one or two data beats changed instead of its data as read (xfail) |
+| Specification conflicts | `doc/detector.rst` lets `rd_start_i` clear `jh_vit` at once, which breaks full-rate reads (above). `DEC_CLOCKS` is 660 (1,320) in `doc/interface.rst` but 1,040 (1,530) in `doc/scheduler.rst`. The wrong-LBA cause, the meaning of `rs_errors`, the timing-loop reset gains and whether `rd_start_i` drops front-end updates in flight differ between the documents |
+| Pad bits and low SNR | Known pad bits reach the decoder with L_s = 0, so with `rs_parity` = 16 about 450 checks never resolve and such sectors stall (RS still recovers them). At 15 to 16.5 dB the timing loop loses lock and the slip carries into the next reads |
 | Fixed-point loss, recovery rate, 5,000-sector overload | The long runs are not written |
 | Thermal asperity, loop hold | Not built in the front end. `asperity_o` and `hold_o` stay low, and the buffer ties the decoder's asperity flags to 0, so the asperity level of the erasure map is reached only in the decoder's own test |
 | Split sectors on read | The read path treats a second fragment as a new window |
