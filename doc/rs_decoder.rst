@@ -199,8 +199,8 @@ the packet closes and is high again in the clock after its last beat.
 Timing
 ------
 
-The table gives the clocks of each step for 2t = 64, which is the longest
-case.
+The table gives the clocks of each step, where f_words is the number of
+erasure words read and L the final locator length.
 
 .. list-table::
    :header-rows: 1
@@ -208,14 +208,14 @@ case.
    * - Step
      - Clocks
    * - Read and syndromes
-     - W + f_words + 5 (263 to 292)
+     - W + f_words + 4
    * - Locate, errors present
-     - 2t + L + 3 (99 with 32 errors, up to 130 with erasures)
+     - 2t + L + 3 (99 for 32 errors at 2t = 64)
    * - Search
-     - 2,816/16 + roots + 10 (2,816/8 in the small build), stopping at the
-       last root
+     - 2,816/16 (2,816/8 in the small build), plus a clock for every root
+       after the first in a group, plus 9, and it stops at the last root
    * - Stream
-     - 512 beats and about 8 clocks of fill
+     - 512 beats, the first about 8 clocks after the stream takes the sector
 
 Release to last beat with no back-pressure, from ``test_rsdec.py::test_latency``:
 

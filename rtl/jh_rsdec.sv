@@ -266,20 +266,37 @@ module jh_rsdec
   logic bank_free;
   logic [BANK_W-1:0] bank_free_id;
 
-  assign buffer_grant = buffer_read && !line_write;
-  assign buffer_address = line_write ?
-      BUF_ADDR_W'(read_bank_q) * BUF_ADDR_W'(BANK_LINES) + BUF_ADDR_W'(line_index) :
-      buffer_read_address;
+  // Register each line write, so no input port drives the macro directly
+  logic write_q;
+  logic [BUF_ADDR_W-1:0] write_address_q;
+  logic [LINE_W-1:0] write_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_q <= 1'b0;
+    end else begin
+      write_q <= line_write;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    write_address_q <= BUF_ADDR_W'(read_bank_q) * BUF_ADDR_W'(BANK_LINES) +
+        BUF_ADDR_W'(line_index);
+    write_data_q    <= line_data;
+  end
+
+  assign buffer_grant = buffer_read && !write_q;
+  assign buffer_address = write_q ? write_address_q : buffer_read_address;
 
   jh_ram_sp #(
       .WORDS(BUF_LINES),
       .WIDTH(LINE_W)
   ) u_buffer (
       .clk_i       (clk_i),
-      .enable_i    (line_write || buffer_read),
-      .write_i     (line_write),
+      .enable_i    (write_q || buffer_read),
+      .write_i     (write_q),
       .address_i   (buffer_address),
-      .write_data_i(line_data),
+      .write_data_i(write_data_q),
       .read_data_o (buffer_data)
   );
 
