@@ -280,12 +280,11 @@ module jh_rsdec
   end
 
   always_ff @(posedge clk_i) begin
-    write_address_q <= BUF_ADDR_W'(read_bank_q) * BUF_ADDR_W'(BANK_LINES) +
-        BUF_ADDR_W'(line_index);
-    write_data_q    <= line_data;
+    write_address_q <= BUF_ADDR_W'(read_bank_q) * BUF_ADDR_W'(BANK_LINES) + BUF_ADDR_W'(line_index);
+    write_data_q <= line_data;
   end
 
-  assign buffer_grant = buffer_read && !write_q;
+  assign buffer_grant   = buffer_read && !write_q;
   assign buffer_address = write_q ? write_address_q : buffer_read_address;
 
   jh_ram_sp #(

@@ -125,7 +125,7 @@ module jh_rsdec_bm
     unique case (state_q)
       BM_IDLE: ;
       BM_CHECK: begin
-        zero_d = syndromes_zero;
+        zero_d  = syndromes_zero;
         state_d = syndromes_zero ? BM_DONE : BM_ERASE;
       end
       BM_ERASE: begin
@@ -167,8 +167,8 @@ module jh_rsdec_bm
         end else begin
           omega_d[step_q[$clog2(SYN_MAX)-1:0]] = discrepancy;
           window_d = window_next;
-          round_d  = round_q + 1'b1;
-          step_d   = step_q + 1'b1;
+          round_d = round_q + 1'b1;
+          step_d = step_q + 1'b1;
         end
       end
       default: ;

@@ -106,7 +106,7 @@ module jh_rsdec_chien
     gf_t even_sum;
 
     for (genvar i = 0; i < TERMS; i++) begin : g_term
-      localparam gf_matrix_t Weight = gf_const_matrix(ALPHA_POWER[power_index(i * l)]);
+      localparam gf_matrix_t Weight = gf_const_matrix(ALPHA_POWER[power_index(i*l)]);
       assign term[i] = gf_apply(Weight, lambda_q[i]);
     end
 
@@ -114,7 +114,7 @@ module jh_rsdec_chien
       even_sum   = '0;
       odd_sum[l] = '0;
       for (int unsigned i = 0; i < TERMS; i += 2) begin
-        even_sum   ^= term[i];
+        even_sum ^= term[i];
         odd_sum[l] ^= term[i+1];
       end
     end
@@ -125,7 +125,7 @@ module jh_rsdec_chien
   // Step every term to the next group
   gf_t [TERMS-1:0] lambda_next;
   for (genvar i = 0; i < TERMS; i++) begin : g_step
-    localparam gf_matrix_t Step = gf_const_matrix(ALPHA_POWER[power_index(i * LANES)]);
+    localparam gf_matrix_t Step = gf_const_matrix(ALPHA_POWER[power_index(i*LANES)]);
     assign lambda_next[i] = gf_apply(Step, lambda_q[i]);
   end
   localparam gf_matrix_t BASE_STEP = gf_const_matrix(ALPHA_POWER[LANES]);
@@ -298,7 +298,7 @@ module jh_rsdec_chien
       front_q         <= '0;
       progress_line_o <= '0;
     end else begin
-      front_q         <= {front_q[DELAY-2:0], front};
+      front_q <= {front_q[DELAY-2:0], front};
       progress_line_o <= LINE_COUNT_W'(((BIT_W'(front_position) << 3) +
           (BIT_W'(front_position) << 2)) >> LINE_SHIFT);
     end
@@ -385,8 +385,8 @@ module jh_rsdec_chien
   `JH_ASSERT_NEVER(chien_start_busy, clk_i, rst_ni, start_i && busy_o)
   `JH_ASSERT_NEVER(chien_stage_count, clk_i, rst_ni, STAGES != HORNER_STAGES + 3)
   `JH_ASSERT_NEVER(chien_zero_derivative, clk_i, rst_ni, root_valid && pick_odd == '0)
-  `JH_ASSERT_NEVER(chien_top_term, clk_i, rst_ni, start_i && locator_i[TERMS] != '0 &&
-                                                  degree_i < RS_PARITY_W'(TERMS))
+  `JH_ASSERT_NEVER(chien_top_term, clk_i, rst_ni,
+                   start_i && locator_i[TERMS] != '0 && degree_i < RS_PARITY_W'(TERMS))
   `JH_ASSERT_NEVER(chien_root_count, clk_i, rst_ni, pick_valid && running && roots_q >= degree_q)
 
 endmodule

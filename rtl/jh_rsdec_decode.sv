@@ -38,12 +38,12 @@ module jh_rsdec_decode
     output logic finish_success_o,
 
     // Corrections and end markers to the list
-    input  logic                    fix_room_i,
-    output logic                    fix_mark_o,
-    output logic                    fix_push_o,
-    output jh_rs_fix_t              fix_o,
-    output logic                    fix_rewind_o,
-    output logic [LINE_COUNT_W-1:0] progress_line_o
+    input  logic                          fix_room_i,
+    output logic                          fix_mark_o,
+    output logic                          fix_push_o,
+    output jh_rs_fix_t                    fix_o,
+    output logic                          fix_rewind_o,
+    output logic       [LINE_COUNT_W-1:0] progress_line_o
 );
 
   `include "jh_assert.svh"
@@ -162,8 +162,8 @@ module jh_rsdec_decode
   // Corrections, and a marker once the sector's list is final
   logic marker_push;
   assign marker_push = chien_done && (detached_q || (state_q == DEC_SEARCH && !chien_fail));
-  assign fix_mark_o = chien_start;
-  assign fix_push_o = chien_fix_valid || marker_push;
+  assign fix_mark_o  = chien_start;
+  assign fix_push_o  = chien_fix_valid || marker_push;
   always_comb begin
     fix_o = chien_fix;
     if (marker_push) begin
@@ -248,8 +248,7 @@ module jh_rsdec_decode
   end
 
   `JH_ASSERT_NEVER(decode_fix_while_idle, clk_i, rst_ni, chien_fix_valid && !chien_busy)
-  `JH_ASSERT_NEVER(decode_erase_detached, clk_i, rst_ni,
-                   search_go && erase_mode_q && detached_q)
+  `JH_ASSERT_NEVER(decode_erase_detached, clk_i, rst_ni, search_go && erase_mode_q && detached_q)
   `JH_ASSERT_NEVER(decode_record_when_full, clk_i, rst_ni, record_valid_o && !record_ready_i)
 
 endmodule

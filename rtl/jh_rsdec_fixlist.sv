@@ -23,7 +23,7 @@ module jh_rsdec_fixlist
 
   `include "jh_assert.svh"
 
-  jh_rs_fix_t [LIST_DEPTH-1:0] entries_q;
+jh_rs_fix_t [LIST_DEPTH-1:0] entries_q;
   logic [LIST_PTR_W:0] write_q;
   logic [LIST_PTR_W:0] mark_q;
   logic [LIST_PTR_W:0] read_q;
@@ -67,11 +67,9 @@ module jh_rsdec_fixlist
   assign head_valid_o = (read_q != write_q);
   assign head_o = entries_q[read_q[LIST_PTR_W-1:0]];
 
-  `JH_ASSERT_NEVER(fixlist_overflow, clk_i, rst_ni,
-                   push_i && used == (LIST_PTR_W + 1)'(LIST_DEPTH))
+  `JH_ASSERT_NEVER(fixlist_overflow, clk_i, rst_ni, push_i && used == (LIST_PTR_W + 1)'(LIST_DEPTH))
   `JH_ASSERT_NEVER(fixlist_underflow, clk_i, rst_ni, pop_i && !head_valid_o)
   `JH_ASSERT_NEVER(fixlist_push_rewind, clk_i, rst_ni, push_i && rewind_i)
-  `JH_ASSERT_NEVER(fixlist_rewind_consumed, clk_i, rst_ni,
-                   rewind_i && (write_q - mark_q) > used)
+  `JH_ASSERT_NEVER(fixlist_rewind_consumed, clk_i, rst_ni, rewind_i && (write_q - mark_q) > used)
 
 endmodule

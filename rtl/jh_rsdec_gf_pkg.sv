@@ -131,12 +131,11 @@ package jh_rsdec_gf_pkg;
     logic [10:0] middle;
     logic [2*GF_W-2:0] product;
     gf_t result;
-    low     = clmul6(a[5:0], b[5:0]);
-    high    = clmul6(a[11:6], b[11:6]);
-    middle  = clmul6(a[5:0] ^ a[11:6], b[5:0] ^ b[11:6]) ^ low ^ high;
-    product = (2 * GF_W - 1)'(low) ^ ((2 * GF_W - 1)'(middle) << 6) ^
-        ((2 * GF_W - 1)'(high) << 12);
-    result  = product[GF_W-1:0];
+    low = clmul6(a[5:0], b[5:0]);
+    high = clmul6(a[11:6], b[11:6]);
+    middle = clmul6(a[5:0] ^ a[11:6], b[5:0] ^ b[11:6]) ^ low ^ high;
+    product = (2 * GF_W - 1)'(low) ^ ((2 * GF_W - 1)'(middle) << 6) ^ ((2 * GF_W - 1)'(high) << 12);
+    result = product[GF_W-1:0];
     for (int unsigned k = 0; k < GF_W - 1; k++) begin
       result ^= GF_FOLD[k] & {GF_W{product[GF_W+k]}};
     end

@@ -25,7 +25,7 @@ module jh_rsdec_gfinv
   assign power3 = gf_mul(gf_apply(SQUARE1, value_i), value_i);
 
   always_ff @(posedge clk_i) begin
-    value_q    <= value_i;
+    value_q   <= value_i;
     power15_q <= gf_mul(gf_apply(SQUARE2, power3), power3);
   end
 

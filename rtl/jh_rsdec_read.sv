@@ -51,7 +51,7 @@ module jh_rsdec_read
   // Locator of the first flag word, alpha^-offset, for every parity count
   gf_t [RS_PARITY_MAX/2:0] first_base_table;
   for (genvar half = 0; half <= RS_PARITY_MAX / 2; half++) begin : g_first_base
-    assign first_base_table[half] = ALPHA_POWER[power_index(-int'(frame_offset(2 * half)))];
+    assign first_base_table[half] = ALPHA_POWER[power_index(-int'(frame_offset(2*half)))];
   end
 
   function automatic gf_t first_base(gf_t [RS_PARITY_MAX/2:0] table_value,
@@ -211,7 +211,7 @@ module jh_rsdec_read
 
     // Load the next word, or drop it past the cap
     if (flag_pop && !over_cap_q) begin
-      scan_base_d = scan_first_q ? first_base_q : gf_apply(WORD_STEP, scan_base_q);
+      scan_base_d  = scan_first_q ? first_base_q : gf_apply(WORD_STEP, scan_base_q);
       flag_total_d = flag_total_q + loaded_count;
       if (flag_total_d > flag_count_t'(erase_cap_q)) begin
         over_cap_d = 1'b1;
@@ -340,7 +340,7 @@ module jh_rsdec_read
   gf_t [BIT_INDEX_W:0] hit_chain;
   assign hit_chain[0] = hit_base_q;
   for (genvar b = 0; b < BIT_INDEX_W; b++) begin : g_locator
-    localparam gf_matrix_t Step = gf_const_matrix(ALPHA_POWER[power_index(-(1 << b))]);
+    localparam gf_matrix_t Step = gf_const_matrix(ALPHA_POWER[power_index(-(1<<b))]);
     assign hit_chain[b+1] = hit_index_q[b] ? gf_apply(Step, hit_chain[b]) : hit_chain[b];
   end
   assign hit_locator = hit_chain[BIT_INDEX_W];

@@ -25,10 +25,10 @@ module jh_rsdec_stream
     output logic [    BANK_W-1:0] bank_free_id_o,
 
     // Corrections in stream order, ended by a marker per searched sector
-    input  logic                    fix_valid_i,
-    input  jh_rs_fix_t              fix_i,
-    output logic                    fix_pop_o,
-    input  logic [LINE_COUNT_W-1:0] progress_line_i,
+    input  logic                          fix_valid_i,
+    input  jh_rs_fix_t                    fix_i,
+    output logic                          fix_pop_o,
+    input  logic       [LINE_COUNT_W-1:0] progress_line_i,
 
     // Read data stream
     output logic                 m_rd_tvalid_o,
@@ -162,8 +162,8 @@ module jh_rsdec_stream
   end
 
   assign fixed_room = (fixed_write_q - fixed_read_q) != 2'(FIXED_DEPTH);
-  assign line_done = line_valid_q && !fix_apply && line_clear && fixed_room;
-  assign fix_pop_o = fix_apply || (line_done && line_searched_q && line_last);
+  assign line_done  = line_valid_q && !fix_apply && line_clear && fixed_room;
+  assign fix_pop_o  = fix_apply || (line_done && line_searched_q && line_last);
 
   // Place the symbol MSB first at its stream position
   always_comb begin
@@ -253,7 +253,7 @@ module jh_rsdec_stream
   logic [OUT_PTR_W-1:0] out_read_q;
   logic out_room;
   logic take_beat;
-  assign out_room = (out_write_q - out_read_q) != OUT_PTR_W'(OUT_DEPTH);
+  assign out_room  = (out_write_q - out_read_q) != OUT_PTR_W'(OUT_DEPTH);
   assign take_beat = extract_active && units_ready && out_room;
 
   // CRC preset carries the LBA
@@ -369,7 +369,7 @@ module jh_rsdec_stream
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       records_q        <= '0;
-      result_valid_q        <= '0;
+      result_valid_q   <= '0;
       crc_ok_q         <= '0;
       lba_case_q       <= '0;
       write_ptr_q      <= '0;
@@ -415,9 +415,9 @@ module jh_rsdec_stream
         records_q[pending_index_q] <= with_result(records_q[pending_index_q], result_i);
       end
       if (sector_take) begin
-        records_q[write_ptr_q[0]] <= sector_i;
+        records_q[write_ptr_q[0]]      <= sector_i;
         result_valid_q[write_ptr_q[0]] <= 1'b0;
-        write_ptr_q               <= write_ptr_q + 1'b1;
+        write_ptr_q                    <= write_ptr_q + 1'b1;
         if (sector_i.pending) begin
           pending_index_q <= write_ptr_q[0];
         end
@@ -481,17 +481,17 @@ module jh_rsdec_stream
             tag: extract_record.status.tag
         };
         out_write_q <= out_write_q + 1'b1;
-        unit_ptr_q  <= unit_next;
-        crc_q       <= crc_next;
-        mask_q      <= mask_unit;
+        unit_ptr_q <= unit_next;
+        crc_q <= crc_next;
+        mask_q <= mask_unit;
         if (last_beat) begin
           result_valid_q[extract_ptr_q[0]] <= 1'b1;
           crc_ok_q[extract_ptr_q[0]] <= (crc_difference == '0);
           lba_case_q[extract_ptr_q[0]] <= preset_difference != '0 &&
               preset_difference[CRC_W-1:LBA_TAG_W] == '0;
           extract_ptr_q <= extract_ptr_q + 1'b1;
-          beat_q        <= '0;
-          block_beat_q  <= '0;
+          beat_q <= '0;
+          block_beat_q <= '0;
         end else begin
           beat_q <= beat_q + 1'b1;
           if (block_beat_q == 6'(BEATS_PER_SUPERBLOCK - 1)) begin
@@ -540,7 +540,7 @@ module jh_rsdec_stream
         correct_ptr_q   <= '0;
         extract_ptr_q   <= '0;
         out_ptr_q       <= '0;
-        result_valid_q       <= '0;
+        result_valid_q  <= '0;
         fetch_line_q    <= '0;
         read_inflight_q <= 1'b0;
         raw_write_q     <= '0;
@@ -610,9 +610,9 @@ module jh_rsdec_stream
                    status_push && !closing_q && out_record.pending)
   `JH_ASSERT_NEVER(rd_last_line_pending, clk_i, rst_ni,
                    line_done && line_last && line_searched_q && result_valid_i)
-  `JH_ASSERT_NEVER(rd_fix_behind, clk_i, rst_ni,
-                   line_valid_q && line_searched_q && fix_valid_i && !fix_i.marker &&
-                   fix_i.line < line_index_q)
+  `JH_ASSERT_NEVER(
+      rd_fix_behind, clk_i, rst_ni,
+      line_valid_q && line_searched_q && fix_valid_i && !fix_i.marker && fix_i.line < line_index_q)
   `JH_ASSERT_NEVER(rd_result_without_pending, clk_i, rst_ni,
                    result_valid_i && !records_q[pending_index_q].pending)
 

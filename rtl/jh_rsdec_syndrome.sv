@@ -9,7 +9,7 @@ module jh_rsdec_syndrome
     input logic rst_ni,
 
     input logic                    start_i,
-    input logic [FRAME_W-1:0]      length_i,
+    input logic [     FRAME_W-1:0] length_i,
     input logic [WORD_COUNT_W-1:0] words_i,
 
     input logic              word_valid_i,
@@ -67,17 +67,13 @@ module jh_rsdec_syndrome
   // Sum the chunk for every syndrome, then accumulate by Horner steps. Every
   // weight carries beta^-top, which puts the syndromes in the search frame.
   for (genvar j = 0; j < SYN_MAX; j++) begin : g_syndrome
-    localparam gf_matrix_t ShortStep = gf_const_matrix(
-        ALPHA_POWER[power_index((j + 1) * SHORT_SLOTS)]
-    );
-    localparam gf_matrix_t LongStep = gf_const_matrix(
-        ALPHA_POWER[power_index((j + 1) * CHUNK_SLOTS)]
-    );
+    localparam gf_matrix_t ShortStep = gf_const_matrix(ALPHA_POWER[power_index((j+1)*SHORT_SLOTS)]);
+    localparam gf_matrix_t LongStep = gf_const_matrix(ALPHA_POWER[power_index((j+1)*CHUNK_SLOTS)]);
     gf_t [CHUNK_SLOTS-1:0] term;
 
     for (genvar s = 0; s < CHUNK_SLOTS; s++) begin : g_term
       localparam gf_matrix_t Weight = gf_const_matrix(
-          ALPHA_POWER[power_index((j + 1) * (int'(CHUNK_SLOTS - 1 - s) - int'(FRAME_TOP)))]
+          ALPHA_POWER[power_index((j+1)*(int'(CHUNK_SLOTS-1-s)-int'(FRAME_TOP)))]
       );
       assign term[s] = gf_apply(Weight, slot_symbol[s]);
     end
@@ -89,8 +85,11 @@ module jh_rsdec_syndrome
       end
     end
 
-    assign acc_d[j] = (sum_short_q ? gf_apply(ShortStep, acc_q[j]) : gf_apply(LongStep, acc_q[j])) ^
-        sum_q[j];
+    gf_t short_step;
+    gf_t long_step;
+    assign short_step = gf_apply(ShortStep, acc_q[j]);
+    assign long_step  = gf_apply(LongStep, acc_q[j]);
+    assign acc_d[j]   = (sum_short_q ? short_step : long_step) ^ sum_q[j];
   end
 
   logic take_word;
@@ -114,11 +113,10 @@ module jh_rsdec_syndrome
     end else begin
       sum_valid_q <= take_word;
       if (take_word) begin
-        sum_short_q  <= (phase_q == 2'd0);
+        sum_short_q <= (phase_q == 2'd0);
         words_left_q <= words_left_q - 1'b1;
-        phase_q      <= (phase_q == 2'd2) ? 2'd0 : phase_q + 1'b1;
-        hold_q       <= (phase_q == 2'd0) ? word_i[WORD_W-1-:HOLD_W] :
-            HOLD_W'(word_i[WORD_W-1-:GF_W/3]);
+        phase_q <= (phase_q == 2'd2) ? 2'd0 : phase_q + 1'b1;
+        hold_q <= (phase_q == 2'd0) ? word_i[WORD_W-1-:HOLD_W] : HOLD_W'(word_i[WORD_W-1-:GF_W/3]);
         if (phase_q == 2'd0) begin
           symbols_left_q <= (symbols_left_q > FRAME_W'(SHORT_SLOTS)) ?
               symbols_left_q - FRAME_W'(SHORT_SLOTS) : '0;
@@ -144,7 +142,6 @@ module jh_rsdec_syndrome
   assign syndromes_o = acc_q;
 
   `JH_ASSERT_NEVER(syn_word_when_idle, clk_i, rst_ni, word_valid_i && !running_q)
-  `JH_ASSERT_NEVER(syn_word_overrun, clk_i, rst_ni,
-                   word_valid_i && running_q && words_left_q == '0)
+  `JH_ASSERT_NEVER(syn_word_overrun, clk_i, rst_ni, word_valid_i && running_q && words_left_q == '0)
 
 endmodule

@@ -10,7 +10,6 @@ WIDTH = 32
 FIELD_POLY = 0x1053
 FIELD_BITS = 12
 FIELD_ORDER = (1 << FIELD_BITS) - 1
-POWERS_PER_LINE = 12
 
 
 def step_back(value):
@@ -75,11 +74,7 @@ def main():
         "  // Entry k is alpha^k, read only where the index is a constant",
         f"  localparam logic [{FIELD_BITS - 1}:0] ALPHA_POWER[{FIELD_ORDER}] = '{{",
     ]
-    rows = []
-    for start in range(0, FIELD_ORDER, POWERS_PER_LINE):
-        chunk = powers[start:start + POWERS_PER_LINE]
-        rows.append("    " + ", ".join(f"12'h{value:03x}" for value in chunk))
-    lines.append(",\n".join(rows))
+    lines.append(",\n".join(f"      12'h{value:03x}" for value in powers))
     lines += [
         "  };",
         "",
