@@ -37,8 +37,8 @@ $(SLANG_LINT): lint-slang-%:
 	@slang -q -Irtl $(RTL_FILES) --top jh_rdc -G jh_rdc.BUILD=jh_pkg::$*
 	@echo "[lint] slang $* clean"
 
-# Yosys reads the whole design and checks its structure, one build a job. Each job peaks
-# near 11 GB, so run them together only where memory allows (make -j2 elab).
+# Yosys reads the whole design and checks its structure, one build a job. The large build
+# peaks near 8 GB and the small near 5 GB, so run them together only where memory allows.
 elab: $(ELAB_TARGETS)
 	@echo "[elab] clean"
 
