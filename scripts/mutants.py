@@ -149,9 +149,10 @@ def run_one(row):
     lines[index] = lines[index].replace(row["old"], row["new"])
     target.write_text("".join(lines))
 
-    # Testbenches without the mutated line come from the main build's cache
+    # Testbenches without the mutated line come from the main build's cache. The others are
+    # built unoptimised, because a killed mutant usually stops in its first runs.
     environment = {**os.environ, "JH_BUILD": str(folder / "build"),
-                   "JH_SHARED_BUILD": str(BUILD)}
+                   "JH_SHARED_BUILD": str(BUILD), "JH_SIM_CXX": "quick"}
     tests = row["test"].split()
     command = [sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider"] + tests
     try:

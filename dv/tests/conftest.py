@@ -9,31 +9,37 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 # Slowest files first, so that no worker starts a long file last. pytest-xdist queues a second
 # file behind the first on every worker, so the third file here waits for the top-level runs
 # and must be short.
-ORDER = [
+FIRST = [
     "test_top.py",
     "test_sbuf.py",
     "test_model_pset.py",
     "test_rsdec.py",
+    "test_ldpc.py",
     "test_wenc.py",
     "test_vit.py",
     "test_siso.py",
-    "test_siso_model_xcheck.py",
     "test_isched.py",
-    "test_isched_formal.py",
-    "test_ldpc.py",
     "test_ldpc_formal.py",
-    "test_tr.py",
-    "test_fe_model_xcheck.py",
-    "test_fe.py",
+    "test_isched_formal.py",
     "test_regs.py",
+    "test_tr.py",
+    "test_fe.py",
     "test_ldpc_enc_formal.py",
     "test_recov.py",
     "test_model_rs.py",
     "test_model_write.py",
 ]
 
+# These reuse the testbenches built for test_fe, test_tr and test_siso, so they go last to find
+# them built rather than wait on the build lock
+LAST = [
+    "test_fe_model_xcheck.py",
+    "test_siso_model_xcheck.py",
+]
+
 
 def pytest_collection_modifyitems(session, config, items):
-    """Sort the files by ORDER, keeping the order of tests inside each file."""
-    rank = {name: index for index, name in enumerate(ORDER)}
-    items.sort(key=lambda item: rank.get(item.path.name, len(ORDER)))
+    """Sort the files by FIRST and LAST, keeping the order of tests inside each file."""
+    rank = {name: index for index, name in enumerate(FIRST)}
+    rank.update({name: len(FIRST) + 1 + index for index, name in enumerate(LAST)})
+    items.sort(key=lambda item: rank.get(item.path.name, len(FIRST)))

@@ -30,7 +30,8 @@ VERILATOR_FLAGS = [
 
 # C++ optimisation by testbench, chosen by measured build plus run time. Short runs build
 # fastest unoptimised, and -O1 repays its compile time on the long ones. Verilator's default
-# -Os ("full") costs more than it saves for every testbench here.
+# -Os ("full") costs more than it saves for every testbench here. JH_SIM_CXX sets one level
+# for every new build.
 CXX_LEVELS = {
     "quick": ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"],
     "medium": ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"],
@@ -173,10 +174,10 @@ def build(name, top, sources, parameters=None, defines=None, extra=None):
         options.append(f"+define+{key}={value}")
     options += list(extra or [])
 
-    # Key on the options and the sources with paths made relative, so a copy of the tree matches
+    # Key on the options and the sources with paths made relative, so a copy of the tree matches.
+    # The C++ level changes only the speed, so a binary built at any level serves.
     key = hashlib.sha256()
     key.update(verilator_version().encode())
-    key.update(level.encode())
     for option in options:
         key.update(relative(option).encode() + b"\0")
     for source in sources:
