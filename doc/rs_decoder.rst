@@ -82,6 +82,7 @@ The search runs 16 (8) positions a clock against the 5.3 symbols a clock that
 the stream takes, so it stays ahead after the first few lines. A sector
 decoded with erasures enters the stream only after its search has passed,
 because a failed erasure decode must fall back to errors-only decoding first.
+Its errors-only retry waits for its search in the same way.
 
 The stream is fed without a gap from one sector to the next. With no
 back-pressure the first beat of a sector follows the last beat of the sector
@@ -101,12 +102,13 @@ errors-only before failure is reported. A decode fails when 2L - f > 2t, when
 the number of Chien roots differs from L, when a root falls outside the
 codeword, or when a root is repeated.
 
-When an errors-only decode fails in the search, the sector has already begun
-to stream. Every correction that the search found is still applied, which is
-the Forney value at each root of the locator that falls on a data symbol and
-is not repeated. When it fails in Berlekamp-Massey, no correction is applied
-and the data leaves as it was read. In both cases the status reports the
-failure, so you must not use the data of a failed sector.
+A failed decode applies no correction, and the data leaves as it was read,
+with one exception. When the errors-only decode of a sector without erasures
+fails in the search, the sector has already begun to stream, so every
+correction that the search found is still applied. That is the Forney value at
+each root of the locator that falls on a data symbol and is not repeated. The
+status reports the failure in every case, so you must not use the data of a
+failed sector.
 
 The erasure policy is applied when the map is written, and the decoder applies
 only the cap.

@@ -60,6 +60,7 @@ module jh_rsdec_decode
   logic [RS_PARITY_W-1:0] parity_q;
   logic stored_q;
   logic erase_mode_q;
+  logic hold_stream_q;
   logic searched_q;
   jh_rs_result_t result_q;
   logic detached_q;
@@ -124,10 +125,11 @@ module jh_rsdec_decode
       .fail_o         (chien_fail)
   );
 
-  // An erasure decode must finish its search before its sector streams, so
-  // a failure can fall back to errors only
+  // A sector that uses erasures streams only after its search has passed, so
+  // a failure can fall back to errors only, and its retry leaves as read if
+  // that fails too
   assign search_go = state_q == DEC_WAIT && !chien_busy && fix_room_i &&
-      (erase_mode_q || record_ready_i);
+      (hold_stream_q || record_ready_i);
   assign chien_start = search_go;
 
   // A failed erasure decode falls back to errors only
@@ -139,11 +141,11 @@ module jh_rsdec_decode
   logic done_leave;
   assign done_leave = state_q == DEC_DONE && record_ready_i && !(detached_q && chien_done);
 
-  assign record_valid_o = done_leave || (search_go && !erase_mode_q);
+  assign record_valid_o = done_leave || (search_go && !hold_stream_q);
   assign record_pending_o = (state_q == DEC_WAIT);
   assign record_searched_o = (state_q == DEC_WAIT) || searched_q;
   assign record_result_o = result_q;
-  assign move_o = search_go && !erase_mode_q;
+  assign move_o = search_go && !hold_stream_q;
 
   assign result_valid_o = detached_q && chien_done;
   always_comb begin
@@ -179,6 +181,7 @@ module jh_rsdec_decode
       parity_q          <= '0;
       stored_q          <= 1'b0;
       erase_mode_q      <= 1'b0;
+      hold_stream_q     <= 1'b0;
       searched_q        <= 1'b0;
       result_q          <= '0;
       detached_q        <= 1'b0;
@@ -196,12 +199,13 @@ module jh_rsdec_decode
       unique case (state_q)
         DEC_IDLE: begin
           if (start_valid_i) begin
-            state_q      <= stored_i ? DEC_LOCATE : DEC_DONE;
-            parity_q     <= parity_i;
-            stored_q     <= stored_i;
-            erase_mode_q <= erase_count_i != '0;
-            searched_q   <= 1'b0;
-            result_q     <= '0;
+            state_q       <= stored_i ? DEC_LOCATE : DEC_DONE;
+            parity_q      <= parity_i;
+            stored_q      <= stored_i;
+            erase_mode_q  <= erase_count_i != '0;
+            hold_stream_q <= erase_count_i != '0;
+            searched_q    <= 1'b0;
+            result_q      <= '0;
           end
         end
         DEC_LOCATE: begin
@@ -218,8 +222,8 @@ module jh_rsdec_decode
         end
         DEC_WAIT: begin
           if (search_go) begin
-            state_q <= erase_mode_q ? DEC_SEARCH : DEC_IDLE;
-            if (!erase_mode_q) begin
+            state_q <= hold_stream_q ? DEC_SEARCH : DEC_IDLE;
+            if (!hold_stream_q) begin
               detached_q                 <= 1'b1;
               detached_result_q.errors   <= 6'(degree);
               detached_result_q.erasures <= '0;
@@ -229,7 +233,8 @@ module jh_rsdec_decode
         DEC_SEARCH: begin
           if (chien_done) begin
             if (chien_fail) begin
-              state_q <= DEC_LOCATE;
+              state_q       <= erase_mode_q ? DEC_LOCATE : DEC_DONE;
+              result_q.fail <= !erase_mode_q;
             end else begin
               state_q           <= DEC_DONE;
               searched_q        <= 1'b1;
@@ -248,7 +253,7 @@ module jh_rsdec_decode
   end
 
   `JH_ASSERT_NEVER(decode_fix_while_idle, clk_i, rst_ni, chien_fix_valid && !chien_busy)
-  `JH_ASSERT_NEVER(decode_erase_detached, clk_i, rst_ni, search_go && erase_mode_q && detached_q)
+  `JH_ASSERT_NEVER(decode_hold_detached, clk_i, rst_ni, search_go && hold_stream_q && detached_q)
   `JH_ASSERT_NEVER(decode_record_when_full, clk_i, rst_ni, record_valid_o && !record_ready_i)
 
 endmodule

@@ -182,8 +182,9 @@ def decode_attempt(received, parity, erasures):
     """One attempt as the decoder makes it: (locator passed, search passed, L, corrections).
 
     The corrections are the Forney values at every root of the locator that
-    falls on a data symbol and is not repeated. They are applied even when the
-    search fails, because the search runs alongside the stream.
+    falls on a data symbol and is not repeated. A sector decoded without
+    erasures streams while its search runs, so they are applied even when that
+    search fails.
     """
     n = len(received)
     synd = jh_rs.syndromes(received, parity)
@@ -225,8 +226,8 @@ def reference_decode(received, parity, erasures):
     for flags in plans:
         located, searched, length, corrections = decode_attempt(received, parity, flags)
         tried.append((len(flags), located, searched, len(corrections)))
-        last = flags is plans[-1]
-        if searched or (located and last):
+        # Only a first errors-only attempt streams before its search ends
+        if searched or (located and len(plans) == 1):
             word = list(received)
             for position, value in corrections.items():
                 word[position] ^= value
@@ -488,9 +489,18 @@ def test_search_failure(binary):
 
     fallback = find_sector(rng, erasure_search_fails, 1, 16, pset=0, errors=4, clean_flags=12,
                            exit_reason=EXIT_STALLED, erase_cap=14)
+    # Both attempts fail, and the retry's search found corrections it must not apply
+    def retry_search_fails(sector):
+        return (len(sector.attempts) == 2 and sector.attempts[1][1]
+                and not sector.attempts[1][2] and sector.attempts[1][3])
+
+    retry_fails = find_sector(rng, retry_search_fails, 4, 16, pset=0, errors=9, clean_flags=6,
+                              exit_reason=EXIT_STALLED, erase_cap=14)
+    assert retry_fails.expect_cause == CAUSE_RS
     sectors = [errors_only, fallback, Sector(rng, 2, 16, pset=0, errors=3),
                find_sector(rng, erasure_search_fails, 3, 32, pset=1, errors=10, clean_flags=16,
-                           exit_reason=EXIT_STOPPED, erase_cap=30)]
+                           exit_reason=EXIT_STOPPED, erase_cap=30),
+               retry_fails, Sector(rng, 5, 16, pset=0, errors=2)]
     for sector in sectors:
         print(f"[case] sector {sector.tag}: attempts {sector.attempts}, "
               f"expected code {sector.expect_code} cause {sector.expect_cause}")
