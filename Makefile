@@ -91,5 +91,5 @@ synth-unit:
 	@for report in synth_stat.txt synth_cells.rpt synth_timing.rpt; do \
 	  test -s $(SYNTH_REPORTS)/$$report || { echo "[synth] missing $(SYNTH_REPORTS)/$$report"; exit 1; }; \
 	done
-	@grep '^corner' $(SYNTH_REPORTS)/synth_timing.rpt
+	@grep -e '^corner' -e '^macro total' $(SYNTH_REPORTS)/synth_timing.rpt
 	@echo "[synth] reports in $(SYNTH_REPORTS)"
