@@ -17,13 +17,17 @@ SLANG_LINT := $(addprefix lint-slang-,$(BUILDS))
 LINT_TARGETS := $(VERILATOR_LINT) $(SLANG_LINT)
 ELAB_TARGETS := $(addprefix elab-,$(BUILDS))
 
-.PHONY: all lint test test-top-long elab formal mutants coverage clean $(LINT_TARGETS) $(ELAB_TARGETS)
+.PHONY: all lint lint-mutants test test-top-long elab mutants clean $(LINT_TARGETS) $(ELAB_TARGETS)
 
 all: lint elab test
 
 # Verilator -Wall and slang on each shipped build, one target each so that make -j runs them together
-lint: $(LINT_TARGETS)
+lint: $(LINT_TARGETS) lint-mutants
 	@echo "[lint] clean"
+
+# Every mutant row must still find its line, or its run would fail late in CI
+lint-mutants:
+	@$(PYTHON) scripts/mutants.py check
 
 $(VERILATOR_LINT): lint-verilator-%:
 	@echo "[lint] verilator -Wall $*"

@@ -4,6 +4,8 @@
   mutants.py draw UNIT [UNIT ...] --count N   add N rows drawn from the named units
   mutants.py run [--unit UNIT] [--id ID ...]  apply each enabled (or named) row to a copy and
                                               run its test
+  mutants.py check [--follow]                 find each row's line, and with --follow move
+                                              the line number of a row whose text moved
 
 The table dv/mutants.tsv holds deliberate test bugs. It is committed before any run,
 rows are only added by later draws, and a row leaves it only if it does not build or
@@ -122,12 +124,37 @@ def draw(args):
             unit, path, number = key.split("|")
             text = (ROOT / path).read_text().splitlines()[int(number) - 1]
             operator, new = mutate(text)
-            rows.append({"id": f"M{len(rows) + 1:03d}", "unit": unit, "file": path,
+            number_next = max(int(row["id"][1:]) for row in rows) + 1 if rows else 1
+            rows.append({"id": f"M{number_next:03d}", "unit": unit, "file": path,
                          "line": number, "kind": kind, "operator": operator,
                          "old": text.strip(), "new": new.strip(),
                          "test": f"dv/tests/test_{unit}.py", "enabled": "no", "note": ""})
             print(f"[draw] {rows[-1]['id']} {path}:{number} {operator}", flush=True)
     write_table(rows)
+
+
+def check(args):
+    """Report every row whose line no longer holds its old text, and follow it if asked."""
+    rows = read_table()
+    failures = 0
+    for row in rows:
+        lines = (ROOT / row["file"]).read_text().splitlines()
+        index = int(row["line"]) - 1
+        if index < len(lines) and lines[index].strip() == row["old"]:
+            continue
+        found = [number for number, text in enumerate(lines, start=1) if text.strip() == row["old"]]
+        if args.follow and found:
+            nearest = min(found, key=lambda number: abs(number - int(row["line"])))
+            print(f"[mutants] {row['id']} {row['file']}: line {row['line']} moved to {nearest}")
+            row["line"] = str(nearest)
+        else:
+            print(f"[mutants] {row['id']} {row['file']}:{row['line']} does not hold its old text"
+                  f" ({len(found)} other lines do)")
+            failures += 1
+    if args.follow:
+        write_table(rows)
+    print(f"[mutants] {len(rows) - failures} of {len(rows)} rows found")
+    return 1 if failures else 0
 
 
 def run_one(row):
@@ -223,7 +250,11 @@ def main():
     run_parser.add_argument("--unit")
     run_parser.add_argument("--id", nargs="+", help="rows to run, enabled or not")
     run_parser.add_argument("--workers", type=int, help="rows run at once (default: cores)")
+    check_parser = sub.add_parser("check")
+    check_parser.add_argument("--follow", action="store_true", help="move the rows of moved lines")
     args = parser.parse_args()
+    if args.command == "check":
+        return check(args)
     if args.command == "draw":
         draw(args)
         return 0
