@@ -46,6 +46,10 @@ Build constants
      - 4
      - 4
      - Preamble bits next to the mark that acquisition does not use
+   * - ``TA_RUN``
+     - 2
+     - 2
+     - Consecutive blocks past ``ta_threshold`` that start an asperity burst
 
 Front end
 ---------
@@ -57,6 +61,14 @@ Sector state
 of its clock. A block that arrives in the same clock, as it does when the gate
 rises with ``rd_start_i``, takes B = 0 in its baseline step and the loaded
 values in the later steps.
+
+Loop updates of the previous read that are still in the adaptation pipeline
+at ``rd_start_i`` are dropped. An update due at the end of the
+``rd_start_i`` clock is overwritten by the load, and every later one is
+discarded, together with the delay line and the early decisions of that clock.
+A read therefore starts from exactly the loaded values and adapts only on the
+early decisions of its own blocks. Blocks of the previous read that are still
+in the sample path finish their steps and leave as usual.
 
 .. list-table::
    :header-rows: 1
@@ -85,6 +97,14 @@ values in the later steps.
      - 4 bits
      - 0
      - The last 4 early decisions
+   * - P
+     - 1 bit
+     - 0
+     - The last block through the final step was a burst block
+   * - C
+     - 8 bits unsigned
+     - 0
+     - Asperity tail count, in blocks
 
 Sample path
 ~~~~~~~~~~~
@@ -105,6 +125,39 @@ delays the samples by i positions at a gain of 1.0, and an equalized step is
 four ADC steps. The samples of clock n leave on ``eq_sample_o`` in clock
 n + 4 with ``eq_valid_o`` high. Clocks with ``rd_gate_i`` low give no output
 and do not move the history.
+
+Thermal asperity
+~~~~~~~~~~~~~~~~
+
+A thermal asperity shows as a large, slowly decaying shift of the baseline,
+far beyond the data signal. The detector works on whole blocks, and
+``asperity_o`` carries one flag for the L samples on ``eq_sample_o``.
+
+#. Gain step, clock n + 1: the block sum is S = sum over k of z[k], using the
+   baseline-corrected samples of the block. The block is over the threshold
+   when abs(S) > L x ``ta_threshold``, that is, when the mean excursion
+   exceeds ``ta_threshold`` ADC steps in either direction.
+#. Final step, clock n + 3: the block is a burst block when it is over the
+   threshold and either P = 1 or the block in the FIR step of the same clock
+   is over the threshold. The flag of the block is
+   a = burst or (C != 0), with the C of that clock.
+#. At the end of clock n + 3, P takes the burst value of the block, and C
+   becomes ``ta_hold`` for a burst block, C - 1 when C != 0, and 0 otherwise.
+   Clocks without a block in the final step leave P and C unchanged.
+
+The flag leaves on ``asperity_o`` with the block in clock n + 4, and
+``asperity_o`` is low whenever ``eq_valid_o`` is low. A burst therefore needs
+``TA_RUN`` = 2 consecutive blocks over the threshold. It is flagged from its
+first block on, and the ``ta_hold`` blocks after its last burst block are
+flagged as its tail. A single block over the threshold is flagged only inside
+a tail. P and C are cleared at the end of a clock with ``rd_start_i`` or
+``flush_i``.
+
+The detector compares the samples before the gain and the FIR, so that the
+threshold stays in ADC steps whatever the loops do. The baseline updates of
+flagged blocks are skipped (see below), so B does not chase the excursion. With the
+reset value of 24, normal data stays well below the threshold at the ADC
+scale of the testbench, where a transition peak is 16 ADC steps.
 
 Adaptation
 ~~~~~~~~~~
@@ -139,6 +192,16 @@ so the new values are seen by the steps that run from clock
 t + ``EARLY_LATENCY`` + 4 on. The update is skipped when ``hold_i`` is high in
 the update clock. The decision history advances with every early decision
 whether or not the update is skipped.
+
+Loop hold
+~~~~~~~~~
+
+``jh_tr`` raises ``hold_o`` in the update clock of every flagged block, as
+given under timing recovery. The baseline, gain and LMS loops then keep their
+values through the burst and its tail, because every update that a flagged
+block would make is skipped. Updates of the unflagged blocks on either side
+are applied as usual, so adaptation resumes with the first block after the
+tail.
 
 Timing recovery
 ---------------
@@ -275,6 +338,33 @@ from the first error of the read to the first clock after the window start
 with ``eq_valid_i`` low. Errors still in the pipeline then are dropped, and
 Phi stays where it is until the next read.
 
+Loop hold
+~~~~~~~~~
+
+A block with ``asperity_i`` high gives no error. The block is still taken in
+its mode (tracking starts with the first block that has early decisions,
+flagged or not), but its error is dropped before the loop filter. In the
+clock of a dropped error the loop coasts as in a clock without an error, so
+Phi = Phi + F once the loop runs, and F and M keep their values. The next
+block of the same mode pairs its lane 0 with a zero sample and a zero ideal
+value, as the first block of a mode does. In acquisition the flag is the one
+that arrives with the block, and in tracking it is the flag of the block from
+``EARLY_LATENCY`` clocks earlier, whose samples the error uses.
+
+Because F is kept, the phase follows the frequency offset through the burst
+and its tail. Tracking then resumes with the first unflagged block without a
+phase step, since no term pairs a clean sample with a flagged one and the
+plant model has seen no correction during the hold.
+
+``hold_o`` is high in clock t + ``EARLY_LATENCY`` + 3 when ``asperity_i`` and
+``eq_valid_i`` were high in clock t, which is the update clock of that block in
+the front end. The pending flags are cleared at the end of a clock with
+``rd_start_i`` or ``flush_i``, so a flag taken in clock t is lost when one of
+them is high in clocks t to t + ``EARLY_LATENCY`` + 2. The zero-phase start,
+the sync search and the early decisions use flagged blocks like any other.
+A burst over the primary mark is covered by ``mark_tolerance`` and by the
+secondary mark.
+
 Loop gains
 ~~~~~~~~~~
 
@@ -382,7 +472,7 @@ with a front-end stand-in of gain four and latency ``FE_LATENCY``.
 Not yet covered
 ---------------
 
-Thermal-asperity detection (``asperity_o`` stays low), loop hold from
-``jh_tr`` (``hold_o`` stays low), the second fragment of a split sector,
+The run length of a burst is the build constant ``TA_RUN``, because the
+parameter set has no field for it. The second fragment of a split sector,
 secondary-only recovery inside a fragment and the event outputs are not
 implemented yet. ``rd_fragment_i`` is ignored.

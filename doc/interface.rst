@@ -1065,12 +1065,12 @@ both the shadow and the active copy.
      - 29:24
      - ``ta_threshold``
      - 24
-     - Thermal-asperity threshold
+     - Thermal-asperity threshold on the block mean, in ADC steps
    * - 6
      - 7:0
      - ``ta_hold``
      - 64
-     - Clocks the loops hold after an asperity
+     - Blocks flagged and held after the last block of an asperity burst
    * - 6
      - 11:8
      - ``timing_kp_acq``
