@@ -3,6 +3,7 @@
 SHELL := /bin/bash
 PYTHON ?= python3
 BUILD ?= build
+COVERAGE ?= 0
 CORES := $(shell nproc)
 JOBS ?= $(CORES)
 export TMPDIR ?= /tmp
@@ -17,7 +18,7 @@ SLANG_LINT := $(addprefix lint-slang-,$(BUILDS))
 LINT_TARGETS := $(VERILATOR_LINT) $(SLANG_LINT)
 ELAB_TARGETS := $(addprefix elab-,$(BUILDS))
 
-.PHONY: all lint lint-mutants test test-top-long elab mutants clean $(LINT_TARGETS) $(ELAB_TARGETS)
+.PHONY: all lint lint-mutants test test-top-long elab coverage mutants clean $(LINT_TARGETS) $(ELAB_TARGETS)
 
 all: lint elab test
 
@@ -26,7 +27,11 @@ lint: $(LINT_TARGETS) lint-mutants
 	@echo "[lint] clean"
 
 # Every mutant row must still find its line, or its run would fail late in CI
-lint-mutants:
+lint-# Line and branch coverage of the RTL from the runs of `make test COVERAGE=1`
+coverage:
+	JH_BUILD=$(abspath $(BUILD)) $(PYTHON) scripts/coverage.py
+
+mutants:
 	@$(PYTHON) scripts/mutants.py check
 
 $(VERILATOR_LINT): lint-verilator-%:
@@ -56,7 +61,7 @@ $(ELAB_TARGETS): elab-%:
 
 # Self-checking unit and top-level tests, one file a worker, slowest files first (see dv/tests/conftest.py)
 test:
-	JH_BUILD=$(abspath $(BUILD)) $(PYTHON) -m pytest -q -rxXs -p no:cacheprovider --durations=20 \
+	JH_BUILD=$(abspath $(BUILD)) JH_COVERAGE=$(COVERAGE) $(PYTHON) -m pytest -q -rxXs -p no:cacheprovider --durations=20 \
 	  -n $(JOBS) --dist loadfile --no-loadscope-reorder dv/tests
 
 # Every top-level scenario (noisy, full rate, back-pressure, recovery, overload, latency), outside CI
@@ -64,8 +69,13 @@ test-top-long:
 	JH_BUILD=$(abspath $(BUILD)) JH_TOP_SCENARIOS=base,noisy,fullrate,backpressure,recovery,overload,latency \
 	  $(PYTHON) -m pytest -q -rxXs -s dv/tests/test_top.py
 
+# Line and branch coverage of the RTL from the runs of `make test COVERAGE=1`
+coverage:
+	JH_BUILD=$(abspath $(BUILD)) $(PYTHON) scripts/coverage.py
+
+# Mutants reuse the testbenches of `make test`, so give them the same COVERAGE setting
 mutants:
-	JH_BUILD=$(abspath $(BUILD)) $(PYTHON) scripts/mutants.py run
+	JH_BUILD=$(abspath $(BUILD)) JH_COVERAGE=$(COVERAGE) $(PYTHON) scripts/mutants.py run
 
 clean:
 	rm -rf $(BUILD)

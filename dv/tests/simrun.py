@@ -10,6 +10,7 @@ import shutil
 import signal
 import subprocess
 import time
+import uuid
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -17,6 +18,11 @@ BUILD = Path(os.environ.get("JH_BUILD", ROOT / "build"))
 CACHE = BUILD / "sim" / "cache"
 BUILD_TIMEOUT = 2400
 RESULT_LINE = re.compile(r"^(?:\w+: )?(\d+) passed, (\d+) failed", re.MULTILINE)
+
+# With JH_COVERAGE set, every testbench is built with line and branch coverage and every run
+# writes its counts under the build folder for scripts/coverage.py
+COVERAGE = os.environ.get("JH_COVERAGE", "") not in ("", "0")
+COVERAGE_DATA = BUILD / "coverage"
 
 # Caches that are searched but never written, separated like PATH (a mutant reads the main build's)
 SHARED_CACHES = [Path(p) / "sim" / "cache"
@@ -173,6 +179,8 @@ def build(name, top, sources, parameters=None, defines=None, extra=None):
     for key, value in (defines or {}).items():
         options.append(f"+define+{key}={value}")
     options += list(extra or [])
+    if COVERAGE:
+        options += ["--coverage-line", "--coverage-user"]
 
     # Key on the options and the sources with paths made relative, so a copy of the tree matches.
     # The C++ level changes only the speed, so a binary built at any level serves.
@@ -248,6 +256,10 @@ def run(binary, plusargs=None, timeout=600, seed=1):
     binary = Path(binary)
     command = [str(binary), f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]
     command += list(plusargs or [])
+    if COVERAGE:
+        COVERAGE_DATA.mkdir(parents=True, exist_ok=True)
+        data = COVERAGE_DATA / f"{binary.parent.parent.name}-{uuid.uuid4().hex[:12]}.dat"
+        command.append(f"+verilator+coverage+file+{data}")
     print(f"[run] {' '.join(command[1:])}", flush=True)
     start = time.monotonic()
     result = subprocess.run(command, capture_output=True, text=True, timeout=timeout,

@@ -1,0 +1,158 @@
+#!/usr/bin/env python3
+"""RTL line and branch coverage from the runs of `make test COVERAGE=1`.
+
+Merges every coverage file under $JH_BUILD/coverage with verilator_coverage, keeps the
+files under rtl/, applies the exclusions of dv/coverage_exclusions.tsv and prints the line
+and branch figures per unit and in all against the 90 % target.
+
+Exit status: 0 when both totals meet the target, 1 when either is short, 2 when the check
+cannot run (no data, a tool missing, an entry it cannot parse or an exclusion that names
+no line).
+"""
+
+import csv
+import os
+import re
+import subprocess
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[1]
+BUILD = Path(os.environ.get("JH_BUILD", ROOT / "build"))
+DATA = BUILD / "coverage"
+EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.tsv"
+TARGET = 90.0
+
+
+def fail(message):
+    print(f"[coverage] cannot run: {message}", flush=True)
+    sys.exit(2)
+
+
+def merge():
+    """Merge every run's counts into one lcov file and return its path."""
+    files = sorted(DATA.glob("*.dat"))
+    if not files:
+        fail(f"no coverage data in {DATA}; run `make test COVERAGE=1` first")
+    info = BUILD / "coverage.info"
+    print(f"[coverage] merging {len(files)} runs", flush=True)
+    try:
+        result = subprocess.run(["verilator_coverage", "--write-info", str(info)] +
+                                [str(f) for f in files], capture_output=True, text=True)
+    except FileNotFoundError:
+        fail("verilator_coverage is not installed")
+    if result.returncode != 0 or not info.is_file():
+        fail(f"verilator_coverage failed:\n{result.stderr[-2000:]}")
+    return info
+
+
+def parse(info):
+    """Return {file: (lines {line: hits}, branches {(line, index): hits})} for rtl/ files."""
+    records = {}
+    current = None
+    for text in info.read_text().splitlines():
+        if text.startswith("SF:"):
+            path = Path(text[3:])
+            if not path.is_absolute():
+                path = (ROOT / path).resolve()
+            try:
+                name = str(path.resolve().relative_to(ROOT))
+            except ValueError:
+                name = None
+            current = None
+            if name and name.startswith("rtl/"):
+                current = records.setdefault(name, ({}, {}))
+        elif text.startswith("DA:"):
+            if current is not None:
+                line, hits = text[3:].split(",")[:2]
+                current[0][int(line)] = max(current[0].get(int(line), 0), int(hits))
+        elif text.startswith("BRDA:"):
+            if current is not None:
+                line, block, branch, hits = text[5:].split(",")
+                key = (int(line), f"{block},{branch}")
+                hits = 0 if hits == "-" else int(hits)
+                current[1][key] = max(current[1].get(key, 0), hits)
+        elif text in ("TN:verilator_coverage", "end_of_record") or \
+                re.match(r"^(BRF|BRH|LF|LH):\d+$", text):
+            pass
+        else:
+            fail(f"unparsed line in {info}: {text}")
+    if not records:
+        fail("the merged data names no file under rtl/")
+    return records
+
+
+def exclusions():
+    """Read the exclusion table: file, first line, last line, reason."""
+    rows = []
+    with EXCLUSIONS.open() as handle:
+        for row in csv.DictReader(handle, delimiter="\t"):
+            if not row["reason"].strip():
+                fail(f"exclusion without a reason: {row}")
+            rows.append((row["file"], int(row["first"]), int(row["last"]), row["reason"]))
+    return rows
+
+
+def unit_of(name):
+    stem = Path(name).stem
+    match = re.match(r"jh_([a-z]+)", stem)
+    return match.group(1) if match else stem
+
+
+def main():
+    records = parse(merge())
+    for name, first, last, reason in exclusions():
+        if name not in records:
+            fail(f"exclusion names {name}, which has no coverage data")
+        lines, branches = records[name]
+        dropped = [line for line in lines if first <= line <= last]
+        if not dropped:
+            fail(f"exclusion {name}:{first}-{last} covers no counted line")
+        for line in dropped:
+            del lines[line]
+        for key in [key for key in branches if first <= key[0] <= last]:
+            del branches[key]
+        print(f"[coverage] excluded {name}:{first}-{last}: {reason}")
+
+    units = defaultdict(lambda: [0, 0, 0, 0])
+    for name, (lines, branches) in records.items():
+        tally = units[unit_of(name)]
+        tally[0] += sum(1 for hits in lines.values() if hits)
+        tally[1] += len(lines)
+        tally[2] += sum(1 for hits in branches.values() if hits)
+        tally[3] += len(branches)
+
+    def percent(hit, total):
+        return 100.0 * hit / total if total else 100.0
+
+    print(f"{'unit':10} {'lines':>16} {'branches':>16}")
+    totals = [0, 0, 0, 0]
+    for unit in sorted(units):
+        tally = units[unit]
+        totals = [a + b for a, b in zip(totals, tally)]
+        print(f"{unit:10} {tally[0]:6}/{tally[1]:<6} {percent(tally[0], tally[1]):5.1f}% "
+              f"{tally[2]:6}/{tally[3]:<6} {percent(tally[2], tally[3]):5.1f}%")
+    line_figure = percent(totals[0], totals[1])
+    branch_figure = percent(totals[2], totals[3])
+    print(f"{'all':10} {totals[0]:6}/{totals[1]:<6} {line_figure:5.1f}% "
+          f"{totals[2]:6}/{totals[3]:<6} {branch_figure:5.1f}%")
+
+    # Write the uncovered lines for the reader
+    uncovered = BUILD / "coverage_uncovered.txt"
+    with uncovered.open("w") as handle:
+        for name in sorted(records):
+            lines, branches = records[name]
+            missed = sorted(line for line, hits in lines.items() if not hits)
+            if missed:
+                handle.write(f"{name}: {' '.join(map(str, missed))}\n")
+    print(f"[coverage] uncovered lines listed in {uncovered}")
+
+    met = line_figure >= TARGET and branch_figure >= TARGET
+    print(f"coverage: lines {line_figure:.1f}%, branches {branch_figure:.1f}%, target {TARGET:.0f}%"
+          f" {'met' if met else 'not met'}")
+    return 0 if met else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
