@@ -18,9 +18,9 @@ SLANG_LINT := $(addprefix lint-slang-,$(BUILDS))
 LINT_TARGETS := $(VERILATOR_LINT) $(SLANG_LINT)
 ELAB_TARGETS := $(addprefix elab-,$(BUILDS))
 
-.PHONY: all lint lint-mutants test test-top-long elab coverage mutants clean $(LINT_TARGETS) $(ELAB_TARGETS)
+.PHONY: all lint lint-mutants test formal test-top-long elab coverage mutants clean $(LINT_TARGETS) $(ELAB_TARGETS)
 
-all: lint elab test
+all: lint elab test formal
 
 # Verilator -Wall and slang on each shipped build, one target each so that make -j runs them together
 lint: $(LINT_TARGETS) lint-mutants
@@ -61,8 +61,14 @@ $(ELAB_TARGETS): elab-%:
 
 # Self-checking unit and top-level tests, one file a worker, slowest files first (see dv/tests/conftest.py)
 test:
-	JH_BUILD=$(abspath $(BUILD)) JH_COVERAGE=$(COVERAGE) $(PYTHON) -m pytest -q -rxXs -p no:cacheprovider --durations=20 \
-	  -n $(JOBS) --dist loadfile --no-loadscope-reorder dv/tests
+	JH_BUILD=$(abspath $(BUILD)) JH_COVERAGE=$(COVERAGE) $(PYTHON) -m pytest -q -rxXs -p no:cacheprovider \
+	  --durations=20 -n $(JOBS) --dist loadfile --no-loadscope-reorder --ignore-glob='*_formal.py' dv/tests
+
+# SymbiYosys proofs, each with the Verilator run of the same properties as concurrent SVA
+formal:
+	JH_BUILD=$(abspath $(BUILD)) JH_COVERAGE=$(COVERAGE) $(PYTHON) -m pytest -q -rxXs -p no:cacheprovider \
+	  -n $(JOBS) --dist loadfile dv/tests/test_isched_formal.py dv/tests/test_ldpc_formal.py \
+	  dv/tests/test_ldpc_enc_formal.py
 
 # Every top-level scenario (noisy, full rate, back-pressure, recovery, overload, latency), outside CI
 test-top-long:

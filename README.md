@@ -59,7 +59,7 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with y
 | `make mutants` | the enabled rows of the mutant table (deliberate test bugs), each applied to a copy and run against its test |
 | `make synth-unit UNIT=jh_regs` | synthesis and post-synthesis timing of one unit on ASAP7 through the OpenROAD flow (outside CI) |
 
-The test command is `make lint elab test`. CI runs `bash .ci/run`, which installs the Python packages and runs the same targets, then the enabled mutants.
+The test command is `make lint elab test formal`. CI runs `bash .ci/run`, which installs the Python packages and runs the same targets with `COVERAGE=1`, then `make coverage` and the enabled mutants.
 
 ## Measured results
 
