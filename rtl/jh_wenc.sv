@@ -336,7 +336,7 @@ module jh_wenc
     end
   end
 
-  assign frame_start = gate_rise || (flush_i && wr_gate_i);
+  assign frame_start = gate_rise;
   assign fragment = entry_first_done_q[match_entry];
 
   always_comb begin
@@ -444,18 +444,8 @@ module jh_wenc
   logic [QUEUE_W:0] queue_count_q;
   logic [OWED_W-1:0] owed_flush;
 
-  // Take no descriptor in the clock that reset ends
-  logic alive_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      alive_q <= 1'b0;
-    end else begin
-      alive_q <= 1'b1;
-    end
-  end
-
-  assign wdesc_ready_o = alive_q && !flush_i && (queue_count_q < (QUEUE_W + 1)'(QUEUE));
+  // Accept from the first clock after reset
+  assign wdesc_ready_o = rst_ni && !flush_i && (queue_count_q < (QUEUE_W + 1)'(QUEUE));
   assign desc_take = wdesc_valid_i && wdesc_ready_o;
   assign head_retire = entry_valid_q[head_q] && entry_packet_done_q[head_q] &&
       entry_reported_q[head_q];
@@ -507,7 +497,7 @@ module jh_wenc
         for (int unsigned index = 0; index < BUFFERS; index++) buffer_state_q[index] <= BUF_FREE;
         encoder_valid_q <= 1'b0;
         owed_q <= owed_flush;
-        gate_mode_q <= wr_gate_i ? GATE_PATTERN : GATE_IDLE;
+        gate_mode_q <= GATE_IDLE;
       end else begin
         // Owed packets
         if (owed_mode && beat_take && s_wr_tlast_i) owed_q <= owed_q - 1'b1;
@@ -609,12 +599,20 @@ module jh_wenc
 
   // Align the write driver enable with the framer latency
   logic [1:0] enable_q;
+  logic enable_hold_q;
 
+  // A soft reset drops the enable at once and keeps it low until the gate falls, so a gate that
+  // stays high writes nothing more and the next write sector starts on a fresh rise.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       enable_q <= '0;
+      enable_hold_q <= 1'b0;
+    end else if (flush_i) begin
+      enable_q <= '0;
+      enable_hold_q <= wr_gate_i;
     end else begin
-      enable_q <= {enable_q[0], wr_gate_i};
+      enable_q <= {enable_q[0], wr_gate_i && !enable_hold_q};
+      enable_hold_q <= enable_hold_q && wr_gate_i;
     end
   end
 

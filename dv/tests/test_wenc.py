@@ -86,12 +86,17 @@ class Case:
             if beat == last_at:
                 break
 
-    def gate(self, tag, length, expected, start=None, gap=None):
-        """A gate at an absolute clock or after a gap; expected is the bit stream it writes."""
+    def gate(self, tag, length, expected, start=None, gap=None, words=None):
+        """A gate at an absolute clock or after a gap; expected is the bit stream it writes.
+
+        words is the number of clocks with nrz_enable_o high, the gate length unless a soft
+        reset cuts the gate short.
+        """
         relative = 0 if start is not None else 1
         when = start if start is not None else gap
+        words = length if words is None else words
         bits = np.asarray(expected, dtype=np.uint8)
-        total = length * self.lanes
+        total = words * self.lanes
         if bits.size < total:
             bits = np.concatenate([bits, jh_write.two_t_pattern(total - bits.size)])
         self.gates.append((relative, when, tag, length, bits[:total]))
@@ -167,11 +172,12 @@ class Case:
         words = [int(line, 16) for line in (folder / "out_nrz.txt").read_text().split()]
         gates = []
         position = 0
-        for _, _, tag, length, _ in self.gates:
-            chunk = np.asarray(words[position:position + length], dtype=np.int64)
+        for _, _, tag, _, expected in self.gates:
+            count = expected.size // self.lanes
+            chunk = np.asarray(words[position:position + count], dtype=np.int64)
             bits = ((chunk[:, None] >> np.arange(self.lanes)) & 1).astype(np.uint8).reshape(-1)
             gates.append((tag, bits))
-            position += length
+            position += count
         return gates
 
 
@@ -430,8 +436,9 @@ def test_flush_mid_packet():
     case.packet(data_a, lba_a & 0xFFFF, rng=rng, ready=0.5)
     # The soft reset lands near beat 200 of packet A, whose tail is then discarded
     case.flushes.append(420)
-    case.desc(21, lba_b, not_before=430)
-    case.desc(22, lba_c, not_before=430)
+    # Descriptor 21 is offered in the first clock after the pulse
+    case.desc(21, lba_b, not_before=421)
+    case.desc(22, lba_c, not_before=421)
     case.packet(data_b, lba_b & 0xFFFF)
     case.packet(data_c, lba_c & 0xFFFF)
     case.write_gate(21, start=FIRST_GATE + 2000)
@@ -443,7 +450,12 @@ def test_flush_mid_packet():
 
 
 def test_flush_during_write():
-    """A soft reset inside a gate ends the sector: the 2T pattern follows and no status."""
+    """A soft reset inside a gate ends the sector with the output idle and no status.
+
+    The gate rise is taken in clock FIRST_GATE, so nrz_enable_o is high from FIRST_GATE + 2.
+    The pulse in clock FIRST_GATE + cut drops it in the next clock, and it stays low for the
+    rest of the gate, which leaves cut - 1 written words.
+    """
     rng = np.random.default_rng(72)
     case = Case("flush_write", "large")
     data_a, lba_a = random_data(rng), 0xA000
@@ -454,7 +466,7 @@ def test_flush_during_write():
     case.packet(data_a, lba_a & 0xFFFF)
     cut = 1000
     core = case.core_bits(1)
-    case.gate(1, 3000, core[:cut * case.lanes], start=FIRST_GATE)
+    case.gate(1, 3000, core[:(cut - 1) * case.lanes], start=FIRST_GATE, words=cut - 1)
     case.flushes.append(FIRST_GATE + cut)
     case.desc(2, lba_b, not_before=FIRST_GATE + 3500)
     case.packet(data_b, lba_b & 0xFFFF, not_before=FIRST_GATE + 3500)

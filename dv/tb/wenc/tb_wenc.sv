@@ -209,6 +209,11 @@ module tb_wenc
       flush = 1'b1;
       @(negedge clk);
       flush = 1'b0;
+
+      // Check the first clock after the pulse
+      #1;
+      check(!nrz_enable, "nrz_enable_o low in the first clock after a soft reset");
+      check(desc_ready, "descriptor ready in the first clock after a soft reset");
     end
     $fclose(handle);
   endtask
@@ -231,7 +236,8 @@ module tb_wenc
       end
       rst_n = 1'b1;
       #1;
-      check(!desc_ready && !s_ready, "no transfer in the first clock after reset");
+      check(desc_ready, "descriptor ready in the first clock after reset");
+      check(!s_ready, "stream not ready before a descriptor is taken");
     end
     $fclose(handle);
   endtask
