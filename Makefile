@@ -27,11 +27,7 @@ lint: $(LINT_TARGETS) lint-mutants
 	@echo "[lint] clean"
 
 # Every mutant row must still find its line, or its run would fail late in CI
-lint-# Line and branch coverage of the RTL from the runs of `make test COVERAGE=1`
-coverage:
-	JH_BUILD=$(abspath $(BUILD)) $(PYTHON) scripts/coverage.py
-
-mutants:
+lint-mutants:
 	@$(PYTHON) scripts/mutants.py check
 
 $(VERILATOR_LINT): lint-verilator-%:
