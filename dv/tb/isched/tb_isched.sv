@@ -402,7 +402,7 @@ module tb_isched
     end
     $fclose(out_file);
     check(releases > 0, "no sector was released");
-    check(!dut.siso_pending_q || siso_end >= 0, "SISO pass lost");
+    check(!dut.u_loop.siso_pending_q || siso_end >= 0, "SISO pass lost");
     $display("[tb_isched] %0d sectors released", releases);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "scheduler checks failed");
