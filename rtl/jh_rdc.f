@@ -10,6 +10,7 @@ rtl/jh_sync.sv
 rtl/jh_rst_sync.sv
 rtl/jh_regs_pset.sv
 rtl/jh_regs.sv
+rtl/jh_recov_combine.sv
 rtl/jh_recov.sv
 rtl/jh_ldpc_enc.sv
 rtl/jh_wenc_mod.sv

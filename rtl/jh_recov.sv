@@ -39,6 +39,10 @@ module jh_recov
     output jh_read_sector_t rd_sector_o,
     output jh_pset_t        rd_pset_o,
     output logic            rd_aborted_o,
+    input  logic            fe_store_i,
+    input  jh_slot_t        fe_slot_i,
+    input  logic            sync_valid_i,
+    input  logic            sync_missed_i,
 
     // Read stream, to find the packet that a soft reset closes
     input logic    rd_tvalid_i,
@@ -145,6 +149,8 @@ module jh_recov
 
   // Active sectors
   jh_read_sector_t                    head_sector;
+  jh_read_sector_t                    start_sector;
+  logic                               start_combine;
   logic                               rd_active_q;
   logic                               rd_split_wait_q;
   logic                               rd_fragment_seen_q;
@@ -213,6 +219,8 @@ module jh_recov
   logic            [STATUS_PTR_W-1:0] status_head_q;
   logic            [STATUS_PTR_W-1:0] status_tail_q;
   logic            [  STATUS_PTR_W:0] status_count_q;
+  jh_fmt_status_t                     read_result;
+  logic                               read_held;
 
   // Look at both queue heads
   assign read_head   = read_queue_q[read_head_q];
@@ -351,7 +359,7 @@ module jh_recov
     end else if (rd.take) begin
       rd_active_q        <= 1'b1;
       rd_fragment_seen_q <= 1'b0;
-      rd_sector_q        <= head_sector;
+      rd_sector_q        <= start_sector;
       rd_pset_q          <= head_set;
     end else if (rd.second) begin
       rd_active_q        <= 1'b1;
@@ -375,10 +383,15 @@ module jh_recov
           split_bit: read_head.desc.split_bit
       };
 
+  always_comb begin
+    start_sector = head_sector;
+    start_sector.combine = start_combine;
+  end
+
   assign rd_start_o = rd.take;
   assign rd_fragment_o = rd.second;
   assign rd_gate_o = rd_gate_i & (rd_active_q | rd.take | rd.second) & ~flush_i;
-  assign rd_sector_o = rd.take ? head_sector : rd_sector_q;
+  assign rd_sector_o = rd.take ? start_sector : rd_sector_q;
   assign rd_pset_o = rd.take ? head_set : rd_pset_q;
 
   // Follow the write sector through its fragments
@@ -689,17 +702,48 @@ module jh_recov
       status_q[status_tail_q] <= wr_result;
     end
     if (done_valid_i) begin
-      status_q[status_tail_q+STATUS_PTR_W'(wr_done_valid_i)] <= done_i;
+      status_q[status_tail_q+STATUS_PTR_W'(wr_done_valid_i)] <= read_result;
     end
   end
 
   assign fmt_status_valid_o = (status_count_q != '0);
   assign fmt_status_o       = status_q[status_head_q];
 
-  // Combining is not part of this unit yet
-  assign combine_valid_o    = 1'b0;
-  assign combine_source_o   = '0;
-  assign combine_target_o   = '0;
+  // Combine retries into the held slot
+  jh_recov_combine u_combine (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .flush_i         (flush_i),
+      .psets_i         (psets_i),
+      .rd_take_i       (rd.take),
+      .rd_fragment_i   (rd.second),
+      .rd_tag_i        (head_sector.tag),
+      .rd_combine_i    (head_sector.combine),
+      .rd_split_i      (head_sector.split),
+      .rd_target_i     (head_set.target),
+      .rd_fir_i        (head_set.fir_init),
+      .rd_combine_o    (start_combine),
+      .fe_store_i      (fe_store_i),
+      .fe_slot_i       (fe_slot_i),
+      .sync_valid_i    (sync_valid_i),
+      .sync_missed_i   (sync_missed_i),
+      .held_valid_i    (held_valid_i),
+      .held_slot_i     (held_slot_i),
+      .combine_valid_o (combine_valid_o),
+      .combine_source_o(combine_source_o),
+      .combine_target_o(combine_target_o),
+      .combine_done_i  (combine_done_i),
+      .done_valid_i    (done_valid_i),
+      .done_tag_i      (done_i.tag),
+      .done_code_i     (done_i.code),
+      .done_set_i      (pset_of_tag_q[done_i.tag]),
+      .done_held_o     (read_held)
+  );
+
+  always_comb begin
+    read_result      = done_i;
+    read_result.held = read_held;
+  end
 
   // Report events
   // EV_FLUSHED is raised here only when no packet was open at the pulse. The read stream raises it

@@ -37,6 +37,13 @@ module tb_recov;
   logic             combine_valid;
   jh_slot_t         combine_source;
   jh_slot_t         combine_target;
+  logic             combine_done;
+  logic             held_valid;
+  jh_slot_t         held_slot;
+  logic             fe_store;
+  jh_slot_t         fe_slot;
+  logic             sync_valid;
+  logic             sync_missed;
   logic             flush_range_valid;
   jh_tag_t          flush_first;
   jh_tag_t          flush_last;
@@ -92,6 +99,10 @@ module tb_recov;
       .rd_sector_o        (rd_sector),
       .rd_pset_o          (rd_pset),
       .rd_aborted_o       (rd_aborted),
+      .fe_store_i         (fe_store),
+      .fe_slot_i          (fe_slot),
+      .sync_valid_i       (sync_valid),
+      .sync_missed_i      (sync_missed),
       .rd_tvalid_i        (rd_tvalid),
       .rd_tready_i        (rd_tready),
       .rd_tlast_i         (rd_tlast),
@@ -99,12 +110,12 @@ module tb_recov;
       .done_valid_i       (done_valid),
       .done_i             (done),
       .status_done_i      (status_done),
-      .held_valid_i       (1'b0),
-      .held_slot_i        ('0),
+      .held_valid_i       (held_valid),
+      .held_slot_i        (held_slot),
       .combine_valid_o    (combine_valid),
       .combine_source_o   (combine_source),
       .combine_target_o   (combine_target),
-      .combine_done_i     (1'b0),
+      .combine_done_i     (combine_done),
       .flush_range_valid_o(flush_range_valid),
       .flush_first_o      (flush_first),
       .flush_last_o       (flush_last),
@@ -221,6 +232,50 @@ module tb_recov;
     end
   end
 
+  // Scheduler and buffer stand-ins for combining
+  bit              grant_store = 1'b1;
+  jh_slot_t        grant_slot = '0;
+  int              merge_delay = 4;
+  int              merges = 0;
+  int              merge_errors = 0;
+  int              merge_wait = 0;
+  jh_slot_t        merge_source;
+  jh_slot_t        merge_target;
+  jh_read_sector_t start_sector;
+  jh_pset_t        start_set;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fe_store     <= 1'b0;
+      combine_done <= 1'b0;
+      merge_wait = 0;
+    end else begin
+      fe_store <= rd_start && grant_store;
+      fe_slot  <= grant_slot;
+      if (rd_start) begin
+        start_sector = rd_sector;
+        start_set    = rd_pset;
+      end
+
+      // Answer a merge after a few clocks and check that its command holds still
+      combine_done <= 1'b0;
+      if (combine_valid && !combine_done) begin
+        if (merge_wait == 0) begin
+          merges++;
+          merge_source = combine_source;
+          merge_target = combine_target;
+        end else if (combine_source !== merge_source || combine_target !== merge_target) begin
+          merge_errors++;
+          $display("FAIL at cycle %0d: merge command changed while waiting", cycle);
+        end
+        merge_wait++;
+        if (merge_wait == merge_delay) combine_done <= 1'b1;
+      end else begin
+        merge_wait = 0;
+      end
+    end
+  end
+
   // Push one descriptor through the formatter port
   task automatic push(input jh_op_e op, input logic [LBA_W-1:0] lba, input logic split = 1'b0,
                       input jh_pset_id_t set = '0);
@@ -293,6 +348,61 @@ module tb_recov;
     repeat (4) @(posedge clk);
   endtask
 
+  // Read one sector through its gate and sync result, with the combine flag and set given
+  jh_tag_t next_read_tag = '0;
+
+  task automatic combine_read(input logic [LBA_W-1:0] lba, input jh_pset_id_t set,
+                              input bit combine, input jh_slot_t slot, input bit missed = 1'b0,
+                              input bit stored = 1'b1, input bit split = 1'b0);
+    desc_valid     <= 1'b1;
+    desc           <= '0;
+    desc.op        <= OP_READ;
+    desc.lba       <= lba;
+    desc.pset      <= set;
+    desc.combine   <= combine;
+    desc.split     <= split;
+    desc.split_bit <= 16'd1000;
+    @(posedge clk);
+    while (!desc_ready) @(posedge clk);
+    desc_valid  <= 1'b0;
+    grant_slot  <= slot;
+    grant_store <= stored;
+    @(posedge clk);
+    rd_gate <= 1'b1;
+    repeat (8) @(posedge clk);
+    if (split) begin
+      rd_gate     <= 1'b0;
+      sync_valid  <= 1'b1;
+      sync_missed <= 1'b0;
+      @(posedge clk);
+      sync_valid <= 1'b0;
+      repeat (3) @(posedge clk);
+      rd_gate <= 1'b1;
+      repeat (8) @(posedge clk);
+    end
+    sync_valid  <= 1'b1;
+    sync_missed <= missed;
+    @(posedge clk);
+    sync_valid  <= 1'b0;
+    sync_missed <= 1'b0;
+    rd_gate     <= 1'b0;
+    repeat (12) @(posedge clk);
+  endtask
+
+  // Give a read result and return what the formatter saw for it
+  task automatic finish_read(input jh_tag_t tag, input jh_code_e code,
+                             output jh_fmt_status_t seen);
+    statuses.delete();
+    done_valid  <= 1'b1;
+    done        <= '{tag: tag, op: OP_READ, code: code, held: 1'b0};
+    status_done <= 1'b1;
+    @(posedge clk);
+    done_valid  <= 1'b0;
+    status_done <= 1'b0;
+    repeat (3) @(posedge clk);
+    seen = (statuses.size() == 1) ? statuses[0] : '{tag: ~tag, op: OP_WRITE, code: SC_OK, held: 1'b0};
+  endtask
+
   task automatic reset_all();
     rst_n <= 1'b0;
     repeat (3) @(posedge clk);
@@ -318,6 +428,11 @@ module tb_recov;
     rd_tready     = 1'b0;
     rd_tlast      = 1'b0;
     rd_tuser      = '0;
+    held_valid    = 1'b0;
+    held_slot     = '0;
+    sync_valid    = 1'b0;
+    sync_missed   = 1'b0;
+    fe_slot       = '0;
     for (int set = 0; set < PSETS; set++) begin
       psets[set] = '0;
       psets[set].max_iterations = jh_iter_t'(set + 4);
@@ -663,6 +778,130 @@ module tb_recov;
             "presented packet left out of the range, %0d..%0d", flush_first, flush_last));
       check(quiet == -1, "no flush event while a presented packet is closed");
       stream_packet(8'd0, 2);
+    end
+
+    // Retries with other sets, held slot and merges into it
+    $display("[recov] combining retries");
+    begin
+      jh_fmt_status_t seen;
+      int             merges_before;
+      reset_all();
+
+      // Sets 1 and 2 share target and taps, set 3 differs in one tap
+      psets[1].target = '{7'd10, 7'd20, 7'd30, 7'd20, 7'd10};
+      psets[2].target = psets[1].target;
+      psets[3].target = psets[1].target;
+      psets[1].fir_init[7] = 10'd128;
+      psets[2].fir_init[7] = 10'd128;
+      psets[3].fir_init[7] = 10'd127;
+
+      // A failed combining read with no slot held becomes the held read
+      combine_read(48'hC00, 2'd1, 1'b1, 3'd2);
+      check(start_sector.tag == 8'd0 && start_sector.combine, "first combining read keeps its flag");
+      held_valid <= 1'b1;
+      held_slot  <= 3'd2;
+      finish_read(8'd0, SC_FAILED, seen);
+      check(seen.tag == 8'd0 && seen.code == SC_FAILED && seen.held, $sformatf(
+            "failed combining read reported held (tag %0d code %0d held %0d)", seen.tag, seen.code,
+            seen.held));
+
+      // A plain read that fails leaves the hold alone
+      combine_read(48'hC01, 2'd1, 1'b0, 3'd3);
+      finish_read(8'd1, SC_FAILED, seen);
+      check(seen.tag == 8'd1 && !seen.held, "failed plain read is not held");
+
+      // A retry on set 2 keeps target and taps, so it is merged into the held slot
+      merges_before = merges;
+      combine_read(48'hC00, 2'd2, 1'b1, 3'd4);
+      check(start_sector.combine && start_sector.pset == 2'd2 && start_set == psets[2],
+            "retry on set 2 starts with set 2 and the combine flag");
+      check(merges == merges_before + 1 && merge_source == 3'd4 && merge_target == 3'd2, $sformatf(
+            "retry merged from slot %0d into slot %0d", merge_source, merge_target));
+      check(!combine_valid, "merge command drops after its done");
+      finish_read(8'd2, SC_FAILED, seen);
+      check(seen.tag == 8'd2 && seen.code == SC_FAILED && seen.held, "failed second read stays held");
+
+      // A retry on set 3 differs in one tap, so it is decoded alone
+      merges_before = merges;
+      combine_read(48'hC00, 2'd3, 1'b1, 3'd5);
+      check(!start_sector.combine && start_set == psets[3], "retry on set 3 is handed over alone");
+      check(merges == merges_before, "retry on set 3 is not merged");
+      finish_read(8'd3, SC_FAILED, seen);
+      check(seen.tag == 8'd3 && !seen.held, "failed retry decoded alone is not held");
+
+      // Third and fourth reads, after which the hold ends
+      combine_read(48'hC00, 2'd1, 1'b1, 3'd0);
+      check(merges == merges_before + 1 && merge_source == 3'd0 && merge_target == 3'd2,
+            "third read merged");
+      finish_read(8'd4, SC_FAILED, seen);
+      check(seen.held, "failed third read stays held");
+      combine_read(48'hC00, 2'd2, 1'b1, 3'd1);
+      check(merges == merges_before + 2 && merge_source == 3'd1, "fourth read merged");
+      finish_read(8'd5, SC_FAILED, seen);
+      check(seen.tag == 8'd5 && seen.code == SC_FAILED && !seen.held,
+            "failed fourth read is not held");
+      combine_read(48'hC00, 2'd1, 1'b1, 3'd3);
+      check(merges == merges_before + 2, "no fifth read merged while the release is pending");
+      finish_read(8'd6, SC_OK, seen);
+      check(seen.tag == 8'd6 && seen.code == SC_OK && !seen.held, "good read is not held");
+      held_valid <= 1'b0;
+      @(posedge clk);
+
+      // A new hold, then a retry whose mark is missed is not merged
+      combine_read(48'hC10, 2'd1, 1'b1, 3'd3);
+      held_valid <= 1'b1;
+      held_slot  <= 3'd3;
+      finish_read(8'd7, SC_FAILED, seen);
+      check(seen.tag == 8'd7 && seen.held, "new hold after a release");
+      merges_before = merges;
+      combine_read(48'hC10, 2'd1, 1'b1, 3'd0, 1'b1);
+      check(merges == merges_before, "retry with no mark found is not merged");
+      finish_read(8'd8, SC_SYNC_MISSED, seen);
+      check(seen.tag == 8'd8 && seen.code == SC_SYNC_MISSED && !seen.held,
+            "sync-missed retry is not held");
+
+      // An overrun retry has no slot to merge
+      combine_read(48'hC10, 2'd1, 1'b1, 3'd0, 1'b0, 1'b0);
+      check(merges == merges_before, "overrun retry is not merged");
+      finish_read(8'd9, SC_OVERRUN, seen);
+      check(seen.tag == 8'd9 && seen.code == SC_OVERRUN && !seen.held, "overrun retry is not held");
+
+      // A commit after the held read's result changes set 1, so its retry is decoded alone
+      psets[1].fir_init[7] = 10'd100;
+      combine_read(48'hC10, 2'd1, 1'b1, 3'd0);
+      check(!start_sector.combine && merges == merges_before,
+            "retry on a set committed since the held read is decoded alone");
+      finish_read(8'd10, SC_FAILED, seen);
+      check(seen.tag == 8'd10 && !seen.held, "its failure is not held");
+      psets[1].fir_init[7] = 10'd128;
+
+      // A split retry is merged only once its second fragment has its origin
+      combine_read(48'hC10, 2'd2, 1'b1, 3'd5, 1'b0, 1'b1, 1'b1);
+      check(merges == merges_before + 1 && merge_source == 3'd5 && merge_target == 3'd3,
+            "split retry merged after its second fragment");
+      finish_read(8'd11, SC_OK, seen);
+      check(seen.tag == 8'd11 && seen.code == SC_OK && !seen.held, "combined read that succeeds");
+      held_valid <= 1'b0;
+      @(posedge clk);
+
+      // Released by firmware before the retry's origin is known
+      combine_read(48'hC20, 2'd1, 1'b1, 3'd1);
+      held_valid <= 1'b1;
+      held_slot  <= 3'd1;
+      finish_read(8'd12, SC_FAILED, seen);
+      check(seen.tag == 8'd12 && seen.held, "third hold");
+      merges_before = merges;
+      fork
+        combine_read(48'hC20, 2'd1, 1'b1, 3'd4);
+        begin
+          repeat (6) @(posedge clk);
+          held_valid <= 1'b0;
+        end
+      join
+      check(merges == merges_before, "retry after a release is not merged");
+      finish_read(8'd13, SC_FAILED, seen);
+      check(seen.tag == 8'd13 && !seen.held, "its failure is not held once released");
+      check(merge_errors == 0, "merge commands held still until done");
     end
 
     check(start_checks > 40 && start_errors == 0, $sformatf(

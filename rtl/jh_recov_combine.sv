@@ -1,0 +1,243 @@
+// Re-read combining control
+
+module jh_recov_combine
+  import jh_pkg::*;
+(
+    input logic     clk_i,
+    input logic     rst_ni,
+    input logic     flush_i,
+    input jh_pset_t psets_i[PSETS],
+
+    // Read starts, from the gate pairing
+    input  logic                                 rd_take_i,
+    input  logic                                 rd_fragment_i,
+    input  jh_tag_t                              rd_tag_i,
+    input  logic                                 rd_combine_i,
+    input  logic                                 rd_split_i,
+    input  logic [TARGET_TAPS-1:0][TARGET_W-1:0] rd_target_i,
+    input  logic [   FIR_TAPS-1:0][FIR_COEF_W-1:0] rd_fir_i,
+    output logic                                 rd_combine_o,
+
+    // Slot and data origin of the read in progress
+    input logic     fe_store_i,
+    input jh_slot_t fe_slot_i,
+    input logic     sync_valid_i,
+    input logic     sync_missed_i,
+
+    // Held slot
+    input  logic     held_valid_i,
+    input  jh_slot_t held_slot_i,
+    output logic     combine_valid_o,
+    output jh_slot_t combine_source_o,
+    output jh_slot_t combine_target_o,
+    input  logic     combine_done_i,
+
+    // Read results in tag order
+    input  logic        done_valid_i,
+    input  jh_tag_t     done_tag_i,
+    input  jh_code_e    done_code_i,
+    input  jh_pset_id_t done_set_i,
+    output logic        done_held_o
+);
+
+  `include "jh_assert.svh"
+
+  localparam int unsigned TAGS = 1 << TAG_W;
+  localparam logic [READ_COUNT_W-1:0] READS_LAST = '1;
+
+  typedef logic [TARGET_TAPS-1:0][TARGET_W-1:0] target_t;
+  typedef logic [FIR_TAPS-1:0][FIR_COEF_W-1:0] fir_t;
+
+  typedef enum logic [2:0] {
+    RETRY_IDLE,
+    RETRY_SLOT,
+    RETRY_ORIGIN,
+    RETRY_MERGE,
+    RETRY_DECODE
+  } retry_state_e;
+
+  // Reads by tag, from gate rise to formatter result
+  logic         [        TAGS-1:0] combine_q;
+  logic         [        TAGS-1:0] stored_q;
+  jh_slot_t                        slot_q             [TAGS];
+  logic                            take_pending_q;
+  jh_tag_t                         take_tag_q;
+  logic                            done_read;
+
+  // Held slot as seen by this unit
+  logic                             hold_known_q;
+  logic         [READ_COUNT_W-1:0]  hold_reads_q;
+  target_t                          hold_target_q;
+  fir_t                             hold_fir_q;
+
+  // The one combining retry in flight
+  retry_state_e                     retry_state_q;
+  retry_state_e                     retry_state_d;
+  jh_tag_t                          retry_tag_q;
+  logic                             retry_split_q;
+  logic                             retry_fragment_q;
+  logic                             retry_merged_q;
+  jh_slot_t                         retry_source_q;
+  jh_slot_t                         retry_target_q;
+  logic                             merge;
+  logic                             done_retry;
+  logic                             merge_finished;
+  logic                             hold_ends;
+
+  // Decide at the gate rise whether the read joins the held slot
+  assign merge = rd_combine_i && hold_known_q && held_valid_i &&
+      retry_state_q == RETRY_IDLE && hold_reads_q != READS_LAST &&
+      rd_target_i == hold_target_q && rd_fir_i == hold_fir_q;
+
+  // A combining read that meets a held slot it cannot join is decoded alone
+  assign rd_combine_o = rd_combine_i && (merge || !(hold_known_q && held_valid_i));
+
+  // Record each read's flag and slot, the slot one clock after the gate rise
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      take_pending_q <= 1'b0;
+      take_tag_q     <= '0;
+    end else begin
+      take_pending_q <= rd_take_i && !flush_i;
+      if (rd_take_i) begin
+        take_tag_q <= rd_tag_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_take_i) begin
+      combine_q[rd_tag_i] <= rd_combine_o;
+      stored_q[rd_tag_i]  <= 1'b0;
+    end
+    if (take_pending_q && fe_store_i) begin
+      stored_q[take_tag_q] <= 1'b1;
+      slot_q[take_tag_q]   <= fe_slot_i;
+    end
+  end
+
+  // Flag a failed combining read that owns the held slot in its formatter result
+  assign done_read  = done_valid_i && done_code_i != SC_FLUSHED;
+  assign done_retry = retry_state_q == RETRY_DECODE && done_tag_i == retry_tag_q;
+
+  always_comb begin
+    jh_slot_t decode_slot;
+    decode_slot = (done_retry && retry_merged_q) ? retry_target_q : slot_q[done_tag_i];
+    done_held_o = done_read && done_code_i == SC_FAILED && combine_q[done_tag_i] &&
+        stored_q[done_tag_i] && held_valid_i && held_slot_i == decode_slot &&
+        !(done_retry && retry_merged_q && hold_reads_q == READS_LAST);
+  end
+
+  // Step the retry from gate rise through merge to its result
+  assign merge_finished = retry_state_q == RETRY_MERGE && combine_done_i;
+
+  always_comb begin
+    retry_state_d = retry_state_q;
+    unique case (retry_state_q)
+      RETRY_IDLE: begin
+        if (rd_take_i && merge) begin
+          retry_state_d = RETRY_SLOT;
+        end
+      end
+      RETRY_SLOT: begin
+        retry_state_d = fe_store_i ? RETRY_ORIGIN : RETRY_DECODE;
+      end
+      RETRY_ORIGIN: begin
+        if (rd_take_i || !held_valid_i) begin
+          retry_state_d = RETRY_DECODE;
+        end else if (sync_valid_i && (!retry_split_q || retry_fragment_q)) begin
+          retry_state_d = sync_missed_i ? RETRY_DECODE : RETRY_MERGE;
+        end
+      end
+      RETRY_MERGE: begin
+        if (combine_done_i) begin
+          retry_state_d = RETRY_DECODE;
+        end
+      end
+      RETRY_DECODE: begin
+        if (done_read && done_retry) begin
+          retry_state_d = RETRY_IDLE;
+        end
+      end
+      default: retry_state_d = RETRY_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retry_state_q    <= RETRY_IDLE;
+      retry_tag_q      <= '0;
+      retry_split_q    <= 1'b0;
+      retry_fragment_q <= 1'b0;
+      retry_merged_q   <= 1'b0;
+      retry_source_q   <= '0;
+      retry_target_q   <= '0;
+    end else if (flush_i) begin
+      retry_state_q    <= RETRY_IDLE;
+      retry_fragment_q <= 1'b0;
+    end else begin
+      retry_state_q <= retry_state_d;
+      if (retry_state_q == RETRY_IDLE && rd_take_i && merge) begin
+        retry_tag_q      <= rd_tag_i;
+        retry_split_q    <= rd_split_i;
+        retry_fragment_q <= 1'b0;
+        retry_merged_q   <= 1'b0;
+        retry_target_q   <= held_slot_i;
+      end
+      if (retry_state_q == RETRY_SLOT) begin
+        retry_source_q <= fe_slot_i;
+      end
+      if (rd_fragment_i) begin
+        retry_fragment_q <= 1'b1;
+      end
+      if (merge_finished) begin
+        retry_merged_q <= 1'b1;
+      end
+    end
+  end
+
+  assign combine_valid_o  = retry_state_q == RETRY_MERGE;
+  assign combine_source_o = retry_source_q;
+  assign combine_target_o = retry_target_q;
+
+  // Follow the held slot, counting its reads up to four
+  assign hold_ends = done_read && done_retry && retry_merged_q &&
+      (done_code_i == SC_OK || hold_reads_q == READS_LAST);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_known_q  <= 1'b0;
+      hold_reads_q  <= '0;
+    end else if (flush_i || !held_valid_i || hold_ends) begin
+      hold_known_q <= 1'b0;
+      hold_reads_q <= '0;
+    end else begin
+      if (done_held_o) begin
+        hold_known_q <= 1'b1;
+        if (!(done_retry && retry_merged_q)) begin
+          hold_reads_q <= '0;
+        end
+      end
+      if (merge_finished && hold_reads_q != READS_LAST) begin
+        hold_reads_q <= hold_reads_q + 1'b1;
+      end
+    end
+  end
+
+  // Keep the held read's equalizer values, as its set can be committed again after its result
+  always_ff @(posedge clk_i) begin
+    if (done_held_o && !(done_retry && retry_merged_q)) begin
+      hold_target_q <= psets_i[done_set_i].target;
+      hold_fir_q    <= psets_i[done_set_i].fir_init;
+    end
+  end
+
+  // Combining invariants
+  `JH_ASSERT(merge_held_until_done, clk_i, rst_ni,
+             combine_valid_o && !combine_done_i |=> combine_valid_o &&
+             $stable(combine_source_o) && $stable(combine_target_o))
+  `JH_ASSERT(done_only_in_merge, clk_i, rst_ni, combine_done_i |-> combine_valid_o)
+  `JH_ASSERT(merge_into_other_slot, clk_i, rst_ni,
+             combine_valid_o |-> combine_source_o != combine_target_o)
+
+endmodule
