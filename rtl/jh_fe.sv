@@ -62,10 +62,14 @@ module jh_fe
   localparam int signed TAP_MAX = (1 <<< (TAP_W - 1)) - 1;
   localparam int signed X_MAX = 127;
   localparam int signed X_MIN = -128;
+  localparam int unsigned LANE_SHIFT = $clog2(L);
+  localparam int unsigned BLOCK_SUM_W = Z_W + LANE_SHIFT;
+  localparam int unsigned TA_HOLD_W = $bits(pset_i.ta_hold);
 
   typedef logic signed [Z_W-1:0] z_t;
   typedef logic signed [X_W-1:0] x_t;
   typedef logic signed [TAP_W-1:0] tap_t;
+  typedef logic signed [FIR_COEF_W-1:0] coef_t;
   typedef logic signed [PART_W-1:0] part_t;
   typedef logic signed [IDEAL_W-1:0] ideal_t;
   typedef logic signed [ERR_W-1:0] err_t;
@@ -112,20 +116,35 @@ module jh_fe
     end
   end
 
-  // Gain step
+  // Gain step and block excursion
   logic s2_valid_q;
   x_t [L-1:0] s2_x_q;
+  logic s2_over_q;
   x_t [HIST-1:0] history_q;
   logic [GAIN_Q_W-1:0] gain_coarse;
+  logic signed [BLOCK_SUM_W-1:0] block_sum;
+  logic [BLOCK_SUM_W-1:0] block_excursion;
+  logic over;
 
   assign gain_coarse = gain_q[GAIN_W-1-:GAIN_Q_W];
+
+  always_comb begin
+    block_sum = '0;
+    for (int k = 0; k < L; k++) begin
+      block_sum += BLOCK_SUM_W'(s1_z_q[k]);
+    end
+    block_excursion = block_sum[BLOCK_SUM_W-1] ? BLOCK_SUM_W'(-block_sum) : BLOCK_SUM_W'(block_sum);
+    over = block_excursion > (BLOCK_SUM_W'(pset_i.ta_threshold) << LANE_SHIFT);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s2_valid_q <= 1'b0;
       s2_x_q     <= '0;
+      s2_over_q  <= 1'b0;
     end else begin
       s2_valid_q <= s1_valid_q & ~flush_i;
+      s2_over_q  <= over;
       for (int k = 0; k < L; k++) begin
         s2_x_q[k] <= sat_sample((32'(s1_z_q[k]) * $signed({1'b0, gain_coarse})) >>> 6);
       end
@@ -150,24 +169,27 @@ module jh_fe
   logic s3_valid_q;
   part_t [L-1:0][GROUPS_PER_LANE-1:0] s3_part_q;
   x_t [L-1:0] s3_x_q;
+  logic s3_over_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s3_valid_q <= 1'b0;
       s3_part_q  <= '0;
       s3_x_q     <= '0;
+      s3_over_q  <= 1'b0;
     end else begin
       s3_valid_q <= s2_valid_q & ~flush_i;
       s3_x_q     <= s2_x_q;
+      s3_over_q  <= s2_over_q;
       for (int k = 0; k < L; k++) begin
         for (int group = 0; group < GROUPS_PER_LANE; group++) begin
           part_t sum;
           sum = '0;
           for (int t = 0; t < GROUP; t++) begin
-            int   tap;
-            tap_t coefficient;
+            int    tap;
+            coef_t coefficient;
             tap = group * GROUP + t;
-            coefficient = tap_q[tap] >>> TAP_FRAC;
+            coefficient = tap_q[tap][TAP_W-1-:FIR_COEF_W];
             sum += part_t'(part_t'(coefficient) * window[HIST+k-tap]);
           end
           s3_part_q[k][group] <= sum;
@@ -202,6 +224,43 @@ module jh_fe
 
   assign eq_valid_o  = s4_valid_q;
   assign eq_sample_o = s4_y_q;
+
+  // Asperity burst and tail
+  // The burst test looks one block ahead into the FIR step, so a burst is
+  // flagged from its first block without adding latency to the samples.
+  logic burst;
+  logic burst_q;
+  logic [TA_HOLD_W-1:0] tail_count_q;
+  logic s4_flag_q;
+
+  assign burst = s3_valid_q & s3_over_q & (burst_q | (s2_valid_q & s2_over_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      burst_q      <= 1'b0;
+      tail_count_q <= '0;
+    end else if (clear) begin
+      burst_q      <= 1'b0;
+      tail_count_q <= '0;
+    end else if (s3_valid_q) begin
+      burst_q <= burst;
+      if (burst) begin
+        tail_count_q <= pset_i.ta_hold;
+      end else if (tail_count_q != '0) begin
+        tail_count_q <= tail_count_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s4_flag_q <= 1'b0;
+    end else begin
+      s4_flag_q <= s3_valid_q & (burst | (tail_count_q != '0));
+    end
+  end
+
+  assign asperity_o = s4_valid_q & s4_flag_q;
 
   // Hold each block until its early decisions return
   typedef struct packed {
@@ -383,12 +442,14 @@ module jh_fe
     end
   end
 
-  assign asperity_o = 1'b0;
-  assign events_o   = '0;
+  assign events_o = '0;
 
   // Invariants
   `JH_ASSERT_KNOWN(fe_valid_known_a, clk_i, rst_ni, {eq_valid_o, e3_valid_q})
   `JH_ASSERT(fe_decisions_meet_block_a, clk_i, rst_ni, early_valid_i |-> tail.valid)
   `JH_ASSERT_KNOWN(fe_sample_known_a, clk_i, rst_ni, eq_valid_o ? eq_sample_o : '0)
+  `JH_ASSERT_KNOWN(fe_asperity_known_a, clk_i, rst_ni, asperity_o)
+  `JH_ASSERT(fe_unflagged_ends_tail_a, clk_i, rst_ni,
+             (eq_valid_o && !asperity_o) |-> tail_count_q == '0)
 
 endmodule

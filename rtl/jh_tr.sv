@@ -54,6 +54,7 @@ module jh_tr
   localparam int unsigned PLANT_DEPTH = PLANT_DELAY_MAX + PIPE_DELAY + EARLY_LATENCY;
   localparam int unsigned ACQ_LEVEL = 32;
   localparam int unsigned ERROR_SCALE = 4;
+  localparam int unsigned UPDATE_DELAY = 3;
 
   // Widths
   localparam int unsigned BLOCK_W = 14;
@@ -218,6 +219,7 @@ module jh_tr
   // Blocks held for their early decisions
   typedef struct packed {
     logic valid;
+    logic asperity;
     jh_eq_t [L-1:0] y;
   } line_t;
 
@@ -230,7 +232,7 @@ module jh_tr
     end else if (clear) begin
       line_q <= '0;
     end else begin
-      line_q[0] <= '{valid: in_sector, y: eq_sample_i};
+      line_q[0] <= '{valid: in_sector, asperity: asperity_i & eq_valid_i, y: eq_sample_i};
       for (int stage = 1; stage < EARLY_LATENCY; stage++) begin
         line_q[stage] <= line_q[stage-1];
       end
@@ -238,6 +240,21 @@ module jh_tr
   end
 
   assign tail = line_q[EARLY_LATENCY-1];
+
+  // Hold the front-end loops in the update clock of each flagged block
+  logic [UPDATE_DELAY-1:0] hold_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_line_q <= '0;
+    end else if (clear) begin
+      hold_line_q <= '0;
+    end else begin
+      hold_line_q <= {hold_line_q[UPDATE_DELAY-2:0], tail.asperity};
+    end
+  end
+
+  assign hold_o = hold_line_q[UPDATE_DELAY-1];
 
   // Ideal samples from the early decisions
   logic [TARGET_TAPS-2:0] decision_q;
@@ -272,6 +289,7 @@ module jh_tr
   // Pick the detector input of this clock
   logic  acq_block;
   logic  track_block;
+  logic  flagged;
   logic  tracking_q;
   wide_t acq_first;
 
@@ -280,6 +298,7 @@ module jh_tr
       && ((wide_t'(block_q) << LANE_SHIFT) + wide_t'(L + PREAMBLE_GUARD)
           <= wide_t'(pset_i.preamble_bits));
   assign track_block = early_valid_i & tail.valid & sector_q;
+  assign flagged = track_block ? tail.asperity : asperity_i;
 
   logic t1_valid_q;
   logic t1_track_q;
@@ -309,9 +328,9 @@ module jh_tr
       loaded_q        <= 1'b0;
       tracking_q      <= 1'b0;
     end else begin
-      t1_valid_q <= track_block | acq_block;
+      t1_valid_q <= (track_block | acq_block) & ~flagged;
       if (track_block || acq_block) begin
-        // A new mode starts from a zero previous sample
+        // A new mode, or the block after a flagged one, starts from a zero previous sample
         if (loaded_q && (t1_track_q == track_block)) begin
           t1_prev_y_q     <= t1_y_q[L-1];
           t1_prev_ideal_q <= t1_ideal_q[L-1];
@@ -319,7 +338,7 @@ module jh_tr
           t1_prev_y_q     <= '0;
           t1_prev_ideal_q <= '0;
         end
-        loaded_q   <= 1'b1;
+        loaded_q   <= ~flagged;
         t1_track_q <= track_block;
         if (track_block) begin
           tracking_q <= 1'b1;
@@ -396,7 +415,7 @@ module jh_tr
   logic [PLANT_W-1:0] recent_q;
   wide_t recent;
   wide_t compensated;
-  wide_t correction;
+  logic signed [PLANT_W-1:0] correction;
   wide_t kp;
   wide_t ki;
 
@@ -412,7 +431,7 @@ module jh_tr
   assign compensated = error + recent;
   assign kp = t3_track_q ? wide_t'(pset_i.timing_kp_track) : wide_t'(pset_i.timing_kp_acq);
   assign ki = t3_track_q ? wide_t'(pset_i.timing_ki_track) : wide_t'(pset_i.timing_ki_acq);
-  assign correction = error_valid ? -(compensated >>> kp) : '0;
+  assign correction = error_valid ? PLANT_W'(-(compensated >>> kp)) : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -599,7 +618,6 @@ module jh_tr
     end
   end
 
-  assign hold_o   = 1'b0;
   assign events_o = '0;
 
   // Invariants
@@ -609,5 +627,8 @@ module jh_tr
   `JH_ASSERT(tr_window_start_once_a, clk_i, rst_ni, window_start_o |-> !window_open_q)
   `JH_ASSERT(tr_decisions_meet_block_a, clk_i, rst_ni, (early_valid_i && sector_q) |-> tail.valid)
   `JH_ASSERT_KNOWN(tr_code_known_a, clk_i, rst_ni, pi_code_o)
+  `JH_ASSERT_KNOWN(tr_hold_known_a, clk_i, rst_ni, hold_o)
+  `JH_ASSERT(tr_flagged_error_dropped_a, clk_i, rst_ni,
+             (flagged && (track_block || acq_block) && !clear) |=> !t1_valid_q)
 
 endmodule

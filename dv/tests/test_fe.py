@@ -21,6 +21,7 @@ TAP_FRAC = 12
 TAP_LIMIT = 1 << (10 + TAP_FRAC - 1)
 GAIN_STEP = 16
 BASE_STEP = 8
+TA_OFF = 63
 
 _binaries = {}
 
@@ -39,46 +40,81 @@ def sat(value, low, high):
     return max(low, min(high, value))
 
 
-def fe_model(adc, bits, lanes, pset, hold=(-1, -1), start=START):
+def fe_model(adc, bits, lanes, pset, hold=(-1, -1), start=START, restart=None,
+             drop_at_start=True, hold_flags=False):
     """Clock-by-clock front end of doc/front_end.rst for one read.
 
     adc holds the samples of the gated blocks in order and bits the early decision of
-    every gate position. Returns the equalized samples and the error of every adapted
-    sample in stream order.
+    every gate position. A second rd_start_i pulses in clock restart, and drop_at_start
+    False applies the updates in flight instead of dropping them. With hold_flags, hold_i
+    follows asperity_o through the update delay, as jh_tr drives it. Returns the equalized
+    samples, the error of every adapted sample in stream order and the asperity flag of
+    every block.
     """
     blocks = len(adc) // lanes
     latency = EARLY_LATENCY[lanes]
+    threshold = pset.get("ta_threshold", TA_OFF) * lanes
     base, gain, taps = 0, 16384, [0] * 16
     x_all = []
     y_all = []
     z_blocks = {}
     x_blocks = {}
+    over = {}
+    flags = []
+    burst_before, tail_count = False, 0
+    held = set()
+    fir_floor = 0
+    lms_floor = 0
     decisions = [0, 0, 0, 0]
     pending = {}
     errors = []
     symbol = lambda d: 1 if d else -1
+    starts = {start} if restart is None else {start, restart}
     last = GATE + blocks + latency + 8
     for n in range(last):
-        # Baseline, gain and FIR steps of the blocks in flight
+        # Baseline step
         j = n - GATE
         if 0 <= j < blocks:
-            level = 0 if n == start else base >> 8
+            level = 0 if n in starts else base >> 8
             z_blocks[j] = [int(a) - level for a in adc[j * lanes:(j + 1) * lanes]]
+
+        # Gain step and block excursion
         j = n - GATE - 1
         if 0 <= j < blocks:
-            x_blocks[j] = [sat((z * (gain >> 6)) >> 6, -128, 127) for z in z_blocks.pop(j)]
+            z = z_blocks.pop(j)
+            over[j] = abs(sum(z)) > threshold
+            x_blocks[j] = [sat((v * (gain >> 6)) >> 6, -128, 127) for v in z]
+
+        # FIR step on the history since the last read start
         j = n - GATE - 2
         if 0 <= j < blocks:
             x_all.extend(x_blocks.pop(j))
             coefficients = [t >> TAP_FRAC for t in taps]
             for k in range(lanes):
                 p = j * lanes + k
-                f = sum(coefficients[i] * (x_all[p - i] if p - i >= 0 else 0)
+                f = sum(coefficients[i] * (x_all[p - i] if p - i >= fir_floor else 0)
                         for i in range(16))
                 y_all.append(sat(f >> 7, -128, 127))
-        # Early decisions of a block that left latency clocks ago
+
+        # Final step: asperity burst and tail
+        j = n - GATE - 3
+        if 0 <= j < blocks:
+            burst = over[j] and (burst_before or (j + 1 < blocks and over[j + 1]))
+            flags.append(int(burst or tail_count != 0))
+            if hold_flags and flags[-1]:
+                held.add(n + 1 + latency + 3)
+            burst_before = burst
+            if burst:
+                tail_count = pset.get("ta_hold", 0)
+            elif tail_count:
+                tail_count -= 1
+
+        # Early decisions of a block that left latency clocks ago. A read start clears the
+        # detector, so a block that left before it returns no decisions after it.
         j = n - GATE - 4 - latency
-        if WINDOW <= j < blocks:
+        exit_clock = n - latency
+        stale = restart is not None and exit_clock <= restart < n
+        if WINDOW <= j < blocks and not stale:
             terms = [0] * 16
             gain_term = 0
             base_term = 0
@@ -89,40 +125,60 @@ def fe_model(adc, bits, lanes, pset, hold=(-1, -1), start=START):
                 e = y_all[p] - ideal
                 errors.append(e)
                 for i in range(16):
-                    terms[i] += e * (x_all[p - i] if p - i >= 0 else 0)
+                    terms[i] += e * (x_all[p - i] if p - i >= lms_floor else 0)
                 gain_term += e if ideal >= 0 else -e
                 base_term += e
             decisions = decisions[-4:]
             pending[n + 3] = (terms, gain_term, base_term)
+
         # Register updates at the end of the clock
         if n in pending:
             terms, gain_term, base_term = pending.pop(n)
-            if not hold[0] <= n <= hold[1]:
+            if not (hold[0] <= n <= hold[1] or n in held):
                 taps = [sat(taps[i] - (terms[i] >> pset["lms_shift"]), -TAP_LIMIT, TAP_LIMIT - 1)
                         for i in range(16)]
                 gain = sat(gain - ((gain_term * GAIN_STEP) >> pset["gain_shift"]), 0, 65535)
                 base = sat(base + ((base_term * BASE_STEP) >> pset["baseline_shift"]),
                            -32768, 32767)
-        if n == start:
+
+        # Read start: load the loops, clear the histories and drop the updates in flight
+        if n in starts:
             base, gain = 0, 16384
-            taps = [(value - 1024 if value >= 512 else value) << TAP_FRAC for value in pset["fir_init"]]
-    return np.array(y_all), np.array(errors)
+            taps = [(value - 1024 if value >= 512 else value) << TAP_FRAC
+                    for value in pset["fir_init"]]
+            burst_before, tail_count = False, 0
+            decisions = [0, 0, 0, 0]
+            fir_floor = len(x_all)
+            lms_floor = (max(n - GATE - 3, 0)) * lanes
+            if drop_at_start:
+                pending.clear()
+    return np.array(y_all), np.array(errors), flags
 
 
-def make_case(lanes, samples, seed, offset, noise):
-    """Random NRZ through a known ISI channel with a DC offset, quantized by the ADC."""
+def make_case(lanes, samples, seed, offset, noise, scale=16, asperity=None):
+    """Random NRZ through a known ISI channel with a DC offset, quantized by the ADC.
+
+    asperity is (first sample, length, amplitude) of a baseline bump that rises in a few
+    samples and decays over a third of its length, as thermal asperities do.
+    """
     rng = np.random.default_rng(seed)
     count = samples + DELAY + 16
     x = rng.choice([-1.0, 1.0], count)
     analog = np.convolve(x, CHANNEL)[:count]
     analog = analog + offset + rng.normal(0.0, noise, count)
-    adc = np.clip(np.floor(16 * analog + 0.5), -32, 31).astype(int)
+    if asperity is not None:
+        first, length, amplitude = asperity
+        t = np.arange(length, dtype=np.float64)
+        bump = amplitude * (1.0 - np.exp(-t / 4.0)) * np.exp(-t / (length / 3.0))
+        analog[first:first + length] += bump[:max(count - first, 0)]
+    adc = np.clip(np.floor(scale * analog + 0.5), -32, 31).astype(int)
     # Gate position p sees the channel DELAY bits after the bit that its target centres on
     bits = [int(x[p - DELAY] > 0) if p >= DELAY else 0 for p in range(samples)]
     return list(adc[:samples]), bits
 
 
-def write_case(folder, adc, bits, expect, lanes, pset, hold, start=START):
+def write_case(folder, adc, bits, expect, lanes, pset, hold, start=START, restart=None,
+               flags=None, hold_flags=False):
     folder.mkdir(parents=True, exist_ok=True)
     (folder / "adc.hex").write_text("".join(f"{a & 0xFF:02x}\n" for a in adc))
     (folder / "bits.hex").write_text("".join(f"{b}\n" for b in bits))
@@ -130,7 +186,14 @@ def write_case(folder, adc, bits, expect, lanes, pset, hold, start=START):
     config = [len(adc) // lanes, start, GATE, WINDOW, hold[0] & 0xFFFFFFFF,
               hold[1] & 0xFFFFFFFF, pset["lms_shift"], pset["gain_shift"],
               pset["baseline_shift"]] + [t & 0x7F for t in pset["target"]] + pset["fir_init"]
-    (folder / "config.hex").write_text("".join(f"{c:08x}\n" for c in config))
+    config += [pset.get("ta_threshold", TA_OFF), pset.get("ta_hold", 0),
+               -1 if restart is None else restart, int(hold_flags)]
+    (folder / "config.hex").write_text("".join(f"{c & 0xFFFFFFFF:08x}\n" for c in config))
+    flag_path = folder / "flags.hex"
+    if flags is None:
+        flag_path.unlink(missing_ok=True)
+    else:
+        flag_path.write_text("".join(f"{f}\n" for f in flags))
 
 
 def read_output(folder):
@@ -140,7 +203,7 @@ def read_output(folder):
 
 def pset_with(**fields):
     pset = {"target": TARGET, "fir_init": FIR_INIT, "lms_shift": 8, "gain_shift": 6,
-            "baseline_shift": 6}
+            "baseline_shift": 6, "ta_threshold": 24, "ta_hold": 64}
     pset.update(fields)
     return pset
 
@@ -152,10 +215,10 @@ def test_fe_converges_bit_exact(build):
     samples = 6000
     pset = pset_with(lms_shift=3, baseline_shift=5)
     adc, bits = make_case(lanes, samples, seed=11, offset=0.12, noise=0.02)
-    expect, errors = fe_model(adc, bits, lanes, pset)
+    expect, errors, flags = fe_model(adc, bits, lanes, pset)
     print(f"[fe] {build}: model gives {len(expect)} samples, {len(errors)} adapted", flush=True)
     folder = Path(os.environ.get("JH_BUILD", "build")) / "sim" / f"fe_{build}" / "converge"
-    write_case(folder, adc, bits, expect, lanes, pset, (-1, -1))
+    write_case(folder, adc, bits, expect, lanes, pset, (-1, -1), flags=flags)
     simrun.run(binary(build), [f"+case={folder}"])
 
     # The RTL output itself must have converged to the target
@@ -182,10 +245,82 @@ def test_fe_hold_freezes_loops(build):
     adc, bits = make_case(lanes, samples, seed=5, offset=-0.2, noise=0.03)
     hold = (GATE + 60, GATE + 140)
     # The gate rises with rd_start_i, as at the top level
-    expect, _ = fe_model(adc, bits, lanes, pset, hold, start=GATE)
-    free, _ = fe_model(adc, bits, lanes, pset, start=GATE)
+    expect, _, flags = fe_model(adc, bits, lanes, pset, hold, start=GATE)
+    free, _, _ = fe_model(adc, bits, lanes, pset, start=GATE)
     assert not np.array_equal(expect, free), "hold window has no effect on the model"
     folder = Path(os.environ.get("JH_BUILD", "build")) / "sim" / f"fe_{build}" / "hold"
-    write_case(folder, adc, bits, expect, lanes, pset, hold, start=GATE)
+    write_case(folder, adc, bits, expect, lanes, pset, hold, start=GATE, flags=flags)
     simrun.run(binary(build), [f"+case={folder}"])
     assert np.array_equal(read_output(folder), expect)
+
+
+def flagged_span(flags):
+    """First and last flagged block; the flags must form one run."""
+    flagged = np.flatnonzero(flags)
+    assert flagged.size, "no block flagged"
+    assert flagged[-1] - flagged[0] + 1 == flagged.size, "flags are not one run"
+    return int(flagged[0]), int(flagged[-1])
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_fe_asperity_flags_and_hold(build):
+    """An asperity burst is flagged from its first block through the tail, and the loops
+    hold for the updates of the flagged blocks, bit-exact with the model."""
+    _, lanes = BUILDS[build]
+    latency = EARLY_LATENCY[lanes]
+    samples = 4000
+    pset = pset_with(lms_shift=3, baseline_shift=5, ta_threshold=24, ta_hold=40)
+    bump = (1600, 600, 4.0)
+    adc, bits = make_case(lanes, samples, seed=21, offset=0.1, noise=0.02, scale=12,
+                          asperity=bump)
+
+    # hold_i follows the flags through the update delay, as jh_tr drives it
+    expect, _, flags = fe_model(adc, bits, lanes, pset, start=GATE, hold_flags=True)
+    free, _, free_flags = fe_model(adc, bits, lanes, pset, start=GATE)
+    first, last = flagged_span(flags)
+    over = [abs(sum(adc[j * lanes:(j + 1) * lanes])) > 24 * lanes for j in range(len(flags))]
+    print(f"[fe] {build}: blocks {first} to {last} flagged, bump from block "
+          f"{bump[0] // lanes}, {sum(free_flags)} blocks flagged without the hold", flush=True)
+    assert first * lanes <= bump[0] + 16, "the burst was flagged late"
+    assert not any(over[:first]), "a block over the threshold before the burst"
+    assert not np.array_equal(expect, free), "hold has no effect on the model"
+    folder = Path(os.environ.get("JH_BUILD", "build")) / "sim" / f"fe_{build}" / "asperity"
+    write_case(folder, adc, bits, expect, lanes, pset, (-1, -1), start=GATE, flags=flags,
+               hold_flags=True)
+    simrun.run(binary(build), [f"+case={folder}"])
+    got = read_output(folder)
+    assert np.array_equal(got, expect), "equalized samples differ from the model"
+    got_flags = [int(v) for v in (folder / "flag_out.hex").read_text().split()]
+    assert got_flags == flags, "asperity_o differs from the model"
+
+    # Error energy after the tail, with and without the hold
+    symbols = 2 * np.array(bits) - 1
+    ideal = np.convolve(symbols, TARGET)[:len(bits)]
+    after = slice((last + 1) * lanes, (last + 1) * lanes + 500)
+    held = float(np.mean((got[after] - ideal[after]) ** 2))
+    loose = float(np.mean((free[after] - ideal[after]) ** 2))
+    print(f"[fe] {build}: error energy over 500 samples after the tail {held:.1f} with the "
+          f"hold, {loose:.1f} without", flush=True)
+    assert held < loose, "holding the loops did not help after the burst"
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_fe_restart_drops_updates(build):
+    """A read start with loop updates in flight drops them, so the read starts from the
+    loaded values, bit-exact with the model."""
+    _, lanes = BUILDS[build]
+    samples = 3000
+    pset = pset_with(lms_shift=3, baseline_shift=5)
+    adc, bits = make_case(lanes, samples, seed=13, offset=0.15, noise=0.02)
+    restart = GATE + 300
+    expect, _, flags = fe_model(adc, bits, lanes, pset, start=GATE, restart=restart)
+    applied, _, _ = fe_model(adc, bits, lanes, pset, start=GATE, restart=restart,
+                             drop_at_start=False)
+    assert not np.array_equal(expect, applied), "no update was in flight at the restart"
+    print(f"[fe] {build}: restart in clock {restart}, "
+          f"{int(np.count_nonzero(expect != applied))} samples depend on the rule", flush=True)
+    folder = Path(os.environ.get("JH_BUILD", "build")) / "sim" / f"fe_{build}" / "restart"
+    write_case(folder, adc, bits, expect, lanes, pset, (-1, -1), start=GATE, restart=restart,
+               flags=flags)
+    simrun.run(binary(build), [f"+case={folder}"])
+    assert np.array_equal(read_output(folder), expect), "equalized samples differ from the model"

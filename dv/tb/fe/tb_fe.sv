@@ -8,7 +8,7 @@ module tb_fe #(
   localparam int L = lanes(BUILD);
   localparam int EARLY_LATENCY = (L == 8) ? 23 : 20;
   localparam int MAX_SAMPLES = 1 << 16;
-  localparam int CONFIG_WORDS = 32;
+  localparam int CONFIG_WORDS = 40;
   localparam int WATCHDOG_CLOCKS = 200_000;
 
   // Case configuration words
@@ -23,6 +23,13 @@ module tb_fe #(
   localparam int CFG_BASE = 8;
   localparam int CFG_TARGET = 9;
   localparam int CFG_FIR = CFG_TARGET + TARGET_TAPS;
+  localparam int CFG_TA_THRESHOLD = CFG_FIR + FIR_TAPS;
+  localparam int CFG_TA_HOLD = CFG_TA_THRESHOLD + 1;
+  localparam int CFG_RESTART = CFG_TA_HOLD + 1;
+  localparam int CFG_HOLD_FLAGS = CFG_RESTART + 1;
+  localparam int UPDATE_DELAY = 3;
+  localparam int CFG_TA_OFF = 63;
+  localparam logic [31:0] CFG_ABSENT = '1;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -63,6 +70,10 @@ module tb_fe #(
   logic [7:0] expect_mem[MAX_SAMPLES];
   logic [0:0] bit_mem[MAX_SAMPLES];
   logic [31:0] config_mem[CONFIG_WORDS];
+  logic [0:0] flag_mem[MAX_SAMPLES];
+  logic check_flags;
+  logic hold_flags;
+  logic [EARLY_LATENCY+UPDATE_DELAY-1:0] flag_line;
   int early_block[int];
   int passed = 0;
   int failed = 0;
@@ -74,19 +85,35 @@ module tb_fe #(
     $fatal(1, "0 passed, 1 failed");
   end
 
+  // Configuration word, or a default when the case leaves it out
+  function automatic int config_word(int index, int default_value);
+    if (config_mem[index] == CFG_ABSENT) return default_value;
+    return int'(config_mem[index]);
+  endfunction
+
   initial begin
     string folder;
     int output_file;
+    int flag_file;
     int blocks;
     int out_block;
     int clocks;
+    int restart;
 
     if (!$value$plusargs("case=%s", folder)) $fatal(1, "no +case= folder");
     $readmemh({folder, "/adc.hex"}, adc_mem);
     $readmemh({folder, "/expect.hex"}, expect_mem);
     $readmemh({folder, "/bits.hex"}, bit_mem);
+    foreach (config_mem[i]) config_mem[i] = CFG_ABSENT;
     $readmemh({folder, "/config.hex"}, config_mem);
     output_file = $fopen({folder, "/eq_out.hex"}, "w");
+    flag_file   = $fopen({folder, "/flags.hex"}, "r");
+    check_flags = (flag_file != 0);
+    if (check_flags) begin
+      $fclose(flag_file);
+      $readmemh({folder, "/flags.hex"}, flag_mem);
+    end
+    flag_file = $fopen({folder, "/flag_out.hex"}, "w");
     blocks = int'(config_mem[CFG_BLOCKS]);
     clocks = int'(config_mem[CFG_GATE]) + blocks + EARLY_LATENCY + 16;
     $display("[tb_fe] L=%0d blocks=%0d case %s", L, blocks, folder);
@@ -98,6 +125,13 @@ module tb_fe #(
     pset.baseline_shift = config_mem[CFG_BASE][3:0];
     for (int i = 0; i < TARGET_TAPS; i++) pset.target[i] = config_mem[CFG_TARGET+i][TARGET_W-1:0];
     for (int i = 0; i < FIR_TAPS; i++) pset.fir_init[i] = config_mem[CFG_FIR+i][FIR_COEF_W-1:0];
+    pset.ta_threshold = 6'(config_word(CFG_TA_THRESHOLD, CFG_TA_OFF));
+    pset.ta_hold = 8'(config_word(CFG_TA_HOLD, 0));
+    restart = config_word(CFG_RESTART, -1);
+    hold_flags = config_word(CFG_HOLD_FLAGS, 0) != 0;
+    flag_line = '0;
+    $display("[tb_fe] asperity threshold %0d, tail %0d, restart at clock %0d, flags %s",
+             pset.ta_threshold, pset.ta_hold, restart, check_flags ? "checked" : "not checked");
 
     rd_start = 1'b0;
     rd_gate = 1'b0;
@@ -115,14 +149,22 @@ module tb_fe #(
 
       // Drive the inputs of clock n
       block = n - int'(config_mem[CFG_GATE]);
-      rd_start = (n == int'(config_mem[CFG_START]));
+      rd_start = (n == int'(config_mem[CFG_START])) || (n == restart);
+      // A read start clears jh_vit, so no decision of an earlier block arrives after it
+      if (n == restart) begin
+        int stale[$];
+        foreach (early_block[clock]) if (clock > n) stale.push_back(clock);
+        foreach (stale[i]) early_block.delete(stale[i]);
+      end
       rd_gate = (block >= 0 && block < blocks);
       for (int k = 0; k < L; k++) begin
         adc_sample[k] = rd_gate ? jh_adc_t'(adc_mem[block*L+k][ADC_W-1:0]) : '0;
       end
+      // Hold in a window, or in the update clock of each flagged block as jh_tr does
       hold = (n >= int'(config_mem[CFG_HOLD_FIRST]) && n <= int'(config_mem[CFG_HOLD_LAST]));
+      if (hold_flags) hold = hold | flag_line[EARLY_LATENCY+UPDATE_DELAY-1];
       early_valid = early_block.exists(n);
-      early_bits = '0;
+      early_bits  = '0;
       if (early_valid) begin
         for (int k = 0; k < L; k++) early_bits[k] = bit_mem[early_block[n]*L+k][0];
       end
@@ -137,6 +179,11 @@ module tb_fe #(
           $fwrite(output_file, "%02x\n", value);
           if (eq_sample[k] !== jh_eq_t'(expect_mem[out_block*L+k])) match = 1'b0;
         end
+        $fwrite(flag_file, "%0d\n", asperity);
+        if (check_flags && asperity !== flag_mem[out_block][0]) begin
+          match = 1'b0;
+          if (failed < 5) $display("block %0d: asperity %b", out_block, asperity);
+        end
         if (match) begin
           passed++;
         end else begin
@@ -146,13 +193,16 @@ module tb_fe #(
                      expect_mem[out_block*L]);
           end
         end
-        if (out_block >= int'(config_mem[CFG_WINDOW])) early_block[n+EARLY_LATENCY] = out_block;
+        if (out_block >= int'(config_mem[CFG_WINDOW]) && n != restart) begin
+          early_block[n+EARLY_LATENCY] = out_block;
+        end
         out_block++;
         if (out_block % 256 == 0) $display("[tb_fe] %0d blocks checked", out_block);
       end
-      if (asperity !== 1'b0 || events !== '0) begin
+      if ((!eq_valid && asperity !== 1'b0) || events !== '0) begin
         failed++;
       end
+      flag_line = {flag_line[EARLY_LATENCY+UPDATE_DELAY-2:0], eq_valid & asperity};
     end
 
     // Every block must have left
@@ -163,6 +213,7 @@ module tb_fe #(
       $display("%0d blocks out, %0d expected", out_block, blocks);
     end
     $fclose(output_file);
+    $fclose(flag_file);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "front-end checks failed");
     $finish;
