@@ -66,9 +66,10 @@ formal:
 	  -n $(JOBS) --dist loadfile dv/tests/test_isched_formal.py dv/tests/test_ldpc_formal.py \
 	  dv/tests/test_ldpc_enc_formal.py
 
-# Every top-level scenario (noisy, full rate, back-pressure, recovery, overload, latency), outside CI
+# Every top-level scenario, the corner cases included, outside CI
 test-top-long:
-	JH_BUILD=$(abspath $(BUILD)) JH_TOP_SCENARIOS=base,noisy,fullrate,backpressure,recovery,overload,latency \
+	JH_BUILD=$(abspath $(BUILD)) \
+	  JH_TOP_SCENARIOS=base,noisy,fullrate,backpressure,recovery,overload,latency,read_abort,write_abort,secondary,bursty,slot_fill,asperity,split,combine \
 	  $(PYTHON) -m pytest -q -rxXs -s dv/tests/test_top.py
 
 # Line and branch coverage of the RTL from the runs of `make test COVERAGE=1`

@@ -28,6 +28,8 @@ CORDIC_ANGLE = (1024, 605, 319, 162, 81, 41, 20, 10)
 CORDIC_HALF_TURN = 1024
 MISSED_END_DELAY = 3
 SYNC_DELAY = 2
+TA_RUN = 2
+HOLD_DELAY = 3
 
 
 def sat(value, low, high):
@@ -74,29 +76,39 @@ class FrontEnd:
         self.output = {}
         self.delay_line = {}
         self.updates = {}
+        self.final = {}
+        self.previous_burst = False
+        self.tail = 0
+        self.asperity = False
 
     def _initial_taps(self):
         return [signed(v, FIR_INIT_W) << TAP_FRACTION for v in self.pset["fir_init"]]
 
     def clock(self, rd_start=False, gate=False, adc=None, early_valid=False, early_bits=None,
               hold=False):
-        """One clock. Returns the equalized block that leaves in this clock, or None."""
+        """One clock. Returns the equalized block that leaves in this clock, or None.
+
+        The asperity flag of that block is left in self.asperity.
+        """
         n = self.clock_number
         lanes = self.lanes
+        self.asperity = False
 
         # Baseline step
         if gate:
             level = 0 if rd_start else self.base >> 8
             self.baseline_out[n + 1] = [int(a) - level for a in adc]
 
-        # Gain step
+        # Gain step and the asperity threshold on the block sum
         if n in self.baseline_out:
             z = self.baseline_out.pop(n)
-            self.gain_out[n + 1] = [sat((v * (self.gain >> 6)) >> 6, -128, 127) for v in z]
+            over = abs(sum(z)) > lanes * int(self.pset["ta_threshold"])
+            self.gain_out[n + 1] = ([sat((v * (self.gain >> 6)) >> 6, -128, 127) for v in z], over)
 
         # FIR step, tap 0 on the newest sample
+        fir_over = False
         if n in self.gain_out:
-            x = self.gain_out.pop(n)
+            x, fir_over = self.gain_out.pop(n)
             window = self.history + x
             coefficients = [w >> TAP_FRACTION for w in self.taps]
             y = []
@@ -105,13 +117,26 @@ class FrontEnd:
                 f = sum(coefficients[i] * window[newest - i] for i in range(FIR_TAPS))
                 y.append(sat(f >> 7, -128, 127))
             self.history = window[-(FIR_TAPS - 1):]
-            self.output[n + 2] = (window, y)
+            self.final[n + 1] = (window, y, fir_over)
+
+        # Final step: a burst needs TA_RUN blocks in a row over the threshold
+        if n in self.final:
+            window, y, over = self.final.pop(n)
+            burst = over and (self.previous_burst or fir_over)
+            flag = burst or self.tail != 0
+            self.output[n + 1] = (window, y, flag)
+            self.previous_burst = burst
+            if burst:
+                self.tail = int(self.pset["ta_hold"])
+            elif self.tail:
+                self.tail -= 1
 
         # Output and the delay line to the early decisions
         out = None
         if n in self.output:
-            window, y = self.output.pop(n)
+            window, y, flag = self.output.pop(n)
             out = y
+            self.asperity = flag
             self.delay_line[n + self.latency] = (window, y)
 
         # Early decisions meet their own samples
@@ -145,13 +170,17 @@ class FrontEnd:
                 self.base = sat(self.base + ((base_term * BASE_STEP) >> p["baseline_shift"]),
                                 BASE_MIN, BASE_MAX)
 
-        # Sector start loads the loops and clears the histories
+        # Sector start loads the loops, clears the histories and drops pending updates
         if rd_start:
             self.base = 0
             self.gain = GAIN_RESET
             self.taps = self._initial_taps()
             self.history = [0] * (FIR_TAPS - 1)
             self.decisions = [0] * (TARGET_TAPS - 1)
+            self.updates.clear()
+            self.delay_line.clear()
+            self.previous_burst = False
+            self.tail = 0
         self.clock_number += 1
         return out
 
@@ -257,6 +286,7 @@ class TimingRecovery:
         self.marks = MarkSearch(p, self.window_block, self.lanes)
         self.sync_at = {}
         self.last_early = None
+        self.holds = set()
 
     def _error(self, mode, samples, ideals):
         """Mueller-Muller error of one block, paired with the last block of the same mode."""
@@ -268,24 +298,32 @@ class TimingRecovery:
         self.last[mode] = (samples[-1], ideals[-1])
         return (GAIN_STEP * total) >> self.shift
 
+    def hold(self, n):
+        """hold_o of clock n, known before the clock runs."""
+        return n in self.holds
+
     def clock(self, rd_start=False, eq_valid=False, eq=None, early_valid=False,
-              early_bits=None):
+              early_bits=None, asperity=False):
         """One clock. Returns (pi_code, window_start, window_active, sync) of this clock."""
         n = self.clock_number
         p = self.pset
         pi_code = self.phi >> PHASE_CODE_SHIFT
         self.clock_number += 1
+        self.holds.discard(n)
         if rd_start:
             self.sector = True
             self._clear()
             return pi_code, False, False, None
+        flagged = bool(asperity and eq_valid)
+        if flagged:
+            self.holds.add(n + self.latency + HOLD_DELAY)
 
         in_sector = self.sector and eq_valid and not self.ended
         window_start = in_sector and not self.window_open and self.block == self.window_block
         window_active = in_sector and (self.window_open or window_start)
         stopping = self.sector and (self.ended or (self.window_open and not eq_valid))
         if window_active:
-            self.samples[n + self.latency] = list(eq)
+            self.samples[n + self.latency] = (list(eq), flagged)
 
         # Zero-phase start sums over the front of the preamble
         if in_sector:
@@ -306,16 +344,23 @@ class TimingRecovery:
         jump = cordic_jump(self.i_sum, self.q_sum) if self.jump_at == n else 0
 
         # Timing error of the block that enters the detector
+        # A flagged block gives no error, and the next block of its mode starts a fresh pairing
         if early_valid and self.sector and (n in self.samples):
-            samples = self.samples.pop(n)
+            samples, held = self.samples.pop(n)
             ideals = ideal_samples(self.target, self.decisions, early_bits)
             self.decisions = (self.decisions + list(early_bits))[-(TARGET_TAPS - 1):]
-            self.errors[n + ERROR_DELAY] = (True, self._error(True, samples, ideals))
+            if held:
+                self.last.pop(True, None)
+            else:
+                self.errors[n + ERROR_DELAY] = (True, self._error(True, samples, ideals))
             self.tracking = True
         elif (in_sector and not self.tracking and self.block >= self.acq_first
               and self.block * self.lanes + self.lanes + PREAMBLE_GUARD <= p["preamble_bits"]):
             ideals = [SLICER_LEVEL * sgn(v) for v in eq]
-            self.errors[n + ERROR_DELAY] = (False, self._error(False, list(eq), ideals))
+            if flagged:
+                self.last.pop(False, None)
+            else:
+                self.errors[n + ERROR_DELAY] = (False, self._error(False, list(eq), ideals))
 
         # Sync search on the early decisions
         sync = self.sync_at.pop(n, None)

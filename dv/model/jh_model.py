@@ -8,6 +8,7 @@ import jh_adc
 import jh_channel
 import jh_pset
 import jh_read
+import jh_scenarios
 import jh_write
 
 READ_FIRST_GATE = 100
@@ -131,13 +132,16 @@ def write_scenario(lanes, rng, psets):
 def scenario(name, lanes):
     """Settings of a named scenario.
 
-    Each read is (source, pset id, rise, lba, snr_db): source "write k" reads
-    back a write sector, "random" reads a fresh sector, None an empty gate.
-    snr_db None gives a noise-free sector.
+    Each read is (source, pset id, rise, lba, snr_db) and optionally a dict of
+    options (see jh_scenarios): source "write k" reads back a write sector,
+    "random" reads a fresh sector, None an empty gate. snr_db None gives a
+    noise-free sector.
     """
     period = gate_period(lanes)
     full = jh_read.GATE_CLOCKS[lanes]
     first = READ_FIRST_GATE
+    if name in jh_scenarios.NAMES:
+        return jh_scenarios.scenario(name, lanes, period, first, READ_SET)
     if name == "base":
         return {"writes": True, "soft_reset_read": True, "ready": (70, 70),
                 "reads": [("write 0", READ_SET, first, None, None),
@@ -185,8 +189,11 @@ def read_waveform(reads, segments, total_bits, lanes, seed):
     for index, read in enumerate(reads):
         first, stop = starts[index], starts[index + 1]
         own = [(start - first, bits) for start, bits in segments if first <= start < stop]
+        # Asperity starts count bits from the read's gate rise
+        asperities = [(read["rise"] * lanes + start - first, length, amplitude)
+                      for start, length, amplitude in read.get("asperities", ())]
         part = jh_channel.waveform(own, stop - first, snr_db=read["snr_db"], phase=0.5,
-                                   seed=seed * 1000 + index)
+                                   asperities=asperities, seed=seed * 1000 + index)
         wave[first * jh_adc.OS:stop * jh_adc.OS] = part
     return wave
 
@@ -199,6 +206,7 @@ def build_case(folder, lanes, name="base", seed=1):
     rng = np.random.default_rng(seed)
     psets = scenario_psets()
     writes = write_scenario(lanes, rng, psets) if settings["writes"] else []
+    jh_scenarios.shape_writes(settings, writes, lanes)
     for index, w in enumerate(writes):
         write_beats(folder / f"w{index}_beats.hex", w["data"])
         for number, bits in enumerate(w["frags"]):
@@ -208,7 +216,9 @@ def build_case(folder, lanes, name="base", seed=1):
     first_tag = WRITE_TAGS if settings["writes"] else 0
     reads = []
     segments = []
-    for index, (source, pset_id, rise, lba, snr_db) in enumerate(settings["reads"]):
+    for index, entry in enumerate(settings["reads"]):
+        source, pset_id, rise, lba, snr_db = entry[:5]
+        options = entry[5] if len(entry) > 5 else {}
         pset = psets[pset_id]
         if source is None:
             data = None
@@ -229,14 +239,17 @@ def build_case(folder, lanes, name="base", seed=1):
                     flips = rng.choice(jh_write.CW_BITS, int(source.split()[1]), replace=False)
                     written[flips] ^= 1
                     nrz = jh_write.frame(written, pset)
+                nrz = jh_scenarios.shape_nrz(options, encoded, nrz, pset, seed)
             segments.append((rise * lanes, nrz))
             length = nrz.size
         gate = -(-length // lanes) + GATE_EXTRA_CLOCKS
         if index + 1 < len(settings["reads"]):
             gate = min(gate, settings["reads"][index + 1][2] - rise - GATE_GAP_CLOCKS)
+        gate = options.get("gate", gate)
         reads.append({"tag": (first_tag + index) & 0xFF, "lba": lba, "pset": pset,
                       "pset_id": pset_id, "rise": rise, "gate": gate, "written": data,
-                      "snr_db": snr_db})
+                      "snr_db": snr_db, "asperities": options.get("asperities", ())})
+        jh_scenarios.shape_read(reads, options, segments, lanes)
     last = max(r["rise"] + r["gate"] for r in reads)
     total_bits = (last + 300) * lanes
     wave = read_waveform(reads, segments, total_bits, lanes, seed)

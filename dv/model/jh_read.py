@@ -15,7 +15,7 @@ from jh_adc import ADC_MAX, ADC_MIN, PI_LATENCY, PI_STEPS
 # Build constants
 SISO_LANES = {8: 32, 4: 16}
 SISO_CLOCKS = {8: 1150, 4: 2300}
-DEC_CLOCKS = {8: 1040, 4: 1530}
+DEC_CLOCKS = {8: 660, 4: 1320}
 GATE_CLOCKS = {8: 4480, 4: 8960}
 FINAL_LATENCY = {8: 78, 4: 75}
 DRAIN_CLOCKS = 960
@@ -25,6 +25,8 @@ CONTEXTS = 2
 SLOT_CAPACITY = 40960
 AGE_MAX = 32767
 EXTENDED_BUDGET = 15
+SAMPLE_SUM_MAX = 511
+READS_MAX = 3
 UNSATISFIED_MAX = 2047
 RS_ERRORS_MAX = 63
 EARLY_WARMUP = 16
@@ -41,6 +43,7 @@ SC_OK = 0
 SC_FAILED = 1
 SC_OVERRUN = 2
 SC_SYNC_MISSED = 3
+SC_ABORTED = 4
 SC_FLUSHED = 5
 EXIT_CLEAN = 0
 EXIT_CONVERGED = 1
@@ -77,6 +80,26 @@ def whitening_of(pset):
 
 def effective_parity(pset):
     return jh_write.effective_parity(pset["rs_parity"])
+
+
+def fragment_pset(pset, split_bit):
+    """Framing of a second fragment as its own window: the short preamble, and the secondary
+    mark counted from written bit split_bit, or out of reach when the first fragment holds it."""
+    second = dict(pset)
+    second["preamble_bits"] = int(pset["split_preamble_bits"])
+    offset = int(pset["secondary_offset"]) - split_bit
+    second["secondary_offset"] = offset if offset >= 0 else 0xFFFF
+    return second
+
+
+def gate_clocks_needed(pset, lanes, first=0, stop=jh_write.CW_BITS, second_fragment=False):
+    """Shortest read gate, in clocks from its rise, that covers a fragment's last codeword bit."""
+    preamble = int(pset["split_preamble_bits" if second_fragment else "preamble_bits"])
+    mark_len = int(pset["mark_len"])
+    bits = preamble + mark_len + (stop - first)
+    if first <= int(pset["secondary_offset"]) < stop:
+        bits += mark_len
+    return -(-bits // lanes)
 
 
 class Adc:
@@ -192,6 +215,8 @@ class ReadFront:
         self.detector = EarlyDetector(self.pset, lanes)
         self.blocks = []
         self.block_clocks = []
+        self.block_flags = []
+        self.asperity = False
         self.window_clock = None
         self.end_clock = None
         self.sync = None
@@ -219,11 +244,13 @@ def run_front(wave, reads, lanes, gain=1, shift=8, tail_clocks=200):
     starts = {f.start: f for f in fronts}
     pending = {}
     current = None
+    previous = None
     last_clock = fronts[-1].gate_end + tail_clocks
     for n in range(last_clock):
         samples = adc.clock(n)
         start = n in starts
         if start:
+            previous = current
             current = starts[n]
             for unit in (fe, tr):
                 unit.pset = current.pset
@@ -245,14 +272,20 @@ def run_front(wave, reads, lanes, gain=1, shift=8, tail_clocks=200):
             owner.early_clocks.append(n)
 
         y = fe.clock(rd_start=start, gate=gate, adc=samples, early_valid=due is not None,
-                     early_bits=early_bits)
+                     early_bits=early_bits, hold=tr.hold(n))
         if y is not None and current is not None:
             current.eq.extend(y)
             current.eq_clocks.append(n)
+
+        # An asperity flag in the clock of a read start still counts for the read before
+        if fe.asperity:
+            owner = previous if start else current
+            if owner is not None:
+                owner.asperity = True
         ended_before = tr.ended
         code, window_start, window_active, sync = tr.clock(
             rd_start=start, eq_valid=y is not None, eq=y, early_valid=due is not None,
-            early_bits=early_bits)
+            early_bits=early_bits, asperity=fe.asperity)
         adc.codes.append(code)
 
         # Window stream into the detector
@@ -262,6 +295,7 @@ def run_front(wave, reads, lanes, gain=1, shift=8, tail_clocks=200):
             pending[n + latency] = (current, len(current.blocks))
             current.blocks.append(list(y))
             current.block_clocks.append(n)
+            current.block_flags.append(fe.asperity)
             current.detector.push(y)
         if current is not None and tr.ended and not ended_before and current.end_clock is None:
             current.end_clock = n
@@ -287,6 +321,7 @@ class Detection:
         lanes = front.lanes
         self.front = front
         self.stream = np.array([v for block in front.blocks for v in block], dtype=np.int64)
+        self.flags = np.repeat(np.asarray(front.block_flags, dtype=np.int64), lanes)
         target = target_of(pset)
         a, b = whitening_of(pset)
         self.final = jh_viterbi.final_decisions(self.stream, target, a, b)
@@ -327,6 +362,74 @@ class Detection:
             block = len(front.blocks) - 1
         self.arrival_clock = front.block_clocks[block] + FINAL_LATENCY[lanes] + 1
 
+    def frame_sources(self, q):
+        """Sample, count, hard bit and asperity flag that the slot holds at frame positions q."""
+        position = self.origin - self.mark_len + q
+        limit = min(self.stream.size, SLOT_CAPACITY)
+        stored = (position >= 0) & (position < limit)
+        safe = np.clip(position, 0, max(self.stream.size - 1, 0))
+        return (np.where(stored, self.stream[safe], 0), stored.astype(np.int64),
+                np.where(stored, self.final[safe], 0).astype(np.int64),
+                np.where(stored, self.flags[safe], 0))
+
+
+class SplitDetection:
+    """The two fragments of a split sector, each with its own window and marks."""
+
+    def __init__(self, parts, code, split_bit):
+        self.parts = parts
+        first, second = parts
+        self.front = second.front
+        self.fronts = [part.front for part in parts]
+        self.split_bit = split_bit
+        self.mark_len = first.mark_len
+        self.secondary_offset = first.secondary_offset
+        kinds = [part.kind for part in parts]
+        found = [kind for kind in kinds if kind != "missed"]
+        self.kind = "missed" if not found else ("secondary" if "secondary" in found else "primary")
+        self.origin = first.origin
+        self.final = np.concatenate([part.final for part in parts])
+        self.last_sample_clock = second.last_sample_clock
+        self.arrival_clock = second.arrival_clock
+
+        # Frame position of written bit split_bit, where the second fragment takes over
+        self.boundary = self.mark_len + split_bit
+        if self.secondary_offset < split_bit:
+            self.boundary += self.mark_len
+
+        # The detector sees two windows, so the model takes the sector as clean only when both
+        # fragments found their primary marks and the joined decisions satisfy every check
+        self.info = None
+        self.unsatisfied = None
+        self.clean = False
+        size = 2 * self.mark_len + jh_write.CW_BITS
+        _, count, hard, _ = self.frame_sources(np.arange(size))
+        if kinds == ["primary", "primary"] and count[self.mark_len:].all():
+            q = np.arange(self.mark_len, size)
+            written = q - self.mark_len - np.where(q >= self.mark_len + self.secondary_offset,
+                                                   self.mark_len, 0)
+            keep = (q < self.mark_len + self.secondary_offset) | \
+                (q >= 2 * self.mark_len + self.secondary_offset)
+            codeword = np.zeros(jh_write.CW_BITS, dtype=np.uint8)
+            codeword[code.written_to_codeword[written[keep]]] = hard[q[keep]]
+            self.info = codeword[:jh_write.INFO_BITS].copy()
+            self.unsatisfied = int(code.syndrome_blocks(codeword).sum())
+            self.clean = self.unsatisfied == 0
+
+    def frame_sources(self, q):
+        """Frame positions before the boundary come from the first fragment, the rest from the
+        second. A fragment with no mark found gives count 0, so its bits are erased."""
+        q = np.asarray(q)
+        first, second = self.parts
+        own = q < self.boundary
+        values = []
+        for part, local in ((first, q), (second, q - self.boundary + self.mark_len)):
+            sample, count, hard, flags = part.frame_sources(local)
+            if part.kind == "missed":
+                count = np.zeros_like(count)
+            values.append((sample, count, hard, flags))
+        return tuple(np.where(own, a, b) for a, b in zip(*values))
+
 
 class SectorLoop:
     """SISO and decoder passes of one sector, with a checkpoint per outer iteration."""
@@ -340,12 +443,7 @@ class SectorLoop:
         siso_lanes = SISO_LANES[lanes]
         size = jh_siso.blocks(pset, siso_lanes) * siso_lanes
         q = np.arange(size)
-        position = detection.origin - ml + q
-        stored = (position >= 0) & (position < detection.stream.size) & (position < SLOT_CAPACITY)
-        safe = np.clip(position, 0, max(detection.stream.size - 1, 0))
-        self.sample = np.where(stored, detection.stream[safe], 0)
-        self.count = stored.astype(np.int64)
-        self.hard = np.where(stored, detection.final[safe], 0).astype(np.int64)
+        self.frame_from(*detection.frame_sources(q))
 
         # Codeword index of every frame position, -1 outside the codeword
         written = np.full(size, -1, dtype=np.int64)
@@ -355,10 +453,22 @@ class SectorLoop:
         written[second] = q[second] - 2 * ml
         self.index = np.where(written >= 0, code.written_to_codeword[np.maximum(written, 0)], -1)
         self.codeword_frame = self.index >= 0
+        self.frame_from(self.sample, self.count, self.hard, self.asperity)
         self.ls = np.zeros(jh_write.CW_BITS, dtype=np.int64)
         self.ld = np.zeros(jh_write.CW_BITS, dtype=np.int64)
         self.context = jh_decoder.Context(code)
         self.checkpoints = []
+
+    def frame_from(self, sample, count, hard, asperity):
+        """Load the slot contents that the first SISO pass reads."""
+        self.sample, self.count, self.hard, self.asperity = sample, count, hard, asperity
+        if hasattr(self, "codeword_frame"):
+            self.bit_asperity = np.zeros(jh_write.CW_BITS, dtype=bool)
+            self.bit_asperity[self.index[self.codeword_frame]] = asperity[self.codeword_frame] != 0
+
+    def frame(self):
+        """Slot contents now: the sums and counts as stored, the hard path of the last pass."""
+        return self.sample, self.count, self.hard, self.asperity
 
     def outer(self):
         """One SISO pass and one decoder pass; returns the checkpoint of the iteration."""
@@ -367,7 +477,7 @@ class SectorLoop:
         prior[self.codeword_frame] = np.clip(self.ld[self.index[self.codeword_frame]],
                                              -PRIOR_MAX, PRIOR_MAX)
         frame = {"sample": self.sample, "count": self.count,
-                 "asperity": np.zeros(self.sample.size, dtype=np.int64), "hard": self.hard,
+                 "asperity": self.asperity, "hard": self.hard,
                  "prior": prior}
         hard, extrinsic = jh_siso.siso_pass(frame, self.pset, iteration)
         self.hard = np.asarray(hard, dtype=np.int64)
@@ -377,7 +487,7 @@ class SectorLoop:
                                         iteration == 0, int(self.pset["min_sum_offset"]))
         self.ld = np.asarray(result["message_sum"], dtype=np.int64)
         syndrome = self.code.syndrome_blocks(result["hard"]).reshape(-1)
-        erasures = jh_decoder.erasure_map(self.code, syndrome, self.pset)
+        erasures = jh_decoder.erasure_map(self.code, syndrome, self.pset, self.bit_asperity)
         checkpoint = {
             "iteration": iteration + 1,
             "siso_hard": self.hard.copy(),
@@ -496,6 +606,7 @@ class Scheduler:
             self.inputs.append((sector["start"], 0, sector))
         self.waiting = []
         self.active = []
+        self.held = None
         self.read_free = 0
         self.decode_free = 0
         self.stream_free = 0
@@ -538,11 +649,54 @@ class Scheduler:
             self.entries.set(sector["entry"], clock, None)
             sector.update(stored=False, code=SC_SYNC_MISSED)
             self.complete(sector, clock)
-        elif sector["clean"]:
+        elif sector.get("aborted"):
             self.slots.set(sector["slot"], clock, None)
+            self.entries.set(sector["entry"], clock, None)
+            sector.update(stored=False, code=SC_ABORTED)
             self.complete(sector, clock)
         else:
-            self.waiting.append(sector)
+            self.merge(sector, clock)
+            if sector["clean"]:
+                self.complete(sector, clock)
+                self.leave_slot(sector, clock)
+            else:
+                self.waiting.append(sector)
+
+    # Combining
+
+    def merge(self, sector, clock):
+        """A combining read with the same target and FIR start as the held read joins its slot."""
+        held = self.held
+        if not sector.get("combine") or held is None or sector["loop"] is None:
+            return
+        pset, own = sector["pset"], held["pset"]
+        if target_of(pset) != target_of(own) or list(pset["fir_init"]) != list(own["fir_init"]):
+            return
+        loop = sector["loop"]
+        sample = np.clip(held["frame"][0] + loop.sample, -SAMPLE_SUM_MAX - 1, SAMPLE_SUM_MAX)
+        count = np.minimum(held["frame"][1] + loop.count, READS_MAX)
+        asperity = (held["frame"][3] != 0) | (loop.asperity != 0)
+        loop.frame_from(sample, count, loop.hard, asperity.astype(np.int64))
+
+        # The read's own slot is given back once its samples are merged
+        self.slots.set(sector["slot"], clock, None)
+        sector.update(merged=True, slot=held["slot"], reads=held["reads"] + 1)
+
+    def leave_slot(self, sector, clock):
+        """Free the slot of a leaving sector, or hold it for combining."""
+        failed = sector.get("combine") and sector["finish"]["code"] != SC_OK
+        if sector.get("merged"):
+            if failed and sector["reads"] < READS_MAX:
+                self.held.update(frame=sector["loop"].frame(), reads=sector["reads"])
+                sector["held"] = 1
+                return
+            self.held = None
+        elif sector.get("combine") and failed and self.held is None and sector["loop"] is not None:
+            self.held = {"slot": sector["slot"], "pset": sector["pset"], "reads": 0,
+                         "frame": sector["loop"].frame()}
+            sector["held"] = 1
+            return
+        self.slots.set(sector["slot"], clock, None)
 
     # Release to the RS decoder in tag order
 
@@ -677,31 +831,52 @@ class Scheduler:
                 sector["notes"].append(f"pass {n} age {age} near the entry stop age")
         if leave is not None:
             sector["exit_reason"], sector["budget_hit"] = leave
-            self.slots.set(sector["slot"], close, None)
             self.contexts.set(sector["context"], close, None)
             self.complete(sector, close)
+            self.leave_slot(sector, close)
 
 
 def model_reads(wave, reads, lanes, gain=1, shift=8):
     """Expected results of every read of a scenario.
 
     reads are dicts with tag, lba, pset (a parameter-set dict), pset_id, rise,
-    gate and optionally extended, in time order. Returns (PI codes per clock,
-    list of result dicts, scheduler).
+    gate and optionally extended, combine, and split with rise2 and gate2 for the
+    second fragment, in time order. Returns (PI codes per clock, list of result
+    dicts, scheduler).
     """
     code = jh_ldpc_code.tables()
-    codes, fronts = run_front(wave, reads, lanes, gain, shift)
+    windows = []
+    for read in reads:
+        windows.append(read)
+        if read.get("split"):
+            windows.append({"rise": read["rise2"], "gate": read["gate2"],
+                            "pset": fragment_pset(read["pset"], read["split"])})
+    codes, fronts = run_front(wave, windows, lanes, gain, shift)
+    fronts = iter(fronts)
     sectors = []
-    for read, front in zip(reads, fronts):
-        detection = Detection(front, code)
+    for read in reads:
+        front = next(fronts)
+
+        # Check the gate length only once a mark is found, as a missed mark ranks above an abort
+        if read.get("split"):
+            second = Detection(next(fronts), code)
+            detection = SplitDetection([Detection(front, code), second], code, read["split"])
+            needed = gate_clocks_needed(read["pset"], lanes, read["split"], second_fragment=True)
+            aborted = second.kind != "missed" and read["gate2"] < needed
+        else:
+            detection = Detection(front, code)
+            aborted = (detection.kind != "missed"
+                       and read["gate"] < gate_clocks_needed(read["pset"], lanes))
+        asperity = any(f.asperity for f in getattr(detection, "fronts", [front]))
         sector = {
             "tag": read["tag"], "lba": read["lba"], "pset": read["pset"],
             "pset_id": read["pset_id"], "start": front.start, "arrival": detection.arrival_clock,
-            "extended": read.get("extended", 0), "front": front, "detection": detection,
+            "extended": read.get("extended", 0), "combine": read.get("combine", 0),
+            "front": front, "detection": detection, "asperity": asperity,
             "sync_missed": detection.kind == "missed", "secondary": detection.kind == "secondary",
-            "clean": detection.clean, "loop": None,
+            "clean": detection.clean, "aborted": aborted, "loop": None,
         }
-        if not detection.clean and detection.kind != "missed":
+        if not detection.clean and detection.kind != "missed" and not aborted:
             sector["loop"] = SectorLoop(detection, code, lanes)
         sectors.append(sector)
 
@@ -713,7 +888,8 @@ def model_reads(wave, reads, lanes, gain=1, shift=8):
         else:
             checkpoint = sector["loop"].checkpoints[sector["iterations"] - 1]
             info = checkpoint["hard"][:jh_write.INFO_BITS]
-            flags = jh_decoder.erasure_map(code, checkpoint["syndrome"], sector["pset"])
+            flags = jh_decoder.erasure_map(code, checkpoint["syndrome"], sector["pset"],
+                                           sector["loop"].bit_asperity)
         result = rs_finish(info, sector["lba"], sector["pset"], flags, sector["exit_reason"])
         result["info"] = info
         result["flags"] = flags
@@ -729,7 +905,8 @@ def model_reads(wave, reads, lanes, gain=1, shift=8):
             "code": sector["code"], "cause": CAUSE_NONE, "exit_reason": sector["exit_reason"],
             "budget_hit": sector["budget_hit"],
             "secondary_sync": int(sector["secondary"] and sector["stored"]),
-            "asperity": 0, "memory_corrected": 0, "reads": 0,
+            "asperity": int(sector["asperity"] and "slot" in sector),
+            "memory_corrected": 0, "reads": sector.get("reads", 0),
             "iterations": sector["iterations"], "rs_errors": 0, "rs_erasures": 0,
             "unsatisfied": min(sector["unsatisfied"], UNSATISFIED_MAX),
         }
@@ -740,7 +917,8 @@ def model_reads(wave, reads, lanes, gain=1, shift=8):
             status.update(code=finish_fields["code"], cause=finish_fields["cause"],
                           rs_errors=finish_fields["rs_errors"],
                           rs_erasures=finish_fields["rs_erasures"])
-        results.append({"status": status, "data": data, "sector": sector})
+        results.append({"status": status, "data": data, "sector": sector,
+                        "held": sector.get("held", 0)})
     return codes, results, scheduler
 
 

@@ -15,7 +15,7 @@ WINDOW_BLOCK = 6
 
 def fe_pset(**fields):
     pset = {"target": TARGET, "fir_init": [0] * 7 + [128] + [0] * 8, "lms_shift": 3,
-            "gain_shift": 6, "baseline_shift": 5}
+            "gain_shift": 6, "baseline_shift": 5, "ta_threshold": 24, "ta_hold": 64}
     pset.update(fields)
     return pset
 

@@ -154,7 +154,8 @@ def test_single_sector_alternates_padded_passes():
     assert [k for k, _ in starts] == ["siso", "dec"] * 3
     assert starts[0][1] == 4602
     gaps = [b[1] - a[1] for a, b in zip(starts, starts[1:])]
-    assert gaps == [1152, 1042] * 2 + [1152]
+    # SISO_CLOCKS = 1,150 and DEC_CLOCKS = 660, each with the open and start cycles
+    assert gaps == [1152, 662] * 2 + [1152]
     assert (one["exit_reason"], one["iterations"], one["budget_hit"]) == (1, 3, 0)
 
 

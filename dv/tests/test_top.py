@@ -10,7 +10,9 @@ import jh_trace
 import simrun
 
 BUILDS = {"large": (0, 8), "small": (1, 4)}
-ALL_SCENARIOS = ["base", "noisy", "fullrate", "backpressure", "recovery", "overload", "latency"]
+ALL_SCENARIOS = ["base", "noisy", "fullrate", "backpressure", "recovery", "overload", "latency",
+                 "read_abort", "write_abort", "secondary", "bursty", "slot_fill", "asperity",
+                 "split", "combine"]
 # make test runs the base scenario, and make test-top-long every scenario
 SCENARIOS = [name for name in os.environ.get("JH_TOP_SCENARIOS", "base").split(",")
              if name in ALL_SCENARIOS]
@@ -94,6 +96,12 @@ RS_FAILED_DATA = ("a sector whose RS decode fails leaves with one or two data be
                   "of its data as read")
 FULL_RATE = ("at full rate the next read's rd_start clears jh_vit before the last decisions of a sector "
              "leave, so the sector ends SC_ABORTED; front-end updates in flight at rd_start are dropped")
+ASPERITY = ("the buffer ties the decoder's asperity flags to 0, so the erasure map of a sector that fails "
+            "under an asperity leaves out the flagged symbols")
+SPLIT = ("the read path treats a second fragment as a new window, and the testbench drives no second "
+         "fragment and no split descriptor")
+COMBINE = ("re-read combining is not built (no held slot or merge), and the testbench sets no combine bit "
+           "and expects held = 0")
 
 
 def cases(reasons):
@@ -112,7 +120,10 @@ def cases(reasons):
 
 @pytest.mark.parametrize("build,scenario", cases({"base": FIRST_CYCLE, "fullrate": FULL_RATE,
                                                   ("small", "recovery"): RS_FAILED_DATA,
-                                                  "overload": RS_FAILED_DATA}))
+                                                  "overload": RS_FAILED_DATA,
+                                                  "write_abort": FIRST_CYCLE, "bursty": FULL_RATE,
+                                                  "slot_fill": FULL_RATE, "asperity": ASPERITY,
+                                                  "split": SPLIT, "combine": COMBINE}))
 def test_top(build, scenario):
     """Every testbench check: data, status fields, formatter results, decisions, latency."""
     result = run(build, scenario)
@@ -121,7 +132,9 @@ def test_top(build, scenario):
         raise result["error"]
 
 
-@pytest.mark.parametrize("build,scenario", cases({"fullrate": FULL_RATE}))
+@pytest.mark.parametrize("build,scenario", cases({"fullrate": FULL_RATE, "bursty": FULL_RATE,
+                                                  "slot_fill": FULL_RATE, "asperity": ASPERITY,
+                                                  "split": SPLIT, "combine": COMBINE}))
 def test_top_trace(build, scenario):
     """Probe trace against the model: PI codes, samples, sync, decisions, passes, releases."""
     result = run(build, scenario)

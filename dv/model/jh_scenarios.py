@@ -1,0 +1,237 @@
+"""Top-level corner-case scenarios"""
+
+import numpy as np
+
+import jh_read
+import jh_write
+
+SC_ABORTED = 4
+
+# Read gates that fall in the codeword, and in the preamble once the search window is open
+ABORT_GATE_CLOCKS = {8: 2000, 4: 4000}
+PREAMBLE_GATE_CLOCKS = {8: 38, 4: 76}
+
+# Primary mark bits flipped, well past the default mark_tolerance of 2
+MARK_DAMAGE_BITS = 6
+
+# Written bit flips and their seeds for each read of bursty, and the outer iterations that the
+# model needs for each on a noise-free channel (0 is a clean sector)
+BURST_FLIPS = [(1, 1), (1, 1), (22, 3), (1, 1), (1, 1), (10, 1), (19, 1), (10, 1), (1, 1),
+               (0, 0), (4, 1), (1, 1)]
+BURST_NEEDS = [1, 1, 12, 2, 1, 3, 4, 3, 1, 0, 2, 2]
+
+# Iteration limit when the model measures what a sector needs
+NEED_LIMIT = 20
+
+# Baseline bursts as (bits after the gate rise, length in bits, height in transition peaks)
+SMALL_BURST = (18000, 300, 2.5)
+LARGE_BURST = (12000, 1500, 4.0)
+
+# Split bits around the default secondary offset of 17,664 and away from it
+SPLIT_BITS = [10000, 17654, 17664, 17674, 30000]
+WEDGE_CLOCKS = 40
+FRAGMENT_EXTRA_CLOCKS = 4
+
+# A noise level at which a single read of the combining scenario fails, and retries far enough
+# apart that each earlier read has left the loop before the next one arrives
+COMBINE_SNR_DB = 16.5
+COMBINE_SPACING = 8
+
+NAMES = ["read_abort", "write_abort", "secondary", "bursty", "slot_fill", "asperity", "split",
+         "combine"]
+
+
+def flips(count, seed=1):
+    return {"flips": count, "flip_seed": seed}
+
+
+def scenario(name, lanes, period, first, read_set):
+    """Settings of a corner-case scenario, in the form of jh_model.scenario()."""
+    full = jh_read.GATE_CLOCKS[lanes]
+    if name == "read_abort":
+        # An abort inside the codeword, a gate that ends in the preamble, then good sectors
+        return {"writes": False, "soft_reset_read": False, "ready": (100, 100),
+                "reads": [("random", read_set, first, 0x800, None),
+                          ("random", read_set, first + period, 0x801, None,
+                           {"gate": ABORT_GATE_CLOCKS[lanes]}),
+                          ("random", read_set, first + 2 * period, 0x802, None),
+                          ("random", read_set, first + 3 * period, 0x803, None,
+                           {"gate": PREAMBLE_GATE_CLOCKS[lanes]}),
+                          ("random", read_set, first + 4 * period, 0x804, 24.0)]}
+    if name == "write_abort":
+        # The second base write loses its gate in mid-sector, and the writes after it run as usual
+        return {"writes": True, "soft_reset_read": True, "ready": (70, 70),
+                "abort_write": (1, 0.5),
+                "reads": [("write 0", read_set, first, None, None),
+                          ("random", read_set, first + period, 0x810, None)]}
+    if name == "secondary":
+        damage = {"damage_primary": MARK_DAMAGE_BITS}
+        return {"writes": False, "soft_reset_read": False, "ready": (100, 100),
+                "reads": [("random", read_set, first, 0x820, None),
+                          ("random", read_set, first + period, 0x821, None, damage),
+                          ("random", read_set, first + 2 * period, 0x822, 22.0, damage),
+                          ("random", read_set, first + 3 * period, 0x823, None, damage | flips(10)),
+                          ("random", read_set, first + 4 * period, 0x824, 24.0)]}
+    if name == "bursty":
+        return {"writes": False, "soft_reset_read": False, "ready": (100, 100),
+                "reads": [("random", read_set, first + k * full, 0x830 + k, None, flips(*pair))
+                          for k, pair in enumerate(BURST_FLIPS)]}
+    if name == "asperity":
+        return {"writes": False, "soft_reset_read": False, "ready": (100, 100),
+                "reads": [("random", read_set, first, 0x850, None),
+                          ("random", read_set, first + period, 0x851, None,
+                           {"asperities": [SMALL_BURST]}),
+                          ("random", read_set, first + 2 * period, 0x852, 22.0,
+                           {"asperities": [SMALL_BURST]}),
+                          ("random", read_set, first + 3 * period, 0x853, None,
+                           {"asperities": [LARGE_BURST]}),
+                          ("random", read_set, first + 4 * period, 0x854, 24.0)]}
+    if name == "split":
+        # Every split bit, then a missed primary mark in the second and in the first fragment
+        splits = [{"split": bit} for bit in SPLIT_BITS]
+        splits += [{"split": 10000, "damage_second_primary": MARK_DAMAGE_BITS},
+                   {"split": 25000, "damage_primary": MARK_DAMAGE_BITS}]
+        reads = [("random", read_set, first, 0x860, None)]
+        reads += [("random", read_set, first + 2 * (k + 1) * period, 0x861 + k, None, options)
+                  for k, options in enumerate(splits)]
+        reads.append(("random", read_set, first + 2 * (len(splits) + 1) * period, 0x870, None))
+        return {"writes": False, "soft_reset_read": False, "ready": (100, 100), "reads": reads}
+    if name == "combine":
+        # One sector read four times with combine set, between two plain reads
+        spacing = COMBINE_SPACING * period
+        reads = [("random", read_set, first, 0x880, None),
+                 ("random", read_set, first + period, 0x881, COMBINE_SNR_DB, {"combine": 1})]
+        reads += [("random", read_set, first + period + k * spacing, 0x881, COMBINE_SNR_DB,
+                   {"combine": 1, "again": 1}) for k in range(1, 4)]
+        reads.append(("random", read_set, first + period + 4 * spacing, 0x882, None))
+        return {"writes": False, "soft_reset_read": False, "ready": (100, 100), "reads": reads}
+    if name == "slot_fill":
+        return {"writes": False, "soft_reset_read": False, "ready": (100, 100),
+                "reads": slot_fill_reads(lanes, first, read_set)}
+    raise ValueError(f"unknown scenario {name}")
+
+
+def slot_fill_reads(lanes, first, read_set):
+    """Sectors that never converge fill the slots, and the last slot fills as the oldest stops."""
+    full = jh_read.GATE_CLOCKS[lanes]
+    rises = [first + k * full for k in range(6)]
+    rises.append(SLOT_FILL_RISE[lanes])
+    rises.append(rises[-1] + full)
+    counts = [STUCK_FLIPS] * 6 + [0, 1]
+    return [("random", read_set, rise, 0x840 + k, None, flips(count))
+            for k, (rise, count) in enumerate(zip(rises, counts))]
+
+
+# Written bit flips that keep a sector from converging and from stalling within its budget
+STUCK_FLIPS = 40
+
+# Gate rise that takes the last free slot a few clocks before the oldest sector's twelfth
+# decoder pass ends, from the model's timeline
+SLOT_FILL_RISE = {8: 31307, 4: 62385}
+
+
+def shape_nrz(options, encoded, nrz, pset, seed):
+    """Apply a read's written-bit flips and mark damage to its NRZ."""
+    written = encoded["written"]
+    if options.get("flips"):
+        rng = np.random.default_rng(seed * 7919 + options["flip_seed"])
+        written = written.copy()
+        written[rng.choice(jh_write.CW_BITS, options["flips"], replace=False)] ^= 1
+        nrz = jh_write.frame(written, pset)
+    if options.get("damage_primary"):
+        nrz = damage_mark(nrz, int(pset["preamble_bits"]), pset, options["damage_primary"])
+    return nrz
+
+
+def damage_mark(bits, start, pset, count):
+    """Flip count bits spread over the mark that starts at bit start."""
+    bits = bits.copy()
+    length = int(pset["mark_len"])
+    bits[start + np.linspace(0, length - 1, count).astype(int)] ^= 1
+    return bits
+
+
+def written_bits(nrz, pset):
+    """Written codeword bits of a framed sector, marks taken out."""
+    length = int(pset["mark_len"])
+    offset = int(pset["secondary_offset"])
+    start = int(pset["preamble_bits"]) + length
+    bits = nrz[start:start + jh_write.CW_BITS + length]
+    return np.concatenate([bits[:offset], bits[offset + length:]])
+
+
+def shape_read(reads, options, segments, lanes):
+    """Give the newest read its combine bit, its re-read sector and its split fragments."""
+    read = reads[-1]
+    read["combine"] = options.get("combine", 0)
+    if read["written"] is None:
+        return
+    read["nrz"] = segments[-1][1]
+    if options.get("again") is not None:
+        earlier = reads[options["again"]]
+        read.update(written=earlier["written"], nrz=earlier["nrz"])
+        segments[-1] = (segments[-1][0], earlier["nrz"])
+    if not options.get("split"):
+        return
+    pset = read["pset"]
+    split_bit = options["split"]
+    rise, nrz = segments.pop()
+    first, second = jh_write.frame_split(written_bits(nrz, pset), pset, split_bit)
+    if options.get("damage_primary"):
+        first = damage_mark(first, int(pset["preamble_bits"]), pset, options["damage_primary"])
+    if options.get("damage_second_primary"):
+        second = damage_mark(second, int(pset["split_preamble_bits"]), pset,
+                             options["damage_second_primary"])
+
+    # The first fragment's 2T pattern runs on until its gate falls, as the write side leaves it
+    gate = -(-first.size // lanes) + FRAGMENT_EXTRA_CLOCKS
+    first = np.concatenate([first, jh_write.two_t_pattern(gate * lanes - first.size)])
+    rise2 = read["rise"] + gate + WEDGE_CLOCKS
+    read.update(gate=gate, split=split_bit, rise2=rise2,
+                gate2=-(-second.size // lanes) + FRAGMENT_EXTRA_CLOCKS)
+    segments += [(rise, first.astype(np.uint8)), (rise2 * lanes, second)]
+
+
+def shape_writes(settings, writes, lanes):
+    """Cut the named write's gate at a fraction of its frame; it then ends SC_ABORTED."""
+    if "abort_write" not in settings:
+        return
+    index, fraction = settings["abort_write"]
+    write = writes[index]
+    nrz = write["encoded"]["nrz"]
+    gate = int(nrz.size * fraction) // lanes
+    write.update(gates=[gate], frags=[nrz[:gate * lanes].astype(np.uint8)], code=SC_ABORTED)
+
+
+def needed_iterations(result, limit=NEED_LIMIT):
+    """Outer iterations after which the sector converges with no budget, 0 when clean."""
+    loop = result["sector"]["loop"]
+    if loop is None:
+        return 0
+    for count in range(1, limit + 1):
+        if loop.upto(count)["converged"]:
+            return count
+    return None
+
+
+def load_condition(needs):
+    """The throughput load condition on the needed iterations of consecutive sectors."""
+    if any(need is None for need in needs):
+        return False
+    windows = [needs[k:k + 3] for k in range(max(len(needs) - 2, 1))]
+
+    # A window over the average is forgiven only through its one heavy sector
+    heavy = set()
+    for start, window in enumerate(windows):
+        if sum(window) > 10.5:
+            heavy.add(start + window.index(max(window)))
+    for start, window in enumerate(windows):
+        inside = [k for k in range(start, start + len(window)) if k in heavy]
+        if not inside and sum(window) > 10.5:
+            return False
+        if inside and (len(inside) > 1 or sum(window) - needs[inside[0]] > 7):
+            return False
+    ordered = sorted(heavy)
+    if any(needs[k] > 12 for k in ordered):
+        return False
+    return all(later - earlier >= 32 for earlier, later in zip(ordered, ordered[1:]))
