@@ -24,8 +24,8 @@ package jh_isched_pkg;
 
   function automatic int unsigned dec_clocks(jh_build_e build);
     case (build)
-      BUILD_LARGE: return 1040;
-      BUILD_SMALL: return 1530;
+      BUILD_LARGE: return 660;
+      BUILD_SMALL: return 1320;
       default:     return 4;
     endcase
   endfunction

@@ -11,9 +11,9 @@ import simrun
 
 # Build constants from the scheduler document
 BUILDS = {
-    "large": dict(param=0, siso=1150, dec=1040, gate=4480, drain=960, slots=6, entries=8,
+    "large": dict(param=0, siso=1150, dec=660, gate=4480, drain=960, slots=6, entries=8,
                   rows=16, latency=300),
-    "small": dict(param=1, siso=2300, dec=1530, gate=8960, drain=960, slots=6, entries=8,
+    "small": dict(param=1, siso=2300, dec=1320, gate=8960, drain=960, slots=6, entries=8,
                   rows=16, latency=600),
 }
 AGE_MAX = 32767
