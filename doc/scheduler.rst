@@ -30,8 +30,8 @@ Build constants
      - 6
      - padded length of a SISO pass
    * - ``DEC_CLOCKS``
-     - 1,040
-     - 1,530
+     - 660
+     - 1,320
      - 4
      - padded length of a decoder pass, entry write included
    * - ``GATE_CLOCKS``
@@ -235,9 +235,9 @@ decided there too, so the decoder writes the hard decisions (and later the
 erasure map) into the entry after every pass, and ``DEC_CLOCKS`` includes that
 write. A sector that leaves the loop therefore finds its final info bits in its
 entry with no extra command. In a ping-pong phase the SISO pass is the longer
-one, so the write costs nothing there. ``DEC_CLOCKS`` covers the entry write
-at 64 bits a clock (528 clocks). A wider entry port would shorten it to the
-specification's 660 (1,320) clocks.
+one, so the write costs nothing there. The decoder writes the info bits of each
+column at its last touch through the 256-bit entry port, so a pass with its
+write ends within 599 (1,082) clocks.
 
 Close rules
 -----------
