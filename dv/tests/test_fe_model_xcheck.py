@@ -44,6 +44,7 @@ def model_output(pset, lanes, adc, bits, start, hold):
     blocks = len(adc) // lanes
     early = {}
     out = []
+    flags = []
     for n in range(GATE + blocks + latency + 16):
         block = n - GATE
         gate = 0 <= block < blocks
@@ -58,13 +59,15 @@ def model_output(pset, lanes, adc, bits, start, hold):
             if len(out) // lanes >= WINDOW:
                 early[n + latency] = len(out) // lanes
             out.extend(y)
-    return out
+            flags.append(int(model.asperity))
+    return out, flags
 
 
 def run_case(build, name, pset, adc, bits, start, hold):
     _, lanes = BUILDS[build]
-    expect = model_output(pset, lanes, adc, bits, start, hold)
-    print(f"[fe-xcheck] {build} {name}: {len(expect)} samples from the model", flush=True)
+    expect, flags = model_output(pset, lanes, adc, bits, start, hold)
+    print(f"[fe-xcheck] {build} {name}: {len(expect)} samples and {sum(flags)} flagged "
+          f"blocks from the model", flush=True)
     assert len(expect) == len(adc)
     folder = simrun.BUILD / "sim" / f"fe_xcheck_{build}" / name
     folder.mkdir(parents=True, exist_ok=True)
@@ -75,16 +78,19 @@ def run_case(build, name, pset, adc, bits, start, hold):
               hold[1] & 0xFFFFFFFF, pset["lms_shift"], pset["gain_shift"],
               pset["baseline_shift"]] + [t & 0x7F for t in pset["target"]]
     config += [v & 0x3FF for v in pset["fir_init"]]
+    config += [pset["ta_threshold"], pset["ta_hold"]]
     (folder / "config.hex").write_text("".join(f"{c:08x}\n" for c in config))
+    (folder / "flags.hex").write_text("".join(f"{f}\n" for f in flags))
     simrun.run(binary(build), [f"+case={folder}"])
-    return np.array(expect)
+    return np.array(expect), flags
 
 
 @pytest.mark.parametrize("build", ["large", "small"])
 def test_fe_converge(build):
     """Fast loops on the ISI channel with a DC offset, rd_start ahead of the gate."""
     pset = {"target": [16, 32, 16, 0, 0], "fir_init": [0] * 7 + [128] + [0] * 8,
-            "lms_shift": 3, "gain_shift": 6, "baseline_shift": 5}
+            "lms_shift": 3, "gain_shift": 6, "baseline_shift": 5, "ta_threshold": 24,
+            "ta_hold": 64}
     adc, bits = isi_read(4000, seed=71, offset=0.15, noise=0.03)
     run_case(build, "converge", pset, adc, bits, start=2, hold=NO_HOLD)
 
@@ -97,9 +103,9 @@ def test_fe_extremes(build):
     fir[6] = 300
     fir[9] = -512
     pset = {"target": [10, 40, 30, -8, 3], "fir_init": fir, "lms_shift": 1, "gain_shift": 0,
-            "baseline_shift": 0}
+            "baseline_shift": 0, "ta_threshold": 20, "ta_hold": 5}
     adc, bits = isi_read(2400, seed=89, offset=-0.6, noise=0.2, scale=40)
-    expect = run_case(build, "extremes", pset, adc, bits, start=GATE,
+    expect, _ = run_case(build, "extremes", pset, adc, bits, start=GATE,
                       hold=(GATE + 200, GATE + 260))
     assert np.count_nonzero(np.abs(expect) == 128) > 0 or np.count_nonzero(expect == 127) > 0
 

@@ -90,8 +90,13 @@ def adc_model(wave, position):
     return max(-32, min(31, (twice + 256) >> 9))
 
 
-def tr_model(wave, decisions, lanes, clocks, blocks):
-    """Clock-by-clock ADC, front-end stand-in and timing loop of doc/front_end.rst."""
+def tr_model(wave, decisions, lanes, clocks, blocks, asperity=None, drop=True):
+    """Clock-by-clock ADC, front-end stand-in and timing loop of doc/front_end.rst.
+
+    asperity is the first and last gated block with asperity_i high. drop False keeps the
+    errors of flagged blocks, to show that the flags matter. Returns the PI code and
+    hold_o of every clock and the zero-phase sums.
+    """
     p = PSET
     early_latency = EARLY_LATENCY[lanes]
     shift = lanes.bit_length() - 1
@@ -115,8 +120,11 @@ def tr_model(wave, decisions, lanes, clocks, blocks):
     history = [0, 0, 0, 0]
     last_load = None
     errors = {}
+    holds = []
+    hold_at = set()
     symbol = lambda d: 1 if d else -1
     for n in range(clocks):
+        holds.append(int(n in hold_at))
         code = phi >> 8
         codes.append(code)
         effective = codes[n - PI_LATENCY] if n >= PI_LATENCY else 0
@@ -131,7 +139,11 @@ def tr_model(wave, decisions, lanes, clocks, blocks):
         window_start = in_sector and not window_open and block == window_block
         window_active = in_sector and (window_open or block == window_block)
         stopping = ended or (window_open and not eq_valid)
-        line[n] = (in_sector, eq)
+        flagged = (eq_valid and asperity is not None
+                   and asperity[0] <= gate_clock <= asperity[1])
+        line[n] = (in_sector, eq, flagged)
+        if flagged:
+            hold_at.add(n + early_latency + 3)
         if window_active:
             early_at[n + early_latency] = window_count
             window_count += 1
@@ -141,6 +153,7 @@ def tr_model(wave, decisions, lanes, clocks, blocks):
             block, i_sum, q_sum, zps_last = 0, 0, 0, None
             freq, plant, plant_history = 0, 0, {}
             history, last_load, errors = [0, 0, 0, 0], None, {}
+            hold_at = {h for h in hold_at if h > n + early_latency + 3}
             continue
 
         # Zero-phase start
@@ -188,15 +201,20 @@ def tr_model(wave, decisions, lanes, clocks, blocks):
             ideal = [sum(TARGET[i] * symbol(window[4 + k - i]) for i in range(5))
                      for k in range(lanes)]
             history = window[-4:]
-        tail_valid = line.get(n - early_latency, (False, None))[0]
+        tail_valid, tail_eq, tail_flag = line.get(n - early_latency, (False, None, False))
         load = None
         if ideal is not None and tail_valid and sector:
-            load = (True, line[n - early_latency][1], ideal)
+            load = (True, tail_eq, ideal)
             tracking = True
+            load_flag = tail_flag
         elif (in_sector and not tracking and block >= acq_first
               and block * lanes + lanes + 4 <= p["preamble_bits"]):
             load = (False, eq, [-32 if v < 0 else 32 for v in eq])
-        if load is not None:
+            load_flag = flagged
+        if load is not None and load_flag and drop:
+            # A flagged block gives no error, and the next block pairs with zeros
+            last_load = None
+        elif load is not None:
             mode, samples, ideals = load
             if last_load is not None and last_load[0] == mode:
                 previous = (last_load[1], last_load[2])
@@ -238,7 +256,7 @@ def tr_model(wave, decisions, lanes, clocks, blocks):
             window_open = True
         if window_open and not eq_valid:
             ended = True
-    return codes, fold
+    return codes, holds, fold
 
 
 def unwrap(codes):
@@ -253,11 +271,22 @@ def unwrap(codes):
 
 
 def run_case(build, name, offset, frequency, flips_primary=(), flips_secondary=(), seed=3,
-             delay=0):
-    """Model and simulate one read; the loop settles with sample k on written bit k - delay."""
+             delay=0, asperity=None, bump=None):
+    """Model and simulate one read; the loop settles with sample k on written bit k - delay.
+
+    asperity is the first and last gated block flagged on asperity_i, and bump the first
+    block, length in blocks and height in ADC steps of a baseline shift under the flags.
+    """
     _, lanes = BUILDS[build]
     bits = written_stream(lanes, seed)
     wave = waveform(bits, offset, frequency, noise=0.01, seed=seed)
+    if bump is not None:
+        first, length, height = bump
+        begin = (GATE + first) * lanes * OS
+        end = min(begin + length * lanes * OS, len(wave))
+        t = np.arange(end - begin) / (lanes * OS)
+        shape = height * 512 * (1.0 - np.exp(-t / 2.0)) * np.exp(-t / (length / 3.0))
+        wave[begin:end] = np.clip(wave[begin:end] + shape.astype(np.int64), -32768, 32767)
     shift = lanes.bit_length() - 1
     window_block = (PSET["preamble_bits"] - PSET["search_window"] // 2) >> shift
     first = (GATE + window_block) * lanes
@@ -279,7 +308,7 @@ def run_case(build, name, offset, frequency, flips_primary=(), flips_secondary=(
     origin = primary + PSET["mark_len"]
     print(f"[tr] {build} {name}: modelling {clocks} clocks, expecting {kind} at {origin}",
           flush=True)
-    codes, fold = tr_model(wave, decisions, lanes, clocks, blocks)
+    codes, holds, fold = tr_model(wave, decisions, lanes, clocks, blocks, asperity)
     print(f"[tr] {build} {name}: zero-phase sums I = {fold[0]}, Q = {fold[1]}", flush=True)
 
     # Check that the decisions line up with the bit cells the loop has settled on
@@ -292,16 +321,24 @@ def run_case(build, name, offset, frequency, flips_primary=(), flips_secondary=(
     folder.mkdir(parents=True, exist_ok=True)
     (folder / "wave.hex").write_text("".join(f"{int(w) & 0xFFFF:04x}\n" for w in wave))
     (folder / "bits.hex").write_text("".join(f"{b}\n" for b in decisions))
-    (folder / "expect_pi.hex").write_text("".join(f"{c:02x}\n" for c in codes))
+    (folder / "expect_pi.hex").write_text("".join(f"{c | h << 7:02x}\n"
+                                                   for c, h in zip(codes, holds)))
     p = PSET
     config = [START, GATE, blocks, clocks, len(wave), p["preamble_bits"], p["search_window"],
               p["mark_len"], p["mark_primary"], p["mark_secondary"], p["mark_tolerance"],
               p["secondary_offset"], p["plant_delay"], p["kp_acq"], p["ki_acq"],
               p["kp_track"], p["ki_track"], KIND[kind], origin, 1, 8] + TARGET
+    if asperity is not None:
+        config += list(asperity)
     (folder / "config.hex").write_text("".join(f"{c:08x}\n" for c in config))
     simrun.run(binary(build), [f"+case={folder}"])
-    got = [int(v, 16) for v in (folder / "pi_out.hex").read_text().split()]
+    out = [int(v, 16) for v in (folder / "pi_out.hex").read_text().split()]
+    got = [v & 0x7F for v in out]
     assert got == codes, "pi_code_o differs from the model"
+    assert [v >> 7 for v in out] == holds, "hold_o differs from the model"
+    if asperity is not None:
+        loose, _, _ = tr_model(wave, decisions, lanes, clocks, blocks, asperity, drop=False)
+        assert loose != codes, "the flags have no effect on the model"
 
     # Phase error of the RTL's own code against the written bit cells
     phase = unwrap(got)
@@ -365,3 +402,23 @@ def test_tr_missed(build):
     """Both marks corrupted beyond the tolerance give one missed result."""
     run_case(build, "missed", offset=0.2, frequency=0.0, flips_primary=(0, 4, 8, 12),
              flips_secondary=(2, 6, 10), seed=6)
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_tr_asperity_coast(build):
+    """Flagged blocks give no error while a baseline bump sits on the samples: the loop
+    coasts on its frequency, hold_o follows the flags, and tracking resumes without a step."""
+    _, lanes = BUILDS[build]
+    data_block = (PSET["preamble_bits"] + PSET["mark_len"] + 1200) // lanes
+    length = 480 // lanes
+    tail = 24
+    asperity = (data_block, data_block + length + tail)
+    error, lanes, _ = run_case(build, "asperity", offset=0.25, frequency=300e-6, seed=9,
+                               asperity=asperity, bump=(data_block, length, 40))
+    resume = GATE + FE_LATENCY + asperity[1] + 1
+    during = np.abs(error[GATE + FE_LATENCY + asperity[0]:resume]).max()
+    after = np.abs(error[resume:resume + 200]).max()
+    print(f"[tr] {build}: phase error {during:.1f} steps worst under the flags, "
+          f"{after:.1f} worst over 200 clocks after them", flush=True)
+    assert during <= 20, "the loop drifted while it coasted"
+    assert after <= 20, "tracking resumed with a phase step"

@@ -39,6 +39,9 @@ module tb_tr #(
   localparam int CFG_ADC_GAIN = 19;
   localparam int CFG_ADC_SHIFT = 20;
   localparam int CFG_TARGET = 21;
+  localparam int CFG_TA_FIRST = CFG_TARGET + TARGET_TAPS;
+  localparam int CFG_TA_LAST = CFG_TA_FIRST + 1;
+  localparam logic [31:0] CFG_ABSENT = '1;
 
   localparam int KIND_PRIMARY = 1;
   localparam int KIND_SECONDARY = 2;
@@ -54,6 +57,7 @@ module tb_tr #(
   jh_pset_t pset;
   logic eq_valid;
   jh_eq_t [L-1:0] eq_sample;
+  logic asperity;
   logic early_valid;
   logic [L-1:0] early_bits;
   logic [PI_W-1:0] pi_code;
@@ -77,7 +81,7 @@ module tb_tr #(
       .pset_i         (pset),
       .eq_valid_i     (eq_valid),
       .eq_sample_i    (eq_sample),
-      .asperity_i     (1'b0),
+      .asperity_i     (asperity),
       .early_valid_i  (early_valid),
       .early_bits_i   (early_bits),
       .pi_code_o      (pi_code),
@@ -141,6 +145,7 @@ module tb_tr #(
     int effective_before;
 
     if (!$value$plusargs("case=%s", folder)) $fatal(1, "no +case= folder");
+    foreach (config_mem[i]) config_mem[i] = CFG_ABSENT;
     $readmemh({folder, "/config.hex"}, config_mem);
     $readmemh({folder, "/wave.hex"}, wave_mem);
     $readmemh({folder, "/bits.hex"}, bit_mem);
@@ -149,6 +154,10 @@ module tb_tr #(
     clocks = int'(config_mem[CFG_CLOCKS]);
     blocks = int'(config_mem[CFG_BLOCKS]);
     $display("[tb_tr] L=%0d clocks=%0d case %s", L, clocks, folder);
+    if (config_mem[CFG_TA_FIRST] != CFG_ABSENT) begin
+      $display("[tb_tr] asperity on blocks %0d to %0d", config_mem[CFG_TA_FIRST],
+               config_mem[CFG_TA_LAST]);
+    end
 
     // Load the parameter set
     pset = '0;
@@ -171,6 +180,7 @@ module tb_tr #(
     rd_gate = 1'b0;
     eq_valid = 1'b0;
     eq_sample = '0;
+    asperity = 1'b0;
     early_valid = 1'b0;
     early_bits = '0;
     repeat (3) @(negedge clk);
@@ -188,15 +198,15 @@ module tb_tr #(
       jh_adc_t [L-1:0] adc_block;
       @(negedge clk);
 
-      // Check the PI code of clock n
-      $fwrite(code_file, "%02x\n", pi_code);
-      if (pi_code === expect_mem[n][PI_W-1:0]) begin
+      // Check the PI code and the hold of clock n
+      $fwrite(code_file, "%02x\n", {hold, pi_code});
+      if (pi_code === expect_mem[n][PI_W-1:0] && hold === expect_mem[n][PI_W]) begin
         passed++;
       end else begin
         failed++;
         mismatches++;
         if (mismatches <= 5)
-          $display("clock %0d: pi_code %0d, model %0d", n, pi_code, expect_mem[n]);
+          $display("clock %0d: pi_code %0d hold %b, model %0h", n, pi_code, hold, expect_mem[n]);
       end
 
       // Sample at the phase commanded PI_LATENCY clocks ago
@@ -216,10 +226,13 @@ module tb_tr #(
       for (int k = 0; k < L; k++) begin
         eq_sample[k] = eq_valid ? jh_eq_t'(EQ_SCALE * int'(adc_history[n-FE_LATENCY][k])) : '0;
       end
+      asperity = eq_valid && config_mem[CFG_TA_FIRST] != CFG_ABSENT &&
+          gate_clock >= int'(config_mem[CFG_TA_FIRST]) &&
+          gate_clock <= int'(config_mem[CFG_TA_LAST]);
 
       // Early decisions of the window blocks
       early_valid = early_block.exists(n);
-      early_bits  = '0;
+      early_bits = '0;
       if (early_valid) begin
         for (int k = 0; k < L; k++) early_bits[k] = bit_mem[early_block[n]*L+k][0];
       end
