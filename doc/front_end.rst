@@ -436,12 +436,22 @@ Unit tests
 ----------
 
 ``dv/tests/test_fe.py`` and ``dv/tests/test_tr.py`` drive each unit alone in
-both builds and compare every equalized sample and every PI code with an
-independent model of this document. The front-end channel is random NRZ
-through the ISI response (0.08, 0.38, 0.62, 0.42, 0.16, 0.04) with a DC
-offset of 0.12 of the transition peak. The timing testbench samples a
-target-shaped waveform through the ADC model of the interface specification,
-with a front-end stand-in of gain four and latency ``FE_LATENCY``.
+both builds and compare every equalized sample, asperity flag, PI code and
+``hold_o`` value with an independent model of this document. The front-end
+channel is random NRZ through the ISI response (0.08, 0.38, 0.62, 0.42, 0.16,
+0.04) with a DC offset of 0.12 of the transition peak. The timing testbench
+samples a target-shaped waveform through the ADC model of the interface
+specification, with a front-end stand-in of gain four and latency
+``FE_LATENCY``.
+
+In the front-end asperity test the channel is scaled to 12 ADC steps a
+transition peak, and a baseline bump of 4 peaks, which rises in about 4 bits
+and decays over a third of its 600 bits, is added at bit 1,600. The testbench
+drives ``hold_i`` from ``asperity_o`` as ``jh_tr`` does, with ``ta_hold`` =
+40. The timing test flags 480 bits and a 24-block tail while a
+bump of 40 ADC steps sits on the samples. The read-start test pulses
+``rd_start_i`` a second time in clock 308 with the gate high and updates in
+flight, and jh_vit is modelled as dropping the decisions of the earlier blocks.
 
 .. list-table::
    :header-rows: 1
@@ -453,16 +463,34 @@ with a front-end stand-in of gain four and latency ``FE_LATENCY``.
    * - Mean squared error over the last 1,000 samples (first 200 in brackets),
        ``lms_shift`` = 3
      - below 20 and below 1/8 of the start
-     - 14.4 (377)
-     - 13.8 (344)
+     - 14.3 (377)
+     - 13.9 (358)
+   * - Blocks flagged for the asperity bump (from its first block)
+     - flagged from the bump, one run
+     - 201 to 265
+     - 402 to 500
+   * - Mean squared error over 500 samples after the tail, with the hold
+       (without it in brackets)
+     - below the value without the hold
+     - 58.3 (13,400)
+     - 125.8 (2,969)
+   * - Second ``rd_start_i`` with updates in flight
+     - bit-exact with the updates dropped
+     - pass
+     - pass
    * - Phase error at the end of a 512-bit preamble, 0.3 T step and 400 ppm
      - 10 PI steps
      - 3.8
      - 4.7
    * - Phase error while tracking, worst and rms
      - 20 and 8 PI steps
-     - 8.9 and 5.4
-     - 10.5 and 5.2
+     - 9.4 and 5.5
+     - 10.2 and 5.2
+   * - Phase error under the asperity flags and over 200 clocks after them,
+       worst, 300 ppm
+     - 20 PI steps
+     - 10.5 and 11.6
+     - 8.1 and 8.7
    * - Marks with 0 and 2 errors, a primary with 3 errors, both marks
        corrupted
      - primary, primary, secondary, missed
