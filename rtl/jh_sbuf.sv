@@ -228,11 +228,14 @@ module jh_sbuf
       .flush_i                (flush_i),
       .siso_read_i            (siso_read_i),
       .siso_read_context_i    (siso_context_i),
+      .siso_read_position_i   (siso_read_position_i),
       .siso_read_codeword_i   (read_codeword),
       .siso_read_index_i      (read_index),
       .siso_prior_o           (siso_prior_o),
+      .siso_read_asperity_i   (siso_asperity_o),
       .siso_write_i           (write_q),
       .siso_write_context_i   (pass_context_q),
+      .siso_write_position_i  (write_position_q),
       .siso_write_codeword_i  (write_codeword),
       .siso_write_parity_i    (write_parity),
       .siso_write_index_i     (write_index),
@@ -243,15 +246,13 @@ module jh_sbuf
       .dec_read_valid_o       (dec_read_valid_o),
       .dec_extrinsic_o        (dec_extrinsic_o),
       .dec_message_sum_o      (dec_message_sum_o),
+      .dec_asperity_o         (dec_asperity_o),
       .dec_write_i            (dec_write_i),
       .dec_write_column_i     (dec_write_column_i),
       .dec_write_message_sum_i(dec_write_message_sum_i),
       .corrected_o            (llr_corrected),
       .uncorrectable_o        (llr_uncorrectable)
   );
-
-  // The contexts keep no per-bit asperity flag, so the decoder sees none
-  assign dec_asperity_o = '0;
 
   // Combining merges need the held-slot owner
   assign combine_done_o = 1'b0;

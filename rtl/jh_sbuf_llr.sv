@@ -14,13 +14,16 @@ module jh_sbuf_llr
     // SISO prior reads, lanes placed in codeword order
     input  logic                        siso_read_i,
     input  jh_ctx_t                     siso_read_context_i,
+    input  jh_index_t                   siso_read_position_i,
     input  logic      [S-1:0]           siso_read_codeword_i,
     input  jh_index_t                   siso_read_index_i   [S],
     output logic      [S-1:0][LS_W-1:0] siso_prior_o,
+    input  logic      [S-1:0]           siso_read_asperity_i,
 
     // SISO extrinsic writes, one clock after the port
     input logic                        siso_write_i,
     input jh_ctx_t                     siso_write_context_i,
+    input jh_index_t                   siso_write_position_i,
     input logic      [S-1:0]           siso_write_codeword_i,
     input logic      [S-1:0]           siso_write_parity_i,
     input jh_index_t                   siso_write_index_i    [S],
@@ -33,6 +36,7 @@ module jh_sbuf_llr
     output logic                        dec_read_valid_o,
     output logic      [R-1:0][LS_W-1:0] dec_extrinsic_o,
     output logic      [R-1:0][LD_W-1:0] dec_message_sum_o,
+    output logic      [R-1:0]           dec_asperity_o,
     input  logic                        dec_write_i,
     input  jh_index_t                   dec_write_column_i,
     input  logic      [R-1:0][LD_W-1:0] dec_write_message_sum_i,
@@ -67,6 +71,11 @@ module jh_sbuf_llr
   localparam int unsigned QUEUE = 4;
   localparam int unsigned QUEUE_W = $clog2(QUEUE + 1);
   localparam int unsigned SLOT_INDEX_W = $clog2(QUEUE);
+  localparam int unsigned FLAG_BLOCKS = 32;
+  localparam int unsigned FLAG_INDEX_W = $clog2(FLAG_BLOCKS);
+  localparam int unsigned LANE_SHIFT = $clog2(S);
+  localparam int unsigned BLOCK_W = INDEX_W - LANE_SHIFT;
+  localparam logic [LS_W-1:0] LS_ASPERITY = {1'b1, {(LS_W - 1) {1'b0}}};
 
   typedef logic [R*LD_W-1:0] ld_data_t;
   typedef logic [BANK_W-1:0] bank_t;
@@ -242,6 +251,65 @@ module jh_sbuf_llr
     end
   end
 
+  // Asperity flags of the blocks read, by block number
+  // The SISO writes block k about 18 clocks after the slot answers its read, so a ring of 32
+  // blocks holds every flag until its write. Each entry keeps its block number, and a write that
+  // finds another block there (a pass without write-back, or the block past the frame) takes no
+  // flags.
+  typedef logic [BLOCK_W-1:0] block_t;
+
+  logic   [          S-1:0] flag_q         [FLAG_BLOCKS];
+  block_t                   flag_block_q   [FLAG_BLOCKS];
+  logic   [FLAG_BLOCKS-1:0] flag_valid_q;
+  logic   [            1:0] flag_answer_q;
+  block_t                   flag_read_q    [2];
+  block_t                   write_block;
+  logic   [FLAG_INDEX_W-1:0] write_slot;
+  logic   [          S-1:0] write_flag;
+
+  assign write_block = block_t'(siso_write_position_i >> LANE_SHIFT);
+  assign write_slot  = FLAG_INDEX_W'(write_block);
+  assign write_flag  = (flag_valid_q[write_slot] && flag_block_q[write_slot] == write_block) ?
+      flag_q[write_slot] : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flag_answer_q  <= '0;
+      flag_valid_q   <= '0;
+      flag_read_q[0] <= '0;
+      flag_read_q[1] <= '0;
+    end else if (flush_i) begin
+      flag_answer_q <= '0;
+      flag_valid_q  <= '0;
+    end else begin
+      flag_answer_q  <= {flag_answer_q[0], siso_read_i};
+      flag_read_q[0] <= block_t'(siso_read_position_i >> LANE_SHIFT);
+      flag_read_q[1] <= flag_read_q[0];
+      if (flag_answer_q[1]) begin
+        flag_valid_q[FLAG_INDEX_W'(flag_read_q[1])] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (flag_answer_q[1]) begin
+      flag_q[FLAG_INDEX_W'(flag_read_q[1])]       <= siso_read_asperity_i;
+      flag_block_q[FLAG_INDEX_W'(flag_read_q[1])] <= flag_read_q[1];
+    end
+  end
+
+  // Store the zero L_s of a flagged bit as the code the SISO never writes, which reads back as 0
+  logic [S-1:0][LS_W-1:0] write_value;
+  logic [S-1:0] reserved_value;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < S; lane++) begin
+      write_value[lane] = (write_flag[lane] && siso_write_extrinsic_i[lane] == '0) ? LS_ASPERITY :
+          siso_write_extrinsic_i[lane];
+      reserved_value[lane] = siso_write_extrinsic_i[lane] == LS_ASPERITY;
+    end
+  end
+
   // Extrinsic write combining, info and parity columns fill in codeword order
   typedef logic [R-1:0][LS_W-1:0] ls_column_t;
 
@@ -279,7 +347,7 @@ module jh_sbuf_llr
           first_row = siso_write_index_i[lane][ROW_W-1:0];
           column = siso_write_index_i[lane] >> ROW_W;
         end
-        packed_values[count] = siso_write_extrinsic_i[lane];
+        packed_values[count] = write_value[lane];
         count++;
       end
     end
@@ -421,11 +489,18 @@ module jh_sbuf_llr
     assign ls_uncorrectable[code] = result.uncorrectable;
   end
 
-  // A value that touches a failed code reads as zero
+  // A value that touches a failed code reads as zero, and the asperity code as zero with its flag
+  logic [R-1:0] ls_asperity;
+
   for (genvar row = 0; row < R; row++) begin : g_ls_row
     localparam int unsigned FIRST = row * LS_W / SECDED_DATA_W;
     localparam int unsigned LAST = (row * LS_W + LS_W - 1) / SECDED_DATA_W;
-    assign ls_data[row] = ls_uncorrectable[LAST:FIRST] != '0 ? '0 : ls_flat[row*LS_W+:LS_W];
+    logic failed;
+    logic flagged;
+    assign failed = ls_uncorrectable[LAST:FIRST] != '0;
+    assign flagged = ls_flat[row*LS_W+:LS_W] == LS_ASPERITY;
+    assign ls_data[row] = (failed || flagged) ? '0 : ls_flat[row*LS_W+:LS_W];
+    assign ls_asperity[row] = !failed && flagged;
   end
 
   assign any_corrected = |word_corrected || |ls_corrected;
@@ -486,6 +561,7 @@ module jh_sbuf_llr
       dec_read_valid_o  <= 1'b0;
       dec_extrinsic_o   <= '0;
       dec_message_sum_o <= '0;
+      dec_asperity_o    <= '0;
       siso_prior_o      <= '0;
       corrected_o       <= 1'b0;
       uncorrectable_o   <= 1'b0;
@@ -494,6 +570,7 @@ module jh_sbuf_llr
       if (read_q) begin
         dec_extrinsic_o   <= ls_data;
         dec_message_sum_o <= ld_data;
+        dec_asperity_o    <= ls_asperity;
       end
       if (siso_read_q) siso_prior_o <= siso_prior;
       corrected_o <= (read_q && any_corrected) || (siso_read_q && siso_lane_corrected != '0);
@@ -503,6 +580,8 @@ module jh_sbuf_llr
 
   /* verilator lint_off SYNCASYNCNET */
   // Assertions are disabled by the same asynchronous reset that clears the flops
+  `JH_ASSERT(ExtrinsicNotAsperityCode_A, clk_i, rst_ni,
+             siso_write_i |-> (siso_write_codeword_i & reserved_value) == '0)
   `JH_ASSERT(QueueNoOverflow_A, clk_i, rst_ni,
              !(dec_write_i && !bypass && !drain && queue_count_q == QUEUE_W'(QUEUE)))
   `JH_ASSERT(ReadColumnRange_A, clk_i, rst_ni,

@@ -1,0 +1,390 @@
+// Asperity flags through the LLR contexts testbench
+
+module tb_sbuf_asperity
+  import jh_pkg::*;
+#(
+    parameter jh_build_e BUILD = BUILD_LARGE,
+    localparam int unsigned L = lanes(BUILD),
+    localparam int unsigned S = siso_lanes(BUILD),
+    localparam int unsigned R = dec_rows(BUILD)
+);
+
+  localparam int unsigned COLUMNS = GROUPS * GROUP_BITS / R;
+  localparam int unsigned MAX_BLOCKS = 2400;
+  localparam int unsigned MAX_STREAM = 12000;
+  localparam int unsigned SLOT = slots(BUILD) - 1;
+  localparam int unsigned CONTEXT = 1;
+  localparam int unsigned PSET = 2;
+  localparam int unsigned WRITE_LAG = 19;
+  localparam int unsigned CONFIG_WORDS = 16;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  // Stimulus and expected values written by the pytest
+  logic [31:0] config_words[CONFIG_WORDS];
+  logic [L*EQ_W-1:0] fe_sample[MAX_STREAM];
+  logic fe_asperity[MAX_STREAM];
+  logic [L-1:0] fe_hard[MAX_STREAM];
+  logic [R*LD_W-1:0] ld_column[COLUMNS];
+  logic [S-1:0] write_hard[MAX_BLOCKS];
+  logic [S*LS_W-1:0] write_ls[MAX_BLOCKS];
+  logic [S*SUM_W-1:0] want_sample[MAX_BLOCKS];
+  logic [S*READ_COUNT_W-1:0] want_count[MAX_BLOCKS];
+  logic [S-1:0] want_asperity[MAX_BLOCKS];
+  logic [S-1:0] want_hard[MAX_BLOCKS];
+  logic [S*LS_W-1:0] want_prior[MAX_BLOCKS];
+  logic [S-1:0] want_hard_back[MAX_BLOCKS];
+  logic [R*LS_W-1:0] want_ls[COLUMNS];
+  logic [R-1:0] want_flag[COLUMNS];
+
+  // Port signals
+  logic fe_store;
+  logic sync_valid;
+  jh_sync_t sync;
+  jh_pset_t psets[PSETS];
+  logic window_start;
+  logic sample_valid;
+  jh_eq_t [L-1:0] sample;
+  logic asperity;
+  logic hard_valid;
+  logic [L-1:0] hard_bits;
+  logic siso_read;
+  jh_index_t siso_read_position;
+  logic siso_read_valid;
+  logic [S-1:0][SUM_W-1:0] siso_sample;
+  logic [S-1:0][READ_COUNT_W-1:0] siso_count;
+  logic [S-1:0] siso_asperity;
+  logic [S-1:0] siso_hard;
+  logic [S-1:0][LS_W-1:0] siso_prior;
+  logic siso_write;
+  jh_index_t siso_write_position;
+  logic [S-1:0] siso_write_hard;
+  logic [S-1:0][LS_W-1:0] siso_write_extrinsic;
+  logic dec_read;
+  jh_index_t dec_read_column;
+  logic dec_read_valid;
+  logic [R-1:0][LS_W-1:0] dec_extrinsic;
+  logic [R-1:0][LD_W-1:0] dec_message_sum;
+  logic [R-1:0] dec_asperity;
+  logic dec_write;
+  jh_index_t dec_write_column;
+  logic [R-1:0][LD_W-1:0] dec_write_message_sum;
+  logic [EVENTS-1:0] events;
+  logic rs_read_valid;
+  logic [2*DATA_W-1:0] rs_read_data;
+  logic [2*DATA_W-1:0] rs_read_erase;
+  logic rs_read_error;
+  logic combine_done;
+
+  jh_sbuf #(
+      .BUILD(BUILD)
+  ) dut (
+      .clk_i                  (clk),
+      .rst_ni                 (rst_n),
+      .flush_i                (1'b0),
+      .fe_store_i             (fe_store),
+      .fe_slot_i              (jh_slot_t'(SLOT)),
+      .fe_entry_i             ('0),
+      .sync_valid_i           (sync_valid),
+      .sync_i                 (sync),
+      .psets_i                (psets),
+      .fe_pset_i              (jh_pset_id_t'(PSET)),
+      .window_start_i         (window_start),
+      .sample_valid_i         (sample_valid),
+      .sample_i               (sample),
+      .asperity_i             (asperity),
+      .hard_valid_i           (hard_valid),
+      .hard_bits_i            (hard_bits),
+      .info_valid_i           (1'b0),
+      .info_index_i           ('0),
+      .info_word_i            ('0),
+      .siso_read_i            (siso_read),
+      .siso_slot_i            (jh_slot_t'(SLOT)),
+      .siso_context_i         (jh_ctx_t'(CONTEXT)),
+      .siso_read_position_i   (siso_read_position),
+      .siso_read_valid_o      (siso_read_valid),
+      .siso_sample_o          (siso_sample),
+      .siso_count_o           (siso_count),
+      .siso_asperity_o        (siso_asperity),
+      .siso_hard_o            (siso_hard),
+      .siso_prior_o           (siso_prior),
+      .siso_write_i           (siso_write),
+      .siso_write_position_i  (siso_write_position),
+      .siso_write_hard_i      (siso_write_hard),
+      .siso_write_extrinsic_i (siso_write_extrinsic),
+      .dec_read_i             (dec_read),
+      .dec_context_i          (jh_ctx_t'(CONTEXT)),
+      .dec_read_column_i      (dec_read_column),
+      .dec_read_valid_o       (dec_read_valid),
+      .dec_extrinsic_o        (dec_extrinsic),
+      .dec_message_sum_o      (dec_message_sum),
+      .dec_asperity_o         (dec_asperity),
+      .dec_write_i            (dec_write),
+      .dec_write_column_i     (dec_write_column),
+      .dec_write_message_sum_i(dec_write_message_sum),
+      .dec_entry_write_i      (1'b0),
+      .dec_entry_i            ('0),
+      .dec_entry_index_i      ('0),
+      .dec_entry_word_i       ('0),
+      .rs_read_i              (1'b0),
+      .rs_entry_i             ('0),
+      .rs_read_index_i        ('0),
+      .rs_read_valid_o        (rs_read_valid),
+      .rs_read_data_o         (rs_read_data),
+      .rs_read_erase_o        (rs_read_erase),
+      .rs_read_error_o        (rs_read_error),
+      .combine_valid_i        (1'b0),
+      .combine_source_i       ('0),
+      .combine_target_i       ('0),
+      .combine_done_o         (combine_done),
+      .events_o               (events)
+  );
+
+  int passed = 0;
+  int failed = 0;
+  int mismatches = 0;
+
+  task automatic check(input bit condition, input string message);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("[tb_sbuf_asperity] FAIL %s", message);
+    end
+  endtask
+
+  // Report only the first few lane mismatches of a pass
+  function automatic bit compare(input logic [1023:0] got, input logic [1023:0] want,
+                                 input string what, input int block);
+    if (got !== want) begin
+      mismatches++;
+      if (mismatches <= 8) begin
+        $display("[tb_sbuf_asperity] %s of block %0d: got %h want %h", what, block, got, want);
+      end
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic idle();
+    fe_store = 1'b0;
+    sync_valid = 1'b0;
+    sync = '0;
+    window_start = 1'b0;
+    sample_valid = 1'b0;
+    sample = '0;
+    asperity = 1'b0;
+    hard_valid = 1'b0;
+    hard_bits = '0;
+    siso_read = 1'b0;
+    siso_read_position = '0;
+    siso_write = 1'b0;
+    siso_write_position = '0;
+    siso_write_hard = '0;
+    siso_write_extrinsic = '0;
+    dec_read = 1'b0;
+    dec_read_column = '0;
+    dec_write = 1'b0;
+    dec_write_column = '0;
+    dec_write_message_sum = '0;
+  endtask
+
+  // Stream the sector through the front-end port, with a missed sync first
+  task automatic stream_sector(input int blocks, input int sync_block, input int origin);
+    fe_store <= 1'b1;
+    for (int block = 0; block < blocks; block++) begin
+      window_start <= block == 0;
+      sample_valid <= 1'b1;
+      sample <= fe_sample[block];
+      asperity <= fe_asperity[block];
+      hard_valid <= 1'b1;
+      hard_bits <= fe_hard[block];
+      sync_valid <= block == sync_block - 3 || block == sync_block;
+      sync.missed <= block == sync_block - 3;
+      sync.found_primary <= block == sync_block;
+      sync.origin <= block == sync_block ? jh_index_t'(origin) : jh_index_t'(origin + 77);
+      @(negedge clk);
+      // Leave a gap now and then, which must change nothing
+      if (block % 97 == 5) begin
+        sample_valid <= 1'b0;
+        hard_valid   <= 1'b0;
+        window_start <= 1'b0;
+        sync_valid   <= 1'b0;
+        @(negedge clk);
+      end
+    end
+    window_start <= 1'b0;
+    sample_valid <= 1'b0;
+    hard_valid   <= 1'b0;
+    sync_valid   <= 1'b0;
+    @(negedge clk);
+  endtask
+
+  // Fill the context's L_d through the decoder port
+  task automatic fill_ld();
+    for (int column = 0; column < int'(COLUMNS); column++) begin
+      dec_write <= 1'b1;
+      dec_write_column <= jh_index_t'(column);
+      dec_write_message_sum <= ld_column[column];
+      @(negedge clk);
+    end
+    dec_write <= 1'b0;
+    repeat (8) @(negedge clk);
+  endtask
+
+  // One SISO pass, reads one block a clock and writes WRITE_LAG blocks behind
+  task automatic siso_pass(input int blocks, input bit write_back, input int variant);
+    int received;
+    int bad;
+    received = 0;
+    bad = 0;
+    mismatches = 0;
+    for (int cycle = 0; cycle < blocks + int'(WRITE_LAG) + 4; cycle++) begin
+      int back;
+      siso_read <= cycle < blocks;
+      siso_read_position <= jh_index_t'(cycle * S);
+      back = cycle - int'(WRITE_LAG);
+      siso_write <= write_back && back >= 0 && back < blocks;
+      siso_write_position <= jh_index_t'((back < 0 ? 0 : back) * S);
+      siso_write_hard <= write_hard[back<0?0 : back];
+      siso_write_extrinsic <= write_ls[back<0?0 : back];
+      @(negedge clk);
+      if (siso_read_valid) begin
+        int block;
+        bit good;
+        block = received;
+        received++;
+        good = 1'b1;
+        good &= compare(1024'(siso_sample), 1024'(want_sample[block]), "sample", block);
+        good &= compare(1024'(siso_count), 1024'(want_count[block]), "count", block);
+        good &= compare(1024'(siso_asperity), 1024'(want_asperity[block]), "asperity", block);
+        good &= compare(
+            1024'(siso_hard),
+            1024'(variant == 0 ? want_hard[block] : want_hard_back[block]),
+            "hard",
+            block
+        );
+        good &= compare(1024'(siso_prior), 1024'(want_prior[block]), "prior", block);
+        if (!good) bad++;
+      end
+    end
+    siso_read  <= 1'b0;
+    siso_write <= 1'b0;
+    repeat (4) @(negedge clk);
+    check(received == blocks, $sformatf(
+          "pass %0d returned %0d of %0d blocks", variant, received, blocks));
+    check(bad == 0, $sformatf("pass %0d: %0d blocks differ", variant, bad));
+  endtask
+
+  // Read every column on the decoder port and compare L_s and flags
+  int flagged_rows = 0;
+
+  task automatic decoder_pass();
+    int received;
+    int bad;
+    received = 0;
+    bad = 0;
+    for (int cycle = 0; cycle < int'(COLUMNS) + 3; cycle++) begin
+      dec_read <= cycle < int'(COLUMNS);
+      dec_read_column <= jh_index_t'(cycle);
+      @(negedge clk);
+      if (dec_read_valid) begin
+        flagged_rows += $countones(dec_asperity);
+        if (dec_extrinsic !== want_ls[received] || dec_asperity !== want_flag[received]) begin
+          bad++;
+          if (bad <= 4) begin
+            for (int row = 0; row < int'(R); row++) begin
+              if (dec_extrinsic[row] !== want_ls[received][row*LS_W+:LS_W] ||
+                  dec_asperity[row] !== want_flag[received][row]) begin
+                $display("[tb_sbuf_asperity] column %0d row %0d: L_s %0d flag %0d, want %0d flag %0d",
+                         received, row, $signed(dec_extrinsic[row]), dec_asperity[row],
+                         $signed(want_ls[received][row*LS_W+:LS_W]), want_flag[received][row]);
+                break;
+              end
+            end
+          end
+        end
+        received++;
+      end
+    end
+    dec_read <= 1'b0;
+    repeat (4) @(negedge clk);
+    check(received == int'(COLUMNS), "decoder pass returned every column");
+    check(bad == 0, $sformatf("decoder pass: %0d columns differ in L_s or flags", bad));
+  endtask
+
+  initial begin
+    string cases;
+    int origin;
+    int blocks;
+    int stream_blocks;
+    int want_flagged;
+
+    if (!$value$plusargs("cases=%s", cases)) $fatal(1, "no +cases= folder");
+    $readmemh({cases, "/config.hex"}, config_words);
+    $readmemh({cases, "/fe_sample.hex"}, fe_sample);
+    $readmemh({cases, "/fe_asperity.hex"}, fe_asperity);
+    $readmemh({cases, "/fe_hard.hex"}, fe_hard);
+    $readmemh({cases, "/ld.hex"}, ld_column);
+    $readmemh({cases, "/write_hard.hex"}, write_hard);
+    $readmemh({cases, "/write_ls.hex"}, write_ls);
+    $readmemh({cases, "/want_sample.hex"}, want_sample);
+    $readmemh({cases, "/want_count.hex"}, want_count);
+    $readmemh({cases, "/want_asperity.hex"}, want_asperity);
+    $readmemh({cases, "/want_hard.hex"}, want_hard);
+    $readmemh({cases, "/want_prior.hex"}, want_prior);
+    $readmemh({cases, "/want_hard_back.hex"}, want_hard_back);
+    $readmemh({cases, "/want_ls.hex"}, want_ls);
+    $readmemh({cases, "/want_flag.hex"}, want_flag);
+
+    origin = int'(config_words[0]);
+    stream_blocks = int'(config_words[3]);
+    blocks = int'(config_words[5]);
+    want_flagged = int'(config_words[12]);
+
+    idle();
+    for (int index = 0; index < int'(PSETS); index++) psets[index] = '0;
+    psets[PSET].mark_len = MARK_LEN_W'(config_words[1]);
+    psets[PSET].secondary_offset = jh_index_t'(config_words[2]);
+    psets[PSET].mark_primary = 24'hA5C3F0;
+    psets[PSET].mark_secondary = 24'h3C5A0F;
+    $display("[tb_sbuf_asperity] build %0d, origin %0d, mark %0d, secondary offset %0d, %0d blocks",
+             BUILD, origin, config_words[1], config_words[2], blocks);
+    repeat (3) @(negedge clk);
+    rst_n <= 1'b1;
+    @(negedge clk);
+
+    // Store the sector with its asperity flags and the decoder's L_d
+    $display("[tb_sbuf_asperity] front-end stream of %0d blocks", stream_blocks);
+    stream_sector(stream_blocks, int'(config_words[4]), origin);
+    fill_ld();
+
+    // A pass without write-back must leave no flags behind for the next pass
+    $display("[tb_sbuf_asperity] SISO pass without write-back");
+    siso_pass(blocks, 1'b0, 0);
+
+    // The SISO writes L_s = 0 for flagged bits, and the decoder must see them flagged
+    $display("[tb_sbuf_asperity] SISO pass with write-back");
+    siso_pass(blocks, 1'b1, 0);
+    $display("[tb_sbuf_asperity] decoder pass over L_s and flags");
+    decoder_pass();
+    check(want_flagged > 0 && flagged_rows == want_flagged, $sformatf(
+          "%0d flagged codeword bits seen, %0d expected", flagged_rows, want_flagged));
+    $display("[tb_sbuf_asperity] %0d flagged codeword bits reached the decoder port", flagged_rows);
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "asperity checks failed");
+    $finish;
+  end
+
+  // Watchdog
+  initial begin
+    #(64'd10 * 64'd200_000);
+    $display("watchdog expired");
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "watchdog");
+  end
+
+endmodule
