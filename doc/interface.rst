@@ -1332,6 +1332,28 @@ released by RS success of a combined read, by the fourth read, by
 ``CTRL.RELEASE_HELD``, by a soft reset or by a hardware reset. If a slot is
 already held when another combining read fails, the new slot is freed.
 
+A combining read joins the held slot only if, at its gate rise, a slot is held,
+the held slot has fewer than four reads, no other combining read is being
+merged or decoded, and its target and FIR initial taps equal in value those
+of the held read. The held read's values are taken when its formatter result
+is given, so a commit to its set after that result counts as a difference. A
+combining read that meets a held slot and cannot join it is decoded alone and
+is never held. A combining read that finds no slot held is decoded alone and
+is held if it fails.
+
+The merge starts once the joining read's data origin is known, which for a
+split sector is the sync result of its second fragment. A read that is not
+stored, finds no mark, or whose held slot is released before its origin is
+known is not merged. The combined sector keeps the joining read's tag,
+descriptor and set.
+
+The formatter result has ``held`` = 1 for a combining read that ends
+``SC_FAILED`` or ``SC_MEM_ERROR`` while its own slot, or for a merged read the
+held slot, stays held. The fourth read of a held slot, a read that ends in any
+other code and a read that fails while another slot is held give ``held`` = 0.
+You can therefore count the reads of a held sector from its formatter results,
+and the status record's ``reads`` field gives the same count minus one.
+
 Errors
 ------
 

@@ -123,7 +123,8 @@ module jh_recov_combine
   always_comb begin
     jh_slot_t decode_slot;
     decode_slot = (done_retry && retry_merged_q) ? retry_target_q : slot_q[done_tag_i];
-    done_held_o = done_read && done_code_i == SC_FAILED && combine_q[done_tag_i] &&
+    done_held_o = done_read && (done_code_i == SC_FAILED || done_code_i == SC_MEM_ERROR) &&
+        combine_q[done_tag_i] &&
         stored_q[done_tag_i] && held_valid_i && held_slot_i == decode_slot &&
         !(done_retry && retry_merged_q && hold_reads_q == READS_LAST);
   end

@@ -901,6 +901,14 @@ module tb_recov;
       check(merges == merges_before, "retry after a release is not merged");
       finish_read(8'd13, SC_FAILED, seen);
       check(seen.tag == 8'd13 && !seen.held, "its failure is not held once released");
+
+      // A decision entry memory error also fails the read, so its slot can be held
+      combine_read(48'hC30, 2'd1, 1'b1, 3'd2);
+      held_valid <= 1'b1;
+      held_slot  <= 3'd2;
+      finish_read(8'd14, SC_MEM_ERROR, seen);
+      check(seen.tag == 8'd14 && seen.code == SC_MEM_ERROR && seen.held,
+            "combining read with a memory error is held");
       check(merge_errors == 0, "merge commands held still until done");
     end
 
