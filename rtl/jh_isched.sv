@@ -50,6 +50,8 @@ module jh_isched
     input  logic     release_held_i,
     output logic     held_valid_o,
     output jh_slot_t held_slot_o,
+    input  logic     combine_valid_i,
+    input  logic     combine_done_i,
 
     output logic [EVENTS-1:0] events_o
 );
@@ -111,6 +113,34 @@ module jh_isched
   logic       [        10:0] unsatisfied;
   logic                      stalled;
   logic                      forced_stop;
+
+  // Slot held for combining
+  logic                      held_q;
+  logic                      held_d;
+  jh_slot_t                  held_slot_q;
+  jh_slot_t                  held_slot_d;
+  logic       [         1:0] held_reads_q;
+  logic       [         1:0] held_reads_d;
+  logic                      held_wait_q;
+  logic                      held_wait_d;
+  jh_entry_t                 held_entry_q;
+  jh_entry_t                 held_entry_d;
+  logic                      held_drop_q;
+  logic                      held_drop_d;
+  logic                      held_loop_q;
+  logic                      held_loop_d;
+  logic                      held_busy;
+
+  // Merge of a combining read into the held slot
+  logic                      merge_q;
+  logic                      merge_d;
+  jh_slot_t                  merge_source_q;
+  jh_slot_t                  merge_source_d;
+  row_index_t                merge_row_q;
+  row_index_t                merge_row_d;
+  logic                      merge_owed_q;
+  logic                      merge_owed_d;
+  logic                      combine_valid_q;
 
   // Clocks since the latest read gate
   logic       [   AGE_W-1:0] age_q;
@@ -206,12 +236,16 @@ module jh_isched
 
   always_comb begin
     logic       [ARRIVALS-1:0] pending;
-    row_index_t                pending_row    [ARRIVALS];
+    row_index_t                pending_row     [ARRIVALS];
     logic       [ARRIVALS-1:0] recorded;
     row_index_t                row;
     row_index_t                tail;
     logic                      arrival_stored;
     logic                      missed;
+    logic                      merging;
+    logic                      merged_leaves;
+    logic                      merged_reported;
+    jh_entry_t                 merged_entry;
 
     rows_d             = rows_q;
     head_d             = head_q;
@@ -234,11 +268,97 @@ module jh_isched
     tail               = '0;
     arrival_stored     = 1'b0;
     missed             = 1'b0;
+    merging            = 1'b0;
+    merged_leaves      = 1'b0;
+    merged_reported    = 1'b0;
+    merged_entry       = '0;
+    held_d             = held_q;
+    held_slot_d        = held_slot_q;
+    held_reads_d       = held_reads_q;
+    held_wait_d        = held_wait_q;
+    held_entry_d       = held_entry_q;
+    held_drop_d        = held_drop_q;
+    held_loop_d        = held_loop_q;
+    merge_d            = merge_q;
+    merge_source_d     = merge_source_q;
+    merge_row_d        = merge_row_q;
+    merge_owed_d       = merge_owed_q;
 
     // Return entries freed by the RS decoder
     if (entry_free_valid_i && entry_owner_q[entry_free_i] == OWN_RS) begin
       entry_owner_d[entry_free_i]    = OWN_FREE;
       entry_released_d[entry_free_i] = 1'b0;
+    end
+
+    // Release the held slot on RS success of its read, or keep it on failure
+    if (entry_free_valid_i && held_q && held_wait_q && entry_free_i == held_entry_q) begin
+      held_wait_d = 1'b0;
+      if (rs_success_i && held_busy) begin
+        held_drop_d = 1'b1;
+      end else if (rs_success_i) begin
+        held_d = 1'b0;
+        held_drop_d = 1'b0;
+        slot_owner_d[held_slot_q] = OWN_FREE;
+      end
+    end
+
+    // Release on request, or once the slot is out of use
+    if (release_held_i && held_q) begin
+      if (held_busy) begin
+        held_drop_d = 1'b1;
+      end else begin
+        held_d = 1'b0;
+        held_wait_d = 1'b0;
+        held_drop_d = 1'b0;
+        slot_owner_d[held_slot_q] = OWN_FREE;
+      end
+    end
+
+    // Start the merge of the combining read in its gate
+    if (combine_valid_i && !combine_valid_q && !merge_q && held_d && !held_busy &&
+        newest_found &&
+        rows_q[newest_row].stored && rows_q[newest_row].combine) begin
+      merge_d = 1'b1;
+      merge_source_d = rows_q[newest_row].slot;
+      merge_row_d = newest_row;
+      merge_owed_d = 1'b1;
+    end
+
+    // Finish the merge, and hand the held slot to a read already waiting for it
+    if (combine_done_i && merge_q) begin
+      merge_d = 1'b0;
+      held_reads_d = (held_reads_q == 2'd3) ? held_reads_q : held_reads_q + 1'b1;
+      if (!merge_owed_q) begin
+        slot_owner_d[merge_source_q] = OWN_FREE;
+        if (held_drop_q || held_reads_q == 2'd2) begin
+          held_d = 1'b0;
+          held_wait_d = 1'b0;
+          held_drop_d = 1'b0;
+          slot_owner_d[held_slot_q] = OWN_FREE;
+        end
+      end else if (held_drop_q) begin
+        held_d = 1'b0;
+        held_wait_d = 1'b0;
+        held_drop_d = 1'b0;
+        slot_owner_d[held_slot_q] = OWN_FREE;
+        merge_owed_d = 1'b0;
+        if (rows_q[merge_row_q].state == ROW_MERGING) begin
+          rows_d[merge_row_q].state = ROW_WAITING;
+          slot_owner_d[merge_source_q] = OWN_SISO;
+        end
+      end else if (rows_q[merge_row_q].state == ROW_MERGING) begin
+        merge_owed_d = 1'b0;
+        held_loop_d = 1'b1;
+        rows_d[merge_row_q].state = ROW_WAITING;
+        rows_d[merge_row_q].combined = 1'b1;
+        rows_d[merge_row_q].reads = held_reads_q + 1'b1;
+        rows_d[merge_row_q].slot = held_slot_q;
+        slot_owner_d[merge_source_q] = OWN_FREE;
+        slot_owner_d[held_slot_q] = OWN_SISO;
+      end else begin
+        rows_d[merge_row_q].combined = 1'b1;
+        rows_d[merge_row_q].reads = held_reads_q + 1'b1;
+      end
     end
 
     // Hand the head sector to the RS decoder
@@ -281,22 +401,55 @@ module jh_isched
         fe_store_d = 1'b0;
       end
       if (arrival_stored) begin
-        missed = rows_d[row].sync_missed && !rows_d[row].sync_found;
-        if (missed || rows_d[row].aborted) begin
+        missed  = rows_d[row].sync_missed && !rows_d[row].sync_found;
+        merging = merge_owed_d && merge_row_d == row;
+        if (missed || rows_d[row].aborted || arrival_clean_i) begin
           rows_d[row].state = ROW_DONE;
-          rows_d[row].stored = 1'b0;
-          rows_d[row].code = missed ? SC_SYNC_MISSED : SC_ABORTED;
+          if (arrival_clean_i && !missed && !rows_d[row].aborted) begin
+            rows_d[row].exit_reason = EXIT_CLEAN;
+            entry_owner_d[rows_q[row].entry] = OWN_RS;
+            merged_reported = merging || rows_d[row].combined;
+            merged_entry = rows_q[row].entry;
+          end else begin
+            rows_d[row].stored = 1'b0;
+            rows_d[row].code = missed ? SC_SYNC_MISSED : SC_ABORTED;
+            entry_owner_d[rows_q[row].entry] = OWN_FREE;
+          end
+          if (merging && merge_d) begin
+            slot_owner_d[rows_q[row].slot] = OWN_MERGE;
+            merge_owed_d = 1'b0;
+          end else begin
+            slot_owner_d[rows_q[row].slot] = OWN_FREE;
+            merge_owed_d = merge_owed_d && !merging;
+            merged_leaves = merging;
+          end
+        end else if (merging && merge_d) begin
+          rows_d[row].state = ROW_MERGING;
+          slot_owner_d[rows_q[row].slot] = OWN_MERGE;
+          entry_owner_d[rows_q[row].entry] = OWN_DEC;
+        end else if (merging && rows_d[row].combined && !held_drop_d) begin
+          rows_d[row].state = ROW_WAITING;
+          rows_d[row].slot = held_slot_q;
           slot_owner_d[rows_q[row].slot] = OWN_FREE;
-          entry_owner_d[rows_q[row].entry] = OWN_FREE;
-        end else if (arrival_clean_i) begin
-          rows_d[row].state = ROW_DONE;
-          rows_d[row].exit_reason = EXIT_CLEAN;
-          slot_owner_d[rows_q[row].slot] = OWN_FREE;
-          entry_owner_d[rows_q[row].entry] = OWN_RS;
+          slot_owner_d[held_slot_q] = OWN_SISO;
+          entry_owner_d[rows_q[row].entry] = OWN_DEC;
+          merge_owed_d = 1'b0;
+          held_loop_d = 1'b1;
         end else begin
           rows_d[row].state = ROW_WAITING;
+          rows_d[row].combined = 1'b0;
+          rows_d[row].reads = '0;
           slot_owner_d[rows_q[row].slot] = OWN_SISO;
           entry_owner_d[rows_q[row].entry] = OWN_DEC;
+          if (merging) begin
+            merge_owed_d = 1'b0;
+            if (held_drop_d && held_d) begin
+              held_d = 1'b0;
+              held_wait_d = 1'b0;
+              held_drop_d = 1'b0;
+              slot_owner_d[held_slot_q] = OWN_FREE;
+            end
+          end
         end
       end
     end
@@ -314,11 +467,14 @@ module jh_isched
         recorded[0] = recorded[1];
         pending[1] = 1'b0;
         if (arrival_stored) begin
+          merging = merge_owed_d && merge_row_d == row;
           rows_d[row].state = ROW_DONE;
           rows_d[row].stored = 1'b0;
           rows_d[row].code = SC_ABORTED;
-          slot_owner_d[rows_q[row].slot] = OWN_FREE;
+          slot_owner_d[rows_q[row].slot] = (merging && merge_d) ? OWN_MERGE : OWN_FREE;
           entry_owner_d[rows_q[row].entry] = OWN_FREE;
+          merged_leaves = merged_leaves || (merging && !merge_d);
+          merge_owed_d = merge_owed_d && !merging;
         end
       end
 
@@ -330,6 +486,7 @@ module jh_isched
         rows_d[tail].lba = rd_sector_i.lba;
         rows_d[tail].pset = rd_sector_i.pset;
         rows_d[tail].extended = rd_sector_i.extended;
+        rows_d[tail].combine = rd_sector_i.combine;
         rows_d[tail].code = SC_OK;
         if (slot_found && entry_found) begin
           rows_d[tail].state = ROW_ARRIVING;
@@ -392,11 +549,39 @@ module jh_isched
         rows_d[row].budget_hit = budget_hit;
         rows_d[row].state = ROW_DONE;
         rows_d[row].code = SC_OK;
-        slot_owner_d[rows_q[row].slot] = OWN_FREE;
         entry_owner_d[rows_q[row].entry] = OWN_RS;
+        if (rows_q[row].combined) begin
+          held_loop_d = 1'b0;
+          merged_leaves = 1'b1;
+          merged_reported = 1'b1;
+          merged_entry = rows_q[row].entry;
+          slot_owner_d[rows_q[row].slot] = OWN_HELD;
+        end else if (rows_q[row].combine && !held_q) begin
+          held_d = 1'b1;
+          held_slot_d = rows_q[row].slot;
+          held_reads_d = '0;
+          held_wait_d = 1'b1;
+          held_entry_d = rows_q[row].entry;
+          held_drop_d = 1'b0;
+          slot_owner_d[rows_q[row].slot] = OWN_HELD;
+        end else begin
+          slot_owner_d[rows_q[row].slot] = OWN_FREE;
+        end
       end else begin
         rows_d[row].next_dec = 1'b0;
       end
+    end
+
+    // A combined read that leaves frees the slot after four reads or a release request,
+    // and otherwise keeps it until its RS result
+    if (merged_leaves && (held_reads_d == 2'd3 || held_drop_d)) begin
+      held_d = 1'b0;
+      held_wait_d = 1'b0;
+      held_drop_d = 1'b0;
+      slot_owner_d[held_slot_q] = OWN_FREE;
+    end else if (merged_reported) begin
+      held_wait_d  = 1'b1;
+      held_entry_d = merged_entry;
     end
 
     // Flush every sector and return all owners
@@ -416,8 +601,16 @@ module jh_isched
       arrival_pending_d = '0;
       fe_store_d = 1'b0;
       age_d = AGE_W'(AGE_MAX);
+      held_d = 1'b0;
+      held_wait_d = 1'b0;
+      held_drop_d = 1'b0;
+      held_loop_d = 1'b0;
+      merge_d = 1'b0;
+      merge_owed_d = 1'b0;
     end
   end
+
+  assign held_busy = merge_q || merge_owed_q || held_loop_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -439,6 +632,18 @@ module jh_isched
         arrival_row_q[index] <= '0;
       end
       age_q <= AGE_W'(AGE_MAX);
+      held_q <= 1'b0;
+      held_slot_q <= '0;
+      held_reads_q <= '0;
+      held_wait_q <= 1'b0;
+      held_entry_q <= '0;
+      held_drop_q <= 1'b0;
+      held_loop_q <= 1'b0;
+      merge_q <= 1'b0;
+      merge_source_q <= '0;
+      merge_row_q <= '0;
+      merge_owed_q <= 1'b0;
+      combine_valid_q <= 1'b0;
       fe_store_q <= 1'b0;
       fe_slot_q <= '0;
       fe_entry_q <= '0;
@@ -454,6 +659,18 @@ module jh_isched
       arrival_row_q <= arrival_row_d;
       arrival_recorded_q <= arrival_recorded_d;
       age_q <= age_d;
+      held_q <= held_d;
+      held_slot_q <= held_slot_d;
+      held_reads_q <= held_reads_d;
+      held_wait_q <= held_wait_d;
+      held_entry_q <= held_entry_d;
+      held_drop_q <= held_drop_d;
+      held_loop_q <= held_loop_d;
+      merge_q <= merge_d;
+      merge_source_q <= merge_source_d;
+      merge_row_q <= merge_row_d;
+      merge_owed_q <= merge_owed_d;
+      combine_valid_q <= combine_valid_i && !flush_i;
       fe_store_q <= fe_store_d;
       fe_slot_q <= fe_slot_d;
       fe_entry_q <= fe_entry_d;
@@ -526,18 +743,16 @@ module jh_isched
     release_o.unsatisfied    = rows_q[head_q].unsatisfied;
     release_o.secondary_sync = rows_q[head_q].secondary_sync;
     release_o.asperity       = rows_q[head_q].asperity;
-    release_o.reads          = '0;
+    release_o.reads          = rows_q[head_q].reads;
   end
 
-  // Combining is not granted yet, so no slot is ever held
-  assign held_valid_o = 1'b0;
-  assign held_slot_o  = '0;
+  assign held_valid_o = held_q;
+  assign held_slot_o  = held_slot_q;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // Combining inputs wait for the held-slot owner
-  logic unused_combining;
-  assign unused_combining = rs_success_i ^ release_held_i ^ (|rd_sector_i.split_bit) ^
-      rd_sector_i.split ^ rd_sector_i.combine;
+  // Fragments of a split sector share one row
+  logic unused_split;
+  assign unused_split = (|rd_sector_i.split_bit) ^ rd_sector_i.split;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Ownership invariants
@@ -545,6 +760,7 @@ module jh_isched
   logic [ENTRIES-1:0] entry_ok;
   logic [CONTEXTS-1:0] context_ok;
   logic pair_ok;
+  logic held_ok;
   logic ownership_ok;
   logic budget_ok;
 
@@ -557,9 +773,23 @@ module jh_isched
       for (int unsigned index = 0; index < ROWS; index++) begin
         if (row_live[index] && rows_q[index].stored && rows_q[index].state != ROW_DONE &&
             rows_q[index].slot == jh_slot_t'(slot)) begin
-          holders  = (holders == 2'd3) ? holders : holders + 1'b1;
-          expected = (rows_q[index].state == ROW_ARRIVING) ? OWN_FE : OWN_SISO;
+          holders = (holders == 2'd3) ? holders : holders + 1'b1;
+          unique case (rows_q[index].state)
+            ROW_ARRIVING: expected = OWN_FE;
+            ROW_MERGING: expected = OWN_MERGE;
+            default: expected = OWN_SISO;
+          endcase
         end
+      end
+
+      // Count the held slot outside the loop and a merge source whose read has closed
+      if (held_q && !held_loop_q && held_slot_q == jh_slot_t'(slot)) begin
+        holders  = (holders == 2'd3) ? holders : holders + 1'b1;
+        expected = OWN_HELD;
+      end
+      if (merge_q && !merge_owed_q && merge_source_q == jh_slot_t'(slot)) begin
+        holders  = (holders == 2'd3) ? holders : holders + 1'b1;
+        expected = OWN_MERGE;
       end
       slot_ok[slot] = (holders <= 2'd1) && (slot_owner_q[slot] == expected);
     end
@@ -601,7 +831,24 @@ module jh_isched
         (!active[0] || (row_live[active_row[0]] && rows_q[active_row[0]].state == ROW_ACTIVE)) &&
         (!active[1] || (row_live[active_row[1]] && rows_q[active_row[1]].state == ROW_ACTIVE &&
                         active_row[1] != active_row[0]));
-    ownership_ok = (&slot_ok) && (&entry_ok) && (&context_ok) && pair_ok;
+    ownership_ok = (&slot_ok) && (&entry_ok) && (&context_ok) && pair_ok && held_ok;
+  end
+
+  // The held slot is in the loop exactly while a combined read there names it, and a merge
+  // owed to a read belongs to a read still arriving or merging
+  always_comb begin
+    logic [1:0] users;
+    users = '0;
+    for (int unsigned index = 0; index < ROWS; index++) begin
+      if (row_live[index] && rows_q[index].combined &&
+          (rows_q[index].state == ROW_WAITING || rows_q[index].state == ROW_ACTIVE)) begin
+        users = (users == 2'd3) ? users : users + 1'b1;
+        if (!held_q || rows_q[index].slot != held_slot_q) users = 2'd3;
+      end
+    end
+    held_ok = (users == {1'b0, held_loop_q}) && (!held_loop_q || held_q) &&
+        (!merge_q || held_q) && (!merge_owed_q || (row_live[merge_row_q] &&
+        (rows_q[merge_row_q].state == ROW_ARRIVING || rows_q[merge_row_q].state == ROW_MERGING)));
   end
 
   // Iteration bound of every live sector
@@ -625,6 +872,9 @@ module jh_isched
   `JH_ASSERT(ReleaseHeld_A, clk_i, rst_ni,
              release_valid_o && !release_ready_i && !flush_i |=> release_valid_o && $stable
              (release_o))
+  `JH_ASSERT(MergeIntoHeld_A, clk_i, rst_ni, combine_valid_i && !combine_valid_q |-> held_q)
+  `JH_ASSERT(MergeDoneExpected_A, clk_i, rst_ni, combine_done_i |-> merge_q)
+  `JH_COVER(HeldReleasedBusy_C, clk_i, rst_ni, release_held_i && held_busy)
   `JH_ASSERT(EntryFreeExpected_A, clk_i, rst_ni,
              entry_free_valid_i && !flush_i |-> entry_owner_q[entry_free_i] == OWN_RS)
   `JH_ASSERT_KNOWN(ReleaseValidKnown_A, clk_i, rst_ni, release_valid_o)

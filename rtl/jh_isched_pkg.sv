@@ -62,11 +62,12 @@ package jh_isched_pkg;
     return (age > 0) ? age : 0;
   endfunction
 
-  typedef enum logic [1:0] {
-    ROW_ARRIVING = 2'd0,
-    ROW_WAITING  = 2'd1,
-    ROW_ACTIVE   = 2'd2,
-    ROW_DONE     = 2'd3
+  typedef enum logic [2:0] {
+    ROW_ARRIVING = 3'd0,
+    ROW_WAITING  = 3'd1,
+    ROW_ACTIVE   = 3'd2,
+    ROW_DONE     = 3'd3,
+    ROW_MERGING  = 3'd4
   } jh_row_state_e;
 
   typedef enum logic [1:0] {
@@ -82,6 +83,9 @@ package jh_isched_pkg;
     logic [LBA_W-1:0] lba;
     jh_pset_id_t      pset;
     logic             extended;
+    logic             combine;
+    logic             combined;
+    logic [1:0]       reads;
     logic             stored;
     jh_slot_t         slot;
     jh_entry_t        entry;

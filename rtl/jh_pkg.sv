@@ -185,12 +185,13 @@ package jh_pkg;
   } jh_fmt_status_t;
 
   typedef enum logic [2:0] {
-    OWN_FREE = 3'd0,
-    OWN_FE   = 3'd1,
-    OWN_SISO = 3'd2,
-    OWN_DEC  = 3'd3,
-    OWN_RS   = 3'd4,
-    OWN_HELD = 3'd5
+    OWN_FREE  = 3'd0,
+    OWN_FE    = 3'd1,
+    OWN_SISO  = 3'd2,
+    OWN_DEC   = 3'd3,
+    OWN_RS    = 3'd4,
+    OWN_HELD  = 3'd5,
+    OWN_MERGE = 3'd6
   } jh_owner_e;
 
   typedef enum logic [1:0] {

@@ -413,6 +413,8 @@ module jh_rdc
       .release_held_i       (ctrl.release_held),
       .held_valid_o         (held_valid),
       .held_slot_o          (held_slot),
+      .combine_valid_i      (combine_valid),
+      .combine_done_i       (combine_done),
       .events_o             (events_isched)
   );
 

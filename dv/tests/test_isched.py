@@ -19,11 +19,13 @@ BUILDS = {
 AGE_MAX = 32767
 EXTENDED_BUDGET = 15
 
-FREE, FE, SISO, DEC, RS = range(5)
-ARRIVING, WAITING, ACTIVE, DONE = range(4)
+FREE, FE, SISO, DEC, RS, HELD, MERGE = range(7)
+ARRIVING, WAITING, ACTIVE, DONE, MERGING = range(5)
 SC_OK, SC_OVERRUN, SC_SYNC_MISSED, SC_ABORTED = 0, 2, 3, 4
 EXIT_CLEAN, EXIT_CONVERGED, EXIT_STALLED, EXIT_STOPPED = range(4)
 FLAG_CLEAN, FLAG_SYNC, FLAG_ABORT, FLAG_SECONDARY, FLAG_ASPERITY = 1, 2, 4, 8, 16
+# combining: merged at its sync result, RS fails, combine flag alone
+FLAG_MERGE, FLAG_RS_FAIL, FLAG_COMBINE = 32, 64, 128
 SYNC_PRIMARY, SYNC_SECONDARY, SYNC_MISSED = 0, 1, 2
 
 # Default times, from the gate rise, of the front end's per-sector reports
@@ -94,12 +96,17 @@ class Row:
     pset: int = 0
     extended: int = 0
     index: int = 0
+    combine: bool = False
+    combined: bool = False
+    reads: int = 0
 
 
 class Timeline:
     """Clock-exact scheduler timeline, as the document states it."""
 
-    def __init__(self, build, psets, drain, blocks=(), flush_at=-1):
+    def __init__(self, build, psets, drain, blocks=(), flush_at=-1, merge=8, release_held=()):
+        self.merge_clocks = merge
+        self.release_held = set(release_held)
         self.c = BUILDS[build]
         self.slot_age, self.entry_age = stop_ages(self.c)
         self.psets = psets
@@ -123,6 +130,14 @@ class Timeline:
         self.dec_row = None
         self.age = AGE_MAX
         self.frees = {}
+        self.held = None          # slot held for combining
+        self.held_reads = 0
+        self.held_wait = None     # entry whose RS result decides the held slot
+        self.held_drop = False
+        self.held_loop = False
+        self.merge = None         # (source slot, clock of its done pulse)
+        self.merge_row = None     # row still owed the merge result
+        self.merge_ends = set()
 
     def ready(self, t):
         return not any(a <= t < b for a, b in self.blocks)
@@ -147,6 +162,9 @@ class Timeline:
                 r.asperity = 1
 
     def run(self, sectors, cycles):
+        self.rs_fail = {}
+        self.held_seen = (0, 0)
+        self.merge_starts = {s.sync_at + 1 for s in sectors if s.flags & FLAG_MERGE}
         starts = {s.start: (i, s) for i, s in enumerate(sectors)}
         arrivals = {s.arrive: s for s in sectors}
         reports = {t for s in sectors
@@ -162,22 +180,76 @@ class Timeline:
             age = self.age
             self.age = min(age + 1, AGE_MAX)
 
-            # entry returned by the RS decoder
+            # held state as registered at the start of the clock
+            held_q, merge_q, owed_q = self.held, self.merge, self.merge_row
+            busy = merge_q is not None or owed_q is not None or self.held_loop
+            reads_q, drop_q = self.held_reads, self.held_drop
+            self.leaving = False
+            self.reported = None
+
+            # entry returned by the RS decoder, and its RS result
             entry = self.frees.pop(t, None)
             if entry is not None and self.entry_own[entry] == RS:
                 self.entry_own[entry] = FREE
                 self.released.discard(entry)
+            if entry is not None and held_q is not None and self.held_wait == entry:
+                self.held_wait = None
+                if not (self.rs_fail.get(entry, False)):
+                    if busy:
+                        self.held_drop = True
+                    else:
+                        self.free_held()
+
+            # release request
+            if t in self.release_held and held_q is not None:
+                if busy:
+                    self.held_drop = True
+                else:
+                    self.free_held()
+            held_ab = self.held
 
             # in-order release
             if self.rows and self.rows[0].state == DONE and self.ready(t):
                 r = self.rows.pop(0)
                 log.append(("release", t, r.tag, int(r.stored), r.code, r.exit, r.iterations,
-                            r.budget_hit, r.secondary, r.asperity, 0))
+                            r.budget_hit, r.secondary, r.asperity, r.reads))
                 if r.stored:
                     self.released.add(r.entry)
                     self.frees[t + self.drain] = r.entry
+                    self.rs_fail[r.entry] = bool(sectors[r.index].flags & FLAG_RS_FAIL)
 
-            self.step_loop(t, free_slots, free_entries, count, age, sectors, log)
+            self.step_loop(t, free_slots, free_entries, count, age, sectors, log, held_q)
+
+            # merge start, the clock after the sync result of the read in its gate
+            newest = self.arriving[-1] if self.arriving else None
+            if (t in self.merge_starts and merge_q is None and held_ab is not None and not busy
+                    and newest is not None and newest.stored and newest.combine):
+                self.merge = (newest.slot, t + self.merge_clocks - 1)
+                self.merge_row = newest
+
+            # merge done
+            if merge_q is not None and merge_q[1] == t:
+                self.merge = None
+                self.held_reads = min(reads_q + 1, 3)
+                r = owed_q
+                if r is None:
+                    self.slot_own[merge_q[0]] = FREE
+                    if drop_q or reads_q == 2:
+                        self.free_held()
+                elif drop_q:
+                    self.free_held()
+                    self.merge_row = None
+                    if r.state == MERGING:
+                        r.state = WAITING
+                        self.slot_own[merge_q[0]] = SISO
+                elif r.state == MERGING:
+                    self.merge_row = None
+                    self.held_loop = True
+                    r.state, r.combined, r.reads, r.slot = WAITING, True, reads_q + 1, self.held
+                    self.slot_own[merge_q[0]] = FREE
+                    self.slot_own[self.held] = SISO
+                else:
+                    r.combined, r.reads = True, reads_q + 1
 
             # reports of the sector in its gate
             if t in reports:
@@ -189,19 +261,46 @@ class Timeline:
                 r = self.arriving.pop(0)
                 if r.stored:
                     missed = r.sync_missed and not r.sync_found
-                    if missed or r.aborted:
-                        r.state, r.stored = DONE, False
-                        r.code = SC_SYNC_MISSED if missed else SC_ABORTED
-                        self.slot_own[r.slot] = FREE
-                        self.entry_own[r.entry] = FREE
-                    elif s.flags & FLAG_CLEAN:
-                        r.state, r.exit = DONE, EXIT_CLEAN
-                        self.slot_own[r.slot] = FREE
-                        self.entry_own[r.entry] = RS
-                    else:
+                    merging = self.merge_row is r
+                    running = self.merge is not None
+                    if missed or r.aborted or s.flags & FLAG_CLEAN:
+                        r.state = DONE
+                        if missed or r.aborted:
+                            r.stored = False
+                            r.code = SC_SYNC_MISSED if missed else SC_ABORTED
+                            self.entry_own[r.entry] = FREE
+                        else:
+                            r.exit = EXIT_CLEAN
+                            self.entry_own[r.entry] = RS
+                            if merging or r.combined:
+                                self.reported = r.entry
+                        if merging and running:
+                            self.slot_own[r.slot] = MERGE
+                        else:
+                            self.slot_own[r.slot] = FREE
+                            self.leaving = self.leaving or merging
+                        if merging:
+                            self.merge_row = None
+                    elif merging and running:
+                        r.state = MERGING
+                        self.slot_own[r.slot] = MERGE
+                        self.entry_own[r.entry] = DEC
+                    elif merging and r.combined and not self.held_drop:
                         r.state = WAITING
+                        self.slot_own[r.slot] = FREE
+                        r.slot = self.held
+                        self.slot_own[self.held] = SISO
+                        self.entry_own[r.entry] = DEC
+                        self.merge_row = None
+                        self.held_loop = True
+                    else:
+                        r.state, r.combined, r.reads = WAITING, False, 0
                         self.slot_own[r.slot] = SISO
                         self.entry_own[r.entry] = DEC
+                        if merging:
+                            self.merge_row = None
+                            if self.held_drop and self.held is not None:
+                                self.free_held()
 
             # read gate
             if t in starts:
@@ -210,12 +309,18 @@ class Timeline:
                 if len(self.arriving) == 2:
                     r = self.arriving.pop(0)
                     if r.stored:
+                        merging = self.merge_row is r
                         r.state, r.stored, r.code = DONE, False, SC_ABORTED
-                        self.slot_own[r.slot] = FREE
+                        running = merging and self.merge is not None
+                        self.slot_own[r.slot] = MERGE if running else FREE
                         self.entry_own[r.entry] = FREE
+                        self.leaving = self.leaving or (merging and not running)
+                        if merging:
+                            self.merge_row = None
                 if count < c["rows"]:
                     r = Row(tag=index & 0xFF, stored=False, state=DONE, pset=s.pset,
-                            extended=s.extended, index=index)
+                            extended=s.extended, index=index,
+                            combine=bool(s.flags & (FLAG_MERGE | FLAG_COMBINE)))
                     if slot_pick is not None and entry_pick is not None:
                         r.stored, r.state, r.slot, r.entry = True, ARRIVING, slot_pick, entry_pick
                         self.slot_own[slot_pick] = FE
@@ -229,11 +334,28 @@ class Timeline:
                     log.append(("overrun", t + 1))
                     self.arriving.append(Row(tag=index & 0xFF, stored=False, state=DONE))
 
+            # a combined read that leaves frees the slot after four reads or a release request
+            if self.leaving and (self.held_reads == 3 or self.held_drop):
+                self.free_held()
+            elif self.reported is not None:
+                self.held_wait = self.reported
+
             if t == self.flush_at:
                 self.clear()
+
+            held = (1, self.held) if self.held is not None else (0, 0)
+            if held != self.held_seen:
+                log.append(("held", t + 1) + held)
+                self.held_seen = held
         return log
 
-    def step_loop(self, t, free_slots, free_entries, count, age, sectors, log):
+    def free_held(self):
+        self.slot_own[self.held] = FREE
+        self.held = None
+        self.held_wait = None
+        self.held_drop = False
+
+    def step_loop(self, t, free_slots, free_entries, count, age, sectors, log, held_q):
         c = self.c
         if self.loop == "open":
             waiting = next((r for r in self.rows if r.state == WAITING), None)
@@ -289,8 +411,18 @@ class Timeline:
                     leave = False
                 if leave:
                     r.state = DONE
-                    self.slot_own[r.slot] = FREE
                     self.entry_own[r.entry] = RS
+                    if r.combined:
+                        self.held_loop = False
+                        self.leaving = True
+                        self.reported = r.entry
+                        self.slot_own[r.slot] = HELD
+                    elif r.combine and held_q is None:
+                        self.held, self.held_reads, self.held_wait = r.slot, 0, r.entry
+                        self.held_drop = False
+                        self.slot_own[r.slot] = HELD
+                    else:
+                        self.slot_own[r.slot] = FREE
                     self.ctx_own[r.ctx] = FREE
                     self.active.remove(r)
                 else:
@@ -313,8 +445,10 @@ def stream(build, needs, first=20, spacing=None, arrive_after=None, **extra):
     return sectors
 
 
-def write_case(path, sectors, cycles, psets, drain, blocks=(), flush_at=-1):
-    lines = [f"cycles {cycles}", f"drain {drain}", f"flush {flush_at}"]
+def write_case(path, sectors, cycles, psets, drain, blocks=(), flush_at=-1, merge=8,
+               release_held=()):
+    lines = [f"cycles {cycles}", f"drain {drain}", f"flush {flush_at}", f"merge {merge}"]
+    lines += [f"release_held {t}" for t in release_held]
     for index, max_iterations in enumerate(psets):
         lines.append(f"pset {index} {max_iterations} 0")
     for a, b in blocks:
@@ -341,7 +475,7 @@ def binary(build):
 
 
 def run_case(name, build, sectors, cycles=None, psets=(12, 12, 12, 12), drain=None,
-             blocks=(), flush_at=-1, seed=1):
+             blocks=(), flush_at=-1, seed=1, merge=8, release_held=()):
     """Run the testbench and the model on one scenario and compare every release."""
     c = BUILDS[build]
     drain = drain if drain is not None else c["drain"] - 40
@@ -352,14 +486,14 @@ def run_case(name, build, sectors, cycles=None, psets=(12, 12, 12, 12), drain=No
     out = folder / f"{name}.out"
     for s in sectors:
         s.place_reports()
-    write_case(case, sectors, cycles, psets, drain, blocks, flush_at)
+    write_case(case, sectors, cycles, psets, drain, blocks, flush_at, merge, release_held)
     print(f"[isched] {name}: {len(sectors)} sectors, {cycles} cycles, build {build}", flush=True)
     simrun.run(binary(build), [f"+case={case}", f"+out={out}"], seed=seed)
     seen = []
     for line in out.read_text().splitlines():
         words = line.split()
         seen.append((words[0],) + tuple(int(w) for w in words[1:]))
-    model = Timeline(build, list(psets), drain, blocks, flush_at)
+    model = Timeline(build, list(psets), drain, blocks, flush_at, merge, release_held)
     expected = model.run(sectors, cycles)
     # events of one clock may be logged in either order
     expected.sort(key=lambda e: (e[1], e[0]))
@@ -369,8 +503,10 @@ def run_case(name, build, sectors, cycles=None, psets=(12, 12, 12, 12), drain=No
     assert len(expected) == len(seen), f"{name}: {len(expected)} events expected, {len(seen)} seen"
     releases = [e for e in expected if e[0] == "release"]
     print(f"[isched] {name}: {len(releases)} releases match the model", flush=True)
-    # a single read is recorded as zero reads beyond the first
-    assert all(e[10] == 0 for e in releases), f"{name}: reads field is not 0"
+    # only a combined read counts reads beyond the first
+    combining = {i for i, s in enumerate(sectors) if s.flags & FLAG_MERGE}
+    assert all(e[10] == 0 for e in releases if e[2] not in combining), \
+        f"{name}: reads field set on a read that was not combined"
     return releases, expected
 
 
@@ -538,3 +674,104 @@ def test_flush_mid_traffic():
     releases, _ = run_case("flush", "large", sectors, flush_at=flush_at)
     after = [e[2] for e in releases if e[1] > flush_at]
     assert after == list(range(5, 10))
+
+
+def held_events(events):
+    return [e for e in events if e[0] == "held"]
+
+
+def combining_stream(roles, spacing=None):
+    """Reads at twice the gate spacing, each given flags and a converging pass (0 = never)."""
+    c = BUILDS["large"]
+    spacing = spacing or 2 * c["gate"]
+    sectors = []
+    for index, (flags, need) in enumerate(roles):
+        start = 20 + index * spacing
+        sectors.append(Sector(start=start, arrive=start + c["gate"] + c["latency"], flags=flags,
+                              need=need, pset=1))
+    return sectors
+
+
+COMBINE_FAIL = FLAG_COMBINE | FLAG_RS_FAIL
+MERGE_FAIL = FLAG_MERGE | FLAG_RS_FAIL
+PSETS_SHORT = (12, 2, 12, 12)
+
+
+@pytest.mark.parametrize("merge", [8, 6000])
+def test_held_slot_merge_and_release(merge):
+    """A failed combining read is held, a retry merges into it and its RS success frees it."""
+    sectors = combining_stream([(COMBINE_FAIL, 0), (0, 3), (0, 0), (FLAG_MERGE, 2), (0, 2)])
+    releases, events = run_case(f"held_merge_{merge}", "large", sectors, psets=PSETS_SHORT,
+                                merge=merge)
+    tags = by_tag(releases)
+    held = held_events(events)
+    assert tags[0][5] == EXIT_STOPPED and tags[0][10] == 0
+    assert tags[3][10] == 1 and tags[3][5] == EXIT_CONVERGED and tags[3][6] == 2, tags[3]
+    assert [e[2] for e in held] == [1, 0], held
+    assert held[1][1] > tags[3][1], "the held slot outlived the combined read's RS result"
+    print(f"[isched] held slot {held[0][3]} from clock {held[0][1]} to {held[1][1]}, "
+          f"merge of {merge} clocks", flush=True)
+
+
+def test_held_second_failure_freed():
+    """With a slot held, a second failing combining read frees its own slot."""
+    sectors = combining_stream([(COMBINE_FAIL, 0), (COMBINE_FAIL, 0), (0, 2), (0, 0)])
+    releases, events = run_case("held_second", "large", sectors, psets=PSETS_SHORT)
+    held = held_events(events)
+    assert len(held) == 1 and held[0][2] == 1, held
+    assert all(e[10] == 0 for e in releases)
+
+
+def test_held_fourth_read_releases():
+    """Three merged retries that all fail count reads up to four, then the slot is freed."""
+    sectors = combining_stream([(COMBINE_FAIL, 0), (MERGE_FAIL, 0), (MERGE_FAIL, 0),
+                                (MERGE_FAIL, 0), (0, 2)], spacing=3 * BUILDS["large"]["gate"])
+    releases, events = run_case("held_fourth", "large", sectors, psets=PSETS_SHORT)
+    tags = by_tag(releases)
+    held = held_events(events)
+    assert [tags[tag][10] for tag in range(4)] == [0, 1, 2, 3]
+    assert [e[2] for e in held] == [1, 0], held
+    assert tags[3][1] <= held[1][1] < tags[4][1], "the fourth read did not free the slot"
+
+
+@pytest.mark.parametrize("when", ["idle", "merge", "loop"])
+def test_held_release_request(when):
+    """RELEASE_HELD frees an idle slot at once, and a slot in use once its read is done with it."""
+    c = BUILDS["large"]
+    sectors = combining_stream([(COMBINE_FAIL, 0), (0, 2), (MERGE_FAIL, 3), (0, 2)])
+    merge = 3000 if when == "merge" else 8
+    pulse = {"idle": sectors[1].start, "merge": sectors[2].sync_at + 1000 if sectors[2].sync_at
+             else sectors[2].start + SYNC_DELAY + 1000,
+             "loop": sectors[2].arrive + 2 * c["siso"]}[when]
+    releases, events = run_case(f"held_release_{when}", "large", sectors, psets=PSETS_SHORT,
+                                merge=merge, release_held=[pulse])
+    tags = by_tag(releases)
+    held = held_events(events)
+    # a retry decoded alone fails again and is held in its own slot
+    assert [e[2] for e in held] == ([1, 0] if when == "loop" else [1, 0, 1]), held
+    assert held[1][1] > pulse
+    assert tags[2][10] == (1 if when == "loop" else 0), tags[2]
+    if when == "idle":
+        assert held[1][1] == pulse + 1
+
+
+def test_held_clean_and_aborted_retries():
+    """An aborted retry still counts its merged read, and a clean merged retry frees the slot."""
+    sectors = combining_stream([(COMBINE_FAIL, 0), (MERGE_FAIL | FLAG_ABORT, 0),
+                                (FLAG_MERGE | FLAG_CLEAN, 0), (0, 2)])
+    releases, events = run_case("held_clean", "large", sectors, psets=PSETS_SHORT)
+    tags = by_tag(releases)
+    held = held_events(events)
+    assert tags[1][4] == SC_ABORTED and tags[2][5] == EXIT_CLEAN and tags[2][10] == 2, releases
+    assert [e[2] for e in held] == [1, 0], held
+
+
+def test_held_flush():
+    """A soft reset frees the held slot."""
+    sectors = combining_stream([(COMBINE_FAIL, 0), (0, 2), (0, 0)])
+    flush_at = sectors[2].start - 50
+    sectors[2].shift(200)
+    releases, events = run_case("held_flush", "large", sectors, psets=PSETS_SHORT,
+                                flush_at=flush_at)
+    held = held_events(events)
+    assert [e[2] for e in held] == [1, 0] and held[1][1] == flush_at + 1, held

@@ -21,7 +21,12 @@ module jh_isched_formal
     input logic converged_i,
     input logic stalled_i,
     input logic release_ready_i,
-    input logic free_now_i
+    input logic free_now_i,
+    input logic combine_i,
+    input logic merge_i,
+    input logic merge_finish_i,
+    input logic release_held_i,
+    input logic rs_success_i
 );
 
   localparam jh_build_e BUILD = BUILD_PROOF;
@@ -68,6 +73,10 @@ module jh_isched_formal
   jh_entry_t entry_free;
   logic held_valid;
   jh_slot_t held_slot;
+  logic combine_valid;
+  logic combine_done;
+  logic release_held;
+  logic rs_success;
   logic [EVENTS-1:0] events;
 
   jh_isched #(
@@ -103,10 +112,12 @@ module jh_isched_formal
       .release_o         (release_sector),
       .entry_free_valid_i(entry_free_valid),
       .entry_free_i      (entry_free),
-      .rs_success_i      (1'b0),
-      .release_held_i    (1'b0),
+      .rs_success_i      (rs_success),
+      .release_held_i    (release_held),
       .held_valid_o      (held_valid),
       .held_slot_o       (held_slot),
+      .combine_valid_i   (combine_valid),
+      .combine_done_i    (combine_done),
       .events_o          (events)
   );
 
@@ -120,8 +131,9 @@ module jh_isched_formal
 
   assign rd_start = start_i && (outstanding_q < 3'(ROWS)) && !flush_i;
   always_comb begin
-    rd_sector     = '0;
-    rd_sector.tag = issue_tag_q;
+    rd_sector         = '0;
+    rd_sector.tag     = issue_tag_q;
+    rd_sector.combine = combine_i;
   end
   assign arrival_valid = (arrivals_q != 2'd0) && !flush_i &&
       (arrive_i || arrival_age_q == 3'(ARRIVE_MAX));
@@ -232,6 +244,50 @@ module jh_isched_formal
       free_wait_q <= (free_count_q != 2'd0 && !entry_free_valid) ? free_wait_q + 1'b1 : '0;
 
       stuck_q <= (outstanding_q == '0 || (release_valid && release_ready)) ? '0 : stuck_q + 1'b1;
+    end
+  end
+
+  // Combining stand-in merges the stored combining read in its gate into the held slot,
+  // once the previous combined read has left, and finishes after 2 to PASS_MAX clocks
+  logic merge_q;
+  logic merge_rise_q;
+  logic [2:0] merge_time_q;
+  logic last_combine_q;
+  logic combined_q;
+  logic merge_start;
+
+  assign merge_start = merge_i && !merge_q && !combined_q && held_valid && fe_store &&
+      last_combine_q && !rd_start && !arrival_valid && !flush_i;
+  assign combine_valid = merge_q;
+  assign combine_done = merge_q && !merge_rise_q && !flush_i &&
+      (merge_finish_i || merge_time_q == 3'(PASS_MAX));
+
+  // Keep the held slot in place from the request until the merge starts
+  assign release_held = release_held_i && !merge_start && !merge_rise_q;
+  assign rs_success = rs_success_i && !merge_start && !merge_rise_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n || flush_i) begin
+      merge_q <= 1'b0;
+      merge_rise_q <= 1'b0;
+      merge_time_q <= '0;
+      last_combine_q <= 1'b0;
+      combined_q <= 1'b0;
+    end else begin
+      merge_rise_q <= merge_start;
+      if (merge_start) begin
+        merge_q <= 1'b1;
+        merge_time_q <= '0;
+      end else if (combine_done) begin
+        merge_q <= 1'b0;
+        combined_q <= 1'b1;
+      end else if (merge_q) begin
+        merge_time_q <= merge_time_q + 1'b1;
+      end
+      if (rd_start) last_combine_q <= combine_i;
+      if (!held_valid || (release_valid && release_ready && release_sector.reads != '0)) begin
+        combined_q <= 1'b0;
+      end
     end
   end
 

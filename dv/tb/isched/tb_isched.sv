@@ -9,6 +9,9 @@ module tb_isched
 
   localparam int unsigned MAX_SECTORS = 256;
   localparam int unsigned MAX_WINDOWS = 32;
+  localparam int unsigned MAX_PULSES = 16;
+  localparam int FLAG_MERGE = 32;
+  localparam int FLAG_RS_FAIL = 64;
   localparam int unsigned SISO_LENGTH = siso_clocks(BUILD);
   localparam int unsigned DEC_LENGTH = dec_clocks(BUILD);
 
@@ -45,6 +48,10 @@ module tb_isched
   jh_entry_t entry_free;
   logic held_valid;
   jh_slot_t held_slot;
+  logic rs_success;
+  logic release_held;
+  logic combine_valid;
+  logic combine_done;
   logic [EVENTS-1:0] events;
 
   always #5 clk = ~clk;
@@ -82,10 +89,12 @@ module tb_isched
       .release_o         (release_sector),
       .entry_free_valid_i(entry_free_valid),
       .entry_free_i      (entry_free),
-      .rs_success_i      (1'b0),
-      .release_held_i    (1'b0),
+      .rs_success_i      (rs_success),
+      .release_held_i    (release_held),
       .held_valid_o      (held_valid),
       .held_slot_o       (held_slot),
+      .combine_valid_i   (combine_valid),
+      .combine_done_i    (combine_done),
       .events_o          (events)
   );
 
@@ -109,6 +118,9 @@ module tb_isched
   int window_from[MAX_WINDOWS];
   int window_to[MAX_WINDOWS];
   int flush_at;
+  int merge_clocks;
+  int pulse_count;
+  int release_at[MAX_PULSES];
   int out_file;
 
   // Progress
@@ -143,6 +155,8 @@ module tb_isched
     sector_count = 0;
     window_count = 0;
     flush_at = -1;
+    merge_clocks = 8;
+    pulse_count = 0;
     drain = 100;
     cycles_total = 1000;
     for (int index = 0; index < PSETS; index++) psets[index] = '0;
@@ -155,6 +169,11 @@ module tb_isched
         "cycles": code = $fscanf(file, "%d", cycles_total);
         "drain":  code = $fscanf(file, "%d", drain);
         "flush":  code = $fscanf(file, "%d", flush_at);
+        "merge":  code = $fscanf(file, "%d", merge_clocks);
+        "release_held": begin
+          code = $fscanf(file, "%d", release_at[pulse_count]);
+          pulse_count++;
+        end
         "pset": begin
           code = $fscanf(file, "%d %d %d", values[0], values[1], values[2]);
           psets[values[0]].max_iterations = jh_iter_t'(values[1]);
@@ -220,6 +239,7 @@ module tb_isched
         rd_sector.lba <= LBA_W'(1000 + index);
         rd_sector.pset <= jh_pset_id_t'(pset_of[index]);
         rd_sector.extended <= extended_of[index][0];
+        rd_sector.combine <= flags[index][5] | flags[index][7];
       end
       if (sync_at[index] == cycle + 1) begin
         sync_valid <= 1'b1;
@@ -232,6 +252,34 @@ module tb_isched
       if (arrive_at[index] == cycle + 1) begin
         arrival_valid <= 1'b1;
         arrival_clean <= flags[index][0];
+      end
+    end
+  end
+
+  // Combining control stand-in merges a flagged read from the clock after its sync result,
+  // as long as a slot is held
+  int merge_end;
+  always_ff @(posedge clk) begin
+    release_held <= 1'b0;
+    for (int index = 0; index < pulse_count; index++) begin
+      if (release_at[index] == cycle + 1) release_held <= 1'b1;
+    end
+    if (!rst_n || flush) begin
+      combine_valid <= 1'b0;
+      combine_done  <= 1'b0;
+      merge_end     <= -1;
+    end else begin
+      combine_done <= (merge_end == cycle + 1);
+      if (merge_end == cycle) begin
+        combine_valid <= 1'b0;
+        merge_end <= -1;
+      end
+      for (int index = 0; index < sector_count; index++) begin
+        if ((flags[index] & FLAG_MERGE) != 0 && sync_at[index] + 1 == cycle + 1 && held_valid) begin
+          combine_valid <= 1'b1;
+          merge_end <= cycle + merge_clocks;
+          combine_done <= (merge_clocks == 1);
+        end
       end
     end
   end
@@ -312,10 +360,12 @@ module tb_isched
   always_ff @(posedge clk) begin
     entry_free_valid <= 1'b0;
     entry_free <= '0;
+    rs_success <= 1'b0;
     for (int index = 0; index < int'(MAX_ENTRIES); index++) begin
       if (free_due[index] == cycle + 1) begin
         entry_free_valid <= 1'b1;
         entry_free <= jh_entry_t'(index);
+        rs_success <= (flags[entry_sector[index]] & FLAG_RS_FAIL) == 0;
         free_due[index] <= -1;
       end
     end
@@ -326,7 +376,8 @@ module tb_isched
     end
   end
 
-  // Check order and log every release
+  // Check order and log every release and every change of the held slot
+  logic [SLOT_W:0] held_seen = '0;
   always_ff @(posedge clk) begin
     if (rst_n && flush) begin
       next_tag <= -1;
@@ -344,6 +395,10 @@ module tb_isched
                 release_sector.exit_reason, release_sector.iterations, release_sector.budget_hit,
                 release_sector.secondary_sync, release_sector.asperity, release_sector.reads);
     end
+    if (rst_n && {held_valid, held_valid ? held_slot : '0} != held_seen) begin
+      $fdisplay(out_file, "held %0d %0d %0d", cycle, held_valid, held_valid ? held_slot : '0);
+    end
+    held_seen <= {held_valid, held_valid ? held_slot : '0};
     if (rst_n && events[EV_FORCED_STOP]) $fdisplay(out_file, "forced %0d", cycle);
     if (rst_n && events[EV_OVERRUN]) $fdisplay(out_file, "overrun %0d", cycle);
   end

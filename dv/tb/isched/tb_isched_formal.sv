@@ -5,7 +5,7 @@ module tb_isched_formal;
   localparam int unsigned CYCLES = 200000;
 
   logic clk = 1'b0;
-  logic [17:0] stimulus;
+  logic [22:0] stimulus;
   int cycle = 0;
   int releases = 0;
 
@@ -29,12 +29,18 @@ module tb_isched_formal;
       .converged_i     (stimulus[9]),
       .stalled_i       (stimulus[10]),
       .release_ready_i (stimulus[11]),
-      .free_now_i      (stimulus[12])
+      .free_now_i      (stimulus[12]),
+      .combine_i       (stimulus[17]),
+      .merge_i         (stimulus[18]),
+      .merge_finish_i  (stimulus[19]),
+      .release_held_i  (stimulus[20]),
+      .rs_success_i    (stimulus[21])
   );
 
   // Draw new inputs after each rising edge; flush, sync results and aborts are rare
   always @(negedge clk) begin
-    stimulus <= 18'($urandom);
+    stimulus <= 23'($urandom);
+    stimulus[20] <= ($urandom_range(255, 0) == 0);
     stimulus[0] <= ($urandom_range(4095, 0) == 0);
     stimulus[1] <= ($urandom_range(7, 0) == 0);
     stimulus[4] <= ($urandom_range(7, 0) == 0);

@@ -232,6 +232,8 @@ module tb_pset_traffic
       .release_held_i    (ctrl.release_held),
       .held_valid_o      (held_valid),
       .held_slot_o       (held_slot),
+      .combine_valid_i   (1'b0),
+      .combine_done_i    (1'b0),
       .events_o          (events_isched)
   );
 
