@@ -270,8 +270,10 @@ no intermediate value wraps, and only the saturations that are named take
 effect. ``floor(v / 64)`` is an arithmetic right shift by 6.
 
 The SISO uses the equalizer target ``target`` of the parameter set as its own
-target. The auxiliary density filter of Section IV of the same paper is not
-built, so ``siso_f`` has no effect.
+target, because the LMS loop of the front end already shapes the samples to
+that target, so the residual of the hard path is the equalizer error that the
+event filters are matched to. The auxiliary density filter of Section IV of the
+same paper is therefore not built, and the parameter set has no field for it.
 
 Ports
 ~~~~~

@@ -112,8 +112,11 @@ tags are reported in ``FLUSH_RANGE`` and the block is disarmed (see
 Descriptor FIFO and gate pairing). When the read stream has closed its packet, or in the
 cycle after the pulse if no packet was in progress, the block raises event
 ``EV_FLUSHED``. ``STATUS.FLUSHING`` is 1 from the pulse until that event.
-``nrz_enable_o`` falls in the cycle after the pulse, and the NRZ output stays
-idle until the next write sector. No descriptor is accepted in the pulse cycle.
+``nrz_enable_o`` falls in the cycle after the pulse, even while the write gate
+is still high, and the 2T pattern does not continue. The NRZ output stays idle
+until the next write sector, which starts at a later gate rise, so a gate that
+stays high through the pulse writes nothing more. No descriptor is accepted in
+the pulse cycle.
 The first cycle after the soft reset is the cycle after the pulse.
 
 Top-level ports
@@ -381,7 +384,8 @@ The first preamble bit is ``nrz_o[0]`` of the cycle in which
 ``nrz_enable_o`` rises, which is T_WRITE = 2 clocks after the cycle in which
 the write gate rise is taken. ``nrz_enable_o`` falls 2 clocks after the cycle
 in which the write gate is first seen low, and ``nrz_o`` is 0 while
-``nrz_enable_o`` is low.
+``nrz_enable_o`` is low. A soft reset drops ``nrz_enable_o`` sooner, as given
+under Clock and reset.
 
 Split sectors
 ~~~~~~~~~~~~~
@@ -962,6 +966,11 @@ Writing 1 to bit s (s = 0 .. 3) requests a commit of set s. Reading returns the
 pending requests in bits 3:0. A request for a set that is already pending has
 no further effect.
 
+A request is pending from the clock after its access phase. The set is copied
+at the end of the first clock in which it is pending and not busy, and
+``EV_COMMIT_DONE`` is raised at the same edge. A read of ``COMMIT`` or of the
+active words in that clock still returns the old values.
+
 Statistics
 ~~~~~~~~~~
 
@@ -1101,11 +1110,6 @@ both the shadow and the active copy.
      - ``vit_b``
      - 0
      - Viterbi whitening b, signed
-   * - 7
-     - 11:8
-     - ``siso_f``
-     - 0
-     - SISO filter parameter f, signed
    * - 7
      - 15:12
      - ``long_filter_off``

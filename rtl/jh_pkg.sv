@@ -231,7 +231,6 @@ package jh_pkg;
     // detector
     logic signed [3:0]                               vit_a;
     logic signed [3:0]                               vit_b;
-    logic signed [3:0]                               siso_f;
     logic [EVENT_FILTERS-1:0]                        event_enable;
     logic [EVENT_FILTERS-1:0][3:0]                   event_bias;
     logic [ITER_W-1:0]                               long_filter_off;

@@ -453,8 +453,4 @@ module jh_regs
   `JH_ASSERT_KNOWN(ctrl_known, clk_i, rst_ni, ctrl_o)
   `JH_COVER(commit_waited, clk_i, rst_ni, (pending_q != '0) && ((pending_q & pset_busy_i) != '0))
 
-  // pprot_i carries nothing this block uses
-  logic unused;
-  assign unused = ^{pprot_i, status_i, fmt_status_i};
-
 endmodule

@@ -131,7 +131,6 @@ module jh_regs_pset
       WORD_DETECTOR: begin
         data[3:0]   = set.vit_a;
         data[7:4]   = set.vit_b;
-        data[11:8]  = set.siso_f;
         data[15:12] = set.long_filter_off;
         data[18:16] = set.min_sum_offset;
         data[23:20] = set.max_iterations;
@@ -206,7 +205,6 @@ module jh_regs_pset
       WORD_DETECTOR: begin
         result.vit_a            = data[3:0];
         result.vit_b            = data[7:4];
-        result.siso_f           = data[11:8];
         result.long_filter_off  = data[15:12];
         result.min_sum_offset   = data[18:16];
         result.max_iterations   = data[23:20];

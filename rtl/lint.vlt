@@ -1,9 +1,6 @@
 `verilator_config
 // The package holds constants for every unit, and each unit uses only its own
 lint_off -rule UNUSEDPARAM -file "*/jh_pkg.sv"
-// Units not built yet keep their inputs open until their logic lands
-lint_off -rule UNUSEDSIGNAL -file "*/jh_regs.sv"
-lint_off -rule UNUSEDPARAM -file "*/jh_regs.sv"
 // The front end and the timing loop take only their own fields of the parameter set
 lint_off -rule UNUSEDSIGNAL -file "*/jh_fe.sv" -match "*'pset_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*/jh_tr.sv" -match "*'pset_i'*"
@@ -12,6 +9,11 @@ lint_off -rule UNUSEDSIGNAL -file "*/jh_tr.sv" -match "*'rd_fragment_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*/jh_tr.sv" -match "*'rd_sector_i'*"
 // The sector clock follows eq_valid_i, which is the gate delayed through the front end
 lint_off -rule UNUSEDSIGNAL -file "*/jh_tr.sv" -match "*'rd_gate_i'*"
+// APB4 protection is ignored
+lint_off -rule UNUSEDSIGNAL -file "*/jh_regs.sv" -match "*'pprot_i'*"
+// Events and counters take only the code, flags and counts of a record or write result
+lint_off -rule UNUSEDSIGNAL -file "*/jh_regs.sv" -match "*'status_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*/jh_regs.sv" -match "*'fmt_status_i'*"
 // Combining inputs wait for the combining engine
 lint_off -rule UNUSEDSIGNAL -file "*/jh_recov.sv" -match "*held_*"
 lint_off -rule UNUSEDSIGNAL -file "*/jh_recov.sv" -match "*combine_done_i*"

@@ -3,6 +3,8 @@
 #ifndef JH_RDC_REGS_H
 #define JH_RDC_REGS_H
 
+#include <stdint.h>
+
 /* Register offsets */
 #define JH_ID_OFFSET                 0x000u
 #define JH_CTRL_OFFSET               0x004u
@@ -164,8 +166,6 @@
 #define JH_PSET_VIT_A_MASK           0x0000000Fu
 #define JH_PSET_VIT_B_SHIFT          4u
 #define JH_PSET_VIT_B_MASK           0x000000F0u
-#define JH_PSET_SISO_F_SHIFT         8u
-#define JH_PSET_SISO_F_MASK          0x00000F00u
 #define JH_PSET_LONG_FILTER_OFF_SHIFT 12u
 #define JH_PSET_LONG_FILTER_OFF_MASK  0x0000F000u
 #define JH_PSET_MIN_SUM_OFFSET_SHIFT 16u

@@ -28,7 +28,6 @@ FIELDS = [
     (6, 20, 4, "timing_ki_track", 9),
     (7, 0, 4, "vit_a", 0),
     (7, 4, 4, "vit_b", 0),
-    (7, 8, 4, "siso_f", 0),
     (7, 12, 4, "long_filter_off", 8),
     (7, 16, 3, "min_sum_offset", 1),
     (7, 20, 4, "max_iterations", 12),
