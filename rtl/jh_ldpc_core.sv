@@ -21,10 +21,7 @@ module jh_ldpc_core
     // Pass command
     input  logic           cmd_valid_i,
     output logic           cmd_ready_o,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // The iteration number and the final flag do not change the pass
     input  jh_dec_cmd_t    cmd_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic           done_o,
     output jh_dec_result_t result_o,
 
@@ -58,7 +55,6 @@ module jh_ldpc_core
 
   // Sizes
   localparam int unsigned DC = code_dc(PROOF);
-  localparam int unsigned KB = code_kb(PROOF);
   localparam int unsigned EDGES = edge_count(PROOF);
   localparam int unsigned HALVES = Z / ROWS;
   localparam int unsigned HALF_W = (HALVES > 1) ? $clog2(HALVES) : 1;
@@ -176,35 +172,23 @@ module jh_ldpc_core
 
 
   // Pass control
-  typedef enum logic [2:0] {
-    PASS_IDLE,
-    PASS_LOAD,
-    PASS_RUN,
-    PASS_DRAIN,
-    PASS_COUNT,
-    PASS_MAP,
-    PASS_FINISH
-  } pass_state_e;
-
-  pass_state_e                        state_q;
-  jh_ctx_t                            context_q;
-  jh_entry_t                          entry_q;
-  logic                               first_pass_q;
-  logic             [            2:0] offset_q;
-  logic             [            3:0] stall_limit_q;
-  logic             [RS_PARITY_W-1:0] parity_q;
-  jh_erase_policy_e                   policy_q;
-  logic             [RS_PARITY_W-1:0] cap_q;
-  logic             [     EDGE_W-1:0] issue_edge_q;
-  logic             [     HALF_W-1:0] issue_half_q;
-  logic             [         NB-1:0] busy_q;
-  logic             [    STALL_W-1:0] stalls_q;
-  logic             [       HALF_W:0] drain_q;
+  jh_ctx_t                            pass_context;
+  jh_entry_t                          pass_entry;
+  logic                               first_pass;
+  logic             [            2:0] pass_offset;
+  logic             [            3:0] stall_limit;
+  logic             [RS_PARITY_W-1:0] pass_parity;
+  jh_erase_policy_e                   pass_policy;
+  logic             [RS_PARITY_W-1:0] pass_cap;
+  logic                               pass_load;
+  logic             [     EDGE_W-1:0] issue_edge;
+  logic             [     HALF_W-1:0] issue_half;
   edge_t                              issue_info;
-  logic                               issue_ready;
   logic                               issue;
   logic                               issue_step;
   logic                               accept;
+  logic                               store;
+  logic             [      COL_W-1:0] store_column;
   logic                               drain_event;
   logic                               count_start;
   logic                               count_done;
@@ -213,135 +197,57 @@ module jh_ldpc_core
   logic                               stall_done;
   logic                               stall_hit;
   logic                               map_done;
-  logic                               map_pending_q;
 
-  assign issue_info = EDGE[issue_edge_q];
-  assign issue_ready = issue_info.first || !busy_q[issue_info.column];
-  assign issue_step = (state_q == PASS_RUN) && (issue_half_q != '0 || issue_ready);
-  assign issue = issue_step && (issue_half_q == '0);
-  assign accept = cmd_valid_i && cmd_ready_o;
-  assign cmd_ready_o = (state_q == PASS_IDLE) && !flush_i;
+  assign issue_info = EDGE[issue_edge];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q       <= PASS_IDLE;
-      context_q     <= '0;
-      entry_q       <= '0;
-      first_pass_q  <= 1'b0;
-      offset_q      <= '0;
-      stall_limit_q <= '0;
-      parity_q      <= '0;
-      policy_q      <= ERASE_OFF;
-      cap_q         <= '0;
-      issue_edge_q  <= '0;
-      issue_half_q  <= '0;
-      stalls_q      <= '0;
-      drain_q       <= '0;
-    end else if (flush_i) begin
-      state_q      <= PASS_IDLE;
-      issue_edge_q <= '0;
-      issue_half_q <= '0;
-      drain_q      <= '0;
-    end else begin
-      unique case (state_q)
-        PASS_IDLE: begin
-          if (accept) begin
-            context_q     <= cmd_i.llr_context;
-            entry_q       <= cmd_i.entry;
-            first_pass_q  <= cmd_i.first;
-            offset_q      <= psets_i[cmd_i.pset].min_sum_offset;
-            stall_limit_q <= psets_i[cmd_i.pset].stall_iterations;
-            parity_q      <= psets_i[cmd_i.pset].rs_parity;
-            policy_q      <= psets_i[cmd_i.pset].erase_policy;
-            cap_q         <= psets_i[cmd_i.pset].erase_cap;
-            stalls_q      <= '0;
-            state_q       <= PASS_LOAD;
-          end
-        end
-        PASS_LOAD: begin
-          issue_edge_q <= '0;
-          issue_half_q <= '0;
-          state_q      <= PASS_RUN;
-        end
-        PASS_RUN: begin
-          if (!issue_step) begin
-            stalls_q <= stalls_q + 1'b1;
-          end else if (issue_half_q == HALF_W'(HALVES - 1)) begin
-            issue_half_q <= '0;
-            if (issue_edge_q == EDGE_W'(EDGES - 1)) begin
-              issue_edge_q <= '0;
-              state_q <= PASS_DRAIN;
-            end else begin
-              issue_edge_q <= issue_edge_q + 1'b1;
-            end
-          end else begin
-            issue_half_q <= issue_half_q + 1'b1;
-          end
-        end
-        PASS_DRAIN: begin
-          // Let the last decisions reach the syndrome before counting
-          if (drain_event || drain_q != '0) begin
-            drain_q <= drain_q + 1'b1;
-          end
-          if (drain_q == (HALF_W + 1)'(HALVES + 1)) begin
-            drain_q <= '0;
-            state_q <= PASS_COUNT;
-          end
-        end
-        PASS_COUNT: begin
-          if (count_done) begin
-            state_q <= PASS_MAP;
-          end
-        end
-        PASS_MAP: begin
-          if (!map_pending_q || map_done) begin
-            state_q <= PASS_FINISH;
-          end
-        end
-        PASS_FINISH: begin
-          state_q <= PASS_IDLE;
-        end
-        default: begin
-          state_q <= PASS_IDLE;
-        end
-      endcase
-    end
-  end
-
-  assign count_start = (state_q == PASS_DRAIN) && (drain_q == (HALF_W + 1)'(HALVES + 1));
-
-  // Remember the map in flight, which the proof core finishes at once
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      map_pending_q <= 1'b0;
-    end else if (flush_i) begin
-      map_pending_q <= 1'b0;
-    end else if (count_start || map_done) begin
-      map_pending_q <= count_start && !map_done;
-    end
-  end
-
-  // Report the pass
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      done_o   <= 1'b0;
-      result_o <= '0;
-    end else begin
-      done_o <= (state_q == PASS_FINISH) && !flush_i;
-      if (state_q == PASS_COUNT && count_done) begin
-        result_o.converged   <= count_converged;
-        result_o.stalled     <= stall_hit && !count_converged;
-        result_o.unsatisfied <= count_unsatisfied;
-      end
-    end
-  end
-
-  assign stalls_o = stalls_q;
+  jh_ldpc_pass #(
+      .EDGES  (EDGES),
+      .HALVES (HALVES),
+      .COLUMNS(NB),
+      .UNSAT_W(UNSAT_W),
+      .STALL_W(STALL_W)
+  ) u_pass (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .flush_i            (flush_i),
+      .psets_i            (psets_i),
+      .cmd_valid_i        (cmd_valid_i),
+      .cmd_ready_o        (cmd_ready_o),
+      .cmd_i              (cmd_i),
+      .accept_o           (accept),
+      .done_o             (done_o),
+      .result_o           (result_o),
+      .context_o          (pass_context),
+      .entry_o            (pass_entry),
+      .first_pass_o       (first_pass),
+      .offset_o           (pass_offset),
+      .stall_limit_o      (stall_limit),
+      .parity_o           (pass_parity),
+      .policy_o           (pass_policy),
+      .cap_o              (pass_cap),
+      .issue_first_i      (issue_info.first),
+      .issue_column_i     (issue_info.column),
+      .load_o             (pass_load),
+      .issue_edge_o       (issue_edge),
+      .issue_half_o       (issue_half),
+      .issue_step_o       (issue_step),
+      .issue_o            (issue),
+      .store_i            (store),
+      .store_column_i     (store_column),
+      .drain_event_i      (drain_event),
+      .count_start_o      (count_start),
+      .count_done_i       (count_done),
+      .count_converged_i  (count_converged),
+      .count_unsatisfied_i(count_unsatisfied),
+      .stall_i            (stall_hit),
+      .map_done_i         (map_done),
+      .stalls_o           (stalls_o)
+  );
 
   // Read the buffer at a column's first touch
-  assign read_o = (state_q == PASS_RUN) && issue_step && issue_info.first && !flush_i;
-  assign context_o = context_q;
-  assign read_column_o = jh_index_t'(int'(issue_info.column) * HALVES + int'(issue_half_q));
+  assign read_o = issue_step && issue_info.first && !flush_i;
+  assign context_o = pass_context;
+  assign read_column_o = jh_index_t'(int'(issue_info.column) * HALVES + int'(issue_half));
 
   // Carry each edge down the read pipeline
   stage_t [PIPE-1:0] stage_q;
@@ -349,7 +255,7 @@ module jh_ldpc_core
 
   always_comb begin
     stage_in.valid = issue && !flush_i;
-    stage_in.index = issue_edge_q;
+    stage_in.index = issue_edge;
     stage_in.info  = issue_info;
   end
 
@@ -405,7 +311,7 @@ module jh_ldpc_core
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .flush_i             (flush_i),
-      .context_i           (context_q),
+      .context_i           (pass_context),
       .record_read_i       (record_read),
       .record_read_layer_i (record_read_layer),
       .record_write_i      (record_write),
@@ -418,7 +324,7 @@ module jh_ldpc_core
       .sign_write_layer_i  (update_q[ST2_ADD].info.layer),
       .sign_write_entry_i  (update_q[ST2_ADD].info.entry),
       .sign_i              (sign_write_data),
-      .expand_zero_i       (first_pass_q),
+      .expand_zero_i       (first_pass),
       .expand_bank_i       (stage_q[ST_OLD].info.layer[0]),
       .expand_entry_i      (stage_q[ST_OLD].info.entry),
       .old_message_o       (old_message_q)
@@ -428,7 +334,7 @@ module jh_ldpc_core
   always_comb begin
     record_read = 1'b0;
     record_read_layer = '0;
-    if (state_q == PASS_LOAD) begin
+    if (pass_load) begin
       record_read = 1'b1;
     end else if (stage_q[ST_ROTATE].valid && stage_q[ST_ROTATE].info.layer_start &&
                  stage_q[ST_ROTATE].info.layer != LAYER_W'(MB - 1)) begin
@@ -448,13 +354,13 @@ module jh_ldpc_core
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .read_i       (read_o),
-      .read_half_i  (issue_half_q),
+      .read_half_i  (issue_half),
       .read_valid_i (read_valid_i),
       .extrinsic_i  (extrinsic_i),
       .message_sum_i(message_sum_i),
       .post_i       (post_read_data),
       .first_touch_i(stage_q[ST_FORM].info.first),
-      .first_pass_i (first_pass_q),
+      .first_pass_i (first_pass),
       .form_o       (form_q),
       .extrinsic_o  (form_extrinsic)
   );
@@ -550,7 +456,7 @@ module jh_ldpc_core
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .flush_i       (flush_i),
-      .offset_i      (offset_q),
+      .offset_i      (pass_offset),
       .valid_i       (stage_q[ST_CHECK].valid),
       .first_i       (stage_q[ST_CHECK].info.layer_start),
       .last_i        (stage_q[ST_CHECK].info.layer_end),
@@ -654,22 +560,8 @@ module jh_ldpc_core
   assign post_write = store_stage.valid && !store_stage.info.last;
   assign post_write_column = store_stage.info.column;
   assign post_write_data = restored;
-
-  // Track columns whose posterior is in flight
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      busy_q <= '0;
-    end else if (flush_i) begin
-      busy_q <= '0;
-    end else begin
-      if (store_stage.valid) begin
-        busy_q[store_stage.info.column] <= 1'b0;
-      end
-      if (issue) begin
-        busy_q[issue_info.column] <= 1'b1;
-      end
-    end
-  end
+  assign store = store_stage.valid;
+  assign store_column = store_stage.info.column;
 
   // Write the new message sums and keep the decisions
   stage_t         write_stage;
@@ -729,83 +621,48 @@ module jh_ldpc_core
       .rst_ni    (rst_ni),
       .flush_i   (flush_i),
       .start_i   (count_start),
-      .context_i (context_q),
-      .first_i   (first_pass_q),
-      .limit_i   (stall_limit_q),
+      .context_i (pass_context),
+      .first_i   (first_pass),
+      .limit_i   (stall_limit),
       .syndrome_i(syndrome_o),
       .done_o    (stall_done),
       .stall_o   (stall_hit)
   );
 
-  // Write each info column's decisions at its last touch
-  logic                       info_write_q;
-  logic      [     COL_W-1:0] info_column_q;
-  logic      [GROUP_BITS-1:0] info_word_q;
-  logic                       map_write;
-  jh_index_t                  map_index;
-  logic      [GROUP_BITS-1:0] map_word;
+  // Write the decisions and the erasure map into the entry
+  jh_ldpc_entry #(
+      .PROOF(PROOF),
+      .ROWS (ROWS)
+  ) u_entry (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .flush_i          (flush_i),
+      .clear_i          (accept),
+      .read_i           (read_o),
+      .read_column_i    (read_column_o),
+      .read_valid_i     (read_valid_i),
+      .asperity_i       (asperity_i),
+      .entry_i          (pass_entry),
+      .parity_i         (pass_parity),
+      .policy_i         (pass_policy),
+      .cap_i            (pass_cap),
+      .decision_write_i (decision_write_o),
+      .decision_column_i(decision_column_o),
+      .decision_bits_i  (decision_q),
+      .start_i          (count_start),
+      .syndrome_i       (syndrome_o),
+      .converged_valid_i(count_done),
+      .converged_i      (count_converged),
+      .map_done_o       (map_done),
+      .entry_write_o    (entry_write_o),
+      .entry_o          (entry_o),
+      .entry_index_o    (entry_index_o),
+      .entry_word_o     (entry_word_o)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      info_write_q  <= 1'b0;
-      info_column_q <= '0;
-    end else begin
-      info_write_q  <= decision_write_o && int'(decision_column_o) < KB;
-      info_column_q <= decision_column_o;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (decision_write_o) begin
-      info_word_q <= GROUP_BITS'(decision_q);
-    end
-  end
-
-  if (!PROOF) begin : g_map
-    // Build the erasure map after the syndrome is final
-    jh_ldpc_erase #(
-        .ROWS(ROWS)
-    ) u_erase (
-        .clk_i            (clk_i),
-        .rst_ni           (rst_ni),
-        .flush_i          (flush_i),
-        .clear_i          (accept),
-        .read_i           (read_o),
-        .read_column_i    (read_column_o),
-        .read_valid_i     (read_valid_i),
-        .asperity_i       (asperity_i),
-        .parity_i         (parity_q),
-        .policy_i         (policy_q),
-        .cap_i            (cap_q),
-        .start_i          (count_start),
-        .syndrome_i       (syndrome_o),
-        .converged_valid_i(count_done),
-        .converged_i      (count_converged),
-        .write_o          (map_write),
-        .write_index_o    (map_index),
-        .write_word_o     (map_word),
-        .done_o           (map_done)
-    );
-  end else begin : g_no_map
-    // The proof code has no RS symbols
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic unused_map;
-    assign unused_map = ^{asperity_i, parity_q, policy_q, cap_q};
-    /* verilator lint_on UNUSEDSIGNAL */
-    assign map_write  = 1'b0;
-    assign map_index  = '0;
-    assign map_word   = '0;
-    assign map_done   = count_start;
-  end
-
-  assign entry_write_o = (info_write_q || map_write) && !flush_i;
-  assign entry_o       = entry_q;
-  assign entry_index_o = info_write_q ? jh_index_t'(info_column_q) : map_index;
-  assign entry_word_o  = info_write_q ? info_word_q : map_word;
-
-  // Handshake, scoreboard and result checks
-  logic                  busy_pass;
+  // Layer and result checks
   logic [LAYER_SLOT_W:0] layer_fill_q;
+  logic                  stall_done_q;
 
   // Count the layer values that wait for their replay
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -818,7 +675,6 @@ module jh_ldpc_core
           (LAYER_SLOT_W + 1)'(fifo_read);
     end
   end
-  logic stall_done_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -830,35 +686,10 @@ module jh_ldpc_core
     end
   end
 
-  assign busy_pass = state_q != PASS_IDLE;
-
-  logic outstanding_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      outstanding_q <= 1'b0;
-    end else if (flush_i) begin
-      outstanding_q <= 1'b0;
-    end else if (accept) begin
-      outstanding_q <= 1'b1;
-    end else if (done_o) begin
-      outstanding_q <= 1'b0;
-    end
-  end
-
-  `JH_ASSERT_NEVER(ldpc_accept_busy, clk_i, rst_ni, accept && busy_pass)
-  `JH_ASSERT_NEVER(ldpc_done_once, clk_i, rst_ni, done_o && !outstanding_q)
-  `JH_ASSERT_NEVER(ldpc_accept_outstanding, clk_i, rst_ni, accept && outstanding_q && !done_o)
   `JH_ASSERT_NEVER(ldpc_update_overlap, clk_i, rst_ni, update_start && update_active_q)
-  `JH_ASSERT_NEVER(ldpc_issue_busy, clk_i, rst_ni, issue && busy_q[issue_info.column])
-  `JH_ASSERT_NEVER(ldpc_store_idle, clk_i, rst_ni,
-                   store_stage.valid && !busy_q[store_stage.info.column])
   `JH_ASSERT_NEVER(ldpc_layer_full, clk_i, rst_ni,
                    stage_q[ST_SUBTRACT].valid && layer_fill_q == (LAYER_SLOT_W + 1)'(LAYER_SLOTS))
-  `JH_ASSERT_NEVER(ldpc_map_done_idle, clk_i, rst_ni, map_done && !map_pending_q && !count_start)
-  `JH_ASSERT_NEVER(ldpc_entry_overlap, clk_i, rst_ni, info_write_q && map_write)
   `JH_ASSERT_NEVER(ldpc_stall_late, clk_i, rst_ni, count_done && !stall_done_q)
-  `JH_ASSERT_NEVER(ldpc_done_outside_pass, clk_i, rst_ni, done_o && state_q != PASS_IDLE)
   `JH_ASSERT(ldpc_converged_zero, clk_i, rst_ni,
              !(done_o && result_o.converged) || syndrome_o == '0)
   `JH_ASSERT(ldpc_unsatisfied_zero, clk_i, rst_ni,

@@ -55,6 +55,8 @@ rtl/jh_ldpc_finish.sv
 rtl/jh_ldpc_synd.sv
 rtl/jh_ldpc_stall.sv
 rtl/jh_ldpc_erase.sv
+rtl/jh_ldpc_pass.sv
+rtl/jh_ldpc_entry.sv
 rtl/jh_ldpc_core.sv
 rtl/jh_ldpc.sv
 rtl/jh_rsdec_gf_pkg.sv
