@@ -18,14 +18,17 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 
 # Raise the unroll limit, because the Galois-field loops of the RS decoder
-# exceed the front end's default of 4,000 iterations.
-export SYNTH_SLANG_ARGS = --unroll-limit=200000
+# exceed the front end's default of 4,000 iterations. Lower the processes in
+# our own canonicalize step, as make elab does, to keep proc_prune out of it.
+export SYNTH_SLANG_ARGS = --unroll-limit=200000 --no-proc
+export SYNTH_CANONICALIZE_TCL = $(JH_ROOT)/syn/canonicalize.tcl
 export ADDER_MAP_FILE =
 
 # Raise the inferred memory limit to let constant code tables through, because
-# yosys turns them into ROMs that this check counts. Writable arrays over
+# yosys turns them into ROMs that this check counts. The largest is the LDPC
+# edge schedule, read at two points (512 x 37 bits each). Writable arrays over
 # 4,096 bits never reach the check, since the RAM wrapper maps them onto macros.
-export SYNTH_MEMORY_MAX_BITS = 16384
+export SYNTH_MEMORY_MAX_BITS = 32768
 
 # RAM and register file macros that the RAM wrapper can pick
 JH_MACROS = fakeram7_256x256 fakeram7_2048x39 fakeram7_256x32 fakeram7_256x34 \
