@@ -432,6 +432,116 @@ or 256 bits (small) leaves 128 bits of acquisition after the jump, and the
 unit tests use 512. With the reset value of 128 bits the large build jumps
 inside the mark and only the tracking loop adjusts the phase.
 
+Split sectors
+-------------
+
+A split sector is read in two gate pulses around a servo wedge. The second
+fragment continues the same sector, so the front-end loops and the timing
+frequency carry over, while phase, sync search and the sample histories start
+again on the fragment's own preamble. The second fragment holds
+``split_preamble_bits`` bits of 2T preamble, the primary mark and written
+codeword bits ``split_bit`` onwards. The secondary mark is in the first
+fragment when ``secondary_offset`` < ``split_bit`` and in the second otherwise.
+
+The read gate must stay low for at least 32 clocks between the two fragments.
+Every block, early decision, loop update and ``hold_o`` pulse of the first
+fragment is then done before the second one starts, so nothing of the first
+fragment is in flight at the fragment start. A servo wedge is far longer.
+
+Fragment start
+~~~~~~~~~~~~~~
+
+The fragment start is the clock in which ``rd_fragment_i`` is high, which is
+the clock of the second rise of the read gate. ``jh_tr`` takes it from
+``rd_fragment_i``. ``jh_fe`` has no fragment input and takes it from a rise of
+``rd_gate_i`` in a clock without ``rd_start_i``, which at the top level only
+the second fragment gives. Both units act at the end of that clock, as for
+``rd_start_i``, so a block that arrives in the same clock is the fragment's
+block 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Kept from the first fragment
+     - Cleared as at ``rd_start_i``
+   * - ``jh_fe``
+     - B, G and W[0..15]
+     - FIR history, decision history, P and C
+   * - ``jh_tr``
+     - Phi and F
+     - Block number, search window, zero-phase sums, mode and previous
+       samples of the error detector, plant model (M and its delay line),
+       decision history, mark search and the sync result
+
+Front end
+~~~~~~~~~
+
+Every step of the front end runs in the second fragment as in the first,
+starting from the kept B, G and W. The baseline step of block 0 uses the
+kept B (a read start uses 0 there). The FIR of the first 15 samples sees zeros
+in place of earlier samples, the LMS terms of each block use exactly the
+samples that its FIR step used, and the decision history before the first
+early decision of the fragment is 0. The asperity detector starts with P = 0
+and C = 0, so an asperity tail of the first fragment does not flag the second.
+
+Timing loop
+~~~~~~~~~~~
+
+In the second fragment, b counts the blocks from the fragment start, and
+every rule of timing recovery applies with ``split_preamble_bits`` in place
+of ``preamble_bits``. The zero-phase start measures gate positions
+``ZPS_FIRST`` to ``ZPS_LAST`` of the fragment and adds its jump to Phi. The
+acquisition blocks are those with b >= b_J + ``plant_delay`` + 4 and
+b L + L + 4 <= ``split_preamble_bits``, with the acquisition gains, and
+tracking follows from the first block with early decisions. F keeps the value
+it had when the first fragment's loop stopped.
+
+The loop runs from the clock after the fragment start, so Phi = Phi + F in
+every clock from then on, and each error adds its update as in the first
+fragment. Between the end of the first fragment and the fragment start, Phi
+does not move. The loop stops at the end of the second fragment as it does at
+the end of a read.
+
+Note that with the reset ``split_preamble_bits`` of 64, the zero-phase jump
+lands in the data and no block is in acquisition. The kept F then holds the
+phase until the jump, and tracking does the rest. With the largest split
+preamble of 255 bits, 7 blocks (large build) or 32 blocks (small build) are in
+acquisition.
+
+Sync results
+~~~~~~~~~~~~
+
+Each fragment has its own search window and gives exactly one sync result, so
+``sync_valid_o`` pulses twice for a split sector. Stream position 0 of a
+fragment is lane 0 of its block b_W, with b_W and N0 taken from its own
+preamble length. The search table of the sync marks applies to each fragment
+with these changes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fragment
+     - Secondary region
+     - Origin
+   * - First
+     - Searched only when ``secondary_offset`` < ``split_bit``
+     - Stream position of written codeword bit 0
+   * - Second
+     - Searched only when ``secondary_offset`` >= ``split_bit``, with
+       N2 = N0 + n + ``secondary_offset`` - ``split_bit``, and a hit at s
+       gives origin s - (``secondary_offset`` - ``split_bit``)
+     - Stream position of written codeword bit ``split_bit``
+
+A primary hit gives origin s + n in both fragments. In a fragment without a
+secondary region, the missed result is given two clocks after the early
+decisions that contain the first position with s > N0 + ``search_window`` / 2,
+or three clocks after the last early decision of a fragment that ends first.
+A missed mark is therefore placed back only through the secondary mark of its
+own fragment, and a fragment with neither mark found gives ``missed``, so that
+the units downstream can erase its bits. The first result of a split sector
+comes before its second fragment starts.
+
 Unit tests
 ----------
 
@@ -501,6 +611,5 @@ Not yet covered
 ---------------
 
 The run length of a burst is the build constant ``TA_RUN``, because the
-parameter set has no field for it. The second fragment of a split sector,
-secondary-only recovery inside a fragment and the event outputs are not
-implemented yet. ``rd_fragment_i`` is ignored.
+parameter set has no field for it. The event outputs are not implemented
+yet.

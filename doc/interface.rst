@@ -406,6 +406,11 @@ fragment of the same sector, with the same tag, descriptor, slot and entry. A
 missed mark is placed back only within its own fragment, and a fragment in
 which no mark is found has all its bits erased.
 
+The read gate must stay low for at least 32 clocks between the two
+fragments. The second fragment's preamble is used for a new zero-phase start
+and acquisition, while the timing loop's frequency and the equalizer loops
+carry over from the first fragment.
+
 Descriptors and gates
 ---------------------
 
