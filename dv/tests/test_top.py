@@ -1,11 +1,13 @@
 """Top-level testbench runs: writes, reads against the closed-loop read model, resets."""
 
 import os
+import shutil
 import subprocess
 
 import pytest
 
 import jh_model
+import jh_scoreboard
 import jh_trace
 import simrun
 
@@ -141,3 +143,91 @@ def test_top_trace(build, scenario):
     findings = result["findings"]
     assert findings is not None, "the run left no trace"
     assert not findings.items, findings.report()
+
+
+# Register scoreboard: statistics, interrupts, parameter-set commits and SECDED errors
+
+SECDED_TIMEOUT = 3600
+SPURIOUS_SECDED = ("with no error placed, EV_SECDED_SINGLE and EV_SECDED_DOUBLE fire in almost every clock "
+                   "of a SISO or decoder pass, so STAT_SECDED_SINGLE and STAT_SECDED_DOUBLE are far from 0")
+NOT_FLAGGED = ("a single error corrected in a read's decision entry is counted, but the status record "
+               "has memory_corrected = 0, and the spurious SECDED events hide the slot and L_s errors")
+ITERATING = ["base", "noisy", "fullrate", "backpressure", "recovery", "overload"]
+
+
+def scoreboard(build, scenario):
+    """The run's scoreboard file, with its checks grouped."""
+    result = run(build, scenario)
+    board = jh_scoreboard.Board(result["folder"])
+    print(f"[top] scoreboard of {build} {scenario}: {board.path}", flush=True)
+    return result, board
+
+
+@pytest.mark.parametrize("build,scenario", cases(dict.fromkeys(ITERATING, SPURIOUS_SECDED)))
+def test_top_statistics(build, scenario):
+    """Every counter against the records seen and the model, clear on write, clear beside an increment."""
+    result, board = scoreboard(build, scenario)
+    print(board.report("statistics"))
+    expected, _ = jh_scoreboard.predict_case(result["case"])
+    differences = jh_scoreboard.compare_counters(board, "reads", expected)
+    for line in differences:
+        print(f"[top] {line}")
+    assert board.count("statistics") > 0, "the testbench checked no counter"
+    assert not board.failures("statistics"), board.report("statistics")
+    assert not differences, "; ".join(differences)
+
+
+@pytest.mark.parametrize("build,scenario", cases({}))
+def test_top_interrupts(build, scenario):
+    """IRQ_STATUS from every source, masking by IRQ_ENABLE, W1C, and an event beside its clear."""
+    result, board = scoreboard(build, scenario)
+    print(board.report("interrupts"))
+    _, events = jh_scoreboard.predict_case(result["case"])
+    seen = board.values.get("reads.IRQ_STATUS")
+    assert board.count("interrupts") > 0, "the testbench checked no interrupt"
+    assert seen is not None, "IRQ_STATUS was not read after the reads"
+    print(f"[top] IRQ_STATUS after the reads 0x{seen:04x}, record events from the model 0x{events:04x}")
+    assert not board.failures("interrupts"), board.report("interrupts")
+    assert seen & jh_scoreboard.RECORD_EVENTS == events
+
+
+@pytest.mark.parametrize("build,scenario", cases({}))
+def test_top_commit(build, scenario):
+    """Commits wait for every sector that holds their set and copy the shadow words exactly."""
+    _, board = scoreboard(build, scenario)
+    print(board.report("commit"))
+    assert board.count("commit") > 0, "the testbench checked no commit"
+    assert not board.failures("commit"), board.report("commit")
+
+
+@pytest.mark.parametrize("build", [pytest.param(build, marks=pytest.mark.xfail(reason=NOT_FLAGGED,
+                                                                              strict=False))
+                                   for build in BUILDS])
+def test_top_secded(build):
+    """Single and double errors in a sample slot, an LLR context and two decision entries."""
+    result = run(build, "base")
+    folder = simrun.BUILD / "top" / build / "base_secded"
+    shutil.rmtree(folder, ignore_errors=True)
+    shutil.copytree(result["folder"], folder)
+    command = [str(binary(build)), "+verilator+seed+1", "+verilator+rand+reset+2",
+               f"+case={folder}", "+secded", ERROR_LIMIT]
+    print(f"[top] SECDED run in {folder}", flush=True)
+    output = subprocess.run(command, capture_output=True, text=True, timeout=SECDED_TIMEOUT,
+                            cwd=str(simrun.ROOT))
+    text = output.stdout + output.stderr
+    print("\n".join(line for line in text.splitlines() if "[secded]" in line or "FAIL" in line))
+    board = jh_scoreboard.Board(folder)
+    print(board.report("secded"))
+    print(board.report("statistics"))
+
+    # The same run without placed errors gives the counts that the errors must raise
+    plain = jh_scoreboard.Board(result["folder"])
+    extra = {}
+    for kind, counter in (("single", "STAT_SECDED_SINGLE"), ("double", "STAT_SECDED_DOUBLE")):
+        extra[kind] = board.values.get(f"secded.{kind}", 0) - plain.values.get(f"reads.{counter}", 0)
+        print(f"[top] {counter}: {extra[kind]} more clocks than the run without placed errors")
+    assert board.count("secded") > 0, "the testbench checked no SECDED outcome"
+    assert not board.failures("secded"), board.report("secded")
+    assert not board.failures("statistics"), board.report("statistics")
+    sites = board.values.get("secded.sites", 3)
+    assert extra["single"] >= sites and extra["double"] >= sites, extra

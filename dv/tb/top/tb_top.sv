@@ -387,12 +387,16 @@ module tb_top
     end
   end
 
-  // APB4 master
+  // APB4 master, one access at a time across the test's processes
+  bit apb_in_use = 1'b0;
+
   task automatic apb_access(input bit write, input logic [11:0] address, input logic [31:0] data,
                             input logic [3:0] strobe, output logic [31:0] rdata,
                             output logic error);
     int waited;
     @(negedge clk_i);
+    while (apb_in_use) @(negedge clk_i);
+    apb_in_use = 1'b1;
     psel_i = 1'b1;
     penable_i = 1'b0;
     pwrite_i = write;
@@ -414,6 +418,7 @@ module tb_top
     psel_i = 1'b0;
     penable_i = 1'b0;
     pwrite_i = 1'b0;
+    apb_in_use = 1'b0;
   endtask
 
   task automatic apb_write(input logic [11:0] address, input logic [31:0] data);
@@ -655,11 +660,15 @@ module tb_top
   logic held_last;
   jh_tag_t held_user;
 
+  // Status stream holds for the counter clear race
+  bit status_hold = 1'b0;
+  bit status_force = 1'b0;
+
   // Sample the test's hold flag just after the edge it was set on
   always @(negedge clk_i) begin
     #1;
     m_rd_tready_i <= !read_hold && ($urandom_range(0, 99) < read_ready_percent);
-    m_st_tready_i <= ($urandom_range(0, 99) < status_ready_percent);
+    m_st_tready_i <= status_force || (!status_hold && ($urandom_range(0, 99) < status_ready_percent));
   end
 
   always @(posedge clk_i) begin
@@ -1079,6 +1088,8 @@ module tb_top
 
     apb_write(REG_CTRL, CTRL_READ_ENABLE | CTRL_WRITE_ENABLE);
     apb_expect(REG_CTRL, 32'h3, 32'h3, "CTRL enables");
+    check_statistics("registers");
+    check_interrupts("registers");
   endtask
 
   task automatic phase_writes();
@@ -1117,7 +1128,8 @@ module tb_top
           "nrz_o is 0 while disabled (%0d violations)", nrz_idle_violations));
     apb_expect(REG_IRQ_STATUS, 32'h0000_00E0, 32'h0000_00E0,
                "EV_WRITE_DONE, EV_UNDERRUN and EV_WRITE_ERROR raised");
-    apb_write(REG_IRQ_STATUS, 32'h0000_FFFF);
+    check_statistics("writes");
+    check_interrupts("writes");
   endtask
 
   // Gate every read at its clock from the waveform base
@@ -1146,6 +1158,12 @@ module tb_top
     end
   endtask
 
+  // Reads given SECDED errors, and whether the traffic commit runs in this scenario
+  bit secded_mode = 1'b0;
+  int secded_loop_read = -1;
+  int secded_clean_read = -1;
+  bit traffic_commit = 1'b0;
+
   task automatic phase_reads();
     int adc_log_base;
     int limit;
@@ -1164,9 +1182,13 @@ module tb_top
     trace_fd = $fopen({case_dir, "/dut_trace.txt"}, "w");
     reads_active = 1'b1;
     gates_risen = 0;
+    status_hold = 1'b1;
     fork
       gate_reads();
       feed_read_descs();
+      clear_on_transfer();
+      if (traffic_commit) commit_under_reads();
+      if (secded_mode) secded_injections();
     join
     limit = 40000 + 30000 * read_count;
     wait_packets(read_count, limit, "reads");
@@ -1177,6 +1199,10 @@ module tb_top
     for (int k = 0; k < read_count; k++) begin
       string name;
       name = $sformatf("read %0d (tag %0d)", k, read_tag[k]);
+      if (secded_mode && (k == secded_loop_read || k == secded_clean_read)) begin
+        if (status_queue.size() > 0) secded_compare(k, status_queue.pop_front(), name);
+        continue;
+      end
       compare_packet(read_tag[k], k, 1'b0, BEATS, name, $sformatf("r%0d_dut_beats.hex", k));
       if (status_queue.size() > 0) compare_status(status_queue.pop_front(), read_status[k], name);
       expect_fmt(read_tag[k], OP_READ, jh_code_e'(read_code[k]), name);
@@ -1225,9 +1251,16 @@ module tb_top
     check(stream_violations == 0, $sformatf(
           "read stream held steady (%0d violations)", stream_violations));
     check(status_upper_nonzero == 0, "status record upper bits zero");
-    apb_expect(REG_STAT_READS, 32'hFFFF_FFFF, expect_stat_reads, "STAT_READS");
-    apb_expect(REG_STAT_FAILED, 32'hFFFF_FFFF, expect_stat_failed, "STAT_FAILED");
-    apb_expect(REG_STAT_ITERATIONS, 32'hFFFF_FFFF, expect_stat_iterations, "STAT_ITERATIONS");
+    if (!secded_mode) begin
+      apb_expect(REG_STAT_READS, 32'hFFFF_FFFF, expect_stat_reads, "STAT_READS");
+      apb_expect(REG_STAT_FAILED, 32'hFFFF_FFFF, expect_stat_failed, "STAT_FAILED");
+      apb_expect(REG_STAT_ITERATIONS, 32'hFFFF_FFFF, expect_stat_iterations, "STAT_ITERATIONS");
+      secded_quiet();
+    end else begin
+      secded_counts();
+    end
+    check_statistics("reads");
+    check_interrupts("reads");
     read_ready_percent = 70;
     status_ready_percent = 70;
   endtask
@@ -1281,9 +1314,10 @@ module tb_top
                "FLUSH_RANGE names the discarded tag");
     apb_expect(REG_IRQ_STATUS, 32'h0000_0100, 32'h0000_0100, "EV_FLUSHED raised");
     apb_expect(REG_STATUS, STATUS_FLUSHING, 32'h0, "flush complete");
-    apb_write(REG_IRQ_STATUS, 32'h0000_FFFF);
-    apb_write(REG_FLUSH_RANGE, FLUSH_VALID);
     expect_fmt(first_tag, OP_READ, SC_FLUSHED, "flushed read");
+    check_statistics("soft reset read");
+    check_interrupts("soft reset read");
+    apb_write(REG_FLUSH_RANGE, FLUSH_VALID);
     fmt_queue.delete();
     read_ready_percent = 70;
     rearm();
@@ -1349,6 +1383,23 @@ module tb_top
     write_sector(0, 8'd0, 1'b0);
   endtask
 
+`include "top/tb_top_score.svh"
+
+  // Directed register checks once the scenario's traffic is done
+  task automatic phase_scoreboard();
+    $display("[tb] statistics, interrupts and commits");
+    check_statistics("traffic done");
+    check_interrupts("traffic done");
+    flush_clear_race(0, 1'b1);
+    flush_clear_race(1, 1'b0);
+    gate_error_events();
+    commit_directed();
+    clear_statistics("end");
+    commit_after_hardware_reset();
+    check_statistics("end");
+    check_interrupts("end");
+  endtask
+
   initial begin
     drive_idle();
     rst_ni = 1'b0;
@@ -1361,6 +1412,11 @@ module tb_top
     if (!$value$plusargs("adc_shift=%d", adc_shift)) adc_shift = 8;
     load_case();
     load_wave();
+    secded_mode = $test$plusargs("secded");
+    traffic_commit = run_writes && !secded_mode;
+    score_open();
+    shadow_reset();
+    track_psets = 1'b1;
     adc_log = $fopen({case_dir, "/adc.log"}, "w");
     adc_logging = 1'b1;
 
@@ -1399,6 +1455,8 @@ module tb_top
       phase_hardware_reset();
     end
 
+    phase_scoreboard();
+    score_close();
     $display("[tb] done at cycle %0d", cycle);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "%0d checks failed", failed);
