@@ -1341,6 +1341,16 @@ released by RS success of a combined read, by the fourth read, by
 ``CTRL.RELEASE_HELD``, by a soft reset or by a hardware reset. If a slot is
 already held when another combining read fails, the new slot is freed.
 
+The merge adds each retry sample to the held sample of the same written bit,
+and each bit keeps its read count. A sample outside the frame, past the end of
+the retry's samples or with an asperity flag is skipped, so a retry that is
+aborted or misses its primary mark adds only the samples it placed. A held bit
+with an asperity flag takes the retry's clean sample instead. The read count is
+2 bits wide, so a bit that already holds three reads keeps them and a fourth
+read adds nothing there. A ``RELEASE_HELD`` that comes after the merge has
+finished takes effect when the combined sector leaves the loop, and that
+sector is still decoded combined.
+
 A combining read joins the held slot only if, at its gate rise, a slot is held,
 the held slot has fewer than four reads, no other combining read is being
 merged or decoded, and its target and FIR initial taps equal in value those

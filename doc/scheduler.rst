@@ -88,7 +88,9 @@ Every sample slot, LLR context and decision entry has exactly one owner code
    * - Slot
      - ``OWN_FREE``, ``OWN_FE`` at the read gate, ``OWN_SISO`` once the
        sector has arrived and waits for or runs in the loop, ``OWN_FREE`` when
-       it leaves the loop or arrives clean
+       it leaves the loop or arrives clean. A combining read's slot can pass
+       to ``OWN_HELD`` instead, and a merge source is ``OWN_MERGE`` from its
+       arrival to the end of the merge (see Held slot)
    * - Entry
      - ``OWN_FREE``, ``OWN_FE`` at the read gate, ``OWN_DEC`` while the sector
        waits for or runs in the loop, ``OWN_RS`` when it leaves the loop or
@@ -97,10 +99,6 @@ Every sample slot, LLR context and decision entry has exactly one owner code
      - ``OWN_FREE``, then the unit that runs the sector's next pass
        (``OWN_SISO`` or ``OWN_DEC``), ``OWN_FREE`` when the sector leaves the
        loop
-
-``OWN_HELD`` is reserved for re-read combining and is never granted yet, so
-``held_valid_o`` stays low and ``release_held_i`` and ``rs_success_i`` are not
-used.
 
 Arrival
 -------
@@ -322,8 +320,8 @@ Release
 When the oldest row of the table is complete, ``release_valid_o`` is asserted
 with ``release_o`` from that row (tag, LBA, parameter set, entry, ``stored``,
 code, exit reason, ``budget_hit``, iterations, the last ``unsatisfied`` count,
-secondary and asperity flags, and ``reads = 0``, the count of combined reads
-minus one). It stays asserted with the same value until ``release_ready_i``,
+secondary and asperity flags, and ``reads``, the number of reads merged into
+the sector's slot besides its own). It stays asserted with the same value until ``release_ready_i``,
 and then the row is removed. A row that becomes complete at cycle ``d`` can be
 released from ``d + 1``.
 
@@ -341,6 +339,70 @@ cannot be recorded, and it is counted as an overrun with no release. With eight
 entries this needs eight or more unstored sectors waiting behind a read stream
 that is held back, which you must avoid.
 
+Held slot
+---------
+
+A read with ``combine`` = 1 in ``rd_sector_i`` keeps its samples for a retry.
+When it leaves the loop and no slot is held, its slot passes to ``OWN_HELD``
+instead of ``OWN_FREE``, and ``held_valid_o`` and ``held_slot_o`` show it from
+the next cycle. At most one slot is held, so a combining read that leaves while
+another slot is held frees its own slot. A combining read that arrives clean,
+misses its mark or is aborted never holds its slot.
+
+The RS result of the read decides whether the slot stays. At that read's
+``entry_free_valid_i`` the held slot is freed when ``rs_success_i`` is high and
+kept otherwise. ``held_valid_o`` is therefore high from the loop exit, a little
+before the read's formatter result, and a read that succeeds drops it again.
+
+Merging a retry
+~~~~~~~~~~~~~~~
+
+A retry with ``combine`` = 1 is granted a free slot like any read. Its merge
+into the held slot is driven by the combining control in ``jh_recov``, which
+raises ``combine_valid_i`` once the retry's data origin is known and holds it
+until ``combine_done_i``. The scheduler takes the merge in the first cycle of
+``combine_valid_i`` when all of these hold, and otherwise ignores it:
+
+* a slot is held and no other merge or combined read uses it,
+* the sector whose gate rose last is stored and has ``combine`` = 1.
+
+That sector's own slot is the merge source. At ``combine_done_i`` the held
+slot's read count goes up by one, and the sector takes the held slot. If it is
+already waiting (it arrived during the merge, and its source slot was
+``OWN_MERGE`` meanwhile), it becomes a waiting sector at once. Otherwise it
+takes the held slot at its arrival. Either way its own slot is freed at that
+moment, and its release carries ``reads`` equal to the held slot's read count
+minus one. The combined sector then runs the loop from the held slot, and when
+it leaves, the slot returns to ``OWN_HELD`` and waits for its RS result as
+above. A merged retry that arrives clean also waits for its RS result. A merged
+retry that misses its mark or is aborted still counts, because the merge added
+only the samples that it wrote.
+
+.. list-table:: Release of the held slot
+   :header-rows: 1
+
+   * - Event
+     - Held slot
+   * - RS success of the read that left it held
+     - freed at its ``entry_free_valid_i``
+   * - RS failure of that read
+     - kept
+   * - The fourth read leaves the loop, arrives or is closed
+     - freed at once
+   * - ``release_held_i`` while no merge or combined read uses it
+     - freed on the next cycle
+   * - ``release_held_i`` during a merge
+     - freed at ``combine_done_i``, and the retry runs from its own slot with
+       ``reads`` = 0
+   * - ``release_held_i`` while the combined read waits or runs in the loop
+     - freed when it leaves the loop
+   * - ``flush_i`` or reset
+     - freed
+
+An RS success or release request that comes while the slot is in use is kept
+and acted on in the same way when the use ends. A request and an RS success in
+one cycle free the slot once.
+
 Flush
 -----
 
@@ -357,9 +419,11 @@ build checks their single-expression forms with SymbiYosys
 (``formal/isched``):
 
 * every slot, context and entry that is not free is named by exactly one live
-  sector (or, for an entry, by one released sector awaiting its free pulse),
+  sector (or, for an entry, by one released sector awaiting its free pulse,
+  and for a slot, by the held slot or a merge source whose sector has left),
   its owner code matches that sector's state, and every free one is named by
   none;
+* the held slot runs in the loop exactly while one combined sector names it;
 * releases leave in tag order, once each, with ``stored = 1`` exactly when the
   code is ``SC_OK`` and the code is one of ``SC_OK``, ``SC_OVERRUN``,
   ``SC_SYNC_MISSED`` or ``SC_ABORTED``;
@@ -370,9 +434,12 @@ build checks their single-expression forms with SymbiYosys
 
 The proof harness gives every parameter set a budget of 2 iterations, answers
 commands within 2 clocks, finishes passes within 6 clocks, sends each arrival
-within 4 clocks and returns each entry within 2 clocks of its release. The
-results are free inputs, and so are the read gates, the sync results, aborts
-and asperities, the arrival codes and flush.
+within 4 clocks and returns each entry within 2 clocks of its release. It
+merges a stored combining read in its gate into the held slot when no earlier
+combined read is still in the table, and finishes each merge within 2 to 6
+clocks. The results are free inputs, and so are the read gates, the combine
+flags, the sync results, aborts and asperities, the arrival codes, the RS
+results, the release requests and flush.
 The same harness runs 200,000 random clocks in Verilator with the properties
 as concurrent assertions.
 
@@ -550,4 +617,76 @@ RAMs
      - per entry, 256 x 144 and 64 x 144
      - per entry, 256 x 144 and 64 x 144
 
-The re-read merge is not built yet, so ``combine_done_o`` stays low.
+Merge
+~~~~~
+
+The merge adds a retry's samples into the held slot position by position, at
+the same frame position, so both reads meet at their own data origins. It runs
+inside the slot pool as a pipelined stream over the held slot's frame, one word
+of S positions every 2 clocks. Each step reads a held word and the next source
+word in one clock, decodes both in the next and writes the merged word in the
+third, overlapped with the read of the next word from the other bank.
+
+.. list-table:: Merge port
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``combine_valid_i``
+     - in
+     - request, held high from the first cycle until the cycle of
+       ``combine_done_o``. It must drop in the next cycle
+   * - ``combine_source_i``
+     - in
+     - slot of the retry, stable while the request is high
+   * - ``combine_target_i``
+     - in
+     - held slot, stable while the request is high
+   * - ``combine_done_o``
+     - out
+     - one-cycle pulse in the cycle after the last merged word is written
+
+The request can start while the front end still writes the source slot. The
+merge reads a source word only once the front end has written all of it or
+its store has ended, and never in a clock in which the front end writes the
+same bank. It therefore follows the stream. The frame covers ``last_block`` + S
+positions of the held slot (1,106 words in the large build and 2,212 in the
+small one with a 24-bit mark), and words that are already stored take 2 clocks
+each. No other owner may touch the source or the held slot during the merge,
+which the buffer asserts.
+
+.. list-table:: Merge times measured by ``test_sbuf.py``
+   :header-rows: 1
+
+   * - Retry, merged from the clock after its sync result
+     - Large
+     - Small
+   * - Whole sector, last sample to ``combine_done_o``
+     - 5 to 9 clocks
+     - 9 clocks
+   * - Whole sector, request to ``combine_done_o``
+     - 4,427 to 4,430 clocks
+     - 8,846 clocks
+   * - Cut off near written bit 20,000, last sample to ``combine_done_o``
+     - 975 clocks
+     -
+
+.. list-table:: Merge of one position
+   :header-rows: 1
+
+   * - Case
+     - Held position
+   * - The source position is outside the frame, past the source's samples,
+       or the held position is past the held read's samples
+     - unchanged
+   * - The source sample has its asperity flag set or a SECDED double error
+     - unchanged
+   * - The held position has its asperity flag set
+     - takes the source sample alone, with count 1 and the flag cleared
+   * - The held count is already 3
+     - unchanged, because the 2-bit count holds at most three reads
+   * - Otherwise
+     - sample sum and count added
+
+The hard path and the layout of the held slot are not changed.

@@ -185,6 +185,10 @@ module jh_sbuf
       .read_secondary_offset_o (read_secondary_offset),
       .write_mark_len_o        (write_mark_len),
       .write_secondary_offset_o(write_secondary_offset),
+      .combine_valid_i         (combine_valid_i),
+      .combine_source_i        (combine_source_i),
+      .combine_target_i        (combine_target_i),
+      .combine_done_o          (combine_done_o),
       .corrected_o             (slot_corrected),
       .uncorrectable_o         (slot_uncorrectable)
   );
@@ -254,9 +258,6 @@ module jh_sbuf
       .uncorrectable_o        (llr_uncorrectable)
   );
 
-  // Combining merges need the held-slot owner
-  assign combine_done_o = 1'b0;
-
   always_comb begin
     events_o = '0;
     events_o[EV_SECDED_SINGLE] = entry_corrected | llr_corrected | slot_corrected;
@@ -264,9 +265,9 @@ module jh_sbuf
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // Combining inputs wait for the held-slot owner, and reads need no parity flag
+  // Reads need no parity flag
   logic unused_inputs;
-  assign unused_inputs = ^{combine_valid_i, combine_source_i, combine_target_i, read_parity};
+  assign unused_inputs = ^read_parity;
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -47,6 +47,12 @@ module jh_sbuf_slot
     output logic      [MARK_LEN_W-1:0] write_mark_len_o,
     output jh_index_t                  write_secondary_offset_o,
 
+    // Merge of a combining read into the held slot
+    input  logic     combine_valid_i,
+    input  jh_slot_t combine_source_i,
+    input  jh_slot_t combine_target_i,
+    output logic     combine_done_o,
+
     output logic corrected_o,
     output logic uncorrectable_o
 );
@@ -336,7 +342,70 @@ module jh_sbuf_slot
   assign queue_head = queue_q[queue_head_q];
 
   // Slot RAMs, two banks by word parity
-  logic [SAMPLE_RAM_W-1:0] sample_read[SLOTS][BANKS];
+  logic     [ SAMPLE_RAM_W-1:0] sample_read                [SLOTS] [BANKS];
+
+  // Merge engine, with the front end's writes to the source banks
+  logic                         merge_busy;
+  jh_slot_t                     merge_source;
+  jh_slot_t                     merge_target;
+  logic     [        BANKS-1:0] merge_bank_busy;
+  logic                         merge_source_read;
+  logic                         merge_source_bank;
+  logic     [SAMPLE_ADDR_W-1:0] merge_source_address;
+  logic                         merge_target_read;
+  logic                         merge_target_read_bank;
+  logic     [SAMPLE_ADDR_W-1:0] merge_target_read_address;
+  logic                         merge_target_write;
+  logic                         merge_target_write_bank;
+  logic     [SAMPLE_ADDR_W-1:0] merge_target_write_address;
+  logic     [ SAMPLE_RAM_W-1:0] merge_target_data;
+  logic     [ SAMPLE_RAM_W-1:0] merge_source_raw           [BANKS];
+  logic     [ SAMPLE_RAM_W-1:0] merge_target_raw           [BANKS];
+  logic                         merge_corrected;
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      merge_bank_busy[bank] = fe_store_i && fe_slot_i == merge_source && sample_write &&
+          sample_word[0] == 1'(bank);
+      merge_source_raw[bank] = sample_read[SLOT_INDEX_W'(merge_source)][bank];
+      merge_target_raw[bank] = sample_read[SLOT_INDEX_W'(merge_target)][bank];
+    end
+  end
+
+  jh_sbuf_merge #(
+      .BUILD(BUILD)
+  ) u_merge (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .flush_i               (flush_i),
+      .combine_valid_i       (combine_valid_i),
+      .combine_source_i      (combine_source_i),
+      .combine_target_i      (combine_target_i),
+      .combine_done_o        (combine_done_o),
+      .busy_o                (merge_busy),
+      .source_o              (merge_source),
+      .target_o              (merge_target),
+      .source_base_i         (layout_q[SLOT_INDEX_W'(merge_source)].base),
+      .source_end_i          (sample_end_q[SLOT_INDEX_W'(merge_source)]),
+      .source_storing_i      (fe_store_i && fe_slot_i == merge_source),
+      .source_bank_busy_i    (merge_bank_busy),
+      .target_base_i         (layout_q[SLOT_INDEX_W'(merge_target)].base),
+      .target_last_block_i   (layout_q[SLOT_INDEX_W'(merge_target)].last_block),
+      .target_end_i          (sample_end_q[SLOT_INDEX_W'(merge_target)]),
+      .source_read_o         (merge_source_read),
+      .source_bank_o         (merge_source_bank),
+      .source_address_o      (merge_source_address),
+      .source_raw_i          (merge_source_raw),
+      .target_read_o         (merge_target_read),
+      .target_read_bank_o    (merge_target_read_bank),
+      .target_read_address_o (merge_target_read_address),
+      .target_write_o        (merge_target_write),
+      .target_write_bank_o   (merge_target_write_bank),
+      .target_write_address_o(merge_target_write_address),
+      .target_data_o         (merge_target_data),
+      .target_raw_i          (merge_target_raw),
+      .corrected_o           (merge_corrected)
+  );
   logic [HARD_RAM_W-1:0] hard_read[SLOTS][BANKS];
   logic [SAMPLE_RAM_W-1:0] sample_encoded;
   logic [HARD_RAM_W-1:0] hard_encoded;
@@ -356,6 +425,8 @@ module jh_sbuf_slot
 
     for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
       logic                     sample_fe;
+      logic                     merge_read_here;
+      logic                     merge_write_here;
       logic                     hard_fe;
       logic                     hard_drain;
       logic [SAMPLE_ADDR_W-1:0] sample_address;
@@ -363,6 +434,13 @@ module jh_sbuf_slot
       logic [   HARD_RAM_W-1:0] hard_data;
 
       assign sample_fe = fe_here && sample_write && sample_word[0] == 1'(bank);
+      assign merge_read_here = merge_busy &&
+          ((merge_source_read && merge_source == jh_slot_t'(slot) &&
+            merge_source_bank == 1'(bank)) ||
+           (merge_target_read && merge_target == jh_slot_t'(slot) &&
+            merge_target_read_bank == 1'(bank)));
+      assign merge_write_here = merge_busy && merge_target_write &&
+          merge_target == jh_slot_t'(slot) && merge_target_write_bank == 1'(bank);
       assign hard_fe = fe_here && hard_write && hard_word[0] == 1'(bank);
       assign hard_drain = drain_here && queue_head.word[0] == 1'(bank);
 
@@ -370,6 +448,12 @@ module jh_sbuf_slot
       always_comb begin
         if (sample_fe) begin
           sample_address = SAMPLE_ADDR_W'(sample_word >> 1);
+        end else if (merge_write_here) begin
+          sample_address = merge_target_write_address;
+        end else if (merge_read_here && merge_source == jh_slot_t'(slot)) begin
+          sample_address = merge_source_address;
+        end else if (merge_read_here) begin
+          sample_address = merge_target_read_address;
         end else begin
           sample_address = SAMPLE_ADDR_W'((read_sample_word + 16'(bank == 0 &&
                                                                    read_sample_word[0])) >> 1);
@@ -391,10 +475,10 @@ module jh_sbuf_slot
           .WIDTH(SAMPLE_RAM_W)
       ) u_sample (
           .clk_i       (clk_i),
-          .enable_i    (sample_fe || read_here),
-          .write_i     (sample_fe),
+          .enable_i    (sample_fe || read_here || merge_read_here || merge_write_here),
+          .write_i     (sample_fe || merge_write_here),
           .address_i   (sample_address),
-          .write_data_i(sample_encoded),
+          .write_data_i(sample_fe ? sample_encoded : merge_target_data),
           .read_data_o (sample_read[slot][bank])
       );
 
@@ -413,6 +497,9 @@ module jh_sbuf_slot
       /* verilator lint_off SYNCASYNCNET */
       // Assertions are disabled by the same asynchronous reset that clears the flops
       `JH_ASSERT(SampleOneOwner_A, clk_i, rst_ni, !(sample_fe && read_here))
+      `JH_ASSERT(MergeOnePort_A, clk_i, rst_ni,
+                 !((sample_fe || read_here) && (merge_read_here || merge_write_here)) &&
+                 !(merge_read_here && merge_write_here))
       `JH_ASSERT(HardOneOwner_A, clk_i, rst_ni, !(hard_fe && (hard_drain || read_here)))
       /* verilator lint_on SYNCASYNCNET */
     end
@@ -557,7 +644,7 @@ module jh_sbuf_slot
       uncorrectable_o <= 1'b0;
     end else begin
       read_valid_o    <= read_q && !flush_i;
-      corrected_o     <= read_q && lane_corrected != '0;
+      corrected_o     <= (read_q && lane_corrected != '0) || merge_corrected;
       uncorrectable_o <= read_q && lane_failed != '0;
       if (read_q) begin
         for (int unsigned lane = 0; lane < S; lane++) begin

@@ -7,8 +7,8 @@ import simrun
 from jh_code import Code
 
 SOURCES = ["rtl/jh_pkg.sv", "rtl/jh_code_main_pkg.sv", "rtl/jh_ram_sp.sv",
-           "rtl/jh_sbuf_entry.sv", "rtl/jh_sbuf_place.sv", "rtl/jh_sbuf_slot.sv",
-           "rtl/jh_sbuf_llr.sv", "rtl/jh_sbuf.sv"]
+           "rtl/jh_sbuf_entry.sv", "rtl/jh_sbuf_place.sv", "rtl/jh_sbuf_merge.sv",
+           "rtl/jh_sbuf_slot.sv", "rtl/jh_sbuf_llr.sv", "rtl/jh_sbuf.sv"]
 
 CW_BITS = 35328
 INFO_BITS = 33792
@@ -184,3 +184,140 @@ def test_sbuf_slot_and_siso_port(build):
                           parameters={"BUILD": build})
     output = simrun.run(binary, plusargs=[f"+cases={folder}"], seed=build + 5)
     assert "[tb_sbuf_slot] decoder pass over L_s" in output
+
+
+MERGE_READS = 4
+MERGE_STREAM = 12000
+COUNT_FULL = 3
+CAPACITY = 40960
+
+
+def unpack(value, width, count):
+    """Split a packed hex value into lane values, lane 0 in the low bits."""
+    mask = (1 << width) - 1
+    return [(value >> (lane * width)) & mask for lane in range(count)]
+
+
+def make_merge_case(folder, build, seed, reads, partial):
+    """Write the reads of one sector, the held read first, and the expected held slot."""
+    lanes, siso, _ = build_shape(build)
+    rng = np.random.default_rng(seed)
+    mark_len = int(rng.integers(8, 25))
+    secondary_offset = int(rng.integers(1, CW_BITS))
+    blocks = -(-(2 * mark_len + CW_BITS + 4) // siso)
+    length = blocks * siso
+    config = [reads, mark_len, blocks, secondary_offset]
+    streams = []
+    sample_lines, asperity_lines = [], []
+    for read in range(MERGE_READS):
+        origin = int(rng.integers(mark_len + 1, 3000))
+        base = origin - mark_len
+        stream_blocks = -(-(base + length + 2 * siso) // lanes)
+        if partial and read == reads - 1:
+            # a retry whose gate fell at about bit 20,000
+            stream_blocks = (base + 20000) // lanes
+        sync_block = (origin + mark_len) // lanes + 4
+        samples = rng.integers(-128, 128, size=(stream_blocks, lanes))
+        asperity = (rng.random(stream_blocks) < 0.03).astype(np.int64)
+        # each read starts at its own address of the testbench arrays
+        sample_lines += [f"@{read * MERGE_STREAM:x}"] + [f"{pack(row, 8):x}" for row in samples]
+        asperity_lines += [f"@{read * MERGE_STREAM:x}"] + [f"{value:x}" for value in asperity]
+        config += [origin, stream_blocks, sync_block, 0]
+        streams.append((base, samples.reshape(-1), np.repeat(asperity, lanes),
+                        min(stream_blocks * lanes, CAPACITY)))
+    (folder / "fe_sample.hex").write_text("\n".join(sample_lines) + "\n")
+    (folder / "fe_asperity.hex").write_text("\n".join(asperity_lines) + "\n")
+    write_hex(folder / "config.hex", config, 32)
+    return blocks, length, streams
+
+
+def merge_reference(length, streams, reads, exact):
+    """Held slot after the merges, by frame position: sum, count and asperity flag."""
+    base, samples, asperity, end = streams[0]
+    total = np.zeros(length, dtype=np.int64)
+    count = np.zeros(length, dtype=np.int64)
+    flag = np.zeros(length, dtype=np.int64)
+    for q in range(length):
+        if base + q < end:
+            total[q], count[q], flag[q] = samples[base + q], 1, asperity[base + q]
+    for read in range(1, reads):
+        source_base, source_samples, source_asperity, source_end = streams[read]
+        for q in range(length):
+            if base + q >= end or source_base + q >= source_end:
+                continue
+            if source_asperity[source_base + q]:
+                continue
+            value = source_samples[source_base + q]
+            if flag[q]:
+                total[q], count[q], flag[q] = value, 1, 0
+            elif exact or count[q] < COUNT_FULL:
+                total[q] += value
+                count[q] += 1
+    return total, count, flag
+
+
+def run_merge(build, reads, partial, exact=False):
+    sources = [str(simrun.ROOT / name) for name in SOURCES + ["dv/tb/sbuf/tb_sbuf_merge.sv"]]
+    name = f"sbuf_merge_{build}_{reads}{'_partial' if partial else ''}"
+    folder = simrun.BUILD / "sim" / name / "case"
+    folder.mkdir(parents=True, exist_ok=True)
+    blocks, length, streams = make_merge_case(folder, build, 31 + 7 * reads + build, reads,
+                                              partial)
+    print(f"[sbuf] build {build}: {reads} reads merged into the held slot"
+          f"{', the last one partial' if partial else ''}", flush=True)
+    binary = simrun.build(f"sbuf_merge_{build}", "tb_sbuf_merge", sources,
+                          parameters={"BUILD": build})
+    out = folder.parent / "merge.out"
+    simrun.run(binary, plusargs=[f"+cases={folder}", f"+out={out}"], seed=build + 7)
+    _, siso, _ = build_shape(build)
+    total = np.zeros(length, dtype=np.int64)
+    count = np.zeros(length, dtype=np.int64)
+    flag = np.zeros(length, dtype=np.int64)
+    timings = []
+    for line in out.read_text().splitlines():
+        words = line.split()
+        if words[0] == "merge":
+            timings.append((int(words[1]), int(words[2])))
+            continue
+        block = int(words[1])
+        sums = unpack(int(words[2], 16), 10, siso)
+        frame = slice(block * siso, (block + 1) * siso)
+        total[frame] = [value - 1024 if value >= 512 else value for value in sums]
+        count[frame] = unpack(int(words[3], 16), 2, siso)
+        flag[frame] = unpack(int(words[4], 16), 1, siso)
+    want_total, want_count, want_flag = merge_reference(length, streams, reads, exact)
+    assert len(timings) == reads - 1, timings
+    for read, (start, tail) in enumerate(timings, start=1):
+        print(f"[sbuf] merge of read {read}: {start} clocks from its start, "
+              f"{tail} clocks after its last sample", flush=True)
+    bad = np.flatnonzero((total != want_total) | (count != want_count) | (flag != want_flag))
+    assert bad.size == 0, (f"{bad.size} positions differ, first at frame {bad[0]}: sum "
+                           f"{total[bad[0]]} count {count[bad[0]]} flag {flag[bad[0]]}, want "
+                           f"{want_total[bad[0]]} {want_count[bad[0]]} {want_flag[bad[0]]}")
+    print(f"[sbuf] {length} frame positions of the held slot match the reference", flush=True)
+    return timings
+
+
+@pytest.mark.parametrize("build", [0, 1])
+def test_sbuf_merge_three_reads(build):
+    """Two retries merge into the held read within a sector time of their start."""
+    gate = {0: 4480, 1: 8960}[build]
+    timings = run_merge(build, 3, partial=False)
+    assert all(start < gate for start, _ in timings), timings
+
+
+def test_sbuf_merge_partial_read():
+    """A retry cut short adds only the samples it wrote."""
+    run_merge(0, 2, partial=True)
+
+
+def test_sbuf_merge_fourth_read_keeps_three():
+    """At a count of three a position keeps its reads, as the 2-bit count cannot hold four."""
+    run_merge(0, 4, partial=False)
+
+
+@pytest.mark.xfail(reason="a fourth read needs a 3-bit read count on the slot and SISO ports "
+                          "(READ_COUNT_W), so positions with three reads skip it",
+                   strict=False)
+def test_sbuf_merge_four_reads_exact():
+    run_merge(0, 4, partial=False, exact=True)

@@ -1,0 +1,283 @@
+// Re-read merge testbench
+
+module tb_sbuf_merge
+  import jh_pkg::*;
+#(
+    parameter jh_build_e BUILD = BUILD_LARGE,
+    localparam int unsigned L = lanes(BUILD),
+    localparam int unsigned S = siso_lanes(BUILD),
+    localparam int unsigned R = dec_rows(BUILD)
+);
+
+  localparam int unsigned READS = 4;
+  localparam int unsigned MAX_STREAM = 12000;
+  localparam int unsigned MAX_BLOCKS = 2400;
+  localparam int unsigned TARGET = 0;
+  localparam int unsigned PSET = 1;
+  localparam int unsigned CONFIG_WORDS = 4 + 4 * READS;
+  localparam int unsigned WRITE_LAG = 19;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  // Stimulus written by the pytest, one stream per read
+  logic [31:0] config_words[CONFIG_WORDS];
+  logic [L*EQ_W-1:0] fe_sample[READS*MAX_STREAM];
+  logic fe_asperity[READS*MAX_STREAM];
+
+  // Port signals
+  logic fe_store;
+  jh_slot_t fe_slot;
+  logic sync_valid;
+  jh_sync_t sync;
+  jh_pset_t psets[PSETS];
+  logic window_start;
+  logic sample_valid;
+  jh_eq_t [L-1:0] sample;
+  logic asperity;
+  logic siso_read;
+  jh_index_t siso_read_position;
+  logic siso_write;
+  jh_index_t siso_write_position;
+  logic siso_read_valid;
+  logic [S-1:0][SUM_W-1:0] siso_sample;
+  logic [S-1:0][READ_COUNT_W-1:0] siso_count;
+  logic [S-1:0] siso_asperity;
+  logic [S-1:0] siso_hard;
+  logic [S-1:0][LS_W-1:0] siso_prior;
+  logic dec_read_valid;
+  logic [R-1:0][LS_W-1:0] dec_extrinsic;
+  logic [R-1:0][LD_W-1:0] dec_message_sum;
+  logic rs_read_valid;
+  logic [2*DATA_W-1:0] rs_read_data;
+  logic [2*DATA_W-1:0] rs_read_erase;
+  logic rs_read_error;
+  logic combine_valid;
+  logic merge_go;
+  jh_slot_t combine_source;
+  logic combine_done;
+  logic [EVENTS-1:0] events;
+
+  jh_sbuf #(
+      .BUILD(BUILD)
+  ) dut (
+      .clk_i                  (clk),
+      .rst_ni                 (rst_n),
+      .flush_i                (1'b0),
+      .fe_store_i             (fe_store),
+      .fe_slot_i              (fe_slot),
+      .fe_entry_i             ('0),
+      .sync_valid_i           (sync_valid),
+      .sync_i                 (sync),
+      .psets_i                (psets),
+      .fe_pset_i              (jh_pset_id_t'(PSET)),
+      .window_start_i         (window_start),
+      .sample_valid_i         (sample_valid),
+      .sample_i               (sample),
+      .asperity_i             (asperity),
+      .hard_valid_i           (sample_valid),
+      .hard_bits_i            ('0),
+      .info_valid_i           (1'b0),
+      .info_index_i           ('0),
+      .info_word_i            ('0),
+      .siso_read_i            (siso_read),
+      .siso_slot_i            (jh_slot_t'(TARGET)),
+      .siso_context_i         ('0),
+      .siso_read_position_i   (siso_read_position),
+      .siso_read_valid_o      (siso_read_valid),
+      .siso_sample_o          (siso_sample),
+      .siso_count_o           (siso_count),
+      .siso_asperity_o        (siso_asperity),
+      .siso_hard_o            (siso_hard),
+      .siso_prior_o           (siso_prior),
+      .siso_write_i           (siso_write),
+      .siso_write_position_i  (siso_write_position),
+      .siso_write_hard_i      ('0),
+      .siso_write_extrinsic_i ('0),
+      .dec_read_i             (1'b0),
+      .dec_context_i          ('0),
+      .dec_read_column_i      ('0),
+      .dec_read_valid_o       (dec_read_valid),
+      .dec_extrinsic_o        (dec_extrinsic),
+      .dec_message_sum_o      (dec_message_sum),
+      .dec_asperity_o         (),
+      .dec_write_i            (1'b0),
+      .dec_write_column_i     ('0),
+      .dec_write_message_sum_i('0),
+      .dec_entry_write_i      (1'b0),
+      .dec_entry_i            ('0),
+      .dec_entry_index_i      ('0),
+      .dec_entry_word_i       ('0),
+      .rs_read_i              (1'b0),
+      .rs_entry_i             ('0),
+      .rs_read_index_i        ('0),
+      .rs_read_valid_o        (rs_read_valid),
+      .rs_read_data_o         (rs_read_data),
+      .rs_read_erase_o        (rs_read_erase),
+      .rs_read_error_o        (rs_read_error),
+      .combine_valid_i        (combine_valid),
+      .combine_source_i       (combine_source),
+      .combine_target_i       (jh_slot_t'(TARGET)),
+      .combine_done_o         (combine_done),
+      .events_o               (events)
+  );
+
+  int passed = 0;
+  int failed = 0;
+  int out_file;
+  int cycle = 0;
+  int merge_start;
+  int stream_end;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic check(input bit condition, input string message);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("[tb_sbuf_merge] FAIL %s", message);
+    end
+  endtask
+
+  // Raise the request on the stimulus, drop it in the clock after the done pulse
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      combine_valid <= 1'b0;
+    end else if (merge_go) begin
+      combine_valid <= 1'b1;
+    end else if (combine_valid && combine_done) begin
+      combine_valid <= 1'b0;
+      $display("[tb_sbuf_merge] merge into slot %0d done %0d clocks after its start, %0d after the last sample",
+               TARGET, cycle - merge_start, cycle - stream_end);
+      $fdisplay(out_file, "merge %0d %0d", cycle - merge_start, cycle - stream_end);
+    end
+  end
+
+  // Stream one read into a slot, and for a combining read request the merge from the clock
+  // after its sync result
+  task automatic stream_read(input int read, input int slot, input int blocks, input int sync_block,
+                             input int origin, input bit merge);
+    fe_slot <= jh_slot_t'(slot);
+    fe_store <= 1'b1;
+    for (int block = 0; block < blocks; block++) begin
+      window_start <= block == 0;
+      sample_valid <= 1'b1;
+      sample <= fe_sample[read*MAX_STREAM+block];
+      asperity <= fe_asperity[read*MAX_STREAM+block];
+      sync_valid <= block == sync_block;
+      sync.found_primary <= block == sync_block;
+      sync.origin <= jh_index_t'(origin);
+      merge_go <= 1'b0;
+      @(negedge clk);
+      if (merge && block == sync_block) begin
+        merge_go <= 1'b1;
+        combine_source <= jh_slot_t'(slot);
+        merge_start = cycle + 1;
+      end
+    end
+    stream_end = cycle;
+    merge_go <= 1'b0;
+    fe_store <= 1'b0;
+    window_start <= 1'b0;
+    sample_valid <= 1'b0;
+    sync_valid <= 1'b0;
+    @(negedge clk);
+  endtask
+
+  // Read the whole frame of the target slot on the SISO port and log every block. Each block
+  // is written back behind the reads, as the SISO does, which leaves the samples alone.
+  task automatic dump_target(input int blocks);
+    int received;
+    received = 0;
+    for (int step = 0; step < blocks + int'(WRITE_LAG) + 4; step++) begin
+      int back;
+      back = step - int'(WRITE_LAG);
+      siso_read <= step < blocks;
+      siso_read_position <= jh_index_t'(step * S);
+      siso_write <= back >= 0 && back < blocks;
+      siso_write_position <= jh_index_t'((back < 0 ? 0 : back) * S);
+      @(negedge clk);
+      if (siso_read_valid) begin
+        $fdisplay(out_file, "block %0d %h %h %h", received, siso_sample, siso_count,
+                  siso_asperity);
+        received++;
+      end
+    end
+    siso_read <= 1'b0;
+    siso_write <= 1'b0;
+    check(received == blocks, $sformatf("dump returned %0d of %0d blocks", received, blocks));
+  endtask
+
+  initial begin
+    string cases;
+    string out_path;
+    int reads;
+    int blocks;
+    if (!$value$plusargs("cases=%s", cases)) $fatal(1, "no +cases= folder");
+    if (!$value$plusargs("out=%s", out_path)) $fatal(1, "no +out= file");
+    $readmemh({cases, "/config.hex"}, config_words);
+    $readmemh({cases, "/fe_sample.hex"}, fe_sample);
+    $readmemh({cases, "/fe_asperity.hex"}, fe_asperity);
+    reads = int'(config_words[0]);
+    blocks = int'(config_words[2]);
+    out_file = $fopen(out_path, "w");
+
+    fe_store = 1'b0;
+    fe_slot = '0;
+    sync_valid = 1'b0;
+    sync = '0;
+    window_start = 1'b0;
+    sample_valid = 1'b0;
+    sample = '0;
+    asperity = 1'b0;
+    siso_read = 1'b0;
+    siso_read_position = '0;
+    siso_write = 1'b0;
+    siso_write_position = '0;
+    merge_go = 1'b0;
+    combine_source = '0;
+    for (int index = 0; index < int'(PSETS); index++) psets[index] = '0;
+    psets[PSET].mark_len = MARK_LEN_W'(config_words[1]);
+    psets[PSET].secondary_offset = jh_index_t'(config_words[3]);
+    $display("[tb_sbuf_merge] build %0d, %0d reads, mark %0d, %0d SISO blocks", BUILD, reads,
+             config_words[1], blocks);
+    repeat (3) @(negedge clk);
+    rst_n <= 1'b1;
+    @(negedge clk);
+
+    // The held read, then each retry merged into it while it streams
+    for (int read = 0; read < reads; read++) begin
+      int origin;
+      int stream_blocks;
+      int sync_block;
+      origin = int'(config_words[4+4*read]);
+      stream_blocks = int'(config_words[5+4*read]);
+      sync_block = int'(config_words[6+4*read]);
+      $display("[tb_sbuf_merge] read %0d into slot %0d: origin %0d, %0d clocks of samples",
+               read, read == 0 ? TARGET : read, origin, stream_blocks);
+      stream_read(read, read == 0 ? int'(TARGET) : read, stream_blocks, sync_block, origin,
+                  read != 0);
+      @(negedge clk);
+      while (combine_valid) @(negedge clk);
+    end
+
+    $display("[tb_sbuf_merge] SISO read of the held slot");
+    dump_target(blocks);
+    check(events[EV_SECDED_DOUBLE] == 1'b0, "no double error");
+    $fclose(out_file);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "merge checks failed");
+    $finish;
+  end
+
+  // Watchdog
+  initial begin
+    #(64'd10 * 64'd400_000);
+    $display("watchdog expired");
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "watchdog");
+  end
+
+endmodule

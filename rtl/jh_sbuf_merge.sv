@@ -1,0 +1,329 @@
+// Re-read merge into the held slot
+
+module jh_sbuf_merge
+  import jh_pkg::*;
+#(
+    parameter jh_build_e BUILD = BUILD_LARGE,
+    localparam int unsigned S = siso_lanes(BUILD),
+    localparam int unsigned FIELD_W = SUM_W + READ_COUNT_W + 1,
+    localparam int unsigned SAMPLE_DATA_W = FIELD_W * S,
+    localparam int unsigned SAMPLE_CODES = (SAMPLE_DATA_W + SECDED_DATA_W - 1) / SECDED_DATA_W,
+    localparam int unsigned SAMPLE_RAM_W = SAMPLE_DATA_W + SECDED_CHECK_W * SAMPLE_CODES,
+    localparam int unsigned SAMPLE_ADDR_W = $clog2(40960 / S / 2)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic flush_i,
+
+    // Merge request, held until done
+    input  logic     combine_valid_i,
+    input  jh_slot_t combine_source_i,
+    input  jh_slot_t combine_target_i,
+    output logic     combine_done_o,
+    output logic     busy_o,
+    output jh_slot_t source_o,
+    output jh_slot_t target_o,
+
+    // Layout and written extent of both slots
+    input jh_index_t       source_base_i,
+    input jh_index_t       source_end_i,
+    input logic            source_storing_i,
+    input logic      [1:0] source_bank_busy_i,
+    input jh_index_t       target_base_i,
+    input jh_index_t       target_last_block_i,
+    input jh_index_t       target_end_i,
+
+    // Source reads
+    output logic                     source_read_o,
+    output logic                     source_bank_o,
+    output logic [SAMPLE_ADDR_W-1:0] source_address_o,
+    input  logic [ SAMPLE_RAM_W-1:0] source_raw_i    [2],
+
+    // Target reads and writes
+    output logic                     target_read_o,
+    output logic                     target_read_bank_o,
+    output logic [SAMPLE_ADDR_W-1:0] target_read_address_o,
+    output logic                     target_write_o,
+    output logic                     target_write_bank_o,
+    output logic [SAMPLE_ADDR_W-1:0] target_write_address_o,
+    output logic [ SAMPLE_RAM_W-1:0] target_data_o,
+    input  logic [ SAMPLE_RAM_W-1:0] target_raw_i          [2],
+
+    output logic corrected_o
+);
+
+  `include "jh_assert.svh"
+
+  localparam int unsigned LANE_W = $clog2(S);
+  localparam int unsigned WORD_W = INDEX_W + 1;
+  localparam int unsigned FIELD_SUM = 0;
+  localparam int unsigned FIELD_COUNT = SUM_W;
+  localparam int unsigned FIELD_ASPERITY = SUM_W + READ_COUNT_W;
+  localparam logic [READ_COUNT_W-1:0] COUNT_FULL = '1;
+
+  typedef logic [FIELD_W-1:0] field_t;
+  typedef logic signed [WORD_W-1:0] word_t;
+
+  typedef struct packed {
+    field_t [S-1:0] fields;
+    logic [S-1:0]   failed;
+    logic           corrected;
+  } decoded_t;
+
+  typedef enum logic [1:0] {
+    MERGE_IDLE  = 2'd0,
+    MERGE_PRIME = 2'd1,
+    MERGE_RUN   = 2'd2,
+    MERGE_DONE  = 2'd3
+  } merge_state_e;
+
+  // Decode a sample word, flagging the fields of a failed code
+  function automatic decoded_t sample_decode(logic [SAMPLE_RAM_W-1:0] raw);
+    decoded_t decoded;
+    logic [SAMPLE_CODES*SECDED_DATA_W-1:0] data;
+    logic [SAMPLE_CODES-1:0] failed;
+    jh_secded_result_t result;
+    data = '0;
+    failed = '0;
+    decoded = '0;
+    for (int unsigned code = 0; code < SAMPLE_CODES; code++) begin
+      logic [SECDED_DATA_W-1:0] word;
+      word = '0;
+      for (int unsigned bit_index = 0; bit_index < SECDED_DATA_W; bit_index++) begin
+        if (code * SECDED_DATA_W + bit_index < SAMPLE_DATA_W) begin
+          word[bit_index] = raw[code*SECDED_DATA_W+bit_index];
+        end
+      end
+      result = secded_decode(word, raw[SAMPLE_DATA_W+code*SECDED_CHECK_W+:SECDED_CHECK_W]);
+      data[code*SECDED_DATA_W+:SECDED_DATA_W] = result.data;
+      failed[code] = result.uncorrectable;
+      decoded.corrected |= result.corrected;
+    end
+    for (int unsigned lane = 0; lane < S; lane++) begin
+      decoded.fields[lane] = data[lane*FIELD_W+:FIELD_W];
+      decoded.failed[lane] = failed[lane*FIELD_W/SECDED_DATA_W] |
+          failed[(lane*FIELD_W+FIELD_W-1)/SECDED_DATA_W];
+    end
+    return decoded;
+  endfunction
+
+  // Encode a sample word, the last code shortened
+  function automatic logic [SAMPLE_RAM_W-1:0] sample_encode(logic [SAMPLE_DATA_W-1:0] data);
+    logic [SAMPLE_CODES*SECDED_DATA_W-1:0] padded;
+    logic [SAMPLE_RAM_W-1:0] encoded;
+    padded = '0;
+    padded[SAMPLE_DATA_W-1:0] = data;
+    encoded = '0;
+    encoded[SAMPLE_DATA_W-1:0] = data;
+    for (int unsigned code = 0; code < SAMPLE_CODES; code++) begin
+      encoded[SAMPLE_DATA_W+code*SECDED_CHECK_W+:SECDED_CHECK_W] =
+          secded_check(padded[code*SECDED_DATA_W+:SECDED_DATA_W]);
+    end
+    return encoded;
+  endfunction
+
+  // Request and geometry, taken at the start
+  merge_state_e              state_q;
+  jh_slot_t                  source_q;
+  jh_slot_t                  target_q;
+  jh_index_t                 delta_q;
+  logic         [LANE_W-1:0] shift_q;
+  word_t                     word_q;
+  word_t                     last_word_q;
+  word_t                     word_offset_q;
+
+  // Pipeline: fetch, decode, write
+  logic                      fetch_q;
+  logic                      fetch_prime_q;
+  logic                      fetch_source_q;
+  logic                      fetch_bank_q;
+  word_t                     fetch_word_q;
+  field_t       [     S-1:0] previous_q;
+  logic         [     S-1:0] previous_failed_q;
+  logic                      write_q;
+  word_t                     write_word_q;
+  field_t       [     S-1:0] write_target_q;
+  logic         [     S-1:0] write_target_failed_q;
+  field_t       [   2*S-1:0] write_source_q;
+  logic         [   2*S-1:0] write_source_failed_q;
+  logic                      corrected_q;
+
+  // Source word that the next step needs, and whether it can be read now
+  word_t                     need_word;
+  logic                      need_written;
+  logic                      need_read;
+  logic                      need_ready;
+  logic                      fetch;
+  logic                      last_write;
+
+  always_comb begin
+    need_word = (state_q == MERGE_PRIME) ? word_q + word_offset_q : word_q + word_offset_q + 1'b1;
+    need_read = need_word >= 0 && (WORD_W + 1)'(need_word) * S < (WORD_W + 1)'(source_end_i);
+    need_written = (WORD_W + 1)'(need_word + 1'b1) * S <= (WORD_W + 1)'(source_end_i);
+    need_ready = (need_written || !source_storing_i) &&
+        !(need_read && source_bank_busy_i[need_word[0]]);
+    fetch = (state_q == MERGE_PRIME || (state_q == MERGE_RUN && word_q <= last_word_q)) &&
+        need_ready && !fetch_q;
+  end
+
+  assign last_write = write_q && write_word_q == last_word_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q        <= MERGE_IDLE;
+      source_q       <= '0;
+      target_q       <= '0;
+      delta_q        <= '0;
+      shift_q        <= '0;
+      word_q         <= '0;
+      last_word_q    <= '0;
+      word_offset_q  <= '0;
+      fetch_q        <= 1'b0;
+      fetch_prime_q  <= 1'b0;
+      fetch_source_q <= 1'b0;
+      fetch_bank_q   <= 1'b0;
+      fetch_word_q   <= '0;
+      write_q        <= 1'b0;
+      write_word_q   <= '0;
+      combine_done_o <= 1'b0;
+    end else if (flush_i) begin
+      state_q        <= MERGE_IDLE;
+      fetch_q        <= 1'b0;
+      write_q        <= 1'b0;
+      combine_done_o <= 1'b0;
+    end else begin
+      combine_done_o <= last_write;
+      fetch_q        <= fetch;
+      write_q        <= fetch_q && !fetch_prime_q;
+      write_word_q   <= fetch_word_q;
+      if (fetch) begin
+        fetch_prime_q  <= state_q == MERGE_PRIME;
+        fetch_source_q <= need_read;
+        fetch_bank_q   <= need_word[0];
+        fetch_word_q   <= word_q;
+      end
+
+      unique case (state_q)
+        MERGE_IDLE: begin
+          // Align the source on the target by their frame origins
+          if (combine_valid_i) begin
+            jh_index_t delta;
+            delta = source_base_i - target_base_i;
+            state_q <= MERGE_PRIME;
+            source_q <= combine_source_i;
+            target_q <= combine_target_i;
+            delta_q <= delta;
+            shift_q <= delta[LANE_W-1:0];
+            word_q <= word_t'({1'b0, target_base_i >> LANE_W});
+            last_word_q <= word_t'((target_base_i + target_last_block_i + jh_index_t'(S - 1)) >>
+                                   LANE_W);
+            word_offset_q <= word_t'({delta[INDEX_W-1], delta}) >>> LANE_W;
+          end
+        end
+        MERGE_PRIME: begin
+          if (fetch) state_q <= MERGE_RUN;
+        end
+        MERGE_RUN: begin
+          if (fetch) word_q <= word_q + 1'b1;
+          if (last_write) state_q <= MERGE_DONE;
+        end
+        default: begin
+          // Wait for the request to drop, as it is still high in the done clock
+          if (!combine_valid_i) state_q <= MERGE_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // Decode the fetched words one clock after the read
+  decoded_t source_decoded;
+  decoded_t target_decoded;
+  assign source_decoded = sample_decode(source_raw_i[fetch_bank_q]);
+  assign target_decoded = sample_decode(target_raw_i[fetch_word_q[0]]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      previous_q            <= '0;
+      previous_failed_q     <= '0;
+      write_target_q        <= '0;
+      write_target_failed_q <= '0;
+      write_source_q        <= '0;
+      write_source_failed_q <= '0;
+      corrected_q           <= 1'b0;
+    end else begin
+      corrected_q <= fetch_q && (target_decoded.corrected ||
+                                 (fetch_source_q && source_decoded.corrected));
+      if (fetch_q) begin
+        // A source word past the written extent counts as unwritten
+        previous_q <= fetch_source_q ? source_decoded.fields : '0;
+        previous_failed_q <= fetch_source_q ? source_decoded.failed : '1;
+        write_target_q <= target_decoded.fields;
+        write_target_failed_q <= target_decoded.failed;
+        write_source_q <= {fetch_source_q ? source_decoded.fields : '0, previous_q};
+        write_source_failed_q <= {fetch_source_q ? source_decoded.failed : '1, previous_failed_q};
+      end
+    end
+  end
+
+  // Add each placed and unflagged source sample to its target position
+  field_t [S-1:0] merged;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < S; lane++) begin
+      field_t    target;
+      field_t    source;
+      jh_index_t position;
+      jh_index_t frame;
+      logic      placed;
+      logic      usable;
+      target = write_target_q[lane];
+      source = write_source_q[32'(shift_q)+lane];
+      position = jh_index_t'(write_word_q) * jh_index_t'(S) + jh_index_t'(lane);
+      frame = position - target_base_i;
+      placed = position >= target_base_i && frame < target_last_block_i + jh_index_t'(S) &&
+          position < target_end_i && position + delta_q < source_end_i;
+      usable = placed && !write_source_failed_q[32'(shift_q)+lane] &&
+          !write_target_failed_q[lane] && !source[FIELD_ASPERITY] &&
+          source[FIELD_COUNT+:READ_COUNT_W] != '0;
+      merged[lane] = target;
+
+      // A flagged target takes the clean sample alone, and a full count keeps its reads
+      if (usable && target[FIELD_ASPERITY]) begin
+        merged[lane] = source;
+      end else if (usable && target[FIELD_COUNT+:READ_COUNT_W] != COUNT_FULL) begin
+        merged[lane][FIELD_SUM+:SUM_W] = target[FIELD_SUM+:SUM_W] + source[FIELD_SUM+:SUM_W];
+        merged[lane][FIELD_COUNT+:READ_COUNT_W] =
+            target[FIELD_COUNT+:READ_COUNT_W] + source[FIELD_COUNT+:READ_COUNT_W];
+      end
+    end
+  end
+
+  // RAM requests
+  assign source_read_o = fetch && need_read;
+  assign source_bank_o = need_word[0];
+  assign source_address_o = SAMPLE_ADDR_W'(need_word >>> 1);
+  assign target_read_o = fetch && state_q == MERGE_RUN;
+  assign target_read_bank_o = word_q[0];
+  assign target_read_address_o = SAMPLE_ADDR_W'(word_q >>> 1);
+  assign target_write_o = write_q;
+  assign target_write_bank_o = write_word_q[0];
+  assign target_write_address_o = SAMPLE_ADDR_W'(write_word_q >>> 1);
+  assign target_data_o = sample_encode(merged);
+  assign busy_o = state_q != MERGE_IDLE;
+  // Point the layout lookups at the new request while idle, as its geometry is taken then
+  assign source_o = (state_q == MERGE_IDLE) ? combine_source_i : source_q;
+  assign target_o = (state_q == MERGE_IDLE) ? combine_target_i : target_q;
+  assign corrected_o = corrected_q;
+
+  /* verilator lint_off SYNCASYNCNET */
+  // Assertions are disabled by the same asynchronous reset that clears the flops
+  `JH_ASSERT(MergeOtherSlot_A, clk_i, rst_ni,
+             combine_valid_i |-> combine_source_i != combine_target_i)
+  `JH_ASSERT(
+      MergeRequestHeld_A, clk_i, rst_ni,
+      busy_o && state_q != MERGE_DONE && !flush_i |-> combine_valid_i && combine_source_i == source_q && combine_target_i == target_q)
+  `JH_ASSERT(MergeTargetOnePort_A, clk_i, rst_ni,
+             !(target_read_o && target_write_o && word_q[0] == write_word_q[0]))
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
