@@ -383,6 +383,7 @@ module jh_recov
           split_bit: read_head.desc.split_bit
       };
 
+  // Hand over the combine flag as decided at the gate rise
   always_comb begin
     start_sector = head_sector;
     start_sector.combine = start_combine;
@@ -740,6 +741,7 @@ module jh_recov
       .done_held_o     (read_held)
   );
 
+  // Mark a held read in its formatter result
   always_comb begin
     read_result      = done_i;
     read_result.held = read_held;
