@@ -31,14 +31,16 @@ Ports
      - Meaning
    * - ``rd_start_i``
      - in
-     - Clears every sector state. Pulsed once per read before the window start
+     - Starts a read. Drops the early decisions still due and lets the final
+       decisions of the previous window drain. Pulsed once per read before
+       the window start
    * - ``flush_i``
      - in
      - Returns the unit to idle and drops every decision in flight
    * - ``pset_i``
      - in
-     - Parameter set of the sector, stable from ``rd_start_i`` to the end of
-       the sector
+     - Parameter set of the read, stable from its ``rd_start_i`` to the next
+       ``rd_start_i``
    * - ``eq_valid_i``, ``eq_sample_i``
      - in
      - L equalized samples a clock, lane 0 earliest
@@ -74,11 +76,10 @@ first. Blocks without ``eq_valid_i`` are simply absent, so gaps in the valid
 signal delay the outputs but never change them. The stream ends at the first
 clock after the window start in which ``window_active_i`` is low. If it holds
 N blocks, the sample y[q] is the received sample for 0 <= q < N x L and zero
-for q < 0 and for q >= N x L. At the end of the stream the unit appends zero
-blocks of its own, one a clock, until every received position is decided. A
-window start, ``rd_start_i`` or ``flush_i`` clears the unit at once, so the
-next window must not start before the last decision of the previous one has
-left (about 90 clocks after the end of its stream).
+for q < 0 and for q >= N x L. At the end of the stream the unit goes on
+deciding with zero samples of its own until every received position is
+decided. How a window that is still draining meets the next read is given
+under `Reads at full rate`_.
 
 Both ``hard_valid_o`` and ``early_valid_o`` pulse exactly N times per window,
 and the decision for position p is bit p mod L of pulse p / L. A decision bit
@@ -248,6 +249,56 @@ the clock in which its decisions are on the output, and they hold when
 ``eq_valid_i`` is high every clock. Gaps in ``eq_valid_i`` hold the early
 pipeline, so its latency then grows by the gaps. The unit accepts a block
 every clock and has no back-pressure.
+
+Reads at full rate
+~~~~~~~~~~~~~~~~~~
+
+The last final decisions of a window leave up to 78 (75) clocks after its
+last block, so at full rate they are still in flight when the next read
+starts. The unit lets that window drain while the next one fills, and the
+previous window ends as it would with no read after it. Its final
+decisions, info words and syndrome pulse keep their values and latencies.
+
+``rd_start_i`` drops the early decisions that are not yet out. An early
+decision due in the clock of ``rd_start_i`` still leaves, and none of the
+previous window leaves after it. The unit keeps its own copy of the
+detector terms of the parameter set for the window in flight, and the
+framing (``mark_len`` and ``secondary_offset``) of every window is taken at
+its window start, so ``pset_i`` can change with ``rd_start_i``.
+
+A window start keeps the previous window draining when two conditions hold:
+
+* the previous stream ended at least ``DRAIN_GAP`` clocks before the window
+  start, counted from the clock in which ``window_active_i`` was first low;
+* no older window is still draining.
+
+The new window then behaves as if it were alone. Its early decisions leave
+exactly ``EARLY_LATENCY`` clocks after each block, and its final decisions
+keep the latency of the timing table. The two windows never interleave on
+the outputs: the first final decision and the first info word of the new
+window follow the last ones of the previous window, and the previous
+window's syndrome pulse comes no later than the first ``hard_valid_o``
+pulse of the new one.
+
+If a window start breaks either condition, or ``rd_start_i`` comes while an
+older window than the current one is still draining, the unit drops every
+final decision, info word and syndrome pulse in flight, as ``flush_i``
+does, and starts the new window clean.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constant
+     - Large
+     - Small
+   * - ``DRAIN_GAP``
+     - 13 clocks
+     - 15 clocks
+
+At full rate the read gate falls 12 clocks before the next rise, and the
+timing loop opens the window (``preamble_bits`` - ``search_window`` / 2) / L
+blocks after the first equalized block, so the gap is at least 12 clocks
+plus that offset. With the default set (320 and 64) it is 48 (84) clocks.
 
 SISO detector
 -------------

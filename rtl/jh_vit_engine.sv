@@ -14,31 +14,49 @@ module jh_vit_engine
     /* verilator lint_on SYNCASYNCNET */
     input logic clear_i,
 
-    // Metric blocks and the count of positions written so far
-    input logic                    write_valid_i,
-    input jh_vit_pos_t             write_block_i,
-    input jh_vit_m_t       [L-1:0] metric_i,
-    input jh_vit_pos_t             written_i,
-    input jh_vit_k_table_t         k_i,
+    // Metric blocks, with the stream they belong to and its first engine
+    input logic                              write_valid_i,
+    input logic                              write_stream_i,
+    input logic        [$clog2(ENGINES)-1:0] write_base_i,
+    input jh_vit_pos_t                       write_block_i,
+    input jh_vit_m_t   [              L-1:0] metric_i,
+
+    // Progress and end of each stream
+    input jh_vit_pos_t [STREAMS-1:0] written_i,
+    input logic        [STREAMS-1:0] complete_i,
+    input logic        [STREAMS-1:0] ended_i,
+    input jh_vit_pos_t [STREAMS-1:0] end_i,
+
+    // State terms of the live parameter set and of a held one
+    input jh_vit_k_table_t               k_i,
+    input jh_vit_k_table_t               k_hold_i,
+    input logic            [STREAMS-1:0] hold_i,
 
     // Decided window
     output logic                       done_valid_o,
+    output logic                       done_stream_o,
     output jh_vit_pos_t                done_window_o,
-    output logic        [WIN_DATA-1:0] done_bits_o
+    output logic        [WIN_DATA-1:0] done_bits_o,
+
+    // A window is in flight
+    output logic busy_o,
+    output logic busy_stream_o
 );
 
   `include "jh_assert.svh"
 
   localparam int unsigned INDEX_W = $clog2(WIN_SPAN);
   localparam int unsigned STEP_W = $clog2(WIN_STEPS);
-  localparam int unsigned ENGINE_W = (ENGINES > 1) ? $clog2(ENGINES) : 1;
+  localparam int unsigned ENGINE_W = $clog2(ENGINES);
   localparam int unsigned WIN_SHIFT = $clog2(WIN_DATA);
+  localparam int unsigned BEST_DELAY = 2;
 
   typedef logic [INDEX_W-1:0] index_t;
   typedef logic [STEP_W-1:0] step_t;
 
   // Place the block in the windows that cover it. The engine count is a power of
-  // two, so the low bits of a window number name its engine.
+  // two, so the low bits of a window number, offset by the stream's first engine,
+  // name its engine.
   jh_vit_pos_t block_position;
   jh_vit_pos_t covering;
   logic [ENGINE_W-1:0] owner_now;
@@ -50,14 +68,14 @@ module jh_vit_engine
 
   assign block_position = write_block_i << $clog2(L);
   assign covering = (block_position + jh_vit_pos_t'(WIN_WARM)) >> WIN_SHIFT;
-  assign owner_now = ENGINE_W'(covering);
-  assign owner_before = ENGINE_W'(covering - 1'b1);
+  assign owner_now = ENGINE_W'(covering) + write_base_i;
+  assign owner_before = ENGINE_W'(covering - 1'b1) + write_base_i;
   assign write_here = write_valid_i &&
       ((owner_now == ENGINE_W'(ENGINE)) || ((covering != '0) && (owner_before == ENGINE_W'(ENGINE))));
   assign write_index = index_t'(block_position + jh_vit_pos_t'(WIN_WARM));
   assign start_window = write_valid_i && (owner_now == ENGINE_W'(ENGINE)) &&
       (block_position[WIN_SHIFT-1:0] == WIN_SHIFT'(WIN_WARM));
-  assign start_first = write_valid_i && (ENGINE == 0) && (write_block_i == '0);
+  assign start_first = write_valid_i && (owner_now == ENGINE_W'(ENGINE)) && (write_block_i == '0);
 
   jh_vit_m_t [WIN_SPAN-1:0] buffer_q;
 
@@ -71,33 +89,48 @@ module jh_vit_engine
     end
   end
 
-  // Fetch two positions a step once they are written
+  // Fetch two positions a step once they are written. Past the end of an ended
+  // stream every metric is zero, so those positions are not waited for.
   logic active_q;
+  logic stream_q;
   jh_vit_pos_t window_q;
   step_t step_q;
   logic fetch;
+  logic fetch_zero;
   index_t fetch_index;
   jh_vit_pos_t fetch_end;
 
   assign fetch_end = (window_q << WIN_SHIFT) + jh_vit_pos_t'({step_q, 1'b1});
-  assign fetch = active_q && (fetch_end < written_i + jh_vit_pos_t'(WIN_WARM));
+  assign fetch = active_q &&
+      (complete_i[stream_q] || (fetch_end < written_i[stream_q] + jh_vit_pos_t'(WIN_WARM)));
+  assign fetch_zero = complete_i[stream_q] &&
+      (fetch_end > end_i[stream_q] + jh_vit_pos_t'(L + WIN_WARM));
+
+  // Drop a window that starts in the last warm-up span and decides nothing
+  logic beyond_end;
+  assign beyond_end = active_q && ended_i[stream_q] && ((window_q << WIN_SHIFT) >= end_i[stream_q]);
   assign fetch_index = index_t'({window_q[0], {WIN_SHIFT{1'b0}}}) + index_t'({step_q, 1'b0});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= 1'b0;
+      stream_q <= 1'b0;
       window_q <= '0;
       step_q   <= '0;
     end else if (clear_i) begin
       active_q <= 1'b0;
       window_q <= '0;
       step_q   <= '0;
+    end else if (beyond_end) begin
+      active_q <= 1'b0;
     end else if (start_first) begin
       active_q <= 1'b1;
+      stream_q <= write_stream_i;
       window_q <= '0;
       step_q   <= step_t'(WIN_FIRST_DATA_STEP);
     end else if (start_window) begin
       active_q <= 1'b1;
+      stream_q <= write_stream_i;
       window_q <= covering;
       step_q   <= '0;
     end else if (fetch) begin
@@ -111,30 +144,37 @@ module jh_vit_engine
   logic fetch_valid_q;
   logic fetch_first_q;
   logic fetch_last_q;
+  logic fetch_stream_q;
   step_t fetch_step_q;
   jh_vit_m_t metric0_q;
   jh_vit_m_t metric1_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fetch_valid_q <= 1'b0;
-      fetch_first_q <= 1'b0;
-      fetch_last_q  <= 1'b0;
-      fetch_step_q  <= '0;
-      metric0_q     <= '0;
-      metric1_q     <= '0;
+      fetch_valid_q  <= 1'b0;
+      fetch_first_q  <= 1'b0;
+      fetch_last_q   <= 1'b0;
+      fetch_stream_q <= 1'b0;
+      fetch_step_q   <= '0;
+      metric0_q      <= '0;
+      metric1_q      <= '0;
     end else begin
       fetch_valid_q <= fetch && !clear_i;
       if (fetch) begin
         fetch_first_q <= (step_q == '0) || ((window_q == '0) &&
             (step_q == step_t'(WIN_FIRST_DATA_STEP)));
         fetch_last_q <= (step_q == step_t'(WIN_STEPS - 1));
+        fetch_stream_q <= stream_q;
         fetch_step_q <= step_q;
-        metric0_q <= buffer_q[fetch_index];
-        metric1_q <= buffer_q[fetch_index+1'b1];
+        metric0_q <= fetch_zero ? '0 : buffer_q[fetch_index];
+        metric1_q <= fetch_zero ? '0 : buffer_q[fetch_index+1'b1];
       end
     end
   end
+
+  // Keep the state terms of the window's own parameter set
+  jh_vit_k_table_t k_window;
+  assign k_window = hold_i[fetch_stream_q] ? k_hold_i : k_i;
 
   // Form the branch metrics
   logic branch_valid_q;
@@ -156,7 +196,7 @@ module jh_vit_engine
         branch_first_q <= fetch_first_q;
         branch_last_q  <= fetch_last_q;
         branch_step_q  <= fetch_step_q;
-        bm_q           <= branch_metrics(metric0_q, metric1_q, k_i);
+        bm_q           <= branch_metrics(metric0_q, metric1_q, k_window);
       end
     end
   end
@@ -167,6 +207,7 @@ module jh_vit_engine
   logic [STATES-1:0][STEP_BITS-1:0] select;
   logic [STATES-1:0][WIN_DATA-1:0] survivor_q;
   logic finished_q;
+  logic finished_stream_q;
   jh_vit_pos_t finished_window_q;
 
   jh_vit_acs u_acs (
@@ -205,17 +246,21 @@ module jh_vit_engine
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       finished_q        <= 1'b0;
+      finished_stream_q <= 1'b0;
       finished_window_q <= '0;
     end else begin
       finished_q <= branch_valid_q && branch_last_q && !clear_i;
       if (fetch && (step_q == step_t'(WIN_STEPS - 1))) begin
+        finished_stream_q <= stream_q;
         finished_window_q <= window_q;
       end
     end
   end
 
-  // Trace from the best end state
+  // Trace from the best end state. The search keeps no clear of its own, so a
+  // window dropped in flight is masked by the pending flags below.
   logic best_valid;
+  logic [BEST_DELAY-1:0] best_pending_q;
   jh_vit_state_t best_state;
 
   jh_vit_best u_best (
@@ -227,13 +272,33 @@ module jh_vit_engine
       .state_o(best_state)
   );
 
-  assign done_valid_o  = best_valid && !clear_i;
+  assign done_valid_o  = best_valid && best_pending_q[BEST_DELAY-1] && !clear_i;
+  assign done_stream_o = finished_stream_q;
   assign done_window_o = finished_window_q;
   assign done_bits_o   = survivor_q[best_state];
+
+  // Track the window until its decisions leave
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      best_pending_q <= '0;
+    end else if (clear_i) begin
+      best_pending_q <= '0;
+    end else begin
+      best_pending_q <= {best_pending_q[BEST_DELAY-2:0], finished_q};
+    end
+  end
+
+  assign busy_o = active_q || fetch_valid_q || branch_valid_q || finished_q || (|best_pending_q);
+  assign busy_stream_o = active_q ? stream_q : finished_stream_q;
 
   `JH_ASSERT_NEVER(
       a_start_busy, clk_i, rst_ni,
       (start_window || start_first) && active_q && !(fetch && (step_q == step_t'(WIN_STEPS - 1))))
+  // A first window changes the survivors at once, so the engine must be empty
+  `JH_ASSERT_NEVER(a_first_busy, clk_i, rst_ni, start_first && busy_o)
+  `JH_ASSERT_NEVER(a_write_other_stream, clk_i, rst_ni,
+                   write_here && active_q && (stream_q != write_stream_i) &&
+                   !(fetch && (step_q == step_t'(WIN_STEPS - 1))))
   `JH_ASSERT_KNOWN(a_done_known, clk_i, rst_ni, done_valid_o)
 
 endmodule

@@ -22,8 +22,9 @@ module jh_vit_gather
     input logic        [MARK_LEN_W-1:0] mark_len_i,
     input jh_index_t                    secondary_offset_i,
 
-    // Final decisions in stream order
+    // Final decisions in stream order, end_i with the last block of a stream
     input logic                valid_i,
+    input logic                end_i,
     input jh_vit_pos_t         position_i,
     input logic        [L-1:0] bits_i,
 
@@ -40,9 +41,9 @@ module jh_vit_gather
     output logic [  COLUMN_W-1:0] parity_column_o,
     output logic [GROUP_BITS-1:0] parity_column_bits_o,
 
-    // Last codeword bit seen, aligned with the columns
+    // Last codeword bit, or a stream that ended without it, aligned with the columns
     output logic last_o,
-    output logic seen_last_o
+    output logic abort_o
 );
 
   `include "jh_assert.svh"
@@ -78,6 +79,7 @@ module jh_vit_gather
   end
 
   logic map_valid_q;
+  logic map_end_q;
   logic [L-1:0] map_codeword_q;
   jh_index_t [L-1:0] map_written_q;
   logic [L-1:0] map_bits_q;
@@ -85,11 +87,13 @@ module jh_vit_gather
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       map_valid_q    <= 1'b0;
+      map_end_q      <= 1'b0;
       map_codeword_q <= '0;
       map_written_q  <= '0;
       map_bits_q     <= '0;
     end else begin
       map_valid_q <= valid_i && !clear_i;
+      map_end_q   <= valid_i && end_i && !clear_i;
       if (valid_i) begin
         map_codeword_q <= codeword_d;
         map_written_q  <= written_d;
@@ -131,6 +135,7 @@ module jh_vit_gather
   logic [L-1:0][PARITY_W-1:0] sort_parity_index_q;
   logic [L-1:0] sort_bits_q;
   logic sort_last_q;
+  logic sort_end_q;
   logic [L:0][LANE_COUNT_W-1:0] info_before;
   logic [L:0][LANE_COUNT_W-1:0] parity_before;
   logic last_here;
@@ -164,6 +169,7 @@ module jh_vit_gather
       sort_parity_index_q <= '0;
       sort_bits_q         <= '0;
       sort_last_q         <= 1'b0;
+      sort_end_q          <= 1'b0;
       info_count_q        <= '0;
       parity_count_q      <= '0;
     end else if (clear_i) begin
@@ -171,21 +177,30 @@ module jh_vit_gather
       sort_info_q    <= '0;
       sort_parity_q  <= '0;
       sort_last_q    <= 1'b0;
+      sort_end_q     <= 1'b0;
       info_count_q   <= '0;
       parity_count_q <= '0;
     end else begin
       sort_valid_q <= map_valid_q;
       sort_last_q  <= map_valid_q && last_here;
+      sort_end_q   <= map_end_q;
       if (map_valid_q) begin
         for (int lane = 0; lane < L; lane++) begin
           sort_info_index_q[lane]   <= info_count_q + INFO_W'(info_before[lane]);
           sort_parity_index_q[lane] <= parity_count_q + PARITY_W'(parity_before[lane]);
         end
-        sort_info_q    <= is_info;
-        sort_parity_q  <= is_parity;
-        sort_bits_q    <= map_bits_q;
-        info_count_q   <= info_count_q + INFO_W'(info_before[L]);
-        parity_count_q <= parity_count_q + PARITY_W'(parity_before[L]);
+        sort_info_q   <= is_info;
+        sort_parity_q <= is_parity;
+        sort_bits_q   <= map_bits_q;
+
+        // Count from zero again after the last block of a stream
+        if (map_end_q) begin
+          info_count_q   <= '0;
+          parity_count_q <= '0;
+        end else begin
+          info_count_q   <= info_count_q + INFO_W'(info_before[L]);
+          parity_count_q <= parity_count_q + PARITY_W'(parity_before[L]);
+        end
       end else begin
         sort_info_q   <= '0;
         sort_parity_q <= '0;
@@ -270,6 +285,7 @@ module jh_vit_gather
   logic [COLUMN_W-1:0] parity_column_index_q;
   logic [GROUP_BITS-1:0] parity_column_bits_q;
   logic last_q;
+  logic abort_q;
   logic seen_last_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -284,19 +300,24 @@ module jh_vit_gather
       parity_column_index_q <= '0;
       parity_column_bits_q  <= '0;
       last_q                <= 1'b0;
+      abort_q               <= 1'b0;
       seen_last_q           <= 1'b0;
     end else if (clear_i) begin
       info_valid_q          <= 1'b0;
       info_column_valid_q   <= 1'b0;
       parity_column_valid_q <= 1'b0;
       last_q                <= 1'b0;
+      abort_q               <= 1'b0;
       seen_last_q           <= 1'b0;
     end else begin
       info_valid_q          <= word_done;
       info_column_valid_q   <= info_column_done;
       parity_column_valid_q <= parity_column_done;
       last_q                <= sort_last_q;
-      if (sort_last_q) begin
+      abort_q               <= sort_end_q && !seen_last_q && !sort_last_q;
+      if (sort_end_q) begin
+        seen_last_q <= 1'b0;
+      end else if (sort_last_q) begin
         seen_last_q <= 1'b1;
       end
       if (word_done) begin
@@ -324,7 +345,7 @@ module jh_vit_gather
   assign parity_column_o       = parity_column_index_q;
   assign parity_column_bits_o  = parity_column_bits_q;
   assign last_o                = last_q;
-  assign seen_last_o           = seen_last_q || sort_last_q;
+  assign abort_o               = abort_q;
 
   `JH_ASSERT_KNOWN(a_info_valid_known, clk_i, rst_ni, info_valid_o)
   `JH_ASSERT_NEVER(a_info_overflow, clk_i, rst_ni,

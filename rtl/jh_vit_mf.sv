@@ -18,12 +18,19 @@ module jh_vit_mf
     input logic signed [            3:0]               vit_a_i,
     input logic signed [            3:0]               vit_b_i,
 
-    // Sample blocks, the first one with clear_i
+    // Keep the filter taps while a stream pads, because the next read can
+    // change the parameter set before the last blocks are filtered
+    input logic freeze_i,
+
+    // Sample blocks, the first one of a stream with start_i
     input logic           valid_i,
+    input logic           start_i,
+    input logic           stream_i,
     input jh_eq_t [L-1:0] sample_i,
 
     // Metric input blocks, one per sample block after a lookahead of LOOK blocks
     output logic                    valid_o,
+    output logic                    stream_o,
     output jh_vit_m_t       [L-1:0] metric_o,
     output jh_vit_k_table_t         k_o
 );
@@ -66,7 +73,7 @@ module jh_vit_mf
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       h_q <= '0;
-    end else begin
+    end else if (!freeze_i) begin
       for (int i = 0; i < MF_TAPS; i++) begin
         h_q[i] <= (target_tap(i) <<< WHITEN_SHIFT) + h_t'(vit_a_i) * target_tap(i - 1) +
             h_t'(vit_b_i) * target_tap(i - 2);
@@ -78,7 +85,7 @@ module jh_vit_mf
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       f_q <= '0;
-    end else begin
+    end else if (!freeze_i) begin
       for (int k = 0; k < SAMPLE_TAPS; k++) begin
         f_q[k] <= (detector_tap(k - BEHIND) <<< WHITEN_SHIFT) + f_t'(vit_a_i) *
             detector_tap(k - BEHIND + 1) + f_t'(vit_b_i) * detector_tap(k - BEHIND + 2);
@@ -187,15 +194,15 @@ module jh_vit_mf
   logic [LOOK_W-1:0] seen_q;
   logic ready;
 
-  assign window = {sample_i, clear_i ? '0 : history_q};
+  assign window = {sample_i, start_i ? '0 : history_q};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       history_q <= '0;
       seen_q    <= '0;
-    end else if (valid_i) begin
+    end else if (valid_i && (start_i || !clear_i)) begin
       history_q <= window[HIST-1:L];
-      if (clear_i) begin
+      if (start_i) begin
         seen_q <= LOOK_W'(1);
       end else if (seen_q != LOOK_W'(LOOK)) begin
         seen_q <= seen_q + 1'b1;
@@ -207,19 +214,22 @@ module jh_vit_mf
   end
 
   // The block LOOK blocks back becomes computable with this one
-  assign ready = valid_i && !clear_i && (seen_q == LOOK_W'(LOOK));
+  assign ready = valid_i && !clear_i && !start_i && (seen_q == LOOK_W'(LOOK));
 
   // Multiply the samples by the folded filter
   mf_t [L-1:0][SAMPLE_TAPS-1:0] product_q;
   logic product_valid_q;
+  logic product_stream_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      product_valid_q <= 1'b0;
-      product_q       <= '0;
+      product_valid_q  <= 1'b0;
+      product_stream_q <= 1'b0;
+      product_q        <= '0;
     end else begin
       product_valid_q <= ready;
       if (ready) begin
+        product_stream_q <= stream_i;
         for (int lane = 0; lane < L; lane++) begin
           for (int k = 0; k < SAMPLE_TAPS; k++) begin
             product_q[lane][k] <= mf_t'(f_q[k]) * mf_t'(window[lane+k]);
@@ -232,14 +242,17 @@ module jh_vit_mf
   // Add the products three at a time
   mf_t [L-1:0][PARTIALS-1:0] partial_q;
   logic partial_valid_q;
+  logic partial_stream_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      partial_valid_q <= 1'b0;
-      partial_q       <= '0;
+      partial_valid_q  <= 1'b0;
+      partial_stream_q <= 1'b0;
+      partial_q        <= '0;
     end else begin
       partial_valid_q <= product_valid_q && !clear_i;
       if (product_valid_q) begin
+        partial_stream_q <= product_stream_q;
         for (int lane = 0; lane < L; lane++) begin
           for (int i = 0; i < PARTIALS; i++) begin
             partial_q[lane][i] <= product_q[lane][GROUP*i] + product_q[lane][GROUP*i+1] +
@@ -254,6 +267,7 @@ module jh_vit_mf
   jh_vit_m_t [L-1:0] metric_d;
   jh_vit_m_t [L-1:0] metric_q;
   logic metric_valid_q;
+  logic metric_stream_q;
 
   always_comb begin
     for (int lane = 0; lane < L; lane++) begin
@@ -276,17 +290,20 @@ module jh_vit_mf
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      metric_valid_q <= 1'b0;
-      metric_q       <= '0;
+      metric_valid_q  <= 1'b0;
+      metric_stream_q <= 1'b0;
+      metric_q        <= '0;
     end else begin
       metric_valid_q <= partial_valid_q && !clear_i;
       if (partial_valid_q) begin
-        metric_q <= metric_d;
+        metric_stream_q <= partial_stream_q;
+        metric_q        <= metric_d;
       end
     end
   end
 
   assign valid_o  = metric_valid_q;
+  assign stream_o = metric_stream_q;
   assign metric_o = metric_q;
 
   `JH_ASSERT_KNOWN(a_valid_known, clk_i, rst_ni, valid_o)

@@ -53,6 +53,9 @@ package jh_vit_pkg;
   localparam int unsigned EARLY_WARM = 16;
   localparam int unsigned EARLY_TAIL = 8;
 
+  // A draining window and the current one
+  localparam int unsigned STREAMS = 2;
+
   // Block columns of the code
   localparam int unsigned COLUMN_W = 8;
 

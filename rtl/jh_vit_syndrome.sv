@@ -26,8 +26,9 @@ module jh_vit_syndrome
     input logic [  COLUMN_W-1:0] parity_column_i,
     input logic [GROUP_BITS-1:0] parity_column_bits_i,
 
-    // Last codeword bit, with the columns it completes
+    // Last codeword bit, with the columns it completes, or a stream closed without it
     input logic last_i,
+    input logic abort_i,
 
     output logic valid_o,
     output logic zero_o
@@ -84,6 +85,7 @@ module jh_vit_syndrome
   column_t [SOURCES-1:0] look_bits_q;
   edges_t [SOURCES-1:0] look_edges_q;
   logic look_last_q;
+  logic look_abort_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -91,9 +93,11 @@ module jh_vit_syndrome
       look_bits_q  <= '0;
       look_edges_q <= '0;
       look_last_q  <= 1'b0;
+      look_abort_q <= 1'b0;
     end else begin
       look_valid_q <= clear_i ? '0 : {parity_column_valid_i, info_column_valid_i};
       look_last_q  <= last_i && !clear_i;
+      look_abort_q <= abort_i && !clear_i;
       if (info_column_valid_i) begin
         look_bits_q[0]  <= info_column_bits_i;
         look_edges_q[0] <= EDGES[info_column_i];
@@ -110,6 +114,7 @@ module jh_vit_syndrome
   column_t [SOURCES-1:0][DV-1:0] coarse_q;
   edges_t [SOURCES-1:0] coarse_edges_q;
   logic coarse_last_q;
+  logic coarse_abort_q;
   column_t [SOURCES-1:0][DV-1:0] coarse_d;
 
   always_comb begin
@@ -128,9 +133,11 @@ module jh_vit_syndrome
       coarse_q       <= '0;
       coarse_edges_q <= '0;
       coarse_last_q  <= 1'b0;
+      coarse_abort_q <= 1'b0;
     end else begin
       coarse_valid_q <= clear_i ? '0 : look_valid_q;
       coarse_last_q  <= look_last_q && !clear_i;
+      coarse_abort_q <= look_abort_q && !clear_i;
       coarse_edges_q <= look_edges_q;
       coarse_q       <= coarse_d;
     end
@@ -140,6 +147,7 @@ module jh_vit_syndrome
   logic [SOURCES-1:0] fine_valid_q;
   logic [MB-1:0][GROUP_BITS-1:0] contribution_q;
   logic fine_last_q;
+  logic fine_abort_q;
   logic [MB-1:0][GROUP_BITS-1:0] contribution;
 
   always_comb begin
@@ -160,28 +168,37 @@ module jh_vit_syndrome
       fine_valid_q   <= '0;
       contribution_q <= '0;
       fine_last_q    <= 1'b0;
+      fine_abort_q   <= 1'b0;
     end else begin
       fine_valid_q   <= clear_i ? '0 : coarse_valid_q;
       fine_last_q    <= coarse_last_q && !clear_i;
+      fine_abort_q   <= coarse_abort_q && !clear_i;
       contribution_q <= contribution;
     end
   end
 
-  // Accumulate the checks
+  // Accumulate the checks, from zero again once a stream has closed
   logic [MB-1:0][GROUP_BITS-1:0] syndrome_q;
   logic accumulate_last_q;
+  logic accumulate_abort_q;
+  logic closing;
+
+  assign closing = accumulate_last_q || accumulate_abort_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      syndrome_q        <= '0;
-      accumulate_last_q <= 1'b0;
+      syndrome_q         <= '0;
+      accumulate_last_q  <= 1'b0;
+      accumulate_abort_q <= 1'b0;
     end else if (clear_i) begin
-      syndrome_q        <= '0;
-      accumulate_last_q <= 1'b0;
+      syndrome_q         <= '0;
+      accumulate_last_q  <= 1'b0;
+      accumulate_abort_q <= 1'b0;
     end else begin
-      accumulate_last_q <= fine_last_q;
-      if (|fine_valid_q) begin
-        syndrome_q <= syndrome_q ^ contribution_q;
+      accumulate_last_q  <= fine_last_q;
+      accumulate_abort_q <= fine_abort_q;
+      if (closing || (|fine_valid_q)) begin
+        syndrome_q <= (closing ? '0 : syndrome_q) ^ ((|fine_valid_q) ? contribution_q : '0);
       end
     end
   end
@@ -195,8 +212,8 @@ module jh_vit_syndrome
       valid_q <= 1'b0;
       zero_q  <= 1'b0;
     end else begin
-      valid_q <= accumulate_last_q && !clear_i;
-      zero_q  <= ~|syndrome_q;
+      valid_q <= closing && !clear_i;
+      zero_q  <= accumulate_last_q && ~|syndrome_q;
     end
   end
 
@@ -204,5 +221,6 @@ module jh_vit_syndrome
   assign zero_o  = zero_q;
 
   `JH_ASSERT_KNOWN(a_valid_known, clk_i, rst_ni, valid_o)
+  `JH_ASSERT_NEVER(a_close_twice, clk_i, rst_ni, accumulate_last_q && accumulate_abort_q)
 
 endmodule

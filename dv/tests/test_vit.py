@@ -119,9 +119,9 @@ def windowed(samples, target, a, b, span, warm, tail):
     return out[:count]
 
 
-def run_case(tmp_path, build, samples, target, a, b, origin=-1, sync_block=-1, gaps=0,
-             expect_info=True, restart=0, pset=PSET, code=None, seed=1):
-    """Write one case, run the testbench and return the model decisions."""
+def expected_window(build, samples, target, a, b, origin=-1, sync_block=-1, expect_info=True,
+                    pset=PSET, code=None):
+    """Model decisions, info words and syndrome flag of one window, with its config row."""
     _, lanes = BUILDS[build]
     samples = np.asarray(samples, np.int64)
     assert samples.size % lanes == 0
@@ -144,18 +144,40 @@ def run_case(tmp_path, build, samples, target, a, b, origin=-1, sync_block=-1, g
         words = [(i, int(v)) for i, v in enumerate(values) if complete[i]]
         if available == CW_BITS:
             syndrome = int(not code.syndrome(codeword).any())
+    row = [samples.size // lanes, sync_block, origin, syndrome, len(words)]
+    row += list(target) + [a, b, int(pset["mark_len"]), int(pset["secondary_offset"])]
+    return {"samples": samples, "final": final, "early": early, "words": words,
+            "syndrome": syndrome, "row": row}
+
+
+def run_windows(tmp_path, build, windows, gaps=0, restart=0, idle=0, start=0, drop=False,
+                seed=1):
+    """Write a case of one or two windows, run the testbench and return its output."""
+    _, lanes = BUILDS[build]
     case = tmp_path / f"case_{build}"
     case.mkdir(parents=True, exist_ok=True)
-    blocks = samples.size // lanes
-    config = [blocks, sync_block, origin, gaps, syndrome, len(words), restart]
-    config += list(target) + [a, b, int(pset["mark_len"]), int(pset["secondary_offset"])]
-    (case / "config.txt").write_text(" ".join(str(int(v)) for v in config) + "\n")
-    np.savetxt(case / "samples.txt", samples.reshape(blocks, lanes), fmt="%d")
-    lines = [f"{h} {e}" for h, e in zip(pack_blocks(final, lanes), pack_blocks(early, lanes))]
-    lines += [f"{i} {v:016x}" for i, v in words]
+    config = [" ".join(str(int(v)) for v in [len(windows), gaps, restart, idle, start, drop])]
+    config += [" ".join(str(int(v)) for v in window["row"]) for window in windows]
+    (case / "config.txt").write_text("\n".join(config) + "\n")
+    samples = np.concatenate([window["samples"] for window in windows])
+    np.savetxt(case / "samples.txt", samples.reshape(-1, lanes), fmt="%d")
+    lines = []
+    for window in windows:
+        lines += [f"{h} {e}" for h, e in zip(pack_blocks(window["final"], lanes),
+                                             pack_blocks(window["early"], lanes))]
+    for window in windows:
+        lines += [f"{i} {v:016x}" for i, v in window["words"]]
     (case / "expect.txt").write_text("\n".join(lines) + "\n")
-    output = simrun.run(binary(build), [f"+case={case}"], seed=seed)
-    return final, early, output
+    return simrun.run(binary(build), [f"+case={case}"], seed=seed)
+
+
+def run_case(tmp_path, build, samples, target, a, b, origin=-1, sync_block=-1, gaps=0,
+             expect_info=True, restart=0, pset=PSET, code=None, seed=1):
+    """Run one window and return the model decisions."""
+    window = expected_window(build, samples, target, a, b, origin=origin, sync_block=sync_block,
+                             expect_info=expect_info, pset=pset, code=code)
+    output = run_windows(tmp_path, build, [window], gaps=gaps, restart=restart, seed=seed)
+    return window["final"], window["early"], output
 
 
 def random_stream(rng, blocks, lanes):
@@ -306,3 +328,79 @@ def test_restart_and_short_stream(tmp_path, build):
     print(f"[vit] restart {build}", flush=True)
     run_case(tmp_path, build, samples, TARGET, 0, 0, origin=origin,
              sync_block=(origin + 40) // lanes, restart=37, code=code)
+
+
+# Full-rate read spacing: gates GATE_CLOCKS apart fall 12 clocks before the next rise, the front
+# end adds 4 clocks, and the window opens WINDOW_BLOCK blocks into the next read
+GATE_CLOCKS = {"large": 4480, "small": 8960}
+GATE_FALL = 12
+FE_LATENCY = 4
+DRAIN_GAP = {"large": 13, "small": 15}
+PSET_B = dict(PSET, preamble_bits=160, postamble_bits=40, mark_len=20, mark_primary=0x0F0F3,
+              mark_secondary=0x0E8B5, secondary_offset=20000)
+SEARCH_WINDOW = 64
+
+
+def stream_of(nrz, blocks, lanes):
+    """The window stream: the framed sector, then the 2T pattern up to the gate fall."""
+    assert nrz.size <= blocks * lanes
+    return np.concatenate([nrz, two_t(blocks * lanes - nrz.size)])
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_full_rate_drain(tmp_path, build):
+    """Two sectors GATE_CLOCKS apart: the first drains across the next read start, both exactly."""
+    rng = np.random.default_rng(29)
+    _, lanes = BUILDS[build]
+    window_block = (int(PSET_B["preamble_bits"]) - SEARCH_WINDOW // 2) // lanes
+    idle = GATE_FALL - FE_LATENCY
+    start = FE_LATENCY + window_block
+    first_blocks = GATE_CLOCKS[build] - idle - start
+    nrz_a, origin_a, code_a = sector(rng, PSET)
+    nrz_b, origin_b, code_b = sector(rng, PSET_B)
+    samples_a = equalize(stream_of(nrz_a, first_blocks, lanes), TARGET, 2.0, rng)
+    samples_b = equalize(pad_to_blocks(nrz_b, lanes), SHORT_TARGET, 1.0, rng)
+    print(f"[vit] full rate {build}: {first_blocks} blocks, next read {idle} clocks after the "
+          f"end, its window {start} clocks later", flush=True)
+    first = expected_window(build, samples_a, TARGET, 0, 0, origin=origin_a,
+                            sync_block=(origin_a + 40) // lanes, code=code_a)
+    second = expected_window(build, samples_b, SHORT_TARGET, -2, 1, origin=origin_b,
+                             sync_block=(origin_b + 40) // lanes, pset=PSET_B, code=code_b)
+    assert first["syndrome"] == 1 and second["syndrome"] == 1, "the model sectors must be clean"
+    assert len(first["words"]) == len(second["words"]) == INFO_BITS // 64
+    decided = written_to_info(second["final"], origin_b, PSET_B, code_b)
+    assert np.array_equal(decided[:INFO_BITS], code_b.info)
+    output = run_windows(tmp_path, build, [first, second], idle=idle, start=start)
+    for line in output.splitlines():
+        if line.startswith("[tb] window"):
+            print(line, flush=True)
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_drain_at_shortest_gap(tmp_path, build):
+    """A window start DRAIN_GAP clocks after the end drains the first window at every alignment."""
+    rng = np.random.default_rng(31)
+    _, lanes = BUILDS[build]
+    per_window = 64 // lanes
+    for extra in range(per_window):
+        blocks = 20 * per_window + extra
+        first = expected_window(build, equalize(random_stream(rng, blocks, lanes), TARGET, 4.0,
+                                                rng), TARGET, 0, 0, sync_block=5)
+        second = expected_window(build, equalize(random_stream(rng, 150, lanes), SHORT_TARGET, 4.0,
+                                                 rng), SHORT_TARGET, 2, -2, sync_block=5)
+        print(f"[vit] shortest gap {build}: first window {blocks} blocks", flush=True)
+        run_windows(tmp_path, build, [first, second], idle=2, start=DRAIN_GAP[build] - 2,
+                    seed=extra + 1)
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_drain_too_soon(tmp_path, build):
+    """A window start a clock short of DRAIN_GAP drops the first window's tail and runs the next."""
+    rng = np.random.default_rng(37)
+    _, lanes = BUILDS[build]
+    first = expected_window(build, equalize(random_stream(rng, 300, lanes), TARGET, 4.0, rng),
+                            TARGET, 0, 0, sync_block=5)
+    second = expected_window(build, equalize(random_stream(rng, 200, lanes), SHORT_TARGET, 4.0,
+                                             rng), SHORT_TARGET, 2, -2, sync_block=5)
+    print(f"[vit] start {DRAIN_GAP[build] - 1} clocks after the end, {build}", flush=True)
+    run_windows(tmp_path, build, [first, second], idle=2, start=DRAIN_GAP[build] - 3, drop=True)

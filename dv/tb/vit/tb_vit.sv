@@ -7,10 +7,12 @@ module tb_vit
 );
 
   localparam int unsigned L = lanes(BUILD);
-  localparam int unsigned MAX_BLOCKS = 16384;
-  localparam int unsigned MAX_WORDS = 1024;
+  localparam int unsigned MAX_BLOCKS = 24576;
+  localparam int unsigned MAX_WORDS = 1100;
+  localparam int unsigned WINDOWS = 2;
   localparam int unsigned WATCHDOG_SLACK = 4000;
   localparam int EARLY_LATENCY = (L == 8) ? 23 : 20;
+  localparam int FINAL_LATENCY = (L == 8) ? 78 : 75;
   localparam int FINAL_LATENCY_MAX = 300;
 
   logic clk = 1'b0;
@@ -63,14 +65,22 @@ module tb_vit
       .events_o        (events)
   );
 
-  // Stimulus and expected values from the case files
-  int blocks;
-  int sync_block;
-  int origin;
+  // Stimulus and expected values from the case files, one row per window
+  int windows;
+  int blocks[WINDOWS];
+  int sync_block[WINDOWS];
+  int origin[WINDOWS];
+  int expect_syndrome[WINDOWS];
+  int expect_words[WINDOWS];
+  jh_pset_t window_pset[WINDOWS];
   int gap_percent;
-  int expect_syndrome;
-  int expect_words;
   int restart_block;
+  int idle_clocks;
+  int start_clocks;
+  int drop;
+  int first_block[WINDOWS];
+  int total_blocks;
+  int total_words;
   int samples[MAX_BLOCKS][L];
   int expect_hard[MAX_BLOCKS];
   int expect_early[MAX_BLOCKS];
@@ -81,15 +91,20 @@ module tb_vit
   int failed = 0;
   longint cycle = 0;
   longint block_cycle[MAX_BLOCKS];
-  int hard_count = 0;
-  int early_count = 0;
-  int info_count = 0;
-  int syndrome_count = 0;
-  int hard_latency_max = 0;
+  longint rd_start_cycle = -1;
+  int hard_count[WINDOWS];
+  int early_count[WINDOWS];
+  int early_expected[WINDOWS];
+  int info_count[WINDOWS];
+  int syndrome_count[WINDOWS];
+  longint second_start_cycle = -1;
+  int hard_latency_max[WINDOWS];
   int early_latency_max = 0;
-  longint last_hard_cycle = -1;
-  longint last_codeword_cycle = -1;
+  longint last_codeword_cycle[WINDOWS];
+  longint first_hard_cycle[WINDOWS];
+  longint syndrome_cycle[WINDOWS];
   int mismatch_reports = 0;
+  int driving = -1;
   bit running = 1'b0;
 
   function automatic void check(bit condition, string what);
@@ -104,10 +119,39 @@ module tb_vit
     end
   endfunction
 
+  // Outputs belong to the first window until it is complete, or in a dropping
+  // case up to the clock in which the second window starts
+  function automatic bit first_window_open();
+    return !(drop != 0 && second_start_cycle >= 0 && cycle > second_start_cycle);
+  endfunction
+
+  // Note the clock of the second window start as the output checks count it
+  always @(posedge clk) begin
+    if (running && driving == 1 && eq_valid && window_start && second_start_cycle < 0) begin
+      second_start_cycle = cycle;
+    end
+  end
+
+  task automatic read_pset(int file, int w);
+    int value;
+    window_pset[w] = '0;
+    for (int i = 0; i < TARGET_TAPS; i++) begin
+      void'($fscanf(file, "%d", value));
+      window_pset[w].target[i] = TARGET_W'(value);
+    end
+    void'($fscanf(file, "%d", value));
+    window_pset[w].vit_a = 4'(value);
+    void'($fscanf(file, "%d", value));
+    window_pset[w].vit_b = 4'(value);
+    void'($fscanf(file, "%d", value));
+    window_pset[w].mark_len = MARK_LEN_W'(value);
+    void'($fscanf(file, "%d", value));
+    window_pset[w].secondary_offset = jh_index_t'(value);
+  endtask
+
   task automatic load_case();
     string path;
     int file;
-    int value;
     if (!$value$plusargs("case=%s", path)) begin
       $fatal(1, "no +case= given");
     end
@@ -115,32 +159,37 @@ module tb_vit
     if (file == 0) $fatal(1, "cannot open %s/config.txt", path);
     void'($fscanf(
         file,
-        "%d %d %d %d %d %d %d",
-        blocks,
-        sync_block,
-        origin,
+        "%d %d %d %d %d %d",
+        windows,
         gap_percent,
-        expect_syndrome,
-        expect_words,
-        restart_block
+        restart_block,
+        idle_clocks,
+        start_clocks,
+        drop
     ));
-    for (int i = 0; i < TARGET_TAPS; i++) begin
-      void'($fscanf(file, "%d", value));
-      pset.target[i] = TARGET_W'(value);
+    if (windows < 1 || windows > WINDOWS) $fatal(1, "bad window count %0d", windows);
+    total_blocks = 0;
+    total_words  = 0;
+    for (int w = 0; w < windows; w++) begin
+      void'($fscanf(
+          file,
+          "%d %d %d %d %d",
+          blocks[w],
+          sync_block[w],
+          origin[w],
+          expect_syndrome[w],
+          expect_words[w]
+      ));
+      read_pset(file, w);
+      first_block[w] = total_blocks;
+      total_blocks += blocks[w];
+      total_words += expect_words[w];
     end
-    void'($fscanf(file, "%d", value));
-    pset.vit_a = 4'(value);
-    void'($fscanf(file, "%d", value));
-    pset.vit_b = 4'(value);
-    void'($fscanf(file, "%d", value));
-    pset.mark_len = MARK_LEN_W'(value);
-    void'($fscanf(file, "%d", value));
-    pset.secondary_offset = jh_index_t'(value);
     $fclose(file);
-    if (blocks > MAX_BLOCKS) $fatal(1, "case too long");
+    if (total_blocks > MAX_BLOCKS || total_words > MAX_WORDS) $fatal(1, "case too long");
     file = $fopen({path, "/samples.txt"}, "r");
     if (file == 0) $fatal(1, "cannot open samples");
-    for (int n = 0; n < blocks; n++) begin
+    for (int n = 0; n < total_blocks; n++) begin
       for (int lane = 0; lane < L; lane++) begin
         void'($fscanf(file, "%d", samples[n][lane]));
       end
@@ -148,101 +197,137 @@ module tb_vit
     $fclose(file);
     file = $fopen({path, "/expect.txt"}, "r");
     if (file == 0) $fatal(1, "cannot open expect");
-    for (int n = 0; n < blocks; n++) begin
+    for (int n = 0; n < total_blocks; n++) begin
       void'($fscanf(file, "%d %d", expect_hard[n], expect_early[n]));
     end
-    for (int w = 0; w < expect_words; w++) begin
+    for (int w = 0; w < total_words; w++) begin
       void'($fscanf(file, "%d %h", expect_info_index[w], expect_info[w]));
     end
     $fclose(file);
-    $display("[tb] case %s: %0d blocks of %0d, sync at block %0d, origin %0d, gaps %0d%%", path,
-             blocks, L, sync_block, origin, gap_percent);
+    for (int w = 0; w < windows; w++) begin
+      $display("[tb] case %s window %0d: %0d blocks of %0d, sync at block %0d, origin %0d", path,
+               w, blocks[w], L, sync_block[w], origin[w]);
+    end
+    $display("[tb] gaps %0d%%, next read %0d clocks after the end, window %0d clocks later%s",
+             gap_percent, idle_clocks, start_clocks, (drop != 0) ? ", first window dropped" : "");
   endtask
 
   // Count cycles
   always @(posedge clk) cycle <= cycle + 1;
 
-  // Check the early decisions
+  // Check the early decisions, each at its block's fixed latency
   always @(posedge clk) begin
     if (running && early_valid) begin
-      if (early_count < blocks) begin
-        check(int'(early_bits) == expect_early[early_count], $sformatf(
-              "early block %0d got %0h expected %0h",
-              early_count,
+      int w;
+      int n;
+      w = (driving >= 1) ? 1 : 0;
+      n = first_block[w] + early_count[w];
+      if (early_count[w] < blocks[w]) begin
+        check(int'(early_bits) == expect_early[n], $sformatf(
+              "early block %0d of window %0d got %0h expected %0h",
+              early_count[w],
+              w,
               early_bits,
-              expect_early[early_count]
+              expect_early[n]
               ));
         // Every block's decisions, not only the slowest, leave at the fixed latency
         if (gap_percent == 0) begin
-          check(int'(cycle - block_cycle[early_count]) == EARLY_LATENCY, $sformatf(
-                "early block %0d after %0d clocks, expected %0d", early_count,
-                int'(cycle - block_cycle[early_count]), EARLY_LATENCY));
+          check(int'(cycle - block_cycle[n]) == EARLY_LATENCY, $sformatf(
+                "early block %0d of window %0d after %0d clocks, expected %0d", early_count[w], w,
+                int'(cycle - block_cycle[n]), EARLY_LATENCY));
         end
-        if (int'(cycle - block_cycle[early_count]) > early_latency_max) begin
-          early_latency_max = int'(cycle - block_cycle[early_count]);
+        if (int'(cycle - block_cycle[n]) > early_latency_max) begin
+          early_latency_max = int'(cycle - block_cycle[n]);
         end
       end else begin
-        check(1'b0, $sformatf("early block %0d past the stream", early_count));
+        check(1'b0, $sformatf("early block %0d of window %0d past the stream", early_count[w], w));
       end
-      early_count++;
+      early_count[w]++;
     end
   end
 
   // Check the final decisions
   always @(posedge clk) begin
     if (running && hard_valid) begin
-      if (hard_count < blocks) begin
-        check(int'(hard_bits) == expect_hard[hard_count], $sformatf(
-              "hard block %0d got %0h expected %0h", hard_count, hard_bits, expect_hard[hard_count]
-              ));
-        if (int'(cycle - block_cycle[hard_count]) > hard_latency_max) begin
-          hard_latency_max = int'(cycle - block_cycle[hard_count]);
+      int w;
+      w = (hard_count[0] < blocks[0] && first_window_open()) ? 0 : windows - 1;
+      if (hard_count[w] < blocks[w]) begin
+        int n;
+        int latency;
+        n = first_block[w] + hard_count[w];
+        latency = int'(cycle - block_cycle[n]);
+        if (hard_count[w] == 0) begin
+          first_hard_cycle[w] = cycle;
         end
-        if (origin >= 0 && (origin + CW_BITS - 1 + int'(pset.mark_len)) / L == hard_count) begin
-          last_codeword_cycle = cycle;
+        check(int'(hard_bits) == expect_hard[n], $sformatf(
+              "hard block %0d of window %0d got %0h expected %0h",
+              hard_count[w],
+              w,
+              hard_bits,
+              expect_hard[n]
+              ));
+        if (latency > hard_latency_max[w]) begin
+          hard_latency_max[w] = latency;
+        end
+        if (origin[w] >= 0 &&
+            (origin[w] + CW_BITS - 1 + int'(window_pset[w].mark_len)) / L == hard_count[w]) begin
+          last_codeword_cycle[w] = cycle;
         end
       end else begin
-        check(1'b0, $sformatf("hard block %0d past the stream", hard_count));
+        check(1'b0, $sformatf("hard block %0d past window %0d", hard_count[w], w));
       end
-      last_hard_cycle = cycle;
-      hard_count++;
+      hard_count[w]++;
     end
   end
 
   // Check info words and the syndrome
   always @(posedge clk) begin
     if (running && info_valid) begin
-      if (info_count < expect_words) begin
-        check(
-            int'(info_index) == expect_info_index[info_count] &&
-                  info_word == expect_info[info_count],
-            $sformatf(
-            "info word %0d got %0d:%016h expected %0d:%016h",
-            info_count,
-            info_index,
-            info_word,
-            expect_info_index[info_count],
-            expect_info[info_count]
-            ));
+      int w;
+      w = (info_count[0] < expect_words[0] && first_window_open()) ? 0 : windows - 1;
+      if (info_count[w] < expect_words[w]) begin
+        int k;
+        k = ((w == 0) ? 0 : expect_words[0]) + info_count[w];
+        check(int'(info_index) == expect_info_index[k] && info_word == expect_info[k], $sformatf(
+              "info word %0d of window %0d got %0d:%016h expected %0d:%016h",
+              info_count[w],
+              w,
+              info_index,
+              info_word,
+              expect_info_index[k],
+              expect_info[k]
+              ));
       end else begin
-        check(1'b0, $sformatf("extra info word %0d", info_index));
+        check(1'b0, $sformatf("extra info word %0d in window %0d", info_index, w));
       end
-      info_count++;
+      info_count[w]++;
     end
     if (running && syndrome_valid) begin
-      syndrome_count++;
-      check(int'(syndrome_zero) == expect_syndrome, $sformatf(
-            "syndrome zero %0d expected %0d", syndrome_zero, expect_syndrome));
-      if (expect_syndrome == 1) begin
-        check(cycle == last_codeword_cycle + 1, $sformatf(
-              "syndrome at cycle %0d, last codeword bit at %0d", cycle, last_codeword_cycle));
+      int w;
+      w = (syndrome_count[0] == 0 && first_window_open()) ? 0 : windows - 1;
+      if (syndrome_count[w] == 0) begin
+        syndrome_cycle[w] = cycle;
+        check(int'(syndrome_zero) == expect_syndrome[w], $sformatf(
+              "window %0d syndrome zero %0d expected %0d", w, syndrome_zero, expect_syndrome[w]));
+        if (expect_syndrome[w] == 1) begin
+          check(cycle == last_codeword_cycle[w] + 1, $sformatf(
+                "window %0d syndrome at cycle %0d, last codeword bit at %0d", w, cycle,
+                last_codeword_cycle[w]));
+        end
+      end else begin
+        check(1'b0, $sformatf("extra syndrome pulse in window %0d", w));
       end
+      syndrome_count[w]++;
     end
   end
 
-  // Drive one window of blocks, with optional gaps and a restart
-  task automatic drive_window(bit close);
-    for (int n = 0; n < blocks; n++) begin
+  // Drive one window of blocks, with optional gaps
+  task automatic drive_window(int w, int count, bit close);
+    pset = window_pset[w];
+    driving = w;
+    for (int i = 0; i < count; i++) begin
+      int n;
+      n = first_block[w] + i;
       while (gap_percent > 0 && $urandom_range(
           99
       ) < gap_percent) begin
@@ -252,16 +337,16 @@ module tb_vit
         @(posedge clk);
       end
       eq_valid <= 1'b1;
-      window_start <= (n == 0);
+      window_start <= (i == 0);
       window_active <= 1'b1;
       for (int lane = 0; lane < L; lane++) begin
         eq_sample[lane] <= jh_eq_t'(samples[n][lane]);
       end
-      sync_valid <= (n == sync_block);
-      sync.missed <= (origin < 0);
-      sync.found_primary <= (origin >= 0);
+      sync_valid <= (i == sync_block[w]);
+      sync.missed <= (origin[w] < 0);
+      sync.found_primary <= (origin[w] >= 0);
       sync.found_secondary <= 1'b0;
-      sync.origin <= jh_index_t'((origin < 0) ? 0 : origin);
+      sync.origin <= jh_index_t'((origin[w] < 0) ? 0 : origin[w]);
       block_cycle[n] = cycle + 1;
       @(posedge clk);
     end
@@ -273,26 +358,43 @@ module tb_vit
     end
   endtask
 
+  // Pulse the read start, which also brings the read's parameter set
+  task automatic start_read(int w);
+    rd_start <= 1'b1;
+    pset <= window_pset[w];
+    rd_start_cycle = cycle + 1;
+    @(posedge clk);
+    rd_start <= 1'b0;
+  endtask
+
   initial begin
     int watchdog;
     pset = '0;
     eq_sample = '0;
     sync = '0;
+    for (int w = 0; w < WINDOWS; w++) begin
+      hard_count[w] = 0;
+      early_count[w] = 0;
+      early_expected[w] = 0;
+      info_count[w] = 0;
+      syndrome_count[w] = 0;
+      hard_latency_max[w] = 0;
+      last_codeword_cycle[w] = -1;
+      first_hard_cycle[w] = -1;
+      syndrome_cycle[w] = -1;
+      first_block[w] = 0;
+      blocks[w] = 0;
+    end
     load_case();
+    pset = window_pset[0];
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
 
     // Flush a partial window in mid-traffic when asked, to test the restart
     if (restart_block > 0) begin
-      int saved;
-      saved = blocks;
-      rd_start <= 1'b1;
-      @(posedge clk);
-      rd_start <= 1'b0;
-      blocks = restart_block;
-      drive_window(1'b0);
-      blocks = saved;
+      start_read(0);
+      drive_window(0, restart_block, 1'b0);
       flush <= 1'b1;
       @(posedge clk);
       flush <= 1'b0;
@@ -302,31 +404,80 @@ module tb_vit
       $display("[tb] flushed after %0d blocks", restart_block);
     end
 
-    rd_start <= 1'b1;
-    @(posedge clk);
-    rd_start <= 1'b0;
+    start_read(0);
     repeat (10) @(posedge clk);
     running = 1'b1;
-    $display("[tb] driving %0d blocks", blocks);
-    drive_window(1'b1);
+    $display("[tb] driving %0d blocks", blocks[0]);
+    drive_window(0, blocks[0], 1'b1);
     $display("[tb] stream ended at cycle %0d", cycle);
 
-    // Wait for the syndrome pulse and the last decisions
+    // Start the next read while the first window drains
+    if (windows > 1) begin
+      repeat (idle_clocks) @(posedge clk);
+      start_read(1);
+      repeat (start_clocks - 1) @(posedge clk);
+      $display("[tb] second window starts at cycle %0d", cycle + 1);
+      drive_window(1, blocks[1], 1'b1);
+      $display("[tb] second stream ended at cycle %0d", cycle);
+    end
+
+    // Wait for the syndrome pulses and the last decisions
     watchdog = 0;
-    while ((syndrome_count == 0 || hard_count < blocks || early_count < blocks) &&
-           watchdog < WATCHDOG_SLACK) begin
+    while ((syndrome_count[windows-1] == 0 || hard_count[windows-1] < blocks[windows-1] ||
+            early_count[windows-1] < blocks[windows-1]) && watchdog < WATCHDOG_SLACK) begin
       @(posedge clk);
       watchdog++;
     end
     repeat (50) @(posedge clk);
-    check(watchdog < WATCHDOG_SLACK, "watchdog expired before the window closed");
-    check(hard_count == blocks, $sformatf("hard blocks %0d of %0d", hard_count, blocks));
-    check(early_count == blocks, $sformatf("early blocks %0d of %0d", early_count, blocks));
-    check(info_count == expect_words, $sformatf("info words %0d of %0d", info_count, expect_words));
-    check(syndrome_count == 1, $sformatf("syndrome pulses %0d", syndrome_count));
-    $display("[tb] latency: early %0d clocks, final %0d clocks", early_latency_max,
-             hard_latency_max);
-    check(hard_latency_max <= FINAL_LATENCY_MAX, "final decisions later than the budget");
+
+    // The first window's early decisions stop at the next read start
+    early_expected[0] = blocks[0];
+    if (windows > 1) begin
+      early_expected[0] = 0;
+      for (int n = 0; n < blocks[0]; n++) begin
+        if (block_cycle[n] + EARLY_LATENCY <= rd_start_cycle) begin
+          early_expected[0]++;
+        end
+      end
+      early_expected[1] = blocks[1];
+    end
+
+    check(watchdog < WATCHDOG_SLACK, "watchdog expired before the windows closed");
+    for (int w = 0; w < windows; w++) begin
+      $display("[tb] window %0d: %0d final and %0d early blocks, %0d info words, latency %0d",
+               w, hard_count[w], early_count[w], info_count[w], hard_latency_max[w]);
+      check(early_count[w] == early_expected[w], $sformatf(
+            "window %0d early blocks %0d of %0d", w, early_count[w], early_expected[w]));
+      if (w == 0 && drop != 0) begin
+        // A dropped window leaves a prefix of its decisions and no syndrome pulse
+        check(hard_count[w] < blocks[w], $sformatf(
+              "dropped window left all its %0d final blocks", hard_count[w]));
+        check(syndrome_count[w] == 0, $sformatf(
+              "dropped window gave %0d syndrome pulses", syndrome_count[w]));
+      end else begin
+        check(hard_count[w] == blocks[w], $sformatf(
+              "window %0d hard blocks %0d of %0d", w, hard_count[w], blocks[w]));
+        check(info_count[w] == expect_words[w], $sformatf(
+              "window %0d info words %0d of %0d", w, info_count[w], expect_words[w]));
+        check(syndrome_count[w] == 1, $sformatf(
+              "window %0d syndrome pulses %0d", w, syndrome_count[w]));
+      end
+    end
+
+    // The draining window closes before the next one shows its first decision
+    if (windows > 1 && drop == 0) begin
+      check(syndrome_cycle[0] >= 0 && syndrome_cycle[0] <= first_hard_cycle[1], $sformatf(
+            "first syndrome at cycle %0d, second window's first decision at %0d",
+            syndrome_cycle[0], first_hard_cycle[1]));
+    end
+    $display("[tb] latency: early %0d clocks", early_latency_max);
+    for (int w = 0; w < windows; w++) begin
+      check(hard_latency_max[w] <= FINAL_LATENCY_MAX, "final decisions later than the budget");
+      if (gap_percent == 0) begin
+        check(hard_latency_max[w] <= FINAL_LATENCY, $sformatf(
+              "window %0d final latency %0d, at most %0d", w, hard_latency_max[w], FINAL_LATENCY));
+      end
+    end
     if (gap_percent == 0) begin
       check(early_latency_max == EARLY_LATENCY, $sformatf(
             "early latency %0d, expected %0d", early_latency_max, EARLY_LATENCY));
@@ -340,7 +491,7 @@ module tb_vit
 
   // Stop a hung run
   initial begin
-    #(2 * (MAX_BLOCKS * 4 + 20000) * 4);
+    #(2 * (MAX_BLOCKS * 2 + 20000) * 4);
     $display("[tb] cycle watchdog expired");
     $display("%0d passed, %0d failed", passed, failed + 1);
     $fatal(1, "tb_vit watchdog");
