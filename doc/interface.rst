@@ -1351,14 +1351,15 @@ read adds nothing there. A ``RELEASE_HELD`` that comes after the merge has
 finished takes effect when the combined sector leaves the loop, and that
 sector is still decoded combined.
 
-A combining read joins the held slot only if, at its gate rise, a slot is held,
-the held slot has fewer than four reads, no other combining read is being
-merged or decoded, and its target and FIR initial taps equal in value those
-of the held read. The held read's values are taken when its formatter result
-is given, so a commit to its set after that result counts as a difference. A
-combining read that meets a held slot and cannot join it is decoded alone and
-is never held. A combining read that finds no slot held is decoded alone and
-is held if it fails.
+A combining read joins the held slot only if, at its gate rise, the held
+read's formatter result has been given with ``held`` = 1, the slot is still
+held with fewer than four reads, no other combining read is being merged or
+decoded, and its target and FIR initial taps equal in value those of the held
+read. The held read's values are taken when its formatter result is given, so
+a commit to its set after that result counts as a difference. A combining read
+that meets a held slot and cannot join it is decoded alone and is never held.
+Any other combining read, including one whose gate rises before the held
+read's result, is decoded alone and is held if it fails while no slot is held.
 
 The merge starts once the joining read's data origin is known, which for a
 split sector is the sync result of its second fragment. A read that is not
