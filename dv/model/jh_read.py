@@ -379,7 +379,7 @@ class SplitDetection:
     def __init__(self, parts, code, split_bit):
         self.parts = parts
         first, second = parts
-        self.front = second.front
+        self.front = first.front
         self.fronts = [part.front for part in parts]
         self.split_bit = split_bit
         self.mark_len = first.mark_len

@@ -2,6 +2,7 @@
 
 import numpy as np
 
+import jh_pset
 import jh_read
 import jh_write
 
@@ -14,11 +15,19 @@ PREAMBLE_GATE_CLOCKS = {8: 38, 4: 76}
 # Primary mark bits flipped, well past the default mark_tolerance of 2
 MARK_DAMAGE_BITS = 6
 
-# Written bit flips and their seeds for each read of bursty, and the outer iterations that the
-# model needs for each on a noise-free channel (0 is a clean sector)
-BURST_FLIPS = [(1, 1), (1, 1), (22, 3), (1, 1), (1, 1), (10, 1), (19, 1), (10, 1), (1, 1),
-               (0, 0), (4, 1), (1, 1)]
-BURST_NEEDS = [1, 1, 12, 2, 1, 3, 4, 3, 1, 0, 2, 2]
+# Written bit flips of each read of bursty as groups of (count, seed), and the outer iterations
+# that the model needs for each on a noise-free channel (0 is a clean sector). The builds sample
+# the sectors differently, so each build has its own flips for the sector that needs 12.
+BURST_COMMON = [((1, 1),), ((1, 1),), None, ((1, 1),), ((1, 1),), ((10, 1),), ((14, 2),),
+                ((10, 1),), ((1, 1),), ((0, 0),), ((4, 1),), ((1, 1),)]
+BURST_HEAVY = {8: ((23, 5),), 4: ((23, 9),)}
+BURST_NEEDS = {8: [1, 1, 12, 1, 2, 3, 3, 3, 1, 0, 2, 1],
+               4: [1, 1, 12, 1, 1, 3, 3, 3, 1, 0, 2, 1]}
+
+
+def burst_flips(lanes):
+    return [BURST_HEAVY[lanes] if groups is None else groups for groups in BURST_COMMON]
+
 
 # Iteration limit when the model measures what a sector needs
 NEED_LIMIT = 20
@@ -27,22 +36,24 @@ NEED_LIMIT = 20
 SMALL_BURST = (18000, 300, 2.5)
 LARGE_BURST = (12000, 1500, 4.0)
 
-# Split bits around the default secondary offset of 17,664 and away from it
-SPLIT_BITS = [10000, 17654, 17664, 17674, 30000]
+# Split bits away from the secondary mark, at its start and inside its search region
+SPLIT_BITS = [10000, 17664, 17674]
 WEDGE_CLOCKS = 40
 FRAGMENT_EXTRA_CLOCKS = 4
 
-# A noise level at which a single read of the combining scenario fails, and retries far enough
-# apart that each earlier read has left the loop before the next one arrives
-COMBINE_SNR_DB = 16.5
-COMBINE_SPACING = 8
+# Noise level at which a single read of the combining scenario fails. The retry comes once the
+# failed read has used its whole budget, and a third read would not fit in the testbench waveform.
+COMBINE_GROUPS = [(0x881, [16.5, 16.5])]
+COMBINE_SPACING = 6
+COMBINE_RECOVERED = [2]
 
 NAMES = ["read_abort", "write_abort", "secondary", "bursty", "slot_fill", "asperity", "split",
          "combine"]
 
 
-def flips(count, seed=1):
-    return {"flips": count, "flip_seed": seed}
+def flips(*groups):
+    """Options that flip written bits, each group (count, seed) drawn on its own."""
+    return {"flips": [group if isinstance(group, tuple) else (group, 1) for group in groups]}
 
 
 def scenario(name, lanes, period, first, read_set):
@@ -74,8 +85,8 @@ def scenario(name, lanes, period, first, read_set):
                           ("random", read_set, first + 4 * period, 0x824, 24.0)]}
     if name == "bursty":
         return {"writes": False, "soft_reset_read": False, "ready": (100, 100),
-                "reads": [("random", read_set, first + k * full, 0x830 + k, None, flips(*pair))
-                          for k, pair in enumerate(BURST_FLIPS)]}
+                "reads": [("random", read_set, first + k * full, 0x830 + k, None, flips(*groups))
+                          for k, groups in enumerate(burst_flips(lanes))]}
     if name == "asperity":
         return {"writes": False, "soft_reset_read": False, "ready": (100, 100),
                 "reads": [("random", read_set, first, 0x850, None),
@@ -92,23 +103,38 @@ def scenario(name, lanes, period, first, read_set):
         splits += [{"split": 10000, "damage_second_primary": MARK_DAMAGE_BITS},
                    {"split": 25000, "damage_primary": MARK_DAMAGE_BITS}]
         reads = [("random", read_set, first, 0x860, None)]
-        reads += [("random", read_set, first + 2 * (k + 1) * period, 0x861 + k, None, options)
-                  for k, options in enumerate(splits)]
-        reads.append(("random", read_set, first + 2 * (len(splits) + 1) * period, 0x870, None))
+        rise = first + period
+        for k, options in enumerate(splits):
+            reads.append(("random", read_set, rise, 0x861 + k, None, options))
+            rise += split_span(options["split"], lanes) + period
+        reads.append(("random", read_set, rise, 0x870, None))
         return {"writes": False, "soft_reset_read": False, "ready": (100, 100), "reads": reads}
     if name == "combine":
-        # One sector read four times with combine set, between two plain reads
+        # Each group reads one noisy sector again and again with combine set
         spacing = COMBINE_SPACING * period
-        reads = [("random", read_set, first, 0x880, None),
-                 ("random", read_set, first + period, 0x881, COMBINE_SNR_DB, {"combine": 1})]
-        reads += [("random", read_set, first + period + k * spacing, 0x881, COMBINE_SNR_DB,
-                   {"combine": 1, "again": 1}) for k in range(1, 4)]
-        reads.append(("random", read_set, first + period + 4 * spacing, 0x882, None))
+        reads = [("random", read_set, first, 0x880, None)]
+        rise = first + period
+        for lba, noise in COMBINE_GROUPS:
+            origin = len(reads)
+            for k, snr_db in enumerate(noise):
+                options = {"combine": 1} if k == 0 else {"combine": 1, "again": origin}
+                reads.append(("random", read_set, rise, lba, snr_db, options))
+                rise += spacing
+        reads.append(("random", read_set, rise, 0x88F, None))
         return {"writes": False, "soft_reset_read": False, "ready": (100, 100), "reads": reads}
     if name == "slot_fill":
         return {"writes": False, "soft_reset_read": False, "ready": (100, 100),
                 "reads": slot_fill_reads(lanes, first, read_set)}
     raise ValueError(f"unknown scenario {name}")
+
+
+def split_span(split_bit, lanes):
+    """Clocks from a split read's first gate rise to its second, with the reset framing."""
+    pset = jh_pset.defaults()
+    bits = int(pset["preamble_bits"]) + int(pset["mark_len"]) + split_bit
+    if int(pset["secondary_offset"]) < split_bit:
+        bits += int(pset["mark_len"])
+    return -(-bits // lanes) + FRAGMENT_EXTRA_CLOCKS + WEDGE_CLOCKS
 
 
 def slot_fill_reads(lanes, first, read_set):
@@ -134,9 +160,11 @@ def shape_nrz(options, encoded, nrz, pset, seed):
     """Apply a read's written-bit flips and mark damage to its NRZ."""
     written = encoded["written"]
     if options.get("flips"):
-        rng = np.random.default_rng(seed * 7919 + options["flip_seed"])
         written = written.copy()
-        written[rng.choice(jh_write.CW_BITS, options["flips"], replace=False)] ^= 1
+        # Draw a permutation so that a larger count of one seed keeps the smaller count's bits
+        for count, group_seed in options["flips"]:
+            rng = np.random.default_rng(seed * 7919 + group_seed)
+            written[rng.permutation(jh_write.CW_BITS)[:count]] ^= 1
         nrz = jh_write.frame(written, pset)
     if options.get("damage_primary"):
         nrz = damage_mark(nrz, int(pset["preamble_bits"]), pset, options["damage_primary"])

@@ -208,7 +208,8 @@ def retimed(case, arrivals):
     for read, arrival in zip(case["reads"], arrivals):
         sector = read["result"]["sector"]
         copy = {key: sector[key] for key in ("tag", "start", "pset", "extended", "sync_missed",
-                                              "clean", "loop", "secondary", "lba", "pset_id")}
+                                              "clean", "loop", "secondary", "lba", "pset_id",
+                                              "aborted", "combine")}
         copy["arrival"] = arrival
         copy["roots"] = sector.get("finish", {}).get("roots", 0)
         sectors.append(copy)

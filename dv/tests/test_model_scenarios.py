@@ -1,0 +1,220 @@
+"""Corner-case scenarios of the read model, checked against their own intent"""
+
+import functools
+
+import numpy as np
+import pytest
+
+import jh_model
+import jh_pset
+import jh_read
+import jh_scenarios
+import jh_write
+import simrun
+
+EXIT_STOPPED = 3
+
+# Waveform points that the top-level testbench holds
+WAVE_POINTS = 1 << 25
+
+
+@functools.cache
+def case(name, lanes):
+    """The model's expected results of a scenario, as the top-level test writes them."""
+    folder = simrun.BUILD / "scenarios" / f"{name}_{lanes}"
+    print(f"[scenario] {name}, {lanes} lanes, in {folder}", flush=True)
+    built = jh_model.build_case(folder, lanes, name, seed=1)
+    assert built["wave"].size <= WAVE_POINTS, f"{name} does not fit the testbench waveform"
+    return built
+
+
+def statuses(result_case):
+    return [read["result"]["status"] for read in result_case["reads"]]
+
+
+def report(result_case):
+    for read in result_case["reads"]:
+        status = read["result"]["status"]
+        print(f"[scenario] tag {status['tag']}: code {status['code']} exit {status['exit_reason']} "
+              f"iterations {status['iterations']} secondary {status['secondary_sync']} asperity "
+              f"{status['asperity']} rs_errors {status['rs_errors']}", flush=True)
+
+
+def decoded(read):
+    return read["result"]["status"]["code"] == jh_read.SC_OK and \
+        read["result"]["data"] == read["written"]
+
+
+def test_gate_length_rule():
+    pset = jh_pset.defaults()
+
+    # Whole sector with the reset framing: 320 + 16 + 35,328 + 16 bits
+    assert jh_read.gate_clocks_needed(pset, 8) == 4460
+    assert jh_read.gate_clocks_needed(pset, 4) == 8920
+
+    # Second fragment from bit 10,000 holds the secondary mark, from bit 20,000 it does not
+    assert jh_read.gate_clocks_needed(pset, 8, 10000, second_fragment=True) == -(-25424 // 8)
+    assert jh_read.gate_clocks_needed(pset, 8, 20000, second_fragment=True) == -(-15408 // 8)
+
+
+def test_read_abort():
+    result = case("read_abort", 8)
+    report(result)
+    reads = result["reads"]
+    aborted = reads[1]["result"]
+    assert aborted["status"]["code"] == jh_read.SC_ABORTED
+    assert aborted["status"]["iterations"] == 0 and aborted["status"]["exit_reason"] == 0
+    assert aborted["data"] == bytes(jh_write.DATA_BYTES)
+    assert reads[3]["result"]["status"]["code"] == jh_read.SC_SYNC_MISSED
+    assert all(decoded(reads[k]) for k in (0, 2, 4))
+
+
+def test_write_abort():
+    settings = jh_model.scenario("write_abort", 8)
+    writes = jh_model.write_scenario(8, np.random.default_rng(1), jh_model.scenario_psets())
+    jh_scenarios.shape_writes(settings, writes, 8)
+    index, _ = settings["abort_write"]
+    write = writes[index]
+    nrz = write["encoded"]["nrz"]
+    print(f"[scenario] write {index}: gate {write['gates'][0]} clocks for {nrz.size} frame bits")
+    assert write["code"] == jh_scenarios.SC_ABORTED
+    assert write["gates"][0] * 8 < nrz.size
+    assert np.array_equal(write["frags"][0], nrz[:write["gates"][0] * 8])
+
+
+def test_secondary_sync():
+    result = case("secondary", 8)
+    report(result)
+    for index, read in enumerate(result["reads"]):
+        status = read["result"]["status"]
+        damaged = index in (1, 2, 3)
+        assert status["secondary_sync"] == int(damaged)
+        assert decoded(read)
+        if damaged:
+            assert status["exit_reason"] == 1 and status["iterations"] >= 1
+
+
+@pytest.mark.parametrize("lanes", [8, 4])
+def test_bursty_load(lanes):
+    result = case("bursty", lanes)
+    report(result)
+    needs = [jh_scenarios.needed_iterations(read["result"]) for read in result["reads"]]
+    print(f"[scenario] needed iterations {needs}, intended {jh_scenarios.BURST_NEEDS[lanes]}")
+    assert needs == jh_scenarios.BURST_NEEDS[lanes]
+    assert jh_scenarios.load_condition(needs)
+    assert max(needs) == 12
+
+    # Throughput target: nothing overruns or stops short, and each sector leaves once in order
+    for status, need in zip(statuses(result), needs):
+        assert status["code"] == jh_read.SC_OK
+        assert status["iterations"] == need
+        assert status["exit_reason"] != EXIT_STOPPED
+    assert [s["tag"] for s in statuses(result)] == list(range(len(needs)))
+    assert all(decoded(read) for read in result["reads"])
+
+
+@pytest.mark.parametrize("lanes", [8, 4])
+def test_slot_fill(lanes):
+    result = case("slot_fill", lanes)
+    report(result)
+    reads = result["reads"]
+    oldest = reads[0]["result"]["sector"]
+    status = reads[0]["result"]["status"]
+    assert status["exit_reason"] == EXIT_STOPPED and status["budget_hit"] == 1
+    assert status["iterations"] == 12
+
+    # The gate of the second-last read takes the last free slot just before the twelfth pass ends
+    _, _, close = [phase for phase in oldest["phases"] if phase[0] == "dec"][-1]
+    scheduler = result["scheduler"]
+    filler = reads[-2]["result"]["sector"]
+    print(f"[scenario] last pass ends at {close}, filling gate at {filler['start']}, "
+          f"slots free before it ends {len(scheduler.slots.free(close))}")
+    assert 0 < close - filler["start"] < jh_read.TIMING_MARGIN
+    assert len(scheduler.slots.free(close)) == 0
+    assert reads[-1]["result"]["status"]["code"] != jh_read.SC_OVERRUN
+    assert all(s["code"] != jh_read.SC_OVERRUN for s in statuses(result))
+
+
+def test_asperity():
+    result = case("asperity", 8)
+    report(result)
+    flagged = [s["asperity"] for s in statuses(result)]
+    assert flagged == [0, 1, 1, 1, 0]
+    assert decoded(result["reads"][1])
+    assert all(decoded(result["reads"][k]) for k in (0, 4))
+
+
+def test_split_sectors():
+    result = case("split", 8)
+    report(result)
+    reads = result["reads"]
+    for read in reads:
+        assert decoded(read), f"tag {read['tag']} not decoded"
+    secondary = [s["secondary_sync"] for s in statuses(result)]
+    assert secondary == [0] * 4 + [1, 1, 0]
+
+
+def test_combining():
+    result = case("combine", 8)
+    report(result)
+    reads = result["reads"]
+    assert decoded(reads[0]) and decoded(reads[-1])
+    index = 1
+    recovered = []
+    for lba, noise in jh_scenarios.COMBINE_GROUPS:
+        group = reads[index:index + len(noise)]
+        index += len(noise)
+
+        # Walk the group: a failed read holds its slot, and each later read merges into it
+        held = False
+        combined = 0
+        for read in group:
+            status = read["result"]["status"]
+            assert read["lba"] == lba and read["written"] == group[0]["written"]
+
+            # A read with no mark has no origin to merge by, and leaves the held slot alone
+            if status["code"] == jh_read.SC_SYNC_MISSED:
+                assert status["reads"] == 0 and read["result"]["held"] == 0
+                continue
+            assert status["reads"] == (combined if held else 0)
+            failed = status["code"] != jh_read.SC_OK
+            holds = status["code"] == jh_read.SC_FAILED and status["reads"] < jh_read.READS_MAX
+            assert read["result"]["held"] == int(holds)
+            if not failed:
+                assert decoded(read)
+                recovered.append(status["reads"] + 1)
+            combined = status["reads"] + 1
+            held = holds
+    print(f"[scenario] sectors recovered from {recovered} reads")
+    assert recovered == jh_scenarios.COMBINE_RECOVERED
+
+
+def test_combining_releases_on_the_fourth_read():
+    """Four noisy reads of one sector with a budget of 2: the slot is held, merged and let go."""
+    lanes = 8
+    pset = jh_model.tuned_pset()
+    pset["max_iterations"] = 2
+    rng = np.random.default_rng(5)
+    data = rng.integers(0, 256, jh_write.DATA_BYTES, dtype=np.uint8).tobytes()
+    lba = 0x890
+    nrz = jh_write.encode_sector(data, lba, pset)["nrz"]
+    spacing = 2 * jh_model.gate_period(lanes)
+    reads = []
+    for index in range(4):
+        rise = jh_model.READ_FIRST_GATE + index * spacing
+        reads.append({"tag": index, "lba": lba, "pset": pset, "pset_id": 2, "rise": rise,
+                      "gate": -(-nrz.size // lanes) + jh_model.GATE_EXTRA_CLOCKS, "written": data,
+                      "snr_db": 14.0, "combine": 1})
+    total_bits = (reads[-1]["rise"] + reads[-1]["gate"] + 300) * lanes
+    segments = [(read["rise"] * lanes, nrz) for read in reads]
+    wave = jh_model.read_waveform(reads, segments, total_bits, lanes, seed=3)
+    _, results, _ = jh_read.model_reads(wave, reads, lanes)
+    for result in results:
+        status = result["status"]
+        print(f"[scenario] tag {status['tag']}: code {status['code']} reads {status['reads']} "
+              f"held {result['held']} unsatisfied {status['unsatisfied']}", flush=True)
+
+    # Every read fails at this noise, so each merges into the held slot until the fourth
+    assert [r["status"]["code"] for r in results] == [jh_read.SC_FAILED] * 4
+    assert [r["status"]["reads"] for r in results] == [0, 1, 2, 3]
+    assert [r["held"] for r in results] == [1, 1, 1, 0]
