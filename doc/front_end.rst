@@ -46,10 +46,6 @@ Build constants
      - 4
      - 4
      - Preamble bits next to the mark that acquisition does not use
-   * - ``TA_RUN``
-     - 2
-     - 2
-     - Consecutive blocks past ``ta_threshold`` that start an asperity burst
 
 Front end
 ---------
@@ -138,8 +134,11 @@ far beyond the data signal. The detector works on whole blocks, and
    when abs(S) > L x ``ta_threshold``, that is, when the mean excursion
    exceeds ``ta_threshold`` ADC steps in either direction.
 #. Final step, clock n + 3: the block is a burst block when it is over the
-   threshold and either P = 1 or the block in the FIR step of the same clock
-   is over the threshold. The flag of the block is
+   threshold and either P = 1 or the rest of its run is over the threshold.
+   With R = ``ta_run``, the rest of the run is empty for R = 0 and R = 1.
+   For R = 2 it is the block in the FIR step of the same clock, and for
+   R = 3 it is the blocks in the FIR step and in the gain step of that clock.
+   A step without a block is not over the threshold. The flag of the block is
    a = burst or (C != 0), with the C of that clock.
 #. At the end of clock n + 3, P takes the burst value of the block, and C
    becomes ``ta_hold`` for a burst block, C - 1 when C != 0, and 0 otherwise.
@@ -147,11 +146,16 @@ far beyond the data signal. The detector works on whole blocks, and
 
 The flag leaves on ``asperity_o`` with the block in clock n + 4, and
 ``asperity_o`` is low whenever ``eq_valid_o`` is low. A burst therefore needs
-``TA_RUN`` = 2 consecutive blocks over the threshold. It is flagged from its
-first block on, and the ``ta_hold`` blocks after its last burst block are
-flagged as its tail. A single block over the threshold is flagged only inside
-a tail. P and C are cleared at the end of a clock with ``rd_start_i`` or
-``flush_i``.
+``ta_run`` consecutive blocks over the threshold (2 after reset), and a gap in
+the read gate breaks a run that has not yet started a burst. The burst is
+flagged from its first block on, and the ``ta_hold`` blocks after its last
+burst block are flagged as its tail. With a run of 2 or 3, a shorter group of
+blocks over the threshold is flagged only inside a tail. P and C are cleared
+at the end of a clock with ``rd_start_i`` or ``flush_i``.
+
+The run is at most 3 blocks because the test looks ahead only as far as the
+gain step. A longer run would need the samples delayed until the run is
+known, which adds latency to every read.
 
 The detector compares the samples before the gain and the FIR, so that the
 threshold stays in ADC steps whatever the loops do. The baseline updates of
@@ -562,6 +566,9 @@ drives ``hold_i`` from ``asperity_o`` as ``jh_tr`` does, with ``ta_hold`` =
 bump of 40 ADC steps sits on the samples. The read-start test pulses
 ``rd_start_i`` a second time in clock 308 with the gate high and updates in
 flight, and jh_vit is modelled as dropping the decisions of the earlier blocks.
+The run test holds the loops and adds groups of 1 to 4 blocks 20 ADC steps
+past a threshold of 12 to a channel of 4 ADC steps a transition peak, with
+``ta_hold`` = 3, and reads it once for every value of ``ta_run``.
 
 .. list-table::
    :header-rows: 1
@@ -584,6 +591,10 @@ flight, and jh_vit is modelled as dropping the decisions of the earlier blocks.
      - below the value without the hold
      - 58.3 (13,400)
      - 125.8 (2,969)
+   * - Blocks flagged for each ``ta_run`` value
+     - as the asperity rule gives, 0 and 1 alike
+     - pass
+     - pass
    * - Second ``rd_start_i`` with updates in flight
      - bit-exact with the updates dropped
      - pass
@@ -610,6 +621,4 @@ flight, and jh_vit is modelled as dropping the decisions of the earlier blocks.
 Not yet covered
 ---------------
 
-The run length of a burst is the build constant ``TA_RUN``, because the
-parameter set has no field for it. The event outputs are not implemented
-yet.
+The event outputs are not implemented yet.

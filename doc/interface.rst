@@ -1105,6 +1105,12 @@ both the shadow and the active copy.
      - ``timing_ki_track``
      - 9
      - Integral shift, tracking
+   * - 6
+     - 25:24
+     - ``ta_run``
+     - 2
+     - Blocks in a row over ``ta_threshold`` that start an asperity burst,
+       1 to 3, where 0 acts as 1
    * - 7
      - 3:0
      - ``vit_a``

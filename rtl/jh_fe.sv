@@ -226,14 +226,24 @@ module jh_fe
   assign eq_sample_o = s4_y_q;
 
   // Asperity burst and tail
-  // The burst test looks one block ahead into the FIR step, so a burst is
-  // flagged from its first block without adding latency to the samples.
+  // The run test looks up to two blocks ahead, into the FIR and gain steps, so
+  // a burst is flagged from its first block without adding sample latency.
   logic burst;
+  logic run_ahead;
   logic burst_q;
   logic [TA_HOLD_W-1:0] tail_count_q;
   logic s4_flag_q;
 
-  assign burst = s3_valid_q & s3_over_q & (burst_q | (s2_valid_q & s2_over_q));
+  // Check the later blocks of the run
+  always_comb begin
+    case (pset_i.ta_run)
+      2'd0, 2'd1: run_ahead = 1'b1;
+      2'd2: run_ahead = s2_valid_q & s2_over_q;
+      default: run_ahead = s2_valid_q & s2_over_q & s1_valid_q & over;
+    endcase
+  end
+
+  assign burst = s3_valid_q & s3_over_q & (burst_q | run_ahead);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -223,6 +223,7 @@ package jh_pkg;
     logic [3:0]                                      baseline_shift;
     logic [5:0]                                      ta_threshold;
     logic [7:0]                                      ta_hold;
+    logic [1:0]                                      ta_run;
     logic [3:0]                                      timing_kp_acq;
     logic [3:0]                                      timing_ki_acq;
     logic [3:0]                                      timing_kp_track;

@@ -68,6 +68,7 @@ module jh_regs_pset
     value.baseline_shift      = 4'd6;
     value.ta_threshold        = 6'd24;
     value.ta_hold             = 8'd64;
+    value.ta_run              = 2'd2;
     value.timing_kp_acq       = 4'd2;
     value.timing_ki_acq       = 4'd7;
     value.timing_kp_track     = 4'd4;
@@ -127,6 +128,7 @@ module jh_regs_pset
         data[15:12] = set.timing_ki_acq;
         data[19:16] = set.timing_kp_track;
         data[23:20] = set.timing_ki_track;
+        data[25:24] = set.ta_run;
       end
       WORD_DETECTOR: begin
         data[3:0]   = set.vit_a;
@@ -201,6 +203,7 @@ module jh_regs_pset
         result.timing_ki_acq   = data[15:12];
         result.timing_kp_track = data[19:16];
         result.timing_ki_track = data[23:20];
+        result.ta_run          = data[25:24];
       end
       WORD_DETECTOR: begin
         result.vit_a            = data[3:0];

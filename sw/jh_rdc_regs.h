@@ -159,6 +159,8 @@
 #define JH_PSET_TIMING_KP_TRACK_MASK  0x000F0000u
 #define JH_PSET_TIMING_KI_TRACK_SHIFT 20u
 #define JH_PSET_TIMING_KI_TRACK_MASK  0x00F00000u
+#define JH_PSET_TA_RUN_SHIFT         24u
+#define JH_PSET_TA_RUN_MASK          0x03000000u
 
 /* Parameter set word 7 */
 #define JH_PSET_W7                   7u

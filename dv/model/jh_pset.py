@@ -26,6 +26,7 @@ FIELDS = [
     (6, 12, 4, "timing_ki_acq", 7),
     (6, 16, 4, "timing_kp_track", 4),
     (6, 20, 4, "timing_ki_track", 9),
+    (6, 24, 2, "ta_run", 2),
     (7, 0, 4, "vit_a", 0),
     (7, 4, 4, "vit_b", 0),
     (7, 12, 4, "long_filter_off", 8),

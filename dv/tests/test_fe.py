@@ -304,6 +304,66 @@ def test_fe_asperity_flags_and_hold(build):
     assert held < loose, "holding the loops did not help after the burst"
 
 
+def run_flags(over, run, hold):
+    """Asperity flag of every block of a read with the gate open throughout, by the rule
+    of the front-end document for a run of ta_run blocks."""
+    rest = max(run, 1) - 1
+    flags = []
+    burst_before, tail_count = False, 0
+    for j, block_over in enumerate(over):
+        ahead = over[j + 1:j + 1 + rest]
+        burst = block_over and (burst_before or (len(ahead) == rest and all(ahead)))
+        flags.append(int(burst or tail_count != 0))
+        burst_before = burst
+        if burst:
+            tail_count = hold
+        elif tail_count:
+            tail_count -= 1
+    return flags
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_fe_asperity_run_length(build):
+    """Every ta_run value flags the groups of blocks over the threshold that the document
+    gives for it, with the loops held so that the baseline stays at zero."""
+    _, lanes = BUILDS[build]
+    threshold, hold, level = 12, 3, 20
+
+    # Groups of 1 to 4 blocks over the threshold, one of them negative, a group of two
+    # inside the tail of a run of three, and clean blocks between them
+    levels = [0] * 10
+    for group in (1, 2, 3, 4, -3):
+        levels += [level if group > 0 else -level] * abs(group) + [0] * 8
+    levels += [level] * 3 + [0] + [level] * 2 + [0] * 10
+    samples = len(levels) * lanes
+    adc, bits = make_case(lanes, samples, seed=31, offset=0.0, noise=0.02, scale=4)
+    adc = [sat(a + levels[p // lanes], -32, 31) for p, a in enumerate(adc)]
+    over = [abs(sum(adc[j * lanes:(j + 1) * lanes])) > threshold * lanes
+            for j in range(len(levels))]
+    assert over == [value != 0 for value in levels], "data noise crosses the threshold"
+
+    # The loops never update, so the equalized samples do not depend on the run
+    hold_window = (0, 1 << 20)
+    expected = {run: run_flags(over, run, hold) for run in range(4)}
+    assert expected[0] == expected[1]
+    assert len({tuple(flags) for flags in expected.values()}) == 3, "runs flag alike"
+    base = pset_with(lms_shift=3, baseline_shift=5, ta_threshold=threshold, ta_hold=hold)
+    samples_out, _, model_flags = fe_model(adc, bits, lanes, base, hold_window, start=GATE)
+    assert model_flags == expected[2], "the reset run differs from the burst model"
+
+    for run in range(4):
+        flags = expected[run]
+        print(f"[fe] {build}: run {run} flags blocks {np.flatnonzero(flags).tolist()}",
+              flush=True)
+        folder = Path(os.environ.get("JH_BUILD", "build")) / "sim" / f"fe_{build}" / f"run{run}"
+        write_case(folder, adc, bits, samples_out, lanes, base, hold_window, start=GATE,
+                   flags=flags)
+        simrun.run(binary(build), [f"+case={folder}", f"+ta_run={run}"])
+        assert np.array_equal(read_output(folder), samples_out), "equalized samples differ"
+        got_flags = [int(v) for v in (folder / "flag_out.hex").read_text().split()]
+        assert got_flags == flags, f"asperity_o differs from the rule for run {run}"
+
+
 @pytest.mark.parametrize("build", ["large", "small"])
 def test_fe_restart_drops_updates(build):
     """A read start with loop updates in flight drops them, so the read starts from the

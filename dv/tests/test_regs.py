@@ -62,6 +62,7 @@ FIELDS = [
     ("timing_ki_acq", 6, 12, 4, 7),
     ("timing_kp_track", 6, 16, 4, 4),
     ("timing_ki_track", 6, 20, 4, 9),
+    ("ta_run", 6, 24, 2, 2),
     ("vit_a", 7, 0, 4, 0),
     ("vit_b", 7, 4, 4, 0),
     ("long_filter_off", 7, 12, 4, 8),

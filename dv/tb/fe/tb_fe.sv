@@ -75,6 +75,7 @@ module tb_fe #(
   logic hold_flags;
   logic [EARLY_LATENCY+UPDATE_DELAY-1:0] flag_line;
   int early_block[int];
+  int ta_run = 2;
   int passed = 0;
   int failed = 0;
 
@@ -127,6 +128,10 @@ module tb_fe #(
     for (int i = 0; i < FIR_TAPS; i++) pset.fir_init[i] = config_mem[CFG_FIR+i][FIR_COEF_W-1:0];
     pset.ta_threshold = 6'(config_word(CFG_TA_THRESHOLD, CFG_TA_OFF));
     pset.ta_hold = 8'(config_word(CFG_TA_HOLD, 0));
+    // Take the asperity run from the plusargs, the reset run when absent
+    void'($value$plusargs("ta_run=%d", ta_run));
+    pset.ta_run = 2'(ta_run);
+    $display("[tb_fe] asperity run %0d", pset.ta_run);
     restart = config_word(CFG_RESTART, -1);
     hold_flags = config_word(CFG_HOLD_FLAGS, 0) != 0;
     flag_line = '0;

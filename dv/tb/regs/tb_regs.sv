@@ -11,7 +11,7 @@ module tb_regs
   localparam time PERIOD = 10ns;
   localparam time SAMPLE = 4ns;
   localparam int unsigned WATCHDOG = 200000;
-  localparam int unsigned FIELD_COUNT = 58;
+  localparam int unsigned FIELD_COUNT = 59;
 
   // Table line kinds and access codes written by test_regs.py
   localparam int LINE_REGISTER = 1;
@@ -244,21 +244,22 @@ module tb_regs
       21: return 32'(set.timing_ki_acq);
       22: return 32'(set.timing_kp_track);
       23: return 32'(set.timing_ki_track);
-      24: return 32'($unsigned(set.vit_a));
-      25: return 32'($unsigned(set.vit_b));
-      26: return 32'(set.long_filter_off);
-      27: return 32'(set.min_sum_offset);
-      28: return 32'(set.max_iterations);
-      29: return 32'(set.stall_iterations);
-      30: return 32'(set.event_enable);
-      31: return 32'(set.rs_parity);
-      32: return 32'(set.erase_policy);
-      33: return 32'(set.erase_cap);
+      24: return 32'(set.ta_run);
+      25: return 32'($unsigned(set.vit_a));
+      26: return 32'($unsigned(set.vit_b));
+      27: return 32'(set.long_filter_off);
+      28: return 32'(set.min_sum_offset);
+      29: return 32'(set.max_iterations);
+      30: return 32'(set.stall_iterations);
+      31: return 32'(set.event_enable);
+      32: return 32'(set.rs_parity);
+      33: return 32'(set.erase_policy);
+      34: return 32'(set.erase_cap);
       default: begin
-        if (index < 42) begin
-          return 32'(set.event_bias[index-34]);
+        if (index < 43) begin
+          return 32'(set.event_bias[index-35]);
         end
-        return 32'(set.fir_init[index-42]);
+        return 32'(set.fir_init[index-43]);
       end
     endcase
   endfunction
