@@ -755,113 +755,32 @@ module jh_isched
   assign unused_split = (|rd_sector_i.split_bit) ^ rd_sector_i.split;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Ownership invariants
-  logic [SLOTS-1:0] slot_ok;
-  logic [ENTRIES-1:0] entry_ok;
-  logic [CONTEXTS-1:0] context_ok;
-  logic pair_ok;
-  logic held_ok;
+  // Ownership and iteration checks
   logic ownership_ok;
   logic budget_ok;
 
-  always_comb begin
-    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      logic [1:0] holders;
-      jh_owner_e expected;
-      holders  = 0;
-      expected = OWN_FREE;
-      for (int unsigned index = 0; index < ROWS; index++) begin
-        if (row_live[index] && rows_q[index].stored && rows_q[index].state != ROW_DONE &&
-            rows_q[index].slot == jh_slot_t'(slot)) begin
-          holders = (holders == 2'd3) ? holders : holders + 1'b1;
-          unique case (rows_q[index].state)
-            ROW_ARRIVING: expected = OWN_FE;
-            ROW_MERGING: expected = OWN_MERGE;
-            default: expected = OWN_SISO;
-          endcase
-        end
-      end
-
-      // Count the held slot outside the loop and a merge source whose read has closed
-      if (held_q && !held_loop_q && held_slot_q == jh_slot_t'(slot)) begin
-        holders  = (holders == 2'd3) ? holders : holders + 1'b1;
-        expected = OWN_HELD;
-      end
-      if (merge_q && !merge_owed_q && merge_source_q == jh_slot_t'(slot)) begin
-        holders  = (holders == 2'd3) ? holders : holders + 1'b1;
-        expected = OWN_MERGE;
-      end
-      slot_ok[slot] = (holders <= 2'd1) && (slot_owner_q[slot] == expected);
-    end
-
-    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      logic [1:0] holders;
-      jh_owner_e expected;
-      holders  = {1'b0, entry_released_q[entry]};
-      expected = entry_released_q[entry] ? OWN_RS : OWN_FREE;
-      for (int unsigned index = 0; index < ROWS; index++) begin
-        if (row_live[index] && rows_q[index].stored &&
-            rows_q[index].entry == jh_entry_t'(entry)) begin
-          holders = (holders == 2'd3) ? holders : holders + 1'b1;
-          unique case (rows_q[index].state)
-            ROW_ARRIVING: expected = OWN_FE;
-            ROW_DONE: expected = OWN_RS;
-            default: expected = OWN_DEC;
-          endcase
-        end
-      end
-      entry_ok[entry] = (holders <= 2'd1) && (entry_owner_q[entry] == expected);
-    end
-
-    for (int unsigned ctx = 0; ctx < CONTEXTS; ctx++) begin
-      logic [1:0] holders;
-      jh_owner_e expected;
-      holders  = 0;
-      expected = OWN_FREE;
-      for (int unsigned position = 0; position < PAIR; position++) begin
-        if (active[position] && rows_q[active_row[position]].llr_context == jh_ctx_t'(ctx)) begin
-          holders  = (holders == 2'd3) ? holders : holders + 1'b1;
-          expected = rows_q[active_row[position]].next_dec ? OWN_DEC : OWN_SISO;
-        end
-      end
-      context_ok[ctx] = (holders <= 2'd1) && (context_owner[ctx] == expected);
-    end
-
-    pair_ok = (!active[1] || active[0]) &&
-        (!active[0] || (row_live[active_row[0]] && rows_q[active_row[0]].state == ROW_ACTIVE)) &&
-        (!active[1] || (row_live[active_row[1]] && rows_q[active_row[1]].state == ROW_ACTIVE &&
-                        active_row[1] != active_row[0]));
-    ownership_ok = (&slot_ok) && (&entry_ok) && (&context_ok) && pair_ok && held_ok;
-  end
-
-  // The held slot is in the loop exactly while a combined read there names it, and a merge
-  // owed to a read belongs to a read still arriving or merging
-  always_comb begin
-    logic [1:0] users;
-    users = '0;
-    for (int unsigned index = 0; index < ROWS; index++) begin
-      if (row_live[index] && rows_q[index].combined &&
-          (rows_q[index].state == ROW_WAITING || rows_q[index].state == ROW_ACTIVE)) begin
-        users = (users == 2'd3) ? users : users + 1'b1;
-        if (!held_q || rows_q[index].slot != held_slot_q) users = 2'd3;
-      end
-    end
-    held_ok = (users == {1'b0, held_loop_q}) && (!held_loop_q || held_q) &&
-        (!merge_q || held_q) && (!merge_owed_q || (row_live[merge_row_q] &&
-        (rows_q[merge_row_q].state == ROW_ARRIVING || rows_q[merge_row_q].state == ROW_MERGING)));
-  end
-
-  // Iteration bound of every live sector
-  always_comb begin
-    budget_ok = 1'b1;
-    for (int unsigned index = 0; index < ROWS; index++) begin
-      if (row_live[index] && !rows_q[index].extended &&
-          rows_q[index].iterations > jh_iter_t'(1) &&
-          rows_q[index].iterations > psets_i[rows_q[index].pset].max_iterations) begin
-        budget_ok = 1'b0;
-      end
-    end
-  end
+  jh_isched_check #(
+      .BUILD(BUILD)
+  ) u_check (
+      .psets_i         (psets_i),
+      .rows_i          (rows_q),
+      .row_live_i      (row_live),
+      .slot_owner_i    (slot_owner_q),
+      .entry_owner_i   (entry_owner_q),
+      .entry_released_i(entry_released_q),
+      .context_owner_i (context_owner),
+      .active_i        (active),
+      .active_row_i    (active_row),
+      .held_i          (held_q),
+      .held_slot_i     (held_slot_q),
+      .held_loop_i     (held_loop_q),
+      .merge_i         (merge_q),
+      .merge_owed_i    (merge_owed_q),
+      .merge_source_i  (merge_source_q),
+      .merge_row_i     (merge_row_q),
+      .ownership_ok_o  (ownership_ok),
+      .budget_ok_o     (budget_ok)
+  );
 
   /* verilator lint_off SYNCASYNCNET */
   // Assertions are disabled by the same asynchronous reset that clears the flops

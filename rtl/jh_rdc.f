@@ -34,6 +34,7 @@ rtl/jh_vit_syndrome.sv
 rtl/jh_vit.sv
 rtl/jh_isched_pkg.sv
 rtl/jh_isched_loop.sv
+rtl/jh_isched_check.sv
 rtl/jh_isched.sv
 rtl/jh_sbuf_entry.sv
 rtl/jh_sbuf_place.sv

@@ -419,10 +419,10 @@ module tb_isched
         $display(
             "%0d ownership slot %b entry %b ctx %b pair %b",
             cycle,
-            dut.slot_ok,
-            dut.entry_ok,
-            dut.context_ok,
-            dut.pair_ok
+            dut.u_check.slot_ok,
+            dut.u_check.entry_ok,
+            dut.u_check.context_ok,
+            dut.u_check.pair_ok
         );
     end
   end
