@@ -92,7 +92,23 @@ module jh_fe
   endfunction
 
   logic clear;
+  logic gate_q;
+  logic fragment;
+  logic restart;
+
+  // A gate rise without rd_start_i starts the second fragment of a split sector,
+  // which keeps the loops but not the sample histories.
   assign clear = rd_start_i | flush_i;
+  assign fragment = rd_gate_i & ~gate_q & ~clear;
+  assign restart = clear | fragment;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gate_q <= 1'b0;
+    end else begin
+      gate_q <= rd_gate_i;
+    end
+  end
 
   logic signed [BASE_W-1:0] base_q;
   logic [GAIN_W-1:0] gain_q;
@@ -158,7 +174,7 @@ module jh_fe
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       history_q <= '0;
-    end else if (clear) begin
+    end else if (restart) begin
       history_q <= '0;
     end else if (s2_valid_q) begin
       history_q <= window[WINDOW-1-:HIST];
@@ -249,7 +265,7 @@ module jh_fe
     if (!rst_ni) begin
       burst_q      <= 1'b0;
       tail_count_q <= '0;
-    end else if (clear) begin
+    end else if (restart) begin
       burst_q      <= 1'b0;
       tail_count_q <= '0;
     end else if (s3_valid_q) begin
@@ -326,7 +342,7 @@ module jh_fe
     if (!rst_ni) begin
       tail_history_q <= '0;
       decision_q     <= '0;
-    end else if (clear) begin
+    end else if (restart) begin
       tail_history_q <= '0;
       decision_q     <= '0;
     end else begin
@@ -417,6 +433,16 @@ module jh_fe
     end
   end
 
+  // Find any block or update still in flight
+  logic in_flight;
+
+  always_comb begin
+    in_flight = early_valid_i | e1_valid_q | e2_valid_q | e3_valid_q;
+    for (int stage = 0; stage < EARLY_LATENCY; stage++) begin
+      in_flight |= line_q[stage].valid;
+    end
+  end
+
   // Update the loops
   logic update;
   assign update = e3_valid_q & ~hold_i;
@@ -461,5 +487,6 @@ module jh_fe
   `JH_ASSERT_KNOWN(fe_asperity_known_a, clk_i, rst_ni, asperity_o)
   `JH_ASSERT(fe_unflagged_ends_tail_a, clk_i, rst_ni,
              (eq_valid_o && !asperity_o) |-> tail_count_q == '0)
+  `JH_ASSERT(fe_fragment_idle_a, clk_i, rst_ni, fragment |-> !(s4_valid_q || in_flight))
 
 endmodule

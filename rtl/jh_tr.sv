@@ -55,6 +55,7 @@ module jh_tr
   localparam int unsigned ACQ_LEVEL = 32;
   localparam int unsigned ERROR_SCALE = 4;
   localparam int unsigned UPDATE_DELAY = 3;
+  localparam int unsigned FRAGMENT_GAP = 32;
 
   // Widths
   localparam int unsigned BLOCK_W = 14;
@@ -69,6 +70,8 @@ module jh_tr
   localparam int unsigned WIDE_W = 32;
   localparam int unsigned POS_W = 20;
   localparam int unsigned COUNT_W = $clog2(MARK_MAX + 1);
+  localparam int unsigned GAP_W = $clog2(FRAGMENT_GAP + 1);
+  localparam int unsigned PREAMBLE_W = $bits(pset_i.preamble_bits);
 
   typedef logic signed [CORDIC_W-1:0] cordic_t;
   typedef logic signed [IDEAL_W-1:0] ideal_t;
@@ -80,7 +83,37 @@ module jh_tr
   localparam int ANGLE[ZPS_STEPS] = '{1024, 605, 319, 162, 81, 41, 20, 10};
 
   logic clear;
+  logic fragment;
+  logic restart;
   assign clear = rd_start_i | flush_i;
+  assign fragment = rd_fragment_i & ~clear;
+  assign restart = clear | fragment;
+
+  // Framing of the fragment in progress
+  logic second_q;
+  logic first_of_split;
+  logic has_secondary;
+  logic [PREAMBLE_W-1:0] preamble;
+  pos_t secondary_offset;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      second_q <= 1'b0;
+    end else if (clear) begin
+      second_q <= 1'b0;
+    end else if (fragment) begin
+      second_q <= 1'b1;
+    end
+  end
+
+  // Place the secondary mark in whichever fragment holds it
+  assign first_of_split = rd_sector_i.split & ~second_q;
+  assign preamble = second_q ? PREAMBLE_W'(pset_i.split_preamble_bits) : pset_i.preamble_bits;
+  assign has_secondary = second_q ? (pset_i.secondary_offset >= rd_sector_i.split_bit)
+      : !(first_of_split && pset_i.secondary_offset >= rd_sector_i.split_bit);
+  assign secondary_offset = second_q ?
+      pos_t'(pset_i.secondary_offset) - pos_t'(rd_sector_i.split_bit) :
+      pos_t'(pset_i.secondary_offset);
 
   // Sector clock and window
   logic sector_q;
@@ -93,8 +126,8 @@ module jh_tr
   logic stopping;
 
   assign half_window = BLOCK_W'(pset_i.search_window >> 1);
-  assign window_block = (BLOCK_W'(pset_i.preamble_bits) >= half_window) ?
-      BLOCK_W'((BLOCK_W'(pset_i.preamble_bits) - half_window) >> LANE_SHIFT) : '0;
+  assign window_block = (BLOCK_W'(preamble) >= half_window) ?
+      BLOCK_W'((BLOCK_W'(preamble) - half_window) >> LANE_SHIFT) : '0;
   assign in_sector = sector_q & eq_valid_i & ~ended_q;
   assign window_start_o = in_sector & ~window_open_q & (block_q == window_block);
   assign window_active_o = in_sector & (window_open_q | (block_q == window_block));
@@ -106,8 +139,8 @@ module jh_tr
       block_q       <= '0;
       window_open_q <= 1'b0;
       ended_q       <= 1'b0;
-    end else if (clear) begin
-      sector_q      <= rd_start_i & ~flush_i;
+    end else if (restart) begin
+      sector_q      <= ~flush_i & (rd_start_i | sector_q);
       block_q       <= '0;
       window_open_q <= 1'b0;
       ended_q       <= 1'b0;
@@ -142,7 +175,7 @@ module jh_tr
     if (!rst_ni) begin
       i_sum_q <= '0;
       q_sum_q <= '0;
-    end else if (clear) begin
+    end else if (restart) begin
       i_sum_q <= '0;
       q_sum_q <= '0;
     end else if (zps_block) begin
@@ -170,7 +203,7 @@ module jh_tr
       x_q        <= '0;
       y_q        <= '0;
       z_q        <= '0;
-    end else if (clear) begin
+    end else if (restart) begin
       zps_step_q <= '0;
       x_q        <= '0;
       y_q        <= '0;
@@ -279,7 +312,7 @@ module jh_tr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       decision_q <= '0;
-    end else if (clear) begin
+    end else if (restart) begin
       decision_q <= '0;
     end else if (early_valid_i) begin
       decision_q <= decisions[TARGET_TAPS+L-2-:TARGET_TAPS-1];
@@ -295,8 +328,7 @@ module jh_tr
 
   assign acq_first = wide_t'(JUMP_BLOCK + FE_LATENCY) + wide_t'(pset_i.plant_delay);
   assign acq_block = in_sector && !tracking_q && (wide_t'(block_q) >= acq_first)
-      && ((wide_t'(block_q) << LANE_SHIFT) + wide_t'(L + PREAMBLE_GUARD)
-          <= wide_t'(pset_i.preamble_bits));
+      && ((wide_t'(block_q) << LANE_SHIFT) + wide_t'(L + PREAMBLE_GUARD) <= wide_t'(preamble));
   assign track_block = early_valid_i & tail.valid & sector_q;
   assign flagged = track_block ? tail.asperity : asperity_i;
 
@@ -318,7 +350,7 @@ module jh_tr
       t1_prev_ideal_q <= '0;
       loaded_q        <= 1'b0;
       tracking_q      <= 1'b0;
-    end else if (clear) begin
+    end else if (restart) begin
       t1_valid_q      <= 1'b0;
       t1_track_q      <= 1'b0;
       t1_y_q          <= '0;
@@ -462,6 +494,12 @@ module jh_tr
       plant_line_q <= '0;
       recent_q     <= '0;
       running_q    <= 1'b0;
+    end else if (fragment) begin
+      // Keep F and let Phi coast on it from the next clock
+      plant_q      <= '0;
+      plant_line_q <= '0;
+      recent_q     <= '0;
+      running_q    <= 1'b1;
     end else begin
       plant_line_q <= {plant_line_q[PLANT_DEPTH-2:0], plant_q};
       recent_q     <= plant_base + PLANT_W'(correction);
@@ -499,11 +537,11 @@ module jh_tr
   assign recent_stream = {early_bits_i, mark_history_q};
   assign mark_len = pos_t'(pset_i.mark_len);
   assign mark_mask = MARK_MAX'((64'd1 << pset_i.mark_len) - 64'd1);
-  assign nominal = pos_t'(pset_i.preamble_bits) - pos_t'({window_block, LANE_SHIFT'(0)});
+  assign nominal = pos_t'(preamble) - pos_t'({window_block, LANE_SHIFT'(0)});
   assign primary_last = nominal + (pos_t'(pset_i.search_window) >>> 1);
-  assign secondary_first = nominal + mark_len + pos_t'(pset_i.secondary_offset)
+  assign secondary_first = nominal + mark_len + secondary_offset
       - (pos_t'(pset_i.search_window) >>> 1);
-  assign secondary_last = nominal + mark_len + pos_t'(pset_i.secondary_offset)
+  assign secondary_last = nominal + mark_len + secondary_offset
       + (pos_t'(pset_i.search_window) >>> 1);
 
   logic [L-1:0] primary_hit;
@@ -524,9 +562,9 @@ module jh_tr
       start = early_base_q + pos_t'(k) - mark_len + pos_t'(1);
       primary_hit[k] = early_valid_i && start >= 0 && start <= primary_last
           && primary_errors <= COUNT_W'(pset_i.mark_tolerance);
-      secondary_hit[k] = early_valid_i && start >= 0 && start >= secondary_first
+      secondary_hit[k] = early_valid_i && has_secondary && start >= 0 && start >= secondary_first
           && start <= secondary_last && secondary_errors <= COUNT_W'(pset_i.mark_tolerance);
-      past_end[k] = early_valid_i && start > secondary_last;
+      past_end[k] = early_valid_i && (has_secondary ? start > secondary_last : start > primary_last);
     end
   end
 
@@ -551,7 +589,7 @@ module jh_tr
       s1_secondary_q <= '0;
       s1_missed_q    <= 1'b0;
       s1_base_q      <= '0;
-    end else if (clear) begin
+    end else if (restart) begin
       mark_history_q <= '0;
       early_base_q   <= '0;
       window_count_q <= '0;
@@ -584,8 +622,8 @@ module jh_tr
       searching_q  <= 1'b0;
       sync_valid_o <= 1'b0;
       sync_o       <= '0;
-    end else if (clear) begin
-      searching_q  <= rd_start_i & ~flush_i;
+    end else if (restart) begin
+      searching_q  <= ~flush_i;
       sync_valid_o <= 1'b0;
       sync_o       <= '0;
     end else begin
@@ -603,7 +641,7 @@ module jh_tr
         end else if (!found && s1_secondary_q[k]) begin
           found                  = 1'b1;
           result.found_secondary = 1'b1;
-          result.origin          = INDEX_W'(start - pos_t'(pset_i.secondary_offset));
+          result.origin          = INDEX_W'(start - secondary_offset);
         end
       end
       if (!found && s1_missed_q) begin
@@ -620,6 +658,19 @@ module jh_tr
 
   assign events_o = '0;
 
+  // Count gate-low clocks for the fragment gap check
+  logic [GAP_W-1:0] gap_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gap_q <= '0;
+    end else if (rd_gate_i) begin
+      gap_q <= '0;
+    end else if (gap_q != GAP_W'(FRAGMENT_GAP)) begin
+      gap_q <= gap_q + 1'b1;
+    end
+  end
+
   // Invariants
   `JH_ASSERT(tr_one_result_a, clk_i, rst_ni, sync_valid_o |-> $onehot({sync_o.found_primary,
                                                                        sync_o.found_secondary,
@@ -630,5 +681,10 @@ module jh_tr
   `JH_ASSERT_KNOWN(tr_hold_known_a, clk_i, rst_ni, hold_o)
   `JH_ASSERT(tr_flagged_error_dropped_a, clk_i, rst_ni,
              (flagged && (track_block || acq_block) && !clear) |=> !t1_valid_q)
+  `JH_ASSERT(tr_fragment_of_split_a, clk_i, rst_ni,
+             fragment |-> (sector_q && rd_sector_i.split && !second_q))
+  `JH_ASSERT(tr_fragment_after_gap_a, clk_i, rst_ni, fragment |-> gap_q == GAP_W'(FRAGMENT_GAP))
+  `JH_ASSERT(tr_fragment_idle_a, clk_i, rst_ni,
+             fragment |-> !(t1_valid_q || t2_valid_q || t3_valid_q || (|hold_line_q)))
 
 endmodule

@@ -4,11 +4,8 @@ lint_off -rule UNUSEDPARAM -file "*/jh_pkg.sv"
 // The front end and the timing loop take only their own fields of the parameter set
 lint_off -rule UNUSEDSIGNAL -file "*/jh_fe.sv" -match "*'pset_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*/jh_tr.sv" -match "*'pset_i'*"
-// Split-sector stitching is not built, so the fragment and sector inputs stay open
-lint_off -rule UNUSEDSIGNAL -file "*/jh_tr.sv" -match "*'rd_fragment_i'*"
+// The timing loop takes only the split fields of the sector
 lint_off -rule UNUSEDSIGNAL -file "*/jh_tr.sv" -match "*'rd_sector_i'*"
-// The sector clock follows eq_valid_i, which is the gate delayed through the front end
-lint_off -rule UNUSEDSIGNAL -file "*/jh_tr.sv" -match "*'rd_gate_i'*"
 // APB4 protection is ignored
 lint_off -rule UNUSEDSIGNAL -file "*/jh_regs.sv" -match "*'pprot_i'*"
 // Events and counters take only the code, flags and counts of a record or write result

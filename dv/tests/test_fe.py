@@ -41,17 +41,32 @@ def sat(value, low, high):
 
 
 def fe_model(adc, bits, lanes, pset, hold=(-1, -1), start=START, restart=None,
-             drop_at_start=True, hold_flags=False):
+             drop_at_start=True, hold_flags=False, split=None, fragment="keep"):
     """Clock-by-clock front end of doc/front_end.rst for one read.
 
     adc holds the samples of the gated blocks in order and bits the early decision of
     every gate position. A second rd_start_i pulses in clock restart, and drop_at_start
     False applies the updates in flight instead of dropping them. With hold_flags, hold_i
-    follows asperity_o through the update delay, as jh_tr drives it. Returns the equalized
-    samples, the error of every adapted sample in stream order and the asperity flag of
-    every block.
+    follows asperity_o through the update delay, as jh_tr drives it. split is the first
+    block and the gate-low clocks before it of a second fragment, which keeps the loops,
+    or reloads them with fragment "reload", or also keeps the histories with "continue".
+    Returns the equalized samples, the error of every adapted sample in stream order and
+    the asperity flag of every block.
     """
     blocks = len(adc) // lanes
+    split_block, wedge = split if split is not None else (blocks, 0)
+    fragment_clock = GATE + split_block + wedge if split is not None else None
+
+    def block_at(clock):
+        j = clock - GATE
+        if j >= split_block:
+            j -= wedge
+            if j < split_block:
+                return None
+        return j if 0 <= j < blocks else None
+
+    def window_block(j):
+        return j - WINDOW >= (split_block if j >= split_block else 0)
     latency = EARLY_LATENCY[lanes]
     threshold = pset.get("ta_threshold", TA_OFF) * lanes
     base, gain, taps = 0, 16384, [0] * 16
@@ -70,24 +85,24 @@ def fe_model(adc, bits, lanes, pset, hold=(-1, -1), start=START, restart=None,
     errors = []
     symbol = lambda d: 1 if d else -1
     starts = {start} if restart is None else {start, restart}
-    last = GATE + blocks + latency + 8
+    last = GATE + blocks + wedge + latency + 8
     for n in range(last):
         # Baseline step
-        j = n - GATE
-        if 0 <= j < blocks:
+        j = block_at(n)
+        if j is not None:
             level = 0 if n in starts else base >> 8
             z_blocks[j] = [int(a) - level for a in adc[j * lanes:(j + 1) * lanes]]
 
         # Gain step and block excursion
-        j = n - GATE - 1
-        if 0 <= j < blocks:
+        j = block_at(n - 1)
+        if j is not None:
             z = z_blocks.pop(j)
             over[j] = abs(sum(z)) > threshold
             x_blocks[j] = [sat((v * (gain >> 6)) >> 6, -128, 127) for v in z]
 
         # FIR step on the history since the last read start
-        j = n - GATE - 2
-        if 0 <= j < blocks:
+        j = block_at(n - 2)
+        if j is not None:
             x_all.extend(x_blocks.pop(j))
             coefficients = [t >> TAP_FRAC for t in taps]
             for k in range(lanes):
@@ -97,9 +112,10 @@ def fe_model(adc, bits, lanes, pset, hold=(-1, -1), start=START, restart=None,
                 y_all.append(sat(f >> 7, -128, 127))
 
         # Final step: asperity burst and tail
-        j = n - GATE - 3
-        if 0 <= j < blocks:
-            burst = over[j] and (burst_before or (j + 1 < blocks and over[j + 1]))
+        j = block_at(n - 3)
+        if j is not None:
+            ahead = block_at(n - 2)
+            burst = over[j] and (burst_before or (ahead is not None and over[ahead]))
             flags.append(int(burst or tail_count != 0))
             if hold_flags and flags[-1]:
                 held.add(n + 1 + latency + 3)
@@ -111,10 +127,10 @@ def fe_model(adc, bits, lanes, pset, hold=(-1, -1), start=START, restart=None,
 
         # Early decisions of a block that left latency clocks ago. A read start clears the
         # detector, so a block that left before it returns no decisions after it.
-        j = n - GATE - 4 - latency
+        j = block_at(n - 4 - latency)
         exit_clock = n - latency
         stale = restart is not None and exit_clock <= restart < n
-        if WINDOW <= j < blocks and not stale:
+        if j is not None and window_block(j) and not stale:
             terms = [0] * 16
             gain_term = 0
             base_term = 0
@@ -152,6 +168,17 @@ def fe_model(adc, bits, lanes, pset, hold=(-1, -1), start=START, restart=None,
             lms_floor = (max(n - GATE - 3, 0)) * lanes
             if drop_at_start:
                 pending.clear()
+
+        # Second fragment: keep the loops and clear the sample histories
+        if n == fragment_clock and fragment != "continue":
+            if fragment == "reload":
+                base, gain = 0, 16384
+                taps = [(value - 1024 if value >= 512 else value) << TAP_FRAC
+                        for value in pset["fir_init"]]
+            burst_before, tail_count = False, 0
+            decisions = [0, 0, 0, 0]
+            fir_floor = len(x_all)
+            lms_floor = split_block * lanes
     return np.array(y_all), np.array(errors), flags
 
 
@@ -178,7 +205,7 @@ def make_case(lanes, samples, seed, offset, noise, scale=16, asperity=None):
 
 
 def write_case(folder, adc, bits, expect, lanes, pset, hold, start=START, restart=None,
-               flags=None, hold_flags=False):
+               flags=None, hold_flags=False, split=None):
     folder.mkdir(parents=True, exist_ok=True)
     (folder / "adc.hex").write_text("".join(f"{a & 0xFF:02x}\n" for a in adc))
     (folder / "bits.hex").write_text("".join(f"{b}\n" for b in bits))
@@ -188,6 +215,8 @@ def write_case(folder, adc, bits, expect, lanes, pset, hold, start=START, restar
               pset["baseline_shift"]] + [t & 0x7F for t in pset["target"]] + pset["fir_init"]
     config += [pset.get("ta_threshold", TA_OFF), pset.get("ta_hold", 0),
                -1 if restart is None else restart, int(hold_flags)]
+    if split is not None:
+        config += list(split)
     (folder / "config.hex").write_text("".join(f"{c & 0xFFFFFFFF:08x}\n" for c in config))
     flag_path = folder / "flags.hex"
     if flags is None:
@@ -384,3 +413,51 @@ def test_fe_restart_drops_updates(build):
                flags=flags)
     simrun.run(binary(build), [f"+case={folder}"])
     assert np.array_equal(read_output(folder), expect), "equalized samples differ from the model"
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_fe_split_keeps_loops(build):
+    """The second fragment of a split sector starts from the loop values of the first and
+    with cleared histories, so an asperity tail does not run across the wedge, bit-exact
+    with the model."""
+    _, lanes = BUILDS[build]
+    samples = 4000
+    wedge = 40
+    split_block = 2400 // lanes
+    pset = pset_with(lms_shift=3, baseline_shift=5, ta_threshold=24, ta_hold=40)
+    bump = (2400 - 180, 170, 4.0)
+    adc, bits = make_case(lanes, samples, seed=31, offset=0.12, noise=0.02, scale=12,
+                          asperity=bump)
+    split = (split_block, wedge)
+    expect, _, flags = fe_model(adc, bits, lanes, pset, start=GATE, hold_flags=True,
+                                split=split)
+    reload, _, _ = fe_model(adc, bits, lanes, pset, start=GATE, hold_flags=True,
+                            split=split, fragment="reload")
+    _, _, carried = fe_model(adc, bits, lanes, pset, start=GATE, hold_flags=True,
+                             split=split, fragment="continue")
+    second = flags[split_block:]
+    print(f"[fe] {build}: {sum(flags[:split_block])} blocks flagged in the first fragment, "
+          f"{sum(second)} in the second, {sum(carried[split_block:])} with the tail carried "
+          f"across the wedge", flush=True)
+    assert sum(carried[split_block:]) > 0, "no asperity tail reaches the second fragment"
+    assert not any(second[:4]), "the second fragment starts inside a tail"
+
+    folder = Path(os.environ.get("JH_BUILD", "build")) / "sim" / f"fe_{build}" / "split"
+    write_case(folder, adc, bits, expect, lanes, pset, (-1, -1), start=GATE, flags=flags,
+               hold_flags=True, split=split)
+    simrun.run(binary(build), [f"+case={folder}"])
+    got = read_output(folder)
+    assert np.array_equal(got, expect), "equalized samples differ from the model"
+    got_flags = [int(v) for v in (folder / "flag_out.hex").read_text().split()]
+    assert got_flags == flags, "asperity_o differs from the model"
+
+    # Error energy at the start of the second fragment, with the loops kept and reloaded
+    symbols = 2 * np.array(bits) - 1
+    ideal = np.convolve(symbols, TARGET)[:len(bits)]
+    first = (split_block + WINDOW) * lanes
+    span = slice(first, first + 200)
+    kept = float(np.mean((got[span] - ideal[span]) ** 2))
+    fresh = float(np.mean((reload[span] - ideal[span]) ** 2))
+    print(f"[fe] {build}: error energy over the first 200 samples of the second fragment's "
+          f"window {kept:.1f} with the loops kept, {fresh:.1f} reloaded", flush=True)
+    assert kept < fresh / 2, "keeping the loops did not help the second fragment"

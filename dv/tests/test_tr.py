@@ -90,17 +90,21 @@ def adc_model(wave, position):
     return max(-32, min(31, (twice + 256) >> 9))
 
 
-def tr_model(wave, decisions, lanes, clocks, blocks, asperity=None, drop=True):
+def tr_model(wave, decisions, lanes, clocks, blocks, asperity=None, drop=True, split=None,
+             keep_freq=True):
     """Clock-by-clock ADC, front-end stand-in and timing loop of doc/front_end.rst.
 
     asperity is the first and last gated block with asperity_i high. drop False keeps the
-    errors of flagged blocks, to show that the flags matter. Returns the PI code and
-    hold_o of every clock and the zero-phase sums.
+    errors of flagged blocks, to show that the flags matter. split gives the second
+    fragment's gate clock, gated blocks and preamble length, and keep_freq False clears F
+    at its start. Returns the PI code and hold_o of every clock and the zero-phase sums
+    of the last fragment.
     """
     p = PSET
     early_latency = EARLY_LATENCY[lanes]
     shift = lanes.bit_length() - 1
-    window_block = max(p["preamble_bits"] - p["search_window"] // 2, 0) >> shift
+    preamble = p["preamble_bits"]
+    window_block = max(preamble - p["search_window"] // 2, 0) >> shift
     jump_block = 48 // lanes + 10
     acq_first = jump_block + FE_LATENCY + p["plant_delay"]
     phi, freq, plant = 0, 0, 0
@@ -133,6 +137,8 @@ def tr_model(wave, decisions, lanes, clocks, blocks, asperity=None, drop=True):
         adc_blocks.append([adc_model(wave, (n * lanes + k) * 128 + phase) for k in range(lanes)])
         gate_clock = n - FE_LATENCY - GATE
         eq_valid = 0 <= gate_clock < blocks
+        if split is not None:
+            eq_valid = eq_valid or 0 <= n - FE_LATENCY - split["gate"] < split["blocks"]
         eq = [4 * a for a in adc_blocks[n - FE_LATENCY]] if eq_valid else [0] * lanes
 
         in_sector = sector and eq_valid and not ended
@@ -154,6 +160,17 @@ def tr_model(wave, decisions, lanes, clocks, blocks, asperity=None, drop=True):
             freq, plant, plant_history = 0, 0, {}
             history, last_load, errors = [0, 0, 0, 0], None, {}
             hold_at = {h for h in hold_at if h > n + early_latency + 3}
+            continue
+        if split is not None and n == split["gate"]:
+            # Second fragment: F and Phi kept, Phi coasts from the next clock
+            preamble = split["preamble"]
+            window_block = max(preamble - p["search_window"] // 2, 0) >> shift
+            ended, window_open, running, tracking = False, False, True, False
+            block, i_sum, q_sum, zps_last = 0, 0, 0, None
+            plant, plant_history = 0, {}
+            history, last_load, errors = [0, 0, 0, 0], None, {}
+            if not keep_freq:
+                freq = 0
             continue
 
         # Zero-phase start
@@ -208,7 +225,7 @@ def tr_model(wave, decisions, lanes, clocks, blocks, asperity=None, drop=True):
             tracking = True
             load_flag = tail_flag
         elif (in_sector and not tracking and block >= acq_first
-              and block * lanes + lanes + 4 <= p["preamble_bits"]):
+              and block * lanes + lanes + 4 <= preamble):
             load = (False, eq, [-32 if v < 0 else 32 for v in eq])
             load_flag = flagged
         if load is not None and load_flag and drop:
@@ -422,3 +439,182 @@ def test_tr_asperity_coast(build):
           f"{after:.1f} worst over 200 clocks after them", flush=True)
     assert during <= 20, "the loop drifted while it coasted"
     assert after <= 20, "tracking resumed with a phase step"
+
+
+WEDGE = 40
+
+
+def split_stream(lanes, seed, split_bit, preamble2, flips):
+    """NRZ bits from the first sample on for a sector split at written bit split_bit.
+
+    The first fragment ends with the 2T pattern, the wedge holds random servo bits and the
+    second fragment starts at its gate with its own preamble. flips maps each of the four
+    marks (first and second primary, first and second secondary) to the bits to corrupt.
+    Returns the bits, the first bit of the wedge, both gates and the gated blocks of each
+    fragment, and the gate position of each fragment's primary mark.
+    """
+    rng = np.random.default_rng(seed)
+    p = PSET
+    data = [int(b) for b in rng.integers(0, 2, p["secondary_offset"] + DATA_BITS)]
+    secondary = p["secondary_offset"]
+
+    def mark(name, value):
+        bits = mark_bits(value, p["mark_len"])
+        for j in flips.get(name, ()):
+            bits[j] ^= 1
+        return bits
+
+    def fragment(preamble, first, stop, suffix):
+        bits = [[1, 1, 0, 0][m % 4] for m in range(preamble)]
+        bits += mark("primary" + suffix, p["mark_primary"])
+        if first <= secondary < stop:
+            bits += data[first:secondary] + mark("secondary" + suffix, p["mark_secondary"])
+            bits += data[secondary:stop]
+        else:
+            bits += data[first:stop]
+        return bits
+
+    lead = [[1, 1, 0, 0][m % 4] for m in range(-GATE * lanes, 0)]
+    first = fragment(p["preamble_bits"], 0, split_bit, "")
+    blocks1 = -(-len(first) // lanes) + 4
+    first += [[1, 1, 0, 0][m % 4] for m in range(len(first), blocks1 * lanes)]
+    gate2 = GATE + blocks1 + WEDGE
+    wedge = [int(b) for b in rng.integers(0, 2, WEDGE * lanes)]
+    second = fragment(preamble2, split_bit, len(data), "2")
+    blocks2 = len(second) // lanes - 8
+    bits = lead + first + wedge + second
+    return bits, (GATE + blocks1) * lanes, (blocks1, gate2, blocks2), \
+        (p["preamble_bits"], preamble2)
+
+
+def mark_result(flips, suffix, has_secondary):
+    """Kind of a fragment's result from the errors put on its marks."""
+    if len(flips.get("primary" + suffix, ())) <= PSET["mark_tolerance"]:
+        return "primary"
+    if has_secondary and len(flips.get("secondary" + suffix, ())) <= PSET["mark_tolerance"]:
+        return "secondary"
+    return "missed"
+
+
+def run_split_case(build, name, split_bit, preamble2, offset, offset2, frequency, flips=None,
+                   seed=11):
+    """Model and simulate a split read whose second fragment is written offset2 - offset
+    of a bit away from the first; returns the phase error of every clock, the gates and
+    the lanes."""
+    _, lanes = BUILDS[build]
+    flips = flips or {}
+    p = PSET
+    bits, wedge_bit, (blocks1, gate2, blocks2), preambles = split_stream(
+        lanes, seed, split_bit, preamble2, flips)
+
+    # The second fragment is written at its own phase
+    wave_first = waveform(bits[:wedge_bit], offset, frequency, noise=0.01, seed=seed)
+    wave_all = waveform(bits, offset2, frequency, noise=0.01, seed=seed + 2)
+    cut = int(wedge_bit * (1 + frequency) * OS)
+    wave = np.concatenate([wave_first[:cut], wave_all[cut:]])
+
+    # Window streams of both fragments, in the order jh_vit returns them
+    shift = lanes.bit_length() - 1
+    decisions = []
+    expected = []
+    holders = [p["secondary_offset"] < split_bit, p["secondary_offset"] >= split_bit]
+    for index, (gate, blocks, preamble) in enumerate(((GATE, blocks1, preambles[0]),
+                                                     (gate2, blocks2, preambles[1]))):
+        window_block = max(preamble - p["search_window"] // 2, 0) >> shift
+        start = (gate + window_block) * lanes
+        decisions += bits[start:start + (blocks - window_block) * lanes]
+        suffix = "" if index == 0 else "2"
+        kind = mark_result(flips, suffix, holders[index])
+        origin = preamble - window_block * lanes + p["mark_len"]
+        expected.append((kind, origin))
+    clocks = gate2 + blocks2 + 64
+    split = {"gate": gate2, "blocks": blocks2, "preamble": preamble2}
+    print(f"[tr] {build} {name}: split at bit {split_bit}, second gate at clock {gate2}, "
+          f"expecting {expected}", flush=True)
+    codes, holds, fold = tr_model(wave, decisions, lanes, clocks, blocks1, split=split)
+    fresh, _, _ = tr_model(wave, decisions, lanes, clocks, blocks1, split=split,
+                           keep_freq=False)
+    assert fresh != codes, "keeping F has no effect on the model"
+
+    folder = Path(os.environ.get("JH_BUILD", "build")) / "sim" / f"tr_{build}" / name
+    folder.mkdir(parents=True, exist_ok=True)
+    (folder / "wave.hex").write_text("".join(f"{int(w) & 0xFFFF:04x}\n" for w in wave))
+    (folder / "bits.hex").write_text("".join(f"{b}\n" for b in decisions))
+    (folder / "expect_pi.hex").write_text("".join(f"{c | h << 7:02x}\n"
+                                                   for c, h in zip(codes, holds)))
+    config = [START, GATE, blocks1, clocks, len(wave), p["preamble_bits"], p["search_window"],
+              p["mark_len"], p["mark_primary"], p["mark_secondary"], p["mark_tolerance"],
+              p["secondary_offset"], p["plant_delay"], p["kp_acq"], p["ki_acq"],
+              p["kp_track"], p["ki_track"], KIND[expected[0][0]], expected[0][1], 1, 8]
+    config += TARGET + [0xFFFFFFFF, 0xFFFFFFFF, split_bit, gate2, blocks2, preamble2,
+                        KIND[expected[1][0]], expected[1][1]]
+    (folder / "config.hex").write_text("".join(f"{c:08x}\n" for c in config))
+    simrun.run(binary(build), [f"+case={folder}"])
+    out = [int(v, 16) for v in (folder / "pi_out.hex").read_text().split()]
+    got = [v & 0x7F for v in out]
+    assert got == codes, "pi_code_o differs from the model"
+    assert [v >> 7 for v in out] == holds, "hold_o differs from the model"
+
+    # Phase error against the bit cells of each fragment
+    phase = unwrap(got)
+    n = np.arange(clocks)
+    ideal = 128 * (np.where(n < gate2 - 8, offset, offset2) + frequency * n * lanes)
+    error = (phase - ideal + 64) % 128 - 64
+
+    # The second fragment must settle on its own bit cells, not one cell off
+    end_preamble = gate2 + FE_LATENCY + preamble2 // lanes
+    sample = end_preamble * lanes
+    settled_bit = (sample + phase[end_preamble] / 128 - offset2) / (1 + frequency)
+    cells = round(sample - settled_bit)
+    return error, (gate2, blocks2, cells), lanes
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_tr_split_keeps_frequency(build):
+    """The second fragment re-acquires its phase on the split preamble with F kept, and
+    both fragments find their primary marks."""
+    preamble2 = 255
+    error, (gate2, blocks2, cells), lanes = run_split_case(
+        build, "split", split_bit=1000, preamble2=preamble2, offset=0.2, offset2=0.55,
+        frequency=300e-6)
+    end_preamble = gate2 + FE_LATENCY + preamble2 // lanes
+    tracking = gate2 + FE_LATENCY + (preamble2 + 400) // lanes
+    last = gate2 + FE_LATENCY + blocks2
+    settled = np.abs(error[end_preamble - 4:end_preamble]).max()
+    worst = np.abs(error[tracking:last]).max()
+    rms = float(np.sqrt(np.mean(error[tracking:last] ** 2)))
+    print(f"[tr] {build}: second fragment phase error {settled:.1f} steps at the end of its "
+          f"preamble, {worst:.1f} worst and {rms:.1f} rms while tracking", flush=True)
+    assert cells == 0, "the second fragment settled on other bit cells"
+    assert settled <= 10, "second fragment did not acquire within its preamble"
+    assert worst <= 20 and rms <= 8, "tracking error too large in the second fragment"
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_tr_split_secondary_in_second(build):
+    """A primary mark missed in the second fragment is placed back through the secondary
+    mark that this fragment holds."""
+    run_split_case(build, "split_secondary", split_bit=1000, preamble2=255, offset=-0.1,
+                   offset2=0.3, frequency=-200e-6, flips={"primary2": (1, 5, 12)}, seed=12)
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_tr_split_missed_first(build):
+    """A first fragment without the secondary mark and with its primary mark missed reports
+    missed and is not placed back across the wedge, while the second finds its own mark."""
+    run_split_case(build, "split_missed", split_bit=1000, preamble2=255, offset=0.1,
+                   offset2=-0.2, frequency=100e-6, flips={"primary": (0, 4, 8, 12)}, seed=13)
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_tr_split_secondary_in_first(build):
+    """With the secondary mark in the first fragment, a second fragment whose primary mark
+    is missed reports missed, and with the reset split preamble of 64 bits the zero-phase
+    jump lands in the data."""
+    error, (gate2, blocks2, _), lanes = run_split_case(
+        build, "split_first_secondary", split_bit=2000, preamble2=64, offset=0.3, offset2=0.0,
+        frequency=200e-6, flips={"primary2": (2, 6, 10)}, seed=14)
+    tracking = gate2 + FE_LATENCY + (64 + 400) // lanes
+    worst = np.abs(error[tracking:gate2 + FE_LATENCY + blocks2]).max()
+    print(f"[tr] {build}: second fragment phase error {worst:.1f} steps worst while tracking "
+          f"after a 64-bit preamble", flush=True)

@@ -8,7 +8,7 @@ module tb_fe #(
   localparam int L = lanes(BUILD);
   localparam int EARLY_LATENCY = (L == 8) ? 23 : 20;
   localparam int MAX_SAMPLES = 1 << 16;
-  localparam int CONFIG_WORDS = 40;
+  localparam int CONFIG_WORDS = 48;
   localparam int WATCHDOG_CLOCKS = 200_000;
 
   // Case configuration words
@@ -27,6 +27,8 @@ module tb_fe #(
   localparam int CFG_TA_HOLD = CFG_TA_THRESHOLD + 1;
   localparam int CFG_RESTART = CFG_TA_HOLD + 1;
   localparam int CFG_HOLD_FLAGS = CFG_RESTART + 1;
+  localparam int CFG_SPLIT_BLOCK = CFG_HOLD_FLAGS + 1;
+  localparam int CFG_WEDGE = CFG_SPLIT_BLOCK + 1;
   localparam int UPDATE_DELAY = 3;
   localparam int CFG_TA_OFF = 63;
   localparam logic [31:0] CFG_ABSENT = '1;
@@ -100,6 +102,8 @@ module tb_fe #(
     int out_block;
     int clocks;
     int restart;
+    int split_block;
+    int wedge;
 
     if (!$value$plusargs("case=%s", folder)) $fatal(1, "no +case= folder");
     $readmemh({folder, "/adc.hex"}, adc_mem);
@@ -116,7 +120,9 @@ module tb_fe #(
     end
     flag_file = $fopen({folder, "/flag_out.hex"}, "w");
     blocks = int'(config_mem[CFG_BLOCKS]);
-    clocks = int'(config_mem[CFG_GATE]) + blocks + EARLY_LATENCY + 16;
+    split_block = config_word(CFG_SPLIT_BLOCK, blocks);
+    wedge = config_word(CFG_WEDGE, 0);
+    clocks = int'(config_mem[CFG_GATE]) + blocks + wedge + EARLY_LATENCY + 16;
     $display("[tb_fe] L=%0d blocks=%0d case %s", L, blocks, folder);
 
     // Load the parameter set
@@ -137,6 +143,8 @@ module tb_fe #(
     flag_line = '0;
     $display("[tb_fe] asperity threshold %0d, tail %0d, restart at clock %0d, flags %s",
              pset.ta_threshold, pset.ta_hold, restart, check_flags ? "checked" : "not checked");
+    if (wedge != 0)
+      $display("[tb_fe] gate low for %0d clocks before block %0d", wedge, split_block);
 
     rd_start = 1'b0;
     rd_gate = 1'b0;
@@ -153,7 +161,9 @@ module tb_fe #(
       @(negedge clk);
 
       // Drive the inputs of clock n
+      // The gate falls for the wedge before the second fragment's first block
       block = n - int'(config_mem[CFG_GATE]);
+      if (block >= split_block) block = (block < split_block + wedge) ? -1 : block - wedge;
       rd_start = (n == int'(config_mem[CFG_START])) || (n == restart);
       // A read start clears jh_vit, so no decision of an earlier block arrives after it
       if (n == restart) begin
@@ -198,7 +208,8 @@ module tb_fe #(
                      expect_mem[out_block*L]);
           end
         end
-        if (out_block >= int'(config_mem[CFG_WINDOW]) && n != restart) begin
+        if (out_block - ((out_block >= split_block) ? split_block : 0) >=
+            int'(config_mem[CFG_WINDOW]) && n != restart) begin
           early_block[n+EARLY_LATENCY] = out_block;
         end
         out_block++;

@@ -12,7 +12,7 @@ module tb_tr #(
   localparam int MAX_POINTS = 1 << 19;
   localparam int MAX_BITS = 1 << 14;
   localparam int MAX_CLOCKS = 1 << 13;
-  localparam int CONFIG_WORDS = 32;
+  localparam int CONFIG_WORDS = 40;
   localparam int WATCHDOG_CLOCKS = 100_000;
   localparam int EQ_SCALE = 4;
 
@@ -41,6 +41,12 @@ module tb_tr #(
   localparam int CFG_TARGET = 21;
   localparam int CFG_TA_FIRST = CFG_TARGET + TARGET_TAPS;
   localparam int CFG_TA_LAST = CFG_TA_FIRST + 1;
+  localparam int CFG_SPLIT_BIT = CFG_TA_LAST + 1;
+  localparam int CFG_GATE2 = CFG_SPLIT_BIT + 1;
+  localparam int CFG_BLOCKS2 = CFG_GATE2 + 1;
+  localparam int CFG_PREAMBLE2 = CFG_BLOCKS2 + 1;
+  localparam int CFG_KIND2 = CFG_PREAMBLE2 + 1;
+  localparam int CFG_ORIGIN2 = CFG_KIND2 + 1;
   localparam logic [31:0] CFG_ABSENT = '1;
 
   localparam int KIND_PRIMARY = 1;
@@ -52,6 +58,7 @@ module tb_tr #(
   always #5 clk = ~clk;
 
   logic rd_start;
+  logic rd_fragment;
   logic rd_gate;
   jh_read_sector_t rd_sector;
   jh_pset_t pset;
@@ -75,7 +82,7 @@ module tb_tr #(
       .rst_ni         (rst_n),
       .flush_i        (1'b0),
       .rd_start_i     (rd_start),
-      .rd_fragment_i  (1'b0),
+      .rd_fragment_i  (rd_fragment),
       .rd_gate_i      (rd_gate),
       .rd_sector_i    (rd_sector),
       .pset_i         (pset),
@@ -138,6 +145,9 @@ module tb_tr #(
     int window_blocks;
     int syncs;
     int mismatches;
+    logic split;
+    int gate2;
+    int blocks2;
     int early_block[int];
     logic [PI_W-1:0] code_history[$];
     jh_adc_t [L-1:0] adc_history[$];
@@ -154,6 +164,13 @@ module tb_tr #(
     clocks = int'(config_mem[CFG_CLOCKS]);
     blocks = int'(config_mem[CFG_BLOCKS]);
     $display("[tb_tr] L=%0d clocks=%0d case %s", L, clocks, folder);
+    split   = (config_mem[CFG_SPLIT_BIT] != CFG_ABSENT);
+    gate2   = split ? int'(config_mem[CFG_GATE2]) : -1;
+    blocks2 = split ? int'(config_mem[CFG_BLOCKS2]) : 0;
+    if (split) begin
+      $display("[tb_tr] split at bit %0d, second gate %0d blocks from clock %0d",
+               config_mem[CFG_SPLIT_BIT], blocks2, gate2);
+    end
     if (config_mem[CFG_TA_FIRST] != CFG_ABSENT) begin
       $display("[tb_tr] asperity on blocks %0d to %0d", config_mem[CFG_TA_FIRST],
                config_mem[CFG_TA_LAST]);
@@ -175,8 +192,14 @@ module tb_tr #(
     pset.timing_kp_track = config_mem[CFG_KP_TRACK][3:0];
     pset.timing_ki_track = config_mem[CFG_KI_TRACK][3:0];
     for (int i = 0; i < TARGET_TAPS; i++) pset.target[i] = config_mem[CFG_TARGET+i][TARGET_W-1:0];
+    if (split) begin
+      rd_sector.split = 1'b1;
+      rd_sector.split_bit = config_mem[CFG_SPLIT_BIT][INDEX_W-1:0];
+      pset.split_preamble_bits = config_mem[CFG_PREAMBLE2][7:0];
+    end
 
     rd_start = 1'b0;
+    rd_fragment = 1'b0;
     rd_gate = 1'b0;
     eq_valid = 1'b0;
     eq_sample = '0;
@@ -221,8 +244,11 @@ module tb_tr #(
       // Front-end stand-in: gain of four and FE_LATENCY clocks
       gate_clock = n - FE_LATENCY - int'(config_mem[CFG_GATE]);
       rd_start = (n == int'(config_mem[CFG_START]));
-      rd_gate = (n - int'(config_mem[CFG_GATE]) >= 0 && n - int'(config_mem[CFG_GATE]) < blocks);
-      eq_valid = (gate_clock >= 0 && gate_clock < blocks);
+      rd_fragment = (n == gate2);
+      rd_gate = (n - int'(config_mem[CFG_GATE]) >= 0 && n - int'(config_mem[CFG_GATE]) < blocks) ||
+          (split && n >= gate2 && n < gate2 + blocks2);
+      eq_valid = (gate_clock >= 0 && gate_clock < blocks) ||
+          (split && n - FE_LATENCY >= gate2 && n - FE_LATENCY < gate2 + blocks2);
       for (int k = 0; k < L; k++) begin
         eq_sample[k] = eq_valid ? jh_eq_t'(EQ_SCALE * int'(adc_history[n-FE_LATENCY][k])) : '0;
       end
@@ -242,27 +268,34 @@ module tb_tr #(
         window_blocks++;
       end
 
-      // Sync result
+      // Sync result, one for each fragment
       if (sync_valid) begin
         int kind;
-        syncs++;
+        int expect_kind;
+        int expect_origin;
         kind = sync.found_primary ? KIND_PRIMARY : sync.found_secondary ? KIND_SECONDARY :
             sync.missed ? KIND_MISSED : 0;
+        expect_kind = int'(config_mem[CFG_KIND]);
+        expect_origin = int'(config_mem[CFG_ORIGIN]);
+        if (syncs != 0) begin
+          expect_kind   = int'(config_mem[CFG_KIND2]);
+          expect_origin = int'(config_mem[CFG_ORIGIN2]);
+        end
         $display("[tb_tr] clock %0d: sync kind %0d origin %0d", n, kind, sync.origin);
-        if (kind == int'(config_mem[CFG_KIND]) &&
-            (kind == KIND_MISSED || int'(sync.origin) == int'(config_mem[CFG_ORIGIN]))) begin
+        if (kind == expect_kind &&
+            (kind == KIND_MISSED || int'(sync.origin) == expect_origin)) begin
           passed++;
         end else begin
           failed++;
-          $display("sync differs: expected kind %0d origin %0d", config_mem[CFG_KIND],
-                   config_mem[CFG_ORIGIN]);
+          $display("sync differs: expected kind %0d origin %0d", expect_kind, expect_origin);
         end
+        syncs++;
       end
       if (n % 1000 == 0) $display("[tb_tr] clock %0d, %0d mismatches", n, mismatches);
     end
 
-    // Exactly one sync result a read
-    if (syncs == 1) begin
+    // Exactly one sync result a fragment
+    if (syncs == (split ? 2 : 1)) begin
       passed++;
     end else begin
       failed++;
