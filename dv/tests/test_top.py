@@ -163,7 +163,8 @@ def scoreboard(build, scenario):
     return result, board
 
 
-@pytest.mark.parametrize("build,scenario", cases(dict.fromkeys(ITERATING, SPURIOUS_SECDED)))
+@pytest.mark.parametrize("build,scenario", cases({**dict.fromkeys(ITERATING, SPURIOUS_SECDED),
+                                                   ("small", "base"): None}))
 def test_top_statistics(build, scenario):
     """Every counter against the records seen and the model, clear on write, clear beside an increment."""
     result, board = scoreboard(build, scenario)
