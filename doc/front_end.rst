@@ -337,7 +337,11 @@ frequency offset moves the written bits at the same rate and would otherwise
 bias the error.
 
 In a clock without an error, u = 0 and Phi = Phi + F. In the clock that
-applies the zero-phase jump, the jump adds to the loop update. The loop runs
+applies the zero-phase jump, the jump adds to the loop update and M = M + 256 J
+as well, with J signed as computed. Errors of blocks sampled before the jump
+then see it in S and do not correct it a second time. With a preamble long
+enough for acquisition, the first error comes D clocks after the jump, so the
+term has left S by then and changes nothing. The loop runs
 from the first error of the read to the first clock after the window start
 with ``eq_valid_i`` low. Errors still in the pipeline then are dropped, and
 Phi stays where it is until the next read.
@@ -508,8 +512,9 @@ does not move. The loop stops at the end of the second fragment as it does at
 the end of a read.
 
 Note that with the reset ``split_preamble_bits`` of 64, the zero-phase jump
-lands in the data and no block is in acquisition. The kept F then holds the
-phase until the jump, and tracking does the rest. With the largest split
+lands in the data after tracking has started, and no block is in acquisition.
+The kept F holds the phase until the jump, the jump term in M keeps the
+tracking errors from undoing it, and tracking does the rest. With the largest split
 preamble of 255 bits, 7 blocks (large build) or 32 blocks (small build) are in
 acquisition.
 
@@ -570,6 +575,15 @@ The run test holds the loops and adds groups of 1 to 4 blocks 20 ADC steps
 past a threshold of 12 to a channel of 4 ADC steps a transition peak, with
 ``ta_hold`` = 3, and reads it once for every value of ``ta_run``.
 
+The split tests hold the gate low for 40 clocks between the fragments. The
+front-end split test runs its stream on across the wedge from bit 2,400, with
+a bump of 4 peaks over 170 bits that ends 10 bits before the split, so that
+its tail would reach into the second fragment if it were kept. The timing
+split tests cut the sector at written bit 1,000, which leaves the secondary
+mark in the second fragment, or at bit 2,000, which leaves it in the first.
+The second fragment is written at its own phase, 0.35 T from the first in the
+clean case.
+
 .. list-table::
    :header-rows: 1
 
@@ -615,6 +629,33 @@ past a threshold of 12 to a channel of 4 ADC steps a transition peak, with
    * - Marks with 0 and 2 errors, a primary with 3 errors, both marks
        corrupted
      - primary, primary, secondary, missed
+     - pass
+     - pass
+   * - Split read, mean squared error over the first 200 samples of the second
+       fragment's window with the loops kept (reloaded in brackets)
+     - below half the reloaded value
+     - 34.6 (152.6)
+     - 37.4 (131.4)
+   * - Split read, flags of the second fragment with an asperity tail at the
+       end of the first
+     - bit-exact, no tail across the wedge
+     - pass
+     - pass
+   * - Second fragment, phase error at the end of a 255-bit split preamble,
+       then worst and rms while tracking, 300 ppm
+     - 10, then 20 and 8 PI steps
+     - 3.8, then 10.8 and 5.8
+     - 1.6, then 11.8 and 5.1
+   * - Second fragment after a 64-bit split preamble, worst phase error while
+       tracking (rms in brackets)
+     - 20 PI steps
+     - 13.9 (8.4)
+     - 10.7 (5.9)
+   * - Split results with both primaries, the second primary missed with the
+       secondary in the second fragment, the first primary missed, and the
+       second primary missed with the secondary in the first fragment
+     - primary and primary, primary and secondary, missed and primary,
+       primary and missed
      - pass
      - pass
 

@@ -166,6 +166,7 @@ module jh_tr
   cordic_t y_q;
   cordic_t z_q;
   logic jump;
+  cordic_t jump_signed;
   logic [PI_W-1:0] jump_steps;
 
   assign zps_block = in_sector && (block_q >= BLOCK_W'(ZPS_FIRST / L))
@@ -247,7 +248,8 @@ module jh_tr
   end
 
   assign jump = (zps_step_q == 4'(ZPS_STEPS + 2));
-  assign jump_steps = PI_W'((cordic_t'(1024) - z_q + cordic_t'(8)) >>> 4);
+  assign jump_signed = (cordic_t'(1024) - z_q + cordic_t'(8)) >>> 4;
+  assign jump_steps = PI_W'(jump_signed);
 
   // Blocks held for their early decisions
   typedef struct packed {
@@ -448,6 +450,7 @@ module jh_tr
   wide_t recent;
   wide_t compensated;
   logic signed [PLANT_W-1:0] correction;
+  logic signed [PLANT_W-1:0] jump_plant;
   wide_t kp;
   wide_t ki;
 
@@ -464,6 +467,9 @@ module jh_tr
   assign kp = t3_track_q ? wide_t'(pset_i.timing_kp_track) : wide_t'(pset_i.timing_kp_acq);
   assign ki = t3_track_q ? wide_t'(pset_i.timing_ki_track) : wide_t'(pset_i.timing_ki_acq);
   assign correction = error_valid ? PLANT_W'(-(compensated >>> kp)) : '0;
+  // Count the jump as a correction, so that errors of blocks sampled before it
+  // do not correct it again when tracking has started ahead of the jump.
+  assign jump_plant = jump ? PLANT_W'(jump_signed) <<< PHASE_FRAC : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -502,14 +508,14 @@ module jh_tr
       running_q    <= 1'b1;
     end else begin
       plant_line_q <= {plant_line_q[PLANT_DEPTH-2:0], plant_q};
-      recent_q     <= plant_base + PLANT_W'(correction);
+      recent_q     <= plant_base + PLANT_W'(correction) + jump_plant;
+      plant_q      <= plant_q + PLANT_W'(correction) + jump_plant;
       if (error_valid) begin
         wide_t freq;
         freq = wide_t'(freq_q) - (compensated >>> ki);
         if (freq > wide_t'(32767)) freq = wide_t'(32767);
         if (freq < -wide_t'(32768)) freq = -wide_t'(32768);
         freq_q    <= FREQ_W'(freq);
-        plant_q   <= plant_q + PLANT_W'(correction);
         running_q <= 1'b1;
       end
       if (stopping) begin

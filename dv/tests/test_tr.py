@@ -261,6 +261,7 @@ def tr_model(wave, decisions, lanes, clocks, blocks, asperity=None, drop=True, s
             phi = (phi + freq + correction) % 32768
         if jump:
             phi = (phi + 256 * jump) % 32768
+            plant = (plant + 256 * jump) % PLANT_MOD
         if error_valid:
             plant = (plant + correction) % PLANT_MOD
             freq = max(-32768, min(32767, freq - ((e + recent) >> ki)))
@@ -609,12 +610,15 @@ def test_tr_split_missed_first(build):
 @pytest.mark.parametrize("build", ["large", "small"])
 def test_tr_split_secondary_in_first(build):
     """With the secondary mark in the first fragment, a second fragment whose primary mark
-    is missed reports missed, and with the reset split preamble of 64 bits the zero-phase
-    jump lands in the data."""
+    is missed reports missed. With the reset split preamble of 64 bits the zero-phase jump
+    lands in the data after tracking has started, and the loop must not undo it."""
     error, (gate2, blocks2, _), lanes = run_split_case(
         build, "split_first_secondary", split_bit=2000, preamble2=64, offset=0.3, offset2=0.0,
         frequency=200e-6, flips={"primary2": (2, 6, 10)}, seed=14)
     tracking = gate2 + FE_LATENCY + (64 + 400) // lanes
-    worst = np.abs(error[tracking:gate2 + FE_LATENCY + blocks2]).max()
-    print(f"[tr] {build}: second fragment phase error {worst:.1f} steps worst while tracking "
-          f"after a 64-bit preamble", flush=True)
+    span = error[tracking:gate2 + FE_LATENCY + blocks2]
+    worst = np.abs(span).max()
+    rms = float(np.sqrt(np.mean(span ** 2)))
+    print(f"[tr] {build}: second fragment phase error {worst:.1f} steps worst and {rms:.1f} "
+          f"rms while tracking after a 64-bit preamble", flush=True)
+    assert worst <= 20, "tracking error too large after a short split preamble"
