@@ -517,9 +517,9 @@ the end of a read.
 Note that with the reset ``split_preamble_bits`` of 64, the zero-phase jump
 lands in the data after tracking has started, and no block is in acquisition.
 The kept F holds the phase until the jump, the jump term in M keeps the
-tracking errors from undoing it, and tracking does the rest. With the largest split
-preamble of 255 bits, 7 blocks (large build) or 32 blocks (small build) are in
-acquisition.
+tracking errors from undoing it, and tracking does the rest. With the largest
+split preamble of 255 bits, 7 blocks (large build) or 32 blocks (small build)
+are in acquisition.
 
 Sync results
 ~~~~~~~~~~~~
@@ -552,7 +552,9 @@ or three clocks after the last early decision of a fragment that ends first.
 A missed mark is therefore placed back only through the secondary mark of its
 own fragment, and a fragment with neither mark found gives ``missed``, so that
 the units downstream can erase its bits. The first result of a split sector
-comes before its second fragment starts.
+comes before its second fragment starts. ``jh_sync_t`` has no fragment field,
+so the units downstream tell the two results apart by the ``rd_fragment_i``
+pulse between them.
 
 Unit tests
 ----------
