@@ -28,7 +28,6 @@ CORDIC_ANGLE = (1024, 605, 319, 162, 81, 41, 20, 10)
 CORDIC_HALF_TURN = 1024
 MISSED_END_DELAY = 3
 SYNC_DELAY = 2
-TA_RUN = 2
 HOLD_DELAY = 3
 
 
@@ -85,7 +84,7 @@ class FrontEnd:
         return [signed(v, FIR_INIT_W) << TAP_FRACTION for v in self.pset["fir_init"]]
 
     def clock(self, rd_start=False, gate=False, adc=None, early_valid=False, early_bits=None,
-              hold=False):
+              hold=False, fragment=False):
         """One clock. Returns the equalized block that leaves in this clock, or None.
 
         The asperity flag of that block is left in self.asperity.
@@ -100,10 +99,12 @@ class FrontEnd:
             self.baseline_out[n + 1] = [int(a) - level for a in adc]
 
         # Gain step and the asperity threshold on the block sum
+        gain_over = False
         if n in self.baseline_out:
             z = self.baseline_out.pop(n)
-            over = abs(sum(z)) > lanes * int(self.pset["ta_threshold"])
-            self.gain_out[n + 1] = ([sat((v * (self.gain >> 6)) >> 6, -128, 127) for v in z], over)
+            gain_over = abs(sum(z)) > lanes * int(self.pset["ta_threshold"])
+            self.gain_out[n + 1] = ([sat((v * (self.gain >> 6)) >> 6, -128, 127) for v in z],
+                                    gain_over)
 
         # FIR step, tap 0 on the newest sample
         fir_over = False
@@ -119,10 +120,13 @@ class FrontEnd:
             self.history = window[-(FIR_TAPS - 1):]
             self.final[n + 1] = (window, y, fir_over)
 
-        # Final step: a burst needs TA_RUN blocks in a row over the threshold
+        # Final step: a burst needs ta_run blocks in a row over the threshold, looking ahead
+        # into the FIR and gain steps of this clock
         if n in self.final:
             window, y, over = self.final.pop(n)
-            burst = over and (self.previous_burst or fir_over)
+            run = int(self.pset.get("ta_run", 2))
+            rest = fir_over if run == 2 else (fir_over and gain_over) if run == 3 else True
+            burst = over and (self.previous_burst or rest)
             flag = burst or self.tail != 0
             self.output[n + 1] = (window, y, flag)
             self.previous_burst = burst
@@ -181,6 +185,13 @@ class FrontEnd:
             self.delay_line.clear()
             self.previous_burst = False
             self.tail = 0
+
+        # Second fragment of a split sector keeps the loops and starts the histories again
+        if fragment:
+            self.history = [0] * (FIR_TAPS - 1)
+            self.decisions = [0] * (TARGET_TAPS - 1)
+            self.previous_burst = False
+            self.tail = 0
         self.clock_number += 1
         return out
 
@@ -217,6 +228,7 @@ class MarkSearch:
         second = self.nominal + self.length + pset["secondary_offset"]
         self.secondary_first = second - half
         self.secondary_last = second + half
+        self.no_secondary = bool(pset.get("no_secondary"))
         self.recent = 0
         self.position = -1
         self.result = None
@@ -238,12 +250,13 @@ class MarkSearch:
                 if self._matches(self.pset["mark_primary"]) and start >= 0:
                     self.result = ("primary", start + self.length)
                     return self.result
-            elif self.secondary_first <= start <= self.secondary_last:
+            elif self.secondary_first <= start <= self.secondary_last and not self.no_secondary:
                 if self._matches(self.pset["mark_secondary"]):
                     self.result = ("secondary", start - self.pset["secondary_offset"])
                     return self.result
-            # The search fails with the first decision past the secondary region
-            if start > self.secondary_last:
+
+            # The search fails with the first decision past the last region it has
+            if start > (self.primary_last if self.no_secondary else self.secondary_last):
                 self.result = ("missed", 0)
                 return self.result
         return None
@@ -303,7 +316,7 @@ class TimingRecovery:
         return n in self.holds
 
     def clock(self, rd_start=False, eq_valid=False, eq=None, early_valid=False,
-              early_bits=None, asperity=False):
+              early_bits=None, asperity=False, fragment=False):
         """One clock. Returns (pi_code, window_start, window_active, sync) of this clock."""
         n = self.clock_number
         p = self.pset
@@ -313,6 +326,14 @@ class TimingRecovery:
         if rd_start:
             self.sector = True
             self._clear()
+            return pi_code, False, False, None
+
+        # Second fragment: keep Phi and F, and coast from the next clock
+        if fragment:
+            freq = self.freq
+            self._clear()
+            self.freq = freq
+            self.running = True
             return pi_code, False, False, None
         flagged = bool(asperity and eq_valid)
         if flagged:
@@ -395,8 +416,10 @@ class TimingRecovery:
         if stopping:
             self.running = False
             self.errors.clear()
+        # The jump enters the plant model too, so errors of blocks sampled before it keep it
         if jump:
             self.phi = (self.phi + 256 * jump) % (1 << PHASE_BITS)
+            self.plant = (self.plant + 256 * jump) % (1 << PLANT_BITS)
 
         # Sector clock
         if in_sector:

@@ -82,14 +82,18 @@ def effective_parity(pset):
     return jh_write.effective_parity(pset["rs_parity"])
 
 
-def fragment_pset(pset, split_bit):
-    """Framing of a second fragment as its own window: the short preamble, and the secondary
-    mark counted from written bit split_bit, or out of reach when the first fragment holds it."""
-    second = dict(pset)
+def fragment_psets(pset, split_bit):
+    """Framing of the two fragments of a split read, each searched as its own window.
+
+    The second fragment has the short preamble and counts the secondary mark from
+    written bit split_bit. Only the fragment that holds the secondary mark searches it.
+    """
+    second_holds = int(pset["secondary_offset"]) >= split_bit
+    first = dict(pset, no_secondary=second_holds)
+    second = dict(pset, no_secondary=not second_holds)
     second["preamble_bits"] = int(pset["split_preamble_bits"])
-    offset = int(pset["secondary_offset"]) - split_bit
-    second["secondary_offset"] = offset if offset >= 0 else 0xFFFF
-    return second
+    second["secondary_offset"] = max(int(pset["secondary_offset"]) - split_bit, 0)
+    return first, second
 
 
 def gate_clocks_needed(pset, lanes, first=0, stop=jh_write.CW_BITS, second_fragment=False):
@@ -255,6 +259,10 @@ def run_front(wave, reads, lanes, gain=1, shift=8, tail_clocks=200):
             for unit in (fe, tr):
                 unit.pset = current.pset
                 unit.target = target_of(current.pset)
+
+        # The second fragment of a split read continues its sector without a read start
+        fragment = start and current.read.get("fragment", False)
+        rd_start = start and not fragment
         gate = current is not None and current.read["rise"] <= n < current.gate_end
 
         # Early decisions due in this clock
@@ -271,8 +279,8 @@ def run_front(wave, reads, lanes, gain=1, shift=8, tail_clocks=200):
             owner.early.extend(early_bits)
             owner.early_clocks.append(n)
 
-        y = fe.clock(rd_start=start, gate=gate, adc=samples, early_valid=due is not None,
-                     early_bits=early_bits, hold=tr.hold(n))
+        y = fe.clock(rd_start=rd_start, gate=gate, adc=samples, early_valid=due is not None,
+                     early_bits=early_bits, hold=tr.hold(n), fragment=fragment)
         if y is not None and current is not None:
             current.eq.extend(y)
             current.eq_clocks.append(n)
@@ -284,8 +292,8 @@ def run_front(wave, reads, lanes, gain=1, shift=8, tail_clocks=200):
                 owner.asperity = True
         ended_before = tr.ended
         code, window_start, window_active, sync = tr.clock(
-            rd_start=start, eq_valid=y is not None, eq=y, early_valid=due is not None,
-            early_bits=early_bits, asperity=fe.asperity)
+            rd_start=rd_start, eq_valid=y is not None, eq=y, early_valid=due is not None,
+            early_bits=early_bits, asperity=fe.asperity, fragment=fragment)
         adc.codes.append(code)
 
         # Window stream into the detector
@@ -847,10 +855,13 @@ def model_reads(wave, reads, lanes, gain=1, shift=8):
     code = jh_ldpc_code.tables()
     windows = []
     for read in reads:
-        windows.append(read)
         if read.get("split"):
-            windows.append({"rise": read["rise2"], "gate": read["gate2"],
-                            "pset": fragment_pset(read["pset"], read["split"])})
+            first, second = fragment_psets(read["pset"], read["split"])
+            windows.append({"rise": read["rise"], "gate": read["gate"], "pset": first})
+            windows.append({"rise": read["rise2"], "gate": read["gate2"], "pset": second,
+                            "fragment": True})
+        else:
+            windows.append(read)
     codes, fronts = run_front(wave, windows, lanes, gain, shift)
     fronts = iter(fronts)
     sectors = []

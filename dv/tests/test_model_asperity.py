@@ -8,10 +8,11 @@ import jh_pset
 LANES = 8
 
 
-def run_blocks(means, ta_hold=3, gaps=()):
+def run_blocks(means, ta_hold=3, gaps=(), ta_run=2):
     """Feed one block a clock at the given sample level; return the flag of every block out."""
     pset = jh_pset.defaults()
     pset["ta_hold"] = ta_hold
+    pset["ta_run"] = ta_run
     fe = jh_frontend.FrontEnd(pset, LANES)
     flags = []
     clocks = len(means) + 8
@@ -37,6 +38,18 @@ def test_threshold_is_strict_and_signed():
     assert run_blocks([0, 24, 24, 24, 0, 0]) == [0] * 6
     assert run_blocks([0, -25, -25, 0, 0, 0], ta_hold=0) == [0, 1, 1, 0, 0, 0]
     assert run_blocks([0, 25, 25, 0, 0, 0], ta_hold=2) == [0, 1, 1, 1, 1, 0]
+
+
+@pytest.mark.parametrize("ta_run,expected", [(0, [0, 1, 0, 1, 1, 0, 1, 1, 1, 0]),
+                                              (1, [0, 1, 0, 1, 1, 0, 1, 1, 1, 0]),
+                                              (2, [0, 0, 0, 1, 1, 0, 1, 1, 1, 0]),
+                                              (3, [0, 0, 0, 0, 0, 0, 1, 1, 1, 0])])
+def test_run_length(ta_run, expected):
+    # Groups of one, two and three blocks over the threshold, with no tail
+    means = [0, 30, 0, 30, 30, 0, 30, 30, 30, 0]
+    flags = run_blocks(means, ta_hold=0, ta_run=ta_run)
+    print(f"[asperity] ta_run {ta_run}: flags {flags}")
+    assert flags == expected
 
 
 def test_gate_gap_breaks_the_run():
