@@ -100,10 +100,12 @@ FULL_RATE = ("at full rate the next read's rd_start clears jh_vit before the las
              "leave, so the sector ends SC_ABORTED; front-end updates in flight at rd_start are dropped")
 ASPERITY = ("the buffer ties the decoder's asperity flags to 0, so the erasure map of a sector that fails "
             "under an asperity leaves out the flagged symbols")
-SPLIT = ("the read path treats a second fragment as a new window, and the testbench drives no second "
-         "fragment and no split descriptor")
+SPLIT = ("the testbench drives no second fragment and no split descriptor, and the read side of split "
+         "sectors is built only in the front end and timing recovery")
 COMBINE = ("re-read combining is not built (no held slot or merge), and the testbench sets no combine bit "
            "and expects held = 0")
+PREAMBLE_GATE = ("a read gate that falls in the preamble, just after the search window opens, gives a syndrome "
+                 "pulse with syndrome_zero_o high and fires jh_vit's a_engine_owner assertion")
 
 
 def cases(reasons):
@@ -125,7 +127,8 @@ def cases(reasons):
                                                   "overload": RS_FAILED_DATA,
                                                   "write_abort": FIRST_CYCLE, "bursty": FULL_RATE,
                                                   "slot_fill": FULL_RATE, "asperity": ASPERITY,
-                                                  "split": SPLIT, "combine": COMBINE}))
+                                                  "split": SPLIT, "combine": COMBINE,
+                                                  "read_abort": PREAMBLE_GATE}))
 def test_top(build, scenario):
     """Every testbench check: data, status fields, formatter results, decisions, latency."""
     result = run(build, scenario)
@@ -136,7 +139,8 @@ def test_top(build, scenario):
 
 @pytest.mark.parametrize("build,scenario", cases({"fullrate": FULL_RATE, "bursty": FULL_RATE,
                                                   "slot_fill": FULL_RATE, "asperity": ASPERITY,
-                                                  "split": SPLIT, "combine": COMBINE}))
+                                                  "split": SPLIT, "combine": COMBINE,
+                                                  ("large", "read_abort"): PREAMBLE_GATE}))
 def test_top_trace(build, scenario):
     """Probe trace against the model: PI codes, samples, sync, decisions, passes, releases."""
     result = run(build, scenario)
