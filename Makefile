@@ -92,7 +92,7 @@ SYNTH_REPORTS = $(SYNTH_WORK)/reports/asap7/$(UNIT)/base
 FLOW_MAKE = TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
   JH_ROOT=$(CURDIR) JH_TOP=$(UNIT) WORK_HOME=$(SYNTH_WORK) NUM_CORES=$(SYNTH_CORES)
 
-.PHONY: synth synth-unit
+.PHONY: synth synth-unit pnr
 
 synth:
 	$(MAKE) synth-unit UNIT=jh_rdc
@@ -110,3 +110,22 @@ synth-unit:
 	done
 	@grep -e '^corner' -e '^macro total' $(SYNTH_REPORTS)/synth_timing.rpt
 	@echo "[synth] reports in $(SYNTH_REPORTS)"
+
+# Layout of one unit with the stock flow, from the same config and SDC. A unit over
+# 40,000 cells needs more memory and time than this machine gives a layout.
+PNR_LOGS = $(SYNTH_WORK)/logs/asap7/$(UNIT)/base
+pnr:
+	@test -d "$(FLOW_HOME)" || { echo "[pnr] FLOW_HOME does not name the OpenROAD flow"; exit 1; }
+	@test "$(UNIT)" != jh_rdc || { echo "[pnr] name a unit with UNIT=<unit>"; exit 1; }
+	@mkdir -p $(SYNTH_WORK)
+	@echo "[pnr] $(UNIT) in $(SYNTH_WORK): floorplan, place, CTS, route and final report"
+	cd $(SYNTH_WORK) && $(FLOW_MAKE) $(PNR_LOGS)/6_report.log
+	@echo "[pnr] post-route timing of $(UNIT)"
+	cd $(SYNTH_WORK) && set -o pipefail && $(FLOW_MAKE) RUN_SCRIPT=$(CURDIR)/syn/pnr_timing.tcl \
+	  RUN_LOG_NAME_STEM=6_2_pnr_timing run
+	@for report in 6_finish.rpt pnr_timing.rpt; do \
+	  test -s $(SYNTH_REPORTS)/$$report || { echo "[pnr] missing $(SYNTH_REPORTS)/$$report"; exit 1; }; \
+	done
+	@grep -q '^pnr_timing: done' $(PNR_LOGS)/6_2_pnr_timing.log || { echo "[pnr] timing script failed"; exit 1; }
+	@grep -e '^route' -e '^corner' $(SYNTH_REPORTS)/pnr_timing.rpt
+	@echo "[pnr] reports in $(SYNTH_REPORTS)"
