@@ -734,6 +734,7 @@ module jh_recov
       .combine_source_o(combine_source_o),
       .combine_target_o(combine_target_o),
       .combine_done_i  (combine_done_i),
+      .release_held_i  (ctrl_i.release_held),
       .done_valid_i    (done_valid_i),
       .done_tag_i      (done_i.tag),
       .done_code_i     (done_i.code),

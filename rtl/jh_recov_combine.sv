@@ -31,6 +31,7 @@ module jh_recov_combine
     output jh_slot_t combine_source_o,
     output jh_slot_t combine_target_o,
     input  logic     combine_done_i,
+    input  logic     release_held_i,
 
     // Read results in tag order
     input  logic        done_valid_i,
@@ -77,11 +78,13 @@ module jh_recov_combine
   logic                             retry_split_q;
   logic                             retry_fragment_q;
   logic                             retry_merged_q;
+  logic                             retry_dropped_q;
   jh_slot_t                         retry_source_q;
   jh_slot_t                         retry_target_q;
   logic                             merge;
   logic                             done_retry;
   logic                             merge_finished;
+  logic                             merge_dropped;
   logic                             hold_ends;
 
   // Decide at the gate rise whether the read joins the held slot
@@ -130,7 +133,11 @@ module jh_recov_combine
   end
 
   // Step the retry from gate rise through merge to its result
-  assign merge_finished = retry_state_q == RETRY_MERGE && combine_done_i;
+  // A release before combine_done_i leaves the retry to be decoded alone, as the scheduler frees
+  // the held slot at the done or ignores a request that rises after the release.
+  assign merge_finished = retry_state_q == RETRY_MERGE && combine_done_i && !retry_dropped_q;
+  assign merge_dropped  = retry_state_q == RETRY_MERGE && !combine_done_i &&
+      (release_held_i || !held_valid_i);
 
   always_comb begin
     retry_state_d = retry_state_q;
@@ -151,7 +158,7 @@ module jh_recov_combine
         end
       end
       RETRY_MERGE: begin
-        if (combine_done_i) begin
+        if (combine_done_i || !held_valid_i) begin
           retry_state_d = RETRY_DECODE;
         end
       end
@@ -171,6 +178,7 @@ module jh_recov_combine
       retry_split_q    <= 1'b0;
       retry_fragment_q <= 1'b0;
       retry_merged_q   <= 1'b0;
+      retry_dropped_q  <= 1'b0;
       retry_source_q   <= '0;
       retry_target_q   <= '0;
     end else if (flush_i) begin
@@ -183,6 +191,7 @@ module jh_recov_combine
         retry_split_q    <= rd_split_i;
         retry_fragment_q <= 1'b0;
         retry_merged_q   <= 1'b0;
+        retry_dropped_q  <= 1'b0;
         retry_target_q   <= held_slot_i;
       end
       if (retry_state_q == RETRY_SLOT) begin
@@ -194,10 +203,14 @@ module jh_recov_combine
       if (merge_finished) begin
         retry_merged_q <= 1'b1;
       end
+      if (merge_dropped) begin
+        retry_dropped_q <= 1'b1;
+      end
     end
   end
 
-  assign combine_valid_o  = retry_state_q == RETRY_MERGE;
+  // Withhold the request while no slot is held, because the scheduler asserts a held slot at its rise
+  assign combine_valid_o  = retry_state_q == RETRY_MERGE && held_valid_i;
   assign combine_source_o = retry_source_q;
   assign combine_target_o = retry_target_q;
 
@@ -235,8 +248,9 @@ module jh_recov_combine
 
   // Combining invariants
   `JH_ASSERT(merge_held_until_done, clk_i, rst_ni,
-             combine_valid_o && !combine_done_i |=> combine_valid_o &&
+             combine_valid_o && !combine_done_i |=> !held_valid_i || combine_valid_o &&
              $stable(combine_source_o) && $stable(combine_target_o))
+  `JH_ASSERT(merge_only_while_held, clk_i, rst_ni, combine_valid_o |-> held_valid_i)
   `JH_ASSERT(done_only_in_merge, clk_i, rst_ni, combine_done_i |-> combine_valid_o)
   `JH_ASSERT(merge_into_other_slot, clk_i, rst_ni,
              combine_valid_o |-> combine_source_o != combine_target_o)

@@ -9,6 +9,7 @@ module tb_recov;
 
   logic             flush;
   jh_ctrl_t         ctrl;
+  jh_ctrl_t         ctrl_dut;
   jh_pset_t         psets             [PSETS];
   logic [PSETS-1:0] pset_busy;
   logic             rd_gate;
@@ -74,7 +75,7 @@ module tb_recov;
       .clk_i              (clk),
       .rst_ni             (rst_n),
       .flush_i            (flush),
-      .ctrl_i             (ctrl),
+      .ctrl_i             (ctrl_dut),
       .psets_i            (psets),
       .pset_busy_o        (pset_busy),
       .rd_gate_i          (rd_gate),
@@ -238,40 +239,67 @@ module tb_recov;
   int              merge_delay = 4;
   int              merges = 0;
   int              merge_errors = 0;
+  int              merges_ignored = 0;
+  int              merges_unheld = 0;
   int              merge_wait = 0;
+  bit              merge_ignored = 1'b0;
+  bit              release_at_rise = 1'b0;
+  logic            combine_valid_q;
   jh_slot_t        merge_source;
   jh_slot_t        merge_target;
   jh_read_sector_t start_sector;
   jh_pset_t        start_set;
 
+  // Pulse RELEASE_HELD in the clock a merge command rises, when asked
+  always_comb begin
+    ctrl_dut              = ctrl;
+    ctrl_dut.release_held = ctrl.release_held | (release_at_rise && combine_valid && !combine_valid_q);
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      fe_store     <= 1'b0;
-      combine_done <= 1'b0;
+      fe_store        <= 1'b0;
+      combine_done    <= 1'b0;
+      combine_valid_q <= 1'b0;
       merge_wait = 0;
+      merge_ignored = 1'b0;
     end else begin
-      fe_store <= rd_start && grant_store;
+      fe_store        <= rd_start && grant_store;
+      combine_valid_q <= combine_valid;
       fe_slot  <= grant_slot;
       if (rd_start) begin
         start_sector = rd_sector;
         start_set    = rd_pset;
       end
 
+      // Flag a merge command that rises while no slot is held
+      if (combine_valid && !combine_valid_q && !held_valid) begin
+        merges_unheld++;
+        $display("FAIL at cycle %0d: merge command rose with no slot held", cycle);
+      end
+
       // Answer a merge after a few clocks and check that its command holds still
+      // A request whose first clock meets a release is ignored and never answered, as the
+      // scheduler frees the slot in that clock.
       combine_done <= 1'b0;
       if (combine_valid && !combine_done) begin
-        if (merge_wait == 0) begin
+        if (merge_wait == 0 && (ctrl_dut.release_held || !held_valid)) begin
+          merge_ignored = 1'b1;
+          merges_ignored++;
+        end else if (merge_wait == 0) begin
           merges++;
           merge_source = combine_source;
           merge_target = combine_target;
-        end else if (combine_source !== merge_source || combine_target !== merge_target) begin
+        end else if (!merge_ignored &&
+                     (combine_source !== merge_source || combine_target !== merge_target)) begin
           merge_errors++;
           $display("FAIL at cycle %0d: merge command changed while waiting", cycle);
         end
         merge_wait++;
-        if (merge_wait == merge_delay) combine_done <= 1'b1;
+        if (merge_wait == merge_delay && !merge_ignored) combine_done <= 1'b1;
       end else begin
         merge_wait = 0;
+        merge_ignored = 1'b0;
       end
     end
   end
@@ -785,6 +813,7 @@ module tb_recov;
     begin
       jh_fmt_status_t seen;
       int             merges_before;
+      int             ignored_before;
       reset_all();
 
       // Sets 1 and 2 share target and taps, set 3 differs in one tap
@@ -909,6 +938,72 @@ module tb_recov;
       finish_read(8'd14, SC_MEM_ERROR, seen);
       check(seen.tag == 8'd14 && seen.code == SC_MEM_ERROR && seen.held,
             "combining read with a memory error is held");
+
+      // An RS success frees the held slot in the clock the merge would start
+      $display("[recov] held slot released against a merge");
+      merges_before = merges;
+      fork
+        combine_read(48'hC30, 2'd1, 1'b1, 3'd4);
+        begin
+          @(posedge clk iff sync_valid);
+          held_valid <= 1'b0;
+        end
+      join
+      check(start_sector.combine && merges == merges_before && merges_unheld == 0 && !combine_valid,
+            "retry freed in the clock its merge would start is not merged");
+
+      // Hold the failed retry's own slot, as no other slot is held
+      held_valid <= 1'b1;
+      held_slot  <= 3'd4;
+      finish_read(8'd15, SC_FAILED, seen);
+      check(seen.tag == 8'd15 && seen.held, "retry decoded alone holds its own slot");
+
+      // RELEASE_HELD in the clock the merge command rises
+      ignored_before  = merges_ignored;
+      release_at_rise = 1'b1;
+      fork
+        combine_read(48'hC30, 2'd1, 1'b1, 3'd5);
+        begin
+          @(posedge clk iff ctrl_dut.release_held);
+          held_valid <= 1'b0;
+        end
+      join
+      release_at_rise = 1'b0;
+      check(merges == merges_before && merges_ignored == ignored_before + 1 && !combine_valid,
+            "merge command met by a release is dropped");
+      held_valid <= 1'b1;
+      held_slot  <= 3'd5;
+      finish_read(8'd16, SC_FAILED, seen);
+      check(seen.tag == 8'd16 && seen.held, "retry released at its merge holds its own slot");
+
+      // RELEASE_HELD while the merge waits for its done, which frees the held slot at the done
+      fork
+        combine_read(48'hC30, 2'd1, 1'b1, 3'd6);
+        begin
+          @(posedge clk iff combine_valid);
+          ctrl.release_held <= 1'b1;
+          @(posedge clk);
+          ctrl.release_held <= 1'b0;
+          @(posedge clk iff combine_done);
+          held_valid <= 1'b0;
+        end
+      join
+      check(merges == merges_before + 1 && merge_source == 3'd6 && merge_target == 3'd5 &&
+            !combine_valid, "merge released while pending still finishes");
+      held_valid <= 1'b1;
+      held_slot  <= 3'd6;
+      finish_read(8'd17, SC_FAILED, seen);
+      check(seen.tag == 8'd17 && seen.held, $sformatf(
+            "retry released during its merge is decoded alone and holds its own slot (held %0d)",
+            seen.held));
+
+      // The next retry joins the new hold as its second read
+      combine_read(48'hC30, 2'd1, 1'b1, 3'd7);
+      check(merges == merges_before + 2 && merge_source == 3'd7 && merge_target == 3'd6,
+            "next retry merged into the new hold");
+      finish_read(8'd18, SC_FAILED, seen);
+      check(seen.tag == 8'd18 && seen.held, "failed second read of the new hold stays held");
+      check(merges_unheld == 0, "no merge command rose with no slot held");
       check(merge_errors == 0, "merge commands held still until done");
     end
 
