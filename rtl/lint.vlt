@@ -11,10 +11,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/jh_regs.sv" -match "*'pprot_i'*"
 // Events and counters take only the code, flags and counts of a record or write result
 lint_off -rule UNUSEDSIGNAL -file "*/jh_regs.sv" -match "*'status_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*/jh_regs.sv" -match "*'fmt_status_i'*"
-// Combining inputs wait for the combining engine
-lint_off -rule UNUSEDSIGNAL -file "*/jh_recov.sv" -match "*held_*"
-lint_off -rule UNUSEDSIGNAL -file "*/jh_recov.sv" -match "*combine_done_i*"
-lint_off -rule UNUSEDPARAM -file "*/jh_recov.sv" -match "*BUILD*"
 // Each unit takes only its own fields of the control word
 lint_off -rule UNUSEDSIGNAL -file "*/jh_recov.sv" -match "*ctrl_i*"
 // The reset synchronizer output is itself a flop with an asynchronous reset
