@@ -337,7 +337,12 @@ frequency offset moves the written bits at the same rate and would otherwise
 bias the error.
 
 In a clock without an error, u = 0 and Phi = Phi + F. In the clock that
-applies the zero-phase jump, the jump adds to the loop update. The loop runs
+applies the zero-phase jump, the jump adds to the loop update, and M = M + 256 J
+with J signed as computed. Errors of blocks sampled before the jump then see it
+in S and do not correct it a second time, which matters when tracking starts
+before the jump (a short preamble). With a preamble long enough for
+acquisition, the first error comes D clocks after the jump, so the term has
+left S by then and changes nothing. The loop runs
 from the first error of the read to the first clock after the window start
 with ``eq_valid_i`` low. Errors still in the pipeline then are dropped, and
 Phi stays where it is until the next read.
@@ -500,13 +505,6 @@ acquisition blocks are those with b >= b_J + ``plant_delay`` + 4 and
 b L + L + 4 <= ``split_preamble_bits``, with the acquisition gains, and
 tracking follows from the first block with early decisions. F keeps the value
 it had when the first fragment's loop stopped.
-
-In the second fragment the clock of the zero-phase jump also adds 256 J to M,
-with J signed as computed. The errors of blocks sampled before the jump then
-see it in S and do not correct it a second time, which matters when tracking
-has started before the jump. With a preamble long enough for acquisition, the
-first error comes D clocks after the jump, so the term has left S by then and
-changes nothing. A first fragment leaves the term out.
 
 The loop runs from the clock after the fragment start, so Phi = Phi + F in
 every clock from then on, and each error adds its update as in the first

@@ -467,10 +467,9 @@ module jh_tr
   assign kp = t3_track_q ? wide_t'(pset_i.timing_kp_track) : wide_t'(pset_i.timing_kp_acq);
   assign ki = t3_track_q ? wide_t'(pset_i.timing_ki_track) : wide_t'(pset_i.timing_ki_acq);
   assign correction = error_valid ? PLANT_W'(-(compensated >>> kp)) : '0;
-  // Count a second fragment's jump as a correction, so that errors of blocks
-  // sampled before it do not correct it again when tracking has started ahead of
-  // the jump. A first fragment leaves it out to keep the specified loop.
-  assign jump_plant = (jump && second_q) ? PLANT_W'(jump_signed) <<< PHASE_FRAC : '0;
+  // Count the jump as a correction, so that errors of blocks sampled before it
+  // do not correct it again when tracking has started ahead of the jump.
+  assign jump_plant = jump ? PLANT_W'(jump_signed) <<< PHASE_FRAC : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -104,7 +104,6 @@ def tr_model(wave, decisions, lanes, clocks, blocks, asperity=None, drop=True, s
     early_latency = EARLY_LATENCY[lanes]
     shift = lanes.bit_length() - 1
     preamble = p["preamble_bits"]
-    second = False
     window_block = max(preamble - p["search_window"] // 2, 0) >> shift
     jump_block = 48 // lanes + 10
     acq_first = jump_block + FE_LATENCY + p["plant_delay"]
@@ -164,7 +163,7 @@ def tr_model(wave, decisions, lanes, clocks, blocks, asperity=None, drop=True, s
             continue
         if split is not None and n == split["gate"]:
             # Second fragment: F and Phi kept, Phi coasts from the next clock
-            preamble, second = split["preamble"], True
+            preamble = split["preamble"]
             window_block = max(preamble - p["search_window"] // 2, 0) >> shift
             ended, window_open, running, tracking = False, False, True, False
             block, i_sum, q_sum, zps_last = 0, 0, 0, None
@@ -262,8 +261,7 @@ def tr_model(wave, decisions, lanes, clocks, blocks, asperity=None, drop=True, s
             phi = (phi + freq + correction) % 32768
         if jump:
             phi = (phi + 256 * jump) % 32768
-            if second:
-                plant = (plant + 256 * jump) % PLANT_MOD
+            plant = (plant + 256 * jump) % PLANT_MOD
         if error_valid:
             plant = (plant + correction) % PLANT_MOD
             freq = max(-32768, min(32767, freq - ((e + recent) >> ki)))
