@@ -4,6 +4,7 @@ import numpy as np
 import pytest
 
 import jh_frontend
+import jh_read
 import simrun
 
 BUILDS = {"large": (0, 8), "small": (1, 4)}
@@ -288,3 +289,108 @@ def test_tr_read_ends_first(build):
     kind, _, _ = run_tr_case(build, "short", tr_pset(), -0.15, 150e-6,
                              flips_primary=(0, 4, 8, 12), seed=12, short_by=2400)
     assert kind == "missed"
+
+
+def split_bits(pset, lanes, rng, split_bit, data_bits):
+    """Both fragments of a split sector from the first sample on, with the wedge between.
+
+    Returns the bits, the gated blocks of the first fragment, the clock of the second
+    gate rise and the gated blocks of the second fragment.
+    """
+    pattern = [1, 1, 0, 0]
+    data = rng.integers(0, 2, pset["secondary_offset"] + data_bits).tolist()
+
+    def fragment(preamble, first, stop):
+        bits = [pattern[m % 4] for m in range(preamble)]
+        bits += mark_bits(pset["mark_primary"], pset["mark_len"])
+        offset = pset["secondary_offset"]
+        if first <= offset < stop:
+            return bits + data[first:offset] + mark_bits(pset["mark_secondary"],
+                                                         pset["mark_len"]) + data[offset:stop]
+        return bits + data[first:stop]
+
+    lead = [pattern[(m - TR_GATE * lanes) % 4] for m in range(TR_GATE * lanes)]
+    first = fragment(pset["preamble_bits"], 0, split_bit)
+    blocks = -(-len(first) // lanes) + 4
+    first += [pattern[m % 4] for m in range(len(first), blocks * lanes)]
+    wedge = rng.integers(0, 2, SPLIT_WEDGE * lanes).tolist()
+    second = fragment(pset["split_preamble_bits"], split_bit, len(data))
+    return lead + first + wedge + second, blocks, TR_GATE + blocks + SPLIT_WEDGE, \
+        len(second) // lanes - 8
+
+
+SPLIT_WEDGE = 40
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+@pytest.mark.parametrize("split_bit", [1000, 2000])
+def test_tr_split(build, split_bit):
+    """Both fragments of a split read against the model: PI codes with F kept across the
+    wedge, and each fragment's sync result and its clock, with the secondary mark in the
+    second fragment (split at bit 1,000) or in the first (split at bit 2,000)."""
+    _, lanes = BUILDS[build]
+    pset = tr_pset(split_preamble_bits=128)
+    rng = np.random.default_rng(split_bit)
+    bits, blocks, gate2, blocks2 = split_bits(pset, lanes, rng, split_bit, 2000)
+    wave = target_wave(bits, pset["target"], 0.25, 300e-6, 0.01, rng)
+    first_set, second_set = jh_read.fragment_psets(pset, split_bit)
+
+    # Window streams of both fragments, in the order jh_vit returns them
+    shift = lanes.bit_length() - 1
+    decisions = []
+    for gate, count, frame in ((TR_GATE, blocks, first_set), (gate2, blocks2, second_set)):
+        window_block = max(frame["preamble_bits"] - frame["search_window"] // 2, 0) >> shift
+        decisions += bits[(gate + window_block) * lanes:(gate + count) * lanes]
+
+    # Model, driven as the testbench drives the unit
+    tr = jh_frontend.TimingRecovery(first_set, lanes)
+    latency = jh_frontend.EARLY_LATENCY[lanes]
+    clocks = gate2 + blocks2 + 64
+    codes, early, syncs = [], {}, []
+    phase, before, window_blocks = 0, 0, 0
+    adc = []
+    for n in range(clocks):
+        effective = codes[n - PI_LATENCY] if n >= PI_LATENCY else 0
+        phase += ((effective - before + 64) % 128) - 64
+        before = effective
+        adc.append([adc_code(wave, (n * lanes + k) * 128 + phase) for k in range(lanes)])
+        gate_clock = n - jh_frontend.FE_LATENCY
+        eq_valid = (TR_GATE <= gate_clock < TR_GATE + blocks
+                    or gate2 <= gate_clock < gate2 + blocks2)
+        eq = [EQ_SCALE * a for a in adc[gate_clock]] if eq_valid else None
+        index = early.pop(n, None)
+        chunk = decisions[index * lanes:(index + 1) * lanes] if index is not None else None
+        if n == gate2:
+            tr.pset = second_set
+        code, start, active, sync = tr.clock(rd_start=n == TR_START, eq_valid=eq_valid, eq=eq,
+                                             early_valid=index is not None, early_bits=chunk,
+                                             fragment=n == gate2)
+        codes.append(code)
+        if start or active:
+            early[n + latency] = window_blocks
+            window_blocks += 1
+        if sync is not None:
+            syncs.append((n, sync))
+    print(f"[tr-xcheck] {build} split {split_bit}: {clocks} clocks, sync {syncs}", flush=True)
+    assert [kind for _, (kind, _) in syncs] == ["primary", "primary"], \
+        "the model does not find both primary marks"
+
+    config = [TR_START, TR_GATE, blocks, clocks, len(wave), pset["preamble_bits"],
+              pset["search_window"], pset["mark_len"], pset["mark_primary"],
+              pset["mark_secondary"], pset["mark_tolerance"], pset["secondary_offset"],
+              pset["plant_delay"], pset["timing_kp_acq"], pset["timing_ki_acq"],
+              pset["timing_kp_track"], pset["timing_ki_track"], KIND[syncs[0][1][0]],
+              syncs[0][1][1], 1, 8]
+    config += [t & 0x7F for t in pset["target"]] + [0xFFFFFFFF, 0xFFFFFFFF]
+    config += [split_bit, gate2, blocks2, pset["split_preamble_bits"], KIND[syncs[1][1][0]],
+               syncs[1][1][1]]
+    folder = simrun.BUILD / "sim" / f"tr_xcheck_{build}" / f"split_{split_bit}"
+    folder.mkdir(parents=True, exist_ok=True)
+    (folder / "wave.hex").write_text("".join(f"{int(w) & 0xFFFF:04x}\n" for w in wave))
+    (folder / "bits.hex").write_text("".join(f"{b}\n" for b in decisions))
+    (folder / "expect_pi.hex").write_text("".join(f"{c:02x}\n" for c in codes))
+    (folder / "config.hex").write_text("".join(f"{c & 0xFFFFFFFF:08x}\n" for c in config))
+    output = simrun.run(tr_binary(build), [f"+case={folder}"])
+    seen = [int(line.split("clock")[1].split(":")[0]) for line in output.splitlines()
+            if "sync kind" in line]
+    assert seen == [n for n, _ in syncs], f"sync pulses in clocks {seen}, model {syncs}"
