@@ -98,8 +98,6 @@ RS_FAILED_DATA = ("a sector whose RS decode fails leaves with one or two data be
                   "of its data as read")
 FULL_RATE = ("at full rate the next read's rd_start clears jh_vit before the last decisions of a sector "
              "leave, so the sector ends SC_ABORTED; front-end updates in flight at rd_start are dropped")
-ASPERITY = ("the buffer ties the decoder's asperity flags to 0, so the erasure map of a sector that fails "
-            "under an asperity leaves out the flagged symbols")
 SPLIT = ("the testbench drives no second fragment and no split descriptor, and the read side of split "
          "sectors is built only in the front end and timing recovery")
 COMBINE = ("re-read combining is not built (no held slot or merge), and the testbench sets no combine bit "
@@ -126,8 +124,8 @@ def cases(reasons):
                                                   ("small", "recovery"): RS_FAILED_DATA,
                                                   "overload": RS_FAILED_DATA,
                                                   "write_abort": FIRST_CYCLE, "bursty": FULL_RATE,
-                                                  "slot_fill": FULL_RATE, "asperity": ASPERITY,
-                                                  "split": SPLIT, "combine": COMBINE,
+                                                  "slot_fill": FULL_RATE, "split": SPLIT,
+                                                  "combine": COMBINE,
                                                   "read_abort": PREAMBLE_GATE}))
 def test_top(build, scenario):
     """Every testbench check: data, status fields, formatter results, decisions, latency."""
@@ -138,8 +136,8 @@ def test_top(build, scenario):
 
 
 @pytest.mark.parametrize("build,scenario", cases({"fullrate": FULL_RATE, "bursty": FULL_RATE,
-                                                  "slot_fill": FULL_RATE, "asperity": ASPERITY,
-                                                  "split": SPLIT, "combine": COMBINE,
+                                                  "slot_fill": FULL_RATE, "split": SPLIT,
+                                                  "combine": COMBINE,
                                                   ("large", "read_abort"): PREAMBLE_GATE}))
 def test_top_trace(build, scenario):
     """Probe trace against the model: PI codes, samples, sync, decisions, passes, releases."""
