@@ -100,8 +100,8 @@ FULL_RATE = ("at full rate the next read's rd_start clears jh_vit before the las
              "leave, so the sector ends SC_ABORTED; front-end updates in flight at rd_start are dropped")
 SPLIT = ("the testbench drives no second fragment and no split descriptor, and the read side of split "
          "sectors is built only in the front end and timing recovery")
-COMBINE = ("re-read combining is not built (no held slot or merge), and the testbench sets no combine bit "
-           "and expects held = 0")
+COMBINE = ("the testbench sets no combine bit in the read descriptors and expects held = 0, so the retry "
+           "is decoded alone")
 PREAMBLE_GATE = ("a read gate that falls in the preamble, just after the search window opens, gives a syndrome "
                  "pulse with syndrome_zero_o high and fires jh_vit's a_engine_owner assertion")
 
