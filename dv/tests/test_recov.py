@@ -1,4 +1,4 @@
-"""Sequencing unit: descriptor queue, tags, gate pairing, arming, gate aborts and flush report."""
+"""Recovery unit: descriptor queue, tags, gate pairing, arming, aborts, flush report and combining."""
 
 import simrun
 
