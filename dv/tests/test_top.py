@@ -150,8 +150,8 @@ def test_top_trace(build, scenario):
 # Register scoreboard: statistics, interrupts, parameter-set commits and SECDED errors
 
 SECDED_TIMEOUT = 3600
-SPURIOUS_SECDED = ("with no error placed, EV_SECDED_SINGLE and EV_SECDED_DOUBLE fire in almost every clock "
-                   "of a SISO or decoder pass, so STAT_SECDED_SINGLE and STAT_SECDED_DOUBLE are far from 0")
+SPURIOUS_SECDED = ("with no error placed, EV_SECDED_SINGLE and EV_SECDED_DOUBLE fire through the SISO and "
+                   "decoder passes, so STAT_SECDED_SINGLE and STAT_SECDED_DOUBLE end far from 0")
 NOT_FLAGGED = ("a single error corrected in a read's decision entry is counted, but the status record "
                "has memory_corrected = 0, and the spurious SECDED events hide the slot and L_s errors")
 ITERATING = ["base", "noisy", "fullrate", "backpressure", "recovery", "overload"]
@@ -180,7 +180,7 @@ def test_top_statistics(build, scenario):
     assert not differences, "; ".join(differences)
 
 
-@pytest.mark.parametrize("build,scenario", cases({}))
+@pytest.mark.parametrize("build,scenario", cases({"fullrate": FULL_RATE}))
 def test_top_interrupts(build, scenario):
     """IRQ_STATUS from every source, masking by IRQ_ENABLE, W1C, and an event beside its clear."""
     result, board = scoreboard(build, scenario)

@@ -862,6 +862,21 @@
 
   // Hold the status stream until a record is offered, then transfer it with an access phase in
   // the clock given by delay (0 is the transfer clock itself)
+  // Give up on a record after as long as the read phase waits for its packets
+  function automatic int record_wait_limit();
+    return 40000 + 30000 * read_count;
+  endfunction
+
+  task automatic wait_record_offered(output bit offered);
+    int waited;
+    waited = 0;
+    while (!m_st_tvalid_o && waited < record_wait_limit()) begin
+      @(negedge clk_i);
+      waited++;
+    end
+    offered = m_st_tvalid_o;
+  endtask
+
   task automatic transfer_with_access(input bit write, input logic [11:0] address, input int delay,
                                       output jh_status_t record, output logic [31:0] rdata);
     while (!m_st_tvalid_o) @(negedge clk_i);
@@ -895,6 +910,10 @@
     jh_status_t record;
     logic [31:0] data;
     for (int k = 0; k < records; k++) begin
+      bit offered;
+      wait_record_offered(offered);
+      score_check("interrupts", offered, $sformatf("status record %0d of the reads offered", k + 2));
+      if (!offered) break;
       transfer_with_access(1'b0, REG_STAT_BASE + 12'(4 * STAT_READS_INDEX), 1, record, data);
       score_check("interrupts", data == stat_model[STAT_READS_INDEX], $sformatf(
                   "record of tag %0d (code %0d) counted in STAT_READS by the clock after its transfer: read %0d, predicted %0d",
@@ -909,8 +928,14 @@
     logic [31:0] data;
     logic [31:0] expected;
     int index;
+    bit offered;
     status_hold = 1'b1;
-    while (!m_st_tvalid_o) @(negedge clk_i);
+    wait_record_offered(offered);
+    score_check("statistics", offered, "first status record of the reads offered");
+    if (!offered) begin
+      status_hold = 1'b0;
+      return;
+    end
     record = jh_status_t'(m_st_tdata_o[STATUS_BITS-1:0]);
     index = (record.iterations == 0 && record.rs_errors != 0) ? STAT_CORRECTED_INDEX :
         STAT_ITERATIONS_INDEX;
