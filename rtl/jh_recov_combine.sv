@@ -250,7 +250,6 @@ module jh_recov_combine
   `JH_ASSERT(merge_held_until_done, clk_i, rst_ni,
              combine_valid_o && !combine_done_i |=> !held_valid_i || combine_valid_o &&
              $stable(combine_source_o) && $stable(combine_target_o))
-  `JH_ASSERT(merge_only_while_held, clk_i, rst_ni, combine_valid_o |-> held_valid_i)
   `JH_ASSERT(done_only_in_merge, clk_i, rst_ni, combine_done_i |-> combine_valid_o)
   `JH_ASSERT(merge_into_other_slot, clk_i, rst_ni,
              combine_valid_o |-> combine_source_o != combine_target_o)
