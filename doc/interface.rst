@@ -1347,6 +1347,11 @@ released by RS success of a combined read, by the fourth read, by
 ``CTRL.RELEASE_HELD``, by a soft reset or by a hardware reset. If a slot is
 already held when another combining read fails, the new slot is freed.
 
+The RS result alone decides whether a slot is held or released, because the
+slot is given back before the CRC is checked. A read whose RS decode succeeds
+but whose CRC then fails (``SC_FAILED``, cause 2) frees its slot and gives
+``held`` = 0, whether it is a first read or a combined one.
+
 The merge adds each retry sample to the held sample of the same written bit,
 and each bit keeps its read count. A sample outside the frame, past the end of
 the retry's samples or with an asperity flag is skipped, so a retry that is
