@@ -366,6 +366,10 @@ until ``combine_done_i``. The scheduler takes the merge in the first cycle of
 * a slot is held and no other merge or combined read uses it,
 * the sector whose gate rose last is stored and has ``combine`` = 1.
 
+``jh_recov`` raises the request only while ``held_valid_o`` is high, and drops
+a request that the scheduler ignored once ``held_valid_o`` falls. That retry is
+then decoded alone from its own slot.
+
 That sector's own slot is the merge source. At ``combine_done_i`` the held
 slot's read count goes up by one, and the sector takes the held slot. If it is
 already waiting (it arrived during the merge, and its source slot was
