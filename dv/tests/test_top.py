@@ -96,10 +96,11 @@ FIRST_CYCLE = ("a write descriptor offered in the first cycle after reset is tak
                "nrz_enable_o falls two cycles after a soft reset pulse")
 RS_FAILED_DATA = ("a sector whose RS decode fails leaves with one or two data beats changed instead "
                   "of its data as read")
-FULL_RATE = ("at full rate the next read's rd_start clears jh_vit before the last decisions of a sector "
-             "leave, so the sector ends SC_ABORTED; front-end updates in flight at rd_start are dropped")
-SPLIT = ("the testbench drives no second fragment and no split descriptor, and the read side of split "
-         "sectors is built only in the front end and timing recovery")
+FULL_RATE = ("at full rate jh_isched and jh_sbuf move the decision target (slot, entry and hard position) "
+             "to the next sector at its rd_start, so the last hard decisions and info words of the sector "
+             "still draining from jh_vit land in the next sector's slot and entry")
+SPLIT = ("the testbench drives no second fragment and no split descriptor, and jh_vit, jh_isched and "
+         "jh_sbuf do not yet join the two fragments of a split read (the front end and timing loop do)")
 COMBINE = ("the testbench sets no combine bit in the read descriptors and expects held = 0, so the retry "
            "is decoded alone")
 PREAMBLE_GATE = ("a read gate that falls in the preamble, just after the search window opens, gives a syndrome "
