@@ -4,6 +4,8 @@
   mutants.py draw UNIT [UNIT ...] --count N   add N rows drawn from the named units
   mutants.py run [--unit UNIT] [--id ID ...]  apply each enabled (or named) row to a copy and
                                               run its test
+  mutants.py prove ID                         prove a surviving row equivalent with eqy on the
+                                              module of its file
   mutants.py check [--follow]                 find each row's line, and with --follow move
                                               the line number of a row whose text moved
 
@@ -157,6 +159,56 @@ def check(args):
     return 1 if failures else 0
 
 
+def prove(args):
+    """Prove one row's mutated module equivalent to the original with eqy."""
+    rows = [row for row in read_table() if row["id"] == args.id]
+    if not rows:
+        print(f"[mutants] no such row: {args.id}")
+        return 2
+    row = rows[0]
+    folder = BUILD / "mutants" / f"{row['id']}-eqy"
+    shutil.rmtree(folder, ignore_errors=True)
+    folder.mkdir(parents=True)
+    original = ROOT / row["file"]
+    lines = original.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        print(f"[mutants] {row['id']}: line {row['line']} does not hold its old text")
+        return 2
+    lines[index] = lines[index].replace(row["old"], row["new"])
+    mutated = folder / original.name
+    mutated.write_text("".join(lines))
+
+    # Read the whole file list on both sides, with the mutated copy on the gate side
+    listed = [ROOT / line.strip() for line in (ROOT / "rtl" / "jh_rdc.f").read_text().splitlines()
+              if line.strip() and not line.startswith("//")]
+    top = original.stem
+    def read(files):
+        names = " ".join(str(f) for f in files)
+        return (f"read_slang -D SYNTHESIS --unroll-limit=1000000 -I{ROOT / 'rtl'} {names} --top {top}\n"
+                f"prep -top {top}\nmemory_map\nopt_clean\n")
+    gate_files = [mutated if f == original else f for f in listed]
+    (folder / "mutant.eqy").write_text(
+        f"[gold]\n{read(listed)}\n[gate]\n{read(gate_files)}\n"
+        "[strategy sat]\nuse sat\ndepth 2\n")
+    print(f"[mutants] {row['id']}: eqy on {top} in {folder}", flush=True)
+    try:
+        result = subprocess.run(["eqy", "-f", "mutant.eqy"], cwd=folder, capture_output=True,
+                                text=True, timeout=TIMEOUT)
+    except FileNotFoundError:
+        print("[mutants] eqy is not installed")
+        return 2
+    except subprocess.TimeoutExpired:
+        print(f"[mutants] {row['id']}: eqy timed out")
+        return 2
+    output = result.stdout + result.stderr
+    (folder / "eqy.log").write_text(output)
+    proved = result.returncode == 0 and re.search(r"Successfully proved designs equivalent", output)
+    print(f"[mutants] {row['id']}: {'equivalent' if proved else 'not proved'} (eqy exit "
+          f"{result.returncode})")
+    return 0 if proved else 1
+
+
 def run_one(row):
     """Apply one row to a copy of the tree and run its test; return the verdict."""
     start = time.monotonic()
@@ -250,11 +302,15 @@ def main():
     run_parser.add_argument("--unit")
     run_parser.add_argument("--id", nargs="+", help="rows to run, enabled or not")
     run_parser.add_argument("--workers", type=int, help="rows run at once (default: cores)")
+    prove_parser = sub.add_parser("prove")
+    prove_parser.add_argument("id")
     check_parser = sub.add_parser("check")
     check_parser.add_argument("--follow", action="store_true", help="move the rows of moved lines")
     args = parser.parse_args()
     if args.command == "check":
         return check(args)
+    if args.command == "prove":
+        return prove(args)
     if args.command == "draw":
         draw(args)
         return 0
