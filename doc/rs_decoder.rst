@@ -37,7 +37,8 @@ coefficient, info bits 0 to 11). The bus that the table does not name is
 ignored for that index, and flags of symbols at or past the codeword length
 n = 2,747 + 2t are ignored. ``rs_read_error_i`` is sampled with
 ``rs_read_valid_i`` on every read and reports an uncorrectable SECDED error in
-the words that were read.
+the words that were read. ``rs_read_corrected_i`` is sampled the same way and
+reports a corrected single error.
 
 For a sector with 2t parity symbols the decoder reads info words 0 to W-1,
 where W = ceil(12n/128). It reads erasure words 264 to 264 + ceil(n/128) - 1
@@ -118,8 +119,9 @@ Status record
 
 The decoder fills these fields of ``jh_status_t``. The other fields (tag, LBA,
 parameter set, exit reason, budget flag, sync and asperity flags, read count,
-iterations, unsatisfied checks) are copied from the release, and
-``memory_corrected`` is zero.
+iterations, unsatisfied checks) are copied from the release.
+``memory_corrected`` is 1 when a read of the sector's decision entry corrected
+a SECDED single error.
 
 .. list-table::
    :header-rows: 1

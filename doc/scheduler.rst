@@ -496,6 +496,13 @@ The SISO reads S frame positions a clock at ``siso_read_position_i`` (a
 multiple of S) and gets them exactly 2 clocks later. Each lane returns the
 sample sum, count, asperity flag and hard bit of its position, and, at a
 codeword position, the decoder's L_d of that codeword bit saturated to -31 ..
+On the first pass of a sector every lane returns a prior of 0. The buffer
+does not read the L_d banks then, because they still hold the previous
+sector's values or power-up contents, so those reads raise no SECDED event.
+It takes the pass start and its first-pass flag from the SISO command
+handshake (``siso_start_i`` and ``siso_first_i``, the latter set when
+``iteration`` is 0).
+
 +31. Mark and tail lanes return a prior of 0. A pass must read its blocks in
 increasing order from frame position 0 without a gap, as jh_siso does, because
 the hard path is fetched ahead (see below).
@@ -551,7 +558,10 @@ Column c holds codeword bits cR to cR + R - 1, so parity block i starts at
 column 132 + i in the large build and at column 264 + 2i in the small one. A read returns the L_s written by the last SISO
 pass (``dec_extrinsic_o``) and the stored L_d (``dec_message_sum_o``) exactly
 2 clocks later. ``dec_asperity_o`` carries an asperity flag per row with the
-answer. The contexts keep no such flag yet, so it is 0.
+answer. The contexts keep no such flag yet, so it is 0. On a pass with
+``first`` set (``dec_start_i`` and ``dec_first_i`` from the command handshake)
+the L_d banks are not read and ``dec_message_sum_o`` is 0, for the same reason
+as the SISO's first pass.
 
 The decoder's read and write can meet in one L_d bank in the same clock. The
 read goes first and the write waits in a queue of four. The queue drains in
@@ -572,7 +582,9 @@ make one RAM word, so it must write each even word before its odd partner.
 The decoder writes one group of 256 bits a clock, and group g fills words 2g
 and 2g + 1 at address g of both RAMs. Erasure words read as zero until the
 decoder writes their group, counting from the Viterbi write of info word 0 of
-the next sector in that entry. An RS read answers exactly 2 clocks later.
+the next sector in that entry. An RS read answers exactly 2 clocks later. A
+corrected single error in the words read raises ``rs_read_corrected_o`` with
+the answer.
 
 Memory errors
 ~~~~~~~~~~~~~

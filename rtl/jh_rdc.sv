@@ -175,6 +175,7 @@ module jh_rdc
   logic             [2*DATA_W-1:0]                   rs_read_data;
   logic             [2*DATA_W-1:0]                   rs_read_erase;
   logic                                              rs_read_error;
+  logic                                              rs_read_corrected;
 
   // Events
   logic             [  EVENTS-1:0]                   events_recov;
@@ -440,6 +441,10 @@ module jh_rdc
       .info_valid_i           (info_valid),
       .info_index_i           (info_index),
       .info_word_i            (info_word),
+      .siso_start_i           (siso_cmd_valid & siso_cmd_ready),
+      .siso_first_i           (siso_cmd.iteration == '0),
+      .dec_start_i            (dec_cmd_valid & dec_cmd_ready),
+      .dec_first_i            (dec_cmd.first),
       .siso_read_i            (siso_read),
       .siso_slot_i            (siso_slot),
       .siso_context_i         (siso_context),
@@ -475,6 +480,7 @@ module jh_rdc
       .rs_read_data_o         (rs_read_data),
       .rs_read_erase_o        (rs_read_erase),
       .rs_read_error_o        (rs_read_error),
+      .rs_read_corrected_o    (rs_read_corrected),
       .combine_valid_i        (combine_valid),
       .combine_source_i       (combine_source),
       .combine_target_i       (combine_target),
@@ -540,34 +546,35 @@ module jh_rdc
   jh_rsdec #(
       .BUILD(BUILD)
   ) u_rsdec (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_n),
-      .flush_i           (flush),
-      .psets_i           (psets),
-      .release_valid_i   (release_valid),
-      .release_ready_o   (release_ready),
-      .release_i         (release_sector),
-      .rs_read_o         (rs_read),
-      .rs_entry_o        (rs_entry),
-      .rs_read_index_o   (rs_read_index),
-      .rs_read_valid_i   (rs_read_valid),
-      .rs_read_data_i    (rs_read_data),
-      .rs_read_erase_i   (rs_read_erase),
-      .rs_read_error_i   (rs_read_error),
-      .entry_free_valid_o(entry_free_valid),
-      .entry_free_o      (entry_free),
-      .rs_success_o      (rs_success),
-      .m_rd_tvalid_o     (m_rd_tvalid_o),
-      .m_rd_tready_i     (m_rd_tready_i),
-      .m_rd_tdata_o      (m_rd_tdata_o),
-      .m_rd_tlast_o      (m_rd_tlast_o),
-      .m_rd_tuser_o      (m_rd_tuser_o),
-      .m_st_tvalid_o     (m_st_tvalid_o),
-      .m_st_tready_i     (m_st_tready_i),
-      .m_st_tdata_o      (m_st_tdata_o),
-      .done_valid_o      (done_valid),
-      .done_o            (done),
-      .events_o          (events_rsdec)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .flush_i            (flush),
+      .psets_i            (psets),
+      .release_valid_i    (release_valid),
+      .release_ready_o    (release_ready),
+      .release_i          (release_sector),
+      .rs_read_o          (rs_read),
+      .rs_entry_o         (rs_entry),
+      .rs_read_index_o    (rs_read_index),
+      .rs_read_valid_i    (rs_read_valid),
+      .rs_read_data_i     (rs_read_data),
+      .rs_read_erase_i    (rs_read_erase),
+      .rs_read_error_i    (rs_read_error),
+      .rs_read_corrected_i(rs_read_corrected),
+      .entry_free_valid_o (entry_free_valid),
+      .entry_free_o       (entry_free),
+      .rs_success_o       (rs_success),
+      .m_rd_tvalid_o      (m_rd_tvalid_o),
+      .m_rd_tready_i      (m_rd_tready_i),
+      .m_rd_tdata_o       (m_rd_tdata_o),
+      .m_rd_tlast_o       (m_rd_tlast_o),
+      .m_rd_tuser_o       (m_rd_tuser_o),
+      .m_st_tvalid_o      (m_st_tvalid_o),
+      .m_st_tready_i      (m_st_tready_i),
+      .m_st_tdata_o       (m_st_tdata_o),
+      .done_valid_o       (done_valid),
+      .done_o             (done),
+      .events_o           (events_rsdec)
   );
 
 endmodule

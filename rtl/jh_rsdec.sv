@@ -24,6 +24,7 @@ module jh_rsdec
     input  logic      [2*DATA_W-1:0] rs_read_data_i,
     input  logic      [2*DATA_W-1:0] rs_read_erase_i,
     input  logic                     rs_read_error_i,
+    input  logic                     rs_read_corrected_i,
     output logic                     entry_free_valid_o,
     output jh_entry_t                entry_free_o,
     output logic                     rs_success_o,
@@ -107,30 +108,33 @@ module jh_rsdec
   logic [RS_PARITY_W-1:0] erase_count;
   logic erase_use;
   logic mem_error;
+  logic mem_corrected;
 
   jh_rsdec_read u_read (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .flush_i        (flush_i),
-      .start_i        (read_start),
-      .parity_i       (release_parity),
-      .erase_enable_i (erase_enable),
-      .erase_cap_i    (erase_cap),
-      .rs_read_o      (rs_read_o),
-      .rs_read_index_o(rs_read_index_o),
-      .rs_read_valid_i(rs_read_valid_i),
-      .rs_read_data_i (rs_read_data_i),
-      .rs_read_erase_i(rs_read_erase_i),
-      .rs_read_error_i(rs_read_error_i),
-      .line_write_o   (line_write),
-      .line_index_o   (line_index),
-      .line_data_o    (line_data),
-      .done_o         (read_done),
-      .syndromes_o    (syndromes),
-      .erasures_o     (erasures),
-      .erase_count_o  (erase_count),
-      .erase_use_o    (erase_use),
-      .mem_error_o    (mem_error)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .flush_i            (flush_i),
+      .start_i            (read_start),
+      .parity_i           (release_parity),
+      .erase_enable_i     (erase_enable),
+      .erase_cap_i        (erase_cap),
+      .rs_read_o          (rs_read_o),
+      .rs_read_index_o    (rs_read_index_o),
+      .rs_read_valid_i    (rs_read_valid_i),
+      .rs_read_data_i     (rs_read_data_i),
+      .rs_read_erase_i    (rs_read_erase_i),
+      .rs_read_error_i    (rs_read_error_i),
+      .rs_read_corrected_i(rs_read_corrected_i),
+      .line_write_o       (line_write),
+      .line_index_o       (line_index),
+      .line_data_o        (line_data),
+      .done_o             (read_done),
+      .syndromes_o        (syndromes),
+      .erasures_o         (erasures),
+      .erase_count_o      (erase_count),
+      .erase_use_o        (erase_use),
+      .mem_error_o        (mem_error),
+      .mem_corrected_o    (mem_corrected)
   );
 
   assign rs_entry_o = read_sector_q.entry;
@@ -140,6 +144,7 @@ module jh_rsdec
   jh_release_t bm_sector_q;
   logic [BANK_W-1:0] bm_bank_q;
   logic bm_mem_error_q;
+  logic bm_mem_corrected_q;
   jh_entry_t search_entry_q;
   logic search_mem_error_q;
   logic decode_ready;
@@ -218,19 +223,20 @@ module jh_rsdec
   jh_rs_sector_t sector;
   always_comb begin
     jh_status_t status;
-    status                = '0;
-    status.tag            = bm_sector_q.tag;
-    status.lba            = bm_sector_q.lba;
-    status.pset           = bm_sector_q.pset;
-    status.exit_reason    = bm_sector_q.exit_reason;
-    status.budget_hit     = bm_sector_q.budget_hit;
-    status.secondary_sync = bm_sector_q.secondary_sync;
-    status.asperity       = bm_sector_q.asperity;
-    status.reads          = bm_sector_q.reads;
-    status.iterations     = bm_sector_q.iterations;
-    status.unsatisfied    = bm_sector_q.unsatisfied;
-    status.code           = SC_OK;
-    status.cause          = CAUSE_NONE;
+    status                  = '0;
+    status.tag              = bm_sector_q.tag;
+    status.lba              = bm_sector_q.lba;
+    status.pset             = bm_sector_q.pset;
+    status.exit_reason      = bm_sector_q.exit_reason;
+    status.budget_hit       = bm_sector_q.budget_hit;
+    status.secondary_sync   = bm_sector_q.secondary_sync;
+    status.asperity         = bm_sector_q.asperity;
+    status.reads            = bm_sector_q.reads;
+    status.memory_corrected = bm_sector_q.stored && bm_mem_corrected_q;
+    status.iterations       = bm_sector_q.iterations;
+    status.unsatisfied      = bm_sector_q.unsatisfied;
+    status.code             = SC_OK;
+    status.cause            = CAUSE_NONE;
     if (!bm_sector_q.stored) begin
       status.code = bm_sector_q.code;
     end else if (bm_mem_error_q) begin
@@ -343,6 +349,7 @@ module jh_rsdec
       bm_sector_q        <= '0;
       bm_bank_q          <= '0;
       bm_mem_error_q     <= 1'b0;
+      bm_mem_corrected_q <= 1'b0;
       search_entry_q     <= '0;
       search_mem_error_q <= 1'b0;
     end else if (flush_i) begin
@@ -368,9 +375,10 @@ module jh_rsdec
         search_mem_error_q <= bm_mem_error_q;
       end
       if (read_to_decode) begin
-        bm_sector_q    <= read_sector_q;
-        bm_bank_q      <= read_bank_q;
-        bm_mem_error_q <= read_sector_q.stored && mem_error;
+        bm_sector_q        <= read_sector_q;
+        bm_bank_q          <= read_bank_q;
+        bm_mem_error_q     <= read_sector_q.stored && mem_error;
+        bm_mem_corrected_q <= read_sector_q.stored && mem_corrected;
       end
     end
   end

@@ -22,6 +22,7 @@ module jh_rsdec_read
     input  logic      [WORD_W-1:0] rs_read_data_i,
     input  logic      [WORD_W-1:0] rs_read_erase_i,
     input  logic                   rs_read_error_i,
+    input  logic                   rs_read_corrected_i,
 
     // Codeword buffer lines
     output logic                          line_write_o,
@@ -34,7 +35,8 @@ module jh_rsdec_read
     output gf_t  [    SYN_MAX-1:0] erasures_o,
     output logic [RS_PARITY_W-1:0] erase_count_o,
     output logic                   erase_use_o,
-    output logic                   mem_error_o
+    output logic                   mem_error_o,
+    output logic                   mem_corrected_o
 );
 
   `include "jh_assert.svh"
@@ -252,6 +254,7 @@ module jh_rsdec_read
       list_count_q     <= '0;
       list_q           <= '0;
       mem_error_o      <= 1'b0;
+      mem_corrected_o  <= 1'b0;
     end else if (flush_i) begin
       running_q       <= 1'b0;
       pending_data_q  <= '0;
@@ -284,6 +287,7 @@ module jh_rsdec_read
       hit_valid_q <= 1'b0;
       list_count_q <= '0;
       mem_error_o <= 1'b0;
+      mem_corrected_o <= 1'b0;
     end else begin
       // Issue and return bookkeeping
       pending_data_q  <= {pending_data_q[0], issue_data};
@@ -303,6 +307,9 @@ module jh_rsdec_read
       end
       if (rs_read_valid_i && rs_read_error_i && running_q) begin
         mem_error_o <= 1'b1;
+      end
+      if (rs_read_valid_i && rs_read_corrected_i && running_q) begin
+        mem_corrected_o <= 1'b1;
       end
 
       // Flag word FIFO

@@ -30,6 +30,12 @@ module jh_sbuf
     input jh_index_t                info_index_i,
     input logic        [DATA_W-1:0] info_word_i,
 
+    // Pass starts from the command handshakes
+    input logic siso_start_i,
+    input logic siso_first_i,
+    input logic dec_start_i,
+    input logic dec_first_i,
+
     // SISO port, written order
     input  logic                                siso_read_i,
     input  jh_slot_t                            siso_slot_i,
@@ -70,6 +76,7 @@ module jh_sbuf
     output logic      [2*DATA_W-1:0] rs_read_data_o,
     output logic      [2*DATA_W-1:0] rs_read_erase_o,
     output logic                     rs_read_error_o,
+    output logic                     rs_read_corrected_o,
 
     // Combining
     input  logic     combine_valid_i,
@@ -230,6 +237,10 @@ module jh_sbuf
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
       .flush_i                (flush_i),
+      .siso_start_i           (siso_start_i),
+      .siso_first_i           (siso_first_i),
+      .dec_start_i            (dec_start_i),
+      .dec_first_i            (dec_first_i),
       .siso_read_i            (siso_read_i),
       .siso_read_context_i    (siso_context_i),
       .siso_read_position_i   (siso_read_position_i),
@@ -257,6 +268,8 @@ module jh_sbuf
       .corrected_o            (llr_corrected),
       .uncorrectable_o        (llr_uncorrectable)
   );
+
+  assign rs_read_corrected_o = entry_corrected;
 
   always_comb begin
     events_o = '0;

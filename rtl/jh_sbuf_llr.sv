@@ -11,6 +11,12 @@ module jh_sbuf_llr
     input logic rst_ni,
     input logic flush_i,
 
+    // Pass starts, first pass of the sector when set
+    input logic siso_start_i,
+    input logic siso_first_i,
+    input logic dec_start_i,
+    input logic dec_first_i,
+
     // SISO prior reads, lanes placed in codeword order
     input  logic                        siso_read_i,
     input  jh_ctx_t                     siso_read_context_i,
@@ -91,6 +97,25 @@ module jh_sbuf_llr
         column;
     return BANK_ADDR_W'(local_column >> 1);
   endfunction
+
+  // Latch the first-pass flag of each pass
+  // A context's L_d holds the previous sector or power-up contents until the first decoder pass
+  // writes it. First-pass reads skip the banks and their check to avoid false SECDED events.
+  logic siso_first_q;
+  logic dec_first_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      siso_first_q <= 1'b0;
+      dec_first_q  <= 1'b0;
+    end else begin
+      if (siso_start_i) siso_first_q <= siso_first_i;
+      if (dec_start_i) dec_first_q <= dec_first_i;
+    end
+  end
+
+  logic dec_ld_read;
+  assign dec_ld_read = dec_read_i && !dec_first_q;
 
   // Pending L_d writes, drained into a bank that is not being read
   logic      [QUEUE_W-1:0] queue_count_q;
@@ -180,7 +205,7 @@ module jh_sbuf_llr
       column = siso_read_index_i[lane] >> ROW_W;
       siso_lane_bank[lane] = column_bank(column);
       siso_lane_row[lane] = siso_read_index_i[lane][ROW_W-1:0];
-      if (siso_read_i && siso_read_codeword_i[lane]) begin
+      if (siso_read_i && !siso_first_q && siso_read_codeword_i[lane]) begin
         siso_bank_read[siso_lane_bank[lane]] = 1'b1;
         siso_bank_address[siso_lane_bank[lane]] |= column_address(column);
       end
@@ -198,7 +223,7 @@ module jh_sbuf_llr
       // Parity banks are shallower and use only the low address bits
       logic [BANK_ADDR_W-1:0] address;
       /* verilator lint_on UNUSEDSIGNAL */
-      assign reading = dec_read_i && dec_context_i == jh_ctx_t'(context_index) && column_bank(
+      assign reading = dec_ld_read && dec_context_i == jh_ctx_t'(context_index) && column_bank(
           dec_read_column_i
       ) == bank_t'(bank);
       assign writing = write_go && write_context == jh_ctx_t'(context_index) && column_bank(
@@ -233,6 +258,7 @@ module jh_sbuf_llr
 
   // Read stage one
   logic    read_q;
+  logic    read_first_q;
   jh_ctx_t read_context_q;
   bank_t   read_bank_q;
   logic    read_parity_q;
@@ -240,11 +266,13 @@ module jh_sbuf_llr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_q         <= 1'b0;
+      read_first_q   <= 1'b0;
       read_context_q <= '0;
       read_bank_q    <= '0;
       read_parity_q  <= 1'b0;
     end else begin
       read_q         <= dec_read_i && !flush_i;
+      read_first_q   <= dec_first_q;
       read_context_q <= dec_context_i;
       read_bank_q    <= column_bank(dec_read_column_i);
       read_parity_q  <= dec_read_column_i >= jh_index_t'(INFO_COLUMNS);
@@ -474,9 +502,10 @@ module jh_sbuf_llr
     assign result = secded_decode(
         ld_word[word*HALF_W+:SECDED_DATA_W], ld_word[word*HALF_W+SECDED_DATA_W+:SECDED_CHECK_W]
     );
-    assign ld_data[word*SECDED_DATA_W+:SECDED_DATA_W] = result.uncorrectable ? '0 : result.data;
-    assign word_corrected[word] = result.corrected;
-    assign word_uncorrectable[word] = result.uncorrectable;
+    assign ld_data[word*SECDED_DATA_W+:SECDED_DATA_W] =
+        (read_first_q || result.uncorrectable) ? '0 : result.data;
+    assign word_corrected[word] = !read_first_q && result.corrected;
+    assign word_uncorrectable[word] = !read_first_q && result.uncorrectable;
   end
 
   for (genvar code = 0; code < LS_CODES; code++) begin : g_ls_decode
@@ -508,6 +537,7 @@ module jh_sbuf_llr
 
   // SISO prior, one code per lane, saturated to the extrinsic width
   logic                          siso_read_q;
+  logic                          siso_skip_q;
   jh_ctx_t                       siso_context_q;
   logic    [    S-1:0]           siso_codeword_q;
   bank_t                         siso_bank_q         [S];
@@ -519,6 +549,7 @@ module jh_sbuf_llr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       siso_read_q     <= 1'b0;
+      siso_skip_q     <= 1'b0;
       siso_context_q  <= '0;
       siso_codeword_q <= '0;
       for (int unsigned lane = 0; lane < S; lane++) begin
@@ -527,6 +558,7 @@ module jh_sbuf_llr
       end
     end else begin
       siso_read_q     <= siso_read_i && !flush_i;
+      siso_skip_q     <= siso_first_q;
       siso_context_q  <= siso_read_context_i;
       siso_codeword_q <= siso_read_codeword_i;
       siso_bank_q     <= siso_lane_bank;
@@ -547,13 +579,13 @@ module jh_sbuf_llr
     assign value = result.uncorrectable ? '0 :
         result.data[32'(siso_row_q[lane]%ROW_W'(LD_PER_CODE))*LD_W+:LD_W];
     always_comb begin
-      if (!siso_codeword_q[lane]) siso_prior[lane] = '0;
+      if (!siso_codeword_q[lane] || siso_skip_q) siso_prior[lane] = '0;
       else if (value > PRIOR_MAX) siso_prior[lane] = LS_W'(PRIOR_MAX);
       else if (value < PRIOR_MIN) siso_prior[lane] = LS_W'(PRIOR_MIN);
       else siso_prior[lane] = LS_W'(value);
     end
-    assign siso_lane_corrected[lane] = siso_codeword_q[lane] && result.corrected;
-    assign siso_lane_failed[lane] = siso_codeword_q[lane] && result.uncorrectable;
+    assign siso_lane_corrected[lane] = siso_codeword_q[lane] && !siso_skip_q && result.corrected;
+    assign siso_lane_failed[lane] = siso_codeword_q[lane] && !siso_skip_q && result.uncorrectable;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

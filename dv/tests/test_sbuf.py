@@ -174,6 +174,17 @@ def test_sbuf_round_trips_and_secded(build):
 
 
 @pytest.mark.parametrize("build", [0, 1])
+def test_sbuf_first_pass_over_random_ram(build):
+    sources = [str(simrun.ROOT / name) for name in SOURCES + ["dv/tb/sbuf/tb_sbuf.sv"]]
+    binary = simrun.build(f"sbuf_{build}", "tb_sbuf", sources, parameters={"BUILD": build})
+    for seed in (21, 22, 23):
+        print(f"[sbuf] build {build}, seed {seed}: first SISO and decoder passes over "
+              "random RAM contents", flush=True)
+        output = simrun.run(binary, plusargs=["+first_only"], seed=seed)
+        assert "[tb_sbuf] first pass with an L_s single error" in output
+
+
+@pytest.mark.parametrize("build", [0, 1])
 def test_sbuf_slot_and_siso_port(build):
     sources = [str(simrun.ROOT / name) for name in SOURCES + ["dv/tb/sbuf/tb_sbuf_slot.sv"]]
     folder = simrun.BUILD / "sim" / f"sbuf_slot_{build}" / "case"

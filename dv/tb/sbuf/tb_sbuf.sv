@@ -49,6 +49,7 @@ module tb_sbuf
   logic [2*DATA_W-1:0] rs_read_data;
   logic [2*DATA_W-1:0] rs_read_erase;
   logic rs_read_error;
+  logic rs_read_corrected;
   logic [EVENTS-1:0] events;
   logic siso_read_valid;
   logic [S-1:0][SUM_W-1:0] siso_sample;
@@ -57,6 +58,13 @@ module tb_sbuf
   logic [S-1:0] siso_hard;
   logic [S-1:0][LS_W-1:0] siso_prior;
   logic combine_done;
+  logic siso_start;
+  logic siso_first;
+  logic siso_read;
+  jh_ctx_t siso_context;
+  jh_index_t siso_read_position;
+  logic dec_start;
+  logic dec_first;
 
   jh_sbuf #(
       .BUILD(BUILD)
@@ -76,10 +84,14 @@ module tb_sbuf
       .info_valid_i           (info_valid),
       .info_index_i           (info_index),
       .info_word_i            (info_word),
-      .siso_read_i            (1'b0),
+      .siso_start_i           (siso_start),
+      .siso_first_i           (siso_first),
+      .dec_start_i            (dec_start),
+      .dec_first_i            (dec_first),
+      .siso_read_i            (siso_read),
       .siso_slot_i            ('0),
-      .siso_context_i         ('0),
-      .siso_read_position_i   ('0),
+      .siso_context_i         (siso_context),
+      .siso_read_position_i   (siso_read_position),
       .siso_read_valid_o      (siso_read_valid),
       .siso_sample_o          (siso_sample),
       .siso_count_o           (siso_count),
@@ -111,6 +123,7 @@ module tb_sbuf
       .rs_read_data_o         (rs_read_data),
       .rs_read_erase_o        (rs_read_erase),
       .rs_read_error_o        (rs_read_error),
+      .rs_read_corrected_o    (rs_read_corrected),
       .combine_valid_i        (1'b0),
       .combine_source_i       ('0),
       .combine_target_i       ('0),
@@ -126,6 +139,7 @@ module tb_sbuf
   int failed = 0;
   int singles = 0;
   int doubles = 0;
+  int corrected_reads = 0;
 
   task automatic check(input bit condition, input string message);
     if (condition) begin
@@ -139,6 +153,7 @@ module tb_sbuf
   always_ff @(posedge clk) begin
     if (rst_n && events[EV_SECDED_SINGLE]) singles <= singles + 1;
     if (rst_n && events[EV_SECDED_DOUBLE]) doubles <= doubles + 1;
+    if (rst_n && rs_read_valid && rs_read_corrected) corrected_reads <= corrected_reads + 1;
   end
 
   task automatic idle();
@@ -148,6 +163,9 @@ module tb_sbuf
     rs_read <= 1'b0;
     dec_read <= 1'b0;
     dec_write <= 1'b0;
+    siso_start <= 1'b0;
+    siso_read <= 1'b0;
+    dec_start <= 1'b0;
   endtask
 
   // Fill an entry through the Viterbi port, with gaps as at line rate
@@ -334,15 +352,45 @@ module tb_sbuf
   initial begin
     int single_before;
     int double_before;
+    int corrected_before;
     int main_address;
     idle();
     fe_entry = '0;
     dec_entry = '0;
     dec_context = '0;
+    siso_first = 1'b0;
+    siso_context = '0;
+    siso_read_position = '0;
+    dec_first = 1'b0;
     $display("[tb_sbuf] build %0d, R %0d, %0d columns", BUILD, R, COLUMNS);
     repeat (3) @(negedge clk);
     rst_n <= 1'b1;
     @(negedge clk);
+
+    // First passes over power-up contents, with L_s as a SISO pass of zeros leaves it
+    $display("[tb_sbuf] first passes over unwritten L_d");
+    clear_extrinsic();
+    for (int context_index = 0; context_index < int'(CONTEXTS); context_index++) begin
+      siso_pass(context_index, 1'b1, '0);
+      dec_first_pass(context_index);
+    end
+    check(singles == 0 && doubles == 0, $sformatf(
+          "no SECDED event on first passes (%0d, %0d)", singles, doubles));
+
+    // An L_s error is still corrected and counted on a first pass
+    $display("[tb_sbuf] first pass with an L_s single error");
+    dut.u_llr.g_ls[1].u_ls_info.flip_bit(2, 100);
+    dec_first_pass(1);
+    check(singles == 1 && doubles == 0, $sformatf(
+          "one single event on the first pass (%0d, %0d)", singles, doubles));
+    clear_extrinsic();
+    if (plusarg_first_only()) begin
+      $display("%0d passed, %0d failed", passed, failed);
+      if (failed != 0) $fatal(1, "sector buffer checks failed");
+      $finish;
+    end
+    single_before = singles;
+    double_before = doubles;
 
     // Round trips through both writers
     $display("[tb_sbuf] entry round trips");
@@ -354,18 +402,24 @@ module tb_sbuf
     for (int entry = 0; entry < int'(entries(BUILD)); entry++) begin
       read_entry(entry, 1'b0, -1);
     end
-    check(singles == 0 && doubles == 0, $sformatf(
-          "no SECDED event on clean reads (%0d, %0d)", singles, doubles));
+    check(singles == single_before && doubles == double_before, $sformatf(
+          "no SECDED event on clean reads (%0d, %0d)",
+          singles - single_before,
+          doubles - double_before
+          ));
 
     // Single errors are corrected and counted
     $display("[tb_sbuf] SECDED single errors");
     single_before = singles;
-    main_address  = 17;
+    corrected_before = corrected_reads;
+    main_address = 17;
     dut.u_entry.g_entry[FLIP_ENTRY].g_bank[1].u_ram.flip_bit(main_address / 2, 5);
     dut.u_entry.g_entry[FLIP_ENTRY].g_bank[0].u_ram.flip_bit((main_address + 1) / 2, 64 + 72 + 3);
     dut.u_entry.g_entry[FLIP_ENTRY].g_bank[0].u_ram.flip_bit(258 / 2, 70);
     read_entry(FLIP_ENTRY, 1'b0, -1);
     check(singles == single_before + 3, $sformatf("single events %0d", singles - single_before));
+    check(corrected_reads == corrected_before + 3, $sformatf(
+          "%0d reads flagged corrected", corrected_reads - corrected_before));
 
     // A double error fails the sector
     $display("[tb_sbuf] SECDED double errors");
@@ -406,10 +460,114 @@ module tb_sbuf
     llr_check(1, -1, 0);
     llr_check(0, -1, 0);
 
+    // Later SISO passes read L_d, correct it and count the error
+    $display("[tb_sbuf] SISO priors after the first pass");
+    llr_fill_constant(0, PRIOR_VALUE);
+    single_before = singles;
+    double_before = doubles;
+    siso_pass(0, 1'b0, LS_W'(PRIOR_VALUE));
+    check(singles == single_before && doubles == double_before, "no event on a clean SISO pass");
+    dut.u_llr.g_context[0].g_bank[0].u_ld.flip_bit(3, 9);
+    siso_pass(0, 1'b0, LS_W'(PRIOR_VALUE));
+    check(singles > single_before && doubles == double_before, $sformatf(
+          "L_d single error counted on a SISO pass (%0d, %0d)",
+          singles - single_before,
+          doubles - double_before
+          ));
+
+    // A first pass ignores what the context holds
+    single_before = singles;
+    siso_pass(0, 1'b1, '0);
+    check(singles == single_before, "first pass skips the stale L_d");
+
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "sector buffer checks failed");
     $finish;
   end
+
+  localparam logic signed [LD_W-1:0] PRIOR_VALUE = -13;
+
+  function automatic bit plusarg_first_only();
+    return $test$plusargs("first_only") != 0;
+  endfunction
+
+  // Start a pass of the SISO or the decoder
+  task automatic pass_start(input bit siso, input bit first);
+    siso_start <= siso;
+    siso_first <= first;
+    dec_start  <= !siso;
+    dec_first  <= first;
+    @(negedge clk);
+    siso_start <= 1'b0;
+    dec_start  <= 1'b0;
+  endtask
+
+  // Read every codeword block of a context through the SISO port and check each prior
+  task automatic siso_pass(input int context_index, input bit first, input logic [LS_W-1:0] prior);
+    int issued;
+    int received;
+    int mismatches;
+    pass_start(1'b1, first);
+    issued = 0;
+    received = 0;
+    mismatches = 0;
+    siso_context <= jh_ctx_t'(context_index);
+    while (received < int'(CW_BITS / S)) begin
+      siso_read <= issued < int'(CW_BITS / S);
+      siso_read_position <= jh_index_t'(issued * int'(S));
+      if (issued < int'(CW_BITS / S)) issued++;
+      @(negedge clk);
+      if (siso_read_valid) begin
+        for (int lane = 0; lane < int'(S); lane++) begin
+          if (siso_prior[lane] != prior) mismatches++;
+        end
+        received++;
+      end
+    end
+    siso_read <= 1'b0;
+    check(mismatches == 0, $sformatf(
+          "context %0d %s SISO pass, %0d priors differ",
+          context_index,
+          first ? "first" : "later",
+          mismatches
+          ));
+    repeat (4) @(negedge clk);
+  endtask
+
+  // Read every column on a first decoder pass, L_d answering zero
+  task automatic dec_first_pass(input int context_index);
+    int issued;
+    int received;
+    int mismatches;
+    pass_start(1'b0, 1'b1);
+    issued = 0;
+    received = 0;
+    mismatches = 0;
+    dec_context <= jh_ctx_t'(context_index);
+    while (received < int'(COLUMNS)) begin
+      dec_read <= issued < int'(COLUMNS);
+      dec_read_column <= jh_index_t'(issued);
+      if (issued < int'(COLUMNS)) issued++;
+      @(negedge clk);
+      if (dec_read_valid) begin
+        if (dec_message_sum != '0 || dec_extrinsic != '0) mismatches++;
+        received++;
+      end
+    end
+    dec_read <= 1'b0;
+    pass_start(1'b0, 1'b0);
+    check(mismatches == 0, $sformatf(
+          "context %0d first decoder pass, %0d columns differ", context_index, mismatches));
+    repeat (4) @(negedge clk);
+  endtask
+
+  // Write one value into every L_d of a context
+  task automatic llr_fill_constant(input int context_index, input logic [LD_W-1:0] value);
+    for (int column = 0; column < int'(COLUMNS); column++) begin
+      llr_model[context_index][column] = {R{value}};
+      llr_write(context_index, column);
+    end
+  endtask
 
   // Write one column of a context
   task automatic llr_write(input int context_index, input int column);

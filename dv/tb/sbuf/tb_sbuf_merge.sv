@@ -53,6 +53,7 @@ module tb_sbuf_merge
   logic [2*DATA_W-1:0] rs_read_data;
   logic [2*DATA_W-1:0] rs_read_erase;
   logic rs_read_error;
+  logic rs_read_corrected;
   logic combine_valid;
   logic merge_go;
   jh_slot_t combine_source;
@@ -81,6 +82,10 @@ module tb_sbuf_merge
       .info_valid_i           (1'b0),
       .info_index_i           ('0),
       .info_word_i            ('0),
+      .siso_start_i           (1'b0),
+      .siso_first_i           (1'b0),
+      .dec_start_i            (1'b0),
+      .dec_first_i            (1'b0),
       .siso_read_i            (siso_read),
       .siso_slot_i            (jh_slot_t'(TARGET)),
       .siso_context_i         ('0),
@@ -116,6 +121,7 @@ module tb_sbuf_merge
       .rs_read_data_o         (rs_read_data),
       .rs_read_erase_o        (rs_read_erase),
       .rs_read_error_o        (rs_read_error),
+      .rs_read_corrected_o    (rs_read_corrected),
       .combine_valid_i        (combine_valid),
       .combine_source_i       (combine_source),
       .combine_target_i       (jh_slot_t'(TARGET)),

@@ -78,6 +78,7 @@ module tb_sbuf_slot
   logic [2*DATA_W-1:0] rs_read_data;
   logic [2*DATA_W-1:0] rs_read_erase;
   logic rs_read_error;
+  logic rs_read_corrected;
   logic combine_done;
 
   jh_sbuf #(
@@ -102,6 +103,10 @@ module tb_sbuf_slot
       .info_valid_i           (1'b0),
       .info_index_i           ('0),
       .info_word_i            ('0),
+      .siso_start_i           (1'b0),
+      .siso_first_i           (1'b0),
+      .dec_start_i            (1'b0),
+      .dec_first_i            (1'b0),
       .siso_read_i            (siso_read),
       .siso_slot_i            (jh_slot_t'(SLOT)),
       .siso_context_i         (jh_ctx_t'(CONTEXT)),
@@ -137,6 +142,7 @@ module tb_sbuf_slot
       .rs_read_data_o         (rs_read_data),
       .rs_read_erase_o        (rs_read_erase),
       .rs_read_error_o        (rs_read_error),
+      .rs_read_corrected_o    (rs_read_corrected),
       .combine_valid_i        (1'b0),
       .combine_source_i       ('0),
       .combine_target_i       ('0),
