@@ -26,8 +26,9 @@ names the planned test.
        next gate can rise, at the last iteration end before then, and the
        stop is dropped if a slot frees first.
      - ``test_isched.py::test_small_patterns_no_forced_stop`` (patterns 4,1
-       and 6,3,1). Throughput run not written yet (planned
-       ``test_top.py::test_throughput``).
+       and 6,3,1). The top-level ``bursty`` and ``slot_fill`` scenarios of
+       ``make test-top-long`` are written and fail at full rate (known
+       issue).
    * - DR-02
      - One sector needing 12 iterations among neighbours at about 3.5 needs
        five to six slots. In the small build 1, 1, 12, 1, .. fills six
@@ -37,9 +38,10 @@ names the planned test.
      - Three pools in both builds: six sample slots, two LLR contexts and
        eight decision entries. Entry shortage also triggers the forced stop.
        The load condition is stated for any window of three sectors.
-     - ``test_isched.py::test_one_sector_of_twelve`` (both builds).
-       Bursty-stream throughput run not written yet (planned
-       ``test_top.py::test_throughput``).
+     - ``test_isched.py::test_one_sector_of_twelve`` (both builds) and
+       ``test_model_scenarios.py::test_bursty_load``. The top-level
+       ``bursty`` scenario of ``make test-top-long`` fails at full rate
+       (known issue).
    * - DR-03
      - A column holds three check messages of +18. A stored L_d saturated at
        +31 and a new L_s of -20 give Q = -7 where the true value is +16.
@@ -83,7 +85,12 @@ names the planned test.
      - A failed combining read's slot passes to the held owner. At most one
        slot is held, and RS success, the fourth read, firmware or a reset
        releases it.
-     - Not written yet (planned ``test_top.py::test_combine_after_traffic``)
+     - ``test_isched.py::test_held_slot_merge_and_release``,
+       ``test_held_second_failure_freed``, ``test_held_fourth_read_releases``,
+       ``test_held_release_request`` and ``test_held_flush``, and
+       ``test_recov.py::test_recov`` (join rule, release races). The top-level
+       ``combine`` scenario fails, because the testbench sets no combine bit
+       (known issue)
    * - DR-08
      - A combining retry that is aborted at bit 20,000, misses its primary
        mark or meets an asperity adds partial or unplaced samples into the
@@ -93,7 +100,11 @@ names the planned test.
        origin is known, skipping unplaced and flagged samples. Each bit keeps
        a read count. A retry with a different target or FIR start is decoded
        alone.
-     - Not written yet (planned ``test_top.py::test_combine_partial_reads``)
+     - ``test_sbuf.py::test_sbuf_merge_three_reads`` and
+       ``test_sbuf_merge_partial_read`` (an aborted retry, unplaced and flagged
+       samples skipped), and ``test_recov.py::test_recov`` (a retry with a
+       different target or FIR start decoded alone). The top-level
+       ``combine`` scenario fails (known issue)
    * - DR-09
      - Soft reset while the host holds TREADY low at beat 200 of a sector.
        TVALID falls without a handshake, the packet has no TLAST, and the
@@ -125,8 +136,10 @@ names the planned test.
        errors-only, and a failed erasure decode falls back to errors-only.
      - ``test_ldpc.py`` (the ranked and capped map against the model),
        ``test_rsdec.py::test_erasure_fallback`` and the ``recovery`` scenario
-       of ``make test-top-long``. The asperity case on a converging sector is
-       not written, because asperity detection is not built
+       of ``make test-top-long``, ``test_erase_policy.py`` (every
+       ``erase_policy`` value and its cap), and the ``asperity`` scenario of
+       ``make test-top-long`` (a burst in the middle of a sector, both
+       builds)
    * - DR-12
      - A split at bit 10,000 drops the gate inside the codeword, which reads
        as an abort, and the second fragment takes a new slot and the next
@@ -136,7 +149,10 @@ names the planned test.
      - A gate fall at the descriptor's split continues the same sector. A
        missed mark is placed back only within its fragment, and a fragment
        with no mark found is erased.
-     - Not written yet (planned ``test_top.py::test_split_sector``)
+     - ``test_fe.py::test_fe_split_keeps_loops`` and
+       ``test_tr.py::test_tr_split_*`` (a missed mark placed back only within
+       its fragment). The top-level ``split`` scenario fails, because the
+       Viterbi and buffer do not yet join the fragments (known issue)
    * - DR-13
      - A clean sector behind a 3-iteration sector waits for it and leaves
        2,554 clocks after its last sample.
@@ -154,7 +170,8 @@ names the planned test.
      - Zero syndrome is proved on the encoder core, convergence on the
        decoder core, and ownership, order and progress on the scheduler with
        bounded stand-ins, each with its depth.
-     - ``make formal`` (``formal/ldpc_enc``, ``formal/isched``)
+     - ``make formal`` (``formal/ldpc_enc``, ``formal/ldpc_dec``,
+       ``formal/isched``)
    * - DR-15
      - Whether a forced stop cuts a sector at 5 iterations or lets it finish
        depends on a race of about 1,000 clocks, so variable pass lengths make
@@ -214,4 +231,4 @@ names the planned test.
        counts of the bits it covers. Filter taps and prior costs are not
        scaled.
      - ``test_siso.py::test_mixed_sector`` (read counts 2 and 3 and missing
-       reads). Combining itself is not built, so no top-level case exists
+       reads). The top-level ``combine`` scenario fails (known issue)
