@@ -92,8 +92,6 @@ def test_adc_model(build):
     assert mismatches == 0
 
 
-FIRST_CYCLE = ("a write descriptor offered in the first cycle after reset is taken a cycle late, and "
-               "nrz_enable_o falls two cycles after a soft reset pulse")
 RS_FAILED_DATA = ("a sector whose RS decode fails leaves with one or two data beats changed instead "
                   "of its data as read")
 FULL_RATE = ("at full rate jh_isched and jh_sbuf move the decision target (slot, entry and hard position) "
@@ -121,10 +119,10 @@ def cases(reasons):
     return params
 
 
-@pytest.mark.parametrize("build,scenario", cases({"base": FIRST_CYCLE, "fullrate": FULL_RATE,
+@pytest.mark.parametrize("build,scenario", cases({"fullrate": FULL_RATE,
                                                   ("small", "recovery"): RS_FAILED_DATA,
                                                   "overload": RS_FAILED_DATA,
-                                                  "write_abort": FIRST_CYCLE, "bursty": FULL_RATE,
+                                                  "bursty": FULL_RATE,
                                                   "slot_fill": FULL_RATE, "split": SPLIT,
                                                   "combine": COMBINE,
                                                   "read_abort": PREAMBLE_GATE}))
@@ -151,11 +149,9 @@ def test_top_trace(build, scenario):
 # Register scoreboard: statistics, interrupts, parameter-set commits and SECDED errors
 
 SECDED_TIMEOUT = 3600
-SPURIOUS_SECDED = ("with no error placed, EV_SECDED_SINGLE and EV_SECDED_DOUBLE fire through the SISO and "
-                   "decoder passes, so STAT_SECDED_SINGLE and STAT_SECDED_DOUBLE end far from 0")
-NOT_FLAGGED = ("a single error corrected in a read's decision entry is counted, but the status record "
-               "has memory_corrected = 0, and the spurious SECDED events hide the slot and L_s errors")
-ITERATING = ["base", "noisy", "fullrate", "backpressure", "recovery", "overload"]
+SPURIOUS_SECDED = ("SECDED events with no error placed were counted here before the buffer stopped reading L_d "
+                   "on a sector's first pass, and this scenario has not run since")
+ITERATING = ["noisy", "fullrate", "backpressure", "recovery", "overload"]
 
 
 def scoreboard(build, scenario):
@@ -166,8 +162,7 @@ def scoreboard(build, scenario):
     return result, board
 
 
-@pytest.mark.parametrize("build,scenario", cases({**dict.fromkeys(ITERATING, SPURIOUS_SECDED),
-                                                   ("small", "base"): None}))
+@pytest.mark.parametrize("build,scenario", cases(dict.fromkeys(ITERATING, SPURIOUS_SECDED)))
 def test_top_statistics(build, scenario):
     """Every counter against the records seen and the model, clear on write, clear beside an increment."""
     result, board = scoreboard(build, scenario)
@@ -204,9 +199,7 @@ def test_top_commit(build, scenario):
     assert not board.failures("commit"), board.report("commit")
 
 
-@pytest.mark.parametrize("build", [pytest.param(build, marks=pytest.mark.xfail(reason=NOT_FLAGGED,
-                                                                              strict=False))
-                                   for build in BUILDS])
+@pytest.mark.parametrize("build", list(BUILDS))
 def test_top_secded(build):
     """Single and double errors in a sample slot, an LLR context and two decision entries."""
     result = run(build, "base")
