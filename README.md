@@ -152,4 +152,5 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | LDPC code | The parity inverse has 50 circulant terms against a floor of 18. The in-row proximity cycles that in-order filling creates are not reduced |
 | Mutants | Of the 30 rows in `dv/mutants.tsv` (16 in control logic), 27 are killed and run in CI, and M016 and M027 are waived as equivalent. M025 survives. The default it changes is overwritten on every path that reads it, and `mutants.py prove M025` (eqy, sat strategy) proved every partition it reached but had not finished the `info_column_d` partition after 30 minutes, so the row is not claimed equivalent. M011's line was removed by the Viterbi drain rework and M032 was drawn in its place. `mutants.py check --follow` takes the nearest line with the old text, which can be the wrong one where a line repeats (`if (!rst_ni) begin`), so a followed row must be checked by eye |
 | CI time | A full `.ci/run` took 2,653 s on eight cores (lint 80 s, elab 415 s, test with coverage 1,414 s, formal 205 s, coverage 2 s, mutants 533 s), against the aim of half an hour. On two cores it will take about four times as long |
+| Testbench repetition | `dv/tb/sbuf/tb_sbuf_asperity.sv` repeats about 110 lines of the set-up of `tb_sbuf_slot.sv`, and `tb_sbuf_merge.sv` and `dv/tb/regs/tb_regs_trace.sv` repeat smaller blocks of the other buffer and register testbenches instead of sharing them |
 | Cover points | The coverage report counts Verilator line and branch points only. The test plan's cover points are not written |
