@@ -146,6 +146,7 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Viterbi whitening | The lag-5 and lag-6 terms are left out to stay at 16 states |
 | Whole-design synthesis | `make synth` now passes the flow's canonicalize step (8 min 38 s, 2.09 GB) with the proc passes of `make elab`, but the flattened whole did not finish: it was stopped after 21.5 minutes in the first `OPT_EXPR` after flatten. `jh_sbuf` alone took 3 h 18 min and 1,070,243 cells in an earlier unit run. The units are synthesized one by one |
 | Timing of units | `jh_vit`, `jh_ldpc` and `jh_sbuf` have no timing result. `jh_vit` ran out of memory at 6.73 GB in TECHMAP, mainly from the lane-indexed buffer write in `jh_vit_engine.sv`, which becomes 64 full-buffer multiplexers. `jh_ldpc` was still in ABC after 90 minutes, from variable-index selects inside unrolled loops in `jh_ldpc_form.sv`, `jh_ldpc_finish.sv` and `jh_ldpc_erase.sv`. `jh_sbuf`'s lane multiplexer of the L_d read in `jh_sbuf_llr.sv` takes about a third of its cells. The units changed since their runs (asperity, hold, split reads, held slot) are not re-timed |
+| RAM macros per unit | The macro area and bits per unit against the plan's memory table are not given, because the units that hold most RAM (`jh_sbuf`, `jh_ldpc`) have no finished synthesis on the present RTL. An earlier `jh_sbuf` run mapped 1,194 macros (720 fakeregfile_128x64, 280 fakeregfile_32x46, 180 fakeram7_64x25 and 14 fakeram7_256x256) |
 | Layout | `make pnr` is written but has not completed on any unit. The gate-level run of the synthesized netlist in Icarus (one top-level test, and every control output known after reset from X) is not written |
 | Module size | `jh_isched.sv` (815 lines), `jh_vit.sv` (709) and `jh_ldpc_core.sv` (698) are still past the split size, after `jh_isched_loop`, `jh_isched_check`, `jh_ldpc_pass` and `jh_ldpc_entry` were split out |
 | Proof depth | The scheduler proof reaches depth 12, short of the progress bound, and abc pdr did not converge |
