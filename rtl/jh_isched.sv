@@ -21,6 +21,11 @@ module jh_isched
     input  logic            aborted_i,
     input  logic            arrival_valid_i,
     input  logic            arrival_clean_i,
+    // Sector starts in the detector output
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic            hard_first_i,
+    input  logic            info_first_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic            fe_store_o,
     output jh_slot_t        fe_slot_o,
     output jh_entry_t       fe_entry_o,

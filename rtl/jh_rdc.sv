@@ -106,8 +106,10 @@ module jh_rdc
   logic                                              sync_valid;
   jh_sync_t                                          sync;
   logic                                              hard_valid;
+  logic                                              hard_first;
   logic             [       L-1:0]                   hard_bits;
   logic                                              info_valid;
+  logic                                              info_first;
   jh_index_t                                         info_index;
   logic             [  DATA_W-1:0]                   info_word;
   logic                                              syndrome_valid;
@@ -368,8 +370,10 @@ module jh_rdc
       .early_valid_o   (early_valid),
       .early_bits_o    (early_bits),
       .hard_valid_o    (hard_valid),
+      .hard_first_o    (hard_first),
       .hard_bits_o     (hard_bits),
       .info_valid_o    (info_valid),
+      .info_first_o    (info_first),
       .info_index_o    (info_index),
       .info_word_o     (info_word),
       .syndrome_valid_o(syndrome_valid),
@@ -393,6 +397,8 @@ module jh_rdc
       .aborted_i            (rd_aborted),
       .arrival_valid_i      (syndrome_valid),
       .arrival_clean_i      (syndrome_zero),
+      .hard_first_i         (hard_first),
+      .info_first_i         (info_first),
       .fe_store_o           (fe_store),
       .fe_slot_o            (fe_slot),
       .fe_entry_o           (fe_entry),
@@ -437,8 +443,10 @@ module jh_rdc
       .sample_i               (eq_sample),
       .asperity_i             (asperity),
       .hard_valid_i           (hard_valid),
+      .hard_first_i           (hard_first),
       .hard_bits_i            (hard_bits),
       .info_valid_i           (info_valid),
+      .info_first_i           (info_first),
       .info_index_i           (info_index),
       .info_word_i            (info_word),
       .siso_start_i           (siso_cmd_valid & siso_cmd_ready),

@@ -25,8 +25,15 @@ module jh_sbuf
     input jh_eq_t      [     L-1:0] sample_i,
     input logic                     asperity_i,
     input logic                     hard_valid_i,
+    // Sector starts in the detector output
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                     hard_first_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic        [     L-1:0] hard_bits_i,
     input logic                     info_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                     info_first_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input jh_index_t                info_index_i,
     input logic        [DATA_W-1:0] info_word_i,
 

@@ -38,10 +38,12 @@ module jh_vit
 
     // Final decisions in written order from the window start
     output logic         hard_valid_o,
+    output logic         hard_first_o,
     output logic [L-1:0] hard_bits_o,
 
     // Info bits in codeword order
     output logic                   info_valid_o,
+    output logic                   info_first_o,
     output jh_index_t              info_index_o,
     output logic      [DATA_W-1:0] info_word_o,
 
@@ -429,6 +431,7 @@ module jh_vit
   end
 
   // Drop decisions past the end of the stream
+  logic decision_first;
   logic [L-1:0] decision_bits;
   jh_vit_pos_t decision_position;
   jh_vit_pos_t [STREAMS-1:0] hard_count_q;
@@ -440,6 +443,7 @@ module jh_vit
       (serial_block_q == blocks_q[decision_stream] - 1'b1);
   assign stream_done = serial_last_beat && !clear && ended_q[decision_stream] &&
       (serial_block_q >= blocks_q[decision_stream] - 1'b1);
+  assign decision_first = decision_valid && (hard_count_q[decision_stream] == '0);
   assign decision_bits = serial_bits_q[L-1:0];
   assign decision_position = serial_block_q << LANE_SHIFT;
 
@@ -460,21 +464,26 @@ module jh_vit
 
   // Delay the hard path to line up with the syndrome
   logic [HARD_DELAY-1:0] hard_valid_q;
+  logic [HARD_DELAY-1:0] hard_first_q;
   logic [HARD_DELAY-1:0][L-1:0] hard_bits_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hard_valid_q <= '0;
+      hard_first_q <= '0;
       hard_bits_q  <= '0;
     end else if (clear) begin
       hard_valid_q <= '0;
+      hard_first_q <= '0;
     end else begin
       hard_valid_q <= {hard_valid_q[HARD_DELAY-2:0], decision_valid};
+      hard_first_q <= {hard_first_q[HARD_DELAY-2:0], decision_first};
       hard_bits_q  <= {hard_bits_q[HARD_DELAY-2:0], decision_bits};
     end
   end
 
   assign hard_valid_o = hard_valid_q[HARD_DELAY-1];
+  assign hard_first_o = hard_first_q[HARD_DELAY-1];
   assign hard_bits_o  = hard_bits_q[HARD_DELAY-1];
 
   // Early decisions of the current stream only
@@ -645,6 +654,7 @@ module jh_vit
       .position_i           (decision_position),
       .bits_i               (decision_bits),
       .info_valid_o         (info_valid_o),
+      .info_first_o         (info_first_o),
       .info_index_o         (info_index_o),
       .info_word_o          (info_word_o),
       .info_column_valid_o  (info_column_valid),
@@ -698,6 +708,8 @@ module jh_vit
                    (hard_count_q[decision_stream] > blocks_q[decision_stream]))
   `JH_ASSERT_NEVER(a_engine_owner, clk_i, rst_ni,
                    |(busy & (busy_stream ^ {ENGINES{current_q}})) && !live_q[other])
+  `JH_ASSERT_NEVER(a_hard_first_alone, clk_i, rst_ni, hard_first_o && !hard_valid_o)
+  `JH_ASSERT_NEVER(a_info_first_alone, clk_i, rst_ni, info_first_o && !info_valid_o)
   `JH_ASSERT_KNOWN(a_hard_valid_known, clk_i, rst_ni, hard_valid_o)
   `JH_ASSERT_KNOWN(a_syndrome_valid_known, clk_i, rst_ni, syndrome_valid_o)
   `JH_COVER(c_clean_sector, clk_i, rst_ni, syndrome_valid_o && syndrome_zero_o)

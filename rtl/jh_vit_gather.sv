@@ -30,6 +30,7 @@ module jh_vit_gather
 
     // Info words
     output logic                   info_valid_o,
+    output logic                   info_first_o,
     output jh_index_t              info_index_o,
     output logic      [DATA_W-1:0] info_word_o,
 
@@ -276,6 +277,7 @@ module jh_vit_gather
 
   // Register the completed words and columns
   logic info_valid_q;
+  logic info_first_q;
   jh_index_t info_index_q;
   logic [DATA_W-1:0] info_word_q;
   logic info_column_valid_q;
@@ -291,6 +293,7 @@ module jh_vit_gather
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       info_valid_q          <= 1'b0;
+      info_first_q          <= 1'b0;
       info_index_q          <= '0;
       info_word_q           <= '0;
       info_column_valid_q   <= 1'b0;
@@ -304,6 +307,7 @@ module jh_vit_gather
       seen_last_q           <= 1'b0;
     end else if (clear_i) begin
       info_valid_q          <= 1'b0;
+      info_first_q          <= 1'b0;
       info_column_valid_q   <= 1'b0;
       parity_column_valid_q <= 1'b0;
       last_q                <= 1'b0;
@@ -311,6 +315,7 @@ module jh_vit_gather
       seen_last_q           <= 1'b0;
     end else begin
       info_valid_q          <= word_done;
+      info_first_q          <= word_done && (word_index == '0);
       info_column_valid_q   <= info_column_done;
       parity_column_valid_q <= parity_column_done;
       last_q                <= sort_last_q;
@@ -336,6 +341,7 @@ module jh_vit_gather
   end
 
   assign info_valid_o          = info_valid_q;
+  assign info_first_o          = info_first_q;
   assign info_index_o          = info_index_q;
   assign info_word_o           = info_word_q;
   assign info_column_valid_o   = info_column_valid_q;

@@ -374,6 +374,9 @@ def test_full_rate_drain(tmp_path, build):
     for line in output.splitlines():
         if line.startswith("[tb] window"):
             print(line, flush=True)
+    # Each sector flags its own first hard block and first info word once, the draining one too
+    for window in (0, 1):
+        assert f"[tb] window {window}: 1 first hard blocks, 1 first info words" in output
 
 
 @pytest.mark.parametrize("build", ["large", "small"])

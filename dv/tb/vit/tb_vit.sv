@@ -29,8 +29,10 @@ module tb_vit
   logic early_valid;
   logic [L-1:0] early_bits;
   logic hard_valid;
+  logic hard_first;
   logic [L-1:0] hard_bits;
   logic info_valid;
+  logic info_first;
   jh_index_t info_index;
   logic [DATA_W-1:0] info_word;
   logic syndrome_valid;
@@ -56,8 +58,10 @@ module tb_vit
       .early_valid_o   (early_valid),
       .early_bits_o    (early_bits),
       .hard_valid_o    (hard_valid),
+      .hard_first_o    (hard_first),
       .hard_bits_o     (hard_bits),
       .info_valid_o    (info_valid),
+      .info_first_o    (info_first),
       .info_index_o    (info_index),
       .info_word_o     (info_word),
       .syndrome_valid_o(syndrome_valid),
@@ -96,6 +100,8 @@ module tb_vit
   int early_count[WINDOWS];
   int early_expected[WINDOWS];
   int info_count[WINDOWS];
+  int hard_first_count[WINDOWS];
+  int info_first_count[WINDOWS];
   int syndrome_count[WINDOWS];
   longint second_start_cycle = -1;
   int hard_latency_max[WINDOWS];
@@ -259,6 +265,11 @@ module tb_vit
         if (hard_count[w] == 0) begin
           first_hard_cycle[w] = cycle;
         end
+        check(hard_first == (hard_count[w] == 0), $sformatf(
+              "hard block %0d of window %0d with first flag %0d", hard_count[w], w, hard_first));
+        if (hard_first) begin
+          hard_first_count[w]++;
+        end
         check(int'(hard_bits) == expect_hard[n], $sformatf(
               "hard block %0d of window %0d got %0h expected %0h",
               hard_count[w],
@@ -288,6 +299,11 @@ module tb_vit
       if (info_count[w] < expect_words[w]) begin
         int k;
         k = ((w == 0) ? 0 : expect_words[0]) + info_count[w];
+        check(info_first == (info_count[w] == 0), $sformatf(
+              "info word %0d of window %0d with first flag %0d", info_count[w], w, info_first));
+        if (info_first) begin
+          info_first_count[w]++;
+        end
         check(int'(info_index) == expect_info_index[k] && info_word == expect_info[k], $sformatf(
               "info word %0d of window %0d got %0d:%016h expected %0d:%016h",
               info_count[w],
@@ -301,6 +317,9 @@ module tb_vit
         check(1'b0, $sformatf("extra info word %0d in window %0d", info_index, w));
       end
       info_count[w]++;
+    end
+    if (running && ((hard_first && !hard_valid) || (info_first && !info_valid))) begin
+      check(1'b0, $sformatf("first flag without its valid at cycle %0d", cycle));
     end
     if (running && syndrome_valid) begin
       int w;
@@ -377,6 +396,8 @@ module tb_vit
       early_count[w] = 0;
       early_expected[w] = 0;
       info_count[w] = 0;
+      hard_first_count[w] = 0;
+      info_first_count[w] = 0;
       syndrome_count[w] = 0;
       hard_latency_max[w] = 0;
       last_codeword_cycle[w] = -1;
@@ -446,6 +467,12 @@ module tb_vit
     for (int w = 0; w < windows; w++) begin
       $display("[tb] window %0d: %0d final and %0d early blocks, %0d info words, latency %0d",
                w, hard_count[w], early_count[w], info_count[w], hard_latency_max[w]);
+      $display("[tb] window %0d: %0d first hard blocks, %0d first info words", w,
+               hard_first_count[w], info_first_count[w]);
+      check(hard_first_count[w] == ((hard_count[w] > 0) ? 1 : 0), $sformatf(
+            "window %0d raised the first hard flag %0d times", w, hard_first_count[w]));
+      check(info_first_count[w] == ((info_count[w] > 0) ? 1 : 0), $sformatf(
+            "window %0d raised the first info flag %0d times", w, info_first_count[w]));
       check(early_count[w] == early_expected[w], $sformatf(
             "window %0d early blocks %0d of %0d", w, early_count[w], early_expected[w]));
       if (w == 0 && drop != 0) begin
