@@ -22,13 +22,17 @@ module jh_isched
     input  logic            arrival_valid_i,
     input  logic            arrival_clean_i,
     // Sector starts in the detector output
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic            hard_first_i,
     input  logic            info_first_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic            fe_store_o,
     output jh_slot_t        fe_slot_o,
     output jh_entry_t       fe_entry_o,
+
+    // Decision targets, which follow the detector output
+    output logic            hard_store_o,
+    output jh_slot_t        hard_slot_o,
+    output logic            info_store_o,
+    output jh_entry_t       info_entry_o,
 
     // SISO passes
     output logic         siso_cmd_valid_o,
@@ -161,6 +165,14 @@ module jh_isched
   logic       [  EVENTS-1:0] events_q;
   logic       [  EVENTS-1:0] events_d;
 
+  // Sector whose decisions are still arriving
+  logic                      hard_store_q;
+  logic                      hard_store_d;
+  jh_slot_t                  hard_slot_q;
+  logic                      info_store_q;
+  logic                      info_store_d;
+  jh_entry_t                 info_entry_q;
+
   // Free resources as registered
   logic       [   SLOTS-1:0] slot_free;
   logic       [ ENTRIES-1:0] entry_free;
@@ -265,6 +277,8 @@ module jh_isched
     fe_store_d         = fe_store_q;
     fe_slot_d          = fe_slot_q;
     fe_entry_d         = fe_entry_q;
+    hard_store_d       = hard_store_q;
+    info_store_d       = info_store_q;
     events_d           = '0;
     pending            = arrival_pending_q;
     pending_row        = arrival_row_q;
@@ -405,6 +419,12 @@ module jh_isched
       if (arrival_stored && fe_store_q && (fe_slot_q == rows_q[row].slot)) begin
         fe_store_d = 1'b0;
       end
+      if (arrival_stored && hard_store_q && (hard_slot_q == rows_q[row].slot)) begin
+        hard_store_d = 1'b0;
+      end
+      if (arrival_stored && info_store_q && (info_entry_q == rows_q[row].entry)) begin
+        info_store_d = 1'b0;
+      end
       if (arrival_stored) begin
         missed  = rows_d[row].sync_missed && !rows_d[row].sync_found;
         merging = merge_owed_d && merge_row_d == row;
@@ -480,6 +500,8 @@ module jh_isched
           entry_owner_d[rows_q[row].entry] = OWN_FREE;
           merged_leaves = merged_leaves || (merging && !merge_d);
           merge_owed_d = merge_owed_d && !merging;
+          if (hard_store_q && hard_slot_q == rows_q[row].slot) hard_store_d = 1'b0;
+          if (info_store_q && info_entry_q == rows_q[row].entry) info_store_d = 1'b0;
         end
       end
 
@@ -528,6 +550,10 @@ module jh_isched
     arrival_pending_d = pending;
     arrival_row_d = pending_row;
     arrival_recorded_d = recorded;
+
+    // Move the decision targets to the sector in the gate at its first decisions
+    if (hard_first_i) hard_store_d = fe_store_q;
+    if (info_first_i) info_store_d = fe_store_q;
 
     // Take the joining sector into the pair
     if (join_valid) begin
@@ -605,6 +631,8 @@ module jh_isched
       entry_released_d = '0;
       arrival_pending_d = '0;
       fe_store_d = 1'b0;
+      hard_store_d = 1'b0;
+      info_store_d = 1'b0;
       age_d = AGE_W'(AGE_MAX);
       held_d = 1'b0;
       held_wait_d = 1'b0;
@@ -652,6 +680,10 @@ module jh_isched
       fe_store_q <= 1'b0;
       fe_slot_q <= '0;
       fe_entry_q <= '0;
+      hard_store_q <= 1'b0;
+      hard_slot_q <= '0;
+      info_store_q <= 1'b0;
+      info_entry_q <= '0;
       events_q <= '0;
     end else begin
       rows_q <= rows_d;
@@ -679,6 +711,10 @@ module jh_isched
       fe_store_q <= fe_store_d;
       fe_slot_q <= fe_slot_d;
       fe_entry_q <= fe_entry_d;
+      hard_store_q <= hard_store_d;
+      if (hard_first_i) hard_slot_q <= fe_slot_q;
+      info_store_q <= info_store_d;
+      if (info_first_i) info_entry_q <= fe_entry_q;
       events_q <= events_d;
     end
   end
@@ -731,6 +767,12 @@ module jh_isched
   assign fe_store_o = fe_store_q;
   assign fe_slot_o = fe_slot_q;
   assign fe_entry_o = fe_entry_q;
+
+  // The first block of a sector goes to the new target in its own clock
+  assign hard_store_o = hard_first_i ? fe_store_q : hard_store_q;
+  assign hard_slot_o = hard_first_i ? fe_slot_q : hard_slot_q;
+  assign info_store_o = info_first_i ? fe_store_q : info_store_q;
+  assign info_entry_o = info_first_i ? fe_entry_q : info_entry_q;
   assign events_o = events_q;
 
   assign release_valid_o = (count_q != '0) && (rows_q[head_q].state == ROW_DONE);
@@ -793,6 +835,9 @@ module jh_isched
   `JH_ASSERT(IterationBound_A, clk_i, rst_ni, budget_ok)
   `JH_ASSERT(TableBound_A, clk_i, rst_ni, count_q <= row_count_t'(ROWS))
   `JH_ASSERT(StoreOwnsSlot_A, clk_i, rst_ni, fe_store_q |-> (slot_owner_q[fe_slot_q] == OWN_FE))
+  `JH_ASSERT(HardOwnsSlot_A, clk_i, rst_ni, hard_store_o |-> (slot_owner_q[hard_slot_o] == OWN_FE))
+  `JH_ASSERT(InfoOwnsEntry_A, clk_i, rst_ni,
+             info_store_o |-> (entry_owner_q[info_entry_o] == OWN_FE))
   `JH_ASSERT(ReleaseHeld_A, clk_i, rst_ni,
              release_valid_o && !release_ready_i && !flush_i |=> release_valid_o && $stable
              (release_o))

@@ -119,6 +119,10 @@ module jh_rdc
   logic                                              fe_store;
   jh_slot_t                                          fe_slot;
   jh_entry_t                                         fe_entry;
+  logic                                              hard_store;
+  jh_slot_t                                          hard_slot;
+  logic                                              info_store;
+  jh_entry_t                                         info_entry;
   logic                                              siso_cmd_valid;
   logic                                              siso_cmd_ready;
   jh_siso_cmd_t                                      siso_cmd;
@@ -402,6 +406,10 @@ module jh_rdc
       .fe_store_o           (fe_store),
       .fe_slot_o            (fe_slot),
       .fe_entry_o           (fe_entry),
+      .hard_store_o         (hard_store),
+      .hard_slot_o          (hard_slot),
+      .info_store_o         (info_store),
+      .info_entry_o         (info_entry),
       .siso_cmd_valid_o     (siso_cmd_valid),
       .siso_cmd_ready_i     (siso_cmd_ready),
       .siso_cmd_o           (siso_cmd),
@@ -449,6 +457,10 @@ module jh_rdc
       .info_first_i           (info_first),
       .info_index_i           (info_index),
       .info_word_i            (info_word),
+      .hard_store_i           (hard_store),
+      .hard_slot_i            (hard_slot),
+      .info_store_i           (info_store),
+      .info_entry_i           (info_entry),
       .siso_start_i           (siso_cmd_valid & siso_cmd_ready),
       .siso_first_i           (siso_cmd.iteration == '0),
       .dec_start_i            (dec_cmd_valid & dec_cmd_ready),

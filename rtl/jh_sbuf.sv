@@ -26,16 +26,18 @@ module jh_sbuf
     input logic                     asperity_i,
     input logic                     hard_valid_i,
     // Sector starts in the detector output
-    /* verilator lint_off UNUSEDSIGNAL */
     input logic                     hard_first_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic        [     L-1:0] hard_bits_i,
     input logic                     info_valid_i,
-    /* verilator lint_off UNUSEDSIGNAL */
     input logic                     info_first_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input jh_index_t                info_index_i,
     input logic        [DATA_W-1:0] info_word_i,
+
+    // Decision targets
+    input logic                     hard_store_i,
+    input jh_slot_t                 hard_slot_i,
+    input logic                     info_store_i,
+    input jh_entry_t                info_entry_i,
 
     // Pass starts from the command handshakes
     input logic siso_start_i,
@@ -107,9 +109,10 @@ module jh_sbuf
   ) u_entry (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .fe_store_i       (fe_store_i),
-      .fe_entry_i       (fe_entry_i),
+      .info_store_i     (info_store_i),
+      .info_entry_i     (info_entry_i),
       .info_valid_i     (info_valid_i),
+      .info_first_i     (info_first_i),
       .info_index_i     (info_index_i),
       .info_word_i      (info_word_i),
       .dec_entry_write_i(dec_entry_write_i),
@@ -183,6 +186,9 @@ module jh_sbuf
       .asperity_i              (asperity_i),
       .hard_valid_i            (hard_valid_i),
       .hard_bits_i             (hard_bits_i),
+      .hard_store_i            (hard_store_i),
+      .hard_slot_i             (hard_slot_i),
+      .hard_first_i            (hard_first_i),
       .read_i                  (siso_read_i),
       .read_slot_i             (siso_slot_i),
       .read_position_i         (siso_read_position_i),
@@ -277,6 +283,14 @@ module jh_sbuf
   );
 
   assign rs_read_corrected_o = entry_corrected;
+
+  /* verilator lint_off SYNCASYNCNET */
+  // Assertions are disabled by the same asynchronous reset that clears the flops
+  `JH_ASSERT(HardFirstGranted_A, clk_i, rst_ni,
+             hard_first_i && hard_store_i |-> fe_store_i && hard_slot_i == fe_slot_i)
+  `JH_ASSERT(InfoFirstGranted_A, clk_i, rst_ni,
+             info_first_i && info_store_i |-> fe_store_i && info_entry_i == fe_entry_i)
+  /* verilator lint_on SYNCASYNCNET */
 
   always_comb begin
     events_o = '0;

@@ -9,9 +9,10 @@ module jh_sbuf_entry
     input logic rst_ni,
 
     // Viterbi info bits of the stored sector
-    input logic                   fe_store_i,
-    input jh_entry_t              fe_entry_i,
+    input logic                   info_store_i,
+    input jh_entry_t              info_entry_i,
     input logic                   info_valid_i,
+    input logic                   info_first_i,
     input jh_index_t              info_index_i,
     input logic      [DATA_W-1:0] info_word_i,
 
@@ -70,7 +71,7 @@ module jh_sbuf_entry
   logic      [WORD_W-1:0] fe_word;
   jh_index_t              fe_ram_index;
 
-  assign fe_write = info_valid_i && fe_store_i;
+  assign fe_write = info_valid_i && info_store_i;
   assign fe_commit = fe_write && info_index_i[0];
   assign fe_ram_index = info_index_i >> 1;
   assign fe_word = encode_word({info_word_i, fe_even_data_q});
@@ -113,7 +114,7 @@ module jh_sbuf_entry
       end
     end else begin
       for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-        if (fe_write && fe_entry_i == jh_entry_t'(entry) && info_index_i == '0) begin
+        if (fe_write && info_first_i && info_entry_i == jh_entry_t'(entry)) begin
           erase_written_q[entry] <= '0;
         end else if (dec_erase_write && dec_entry_i == jh_entry_t'(entry)) begin
           erase_written_q[entry][dec_erase_group] <= 1'b1;
@@ -150,7 +151,7 @@ module jh_sbuf_entry
           bank_address[entry][bank] = bank_address_t'(dec_entry_index_i);
         end
       end
-      if (fe_commit && fe_entry_i == jh_entry_t'(entry)) begin
+      if (fe_commit && info_entry_i == jh_entry_t'(entry)) begin
         users[entry] = users[entry] + 1'b1;
         bank_enable[entry][fe_ram_index[0]] = 1'b1;
         bank_write[entry][fe_ram_index[0]] = 1'b1;

@@ -25,6 +25,11 @@ module jh_sbuf_slot
     input logic                hard_valid_i,
     input logic        [L-1:0] hard_bits_i,
 
+    // Viterbi decisions, which can still belong to the sector before
+    input logic                hard_store_i,
+    input jh_slot_t            hard_slot_i,
+    input logic                hard_first_i,
+
     // SISO block reads by frame position
     input  logic                                read_i,
     input  jh_slot_t                            read_slot_i,
@@ -178,12 +183,13 @@ module jh_sbuf_slot
   jh_index_t  hard_word;
   jh_index_t  hard_end_q      [SLOTS];
 
+  // Restart at the sector's first block, which can come after the next window start
   always_comb begin
-    hard_position = window_start_i ? '0 : hard_position_q;
+    hard_position = hard_first_i ? '0 : hard_position_q;
     hard_word = hard_position >> OFFSET_W;
     hard_merged = (hard_position[OFFSET_W-1:0] == '0) ? '0 : hard_stage_q;
     hard_merged[hard_position[OFFSET_W-1:0]+:L] = hard_bits_i;
-    hard_write = fe_store_i && hard_valid_i && hard_position < jh_index_t'(CAPACITY);
+    hard_write = hard_store_i && hard_valid_i && hard_position < jh_index_t'(CAPACITY);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -194,14 +200,14 @@ module jh_sbuf_slot
     end else if (flush_i) begin
       hard_position_q <= '0;
     end else begin
-      if (window_start_i) begin
+      if (hard_first_i) begin
         hard_position_q <= '0;
-        if (fe_store_i) hard_end_q[SLOT_INDEX_W'(fe_slot_i)] <= '0;
+        if (hard_store_i) hard_end_q[SLOT_INDEX_W'(hard_slot_i)] <= '0;
       end
       if (hard_write) begin
         hard_position_q <= hard_position + jh_index_t'(L);
         hard_stage_q <= hard_merged;
-        hard_end_q[SLOT_INDEX_W'(fe_slot_i)] <= hard_position + jh_index_t'(L);
+        hard_end_q[SLOT_INDEX_W'(hard_slot_i)] <= hard_position + jh_index_t'(L);
       end
     end
   end
@@ -419,7 +425,9 @@ module jh_sbuf_slot
     logic fe_here;
     logic read_here;
     logic drain_here;
+    logic hard_here;
     assign fe_here = fe_store_i && fe_slot_i == jh_slot_t'(slot);
+    assign hard_here = hard_store_i && hard_slot_i == jh_slot_t'(slot);
     assign read_here = read_i && read_slot_i == jh_slot_t'(slot);
     assign drain_here = drain && queue_head.slot == jh_slot_t'(slot);
 
@@ -441,7 +449,7 @@ module jh_sbuf_slot
             merge_target_read_bank == 1'(bank)));
       assign merge_write_here = merge_busy && merge_target_write &&
           merge_target == jh_slot_t'(slot) && merge_target_write_bank == 1'(bank);
-      assign hard_fe = fe_here && hard_write && hard_word[0] == 1'(bank);
+      assign hard_fe = hard_here && hard_write && hard_word[0] == 1'(bank);
       assign hard_drain = drain_here && queue_head.word[0] == 1'(bank);
 
       // The odd word of a read may be one past the even one

@@ -2,6 +2,7 @@
 
 import os
 import random
+import re
 from dataclasses import dataclass
 from pathlib import Path
 
@@ -32,6 +33,9 @@ SYNC_PRIMARY, SYNC_SECONDARY, SYNC_MISSED = 0, 1, 2
 SYNC_DELAY = 120
 ASPERITY_DELAY = 700
 ABORT_DELAY = 2000
+# First hard block and first info word of a sector, which come before the sector ahead arrives
+HARD_DELAY = 200
+INFO_DELAY = 260
 
 
 def stop_ages(c):
@@ -54,6 +58,8 @@ class Sector:
     abort_at: int = None   # clock of the gate abort pulse, -1 for none
     asperity_at: int = None
     found_at: int = -1     # clock of a second sync result that found the primary mark
+    hard_at: int = None    # clock of the first hard block, -1 for none
+    info_at: int = None    # clock of the first info word, -1 for none
 
     def place_reports(self):
         """Turn the flags into report times unless the test gave them."""
@@ -66,10 +72,15 @@ class Sector:
             self.abort_at = self.start + ABORT_DELAY if self.flags & FLAG_ABORT else -1
         if self.asperity_at is None:
             self.asperity_at = self.start + ASPERITY_DELAY if self.flags & FLAG_ASPERITY else -1
+        if self.hard_at is None:
+            self.hard_at = self.start + HARD_DELAY
+        if self.info_at is None:
+            self.info_at = self.start + INFO_DELAY
 
     def shift(self, clocks):
         self.place_reports()
-        for name in ("start", "arrive", "sync_at", "abort_at", "asperity_at", "found_at"):
+        for name in ("start", "arrive", "sync_at", "abort_at", "asperity_at", "found_at",
+                     "hard_at", "info_at"):
             value = getattr(self, name)
             if value >= 0:
                 setattr(self, name, value + clocks)
@@ -456,7 +467,7 @@ def write_case(path, sectors, cycles, psets, drain, blocks=(), flush_at=-1, merg
     for s in sectors:
         lines.append(f"sector {s.start} {s.arrive} {s.flags} {s.need} {s.stall} {s.pset} "
                      f"{s.extended} {s.sync_at} {s.sync_kind} {s.abort_at} {s.asperity_at} "
-                     f"{s.found_at}")
+                     f"{s.found_at} {s.hard_at} {s.info_at}")
     path.write_text("\n".join(lines) + "\n")
 
 
@@ -489,7 +500,9 @@ def run_case(name, build, sectors, cycles=None, psets=(12, 12, 12, 12), drain=No
         s.place_reports()
     write_case(case, sectors, cycles, psets, drain, blocks, flush_at, merge, release_held)
     print(f"[isched] {name}: {len(sectors)} sectors, {cycles} cycles, build {build}", flush=True)
-    simrun.run(binary(build), [f"+case={case}", f"+out={out}"], seed=seed)
+    output = simrun.run(binary(build), [f"+case={case}", f"+out={out}"], seed=seed)
+    checked = re.search(r"decision targets checked in (\d+) clocks", output)
+    assert checked and int(checked.group(1)) > 0, f"{name}: no decision target was checked"
     seen = []
     for line in out.read_text().splitlines():
         words = line.split()
@@ -626,6 +639,44 @@ def test_reports_kept_per_sector():
     assert tags[4][6] == 2 and tags[6][6] == 3
     print(f"[isched] reports: {c['latency']} clocks of arrival overlap, every flag in its own row",
           flush=True)
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_decision_target_follows_stream(build):
+    """Hard bits and info words stay with the draining sector until the next one's first block."""
+    c = BUILDS[build]
+    rng = random.Random(11)
+    needs = [rng.choice([0, 2, 3, 4]) for _ in range(16)]
+    sectors = stream(build, needs)
+    for s, previous in zip(sectors[1:], sectors):
+        # first blocks anywhere from just after the gate to the clock of the previous arrival
+        s.hard_at = rng.choice([s.start + 1, previous.arrive - 1, previous.arrive,
+                                s.start + rng.randrange(2, c["latency"])])
+        s.info_at = min(s.hard_at + rng.randrange(0, 80), previous.arrive)
+    # a sector with no hard block and one with no info word leave nothing stored
+    sectors[5].hard_at = -1
+    sectors[9].info_at = -1
+    for s in sectors:
+        s.place_reports()
+    overlaps = sum(s.hard_at >= 0 and s.hard_at <= p.arrive for s, p in zip(sectors[1:], sectors))
+    releases, events = run_case(f"targets_{build}", build, sectors)
+    assert overlaps >= 10, "too few first blocks before the previous arrival"
+    assert [e[2] for e in releases] == list(range(len(needs)))
+    print(f"[isched] targets: {overlaps} sectors start their decisions before the one ahead "
+          f"arrives", flush=True)
+
+
+def test_decision_target_overrun():
+    """A sector with no slot gives no decision target, and the sector ahead keeps its own."""
+    c = BUILDS["large"]
+    spacing = c["gate"] // 3
+    sectors = stream("large", [12] * 10, spacing=spacing, arrive_after=spacing + 100)
+    for s in sectors:
+        s.hard_at = s.start + 50
+        s.info_at = s.start + 80
+    releases, events = run_case("targets_overrun", "large", sectors)
+    assert [e for e in releases if e[4] == SC_OVERRUN], "no sector overran"
+    assert [e[2] for e in releases] == list(range(10))
 
 
 def test_overrun_when_no_slot():

@@ -29,9 +29,15 @@ module tb_isched
   logic aborted;
   logic arrival_valid;
   logic arrival_clean;
+  logic hard_first;
+  logic info_first;
   logic fe_store;
   jh_slot_t fe_slot;
   jh_entry_t fe_entry;
+  logic hard_store;
+  jh_slot_t hard_slot;
+  logic info_store;
+  jh_entry_t info_entry;
   logic siso_cmd_valid;
   logic siso_cmd_ready;
   jh_siso_cmd_t siso_cmd;
@@ -72,9 +78,15 @@ module tb_isched
       .aborted_i         (aborted),
       .arrival_valid_i   (arrival_valid),
       .arrival_clean_i   (arrival_clean),
+      .hard_first_i      (hard_first),
+      .info_first_i      (info_first),
       .fe_store_o        (fe_store),
       .fe_slot_o         (fe_slot),
       .fe_entry_o        (fe_entry),
+      .hard_store_o      (hard_store),
+      .hard_slot_o       (hard_slot),
+      .info_store_o      (info_store),
+      .info_entry_o      (info_entry),
       .siso_cmd_valid_o  (siso_cmd_valid),
       .siso_cmd_ready_i  (siso_cmd_ready),
       .siso_cmd_o        (siso_cmd),
@@ -114,6 +126,8 @@ module tb_isched
   int abort_at[MAX_SECTORS];
   int asperity_at[MAX_SECTORS];
   int found_at[MAX_SECTORS];
+  int hard_at[MAX_SECTORS];
+  int info_at[MAX_SECTORS];
   int window_count;
   int window_from[MAX_WINDOWS];
   int window_to[MAX_WINDOWS];
@@ -149,7 +163,7 @@ module tb_isched
     int file;
     int code;
     string key;
-    int values[12];
+    int values[14];
     file = $fopen(path, "r");
     if (file == 0) $fatal(1, "cannot open case file %s", path);
     sector_count = 0;
@@ -186,7 +200,7 @@ module tb_isched
         "sector": begin
           code = $fscanf(
               file,
-              "%d %d %d %d %d %d %d %d %d %d %d %d",
+              "%d %d %d %d %d %d %d %d %d %d %d %d %d %d",
               values[0],
               values[1],
               values[2],
@@ -198,7 +212,9 @@ module tb_isched
               values[8],
               values[9],
               values[10],
-              values[11]
+              values[11],
+              values[12],
+              values[13]
           );
           start_at[sector_count] = values[0];
           arrive_at[sector_count] = values[1];
@@ -212,6 +228,8 @@ module tb_isched
           abort_at[sector_count] = values[9];
           asperity_at[sector_count] = values[10];
           found_at[sector_count] = values[11];
+          hard_at[sector_count] = values[12];
+          info_at[sector_count] = values[13];
           sector_count++;
         end
         default:  $fatal(1, "unknown key %s in case file", key);
@@ -231,6 +249,8 @@ module tb_isched
     aborted <= 1'b0;
     arrival_valid <= 1'b0;
     arrival_clean <= 1'b0;
+    hard_first <= 1'b0;
+    info_first <= 1'b0;
     flush <= (cycle + 1 == flush_at);
     for (int index = 0; index < sector_count; index++) begin
       if (start_at[index] == cycle + 1) begin
@@ -247,6 +267,8 @@ module tb_isched
         sync_secondary <= (sync_kind[index] == 1);
       end
       if (found_at[index] == cycle + 1) sync_valid <= 1'b1;
+      if (hard_at[index] == cycle + 1) hard_first <= 1'b1;
+      if (info_at[index] == cycle + 1) info_first <= 1'b1;
       if (abort_at[index] == cycle + 1) aborted <= 1'b1;
       if (asperity_at[index] == cycle + 1) asperity <= 1'b1;
       if (arrive_at[index] == cycle + 1) begin
@@ -292,6 +314,64 @@ module tb_isched
     rd_tag_q   <= rd_sector.tag;
     if (rd_start_q && fe_store) begin
       entry_sector[fe_entry] <= int'(rd_tag_q);
+    end
+  end
+
+  // Decisions of each sector must reach the slot and entry granted at its gate, from its
+  // first block to its arrival, and nothing may be written between its arrival and the next
+  int grant_slot[MAX_SECTORS];
+  int grant_entry[MAX_SECTORS];
+  int hard_sector = -1;
+  int info_sector = -1;
+  int target_clocks = 0;
+
+  function automatic bit target_right(input int sector, input logic store, input int where,
+                                      input int granted);
+    if (sector < 0 || cycle > arrive_at[sector] || granted < 0) return !store;
+    return store && where == granted;
+  endfunction
+
+  // Take the grant first, because a sector's first block can come in the clock after its gate
+  always @(posedge clk) begin
+    int sector;
+    if (rst_n && rd_start_q) begin
+      for (int index = 0; index < sector_count; index++) begin
+        if (start_at[index] == cycle - 1) begin
+          grant_slot[index]  = fe_store ? int'(fe_slot) : -1;
+          grant_entry[index] = fe_store ? int'(fe_entry) : -1;
+        end
+      end
+    end
+    if (rst_n && flush) begin
+      for (int index = 0; index < sector_count; index++) begin
+        if (start_at[index] <= cycle) begin
+          grant_slot[index]  = -1;
+          grant_entry[index] = -1;
+        end
+      end
+    end else if (rst_n) begin
+      sector = hard_sector;
+      for (int index = 0; index < sector_count; index++) begin
+        if (hard_at[index] == cycle) sector = index;
+      end
+      hard_sector <= sector;
+      if (sector >= 0) begin
+        check(target_right(sector, hard_store, int'(hard_slot), grant_slot[sector]), $sformatf(
+              "hard target of sector %0d: store %0d slot %0d, granted %0d", sector, hard_store,
+              hard_slot, grant_slot[sector]));
+        target_clocks++;
+      end
+      sector = info_sector;
+      for (int index = 0; index < sector_count; index++) begin
+        if (info_at[index] == cycle) sector = index;
+      end
+      info_sector <= sector;
+      if (sector >= 0) begin
+        check(target_right(sector, info_store, int'(info_entry), grant_entry[sector]), $sformatf(
+              "info target of sector %0d: store %0d entry %0d, granted %0d", sector, info_store,
+              info_entry, grant_entry[sector]));
+        target_clocks++;
+      end
     end
   end
 
@@ -459,6 +539,7 @@ module tb_isched
     check(releases > 0, "no sector was released");
     check(!dut.u_loop.siso_pending_q || siso_end >= 0, "SISO pass lost");
     $display("[tb_isched] %0d sectors released", releases);
+    $display("[tb_isched] decision targets checked in %0d clocks", target_clocks);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "scheduler checks failed");
     $finish;

@@ -26,6 +26,9 @@ module tb_sbuf
   logic fe_store;
   jh_entry_t fe_entry;
   logic info_valid;
+  logic info_first;
+  logic info_store;
+  jh_entry_t info_entry;
   jh_index_t info_index;
   logic [DATA_W-1:0] info_word;
   logic dec_read;
@@ -80,10 +83,16 @@ module tb_sbuf
       .sample_i               ('0),
       .asperity_i             (1'b0),
       .hard_valid_i           (1'b0),
+      .hard_first_i           (1'b0),
       .hard_bits_i            ('0),
       .info_valid_i           (info_valid),
+      .info_first_i           (info_first),
       .info_index_i           (info_index),
       .info_word_i            (info_word),
+      .hard_store_i           (1'b0),
+      .hard_slot_i            ('0),
+      .info_store_i           (info_store),
+      .info_entry_i           (info_entry),
       .siso_start_i           (siso_start),
       .siso_first_i           (siso_first),
       .dec_start_i            (dec_start),
@@ -159,6 +168,8 @@ module tb_sbuf
   task automatic idle();
     fe_store <= 1'b0;
     info_valid <= 1'b0;
+    info_first <= 1'b0;
+    info_store <= 1'b0;
     dec_entry_write <= 1'b0;
     rs_read <= 1'b0;
     dec_read <= 1'b0;
@@ -168,17 +179,24 @@ module tb_sbuf
     dec_start <= 1'b0;
   endtask
 
-  // Fill an entry through the Viterbi port, with gaps as at line rate
+  // Fill an entry through the Viterbi port, with gaps as at line rate. The next sector's gate
+  // moves the front end to another entry part way through, as at full rate, and the info
+  // words must still reach their own entry.
   task automatic fill_from_viterbi(input int entry);
     int gap;
     fe_store <= 1'b1;
     fe_entry <= jh_entry_t'(entry);
+    info_store <= 1'b1;
+    info_entry <= jh_entry_t'(entry);
     for (int word = 0; word < int'(INFO_WORDS); word++) begin
       entry_model[entry][word] = {$urandom, $urandom};
       info_valid <= 1'b1;
+      info_first <= word == 0;
       info_index <= jh_index_t'(word);
       info_word  <= entry_model[entry][word];
       @(negedge clk);
+      info_first <= 1'b0;
+      if (word + 30 == int'(INFO_WORDS)) fe_entry <= jh_entry_t'((entry + 1) % int'(entries(BUILD)));
       gap = $urandom_range(2, 0);
       if (gap != 0 || word + 1 == int'(INFO_WORDS)) begin
         info_valid <= 1'b0;
@@ -186,6 +204,7 @@ module tb_sbuf
       end
     end
     fe_store <= 1'b0;
+    info_store <= 1'b0;
     for (int word = 0; word < int'(ERASE_WORDS); word++) begin
       entry_model[entry][INFO_WORDS+word] = '0;
     end

@@ -13,6 +13,9 @@ module tb_sbuf_slot
   localparam int unsigned MAX_BLOCKS = 2400;
   localparam int unsigned MAX_STREAM = 12000;
   localparam int unsigned SLOT = slots(BUILD) - 1;
+  localparam int unsigned NEXT_SLOT = SLOT - 1;
+  localparam int unsigned HARD_LAG = 30;
+  localparam int unsigned NEXT_BLOCKS = HARD_LAG + 8;
   localparam int unsigned CONTEXT = 1;
   localparam int unsigned PSET = 2;
   localparam int unsigned WRITE_LAG = 19;
@@ -44,6 +47,10 @@ module tb_sbuf_slot
 
   // Port signals
   logic fe_store;
+  jh_slot_t fe_slot;
+  logic hard_store;
+  jh_slot_t hard_slot;
+  logic hard_first;
   logic sync_valid;
   jh_sync_t sync;
   jh_pset_t psets[PSETS];
@@ -88,7 +95,7 @@ module tb_sbuf_slot
       .rst_ni                 (rst_n),
       .flush_i                (1'b0),
       .fe_store_i             (fe_store),
-      .fe_slot_i              (jh_slot_t'(SLOT)),
+      .fe_slot_i              (fe_slot),
       .fe_entry_i             ('0),
       .sync_valid_i           (sync_valid),
       .sync_i                 (sync),
@@ -99,10 +106,16 @@ module tb_sbuf_slot
       .sample_i               (sample),
       .asperity_i             (asperity),
       .hard_valid_i           (hard_valid),
+      .hard_first_i           (hard_first),
       .hard_bits_i            (hard_bits),
       .info_valid_i           (1'b0),
+      .info_first_i           (1'b0),
       .info_index_i           ('0),
       .info_word_i            ('0),
+      .hard_store_i           (hard_store),
+      .hard_slot_i            (hard_slot),
+      .info_store_i           (1'b0),
+      .info_entry_i           ('0),
       .siso_start_i           (1'b0),
       .siso_first_i           (1'b0),
       .dec_start_i            (1'b0),
@@ -185,6 +198,10 @@ module tb_sbuf_slot
 
   task automatic idle();
     fe_store = 1'b0;
+    fe_slot = jh_slot_t'(SLOT);
+    hard_store = 1'b0;
+    hard_slot = jh_slot_t'(SLOT);
+    hard_first = 1'b0;
     sync_valid = 1'b0;
     sync = '0;
     window_start = 1'b0;
@@ -206,25 +223,37 @@ module tb_sbuf_slot
     dec_write_message_sum = '0;
   endtask
 
-  // Stream the sector through the front-end port, with a missed sync first
+  // Stream the sector through the front-end port, with a missed sync first. The hard bits
+  // lag the samples by HARD_LAG blocks, so the next sector's window opens in another slot
+  // while this sector's last hard blocks still drain into its own.
   task automatic stream_sector(input int blocks, input int sync_block, input int origin);
     fe_store <= 1'b1;
-    for (int block = 0; block < blocks; block++) begin
-      window_start <= block == 0;
+    hard_store <= 1'b1;
+    for (int step = 0; step < blocks + int'(NEXT_BLOCKS); step++) begin
+      int hard_block;
+      bit next;
+      next = step >= blocks;
+      hard_block = step - int'(HARD_LAG);
+      fe_slot <= jh_slot_t'(next ? NEXT_SLOT : SLOT);
+      window_start <= step == 0 || step == blocks;
       sample_valid <= 1'b1;
-      sample <= fe_sample[block];
-      asperity <= fe_asperity[block];
-      hard_valid <= 1'b1;
-      hard_bits <= fe_hard[block];
-      sync_valid <= block == sync_block - 3 || block == sync_block;
-      sync.missed <= block == sync_block - 3;
-      sync.found_primary <= block == sync_block;
-      sync.origin <= block == sync_block ? jh_index_t'(origin) : jh_index_t'(origin + 77);
+      sample <= next ? ~fe_sample[step-blocks] : fe_sample[step];
+      asperity <= next ? 1'b0 : fe_asperity[step];
+      hard_valid <= hard_block >= 0;
+      hard_first <= hard_block == 0 || hard_block == blocks;
+      hard_slot <= jh_slot_t'(hard_block >= blocks ? NEXT_SLOT : SLOT);
+      hard_bits <= hard_block >= blocks ? ~fe_hard[hard_block-blocks] :
+          fe_hard[hard_block < 0 ? 0 : hard_block];
+      sync_valid <= !next && (step == sync_block - 3 || step == sync_block);
+      sync.missed <= step == sync_block - 3;
+      sync.found_primary <= step == sync_block;
+      sync.origin <= step == sync_block ? jh_index_t'(origin) : jh_index_t'(origin + 77);
       @(negedge clk);
       // Leave a gap now and then, which must change nothing
-      if (block % 97 == 5) begin
+      if (step % 97 == 5) begin
         sample_valid <= 1'b0;
         hard_valid   <= 1'b0;
+        hard_first   <= 1'b0;
         window_start <= 1'b0;
         sync_valid   <= 1'b0;
         @(negedge clk);
@@ -233,7 +262,9 @@ module tb_sbuf_slot
     window_start <= 1'b0;
     sample_valid <= 1'b0;
     hard_valid   <= 1'b0;
+    hard_first   <= 1'b0;
     sync_valid   <= 1'b0;
+    fe_slot      <= jh_slot_t'(SLOT);
     @(negedge clk);
   endtask
 
