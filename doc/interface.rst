@@ -1193,7 +1193,10 @@ lowest-numbered free decision entry. If either pool is empty, the sector is
 not stored and leaves in order with ``SC_OVERRUN`` and zero data. When the
 whole codeword has arrived and the Viterbi decisions satisfy every check, the
 sector is clean. It frees its slot at once and goes to RS decoding with zero
-iterations. Otherwise it joins the iteration loop.
+iterations. Otherwise it joins the iteration loop. A sector keeps its slot and
+entry until it has arrived, even when the next read gate rises first, because
+its last Viterbi decisions reach the buffer up to 78 (75) clocks after its
+last sample.
 
 The two oldest sectors that have arrived and not yet left the loop are the
 active pair, and each holds an LLR context. The SISO works on one while the

@@ -112,6 +112,34 @@ first. If either is missing, ``fe_store_o`` is
 low, the row is complete at once with ``SC_OVERRUN`` and ``stored = 0``, and
 ``EV_OVERRUN`` pulses.
 
+The detector's last hard blocks and info words of a sector come up to 78 (75)
+clocks after its last sample, so at full rate they still arrive after the next
+``rd_start_i``. The decisions therefore have targets of their own, which follow
+the detector output instead of the gate. Each moves to the sample target
+(``fe_store_o``, ``fe_slot_o`` and ``fe_entry_o`` as registered) at the first
+hard block or first info word of a sector, and that block or word is already
+written to the new target. A second fragment of a split sector raises neither
+marker, so its decisions go on into the same slot and entry.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outputs
+     - Take the sample target at
+     - Low from the clock after
+   * - ``hard_store_o``, ``hard_slot_o``
+     - ``hard_first_i``
+     - the arrival of their sector, a third ``rd_start_i`` that closes it, a
+       flush
+   * - ``info_store_o``, ``info_entry_o``
+     - ``info_first_i``
+     - the same events
+
+The slot and entry of the sector that drains stay ``OWN_FE`` until its
+arrival, so the arrival pulse is still the one event that hands them on. A
+sector with no slot or entry gives no decision target, and its decisions are
+dropped.
+
 Every read gate must be followed by exactly one ``arrival_valid_i`` pulse,
 which belongs to the oldest read gate still without one. Two sectors can be in
 arrival at once because the Viterbi latency overlaps the next gate. A third
@@ -474,8 +502,11 @@ sample sum, a 2-bit read count, an asperity flag and the hard path bit. While
 ``fe_store_i`` is high, the front end writes L equalized samples a clock into
 slot ``fe_slot_i``. Each is stored sign-extended with a count of 1 and the
 clock's ``asperity_i``. The Viterbi hard bits arrive later on ``hard_valid_i``,
-also L a clock in stream order. ``window_start_i`` marks stream position 0
-of both streams.
+also L a clock in stream order, and go to slot ``hard_slot_i`` while
+``hard_store_i`` is high. ``window_start_i`` marks stream position 0 of the
+samples and ``hard_first_i`` that of the hard bits. The next sector's window
+can start before the last hard block of the sector before, which then still
+lands in its own slot.
 
 A slot holds 40,960 positions. That covers a search window of 4,095 bits,
 both marks, the 35,328 codeword bits and the SISO's tail and block rounding.
@@ -577,12 +608,13 @@ and one for the odd words, so the two writers and the RS reader of different
 entries never meet. Index i of the RS port (128 bits) is word i of the entry,
 held at address floor(i / 2) of RAM i mod 2. Info words 0 to 263 and erasure
 words 264 to 285 follow the RS decoder's address map. The Viterbi writer
-delivers 64-bit words, and two of them (even index first, then the odd one)
-make one RAM word, so it must write each even word before its odd partner.
+delivers 64-bit words into entry ``info_entry_i`` while ``info_store_i`` is
+high, and two of them (even index first, then the odd one) make one RAM word,
+so it must write each even word before its odd partner.
 The decoder writes one group of 256 bits a clock, and group g fills words 2g
 and 2g + 1 at address g of both RAMs. Erasure words read as zero until the
-decoder writes their group, counting from the Viterbi write of info word 0 of
-the next sector in that entry. An RS read answers exactly 2 clocks later. A
+decoder writes their group, counting from the first info word
+(``info_first_i``) of the next sector in that entry. An RS read answers exactly 2 clocks later. A
 corrected single error in the words read raises ``rs_read_corrected_o`` with
 the answer.
 
