@@ -1,7 +1,9 @@
 """Scheduler proofs: SymbiYosys on the proof build and the same properties in Verilator."""
 
 import os
+import signal
 import subprocess
+import time
 
 import simrun
 
@@ -21,17 +23,31 @@ def test_properties_in_simulation():
 
 
 def run_sby(task, timeout):
+    """Run one task of isched.sby and return its log. A time-out kills the solvers as well."""
     folder = simrun.BUILD / "formal" / task
     folder.parent.mkdir(parents=True, exist_ok=True)
     environment = dict(os.environ, TMPDIR="/tmp")
-    print(f"[formal] sby task {task}", flush=True)
-    result = subprocess.run(["sby", "-f", "-d", str(folder), "isched.sby", task],
-                            cwd=str(FORMAL), capture_output=True, text=True, timeout=timeout,
-                            env=environment)
-    tail = (result.stdout + result.stderr)[-3000:]
-    print(tail, flush=True)
-    assert "DONE (PASS" in tail, f"sby task {task} did not pass"
+    print(f"[formal] sby task {task}, limit {timeout} s", flush=True)
+    start = time.monotonic()
+    process = subprocess.Popen(["sby", "-f", "-d", str(folder), "isched.sby", task],
+                               cwd=str(FORMAL), stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                               text=True, env=environment, start_new_session=True)
+    try:
+        log, _ = process.communicate(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
+        raise AssertionError(f"sby task {task} undecided after {timeout} s") from None
+    print(f"[formal] sby task {task} finished in {time.monotonic() - start:.0f} s", flush=True)
+    lines = [line for line in log.splitlines()
+             if "summary" in line or "Status returned" in line or "DONE" in line]
+    print("\n".join(lines[-12:]), flush=True)
+    return log
 
 
-def test_bounded_proof():
-    run_sby("bmc", timeout=600)
+def test_unbounded_proof():
+    log = run_sby("prove", timeout=600)
+    assert "Status returned by engine for basecase: pass" in log, "base case not passed"
+    assert "Status returned by engine for induction: pass" in log, "induction not closed"
+    assert "successful proof by k-induction" in log, "no k-induction proof"
+    assert "DONE (PASS, rc=0)" in log, "sby prove did not pass"

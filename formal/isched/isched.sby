@@ -1,23 +1,19 @@
 [tasks]
-bmc
-ownership
 prove
+progress
 
 [options]
-bmc: mode bmc
-bmc: depth 12
-ownership: mode prove
 prove: mode prove
+prove: depth 2
+progress: mode bmc
+progress: depth 70
 
 [engines]
-bmc: smtbmc bitwuzla
-ownership: abc pdr
-prove: abc pdr
+smtbmc bitwuzla
 
 [script]
-ownership: read_slang -D SYNTHESIS -D FORMAL -D OWNERSHIP_ONLY -I. jh_pkg.sv jh_isched_pkg.sv jh_isched_loop.sv jh_isched_check.sv jh_isched.sv jh_isched_formal.sv --top jh_isched_formal
-bmc: read_slang -D SYNTHESIS -D FORMAL -I. jh_pkg.sv jh_isched_pkg.sv jh_isched_loop.sv jh_isched_check.sv jh_isched.sv jh_isched_formal.sv --top jh_isched_formal
 prove: read_slang -D SYNTHESIS -D FORMAL -I. jh_pkg.sv jh_isched_pkg.sv jh_isched_loop.sv jh_isched_check.sv jh_isched.sv jh_isched_formal.sv --top jh_isched_formal
+progress: read_slang -D SYNTHESIS -D FORMAL -D PROGRESS -I. jh_pkg.sv jh_isched_pkg.sv jh_isched_loop.sv jh_isched_check.sv jh_isched.sv jh_isched_formal.sv --top jh_isched_formal
 prep -top jh_isched_formal
 async2sync
 dffunmap

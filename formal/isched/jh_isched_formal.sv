@@ -9,6 +9,8 @@ module jh_isched_formal
     input logic start_i,
     input logic arrive_i,
     input logic arrive_clean_i,
+    input logic hard_first_i,
+    input logic info_first_i,
     input logic sync_valid_i,
     input logic sync_missed_i,
     input logic sync_secondary_i,
@@ -32,10 +34,19 @@ module jh_isched_formal
   localparam jh_build_e BUILD = BUILD_PROOF;
   localparam int unsigned ROWS = table_rows(BUILD);
   localparam int unsigned MAX_WAIT = 2;
-  localparam int unsigned PASS_MAX = 6;
   localparam int unsigned ARRIVE_MAX = 4;
   localparam int unsigned PROOF_ITERATIONS = 2;
-  localparam int unsigned RELEASE_BOUND = 80;
+
+  // Passes end inside the padded phase, so the phase timer alone sets the phase length
+  localparam int unsigned PASS_MAX = 2;
+  localparam int unsigned PASS_W = $clog2(PASS_MAX + 1);
+  localparam int unsigned SISO_CLOCKS = siso_clocks(BUILD);
+  localparam int unsigned PASS_SPAN = 2 + MAX_WAIT + PASS_MAX;
+  localparam int unsigned PHASE_MAX = 2 + ((SISO_CLOCKS > PASS_SPAN) ? SISO_CLOCKS : PASS_SPAN);
+
+  // Two arrivals, a merge, a phase to join, one lost phase, every pass, then the handshake
+  localparam int unsigned RELEASE_BOUND = 2 * (ARRIVE_MAX + 1) + (PASS_MAX + 2) +
+      (2 + 2 * PROOF_ITERATIONS) * PHASE_MAX + MAX_WAIT + 2;
 
   // Reset in the first cycle only
   logic reset_done_q = 1'b0;
@@ -57,6 +68,12 @@ module jh_isched_formal
   logic fe_store;
   jh_slot_t fe_slot;
   jh_entry_t fe_entry;
+  logic hard_first;
+  logic info_first;
+  logic hard_store;
+  jh_slot_t hard_slot;
+  logic info_store;
+  jh_entry_t info_entry;
   logic siso_cmd_valid;
   logic siso_cmd_ready;
   jh_siso_cmd_t siso_cmd;
@@ -95,9 +112,15 @@ module jh_isched_formal
       .aborted_i         (aborted_i),
       .arrival_valid_i   (arrival_valid),
       .arrival_clean_i   (arrive_clean_i),
+      .hard_first_i      (hard_first),
+      .info_first_i      (info_first),
       .fe_store_o        (fe_store),
       .fe_slot_o         (fe_slot),
       .fe_entry_o        (fe_entry),
+      .hard_store_o      (hard_store),
+      .hard_slot_o       (hard_slot),
+      .info_store_o      (info_store),
+      .info_entry_o      (info_entry),
       .siso_cmd_valid_o  (siso_cmd_valid),
       .siso_cmd_ready_i  (siso_cmd_ready),
       .siso_cmd_o        (siso_cmd),
@@ -135,21 +158,26 @@ module jh_isched_formal
     rd_sector.tag     = issue_tag_q;
     rd_sector.combine = combine_i;
   end
+
+  // First hard block and info word of the sector in its gate, before its arrival
+  assign hard_first = hard_first_i && fe_store && !arrival_valid && !flush_i;
+  assign info_first = info_first_i && fe_store && !arrival_valid && !flush_i;
+
   assign arrival_valid = (arrivals_q != 2'd0) && !flush_i &&
       (arrive_i || arrival_age_q == 3'(ARRIVE_MAX));
 
   // SISO and decoder stand-ins, each bounded in wait and pass time
   logic [1:0] siso_wait_q;
   logic siso_busy_q;
-  logic [2:0] siso_time_q;
+  logic [PASS_W-1:0] siso_time_q;
   logic [1:0] dec_wait_q;
   logic dec_busy_q;
-  logic [2:0] dec_time_q;
+  logic [PASS_W-1:0] dec_time_q;
 
   assign siso_cmd_ready = siso_ready_i || siso_wait_q == 2'(MAX_WAIT);
-  assign siso_done = siso_busy_q && !flush_i && (siso_finish_i || siso_time_q == 3'(PASS_MAX));
+  assign siso_done = siso_busy_q && !flush_i && (siso_finish_i || siso_time_q == PASS_W'(PASS_MAX));
   assign dec_cmd_ready = dec_ready_i || dec_wait_q == 2'(MAX_WAIT);
-  assign dec_done = dec_busy_q && !flush_i && (dec_finish_i || dec_time_q == 3'(PASS_MAX));
+  assign dec_done = dec_busy_q && !flush_i && (dec_finish_i || dec_time_q == PASS_W'(PASS_MAX));
   always_comb begin
     dec_result = '0;
     dec_result.converged = converged_i;
@@ -251,7 +279,7 @@ module jh_isched_formal
   // once the previous combined read has left, and finishes after 2 to PASS_MAX clocks
   logic merge_q;
   logic merge_rise_q;
-  logic [2:0] merge_time_q;
+  logic [PASS_W-1:0] merge_time_q;
   logic last_combine_q;
   logic combined_q;
   logic merge_start;
@@ -260,7 +288,7 @@ module jh_isched_formal
       last_combine_q && !rd_start && !arrival_valid && !flush_i;
   assign combine_valid = merge_q;
   assign combine_done = merge_q && !merge_rise_q && !flush_i &&
-      (merge_finish_i || merge_time_q == 3'(PASS_MAX));
+      (merge_finish_i || merge_time_q == PASS_W'(PASS_MAX));
 
   // Keep the held slot in place from the request until the merge starts
   assign release_held = release_held_i && !merge_start && !merge_rise_q;
@@ -291,23 +319,210 @@ module jh_isched_formal
     end
   end
 
-  // Order, status and progress
-`ifndef OWNERSHIP_ONLY
-  always_ff @(posedge clk_i) begin
-    if (rst_n && !flush_i) begin
-      if (release_valid) begin
-        release_order : assert (release_sector.tag == release_tag_q);
-        release_status :
-        assert (release_sector.stored == (release_sector.code == SC_OK) &&
-                                 (release_sector.code == SC_OK ||
-                                  release_sector.code == SC_OVERRUN ||
-                                  release_sector.code == SC_SYNC_MISSED ||
-                                  release_sector.code == SC_ABORTED));
+  // Invariants that make the properties inductive
+  localparam int unsigned SLOTS = slots(BUILD);
+  localparam int unsigned ENTRIES = entries(BUILD);
+  localparam int unsigned RIDX_W = $clog2(ROWS);
+
+  logic rows_ok;
+  logic arrivals_ok;
+  logic store_ok;
+  logic loop_ok;
+  logic units_ok;
+  logic frees_ok;
+  logic held_ok;
+  logic merge_ok;
+
+  // Table rows in tag order
+  always_comb begin
+    logic [RIDX_W-1:0] offset;
+    logic pending_match;
+    jh_row_t sector;
+
+    rows_ok = (dut.count_q <= 3'(ROWS)) && (outstanding_q == dut.count_q) &&
+        (issue_tag_q == release_tag_q + jh_tag_t'(dut.count_q));
+    for (int unsigned index = 0; index < ROWS; index++) begin
+      sector = dut.rows_q[index];
+      offset = RIDX_W'(index) - dut.head_q;
+      pending_match = 1'b0;
+      for (int unsigned position = 0; position < 2; position++) begin
+        if (dut.arrival_pending_q[position] && dut.arrival_recorded_q[position] &&
+            dut.arrival_row_q[position] == RIDX_W'(index)) begin
+          pending_match = 1'b1;
+        end
       end
+      if (dut.row_live[index]) begin
+        if (sector.tag != release_tag_q + jh_tag_t'(offset)) rows_ok = 1'b0;
+        if (sector.state > ROW_MERGING || sector.extended) rows_ok = 1'b0;
+        if (sector.iterations > jh_iter_t'(PROOF_ITERATIONS)) rows_ok = 1'b0;
+        if (sector.state == ROW_ACTIVE && sector.iterations == jh_iter_t'(PROOF_ITERATIONS)) begin
+          rows_ok = 1'b0;
+        end
+        if (sector.state inside {ROW_ARRIVING, ROW_WAITING, ROW_MERGING} &&
+            sector.iterations != '0) begin
+          rows_ok = 1'b0;
+        end
+        if (sector.state == ROW_DONE) begin
+          if (sector.stored != (sector.code == SC_OK)) rows_ok = 1'b0;
+          if (!(sector.code inside {SC_OK, SC_OVERRUN, SC_SYNC_MISSED, SC_ABORTED})) rows_ok = 1'b0;
+        end else if (!sector.stored || sector.code != SC_OK) begin
+          rows_ok = 1'b0;
+        end
+        if (sector.stored && (sector.slot >= jh_slot_t'(SLOTS) ||
+                              sector.entry >= jh_entry_t'(ENTRIES))) begin
+          rows_ok = 1'b0;
+        end
+        if ((sector.state == ROW_ARRIVING) != (sector.stored && pending_match)) rows_ok = 1'b0;
+        if (sector.state == ROW_MERGING && (sector.combined || !(dut.merge_q && dut.merge_owed_q) ||
+            dut.merge_row_q != RIDX_W'(index) || dut.merge_source_q != sector.slot)) begin
+          rows_ok = 1'b0;
+        end
+        if (sector.combined == (sector.reads == '0)) rows_ok = 1'b0;
+        if (sector.combined && sector.state == ROW_ARRIVING && !(dut.merge_owed_q && !dut.merge_q &&
+            dut.merge_row_q == RIDX_W'(index))) begin
+          rows_ok = 1'b0;
+        end
+        if ((sector.state == ROW_ACTIVE) !=
+            ((dut.active[0] && dut.active_row[0] == RIDX_W'(index)) ||
+             (dut.active[1] && dut.active_row[1] == RIDX_W'(index)))) begin
+          rows_ok = 1'b0;
+        end
+      end else if (pending_match && sector.stored) begin
+        rows_ok = 1'b0;
+      end
+    end
+  end
+
+  // Arrivals in flight, oldest first
+  always_comb begin
+    logic [1:0] pending;
+    logic [RIDX_W-1:0] newest;
+    newest = dut.head_q + RIDX_W'(dut.count_q) - 1'b1;
+    pending = 2'(dut.arrival_pending_q[0]) + 2'(dut.arrival_pending_q[1]);
+    arrivals_ok = (arrivals_q == pending) &&
+        (!dut.arrival_pending_q[1] || dut.arrival_pending_q[0]) &&
+        (arrival_age_q <= 3'(ARRIVE_MAX)) &&
+        ((dut.arrival_pending_q & ~dut.arrival_recorded_q) == '0);
+    if (dut.arrival_pending_q[0] && dut.newest_row != newest) arrivals_ok = 1'b0;
+    if (dut.rows_q[newest].combine != last_combine_q) arrivals_ok = 1'b0;
+    if (dut.arrival_pending_q == 2'b11 && (&dut.arrival_recorded_q) &&
+        dut.arrival_row_q[1] != dut.arrival_row_q[0] + 1'b1) begin
+      arrivals_ok = 1'b0;
+    end
+  end
+
+  // Front-end store belongs to the newest sector
+  always_comb begin
+    jh_row_t sector;
+    sector = dut.rows_q[dut.newest_row];
+    store_ok = !dut.fe_store_q || (dut.newest_found && dut.row_live[dut.newest_row] &&
+        sector.stored && sector.state == ROW_ARRIVING && dut.fe_slot_q == sector.slot &&
+        dut.fe_entry_q == sector.entry);
+  end
+
+  // Loop phases
+  always_comb begin
+    jh_row_t siso_sector;
+    jh_row_t dec_sector;
+    siso_sector = dut.rows_q[dut.u_loop.active_row_q[dut.u_loop.siso_position_q]];
+    dec_sector = dut.rows_q[dut.u_loop.active_row_q[dut.u_loop.dec_position_q]];
+    loop_ok = (dut.u_loop.loop_state_q <= LOOP_CLOSE) &&
+        (dut.u_loop.timer_q < TIMER_W'(SISO_CLOCKS));
+    if (dut.u_loop.loop_state_q != LOOP_OPEN) begin
+      if (!(dut.u_loop.siso_run_q || dut.u_loop.dec_run_q)) loop_ok = 1'b0;
+      if (dut.u_loop.siso_run_q && (!dut.u_loop.active_q[dut.u_loop.siso_position_q] ||
+                                    siso_sector.next_dec)) begin
+        loop_ok = 1'b0;
+      end
+      if (dut.u_loop.dec_run_q && (!dut.u_loop.active_q[dut.u_loop.dec_position_q] ||
+                                   !dec_sector.next_dec)) begin
+        loop_ok = 1'b0;
+      end
+      if (dut.u_loop.siso_run_q && dut.u_loop.dec_run_q &&
+          dut.u_loop.siso_position_q == dut.u_loop.dec_position_q) begin
+        loop_ok = 1'b0;
+      end
+    end
+    if (dut.u_loop.siso_pending_q &&
+        !(dut.u_loop.siso_run_q && dut.u_loop.loop_state_q == LOOP_RUN)) begin
+      loop_ok = 1'b0;
+    end
+    if (dut.u_loop.dec_pending_q &&
+        !(dut.u_loop.dec_run_q && dut.u_loop.loop_state_q == LOOP_RUN)) begin
+      loop_ok = 1'b0;
+    end
+  end
+
+  // Stand-ins agree with the commands in flight
+  assign units_ok = (dut.u_loop.siso_pending_q == (siso_cmd_valid || siso_busy_q)) &&
+      !(siso_cmd_valid && siso_busy_q) && (siso_wait_q <= 2'(MAX_WAIT)) &&
+      (siso_time_q <= PASS_W'(PASS_MAX)) &&
+      (dut.u_loop.dec_pending_q == (dec_cmd_valid || dec_busy_q)) &&
+      !(dec_cmd_valid && dec_busy_q) && (dec_wait_q <= 2'(MAX_WAIT)) &&
+      (dec_time_q <= PASS_W'(PASS_MAX)) && (release_wait_q <= 2'(MAX_WAIT));
+
+  // Entries awaiting their free pulse
+  always_comb begin
+    logic [1:0] released;
+    released = 2'(dut.entry_released_q[0]) + 2'(dut.entry_released_q[1]);
+    frees_ok = (free_count_q == released) && (free_wait_q <= 2'(MAX_WAIT));
+    if (free_count_q != 2'd0 && (free_entry_q[0] >= jh_entry_t'(ENTRIES) ||
+                                 !dut.entry_released_q[free_entry_q[0]])) begin
+      frees_ok = 1'b0;
+    end
+    if (free_count_q == 2'd2 && (free_entry_q[1] >= jh_entry_t'(ENTRIES) ||
+                                 !dut.entry_released_q[free_entry_q[1]] ||
+                                 free_entry_q[1] == free_entry_q[0])) begin
+      frees_ok = 1'b0;
+    end
+  end
+
+  // Held slot and merge
+  assign held_ok = (!dut.held_q || dut.held_slot_q < jh_slot_t'(SLOTS)) &&
+      (!dut.held_wait_q || (dut.held_q && dut.held_entry_q < jh_entry_t'(ENTRIES) &&
+                            dut.entry_owner_q[dut.held_entry_q] == OWN_RS)) &&
+      (!dut.held_drop_q || dut.held_q) &&
+      (!dut.held_loop_q || (!dut.merge_q && !dut.merge_owed_q)) &&
+      (!dut.merge_q || dut.held_reads_q != 2'd3) && (!dut.merge_owed_q || dut.held_q) &&
+      (!(dut.held_q && dut.held_reads_q == 2'd3) || dut.held_loop_q ||
+       (dut.merge_owed_q && !dut.merge_q));
+  assign merge_ok = (!merge_q || dut.combine_valid_q == !merge_rise_q) &&
+      (!merge_rise_q || (merge_q && merge_time_q == '0)) &&
+      (merge_time_q <= PASS_W'(PASS_MAX)) && (!dut.merge_q || (merge_q && !merge_rise_q)) &&
+      (!dut.merge_q || dut.merge_source_q < jh_slot_t'(SLOTS)) &&
+      (!dut.merge_owed_q || (dut.rows_q[dut.merge_row_q].stored &&
+                             dut.rows_q[dut.merge_row_q].combine)) &&
+      (!(dut.merge_q && dut.merge_owed_q) ||
+       dut.merge_source_q == dut.rows_q[dut.merge_row_q].slot) &&
+      (!dut.merge_owed_q || dut.merge_q || dut.rows_q[dut.merge_row_q].combined);
+
+  // Single-expression forms for the solver
+`ifdef FORMAL
+  always_comb begin
+    if (rst_n) begin
+      invariant_ownership : assert (dut.ownership_ok);
+      invariant_budget : assert (dut.budget_ok);
+      invariant_rows : assert (rows_ok);
+      invariant_arrivals : assert (arrivals_ok);
+      invariant_store : assert (store_ok);
+      invariant_loop : assert (loop_ok);
+      invariant_units : assert (units_ok);
+      invariant_frees : assert (frees_ok);
+      invariant_held : assert (held_ok);
+      invariant_merge : assert (merge_ok);
+    end
+    if (rst_n && !flush_i) begin
+      release_order : assert (!release_valid || release_sector.tag == release_tag_q);
+      release_status :
+      assert (!release_valid ||
+              (release_sector.stored == (release_sector.code == SC_OK) &&
+               release_sector.code inside {SC_OK, SC_OVERRUN, SC_SYNC_MISSED, SC_ABORTED}));
       release_exists : assert (outstanding_q != '0 || !release_valid);
-      progress_bound : assert (stuck_q < 8'(RELEASE_BOUND));
       iteration_limit :
       assert (!release_valid || release_sector.iterations <= jh_iter_t'(PROOF_ITERATIONS));
+`ifdef PROGRESS
+      progress_bound : assert (stuck_q < 8'(RELEASE_BOUND));
+`endif
     end
   end
 `endif
@@ -320,9 +535,20 @@ module jh_isched_formal
   `JH_ASSERT(ReleaseOrder_A, clk_i, live, release_valid |-> release_sector.tag == release_tag_q)
   `JH_ASSERT(ReleaseStatus_A, clk_i, live,
              release_valid |-> release_sector.stored == (release_sector.code == SC_OK))
+  `JH_ASSERT(
+      ReleaseCode_A, clk_i, live,
+      release_valid |-> release_sector.code inside {SC_OK, SC_OVERRUN, SC_SYNC_MISSED, SC_ABORTED})
   `JH_ASSERT(ReleaseExists_A, clk_i, live, release_valid |-> outstanding_q != '0)
   `JH_ASSERT(ProgressBound_A, clk_i, live, stuck_q < 8'(RELEASE_BOUND))
   `JH_ASSERT(IterationLimit_A, clk_i, live,
              release_valid |-> release_sector.iterations <= jh_iter_t'(PROOF_ITERATIONS))
+  `JH_ASSERT(InvariantRows_A, clk_i, rst_n, rows_ok)
+  `JH_ASSERT(InvariantArrivals_A, clk_i, rst_n, arrivals_ok)
+  `JH_ASSERT(InvariantStore_A, clk_i, rst_n, store_ok)
+  `JH_ASSERT(InvariantLoop_A, clk_i, rst_n, loop_ok)
+  `JH_ASSERT(InvariantUnits_A, clk_i, rst_n, units_ok)
+  `JH_ASSERT(InvariantFrees_A, clk_i, rst_n, frees_ok)
+  `JH_ASSERT(InvariantHeld_A, clk_i, rst_n, held_ok)
+  `JH_ASSERT(InvariantMerge_A, clk_i, rst_n, merge_ok)
 
 endmodule

@@ -5,9 +5,10 @@ module tb_isched_formal;
   localparam int unsigned CYCLES = 200000;
 
   logic clk = 1'b0;
-  logic [22:0] stimulus;
+  logic [23:0] stimulus;
   int cycle = 0;
   int releases = 0;
+  int longest = 0;
 
   always #5 clk = ~clk;
 
@@ -17,6 +18,8 @@ module tb_isched_formal;
       .start_i         (stimulus[1]),
       .arrive_i        (stimulus[2]),
       .arrive_clean_i  (stimulus[3]),
+      .hard_first_i    (stimulus[22]),
+      .info_first_i    (stimulus[23]),
       .sync_valid_i    (stimulus[4]),
       .sync_missed_i   (stimulus[13]),
       .sync_secondary_i(stimulus[14]),
@@ -39,7 +42,7 @@ module tb_isched_formal;
 
   // Draw new inputs after each rising edge; flush, sync results and aborts are rare
   always @(negedge clk) begin
-    stimulus <= 23'($urandom);
+    stimulus <= 24'($urandom);
     stimulus[20] <= ($urandom_range(255, 0) == 0);
     stimulus[0] <= ($urandom_range(4095, 0) == 0);
     stimulus[1] <= ($urandom_range(7, 0) == 0);
@@ -52,12 +55,15 @@ module tb_isched_formal;
 
   always @(posedge clk) begin
     if (harness.release_valid && harness.release_ready) releases <= releases + 1;
+    if (harness.live && int'(harness.stuck_q) > longest) longest <= int'(harness.stuck_q);
   end
 
   initial begin
     $display("[tb_isched_formal] %0d random cycles on the proof harness", CYCLES);
     wait (cycle == CYCLES);
     $display("[tb_isched_formal] %0d sectors released", releases);
+    $display("[tb_isched_formal] longest wait for a release %0d clocks, bound %0d", longest,
+             harness.RELEASE_BOUND);
     if (releases < 100) begin
       $display("0 passed, 1 failed");
       $fatal(1, "too few releases");
