@@ -1350,6 +1350,12 @@ released by RS success of a combined read, by the fourth read, by
 ``CTRL.RELEASE_HELD``, by a soft reset or by a hardware reset. If a slot is
 already held when another combining read fails, the new slot is freed.
 
+The hold starts in the clock the failed read leaves the loop, if no slot is
+held then, and the read's RS result keeps the slot or frees it. A read that
+is not merged and arrives clean gives its slot back at its arrival, so it is
+never held, even if its RS decode then fails. A merged read that arrives clean
+leaves the held slot waiting for its RS result like any combined read.
+
 The RS result alone decides whether a slot is held or released, because the
 slot is given back before the CRC is checked. A read whose RS decode succeeds
 but whose CRC then fails (``SC_FAILED``, cause 2) frees its slot and gives

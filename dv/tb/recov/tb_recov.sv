@@ -1003,6 +1003,51 @@ module tb_recov;
             "next retry merged into the new hold");
       finish_read(8'd18, SC_FAILED, seen);
       check(seen.tag == 8'd18 && seen.held, "failed second read of the new hold stays held");
+
+      // A retry whose target differs in one tap is decoded alone
+      psets[3].fir_init[7] = 10'd128;
+      psets[3].target[2]   = 7'd31;
+      merges_before = merges;
+      combine_read(48'hC30, 2'd3, 1'b1, 3'd0);
+      check(!start_sector.combine && start_set == psets[3] && merges == merges_before,
+            "retry on a set with another target is decoded alone with that set");
+      finish_read(8'd19, SC_FAILED, seen);
+      check(seen.tag == 8'd19 && !seen.held, "its failure is not held");
+
+      // Forget the hold at a soft reset, even while the held flag is still high
+      $display("[recov] held slot and resets");
+      flush <= 1'b1;
+      @(posedge clk);
+      flush <= 1'b0;
+      ctrl.rearm <= 1'b1;
+      @(posedge clk);
+      ctrl.rearm <= 1'b0;
+      repeat (4) @(posedge clk);
+      combine_read(48'hC40, 2'd1, 1'b1, 3'd1);
+      check(start_sector.tag == 8'd0 && start_sector.combine && merges == merges_before,
+            "retry after a soft reset is not merged into the slot held before it");
+      finish_read(8'd0, SC_FAILED, seen);
+      check(seen.tag == 8'd0 && !seen.held, "its failure is not held while that slot is");
+
+      // Take a new hold once the scheduler has freed the old one
+      held_valid <= 1'b0;
+      @(posedge clk);
+      combine_read(48'hC41, 2'd1, 1'b1, 3'd2);
+      held_valid <= 1'b1;
+      held_slot  <= 3'd2;
+      finish_read(8'd1, SC_FAILED, seen);
+      check(seen.tag == 8'd1 && seen.held, "new hold after a soft reset");
+
+      // Forget it again at a hardware reset
+      reset_all();
+      combine_read(48'hC41, 2'd1, 1'b1, 3'd3);
+      check(start_sector.tag == 8'd0 && start_sector.combine && merges == merges_before,
+            "retry after a hardware reset is not merged into the slot held before it");
+      finish_read(8'd0, SC_FAILED, seen);
+      check(seen.tag == 8'd0 && !seen.held, "its failure is not held while that slot is");
+      held_valid <= 1'b0;
+      @(posedge clk);
+
       check(merges_unheld == 0, "no merge command rose with no slot held");
       check(merge_errors == 0, "merge commands held still until done");
     end
