@@ -461,26 +461,60 @@ build checks their single-expression forms with SymbiYosys
   ``SC_SYNC_MISSED`` or ``SC_ABORTED``;
 * no sector runs more decoder passes than ``max(max_iterations, 1)`` unless it
   has ``extended`` set;
-* with the harness below, a sector is released at most 80 clocks after the
+* with the harness below, a sector is released at most 66 clocks after the
   previous release while any sector is in the table.
 
 The proof harness gives every parameter set a budget of 2 iterations, answers
-commands within 2 clocks, finishes passes within 6 clocks, sends each arrival
-within 4 clocks and returns each entry within 2 clocks of its release. It
-merges a stored combining read in its gate into the held slot when no earlier
-combined read is still in the table, and finishes each merge within 2 to 6
-clocks. The results are free inputs, and so are the read gates, the combine
+commands within 2 clocks, ends every SISO pass, decoder pass and merge at most
+2 clocks after it starts, sends each arrival within 4 clocks and returns each
+entry within 2 clocks of its release. It merges a stored combining read in its
+gate into the held slot when no earlier combined read is still in the table,
+and raises the detector's first-block flags only while a stored sector is in
+its gate. The results are free inputs, and so are the read gates, the combine
 flags, the sync results, aborts and asperities, the arrival codes, the RS
-results, the release requests and flush.
-The same harness runs 200,000 random clocks in Verilator with the properties
-as concurrent assertions.
+results, the release requests and flush. The same harness runs 200,000 random
+clocks in Verilator with the properties as concurrent assertions.
 
-The ``bmc`` task of ``formal/isched/isched.sby`` is a bounded proof of depth 12
-(smtbmc with bitwuzla, about one minute), which covers ownership and order for
-the first sectors but is too shallow to reach the progress bound. The
-``prove`` task (abc pdr, every property) and the ``ownership`` task (abc pdr,
-ownership alone) state the properties without a bound. Neither has converged
-yet, after 25 and 15 minutes.
+Because every pass ends inside its padded length, a loop phase takes at most
+``SISO_CLOCKS + 2`` = 8 clocks. The release bound is the worst case of the
+oldest sector: 10 clocks for two arrivals (its own and that of an overrun
+sector released before it), 4 for a merge,
+six phases (one to join the pair, one lost to a younger sector that joined
+first, and four passes) and 4 for the release handshake.
+
+.. list-table:: Proof results
+   :header-rows: 1
+
+   * - Properties
+     - Task
+     - Result
+   * - Ownership and the held slot (``ownership_exact``)
+     - ``prove``
+     - proven, unbounded
+   * - Iteration and table bounds (``iteration_bound``, ``table_bound``)
+     - ``prove``
+     - proven, unbounded
+   * - Release order, status, existence and iteration limit
+     - ``prove``
+     - proven, unbounded
+   * - Release bound (``progress_bound``)
+     - ``progress``
+     - open, bounded at 23 of the 68 cycles it needs
+
+The ``prove`` task of ``formal/isched/isched.sby`` is k-induction of depth 2
+(smtbmc with bitwuzla) and takes under a minute. It closes because the harness
+also asserts invariants that tie the sector table to the arrival queue, the
+front-end store, the loop phase and pair, the stand-ins, the entries awaiting
+their free pulse, the held slot and the merge. They are proven in the same run.
+When you add state to the scheduler, extend these invariants, or the induction
+will fail with a trace that starts in an unreachable state.
+
+A violation of the release bound needs that many clocks without a release, so
+a bounded proof shorter than 68 cycles cannot fail. The ``progress`` task is
+that proof (smtbmc with bitwuzla, depth 70), but it reached only depth 23 in 6
+minutes, and every further step took over a minute, so ``make formal`` does not
+run it. The bound is checked by the random run alone
+(``test_properties_in_simulation``), in which the longest wait was 38 clocks.
 
 Sector buffer
 -------------
