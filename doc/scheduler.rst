@@ -465,9 +465,10 @@ build checks their single-expression forms with SymbiYosys
   previous release while any sector is in the table.
 
 The proof harness gives every parameter set a budget of 2 iterations, answers
-commands within 2 clocks, ends every SISO pass, decoder pass and merge at most
-2 clocks after it starts, sends each arrival within 4 clocks and returns each
-entry within 2 clocks of its release. It merges a stored combining read in its
+commands within 2 clocks, ends every SISO and decoder pass within 3 clocks of
+its command handshake and every merge within 2 clocks of its request, sends
+each arrival within 4 clocks and returns each entry within 2 clocks of its
+release. It merges a stored combining read in its
 gate into the held slot when no earlier combined read is still in the table,
 and raises the detector's first-block flags only while a stored sector is in
 its gate. The results are free inputs, and so are the read gates, the combine

@@ -276,7 +276,7 @@ module jh_isched_formal
   end
 
   // Combining stand-in merges the stored combining read in its gate into the held slot,
-  // once the previous combined read has left, and finishes after 2 to PASS_MAX clocks
+  // once the previous combined read has left, and finishes within PASS_MAX clocks of the request
   logic merge_q;
   logic merge_rise_q;
   logic [PASS_W-1:0] merge_time_q;
