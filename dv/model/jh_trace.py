@@ -53,6 +53,18 @@ def parse(path):
     return lines
 
 
+def hard_by_read(trace, reads, lanes):
+    """Deal the hard pulses out in order, each read taking as many as its model window holds."""
+    counts = [read["result"]["sector"]["detection"].final.size // lanes for read in reads]
+    hard = defaultdict(list)
+    read = 0
+    for clock, _, bits in trace["H"]:
+        while read < len(counts) and len(hard[read]) >= counts[read]:
+            read += 1
+        hard[read].append((clock, bits))
+    return hard
+
+
 class Findings:
     """First divergence of every read, and the checks that passed."""
 
@@ -141,9 +153,10 @@ def compare(folder, case):
     early = defaultdict(list)
     for clock, window, bits in trace["E"]:
         early[window].append((clock, bits))
-    hard = defaultdict(list)
-    for clock, window, bits in trace["H"]:
-        hard[window].append((clock, bits))
+    hard = hard_by_read(trace, reads, lanes)
+    if hard.get(len(reads)):
+        findings.add("after the last read", "Viterbi decisions",
+                     f"{len(hard[len(reads)])} pulses beyond the model's windows")
     for index, read in enumerate(reads):
         front = fronts[index]
         detection = read["result"]["sector"]["detection"]
@@ -415,9 +428,8 @@ def replay(folder, case):
     eq_seen = {v[0]: signed_lanes(v[1], lanes, EQ_BITS) for v in trace["Q"]}
     early_seen = {v[0]: bit_lanes(v[2], lanes) for v in trace["E"] if v[2] is not None}
     windows = [v[0] for v in trace["W"]]
-    hard = defaultdict(list)
-    for clock, window, bits in trace["H"]:
-        hard[window].append(bits)
+    hard = {read: [bits for _, bits in pulses]
+            for read, pulses in hard_by_read(trace, reads, lanes).items()}
     early_by_window = defaultdict(list)
     for clock, window, bits in trace["E"]:
         early_by_window[window].append(bits)
@@ -463,13 +475,13 @@ def replay(folder, case):
                 break
             stream.extend(eq_seen[clock])
             previous = clock
-        pulses = len(hard[index])
+        pulses = len(hard.get(index, []))
         stream = stream[:pulses * lanes]
         target = jh_read.target_of(read["pset"])
         a, b = jh_read.whitening_of(read["pset"])
         final = jh_viterbi.final_decisions(np.array(stream, dtype=np.int64), target, a, b)
-        got = [bit for bits in hard[index] for bit in (bit_lanes(bits, lanes) if bits is not None
-                                                       else [None] * lanes)]
+        got = [bit for bits in hard.get(index, [])
+               for bit in (bit_lanes(bits, lanes) if bits is not None else [None] * lanes)]
         differ = [k for k in range(min(len(got), final.size)) if got[k] != final[k]]
         if differ:
             findings.add(index, "Viterbi on the DUT's window stream",

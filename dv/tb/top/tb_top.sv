@@ -751,6 +751,8 @@ module tb_top
   int hard_seen[MAX_READS];
   int hard_bad[MAX_READS];
   int hard_first_bad[MAX_READS];
+  int hard_read = 0;
+  int hard_extra = 0;
   int early_seen[MAX_READS];
   int early_bad[MAX_READS];
   int early_first_bad[MAX_READS];
@@ -794,15 +796,22 @@ module tb_top
         early_seen[window_read]++;
         $fwrite(trace_fd, "E %0d %0d %h\n", now, window_read, u_dut.u_vit.early_bits_o);
       end
-      if (u_dut.u_vit.hard_valid_o && window_read >= 0 && window_read < int'(read_count)) begin
-        automatic int index = hard_seen[window_read];
-        if (index >= read_pulses[window_read] ||
-            u_dut.u_vit.hard_bits_o !== hard_expect[window_read][index]) begin
-          hard_bad[window_read]++;
-          if (hard_first_bad[window_read] < 0) hard_first_bad[window_read] = index;
+      // Count hard pulses out to the reads, because a window drains after the next one starts
+      if (u_dut.u_vit.hard_valid_o) begin
+        while (hard_read < int'(read_count) && hard_seen[hard_read] >= read_pulses[hard_read]) begin
+          hard_read++;
         end
-        hard_seen[window_read]++;
-        $fwrite(trace_fd, "H %0d %0d %h\n", now, window_read, u_dut.u_vit.hard_bits_o);
+      end
+      if (u_dut.u_vit.hard_valid_o && hard_read < int'(read_count)) begin
+        automatic int index = hard_seen[hard_read];
+        if (u_dut.u_vit.hard_bits_o !== hard_expect[hard_read][index]) begin
+          hard_bad[hard_read]++;
+          if (hard_first_bad[hard_read] < 0) hard_first_bad[hard_read] = index;
+        end
+        hard_seen[hard_read]++;
+        $fwrite(trace_fd, "H %0d %0d %h\n", now, hard_read, u_dut.u_vit.hard_bits_o);
+      end else if (u_dut.u_vit.hard_valid_o) begin
+        hard_extra++;
       end
       if (u_dut.u_vit.syndrome_valid_o)
         $fwrite(trace_fd, "Y %0d %0d\n", now, u_dut.u_vit.syndrome_zero_o);
@@ -1195,6 +1204,7 @@ module tb_top
     idle(20);
     reads_active = 1'b0;
     $fclose(trace_fd);
+    check(hard_extra == 0, $sformatf("%0d Viterbi decision pulses past the last read", hard_extra));
 
     for (int k = 0; k < read_count; k++) begin
       string name;
