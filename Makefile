@@ -72,6 +72,11 @@ test-top-long:
 	  JH_TOP_SCENARIOS=base,noisy,fullrate,backpressure,recovery,overload,latency,read_abort,write_abort,secondary,bursty,slot_fill,asperity,split,combine \
 	  $(PYTHON) -m pytest -q -rxXs -s dv/tests/test_top.py
 
+# Recovery rate of four-read combining in the read model alone, outside CI (about half an hour)
+.PHONY: recovery-rate
+recovery-rate:
+	NUMBA_CACHE_DIR=$(abspath $(BUILD))/numba $(PYTHON) scripts/recovery_rate.py
+
 # Line and branch coverage of the RTL from the runs of `make test COVERAGE=1`
 coverage:
 	JH_BUILD=$(abspath $(BUILD)) $(PYTHON) scripts/coverage.py

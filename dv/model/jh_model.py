@@ -205,6 +205,7 @@ def build_case(folder, lanes, name="base", seed=1):
     settings = scenario(name, lanes)
     rng = np.random.default_rng(seed)
     psets = scenario_psets()
+    psets.update(settings.get("psets", {}))
     writes = write_scenario(lanes, rng, psets) if settings["writes"] else []
     jh_scenarios.shape_writes(settings, writes, lanes)
     for index, w in enumerate(writes):
@@ -297,6 +298,11 @@ def build_case(folder, lanes, name="base", seed=1):
                      f"{detection.last_sample_clock}")
     lines.append(f"{stat_reads} {stat_failed} {stat_iterations}")
     lines.append(f"{wave.size}")
+
+    # Recovery bits per read, then whether a slot is still held after the reads
+    for r in reads:
+        lines.append(f"{r.get('combine', 0)} {r.get('extended', 0)} {r['result']['held']}")
+    lines.append(f"{1 if scheduler.held is not None else 0}")
     (folder / "case.txt").write_text("\n".join(lines) + "\n")
     return {"writes": writes, "reads": reads, "wave": wave, "lanes": lanes, "codes": codes,
             "scheduler": scheduler, "settings": settings, "name": name}

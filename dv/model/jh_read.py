@@ -27,6 +27,7 @@ AGE_MAX = 32767
 EXTENDED_BUDGET = 15
 SAMPLE_SUM_MAX = 511
 READS_MAX = 3
+COUNT_MAX = 4
 UNSATISFIED_MAX = 2047
 RS_ERRORS_MAX = 63
 EARLY_WARMUP = 16
@@ -63,6 +64,11 @@ CHIEN_DEGREE = 2811
 # Decisions closer than this to a timing-dependent threshold are flagged
 TIMING_MARGIN = 64
 RS_MARGIN = 400
+
+# The model places a formatter result this long after the sector's stream starts, and flags a
+# combining gate rise closer than JOIN_MARGIN to it, because back-pressure moves the result
+FORMATTER_CLOCKS = RS_STREAM_CLOCKS + 2
+JOIN_MARGIN = 3000
 
 
 def signed(value, width):
@@ -452,6 +458,7 @@ class SectorLoop:
         size = jh_siso.blocks(pset, siso_lanes) * siso_lanes
         q = np.arange(size)
         self.frame_from(*detection.frame_sources(q))
+        self.own = self.frame()
 
         # Codeword index of every frame position, -1 outside the codeword
         written = np.full(size, -1, dtype=np.int64)
@@ -515,6 +522,26 @@ class SectorLoop:
         while len(self.checkpoints) < count:
             self.outer()
         return self.checkpoints[count - 1]
+
+
+def merge_frame(held, source):
+    """Held slot contents after a retry's merge, position by position.
+
+    A position changes only where both reads placed a sample and the retry's is unflagged. A
+    flagged held sample is replaced with count 1, and a position that holds COUNT_MAX reads
+    keeps them.
+    """
+    held_sample, held_count, held_hard, held_flags = (np.asarray(v, dtype=np.int64) for v in held)
+    sample, count, _, flags = (np.asarray(v, dtype=np.int64) for v in source)
+    placed = (held_count > 0) & (count > 0) & (flags == 0)
+    replace = placed & (held_flags != 0)
+    add = placed & (held_flags == 0) & (held_count < COUNT_MAX)
+    total = np.clip(held_sample + sample, -SAMPLE_SUM_MAX - 1, SAMPLE_SUM_MAX)
+    merged_sample = np.where(replace, sample, np.where(add, total, held_sample))
+    merged_count = np.where(replace, 1, np.where(add, np.minimum(held_count + count, COUNT_MAX),
+                                                 held_count))
+    merged_flags = np.where(replace, 0, held_flags)
+    return merged_sample, merged_count, held_hard, merged_flags
 
 
 def stalled(checkpoints, count, stall_iterations):
@@ -637,6 +664,7 @@ class Scheduler:
                 self.arrive(sector, when)
             else:
                 self.entries.set(sector["entry"], when, None)
+                self.rs_result(sector, when)
 
     def gate(self, sector, clock):
         slots = self.slots.free(clock)
@@ -649,62 +677,120 @@ class Scheduler:
         self.slots.set(slots[0], clock, sector["tag"])
         self.entries.set(entries[0], clock, sector["tag"])
         self.inputs.append((sector["arrival"], 1, sector))
+        if sector.get("combine"):
+            self.join(sector, clock)
 
     def arrive(self, sector, clock):
         sector["arrived"] = clock
+
+        # A read with no mark has no origin, so it is never merged
         if sector["sync_missed"]:
             self.slots.set(sector["slot"], clock, None)
             self.entries.set(sector["entry"], clock, None)
             sector.update(stored=False, code=SC_SYNC_MISSED)
+            self.unjoin(sector)
             self.complete(sector, clock)
-        elif sector.get("aborted"):
-            self.slots.set(sector["slot"], clock, None)
+            return
+        if sector.get("join"):
+            self.merge(sector, clock)
+        if sector.get("aborted"):
+            if not sector.get("merged"):
+                self.slots.set(sector["slot"], clock, None)
+            elif sector["reads"] >= READS_MAX:
+                self.release_held(clock)
             self.entries.set(sector["entry"], clock, None)
             sector.update(stored=False, code=SC_ABORTED)
+            self.unjoin(sector)
             self.complete(sector, clock)
+        elif sector["clean"]:
+            self.complete(sector, clock)
+            self.leave_slot(sector, clock)
         else:
-            self.merge(sector, clock)
-            if sector["clean"]:
-                self.complete(sector, clock)
-                self.leave_slot(sector, clock)
-            else:
-                self.waiting.append(sector)
+            self.waiting.append(sector)
 
     # Combining
 
-    def merge(self, sector, clock):
-        """A combining read with the same target and FIR start as the held read joins its slot."""
+    def join(self, sector, clock):
+        """The join rule at a combining read's gate rise."""
         held = self.held
-        if not sector.get("combine") or held is None or sector["loop"] is None:
+        if held is None or held["owner"] is None:
             return
+        result = held["owner"].get("stream_start")
+        if result is None or result + FORMATTER_CLOCKS >= clock:
+            if result is not None and clock - result - FORMATTER_CLOCKS > -JOIN_MARGIN:
+                sector["notes"].append("gate rise near the held read's formatter result")
+            return
+        if clock - result - FORMATTER_CLOCKS < JOIN_MARGIN:
+            sector["notes"].append("gate rise near the held read's formatter result")
         pset, own = sector["pset"], held["pset"]
-        if target_of(pset) != target_of(own) or list(pset["fir_init"]) != list(own["fir_init"]):
+        same = (target_of(pset) == target_of(own)
+                and list(pset["fir_init"]) == list(own["fir_init"]))
+        if same and held["reads"] < READS_MAX and held["busy"] is None:
+            sector["join"] = True
+            held["busy"] = sector
+        else:
+            sector["never_hold"] = True
+
+    def unjoin(self, sector):
+        if self.held is not None and self.held["busy"] is sector:
+            self.held["busy"] = None
+
+    def merge(self, sector, clock):
+        """Add the retry's placed, unflagged samples into the held slot."""
+        held = self.held
+        if held is None or held["busy"] is not sector:
             return
+        size = held["frame"][0].size
         loop = sector["loop"]
-        sample = np.clip(held["frame"][0] + loop.sample, -SAMPLE_SUM_MAX - 1, SAMPLE_SUM_MAX)
-        count = np.minimum(held["frame"][1] + loop.count, READS_MAX)
-        asperity = (held["frame"][3] != 0) | (loop.asperity != 0)
-        loop.frame_from(sample, count, loop.hard, asperity.astype(np.int64))
+        source = loop.own if loop is not None else sector["detection"].frame_sources(np.arange(size))
+        sample, count, hard, flags = merge_frame(held["frame"], source)
+        held["frame"] = (sample, count, hard, flags)
+        if loop is not None:
+            loop.frame_from(sample, count, hard, flags)
 
         # The read's own slot is given back once its samples are merged
         self.slots.set(sector["slot"], clock, None)
-        sector.update(merged=True, slot=held["slot"], reads=held["reads"] + 1)
+        held["reads"] += 1
+        sector.update(merged=True, slot=held["slot"], reads=held["reads"])
+
+    def release_held(self, clock):
+        self.slots.set(self.held["slot"], clock, None)
+        self.held = None
 
     def leave_slot(self, sector, clock):
-        """Free the slot of a leaving sector, or hold it for combining."""
-        failed = sector.get("combine") and sector["finish"]["code"] != SC_OK
+        """Free the slot of a leaving sector, or hold it until its RS result."""
+        finish = sector.get("finish", {})
+        rs_failed = finish.get("cause", CAUSE_NONE) == CAUSE_RS
         if sector.get("merged"):
-            if failed and sector["reads"] < READS_MAX:
-                self.held.update(frame=sector["loop"].frame(), reads=sector["reads"])
-                sector["held"] = 1
+            self.unjoin(sector)
+            if sector["reads"] >= READS_MAX:
+                self.release_held(clock)
                 return
-            self.held = None
-        elif sector.get("combine") and failed and self.held is None and sector["loop"] is not None:
+            self.held["frame"] = (self.held["frame"][0], self.held["frame"][1],
+                                  sector["loop"].hard if sector["loop"] is not None
+                                  else self.held["frame"][2], self.held["frame"][3])
+            self.held["pending"] = sector
+            sector["held"] = int(rs_failed)
+            return
+        if (sector.get("combine") and sector["loop"] is not None and self.held is None
+                and not sector.get("never_hold")):
             self.held = {"slot": sector["slot"], "pset": sector["pset"], "reads": 0,
-                         "frame": sector["loop"].frame()}
-            sector["held"] = 1
+                         "frame": sector["loop"].frame(), "owner": None, "busy": None,
+                         "pending": sector}
+            sector["held"] = int(rs_failed)
             return
         self.slots.set(sector["slot"], clock, None)
+
+    def rs_result(self, sector, clock):
+        """The RS result of the read that left the slot held keeps it or frees it."""
+        held = self.held
+        if held is None or held["pending"] is not sector:
+            return
+        held["pending"] = None
+        if sector.get("held"):
+            held["owner"] = sector
+        else:
+            self.release_held(clock)
 
     # Release to the RS decoder in tag order
 

@@ -41,11 +41,12 @@ SPLIT_BITS = [10000, 17664, 17674]
 WEDGE_CLOCKS = 40
 FRAGMENT_EXTRA_CLOCKS = 4
 
-# Noise level at which a single read of the combining scenario fails. The retry comes once the
-# failed read has used its whole budget, and a third read would not fit in the testbench waveform.
-COMBINE_GROUPS = [(0x881, [16.5, 16.5])]
-COMBINE_SPACING = 6
-COMBINE_RECOVERED = [2]
+# Combining groups as (LBA, SNR of each read). The reads use COMBINE_SET, whose short budget lets
+# a retry rise COMBINE_SPACING periods later, after the failed read's formatter result.
+COMBINE_GROUPS = [(0x881, [17.5, 17.5]), (0x884, [16.5, 16.5, 16.5])]
+COMBINE_SPACING = 3
+GROUP_GAP_PERIODS = 2
+COMBINE_RECOVERED = [2, 3]
 
 NAMES = ["read_abort", "write_abort", "secondary", "bursty", "slot_fill", "asperity", "split",
          "combine"]
@@ -109,23 +110,151 @@ def scenario(name, lanes, period, first, read_set):
             rise += split_span(options["split"], lanes) + period
         reads.append(("random", read_set, rise, 0x870, None))
         return {"writes": False, "soft_reset_read": False, "ready": (100, 100), "reads": reads}
-    if name == "combine":
-        # Each group reads one noisy sector again and again with combine set
-        spacing = COMBINE_SPACING * period
-        reads = [("random", read_set, first, 0x880, None)]
-        rise = first + period
-        for lba, noise in COMBINE_GROUPS:
-            origin = len(reads)
-            for k, snr_db in enumerate(noise):
-                options = {"combine": 1} if k == 0 else {"combine": 1, "again": origin}
-                reads.append(("random", read_set, rise, lba, snr_db, options))
-                rise += spacing
-        reads.append(("random", read_set, rise, 0x88F, None))
-        return {"writes": False, "soft_reset_read": False, "ready": (100, 100), "reads": reads}
+    if name in RECOVERY_NAMES:
+        return recovery_scenario(name, lanes, period, first, read_set)
     if name == "slot_fill":
         return {"writes": False, "soft_reset_read": False, "ready": (100, 100),
                 "reads": slot_fill_reads(lanes, first, read_set)}
     raise ValueError(f"unknown scenario {name}")
+
+
+# Recovery scenarios: re-read combining, extended mode and the erasure policies
+
+RECOVERY_NAMES = ["combine", "combine_retry", "combine_cycle", "combine_pressure", "combine_pset",
+                  "extended", "erasure", "erasure_cap"]
+NAMES += [name for name in RECOVERY_NAMES if name not in NAMES]
+
+# A short budget keeps combining scenarios inside the waveform, and a cap well under 2t - 2 keeps
+# an uncorrectable sector an RS failure, because a map of 38 erasures with 2t = 40 leaves RS two
+# check symbols and it often decodes a wrong codeword, which frees the slot
+COMBINE_SET = 3
+ALTERNATE_SET = 1
+OTHER_FIR_SET = 2
+COMBINE_SNR = 17.0
+
+# Written bits flipped so that every read of a sector fails RS, whatever is combined
+HOPELESS_FLIPS = 900
+
+# Extended mode: a low budget next to the raised one, with stall detection off
+EXTENDED_SET = 1
+EXTENDED_BUDGET_SET = 4
+
+
+def tuned_pset(**changes):
+    """The scenarios' read set with changes (imported here, because jh_model imports this file)."""
+    import jh_model
+    pset = jh_model.tuned_pset()
+    pset.update(changes)
+    return pset
+
+
+def combine_pset(**changes):
+    return tuned_pset(**dict({"max_iterations": 2, "erase_cap": 20}, **changes))
+
+
+def group(reads, rise, lba, snrs, spacing, pset_ids=None, extra=None):
+    """Reads of one sector with combine set, each after the previous one's result."""
+    origin = len(reads)
+    for k, snr_db in enumerate(snrs):
+        options = {"combine": 1} if k == 0 else {"combine": 1, "again": origin}
+        options.update((extra or {}).get(k, {}))
+        pset_id = pset_ids[k] if pset_ids else COMBINE_SET
+        reads.append(("random", pset_id, rise, lba, snr_db, options))
+        rise += spacing
+    return rise
+
+
+def recovery_scenario(name, lanes, period, first, read_set):
+    """Settings of a recovery scenario, in the form of jh_model.scenario()."""
+    full = jh_read.GATE_CLOCKS[lanes]
+    spacing = COMBINE_SPACING * period
+    settings = {"writes": False, "soft_reset_read": False, "ready": (100, 100),
+                "psets": {COMBINE_SET: combine_pset()}}
+    reads = []
+    if name == "combine":
+        # Sectors recovered by two and by three reads. A group starts once the previous one's
+        # slot is freed, because a combining read that meets a held slot it cannot join is
+        # never held.
+        reads.append(("random", read_set, first, 0x880, None))
+        rise = first + period
+        for lba, noise in COMBINE_GROUPS:
+            rise = group(reads, rise, lba, noise, spacing) - spacing + GROUP_GAP_PERIODS * period
+        reads.append(("random", read_set, rise - (GROUP_GAP_PERIODS - 1) * period, 0x88F, None))
+    elif name == "combine_retry":
+        # Retries that are aborted, miss the primary mark and meet an asperity, the last one the
+        # fourth read of the held slot
+        extra = {0: {"asperities": [SMALL_BURST]}, 1: {"gate": ABORT_GATE_CLOCKS[lanes]},
+                 2: {"damage_primary": MARK_DAMAGE_BITS}, 3: {"asperities": [LARGE_BURST]}}
+        group(reads, first, 0x8B0, [COMBINE_SNR] * 4, spacing, extra=extra)
+    elif name == "combine_cycle":
+        # Sectors that iterate to their budget take every free slot between the failed read and
+        # its retry, then a soft reset comes while the slot is held
+        group(reads, first, 0x8C0, [None], spacing, extra={0: {"flips": [(HOPELESS_FLIPS, 3)]}})
+        rise = first + 2 * period
+        for k in range(jh_read.SLOTS - 1):
+            reads.append(("random", read_set, rise, 0x8C1 + k, None, flips(STUCK_FLIPS)))
+            rise += full
+        reads.append(("random", COMBINE_SET, rise, 0x8C0, None, {"combine": 1, "again": 0}))
+        settings["soft_reset_read"] = True
+    elif name == "combine_pressure":
+        # Host back-pressure on the read stream while a retry merges and other sectors arrive
+        settings["ready"] = (25, 40)
+        rises = [first + round(periods * period) for periods in PRESSURE_PERIODS]
+        for k, rise in enumerate(rises):
+            if k in (1, 3):
+                options = {"combine": 1} if k == 1 else {"combine": 1, "again": 1}
+                reads.append(("random", COMBINE_SET, rise, 0x8D0, COMBINE_SNR, options))
+            else:
+                reads.append(("random", read_set, rise, 0x8D1 + k, 22.0))
+    elif name == "combine_pset":
+        # A retry with another FIR start is decoded alone and never held, and a retry in another
+        # set with the same target and FIR start joins and is decoded with its own set
+        settings["psets"][ALTERNATE_SET] = combine_pset(max_iterations=1)
+        other = combine_pset()
+        other["fir_init"] = list(other["fir_init"])
+        other["fir_init"][6] += 4
+        settings["psets"][OTHER_FIR_SET] = other
+        group(reads, first, 0x8E0, [COMBINE_SNR] * 3, spacing,
+              pset_ids=[COMBINE_SET, OTHER_FIR_SET, ALTERNATE_SET])
+    elif name == "extended":
+        # An extended read alone gets the raised budget, and next to another sector the set's
+        settings["psets"] = {EXTENDED_SET: tuned_pset(max_iterations=EXTENDED_BUDGET_SET,
+                                                      stall_iterations=0)}
+        stuck = dict(flips(STUCK_FLIPS), extended=1)
+        reads.append(("random", EXTENDED_SET, first, 0x8F0, None, stuck))
+        rise = first + EXTENDED_ALONE_PERIODS * period
+        reads.append(("random", EXTENDED_SET, rise, 0x8F1, None, stuck))
+        reads.append(("random", EXTENDED_SET, rise + period, 0x8F2, None, flips(STUCK_FLIPS)))
+    elif name in ("erasure", "erasure_cap"):
+        # Sectors with an asperity burst stopped after one pass, one per erasure policy, and a cap
+        # below the map in the last
+        settings["psets"] = {}
+        rise = first
+        for pset_id, (policy, cap) in ERASE_POLICIES[name]:
+            settings["psets"][pset_id] = tuned_pset(max_iterations=1, rs_parity=ERASE_PARITY,
+                                                    erase_policy=policy, erase_cap=cap)
+            reads.append(("random", pset_id, rise, 0x900 + len(reads), None,
+                          {"asperities": [ERASE_BURST]}))
+            rise += 2 * period
+    else:
+        raise ValueError(f"unknown scenario {name}")
+    settings["reads"] = reads
+    return settings
+
+
+# Gate rises of the back-pressure scenario in periods: the failed read, and its retry between
+# sectors whose data leave while the retry is merged
+PRESSURE_PERIODS = [0, 1, 3.5, 4.5, 5.5]
+
+# Periods between the extended read that runs alone and the next, long enough for 15 passes
+EXTENDED_ALONE_PERIODS = 8
+
+# (set, (erase_policy, erase_cap)) per read. The full parity leaves RS room for the burst's
+# erasures and a few errors besides.
+ERASE_POLICIES = {"erasure": [(1, (0, 48)), (2, (1, 48)), (3, (3, 48))],
+                  "erasure_cap": [(1, (2, 48)), (3, (3, 6))]}
+ERASE_PARITY = 64
+ERASE_BURST = (18000, 200, 2.5)
 
 
 def split_span(split_bit, lanes):
@@ -192,6 +321,7 @@ def shape_read(reads, options, segments, lanes):
     """Give the newest read its combine bit, its re-read sector and its split fragments."""
     read = reads[-1]
     read["combine"] = options.get("combine", 0)
+    read["extended"] = options.get("extended", 0)
     if read["written"] is None:
         return
     read["nrz"] = segments[-1][1]
@@ -199,6 +329,14 @@ def shape_read(reads, options, segments, lanes):
         earlier = reads[options["again"]]
         read.update(written=earlier["written"], nrz=earlier["nrz"])
         segments[-1] = (segments[-1][0], earlier["nrz"])
+
+        # Damage the re-read copy of the mark, as the earlier read's own damage is already in
+        if options.get("damage_primary") and not options.get("split"):
+            pset = read["pset"]
+            nrz = damage_mark(earlier["nrz"], int(pset["preamble_bits"]), pset,
+                              options["damage_primary"])
+            read["nrz"] = nrz
+            segments[-1] = (segments[-1][0], nrz)
     if not options.get("split"):
         return
     pset = read["pset"]

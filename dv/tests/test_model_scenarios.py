@@ -194,10 +194,18 @@ def test_combining_releases_on_the_fourth_read():
     lanes = 8
     pset = jh_model.tuned_pset()
     pset["max_iterations"] = 2
+
+    # Keep the erasure map well under 2t - 2, so that a failed read fails RS instead of passing it
+    # with a wrong codeword, which would free the slot
+    pset["erase_cap"] = 20
     rng = np.random.default_rng(5)
     data = rng.integers(0, 256, jh_write.DATA_BYTES, dtype=np.uint8).tobytes()
     lba = 0x890
-    nrz = jh_write.encode_sector(data, lba, pset)["nrz"]
+
+    # Flip written bits, so that combining four reads cannot recover the sector either
+    written = jh_write.encode_sector(data, lba, pset)["written"].copy()
+    written[rng.permutation(jh_write.CW_BITS)[:900]] ^= 1
+    nrz = jh_write.frame(written, pset)
     spacing = 2 * jh_model.gate_period(lanes)
     reads = []
     for index in range(4):
