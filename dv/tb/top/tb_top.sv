@@ -49,6 +49,7 @@ module tb_top
   localparam logic [31:0] CTRL_REARM = 32'h8;
   localparam logic [31:0] STATUS_ARMED = 32'h2;
   localparam logic [31:0] STATUS_FLUSHING = 32'h8;
+  localparam logic [31:0] STATUS_HELD = 32'h4;
   localparam logic [31:0] FLUSH_VALID = 32'h8000_0000;
 
   // Write modes of the scenario file
@@ -210,6 +211,10 @@ module tb_top
   int read_pulses[MAX_READS];
   bit read_latency[MAX_READS];
   longint read_last_sample[MAX_READS];
+  bit read_combine[MAX_READS];
+  bit read_extended[MAX_READS];
+  bit read_held[MAX_READS];
+  bit expect_held_after_reads;
   int expect_stat_reads;
   int expect_stat_failed;
   int expect_stat_iterations;
@@ -285,6 +290,7 @@ module tb_top
     end
     count = $fscanf(fd, "%d %d %d", expect_stat_reads, expect_stat_failed, expect_stat_iterations);
     count = $fscanf(fd, "%d", wave_points);
+    load_recovery_bits(fd);
     $fclose(fd);
     if (lanes_in_case != L) $fatal(1, "case is for %0d lanes, build has %0d", lanes_in_case, L);
     if (count != 1) $fatal(1, "case file ends early");
@@ -446,6 +452,25 @@ module tb_top
     repeat (cycles) @(negedge clk_i);
   endtask
 
+  // Read descriptor bits and formatter held bits, one line per read after the waveform size
+  task automatic load_recovery_bits(input int fd);
+    int count;
+    int combine;
+    int extended;
+    int held;
+    int held_after;
+    for (int k = 0; k < read_count; k++) begin
+      count = $fscanf(fd, "%d %d %d", combine, extended, held);
+      if (count != 3) $fatal(1, "case file has no recovery bits for read %0d", k);
+      read_combine[k] = combine != 0;
+      read_extended[k] = extended != 0;
+      read_held[k] = held != 0;
+    end
+    count = $fscanf(fd, "%d", held_after);
+    if (count != 1) $fatal(1, "case file has no held slot state after the reads");
+    expect_held_after_reads = held_after != 0;
+  endtask
+
   // Descriptor source
 
   // Scenario integers are narrowed to their descriptor fields
@@ -491,9 +516,20 @@ module tb_top
 
   task automatic push_read_desc(input int k);
     bit accepted;
-    push_desc(make_desc(OP_READ, read_lba[k], read_pset[k], 0, 0), accepted);
+    push_desc(make_read_desc(k), accepted);
     check(accepted, $sformatf("read descriptor %0d accepted", k));
   endtask
+
+  // Set the recovery bits of a scenario read, in the read phase only
+  bit recovery_descs = 1'b1;
+
+  function automatic jh_desc_t make_read_desc(input int k);
+    jh_desc_t desc;
+    desc = make_desc(OP_READ, read_lba[k], read_pset[k], 0, 0);
+    desc.combine = recovery_descs && read_combine[k];
+    desc.extended = recovery_descs && read_extended[k];
+    return desc;
+  endfunction
 
   // Write stream source with random idle beats
   int write_gap_percent = 25;
@@ -617,6 +653,11 @@ module tb_top
 
   task automatic expect_fmt(input jh_tag_t tag, input jh_op_e op, input jh_code_e code,
                             input string name);
+    expect_fmt_held(tag, op, code, 1'b0, name);
+  endtask
+
+  task automatic expect_fmt_held(input jh_tag_t tag, input jh_op_e op, input jh_code_e code,
+                                 input bit held, input string name);
     int waited;
     waited = 0;
     while (fmt_queue.size() == 0 && waited < 20000) begin
@@ -629,8 +670,8 @@ module tb_top
       jh_fmt_status_t seen;
       seen = fmt_queue.pop_front();
       void'(fmt_cycle_queue.pop_front());
-      check(seen.tag == tag && seen.op == op && seen.code == code && !seen.held, $sformatf(
-            "%s: formatter result tag %0d op %0d code %0d held %0d, expected %0d %0d %0d 0",
+      check(seen.tag == tag && seen.op == op && seen.code == code && seen.held == held, $sformatf(
+            "%s: formatter result tag %0d op %0d code %0d held %0d, expected %0d %0d %0d %0d",
             name,
             seen.tag,
             seen.op,
@@ -638,7 +679,8 @@ module tb_top
             seen.held,
             tag,
             op,
-            code
+            code,
+            held
             ));
     end
   endtask
@@ -1215,7 +1257,7 @@ module tb_top
       end
       compare_packet(read_tag[k], k, 1'b0, BEATS, name, $sformatf("r%0d_dut_beats.hex", k));
       if (status_queue.size() > 0) compare_status(status_queue.pop_front(), read_status[k], name);
-      expect_fmt(read_tag[k], OP_READ, jh_code_e'(read_code[k]), name);
+      expect_fmt_held(read_tag[k], OP_READ, jh_code_e'(read_code[k]), read_held[k], name);
       check(hard_seen[k] == read_pulses[k] && hard_bad[k] == 0, $sformatf(
             "%s: %0d of %0d Viterbi decision pulses, %0d differ, first at pulse %0d",
             name,
@@ -1260,6 +1302,8 @@ module tb_top
     read_tlast_cycle.delete();
     check(stream_violations == 0, $sformatf(
           "read stream held steady (%0d violations)", stream_violations));
+    if (!secded_mode) check_held_slot(expect_held_after_reads, "after the reads");
+    recovery_descs = 1'b0;
     check(status_upper_nonzero == 0, "status record upper bits zero");
     if (!secded_mode) begin
       apb_expect(REG_STAT_READS, 32'hFFFF_FFFF, expect_stat_reads, "STAT_READS");
@@ -1273,6 +1317,14 @@ module tb_top
     check_interrupts("reads");
     read_ready_percent = 70;
     status_ready_percent = 70;
+  endtask
+
+  // Compare STATUS.HELD with the model
+  task automatic check_held_slot(input bit expected, input string name);
+    logic [31:0] data;
+    apb_read(REG_STATUS, data);
+    check(((data & STATUS_HELD) != 0) == expected, $sformatf(
+          "%s: STATUS.HELD %0d, expected %0d", name, (data & STATUS_HELD) != 0, expected));
   endtask
 
   // Soft reset while the host holds the read stream at beat 200 (DR-09)
@@ -1310,6 +1362,7 @@ module tb_top
       end
     join
     check((data & STATUS_ARMED) == 0, "soft reset disarms the block");
+    check((data & STATUS_HELD) == 0, "soft reset releases the held slot");
     wait_packets(1, 20000, "flushed packet");
     compare_packet(first_tag, read_count - 1, 1'b1, 0, "flushed read", "");
     if (status_queue.size() > 0) begin
@@ -1437,8 +1490,8 @@ module tb_top
       first_cycle_access(REG_ID, {16'h4A48, 8'h01, 6'b0, 2'(BUILD_ID)}, make_desc(
                          OP_WRITE, write_lba[0], write_pset[0], 0, 0), "power-on reset");
     end else begin
-      first_cycle_access(REG_ID, {16'h4A48, 8'h01, 6'b0, 2'(BUILD_ID)}, make_desc(
-                         OP_READ, read_lba[0], read_pset[0], 0, 0), "power-on reset");
+      first_cycle_access(REG_ID, {16'h4A48, 8'h01, 6'b0, 2'(BUILD_ID)}, make_read_desc(0),
+                         "power-on reset");
       first_read_desc_pushed = 1'b1;
     end
 
