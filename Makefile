@@ -69,7 +69,7 @@ formal:
 # Every top-level scenario, the corner cases included, outside CI
 test-top-long:
 	JH_BUILD=$(abspath $(BUILD)) \
-	  JH_TOP_SCENARIOS=base,noisy,fullrate,backpressure,recovery,overload,latency,read_abort,write_abort,secondary,bursty,slot_fill,asperity,split,combine \
+	  JH_TOP_SCENARIOS=base,noisy,fullrate,backpressure,recovery,overload,latency,read_abort,write_abort,secondary,bursty,slot_fill,asperity,split,combine,short_gate,mark_edges \
 	  $(PYTHON) -m pytest -q -rxXs -s dv/tests/test_top.py
 
 # Recovery rate of four-read combining in the read model alone, outside CI (about half an hour)

@@ -68,8 +68,10 @@ names the planned test.
        of the sync search window, marks included, and the SISO treats mark
        and pad bits as known.
      - ``test_siso.py::test_mixed_sector`` (wrong mark and pad bits kept
-       known) and ``test_sbuf.py`` (frame positions with both marks). A
-       top-level case with errors next to both marks is not written yet
+       known), ``test_sbuf.py`` (frame positions with both marks), and the
+       ``mark_edges`` scenario of ``make test-top-long`` with
+       ``test_model_scenarios.py::test_mark_edges`` (written bits flipped
+       beside both marks, on a clean and a noisy channel)
    * - DR-06
      - The plan counted 456 excluded mask candidates per superblock. A data
        word excludes at most one candidate, so the bound is 228.
@@ -151,8 +153,12 @@ names the planned test.
        with no mark found is erased.
      - ``test_fe.py::test_fe_split_keeps_loops`` and
        ``test_tr.py::test_tr_split_*`` (a missed mark placed back only within
-       its fragment). The top-level ``split`` scenario fails, because the
-       Viterbi and buffer do not yet join the fragments (known issue)
+       its fragment), ``test_model_scenarios.py::test_split_placement``
+       (every fragment's frame against the written sector), and the ``split``
+       scenario of ``make test-top-long`` (splits at bits 10,000, 17,664 and
+       17,674, a missed primary in either fragment, a fragment with no mark
+       at either end, errors beside the marks). The scenario fails, because
+       the Viterbi and buffer do not yet join the fragments (known issue)
    * - DR-13
      - A clean sector behind a 3-iteration sector waits for it and leaves
        2,554 clocks after its last sample.

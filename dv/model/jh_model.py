@@ -295,7 +295,8 @@ def build_case(folder, lanes, name="base", seed=1):
         lines.append(f"{r['lba']:012x} {r['pset_id']} {r['rise']} {r['gate']} {r['tag']} "
                      f"{status['code']} {jh_read.pack_status(status):025x} "
                      f"{detection.final.size // lanes} {latency} "
-                     f"{detection.last_sample_clock}")
+                     f"{detection.last_sample_clock} {1 if r.get('split') else 0} "
+                     f"{r.get('split', 0)} {r.get('rise2', 0)} {r.get('gate2', 0)}")
     lines.append(f"{stat_reads} {stat_failed} {stat_iterations}")
     lines.append(f"{wave.size}")
 

@@ -102,6 +102,12 @@ def fragment_psets(pset, split_bit):
     return first, second
 
 
+def window_opens(pset, lanes):
+    """Clocks from a gate rise past which the search window has opened, with margin."""
+    blocks = max(int(pset["preamble_bits"]) - int(pset["search_window"]) // 2, 0) // lanes
+    return blocks + jh_frontend.FE_LATENCY + 2
+
+
 def gate_clocks_needed(pset, lanes, first=0, stop=jh_write.CW_BITS, second_fragment=False):
     """Shortest read gate, in clocks from its rise, that covers a fragment's last codeword bit."""
     preamble = int(pset["split_preamble_bits" if second_fragment else "preamble_bits"])
@@ -321,7 +327,10 @@ def run_front(wave, reads, lanes, gain=1, shift=8, tail_clocks=200):
             current.sync = sync
             current.sync_clock = n
     for front in fronts:
-        assert front.window_clock is not None, f"read {front.index}: the window never opened"
+        if front.window_clock is None:
+            assert front.gate_end - front.start <= window_opens(front.pset, lanes), \
+                f"read {front.index}: the window never opened"
+            continue
         assert front.end_clock is not None, f"read {front.index}: the stream never ended"
         assert len(front.early) + front.dropped_early * lanes == len(front.blocks) * lanes
     return adc.codes, fronts
@@ -330,7 +339,7 @@ def run_front(wave, reads, lanes, gain=1, shift=8, tail_clocks=200):
 class Detection:
     """Final decisions, written bits and the clean test of one read."""
 
-    def __init__(self, front, code):
+    def __init__(self, front, code, first=0, stop=jh_write.CW_BITS):
         pset = front.pset
         lanes = front.lanes
         self.front = front
@@ -338,19 +347,23 @@ class Detection:
         self.flags = np.repeat(np.asarray(front.block_flags, dtype=np.int64), lanes)
         target = target_of(pset)
         a, b = whitening_of(pset)
-        self.final = jh_viterbi.final_decisions(self.stream, target, a, b)
+        self.final = (jh_viterbi.final_decisions(self.stream, target, a, b) if self.stream.size
+                      else np.zeros(0, dtype=np.int64))
         kind, origin = front.sync if front.sync is not None else ("missed", 0)
         self.kind = kind
         self.origin = origin
         self.mark_len = int(pset["mark_len"])
         self.secondary_offset = int(pset["secondary_offset"])
 
-        # Stream position of every written codeword bit
-        written = np.arange(jh_write.CW_BITS)
-        self.positions = origin + written + np.where(written >= self.secondary_offset,
-                                                     self.mark_len, 0)
+        # Stream position of every written codeword bit of the fragment, counted from its origin
+        written = np.arange(stop - first)
+        mark_before = written >= self.secondary_offset
+        if pset.get("no_secondary"):
+            mark_before = np.zeros(written.size, dtype=bool)
+        self.positions = origin + written + np.where(mark_before, self.mark_len, 0)
         self.complete = kind != "missed" and self.positions[-1] < self.stream.size
-        self.info_words = kind == "primary" and self.complete
+        whole = (first, stop) == (0, jh_write.CW_BITS)
+        self.info_words = kind == "primary" and self.complete and whole
         self.codeword = None
         self.info = None
         self.clean = False
@@ -363,6 +376,14 @@ class Detection:
             syndrome = code.syndrome_blocks(self.codeword)
             self.unsatisfied = int(syndrome.sum())
             self.clean = self.unsatisfied == 0
+
+        # A gate that falls before the search window opens leaves no stream, and the model takes
+        # its sector as missed when the gate falls
+        if front.window_clock is None:
+            self.window_block = None
+            self.last_sample_clock = front.gate_end
+            self.arrival_clock = front.gate_end + FINAL_LATENCY[lanes] + 1
+            return
 
         # Clock that holds the sample of the last codeword bit
         self.window_block = front.eq_clocks.index(front.window_clock)
@@ -390,9 +411,11 @@ class Detection:
 class SplitDetection:
     """The two fragments of a split sector, each with its own window and marks."""
 
-    def __init__(self, parts, code, split_bit):
+    def __init__(self, fronts, code, split_bit):
+        first = Detection(fronts[0], code, 0, split_bit)
+        second = Detection(fronts[1], code, split_bit)
+        parts = [first, second]
         self.parts = parts
-        first, second = parts
         self.front = first.front
         self.fronts = [part.front for part in parts]
         self.split_bit = split_bit
@@ -432,7 +455,8 @@ class SplitDetection:
 
     def frame_sources(self, q):
         """Frame positions before the boundary come from the first fragment, the rest from the
-        second. A fragment with no mark found gives count 0, so its bits are erased."""
+        second. A fragment with no mark found holds zeros, as positions never written do, so
+        its bits are erased."""
         q = np.asarray(q)
         first, second = self.parts
         own = q < self.boundary
@@ -440,9 +464,26 @@ class SplitDetection:
         for part, local in ((first, q), (second, q - self.boundary + self.mark_len)):
             sample, count, hard, flags = part.frame_sources(local)
             if part.kind == "missed":
-                count = np.zeros_like(count)
+                sample, count, hard, flags = (np.zeros_like(v) for v in (sample, count, hard, flags))
             values.append((sample, count, hard, flags))
         return tuple(np.where(own, a, b) for a, b in zip(*values))
+
+
+class JoinedFront:
+    """The two fragments of a split read seen as one read by the trace comparison: every block,
+    sample and early decision in order, with the first fragment's start, window and sync."""
+
+    def __init__(self, fronts):
+        first = fronts[0]
+        for name in ("index", "read", "pset", "lanes", "start", "window_clock", "sync",
+                     "sync_clock", "loops_end"):
+            setattr(self, name, getattr(first, name, None))
+        self.gate_end = fronts[-1].gate_end
+        self.end_clock = fronts[-1].end_clock
+        self.asperity = any(front.asperity for front in fronts)
+        for name in ("blocks", "block_clocks", "block_flags", "early", "early_clocks", "eq",
+                     "eq_clocks"):
+            setattr(self, name, [item for front in fronts for item in getattr(front, name)])
 
 
 class SectorLoop:
@@ -956,14 +997,15 @@ def model_reads(wave, reads, lanes, gain=1, shift=8):
 
         # Check the gate length only once a mark is found, as a missed mark ranks above an abort
         if read.get("split"):
-            second = Detection(next(fronts), code)
-            detection = SplitDetection([Detection(front, code), second], code, read["split"])
+            detection = SplitDetection([front, next(fronts)], code, read["split"])
+            front = JoinedFront(detection.fronts)
             needed = gate_clocks_needed(read["pset"], lanes, read["split"], second_fragment=True)
-            aborted = second.kind != "missed" and read["gate2"] < needed
+            aborted = detection.kind != "missed" and read["gate2"] < needed
         else:
             detection = Detection(front, code)
             aborted = (detection.kind != "missed"
                        and read["gate"] < gate_clocks_needed(read["pset"], lanes))
+        front.index = len(sectors)
         asperity = any(f.asperity for f in getattr(detection, "fronts", [front]))
         sector = {
             "tag": read["tag"], "lba": read["lba"], "pset": read["pset"],

@@ -12,8 +12,15 @@ SC_ABORTED = 4
 ABORT_GATE_CLOCKS = {8: 2000, 4: 4000}
 PREAMBLE_GATE_CLOCKS = {8: 38, 4: 76}
 
+# A read gate that falls before the search window opens, about 40 (76) clocks after its rise,
+# and before the timing loop's first acquisition update
+SHORT_GATE_CLOCKS = {8: 16, 4: 16}
+
 # Primary mark bits flipped, well past the default mark_tolerance of 2
 MARK_DAMAGE_BITS = 6
+
+# Written bits flipped on each side of a mark
+MARK_EDGE_BITS = 3
 
 # Written bit flips of each read of bursty as groups of (count, seed), and the outer iterations
 # that the model needs for each on a noise-free channel (0 is a clean sector). The builds sample
@@ -38,6 +45,9 @@ LARGE_BURST = (12000, 1500, 4.0)
 
 # Split bits away from the secondary mark, at its start and inside its search region
 SPLIT_BITS = [10000, 17664, 17674]
+
+# Split bits that leave a short fragment without the secondary mark, whose primary is then damaged
+NO_MARK_SPLITS = [35000, 300]
 WEDGE_CLOCKS = 40
 FRAGMENT_EXTRA_CLOCKS = 4
 
@@ -70,6 +80,20 @@ def scenario(name, lanes, period, first, read_set):
                           ("random", read_set, first + 3 * period, 0x803, None,
                            {"gate": PREAMBLE_GATE_CLOCKS[lanes]}),
                           ("random", read_set, first + 4 * period, 0x804, 24.0)]}
+    if name == "mark_edges":
+        # Written bits flipped beside both marks, on a clean and a noisy channel
+        edges = {"flip_bits": mark_edge_bits(jh_pset.defaults())}
+        return {"writes": False, "soft_reset_read": False, "ready": (100, 100),
+                "reads": [("random", read_set, first, 0x8B0, None, edges),
+                          ("random", read_set, first + period, 0x8B1, 22.0, edges),
+                          ("random", read_set, first + 2 * period, 0x8B2, None)]}
+    if name == "short_gate":
+        # A gate that opens no search window, between good sectors
+        return {"writes": False, "soft_reset_read": False, "ready": (100, 100),
+                "reads": [("random", read_set, first, 0x8A0, None),
+                          ("random", read_set, first + period, 0x8A1, None,
+                           {"gate": SHORT_GATE_CLOCKS[lanes]}),
+                          ("random", read_set, first + 2 * period, 0x8A2, None)]}
     if name == "write_abort":
         # The second base write loses its gate in mid-sector, and the writes after it run as usual
         return {"writes": True, "soft_reset_read": True, "ready": (70, 70),
@@ -103,6 +127,13 @@ def scenario(name, lanes, period, first, read_set):
         splits = [{"split": bit} for bit in SPLIT_BITS]
         splits += [{"split": 10000, "damage_second_primary": MARK_DAMAGE_BITS},
                    {"split": 25000, "damage_primary": MARK_DAMAGE_BITS}]
+
+        # A fragment with no mark at all, first the second one and then the first
+        splits += [{"split": NO_MARK_SPLITS[0], "damage_second_primary": MARK_DAMAGE_BITS},
+                   {"split": NO_MARK_SPLITS[1], "damage_primary": MARK_DAMAGE_BITS}]
+
+        # Written bits flipped beside both marks, split where the secondary mark starts
+        splits.append({"split": SPLIT_BITS[1], "flip_bits": mark_edge_bits(jh_pset.defaults())})
         reads = [("random", read_set, first, 0x860, None)]
         rise = first + period
         for k, options in enumerate(splits):
@@ -266,6 +297,16 @@ def split_span(split_bit, lanes):
     return -(-bits // lanes) + FRAGMENT_EXTRA_CLOCKS + WEDGE_CLOCKS
 
 
+NAMES += ["short_gate", "mark_edges"]
+
+
+def mark_edge_bits(pset):
+    """Written bits next to the primary mark and on both sides of the secondary mark."""
+    offset = int(pset["secondary_offset"])
+    before_and_after = range(offset - MARK_EDGE_BITS, offset + MARK_EDGE_BITS)
+    return list(range(MARK_EDGE_BITS)) + list(before_and_after)
+
+
 def slot_fill_reads(lanes, first, read_set):
     """Sectors that never converge fill the slots, and the last slot fills as the oldest stops."""
     full = jh_read.GATE_CLOCKS[lanes]
@@ -288,6 +329,10 @@ SLOT_FILL_RISE = {8: 31307, 4: 62385}
 def shape_nrz(options, encoded, nrz, pset, seed):
     """Apply a read's written-bit flips and mark damage to its NRZ."""
     written = encoded["written"]
+    if options.get("flip_bits"):
+        written = written.copy()
+        written[list(options["flip_bits"])] ^= 1
+        nrz = jh_write.frame(written, pset)
     if options.get("flips"):
         written = written.copy()
         # Draw a permutation so that a larger count of one seed keeps the smaller count's bits

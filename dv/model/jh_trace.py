@@ -134,11 +134,14 @@ def compare(folder, case):
     # Window starts, sync results
     windows = [v[0] for v in trace["W"]]
     for front in fronts:
-        if front.window_clock not in windows:
+        if front.window_clock is not None and front.window_clock not in windows:
             findings.add(front.index, "window start", f"model clock {front.window_clock}, "
                          f"DUT {[w for w in windows if abs(w - front.window_clock) < 200]}")
     syncs = {v[0]: v[1] for v in trace["S"]}
     for front in fronts:
+        # A gate that falls before its window opens has no sync result in the model
+        if front.sync is None:
+            continue
         kind, origin = front.sync
         got = syncs.get(front.sync_clock)
         if got is None:
@@ -188,6 +191,8 @@ def compare(folder, case):
     syndromes = trace["Y"]
     for index, read in enumerate(reads):
         detection = read["result"]["sector"]["detection"]
+        if not detection.final.size:
+            continue
         match = [v for v in syndromes if abs(v[0] - detection.arrival_clock) < 200]
         if not match:
             findings.add(index, "syndrome", f"no pulse near clock {detection.arrival_clock}")

@@ -5,6 +5,7 @@ import functools
 import numpy as np
 import pytest
 
+import jh_ldpc_code
 import jh_model
 import jh_pset
 import jh_read
@@ -151,7 +152,7 @@ def test_split_sectors():
     for read in reads:
         assert decoded(read), f"tag {read['tag']} not decoded"
     secondary = [s["secondary_sync"] for s in statuses(result)]
-    assert secondary == [0] * 4 + [1, 1, 0]
+    assert secondary == [0] * 4 + [1, 1, 0, 0, 0, 0]
 
 
 def test_combining():
@@ -226,3 +227,87 @@ def test_combining_releases_on_the_fourth_read():
     assert [r["status"]["code"] for r in results] == [jh_read.SC_FAILED] * 4
     assert [r["status"]["reads"] for r in results] == [0, 1, 2, 3]
     assert [r["held"] for r in results] == [1, 1, 1, 0]
+
+
+def sector_frame(written, pset):
+    """Frame of a whole sector from the written bits, marks included, and its data positions.
+
+    Marks and pad bits are known to the SISO, and the 1T pad pattern gives next to no signal, so
+    only the other codeword bits are data positions.
+    """
+    length = int(pset["mark_len"])
+    offset = int(pset["secondary_offset"])
+    frame = np.concatenate([jh_write.mark_bits(pset["mark_primary"], length), written[:offset],
+                            jh_write.mark_bits(pset["mark_secondary"], length), written[offset:]])
+    codeword = jh_ldpc_code.tables().written_to_codeword
+    pad = codeword >= 12 * (2747 + jh_read.effective_parity(pset))
+    pad &= codeword < jh_write.INFO_BITS
+    data = np.concatenate([np.zeros(length, dtype=bool), ~pad[:offset],
+                           np.zeros(length, dtype=bool), ~pad[offset:]])
+    return frame, data
+
+
+# A noise-free read leaves a few Viterbi errors beside the weak 1T pad runs, while a frame that
+# is off by one bit differs on about half of its data bits
+PLACEMENT_ERRORS = 16
+
+
+@pytest.mark.parametrize("lanes", [8, 4])
+def test_split_placement(lanes):
+    """Slot frame of every split read against the sector frame, fragment by fragment."""
+    result = case("split", lanes)
+    report(result)
+    for read in result["reads"]:
+        if not read.get("split"):
+            continue
+        detection = read["result"]["sector"]["detection"]
+        pset = read["pset"]
+        written = jh_write.encode_sector(read["written"], read["lba"], pset)["written"]
+        want, data = sector_frame(written, pset)
+        q = np.arange(want.size)
+        _, count, hard, _ = detection.frame_sources(q)
+
+        # The second fragment starts at written bit split_bit, after the secondary mark if it holds it
+        split = read["split"]
+        boundary = int(pset["mark_len"]) + split
+        if int(pset["secondary_offset"]) < split:
+            boundary += int(pset["mark_len"])
+        kinds = [part.kind for part in detection.parts]
+        print(f"[scenario] tag {read['tag']}: split at {split}, frame boundary {boundary}, "
+              f"marks {kinds}", flush=True)
+        for part, span in zip(detection.parts, (q < boundary, q >= boundary)):
+            if part.kind == "missed":
+                assert not count[span].any() and not hard[span].any()
+            else:
+                assert count[span].all()
+                bad = np.flatnonzero(span & data & (hard != want))
+                print(f"[scenario] tag {read['tag']}: {bad.size} of {int((span & data).sum())} "
+                      f"data bits differ from the written frame", flush=True)
+                assert bad.size <= PLACEMENT_ERRORS, f"tag {read['tag']}: first at {bad[:4]}"
+
+
+@pytest.mark.parametrize("lanes", [8, 4])
+def test_short_gate(lanes):
+    result = case("short_gate", lanes)
+    report(result)
+    reads = result["reads"]
+    short = reads[1]["result"]
+    blocks = len(short["sector"]["front"].blocks)
+    print(f"[scenario] short gate of {reads[1]['gate']} clocks gives {blocks} blocks", flush=True)
+    assert not short["sector"]["front"].blocks
+    assert short["status"]["code"] == jh_read.SC_SYNC_MISSED
+    assert short["data"] == bytes(jh_write.DATA_BYTES)
+    assert short["sector"]["detection"].final.size == 0
+    assert decoded(reads[0]) and decoded(reads[2])
+
+
+def test_mark_edges():
+    """Errors beside both marks need the loop, and every sector is recovered."""
+    result = case("mark_edges", 8)
+    report(result)
+    flipped = jh_scenarios.mark_edge_bits(jh_pset.defaults())
+    print(f"[scenario] written bits flipped: {flipped}", flush=True)
+    reads = result["reads"]
+    assert all(decoded(read) for read in reads)
+    assert all(read["result"]["status"]["iterations"] >= 1 for read in reads[:2])
+    assert reads[0]["result"]["status"]["exit_reason"] == 1

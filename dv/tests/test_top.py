@@ -13,6 +13,7 @@ import simrun
 
 BUILDS = {"large": (0, 8), "small": (1, 4)}
 ALL_SCENARIOS = ["base", "noisy", "fullrate", "backpressure", "recovery", "overload", "latency",
+                 "short_gate", "mark_edges",
                  "read_abort", "write_abort", "secondary", "bursty", "slot_fill", "asperity",
                  "split", "combine"]
 # make test runs the base scenario, and make test-top-long every scenario
@@ -97,8 +98,14 @@ RS_FAILED_DATA = ("a sector whose RS decode fails leaves with one or two data be
 FULL_RATE = ("at full rate jh_isched and jh_sbuf move the decision target (slot, entry and hard position) "
              "to the next sector at its rd_start, so the last hard decisions and info words of the sector "
              "still draining from jh_vit land in the next sector's slot and entry")
-SPLIT = ("the testbench drives no second fragment and no split descriptor, and jh_vit, jh_isched and "
-         "jh_sbuf do not yet join the two fragments of a split read (the front end and timing loop do)")
+SPLIT = ("jh_vit, jh_isched and jh_sbuf do not yet join the two fragments of a split read, so every split "
+         "sector leaves SC_FAILED with 38 erasures after its budget, while the decisions of both fragments "
+         "match the model")
+SHORT_GATE = ("a read gate that falls before the search window opens leaves its sector SC_ABORTED instead of "
+              "SC_SYNC_MISSED, and the clean sector after it never leaves")
+
+# Scenarios that fail every check of their run, not only the testbench's own
+OPEN_CASES = {"split": SPLIT, "short_gate": SHORT_GATE}
 COMBINE = ("the testbench sets no combine bit in the read descriptors and expects held = 0, so the retry "
            "is decoded alone")
 PREAMBLE_GATE = ("a read gate that falls in the preamble, just after the search window opens, gives a syndrome "
@@ -111,6 +118,7 @@ def cases(reasons):
     A key of reasons is a scenario, or a (build, scenario) pair for one build alone.
     """
     params = []
+    reasons = {**OPEN_CASES, **reasons}
     for build in BUILDS:
         for scenario in SCENARIOS:
             reason = reasons.get((build, scenario), reasons.get(scenario))

@@ -208,6 +208,10 @@ module tb_top
   jh_tag_t read_tag[MAX_READS];
   int read_code[MAX_READS];
   jh_status_t read_status[MAX_READS];
+  int read_split[MAX_READS];
+  int read_split_bit[MAX_READS];
+  longint read_rise2[MAX_READS];
+  int read_gate2[MAX_READS];
   int read_pulses[MAX_READS];
   bit read_latency[MAX_READS];
   longint read_last_sample[MAX_READS];
@@ -275,17 +279,20 @@ module tb_top
       count = $fscanf(fd, "%h %d %d %d %d %d %h %d %d %d", read_lba[k], read_pset[k], read_rise[k],
                       read_gate[k], read_tag[k], read_code[k], read_status[k], read_pulses[k],
                       latency_flag, read_last_sample[k]);
+      count = $fscanf(fd, "%d %d %d %d", read_split[k], read_split_bit[k], read_rise2[k],
+                      read_gate2[k]);
       read_latency[k] = latency_flag != 0;
       if (read_pulses[k] > MAX_PULSES) $fatal(1, "read %0d has %0d decision pulses", k, read_pulses[k]);
       path = $sformatf("%s/r%0d_beats.hex", case_dir, k);
       $readmemh(path, beat_buffer);
       for (int b = 0; b < BEATS; b++) read_beats[k][b] = beat_buffer[b];
       path = $sformatf("%s/r%0d_hard.hex", case_dir, k);
-      $readmemh(path, pulse_buffer, 0, read_pulses[k] - 1);
+      // Skip the files of a gate that fell before its search window opened
+      if (read_pulses[k] > 0) $readmemh(path, pulse_buffer, 0, read_pulses[k] - 1);
       for (int i = 0; i < read_pulses[k]; i++) hard_expect[k][i] = pulse_buffer[i];
       path = $sformatf("%s/r%0d_early.hex", case_dir, k);
       for (int i = 0; i < MAX_PULSES; i++) pulse_buffer[i] = 'x;
-      $readmemh(path, pulse_buffer);
+      if (read_pulses[k] > 0) $readmemh(path, pulse_buffer);
       for (int i = 0; i < MAX_PULSES; i++) early_expect[k][i] = pulse_buffer[i];
     end
     count = $fscanf(fd, "%d %d %d", expect_stat_reads, expect_stat_failed, expect_stat_iterations);
@@ -525,7 +532,7 @@ module tb_top
 
   function automatic jh_desc_t make_read_desc(input int k);
     jh_desc_t desc;
-    desc = make_desc(OP_READ, read_lba[k], read_pset[k], 0, 0);
+    desc = make_desc(OP_READ, read_lba[k], read_pset[k], read_split[k], read_split_bit[k]);
     desc.combine = recovery_descs && read_combine[k];
     desc.extended = recovery_descs && read_extended[k];
     return desc;
@@ -789,6 +796,7 @@ module tb_top
   bit reads_active = 1'b0;
   longint wave_base_clock = 0;
   int trace_fd;
+  int gate_read = -1;
   int window_read = -1;
   int hard_seen[MAX_READS];
   int hard_bad[MAX_READS];
@@ -826,7 +834,7 @@ module tb_top
 
       // Decisions of the window that belongs to each read
       if (u_dut.u_vit.eq_valid_i && u_dut.u_vit.window_start_i) begin
-        window_read++;
+        window_read = gate_read;
         $fwrite(trace_fd, "W %0d %0d\n", now, window_read);
       end
       if (u_dut.u_vit.early_valid_o && window_read >= 0 && window_read < int'(read_count)) begin
@@ -1194,9 +1202,32 @@ module tb_top
       @(negedge clk_i);
       rd_gate_i = 1'b1;
       gates_risen++;
+      gate_read = k;
       repeat (read_gate[k]) @(negedge clk_i);
       rd_gate_i = 1'b0;
+      if (read_split[k] != 0) second_fragment(k);
     end
+  endtask
+
+  // Servo gate over the wedge, clear of both read gate edges
+  localparam int SERVO_GUARD_CLOCKS = 4;
+
+  task automatic second_fragment(input int k);
+    longint gate_clock;
+    gate_clock = wave_base_clock + read_rise2[k];
+
+    // Raise the servo gate in the wedge
+    repeat (SERVO_GUARD_CLOCKS) @(negedge clk_i);
+    servo_gate_i = 1'b1;
+    while (adc_clock < gate_clock - 1 - SERVO_GUARD_CLOCKS) @(negedge clk_i);
+    servo_gate_i = 1'b0;
+
+    // Read the second fragment with no descriptor of its own
+    while (adc_clock < gate_clock - 1) @(negedge clk_i);
+    @(negedge clk_i);
+    rd_gate_i = 1'b1;
+    repeat (read_gate2[k]) @(negedge clk_i);
+    rd_gate_i = 1'b0;
   endtask
 
   // Keep the descriptor FIFO ahead of the gates without overfilling it
