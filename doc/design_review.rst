@@ -90,9 +90,11 @@ names the planned test.
      - ``test_isched.py::test_held_slot_merge_and_release``,
        ``test_held_second_failure_freed``, ``test_held_fourth_read_releases``,
        ``test_held_release_request`` and ``test_held_flush``, and
-       ``test_recov.py::test_recov`` (join rule, release races). The top-level
-       ``combine`` scenario fails, because the testbench sets no combine bit
-       (known issue)
+       ``test_recov.py::test_recov`` (join rule, release races), and the
+       top-level ``combine`` (sectors recovered by two and three reads) and
+       ``combine_cycle`` (every free slot taken by other sectors while one is
+       held, ``STATUS.HELD`` after the reads and after a soft reset) scenarios
+       of ``test_top.py``
    * - DR-08
      - A combining retry that is aborted at bit 20,000, misses its primary
        mark or meets an asperity adds partial or unplaced samples into the
@@ -104,9 +106,14 @@ names the planned test.
        alone.
      - ``test_sbuf.py::test_sbuf_merge_three_reads`` and
        ``test_sbuf_merge_partial_read`` (an aborted retry, unplaced and flagged
-       samples skipped), and ``test_recov.py::test_recov`` (a retry with a
-       different target or FIR start decoded alone). The top-level
-       ``combine`` scenario fails (known issue)
+       samples skipped), ``test_recov.py::test_recov`` (a retry with a
+       different target or FIR start decoded alone),
+       ``test_model_combine.py`` (the merge table in the model), and the
+       top-level ``combine_retry`` (aborted, secondary-placed and asperity
+       retries, the fourth read) and ``combine_pset`` (another FIR start
+       decoded alone, another set with the same target joined) scenarios of
+       ``test_top.py``. ``combine_retry`` is xfail for the ``reads`` field of
+       the aborted retry (known issue)
    * - DR-09
      - Soft reset while the host holds TREADY low at beat 200 of a sector.
        TVALID falls without a handshake, the packet has no TLAST, and the

@@ -227,12 +227,13 @@ def retimed(case, arrivals):
         sector = read["result"]["sector"]
         copy = {key: sector[key] for key in ("tag", "start", "pset", "extended", "sync_missed",
                                               "clean", "loop", "secondary", "lba", "pset_id",
-                                              "aborted", "combine")}
+                                              "aborted", "combine", "detection")}
         copy["arrival"] = arrival
         copy["roots"] = sector.get("finish", {}).get("roots", 0)
+        copy["cause"] = sector.get("finish", {}).get("cause", 0)
         sectors.append(copy)
     scheduler = jh_read.Scheduler(sectors, case["lanes"])
-    scheduler.run(lambda s: {"roots": s["roots"]})
+    scheduler.run(lambda s: {"roots": s["roots"], "cause": s["cause"]})
     return sorted(sectors, key=lambda s: s["tag"])
 
 

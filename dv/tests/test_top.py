@@ -16,6 +16,7 @@ ALL_SCENARIOS = ["base", "noisy", "fullrate", "backpressure", "recovery", "overl
                  "short_gate", "mark_edges",
                  "read_abort", "write_abort", "secondary", "bursty", "slot_fill", "asperity",
                  "split", "combine"]
+ALL_SCENARIOS += [name for name in jh_model.jh_scenarios.RECOVERY_NAMES if name not in ALL_SCENARIOS]
 # make test runs the base scenario, and make test-top-long every scenario
 SCENARIOS = [name for name in os.environ.get("JH_TOP_SCENARIOS", "base").split(",")
              if name in ALL_SCENARIOS]
@@ -106,8 +107,13 @@ SHORT_GATE = ("a read gate that falls before the search window opens leaves its 
 
 # Scenarios that fail every check of their run, not only the testbench's own
 OPEN_CASES = {"split": SPLIT, "short_gate": SHORT_GATE}
-COMBINE = ("the testbench sets no combine bit in the read descriptors and expects held = 0, so the retry "
-           "is decoded alone")
+# Expected failures of the recovery scenarios, by scenario or (build, scenario)
+ABORTED_MERGE = ("jh_isched leaves reads = 0 in the status record of an aborted retry that was merged into "
+                 "the held slot and arrives before its merge is done")
+SECONDARY_MERGE = ("the first SISO pass of a combined retry placed by the secondary mark starts about 1,000 "
+                   "clocks after the model starts it at the retry's arrival")
+RECOVERY_XFAIL = {"combine_retry": ABORTED_MERGE}
+RECOVERY_TRACE_XFAIL = {"combine_retry": SECONDARY_MERGE}
 PREAMBLE_GATE = ("a read gate that falls in the preamble, just after the search window opens, gives a syndrome "
                  "pulse with syndrome_zero_o high and fires jh_vit's a_engine_owner assertion")
 
@@ -132,7 +138,7 @@ def cases(reasons):
                                                   "overload": RS_FAILED_DATA,
                                                   "bursty": FULL_RATE,
                                                   "slot_fill": FULL_RATE, "split": SPLIT,
-                                                  "combine": COMBINE,
+                                                  **RECOVERY_XFAIL,
                                                   "read_abort": PREAMBLE_GATE}))
 def test_top(build, scenario):
     """Every testbench check: data, status fields, formatter results, decisions, latency."""
@@ -144,7 +150,7 @@ def test_top(build, scenario):
 
 @pytest.mark.parametrize("build,scenario", cases({"fullrate": FULL_RATE, "bursty": FULL_RATE,
                                                   "slot_fill": FULL_RATE, "split": SPLIT,
-                                                  "combine": COMBINE,
+                                                  **RECOVERY_TRACE_XFAIL,
                                                   ("large", "read_abort"): PREAMBLE_GATE}))
 def test_top_trace(build, scenario):
     """Probe trace against the model: PI codes, samples, sync, decisions, passes, releases."""
