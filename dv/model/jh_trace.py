@@ -193,7 +193,12 @@ def compare(folder, case):
         detection = read["result"]["sector"]["detection"]
         if not detection.final.size:
             continue
-        match = [v for v in syndromes if abs(v[0] - detection.arrival_clock) < 200]
+
+        # Take only pulses after the read's own window start, because the previous read's pulse
+        # can fall inside the margin
+        opened = fronts[index].window_clock
+        match = [v for v in syndromes
+                 if abs(v[0] - detection.arrival_clock) < 200 and v[0] >= opened]
         if not match:
             findings.add(index, "syndrome", f"no pulse near clock {detection.arrival_clock}")
         elif bool(match[0][1]) != detection.clean:
