@@ -34,6 +34,14 @@ Ports
      - Starts a read. Drops the early decisions still due and lets the final
        decisions of the previous window drain. Pulsed once per read before
        the window start
+   * - ``rd_fragment_i``
+     - in
+     - Starts the second fragment of a split sector, in place of
+       ``rd_start_i``
+   * - ``rd_sector_i``
+     - in
+     - Sector of the read. Only ``split`` and ``split_bit`` are used, stable
+       like ``pset_i``
    * - ``flush_i``
      - in
      - Returns the unit to idle and drops every decision in flight
@@ -59,12 +67,19 @@ Ports
    * - ``hard_valid_o``, ``hard_bits_o``
      - out
      - Final decisions in stream order from position 0, L a clock
+   * - ``hard_first_o``
+     - out
+     - High with the first ``hard_valid_o`` pulse of a sector. The second
+       fragment of a split sector does not raise it
    * - ``info_valid_o``, ``info_index_o``, ``info_word_o``
      - out
      - 64 info bits in codeword order, bit j is info bit 64 x index + j
+   * - ``info_first_o``
+     - out
+     - High with the first ``info_valid_o`` pulse of a sector
    * - ``syndrome_valid_o``, ``syndrome_zero_o``
      - out
-     - One pulse per window, zero when all 1,536 checks are satisfied
+     - One pulse per sector, zero when all 1,536 checks are satisfied
 
 Sample stream
 ~~~~~~~~~~~~~
@@ -214,7 +229,8 @@ r takes bit c[(t + s) mod 256]. The unit XORs every column into its three
 block rows as the column completes, and ``syndrome_zero_o`` is high when all
 1,536 checks are zero.
 
-``syndrome_valid_o`` pulses once per window. For a complete codeword it
+``syndrome_valid_o`` pulses once per sector, which is once per window except
+for a split sector. For a complete codeword it
 pulses one clock after the ``hard_valid_o`` pulse that carries written bit
 35,327. If the stream ends first, it pulses after the last decision with
 ``syndrome_zero_o`` low.
@@ -299,6 +315,45 @@ At full rate the read gate falls 12 clocks before the next rise, and the
 timing loop opens the window (``preamble_bits`` - ``search_window`` / 2) / L
 blocks after the first equalized block, so the gap is at least 12 clocks
 plus that offset. With the default set (320 and 64) it is 48 (84) clocks.
+
+Split sectors
+~~~~~~~~~~~~~
+
+A split sector arrives as two windows. The first follows ``rd_start_i`` and
+the second follows ``rd_fragment_i``. Each window is its own stream for the
+trellis, so its final and early decisions are exactly those of a window read
+alone, and both leave on ``hard_valid_o`` in stream order. The codeword, the
+info words and the syndrome run on across the gap.
+
+The first window holds written bits 0 to ``split_bit`` - 1 and ends without a
+syndrome pulse. In the second, the origin o is the stream position of written
+bit ``split_bit``, as the timing loop gives it, and written bit w >=
+``split_bit`` sits at stream position o + w - ``split_bit``, plus
+``mark_len`` when ``secondary_offset`` >= ``split_bit`` and w >=
+``secondary_offset``. Info and parity bits are numbered from the split, so
+the word that holds the split is completed by the second window, and the
+single syndrome pulse follows the second window's last codeword bit.
+
+In the sector buffer the same rule places the second fragment. With B =
+``mark_len`` + ``split_bit``, plus ``mark_len`` again when
+``secondary_offset`` < ``split_bit`` because the second mark then lies in
+the first fragment, frame position q >= B holds stream position o + q - B of
+the second fragment. Frame positions below B come from the first fragment
+and its own origin.
+
+A fragment without a usable origin gives no codeword bits. The sector then
+closes with ``syndrome_zero_o`` low, the info words of the other fragment
+still leave, and a word across the split holds zeros for the bits of a
+missing first fragment. ``info_first_o`` goes with the first info word that
+leaves, whichever fragment gives it.
+
+Short streams
+~~~~~~~~~~~~~
+
+A read gate that falls just after the search window opens leaves a stream of
+a few blocks. Its decisions, zero padded as for any stream, and its syndrome
+pulse with ``syndrome_zero_o`` low leave as usual. An engine whose window
+starts past the end of such a stream is freed without a step.
 
 SISO detector
 -------------
@@ -411,7 +466,7 @@ Input values
 ~~~~~~~~~~~~
 
 For a frame position q, r[q] is ``sample_i`` (10 bits signed), c[q] is
-``count_i`` (0 to 3), L[q] is ``prior_i`` (6 bits signed), and b[q] is
+``count_i`` (0 to 4), L[q] is ``prior_i`` (6 bits signed), and b[q] is
 ``hard_i``. L[q] is taken as 0 at every position when ``cmd_i.iteration`` is
 0, because the LLR context still holds another sector's values then.
 
@@ -434,7 +489,7 @@ position and b[q] everywhere else (x = +1 is bit 1). Let g[0..4] be
      - 12 bits signed
    * - Matched residual
      - m[p] = sum over i = 0..4 of g[i] n[p+i]
-     - 20 bits signed
+     - 21 bits signed
 
 Positions before frame position 0 and after the last block never reach a
 result, because every event that is evaluated lies inside the codeword. A
@@ -501,7 +556,7 @@ For a valid event ε at start j:
      - G = sum over t = 0..len+3 of (sum over k of e[k] g[t-k])^2, with
        g[i] = 0 outside 0..4. It depends only on the target
    * - Read weight
-     - w = the smallest c over the flipped positions (1 to 3)
+     - w = the smallest c over the flipped positions (1 to 4)
    * - Transition change
      - D = T' - T, where T counts the positions p = j..j+len with
        x[p-1] != x[p], and T' counts the same after the flip

@@ -30,6 +30,7 @@ rtl/jh_vit_best.sv
 rtl/jh_vit_engine.sv
 rtl/jh_vit_early.sv
 rtl/jh_vit_gather.sv
+rtl/jh_vit_frame.sv
 rtl/jh_vit_syndrome.sv
 rtl/jh_vit.sv
 rtl/jh_isched_pkg.sv

@@ -364,6 +364,8 @@ module jh_rdc
       .rst_ni          (rst_n),
       .flush_i         (flush),
       .rd_start_i      (rd_start),
+      .rd_fragment_i   (rd_fragment),
+      .rd_sector_i     (rd_sector),
       .pset_i          (rd_pset),
       .eq_valid_i      (eq_valid),
       .eq_sample_i     (eq_sample),

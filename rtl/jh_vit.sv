@@ -15,10 +15,12 @@ module jh_vit
     input logic flush_i,
 
     // Sector
-    input logic     rd_start_i,
-    // The detector reads only its own fields of the set
+    input logic            rd_start_i,
+    input logic            rd_fragment_i,
+    // The detector reads only its own fields of the set and the sector
     /* verilator lint_off UNUSEDSIGNAL */
-    input jh_pset_t pset_i,
+    input jh_read_sector_t rd_sector_i,
+    input jh_pset_t        pset_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Equalized samples
@@ -173,9 +175,7 @@ module jh_vit
     end
   end
 
-  // Keep each stream's own framing and first engine
-  logic [STREAMS-1:0][MARK_LEN_W-1:0] mark_len_q;
-  jh_index_t [STREAMS-1:0] secondary_offset_q;
+  // Keep each stream's first engine
   logic [STREAMS-1:0][ENGINE_W-1:0] base_q;
   logic [ENGINE_W-1:0] base_next;
 
@@ -184,15 +184,44 @@ module jh_vit
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mark_len_q         <= '0;
-      secondary_offset_q <= '0;
-      base_q             <= '0;
+      base_q <= '0;
     end else if (start && !flush_i) begin
-      mark_len_q[other]         <= pset_i.mark_len;
-      secondary_offset_q[other] <= pset_i.secondary_offset;
-      base_q[other]             <= keep ? base_next : '0;
+      base_q[other] <= keep ? base_next : '0;
     end
   end
+
+  // Frame each stream, a split sector's two fragments as one codeword
+  logic [MARK_LEN_W-1:0] frame_mark_len;
+  jh_index_t frame_secondary_offset;
+  jh_index_t frame_written_base;
+  jh_index_t frame_written_limit;
+  jh_index_t frame_info_base;
+  logic [$clog2(PARITY_BITS)-1:0] frame_parity_base;
+  logic frame_opens;
+  logic frame_partial;
+  logic frame_fragment;
+
+  jh_vit_frame u_frame (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .flush_i           (flush_i),
+      .rd_start_i        (rd_start_i),
+      .rd_fragment_i     (rd_fragment_i),
+      .rd_sector_i       (rd_sector_i),
+      .pset_i            (pset_i),
+      .start_i           (start && !flush_i),
+      .start_stream_i    (other),
+      .select_i          (decision_stream),
+      .mark_len_o        (frame_mark_len),
+      .secondary_offset_o(frame_secondary_offset),
+      .written_base_o    (frame_written_base),
+      .written_limit_o   (frame_written_limit),
+      .info_base_o       (frame_info_base),
+      .parity_base_o     (frame_parity_base),
+      .opens_o           (frame_opens),
+      .partial_o         (frame_partial),
+      .fragment_o        (frame_fragment)
+  );
 
   // Feed the block, or zeros in the pad
   logic in_valid;
@@ -431,7 +460,9 @@ module jh_vit
   end
 
   // Drop decisions past the end of the stream
+  logic decision_start;
   logic decision_first;
+  logic decision_resume;
   logic [L-1:0] decision_bits;
   jh_vit_pos_t decision_position;
   jh_vit_pos_t [STREAMS-1:0] hard_count_q;
@@ -443,7 +474,9 @@ module jh_vit
       (serial_block_q == blocks_q[decision_stream] - 1'b1);
   assign stream_done = serial_last_beat && !clear && ended_q[decision_stream] &&
       (serial_block_q >= blocks_q[decision_stream] - 1'b1);
-  assign decision_first = decision_valid && (hard_count_q[decision_stream] == '0);
+  assign decision_start = decision_valid && (hard_count_q[decision_stream] == '0);
+  assign decision_first = decision_start && frame_opens;
+  assign decision_resume = decision_start && frame_fragment;
   assign decision_bits = serial_bits_q[L-1:0];
   assign decision_position = serial_block_q << LANE_SHIFT;
 
@@ -647,9 +680,16 @@ module jh_vit
       .clear_i              (clear),
       .origin_valid_i       (origin_valid_q[decision_stream]),
       .origin_i             (origin_q[decision_stream]),
-      .mark_len_i           (mark_len_q[decision_stream]),
-      .secondary_offset_i   (secondary_offset_q[decision_stream]),
+      .mark_len_i           (frame_mark_len),
+      .secondary_offset_i   (frame_secondary_offset),
+      .written_base_i       (frame_written_base),
+      .written_limit_i      (frame_written_limit),
+      .info_base_i          (frame_info_base),
+      .parity_base_i        (frame_parity_base),
+      .partial_i            (frame_partial),
       .valid_i              (decision_valid),
+      .first_i              (decision_first),
+      .resume_i             (decision_resume),
       .end_i                (decision_end),
       .position_i           (decision_position),
       .bits_i               (decision_bits),

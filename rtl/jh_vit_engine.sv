@@ -97,17 +97,17 @@ module jh_vit_engine
   step_t step_q;
   logic fetch;
   logic fetch_zero;
+  logic beyond_end;
   index_t fetch_index;
   jh_vit_pos_t fetch_end;
 
   assign fetch_end = (window_q << WIN_SHIFT) + jh_vit_pos_t'({step_q, 1'b1});
-  assign fetch = active_q &&
+  assign fetch = active_q && !beyond_end &&
       (complete_i[stream_q] || (fetch_end < written_i[stream_q] + jh_vit_pos_t'(WIN_WARM)));
   assign fetch_zero = complete_i[stream_q] &&
       (fetch_end > end_i[stream_q] + jh_vit_pos_t'(L + WIN_WARM));
 
   // Drop a window that starts in the last warm-up span and decides nothing
-  logic beyond_end;
   assign beyond_end = active_q && ended_i[stream_q] && ((window_q << WIN_SHIFT) >= end_i[stream_q]);
   assign fetch_index = index_t'({window_q[0], {WIN_SHIFT{1'b0}}}) + index_t'({step_q, 1'b0});
 
@@ -289,7 +289,9 @@ module jh_vit_engine
   end
 
   assign busy_o = active_q || fetch_valid_q || branch_valid_q || finished_q || (|best_pending_q);
-  assign busy_stream_o = active_q ? stream_q : finished_stream_q;
+  // A window dropped past the end of its stream can still have a step in
+  // flight, so the stream comes from the last fetch and not from a finish
+  assign busy_stream_o = active_q ? stream_q : fetch_stream_q;
 
   `JH_ASSERT_NEVER(
       a_start_busy, clk_i, rst_ni,

@@ -16,14 +16,25 @@ module jh_vit_gather
     /* verilator lint_on SYNCASYNCNET */
     input logic clear_i,
 
-    // Codeword framing
+    // Codeword framing. The origin is written bit written_base_i, the
+    // secondary mark secondary_offset_i positions after it, and the stream
+    // holds written bits below written_limit_i.
     input logic                         origin_valid_i,
     input jh_vit_pos_t                  origin_i,
     input logic        [MARK_LEN_W-1:0] mark_len_i,
     input jh_index_t                    secondary_offset_i,
+    input jh_index_t                    written_base_i,
+    input jh_index_t                    written_limit_i,
+    input jh_index_t                    info_base_i,
+    input logic [$clog2(PARITY_BITS)-1:0] parity_base_i,
+    input logic                         partial_i,
 
-    // Final decisions in stream order, end_i with the last block of a stream
+    // Final decisions in stream order. first_i marks a sector's first block,
+    // resume_i the first block of its second fragment, and end_i the last
+    // block of a stream.
     input logic                valid_i,
+    input logic                first_i,
+    input logic                resume_i,
     input logic                end_i,
     input jh_vit_pos_t         position_i,
     input logic        [L-1:0] bits_i,
@@ -59,46 +70,67 @@ module jh_vit_gather
 
   // Map stream positions to written codeword bits
   logic [L-1:0] codeword_d;
+  logic [L-1:0] final_d;
   jh_index_t [L-1:0] written_d;
 
   always_comb begin
     for (int lane = 0; lane < L; lane++) begin
       offset_t relative;
+      offset_t written;
       relative = offset_t'(position_i) + offset_t'(lane) - offset_t'(origin_i);
-      codeword_d[lane] = 1'b0;
-      written_d[lane] = '0;
-      if (origin_valid_i && (relative >= 0)) begin
-        if (relative < offset_t'(secondary_offset_i)) begin
-          codeword_d[lane] = 1'b1;
-          written_d[lane]  = jh_index_t'(relative);
-        end else if (relative >= offset_t'(secondary_offset_i) + offset_t'(mark_len_i)) begin
-          codeword_d[lane] = (relative - offset_t'(mark_len_i)) < offset_t'(CW_BITS);
-          written_d[lane]  = jh_index_t'(relative - offset_t'(mark_len_i));
-        end
+      written = offset_t'(written_base_i) + relative;
+      if (relative >= offset_t'(secondary_offset_i)) begin
+        written = written - offset_t'(mark_len_i);
       end
+      codeword_d[lane] = origin_valid_i && (relative >= 0) &&
+          ((relative < offset_t'(secondary_offset_i)) ||
+           (relative >= offset_t'(secondary_offset_i) + offset_t'(mark_len_i))) &&
+          (written < offset_t'(written_limit_i));
+      final_d[lane] = codeword_d[lane] && (written == offset_t'(written_limit_i) - 1'b1);
+      written_d[lane] = jh_index_t'(written);
     end
   end
 
   logic map_valid_q;
   logic map_end_q;
+  logic map_first_q;
+  logic map_resume_q;
+  logic map_partial_q;
   logic [L-1:0] map_codeword_q;
+  logic [L-1:0] map_final_q;
   jh_index_t [L-1:0] map_written_q;
   logic [L-1:0] map_bits_q;
+  logic [INFO_W-1:0] map_info_base_q;
+  logic [PARITY_W-1:0] map_parity_base_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      map_valid_q    <= 1'b0;
-      map_end_q      <= 1'b0;
-      map_codeword_q <= '0;
-      map_written_q  <= '0;
-      map_bits_q     <= '0;
+      map_valid_q       <= 1'b0;
+      map_end_q         <= 1'b0;
+      map_first_q       <= 1'b0;
+      map_resume_q      <= 1'b0;
+      map_partial_q     <= 1'b0;
+      map_codeword_q    <= '0;
+      map_final_q       <= '0;
+      map_written_q     <= '0;
+      map_bits_q        <= '0;
+      map_info_base_q   <= '0;
+      map_parity_base_q <= '0;
     end else begin
       map_valid_q <= valid_i && !clear_i;
-      map_end_q   <= valid_i && end_i && !clear_i;
+
+      // Keep the count across the end of a split sector's first fragment
+      map_end_q <= valid_i && end_i && !partial_i && !clear_i;
       if (valid_i) begin
-        map_codeword_q <= codeword_d;
-        map_written_q  <= written_d;
-        map_bits_q     <= bits_i;
+        map_first_q       <= first_i;
+        map_resume_q      <= resume_i;
+        map_partial_q     <= partial_i;
+        map_codeword_q    <= codeword_d;
+        map_final_q       <= final_d;
+        map_written_q     <= written_d;
+        map_bits_q        <= bits_i;
+        map_info_base_q   <= INFO_W'(info_base_i);
+        map_parity_base_q <= parity_base_i;
       end
     end
   end
@@ -136,7 +168,13 @@ module jh_vit_gather
   logic [L-1:0][PARITY_W-1:0] sort_parity_index_q;
   logic [L-1:0] sort_bits_q;
   logic sort_last_q;
+  logic sort_joined_q;
   logic sort_end_q;
+  logic sort_first_q;
+  logic sort_resume_q;
+  logic sort_partial_q;
+  logic [INFO_W-1:0] info_start;
+  logic [PARITY_W-1:0] parity_start;
   logic [L:0][LANE_COUNT_W-1:0] info_before;
   logic [L:0][LANE_COUNT_W-1:0] parity_before;
   logic last_here;
@@ -153,12 +191,26 @@ module jh_vit_gather
       parity_before[lane] = parity_running;
       info_running = info_running + LANE_COUNT_W'(is_info[lane]);
       parity_running = parity_running + LANE_COUNT_W'(is_parity[lane]);
-      if (map_codeword_q[lane] && (map_written_q[lane] == jh_index_t'(CW_BITS - 1))) begin
+      if (map_final_q[lane]) begin
         last_here = 1'b1;
       end
     end
     info_before[L]   = info_running;
     parity_before[L] = parity_running;
+  end
+
+  // Count from zero at a sector start and from the split at its second fragment
+  always_comb begin
+    info_start   = info_count_q;
+    parity_start = parity_count_q;
+    if (map_first_q) begin
+      info_start   = '0;
+      parity_start = '0;
+    end
+    if (map_resume_q) begin
+      info_start   = map_info_base_q;
+      parity_start = map_parity_base_q;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -170,7 +222,11 @@ module jh_vit_gather
       sort_parity_index_q <= '0;
       sort_bits_q         <= '0;
       sort_last_q         <= 1'b0;
+      sort_joined_q       <= 1'b0;
       sort_end_q          <= 1'b0;
+      sort_first_q        <= 1'b0;
+      sort_resume_q       <= 1'b0;
+      sort_partial_q      <= 1'b0;
       info_count_q        <= '0;
       parity_count_q      <= '0;
     end else if (clear_i) begin
@@ -178,17 +234,24 @@ module jh_vit_gather
       sort_info_q    <= '0;
       sort_parity_q  <= '0;
       sort_last_q    <= 1'b0;
+      sort_joined_q  <= 1'b0;
       sort_end_q     <= 1'b0;
+      sort_first_q   <= 1'b0;
+      sort_resume_q  <= 1'b0;
       info_count_q   <= '0;
       parity_count_q <= '0;
     end else begin
-      sort_valid_q <= map_valid_q;
-      sort_last_q  <= map_valid_q && last_here;
-      sort_end_q   <= map_end_q;
+      sort_valid_q  <= map_valid_q;
+      sort_last_q   <= map_valid_q && last_here && !map_partial_q;
+      sort_joined_q <= map_valid_q && last_here && map_partial_q;
+      sort_end_q    <= map_end_q;
+      sort_first_q  <= map_valid_q && map_first_q;
+      sort_resume_q <= map_valid_q && map_resume_q;
       if (map_valid_q) begin
+        sort_partial_q <= map_partial_q;
         for (int lane = 0; lane < L; lane++) begin
-          sort_info_index_q[lane]   <= info_count_q + INFO_W'(info_before[lane]);
-          sort_parity_index_q[lane] <= parity_count_q + PARITY_W'(parity_before[lane]);
+          sort_info_index_q[lane]   <= info_start + INFO_W'(info_before[lane]);
+          sort_parity_index_q[lane] <= parity_start + PARITY_W'(parity_before[lane]);
         end
         sort_info_q   <= is_info;
         sort_parity_q <= is_parity;
@@ -199,14 +262,32 @@ module jh_vit_gather
           info_count_q   <= '0;
           parity_count_q <= '0;
         end else begin
-          info_count_q   <= info_count_q + INFO_W'(info_before[L]);
-          parity_count_q <= parity_count_q + PARITY_W'(parity_before[L]);
+          info_count_q   <= info_start + INFO_W'(info_before[L]);
+          parity_count_q <= parity_start + PARITY_W'(parity_before[L]);
         end
       end else begin
         sort_info_q   <= '0;
         sort_parity_q <= '0;
       end
     end
+  end
+
+  // A sector is whole once every fragment before the last one has given its
+  // last codeword bit, so a missed or cut first fragment closes as an abort
+  logic whole_q;
+  logic whole;
+  logic word_seen_q;
+  logic word_seen;
+
+  always_comb begin
+    whole = whole_q;
+    if (sort_first_q) begin
+      whole = !sort_partial_q && !sort_resume_q;
+    end
+    if (sort_joined_q) begin
+      whole = 1'b1;
+    end
+    word_seen = sort_first_q ? 1'b0 : word_seen_q;
   end
 
   // Fill info words and block columns, two of each in turn
@@ -226,8 +307,10 @@ module jh_vit_gather
   logic parity_column_side;
   logic [COLUMN_W-1:0] parity_column_index;
 
+  // Start the word across the split from zeros when the first fragment is
+  // missing, so that its earlier bits are known
   always_comb begin
-    word_d = word_q;
+    word_d = (sort_resume_q && !whole) ? '0 : word_q;
     info_column_d = info_column_q;
     parity_column_d = parity_column_q;
     word_done = 1'b0;
@@ -305,6 +388,8 @@ module jh_vit_gather
       last_q                <= 1'b0;
       abort_q               <= 1'b0;
       seen_last_q           <= 1'b0;
+      whole_q               <= 1'b0;
+      word_seen_q           <= 1'b0;
     end else if (clear_i) begin
       info_valid_q          <= 1'b0;
       info_first_q          <= 1'b0;
@@ -313,13 +398,18 @@ module jh_vit_gather
       last_q                <= 1'b0;
       abort_q               <= 1'b0;
       seen_last_q           <= 1'b0;
+      whole_q               <= 1'b0;
+      word_seen_q           <= 1'b0;
     end else begin
       info_valid_q          <= word_done;
-      info_first_q          <= word_done && (word_index == '0);
+      info_first_q          <= word_done && !word_seen;
       info_column_valid_q   <= info_column_done;
       parity_column_valid_q <= parity_column_done;
-      last_q                <= sort_last_q;
-      abort_q               <= sort_end_q && !seen_last_q && !sort_last_q;
+      last_q                <= sort_last_q && whole;
+      abort_q               <= (sort_end_q && !seen_last_q && !sort_last_q) ||
+          (sort_last_q && !whole);
+      whole_q               <= whole;
+      word_seen_q           <= word_seen || word_done;
       if (sort_end_q) begin
         seen_last_q <= 1'b0;
       end else if (sort_last_q) begin

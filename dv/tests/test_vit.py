@@ -144,19 +144,21 @@ def expected_window(build, samples, target, a, b, origin=-1, sync_block=-1, expe
         words = [(i, int(v)) for i, v in enumerate(values) if complete[i]]
         if available == CW_BITS:
             syndrome = int(not code.syndrome(codeword).any())
-    row = [samples.size // lanes, sync_block, origin, syndrome, len(words)]
+    last_block = (origin + CW_BITS - 1 + int(pset["mark_len"])) // lanes if origin >= 0 else -1
+    row = [samples.size // lanes, sync_block, origin, syndrome, len(words), last_block]
     row += list(target) + [a, b, int(pset["mark_len"]), int(pset["secondary_offset"])]
     return {"samples": samples, "final": final, "early": early, "words": words,
             "syndrome": syndrome, "row": row}
 
 
 def run_windows(tmp_path, build, windows, gaps=0, restart=0, idle=0, start=0, drop=False,
-                seed=1):
+                seed=1, split=0):
     """Write a case of one or two windows, run the testbench and return its output."""
     _, lanes = BUILDS[build]
     case = tmp_path / f"case_{build}"
     case.mkdir(parents=True, exist_ok=True)
-    config = [" ".join(str(int(v)) for v in [len(windows), gaps, restart, idle, start, drop])]
+    config = [" ".join(str(int(v)) for v in [len(windows), gaps, restart, idle, start, drop,
+                                             split])]
     config += [" ".join(str(int(v)) for v in window["row"]) for window in windows]
     (case / "config.txt").write_text("\n".join(config) + "\n")
     samples = np.concatenate([window["samples"] for window in windows])
@@ -407,3 +409,134 @@ def test_drain_too_soon(tmp_path, build):
                                              rng), SHORT_TARGET, 2, -2, sync_block=5)
     print(f"[vit] start {DRAIN_GAP[build] - 1} clocks after the end, {build}", flush=True)
     run_windows(tmp_path, build, [first, second], idle=2, start=DRAIN_GAP[build] - 3, drop=True)
+
+
+# Split reads: the gate stays low for GATE_LOW clocks between the fragments, and the second
+# fragment's window opens SPLIT_WINDOW clocks after its start
+GATE_LOW = 40
+SPLIT_WINDOW = 4
+SPLIT_PREAMBLE = 64
+FRAGMENT_TAIL = 24
+
+
+def split_sector(rng, pset, split_bit):
+    """NRZ of the two fragments of one split codeword, their origins and the code."""
+    code = jh_code.Code.load(ROOT / "rtl" / "jh_code_main_pkg.sv")
+    info = rng.integers(0, 2, INFO_BITS).astype(np.uint8)
+    codeword = code.encode(info)
+    written = codeword[code.written_to_codeword()]
+    offset = int(pset["secondary_offset"])
+    length = int(pset["mark_len"])
+    primary = mark(pset["mark_primary"], length)
+    secondary = mark(pset["mark_secondary"], length)
+    head = written[:split_bit]
+    rest = written[split_bit:]
+    if offset < split_bit:
+        head = np.concatenate([head[:offset], secondary, head[offset:]])
+    else:
+        cut = offset - split_bit
+        rest = np.concatenate([rest[:cut], secondary, rest[cut:]])
+    first = np.concatenate([two_t(int(pset["preamble_bits"])), primary, head,
+                            two_t(FRAGMENT_TAIL)])
+    second = np.concatenate([two_t(SPLIT_PREAMBLE), primary, rest,
+                             two_t(int(pset["postamble_bits"]))])
+    origins = [int(pset["preamble_bits"]) + length, SPLIT_PREAMBLE + length]
+    code.info = info
+    return [first, second], origins, code
+
+
+def split_positions(split_bit, origins, pset):
+    """Stream position of every written bit, in the fragment that holds it."""
+    offset = int(pset["secondary_offset"])
+    length = int(pset["mark_len"])
+    written = np.arange(CW_BITS)
+    second = written >= split_bit
+    positions = np.where(second, origins[1] + written - split_bit, origins[0] + written)
+    positions += np.where((written >= offset) & (second == (offset >= split_bit)), length, 0)
+    return second, positions
+
+
+def split_case(build, split_bit, found=(True, True), seed=41):
+    """Windows of the two fragments with the joined info words and one syndrome pulse."""
+    rng = np.random.default_rng(seed + split_bit)
+    _, lanes = BUILDS[build]
+    fragments, origins, code = split_sector(rng, PSET, split_bit)
+    windows = []
+    for fragment, origin, hit in zip(fragments, origins, found):
+        samples = equalize(pad_to_blocks(fragment, lanes), TARGET, 2.0, rng)
+        window = expected_window(build, samples, TARGET, 0, 0, origin=origin if hit else -1,
+                                 sync_block=(origin + 40) // lanes, expect_info=False)
+        window["origin"] = origin if hit else -1
+        windows.append(window)
+
+    # Join the decisions of both fragments into the codeword
+    second, positions = split_positions(split_bit, origins, PSET)
+    bits = np.zeros(CW_BITS, np.uint8)
+    for part in (0, 1):
+        here = second == bool(part)
+        if found[part]:
+            final = windows[part]["final"]
+            assert positions[here].max() < final.size
+            bits[here] = final[positions[here]]
+    codeword = np.empty(CW_BITS, np.uint8)
+    codeword[code.written_to_codeword()] = bits
+    info = codeword[:INFO_BITS].reshape(-1, 64).astype(np.uint64)
+    values = (info << np.arange(64, dtype=np.uint64)).sum(axis=1, dtype=np.uint64)
+    latest = code.codeword_to_written()[:INFO_BITS].reshape(-1, 64).max(axis=1)
+    words = [[], []]
+    for index, value in enumerate(values):
+        part = int(latest[index] >= split_bit)
+        if found[part] and (part == 0 or found[0] or latest[index] >= split_bit):
+            words[part].append((index, int(value)))
+    syndrome = int(all(found) and not code.syndrome(codeword).any())
+    last = int(positions[-1]) // lanes if found[1] else -1
+    for part, window in enumerate(windows):
+        window["words"] = words[part]
+        window["syndrome"] = syndrome if part == 1 else 0
+        window["row"][2] = window["origin"]
+        window["row"][3] = window["syndrome"]
+        window["row"][4] = len(words[part])
+        window["row"][5] = last if part == 1 else -1
+    return windows, code, bits
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+@pytest.mark.parametrize("split_bit", [10000, 17664, 20000])
+def test_split_sector(tmp_path, build, split_bit):
+    """Both fragments of a split sector give one codeword, its info words and one syndrome pulse."""
+    windows, code, bits = split_case(build, split_bit)
+    assert windows[1]["syndrome"] == 1, "the model sector must be clean"
+    codeword = np.empty(CW_BITS, np.uint8)
+    codeword[code.written_to_codeword()] = bits
+    assert np.array_equal(codeword[:INFO_BITS], code.info)
+    print(f"[vit] split {build} at written bit {split_bit}: {len(windows[0]['words'])} and "
+          f"{len(windows[1]['words'])} info words", flush=True)
+    output = run_windows(tmp_path, build, windows, idle=GATE_LOW, start=SPLIT_WINDOW,
+                         split=split_bit)
+    assert "[tb] window 1: 0 first hard blocks" in output
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+@pytest.mark.parametrize("found", [(False, True), (True, False)])
+def test_split_fragment_missed(tmp_path, build, found):
+    """A fragment without its mark closes the sector as an abort, and the words of the other stay."""
+    windows, _, _ = split_case(build, 10000, found=found)
+    print(f"[vit] split {build} with marks found {found}: {len(windows[0]['words'])} and "
+          f"{len(windows[1]['words'])} info words", flush=True)
+    output = run_windows(tmp_path, build, windows, idle=GATE_LOW, start=SPLIT_WINDOW,
+                         split=10000)
+    assert "[tb] window 1: 0 first hard blocks" in output
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_short_streams(tmp_path, build):
+    """A gate that falls just after the window opens closes its stream with a non-zero syndrome."""
+    rng = np.random.default_rng(43)
+    _, lanes = BUILDS[build]
+    for blocks in range(1, 2 * 64 // lanes + 2):
+        first = expected_window(build, equalize(random_stream(rng, blocks, lanes), TARGET, 0, rng),
+                                TARGET, 0, 0, sync_block=blocks // 2)
+        second = expected_window(build, equalize(random_stream(rng, 150, lanes), TARGET, 4.0,
+                                                 rng), TARGET, 0, 0, sync_block=5)
+        print(f"[vit] short stream {build}: {blocks} blocks", flush=True)
+        run_windows(tmp_path, build, [first, second], idle=40, start=20, seed=blocks)

@@ -19,6 +19,8 @@ module tb_vit
   logic rst_n = 1'b0;
   logic flush = 1'b0;
   logic rd_start = 1'b0;
+  logic rd_fragment = 1'b0;
+  jh_read_sector_t rd_sector;
   jh_pset_t pset;
   logic eq_valid = 1'b0;
   jh_eq_t [L-1:0] eq_sample;
@@ -48,6 +50,8 @@ module tb_vit
       .rst_ni          (rst_n),
       .flush_i         (flush),
       .rd_start_i      (rd_start),
+      .rd_fragment_i   (rd_fragment),
+      .rd_sector_i     (rd_sector),
       .pset_i          (pset),
       .eq_valid_i      (eq_valid),
       .eq_sample_i     (eq_sample),
@@ -76,12 +80,14 @@ module tb_vit
   int origin[WINDOWS];
   int expect_syndrome[WINDOWS];
   int expect_words[WINDOWS];
+  int last_block[WINDOWS];
   jh_pset_t window_pset[WINDOWS];
   int gap_percent;
   int restart_block;
   int idle_clocks;
   int start_clocks;
   int drop;
+  int split_bit;
   int first_block[WINDOWS];
   int total_blocks;
   int total_words;
@@ -131,6 +137,15 @@ module tb_vit
     return !(drop != 0 && second_start_cycle >= 0 && cycle > second_start_cycle);
   endfunction
 
+  // The second window of a split case is the second fragment of the first sector
+  function automatic bit fragment_window(int w);
+    return split_bit > 0 && w == 1;
+  endfunction
+
+  function automatic int sector_info_count(int w);
+    return fragment_window(w) ? info_count[0] + info_count[1] : info_count[w];
+  endfunction
+
   // Note the clock of the second window start as the output checks count it
   always @(posedge clk) begin
     if (running && driving == 1 && eq_valid && window_start && second_start_cycle < 0) begin
@@ -165,13 +180,14 @@ module tb_vit
     if (file == 0) $fatal(1, "cannot open %s/config.txt", path);
     void'($fscanf(
         file,
-        "%d %d %d %d %d %d",
+        "%d %d %d %d %d %d %d",
         windows,
         gap_percent,
         restart_block,
         idle_clocks,
         start_clocks,
-        drop
+        drop,
+        split_bit
     ));
     if (windows < 1 || windows > WINDOWS) $fatal(1, "bad window count %0d", windows);
     total_blocks = 0;
@@ -179,12 +195,13 @@ module tb_vit
     for (int w = 0; w < windows; w++) begin
       void'($fscanf(
           file,
-          "%d %d %d %d %d",
+          "%d %d %d %d %d %d",
           blocks[w],
           sync_block[w],
           origin[w],
           expect_syndrome[w],
-          expect_words[w]
+          expect_words[w],
+          last_block[w]
       ));
       read_pset(file, w);
       first_block[w] = total_blocks;
@@ -216,6 +233,10 @@ module tb_vit
     end
     $display("[tb] gaps %0d%%, next read %0d clocks after the end, window %0d clocks later%s",
              gap_percent, idle_clocks, start_clocks, (drop != 0) ? ", first window dropped" : "");
+    if (split_bit > 0) begin
+      $display("[tb] one sector split at written bit %0d, the second window its second fragment",
+               split_bit);
+    end
   endtask
 
   // Count cycles
@@ -265,7 +286,7 @@ module tb_vit
         if (hard_count[w] == 0) begin
           first_hard_cycle[w] = cycle;
         end
-        check(hard_first == (hard_count[w] == 0), $sformatf(
+        check(hard_first == (hard_count[w] == 0 && !fragment_window(w)), $sformatf(
               "hard block %0d of window %0d with first flag %0d", hard_count[w], w, hard_first));
         if (hard_first) begin
           hard_first_count[w]++;
@@ -280,8 +301,7 @@ module tb_vit
         if (latency > hard_latency_max[w]) begin
           hard_latency_max[w] = latency;
         end
-        if (origin[w] >= 0 &&
-            (origin[w] + CW_BITS - 1 + int'(window_pset[w].mark_len)) / L == hard_count[w]) begin
+        if (last_block[w] == hard_count[w]) begin
           last_codeword_cycle[w] = cycle;
         end
       end else begin
@@ -299,7 +319,7 @@ module tb_vit
       if (info_count[w] < expect_words[w]) begin
         int k;
         k = ((w == 0) ? 0 : expect_words[0]) + info_count[w];
-        check(info_first == (info_count[w] == 0), $sformatf(
+        check(info_first == (sector_info_count(w) == 0), $sformatf(
               "info word %0d of window %0d with first flag %0d", info_count[w], w, info_first));
         if (info_first) begin
           info_first_count[w]++;
@@ -323,7 +343,7 @@ module tb_vit
     end
     if (running && syndrome_valid) begin
       int w;
-      w = (syndrome_count[0] == 0 && first_window_open()) ? 0 : windows - 1;
+      w = (syndrome_count[0] == 0 && first_window_open() && split_bit == 0) ? 0 : windows - 1;
       if (syndrome_count[w] == 0) begin
         syndrome_cycle[w] = cycle;
         check(int'(syndrome_zero) == expect_syndrome[w], $sformatf(
@@ -377,18 +397,27 @@ module tb_vit
     end
   endtask
 
-  // Pulse the read start, which also brings the read's parameter set
+  // Pulse the read start, which also brings the read's parameter set, or the
+  // fragment start of a split sector
   task automatic start_read(int w);
-    rd_start <= 1'b1;
-    pset <= window_pset[w];
-    rd_start_cycle = cycle + 1;
+    if (fragment_window(w)) begin
+      rd_fragment <= 1'b1;
+    end else begin
+      rd_start <= 1'b1;
+      pset <= window_pset[w];
+      rd_sector.split <= (split_bit > 0);
+      rd_sector.split_bit <= jh_index_t'(split_bit);
+      rd_start_cycle = cycle + 1;
+    end
     @(posedge clk);
     rd_start <= 1'b0;
+    rd_fragment <= 1'b0;
   endtask
 
   initial begin
     int watchdog;
     pset = '0;
+    rd_sector = '0;
     eq_sample = '0;
     sync = '0;
     for (int w = 0; w < WINDOWS; w++) begin
@@ -453,7 +482,8 @@ module tb_vit
 
     // The first window's early decisions stop at the next read start
     early_expected[0] = blocks[0];
-    if (windows > 1) begin
+    early_expected[windows-1] = blocks[windows-1];
+    if (windows > 1 && split_bit == 0) begin
       early_expected[0] = 0;
       for (int n = 0; n < blocks[0]; n++) begin
         if (block_cycle[n] + EARLY_LATENCY <= rd_start_cycle) begin
@@ -469,13 +499,22 @@ module tb_vit
                w, hard_count[w], early_count[w], info_count[w], hard_latency_max[w]);
       $display("[tb] window %0d: %0d first hard blocks, %0d first info words", w,
                hard_first_count[w], info_first_count[w]);
-      check(hard_first_count[w] == ((hard_count[w] > 0) ? 1 : 0), $sformatf(
-            "window %0d raised the first hard flag %0d times", w, hard_first_count[w]));
-      check(info_first_count[w] == ((info_count[w] > 0) ? 1 : 0), $sformatf(
+      check(hard_first_count[w] == ((hard_count[w] > 0 && !fragment_window(w)) ? 1 : 0),
+            $sformatf("window %0d raised the first hard flag %0d times", w, hard_first_count[w]));
+      check(info_first_count[w] == ((info_count[w] > 0 && sector_info_count(w) == info_count[w]) ?
+                                    1 : 0), $sformatf(
             "window %0d raised the first info flag %0d times", w, info_first_count[w]));
       check(early_count[w] == early_expected[w], $sformatf(
             "window %0d early blocks %0d of %0d", w, early_count[w], early_expected[w]));
-      if (w == 0 && drop != 0) begin
+      if (split_bit > 0) begin
+        // Both fragments leave every decision, and only the second closes the sector
+        check(hard_count[w] == blocks[w], $sformatf(
+              "fragment %0d hard blocks %0d of %0d", w, hard_count[w], blocks[w]));
+        check(info_count[w] == expect_words[w], $sformatf(
+              "fragment %0d info words %0d of %0d", w, info_count[w], expect_words[w]));
+        check(syndrome_count[w] == w, $sformatf(
+              "fragment %0d syndrome pulses %0d", w, syndrome_count[w]));
+      end else if (w == 0 && drop != 0) begin
         // A dropped window leaves a prefix of its decisions and no syndrome pulse
         check(hard_count[w] < blocks[w], $sformatf(
               "dropped window left all its %0d final blocks", hard_count[w]));
@@ -492,7 +531,7 @@ module tb_vit
     end
 
     // The draining window closes before the next one shows its first decision
-    if (windows > 1 && drop == 0) begin
+    if (windows > 1 && drop == 0 && split_bit == 0) begin
       check(syndrome_cycle[0] >= 0 && syndrome_cycle[0] <= first_hard_cycle[1], $sformatf(
             "first syndrome at cycle %0d, second window's first decision at %0d",
             syndrome_cycle[0], first_hard_cycle[1]));
