@@ -150,8 +150,7 @@ def test_top(build, scenario):
 
 @pytest.mark.parametrize("build,scenario", cases({"fullrate": FULL_RATE, "bursty": FULL_RATE,
                                                   "slot_fill": FULL_RATE, "split": SPLIT,
-                                                  **RECOVERY_TRACE_XFAIL,
-                                                  ("large", "read_abort"): PREAMBLE_GATE}))
+                                                  **RECOVERY_TRACE_XFAIL}))
 def test_top_trace(build, scenario):
     """Probe trace against the model: PI codes, samples, sync, decisions, passes, releases."""
     result = run(build, scenario)
