@@ -1369,11 +1369,11 @@ The merge adds each retry sample to the held sample of the same written bit,
 and each bit keeps its read count. A sample outside the frame, past the end of
 the retry's samples or with an asperity flag is skipped, so a retry that is
 aborted or misses its primary mark adds only the samples it placed. A held bit
-with an asperity flag takes the retry's clean sample instead. The read count is
-2 bits wide, so a bit that already holds three reads keeps them and a fourth
-read adds nothing there. A ``RELEASE_HELD`` that comes after the merge has
-finished takes effect when the combined sector leaves the loop, and that
-sector is still decoded combined.
+with an asperity flag takes the retry's clean sample instead, with a read
+count of 1 and the flag cleared. Every bit can hold the samples of all four
+reads, so the fourth read adds to each bit that it placed. A ``RELEASE_HELD``
+that comes after the merge has finished takes effect when the combined sector
+leaves the loop, and that sector is still decoded combined.
 
 A combining read joins the held slot only if, at its gate rise, the held
 read's formatter result has been given with ``held`` = 1, the slot is still

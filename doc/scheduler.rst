@@ -533,7 +533,7 @@ Sample slots
 ~~~~~~~~~~~~
 
 A slot holds, for every stream position from the window start on, a 10-bit
-sample sum, a 2-bit read count, an asperity flag and the hard path bit. While
+sample sum, a 3-bit read count, an asperity flag and the hard path bit. While
 ``fe_store_i`` is high, the front end writes L equalized samples a clock into
 slot ``fe_slot_i``. Each is stored sign-extended with a count of 1 and the
 clock's ``asperity_i``. The Viterbi hard bits arrive later on ``hard_valid_i``,
@@ -685,8 +685,8 @@ RAMs
      - RAMs (words x bits), large build
      - RAMs (words x bits), small build
    * - Sample slot samples
-     - per slot, two banks of 640 x 472
-     - per slot, two banks of 1,280 x 240
+     - per slot, two banks of 640 x 504
+     - per slot, two banks of 1,280 x 256
    * - Sample slot hard path
      - per slot, two banks of 320 x 72
      - per slot, two banks of 320 x 72
@@ -767,8 +767,8 @@ which the buffer asserts.
      - unchanged
    * - The held position has its asperity flag set
      - takes the source sample alone, with count 1 and the flag cleared
-   * - The held count is already 3
-     - unchanged, because the 2-bit count holds at most three reads
+   * - The held count is already 4
+     - unchanged, because the sum holds at most four samples
    * - Otherwise
      - sample sum and count added
 

@@ -46,8 +46,9 @@ package jh_pkg;
   // Sample path widths
   localparam int unsigned ADC_W = 6;
   localparam int unsigned EQ_W = 8;
-  localparam int unsigned SUM_W = 10;
-  localparam int unsigned READ_COUNT_W = 2;
+  localparam int unsigned READ_COUNT_MAX = 4;
+  localparam int unsigned SUM_W = EQ_W + $clog2(READ_COUNT_MAX);
+  localparam int unsigned READ_COUNT_W = $clog2(READ_COUNT_MAX + 1);
   localparam int unsigned PI_W = 7;
   localparam int unsigned FIR_TAPS = 16;
   localparam int unsigned FIR_COEF_W = 10;

@@ -44,7 +44,8 @@ module jh_recov_combine
   `include "jh_assert.svh"
 
   localparam int unsigned TAGS = 1 << TAG_W;
-  localparam logic [READ_COUNT_W-1:0] READS_LAST = '1;
+  localparam int unsigned HOLD_READS_W = $clog2(READ_COUNT_MAX);
+  localparam logic [HOLD_READS_W-1:0] READS_LAST = HOLD_READS_W'(READ_COUNT_MAX - 1);
 
   typedef logic [TARGET_TAPS-1:0][TARGET_W-1:0] target_t;
   typedef logic [FIR_TAPS-1:0][FIR_COEF_W-1:0] fir_t;
@@ -67,7 +68,7 @@ module jh_recov_combine
 
   // Held slot as seen by this unit
   logic                             hold_known_q;
-  logic         [READ_COUNT_W-1:0]  hold_reads_q;
+  logic         [HOLD_READS_W-1:0]  hold_reads_q;
   target_t                          hold_target_q;
   fir_t                             hold_fir_q;
 

@@ -59,7 +59,7 @@ module jh_sbuf_merge
   localparam int unsigned FIELD_SUM = 0;
   localparam int unsigned FIELD_COUNT = SUM_W;
   localparam int unsigned FIELD_ASPERITY = SUM_W + READ_COUNT_W;
-  localparam logic [READ_COUNT_W-1:0] COUNT_FULL = '1;
+  localparam logic [READ_COUNT_W-1:0] COUNT_FULL = READ_COUNT_W'(READ_COUNT_MAX);
 
   typedef logic [FIELD_W-1:0] field_t;
   typedef logic signed [WORD_W-1:0] word_t;
@@ -290,7 +290,7 @@ module jh_sbuf_merge
       // A flagged target takes the clean sample alone, and a full count keeps its reads
       if (usable && target[FIELD_ASPERITY]) begin
         merged[lane] = source;
-      end else if (usable && target[FIELD_COUNT+:READ_COUNT_W] != COUNT_FULL) begin
+      end else if (usable && target[FIELD_COUNT+:READ_COUNT_W] < COUNT_FULL) begin
         merged[lane][FIELD_SUM+:SUM_W] = target[FIELD_SUM+:SUM_W] + source[FIELD_SUM+:SUM_W];
         merged[lane][FIELD_COUNT+:READ_COUNT_W] =
             target[FIELD_COUNT+:READ_COUNT_W] + source[FIELD_COUNT+:READ_COUNT_W];

@@ -60,7 +60,7 @@ module jh_siso_event
       first_bit = lane_i[lane+1].bit_value;
       ok = enable_i;
       prior = '0;
-      weight = '1;
+      weight = READ_COUNT_W'(READ_COUNT_MAX);
       for (int unsigned k = 0; k < EVENT_SPAN; k++) begin
         if (FLIP[k]) begin
           ok = ok && lane_i[lane+1+k].free && (lane_i[lane+1+k].bit_value == (first_bit ^ NEG[k]));
@@ -119,9 +119,10 @@ module jh_siso_event
       end
       filter_q2[lane] <= sign_q1[lane] ? filter : -filter;
       case (weight_q1[lane])
-        2'd1:    energy_q2[lane] <= energy_i;
-        2'd2:    energy_q2[lane] <= energy_i <<< 1;
-        default: energy_q2[lane] <= energy_triple_i;
+        READ_COUNT_W'(1): energy_q2[lane] <= energy_i;
+        READ_COUNT_W'(2): energy_q2[lane] <= energy_i <<< 1;
+        READ_COUNT_W'(3): energy_q2[lane] <= energy_triple_i;
+        default:          energy_q2[lane] <= energy_i <<< 2;
       endcase
       bias = jh_bias_cost_t'({1'b0, bias_i}) * jh_bias_cost_t'({1'b0, weight_q1[lane]});
       if (more_q1[lane]) begin

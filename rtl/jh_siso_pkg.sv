@@ -43,7 +43,7 @@ package jh_siso_pkg;
   localparam int unsigned Y_W = 10;
   localparam int unsigned RESIDUAL_W = 12;
   localparam int unsigned PRODUCT_W = 18;
-  localparam int unsigned MATCHED_W = 20;
+  localparam int unsigned MATCHED_W = 21;
   localparam int unsigned FILTER_W = 23;
   localparam int unsigned ENERGY_W = 23;
   localparam int unsigned CHANNEL_W = 24;

@@ -93,10 +93,11 @@ module jh_siso_residual
       jh_residual_t scaled;
       single = jh_residual_t'(expected_q[lane]);
       case (count_q[lane])
-        2'd0:    scaled = '0;
-        2'd1:    scaled = single;
-        2'd2:    scaled = single <<< 1;
-        default: scaled = single + (single <<< 1);
+        READ_COUNT_W'(0): scaled = '0;
+        READ_COUNT_W'(1): scaled = single;
+        READ_COUNT_W'(2): scaled = single <<< 1;
+        READ_COUNT_W'(3): scaled = single + (single <<< 1);
+        default:          scaled = single <<< 2;
       endcase
       residual_q[lane] <= jh_residual_t'(sample_q[lane]) - scaled;
     end

@@ -19,6 +19,7 @@ RETAIN_AFTER = 5
 COST_SHIFT = 6
 LAMBDA_MAX = 127
 EXTRINSIC_MAX = 31
+READS_MAX = 4
 SHORT_EVENTS = 4
 FULL_GROUP_PAIRS = 6
 
@@ -197,7 +198,7 @@ def _pass(frame, pset, iteration, exact):
 
         # Filter output, read weight and prior cost
         filter_out = np.zeros(size, dtype=number)
-        weight = np.full(size, 3, dtype=np.int64)
+        weight = np.full(size, READS_MAX, dtype=np.int64)
         prior_cost = np.zeros(size, dtype=number)
         for k in flipped:
             filter_out += event[k] * _shift(matched, k, 0)

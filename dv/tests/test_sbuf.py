@@ -14,7 +14,9 @@ CW_BITS = 35328
 INFO_BITS = 33792
 GROUP_BITS = 256
 GROUPS = 138
-FIELD_W = 13
+SUM_W = 10
+COUNT_W = 3
+FIELD_W = SUM_W + COUNT_W + 1
 SECDED_DATA_W = 64
 HALF_W = 72
 LS_MAX = 31
@@ -97,8 +99,8 @@ def make_case(folder, build, seed):
         codeword = lane_index >= 0
         prior = np.where(codeword, np.clip(ld_flat[np.maximum(lane_index, 0)], -LS_MAX, LS_MAX),
                          0)
-        want["sample"].append(pack(stream_samples[stream], 10))
-        want["count"].append(pack(np.ones(siso, dtype=np.int64), 2))
+        want["sample"].append(pack(stream_samples[stream], SUM_W))
+        want["count"].append(pack(np.ones(siso, dtype=np.int64), COUNT_W))
         want["asperity"].append(pack(stream_asperity[stream], 1))
         want["hard"].append(pack(stream_hard[stream], 1))
         want["prior"].append(pack(prior, 6))
@@ -127,8 +129,8 @@ def make_case(folder, build, seed):
     for block in range(blocks):
         stream = base + np.arange(block * siso, (block + 1) * siso)
         erased = np.array([position in flipped_stream for position in stream])
-        sample_flip.append(pack(np.where(erased, 0, stream_samples[stream]), 10))
-        count_flip.append(pack(np.where(erased, 0, 1), 2))
+        sample_flip.append(pack(np.where(erased, 0, stream_samples[stream]), SUM_W))
+        count_flip.append(pack(np.where(erased, 0, 1), COUNT_W))
         asperity_flip.append(pack(np.where(erased, 1, stream_asperity[stream]), 1))
 
     # L_s columns, then a double error in one code of one column
@@ -153,11 +155,11 @@ def make_case(folder, build, seed):
     write_hex(folder / "ld.hex", [pack(row, 8) for row in ld], rows * 8)
     write_hex(folder / "write_hard.hex", [pack(row, 1) for row in new_hard], siso)
     write_hex(folder / "write_ls.hex", [pack(row, 6) for row in new_ls], siso * 6)
-    widths = {"sample": 10, "count": 2, "asperity": 1, "hard": 1, "prior": 6, "hard_back": 1}
+    widths = {"sample": SUM_W, "count": COUNT_W, "asperity": 1, "hard": 1, "prior": 6, "hard_back": 1}
     for name, values in want.items():
         write_hex(folder / f"want_{name}.hex", values, siso * widths[name])
-    write_hex(folder / "want_sample_flip.hex", sample_flip, siso * 10)
-    write_hex(folder / "want_count_flip.hex", count_flip, siso * 2)
+    write_hex(folder / "want_sample_flip.hex", sample_flip, siso * SUM_W)
+    write_hex(folder / "want_count_flip.hex", count_flip, siso * COUNT_W)
     write_hex(folder / "want_asperity_flip.hex", asperity_flip, siso)
     write_hex(folder / "want_ls.hex", [pack(row, 6) for row in ls_columns], rows * 6)
     write_hex(folder / "want_ls_flip.hex", [pack(row, 6) for row in ls_flip], rows * 6)
@@ -197,9 +199,9 @@ def test_sbuf_slot_and_siso_port(build):
     assert "[tb_sbuf_slot] decoder pass over L_s" in output
 
 
-MERGE_READS = 4
+MERGE_READS = 5
 MERGE_STREAM = 12000
-COUNT_FULL = 3
+COUNT_FULL = 4
 CAPACITY = 40960
 
 
@@ -291,10 +293,10 @@ def run_merge(build, reads, partial, exact=False):
             timings.append((int(words[1]), int(words[2])))
             continue
         block = int(words[1])
-        sums = unpack(int(words[2], 16), 10, siso)
+        sums = unpack(int(words[2], 16), SUM_W, siso)
         frame = slice(block * siso, (block + 1) * siso)
-        total[frame] = [value - 1024 if value >= 512 else value for value in sums]
-        count[frame] = unpack(int(words[3], 16), 2, siso)
+        total[frame] = [value - (1 << SUM_W) if value >> (SUM_W - 1) else value for value in sums]
+        count[frame] = unpack(int(words[3], 16), COUNT_W, siso)
         flag[frame] = unpack(int(words[4], 16), 1, siso)
     want_total, want_count, want_flag = merge_reference(length, streams, reads, exact)
     assert len(timings) == reads - 1, timings
@@ -305,15 +307,16 @@ def run_merge(build, reads, partial, exact=False):
     assert bad.size == 0, (f"{bad.size} positions differ, first at frame {bad[0]}: sum "
                            f"{total[bad[0]]} count {count[bad[0]]} flag {flag[bad[0]]}, want "
                            f"{want_total[bad[0]]} {want_count[bad[0]]} {want_flag[bad[0]]}")
-    print(f"[sbuf] {length} frame positions of the held slot match the reference", flush=True)
-    return timings
+    print(f"[sbuf] {length} frame positions of the held slot match the reference, read counts "
+          f"{np.bincount(count, minlength=COUNT_FULL + 1).tolist()}", flush=True)
+    return timings, count
 
 
 @pytest.mark.parametrize("build", [0, 1])
 def test_sbuf_merge_three_reads(build):
     """Two retries merge into the held read within a sector time of their start."""
     gate = {0: 4480, 1: 8960}[build]
-    timings = run_merge(build, 3, partial=False)
+    timings, _ = run_merge(build, 3, partial=False)
     assert all(start < gate for start, _ in timings), timings
 
 
@@ -322,13 +325,13 @@ def test_sbuf_merge_partial_read():
     run_merge(0, 2, partial=True)
 
 
-def test_sbuf_merge_fourth_read_keeps_three():
-    """At a count of three a position keeps its reads, as the 2-bit count cannot hold four."""
-    run_merge(0, 4, partial=False)
-
-
-@pytest.mark.xfail(reason="a fourth read needs a 3-bit read count on the slot and SISO ports "
-                          "(READ_COUNT_W), so positions with three reads skip it",
-                   strict=False)
 def test_sbuf_merge_four_reads_exact():
-    run_merge(0, 4, partial=False, exact=True)
+    """Every position that takes all four reads holds their sum and a count of four."""
+    _, count = run_merge(0, 4, partial=False, exact=True)
+    assert np.count_nonzero(count == COUNT_FULL) > 0, "no position holds four reads"
+
+
+def test_sbuf_merge_fifth_read_keeps_four():
+    """A position at a count of four keeps its reads, so a fifth read adds nothing there."""
+    _, count = run_merge(0, 5, partial=False)
+    assert np.count_nonzero(count == COUNT_FULL) > 0, "no position holds four reads"

@@ -19,6 +19,7 @@ TAIL_BITS = 4
 SHIFT = 6
 LLR_MAX = 127
 LS_MAX = 31
+READS_MAX = 4
 PREAMBLE = [1, 1, 0, 0]
 PASS_SETUP = 28
 
@@ -501,7 +502,7 @@ def test_random_extremes(tmp_path, build):
         iteration = int(rng.integers(0, 16))
         blocks, _, _ = frame_layout(pset, lanes)
         size = blocks * lanes
-        count = [int(v) for v in rng.integers(0, 4, size)]
+        count = [int(v) for v in rng.integers(0, READS_MAX + 1, size)]
         sample = [int(v) for v in rng.integers(-512, 512, size)]
         asperity = [int(v) for v in (rng.random(size) < 0.02)]
         hard = [int(v) for v in rng.integers(0, 2, size)]

@@ -101,7 +101,7 @@ def random_case(lanes, rng):
     }
     size = jh_siso.blocks(pset, lanes) * lanes
     frame = {"sample": rng.integers(-512, 512, size).tolist(),
-             "count": rng.integers(0, 4, size).tolist(),
+             "count": rng.integers(0, jh_siso.READS_MAX + 1, size).tolist(),
              "asperity": (rng.random(size) < 0.02).astype(int).tolist(),
              "hard": rng.integers(0, 2, size).tolist(),
              "prior": rng.integers(-32, 32, size).tolist()}

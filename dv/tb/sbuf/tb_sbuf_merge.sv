@@ -9,7 +9,7 @@ module tb_sbuf_merge
     localparam int unsigned R = dec_rows(BUILD)
 );
 
-  localparam int unsigned READS = 4;
+  localparam int unsigned READS = 5;
   localparam int unsigned MAX_STREAM = 12000;
   localparam int unsigned MAX_BLOCKS = 2400;
   localparam int unsigned TARGET = 0;
