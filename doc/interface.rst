@@ -1398,6 +1398,13 @@ other code and a read that fails while another slot is held give ``held`` = 0.
 You can therefore count the reads of a held sector from its formatter results,
 and the status record's ``reads`` field gives the same count minus one.
 
+A merged read that is aborted still counts as one of the held slot's reads.
+Its status record gives ``reads`` as the held slot's count after its merge,
+minus one, even when its result comes before the merge has finished. Its
+``held`` = 0 leaves the hold as it was, so the next combining read can join.
+The held read of the join rule stays the read whose result first gave
+``held`` = 1, and its target and FIR initial taps are the ones compared.
+
 Errors
 ------
 

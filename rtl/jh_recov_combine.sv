@@ -80,6 +80,7 @@ module jh_recov_combine
   logic                             retry_fragment_q;
   logic                             retry_merged_q;
   logic                             retry_dropped_q;
+  logic                             retry_reported_q;
   jh_slot_t                         retry_source_q;
   jh_slot_t                         retry_target_q;
   logic                             merge;
@@ -122,7 +123,7 @@ module jh_recov_combine
 
   // Flag a failed combining read that owns the held slot in its formatter result
   assign done_read  = done_valid_i && done_code_i != SC_FLUSHED;
-  assign done_retry = retry_state_q == RETRY_DECODE && done_tag_i == retry_tag_q;
+  assign done_retry = retry_state_q != RETRY_IDLE && done_tag_i == retry_tag_q;
 
   always_comb begin
     jh_slot_t decode_slot;
@@ -152,15 +153,20 @@ module jh_recov_combine
         retry_state_d = fe_store_i ? RETRY_ORIGIN : RETRY_DECODE;
       end
       RETRY_ORIGIN: begin
-        if (rd_take_i || !held_valid_i) begin
+        if (done_read && done_retry) begin
+          retry_state_d = RETRY_IDLE;
+        end else if (rd_take_i || !held_valid_i) begin
           retry_state_d = RETRY_DECODE;
         end else if (sync_valid_i && (!retry_split_q || retry_fragment_q)) begin
           retry_state_d = sync_missed_i ? RETRY_DECODE : RETRY_MERGE;
         end
       end
+      // An aborted retry can give its result before its merge is done, because the merge still
+      // walks the rest of the held frame, so the retry ends here if its result has been seen.
       RETRY_MERGE: begin
         if (combine_done_i || !held_valid_i) begin
-          retry_state_d = RETRY_DECODE;
+          retry_state_d = (retry_reported_q || (done_read && done_retry)) ? RETRY_IDLE :
+              RETRY_DECODE;
         end
       end
       RETRY_DECODE: begin
@@ -180,6 +186,7 @@ module jh_recov_combine
       retry_fragment_q <= 1'b0;
       retry_merged_q   <= 1'b0;
       retry_dropped_q  <= 1'b0;
+      retry_reported_q <= 1'b0;
       retry_source_q   <= '0;
       retry_target_q   <= '0;
     end else if (flush_i) begin
@@ -193,6 +200,7 @@ module jh_recov_combine
         retry_fragment_q <= 1'b0;
         retry_merged_q   <= 1'b0;
         retry_dropped_q  <= 1'b0;
+        retry_reported_q <= 1'b0;
         retry_target_q   <= held_slot_i;
       end
       if (retry_state_q == RETRY_SLOT) begin
@@ -206,6 +214,9 @@ module jh_recov_combine
       end
       if (merge_dropped) begin
         retry_dropped_q <= 1'b1;
+      end
+      if (done_read && done_retry) begin
+        retry_reported_q <= 1'b1;
       end
     end
   end

@@ -1048,6 +1048,31 @@ module tb_recov;
       held_valid <= 1'b0;
       @(posedge clk);
 
+      // Report an aborted retry while its merge still runs, then let the next retry join
+      $display("[recov] aborted retry reported during its merge");
+      combine_read(48'hC50, 2'd1, 1'b1, 3'd4);
+      held_valid <= 1'b1;
+      held_slot  <= 3'd4;
+      finish_read(8'd1, SC_FAILED, seen);
+      check(seen.tag == 8'd1 && seen.held, "fourth hold");
+      merges_before = merges;
+      merge_delay   = 60;
+      combine_read(48'hC50, 2'd1, 1'b1, 3'd5);
+      finish_read(8'd2, SC_ABORTED, seen);
+      check(seen.tag == 8'd2 && !seen.held && combine_valid,
+            "aborted retry reported while its merge runs");
+      @(posedge clk iff combine_done);
+      merge_delay = 4;
+      @(posedge clk);
+      check(merges == merges_before + 1 && !combine_valid, "its merge finishes after its result");
+      combine_read(48'hC50, 2'd1, 1'b1, 3'd6);
+      check(merges == merges_before + 2 && merge_source == 3'd6 && merge_target == 3'd4,
+            "next retry joins after the aborted one");
+      finish_read(8'd3, SC_FAILED, seen);
+      check(seen.tag == 8'd3 && seen.held, "failed third read of that hold stays held");
+      held_valid <= 1'b0;
+      @(posedge clk);
+
       check(merges_unheld == 0, "no merge command rose with no slot held");
       check(merge_errors == 0, "merge commands held still until done");
     end
