@@ -96,9 +96,9 @@ def test_adc_model(build):
 
 RS_FAILED_DATA = ("a sector whose RS decode fails leaves with one or two data beats changed instead "
                   "of its data as read")
-FULL_RATE = ("at full rate jh_isched and jh_sbuf move the decision target (slot, entry and hard position) "
-             "to the next sector at its rd_start, so the last hard decisions and info words of the sector "
-             "still draining from jh_vit land in the next sector's slot and entry")
+RECORD_CLEAR = ("the interrupt scoreboard sees an event of read record 1 cleared by a W1C in "
+                "the clock of the record's transfer and EV_COMMIT_DONE kept by a W1C in the "
+                "clock of the copy")
 SPLIT = ("jh_vit, jh_isched and jh_sbuf do not yet join the two fragments of a split read, so every split "
          "sector leaves SC_FAILED with 38 erasures after its budget, while the decisions of both fragments "
          "match the model")
@@ -133,11 +133,9 @@ def cases(reasons):
     return params
 
 
-@pytest.mark.parametrize("build,scenario", cases({"fullrate": FULL_RATE,
-                                                  ("small", "recovery"): RS_FAILED_DATA,
+@pytest.mark.parametrize("build,scenario", cases({("small", "recovery"): RS_FAILED_DATA,
                                                   "overload": RS_FAILED_DATA,
-                                                  "bursty": FULL_RATE,
-                                                  "slot_fill": FULL_RATE, "split": SPLIT,
+                                                  "split": SPLIT,
                                                   **RECOVERY_XFAIL,
                                                   "read_abort": PREAMBLE_GATE}))
 def test_top(build, scenario):
@@ -148,8 +146,7 @@ def test_top(build, scenario):
         raise result["error"]
 
 
-@pytest.mark.parametrize("build,scenario", cases({"fullrate": FULL_RATE, "bursty": FULL_RATE,
-                                                  "slot_fill": FULL_RATE, "split": SPLIT,
+@pytest.mark.parametrize("build,scenario", cases({"split": SPLIT,
                                                   **RECOVERY_TRACE_XFAIL}))
 def test_top_trace(build, scenario):
     """Probe trace against the model: PI codes, samples, sync, decisions, passes, releases."""
@@ -189,7 +186,7 @@ def test_top_statistics(build, scenario):
     assert not differences, "; ".join(differences)
 
 
-@pytest.mark.parametrize("build,scenario", cases({"fullrate": FULL_RATE}))
+@pytest.mark.parametrize("build,scenario", cases({("large", "fullrate"): RECORD_CLEAR}))
 def test_top_interrupts(build, scenario):
     """IRQ_STATUS from every source, masking by IRQ_ENABLE, W1C, and an event beside its clear."""
     result, board = scoreboard(build, scenario)
