@@ -336,7 +336,7 @@ def test_pset_commit_traffic():
     sources = [str(root / "rtl" / name) for name in (
         "jh_pkg.sv", "jh_isched_pkg.sv", "jh_sync.sv", "jh_rst_sync.sv", "jh_regs_pset.sv",
         "jh_regs.sv", "jh_recov.sv", "jh_isched_loop.sv", "jh_isched_check.sv",
-        "jh_isched.sv")]
+        "jh_isched_pool.sv", "jh_isched_held.sv", "jh_isched.sv")]
     sources.append(str(root / "dv" / "tb" / "regs" / "tb_pset_traffic.sv"))
     binary = simrun.build("pset_traffic", "tb_pset_traffic", sources)
     output = simrun.run(binary, timeout=600)
@@ -384,6 +384,7 @@ class Cycle:
         self.result = None
         self.report = None
         self.held = 0
+        self.protection = 0
         self.label = ""
 
     def line(self):
@@ -393,7 +394,7 @@ class Cycle:
         values = [self.select, self.enable, self.write, self.address, self.data, self.strobe,
                   self.busy, self.pulses, int(self.record is not None), record,
                   int(self.result is not None), result, int(self.report is not None), first,
-                  last, self.held]
+                  last, self.held, self.protection]
         return " ".join(f"{value:x}" for value in values)
 
 
@@ -578,12 +579,13 @@ class Trace:
     def end(self):
         return len(self.cycles)
 
-    def apb(self, access, write, address, data=0, strobe=0xF, label=""):
+    def apb(self, access, write, address, data=0, strobe=0xF, label="", protection=0):
         """An APB transfer whose access phase is clock access."""
         for index in (access - 1, access):
             cycle = self.at(index)
             assert not cycle.select, f"two transfers meet in clock {index}"
             cycle.select, cycle.write, cycle.address = 1, int(write), address
+            cycle.protection = protection
             cycle.data = data if write else 0
             cycle.strobe = strobe if write else 0
             cycle.label = label
@@ -827,7 +829,9 @@ def scenario_random(trace, spec, rng, clocks):
                 trace.at(clock + 5 + rng.randrange(6)).pulses |= 1 << ev["FLUSHED"]
             if write:
                 ctrl_writes.add(clock)
-        trace.apb(clock, write, address, data, strobe=rng.randrange(16), label="random")
+        # pprot_i is ignored, so every protection type must give the same response
+        trace.apb(clock, write, address, data, strobe=rng.randrange(16), label="random",
+                  protection=rng.randrange(8))
         clock += 1
     codes = [SC_OK, SC_FAILED, SC_OVERRUN, SC_SYNC_MISSED, SC_ABORTED, SC_FLUSHED, SC_MEM_ERROR]
     for index in range(start, clock):

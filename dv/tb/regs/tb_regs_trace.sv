@@ -14,6 +14,7 @@ module tb_regs_trace
   logic                  clk;
   logic                  rst_n;
   logic                  psel;
+  logic [           2:0] pprot;
   logic                  penable;
   logic                  pwrite;
   logic [APB_ADDR_W-1:0] paddr;
@@ -47,7 +48,7 @@ module tb_regs_trace
       .paddr_i            (paddr),
       .pwdata_i           (pwdata),
       .pstrb_i            (pstrb),
-      .pprot_i            (3'b000),
+      .pprot_i            (pprot),
       .pready_o           (pready),
       .prdata_o           (prdata),
       .pslverr_o          (pslverr),
@@ -74,6 +75,7 @@ module tb_regs_trace
   // Idle inputs
   task automatic quiet();
     psel              = 1'b0;
+    pprot             = '0;
     penable           = 1'b0;
     pwrite            = 1'b0;
     paddr             = '0;
@@ -100,7 +102,7 @@ module tb_regs_trace
     int unsigned passed;
     int unsigned failed;
     int unsigned select, enable, write, address, data, strobe, busy, pulses;
-    int unsigned record_valid, result_valid, result, report, first, last, held;
+    int unsigned record_valid, result_valid, result, report, first, last, held, protection;
     logic [$bits(jh_status_t)-1:0] record;
 
     if (!$value$plusargs("stimulus=%s", stimulus_path) ||
@@ -125,7 +127,7 @@ module tb_regs_trace
     failed = 0;
     while ($fscanf(
         stimulus,
-        "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
+        "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
         select,
         enable,
         write,
@@ -141,14 +143,16 @@ module tb_regs_trace
         report,
         first,
         last,
-        held
-    ) == 16) begin
+        held,
+        protection
+    ) == 17) begin
       psel              = select[0];
       penable           = enable[0];
       pwrite            = write[0];
       paddr             = APB_ADDR_W'(address);
       pwdata            = APB_DATA_W'(data);
       pstrb             = 4'(strobe);
+      pprot             = 3'(protection);
       pset_busy         = PSETS'(busy);
       events            = EVENTS'(pulses);
       status_valid      = record_valid[0];
