@@ -735,9 +735,13 @@ merge reads a source word only once the front end has written all of it or
 its store has ended, and never in a clock in which the front end writes the
 same bank. It therefore follows the stream. The frame covers ``last_block`` + S
 positions of the held slot (1,106 words in the large build and 2,212 in the
-small one with a 24-bit mark), and words that are already stored take 2 clocks
-each. No other owner may touch the source or the held slot during the merge,
-which the buffer asserts.
+small one with a 24-bit mark). While the front end still writes the source,
+the merge takes one word every 4 clocks, the pace of the stream, even for
+words that were stored before the request. A retry whose origin comes late,
+such as one placed by its secondary mark, therefore never catches up and ends
+its merge well after its last sample. Once the store has ended, every
+remaining word takes 2 clocks. No other owner may touch the source or the held
+slot during the merge, which the buffer asserts.
 
 .. list-table:: Merge times measured by ``test_sbuf.py``
    :header-rows: 1
@@ -753,6 +757,10 @@ which the buffer asserts.
      - 8,846 clocks
    * - Cut off near written bit 20,000, last sample to ``combine_done_o``
      - 975 clocks
+     -
+   * - Placed by its secondary mark at written bit 20,247, last sample to
+       ``combine_done_o``
+     - 1,273 clocks
      -
 
 .. list-table:: Merge of one position

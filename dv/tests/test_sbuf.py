@@ -211,7 +211,7 @@ def unpack(value, width, count):
     return [(value >> (lane * width)) & mask for lane in range(count)]
 
 
-def make_merge_case(folder, build, seed, reads, partial):
+def make_merge_case(folder, build, seed, reads, partial, secondary=False):
     """Write the reads of one sector, the held read first, and the expected held slot."""
     lanes, siso, _ = build_shape(build)
     rng = np.random.default_rng(seed)
@@ -230,6 +230,9 @@ def make_merge_case(folder, build, seed, reads, partial):
             # a retry whose gate fell at about bit 20,000
             stream_blocks = (base + 20000) // lanes
         sync_block = (origin + mark_len) // lanes + 4
+        if secondary and read == reads - 1:
+            # a retry whose primary mark was missed, placed by its secondary mark
+            sync_block = (origin + secondary_offset + 2 * mark_len) // lanes + 4
         samples = rng.integers(-128, 128, size=(stream_blocks, lanes))
         asperity = (rng.random(stream_blocks) < 0.03).astype(np.int64)
         # each read starts at its own address of the testbench arrays
@@ -269,13 +272,14 @@ def merge_reference(length, streams, reads, exact):
     return total, count, flag
 
 
-def run_merge(build, reads, partial, exact=False):
+def run_merge(build, reads, partial, exact=False, secondary=False):
     sources = [str(simrun.ROOT / name) for name in SOURCES + ["dv/tb/sbuf/tb_sbuf_merge.sv"]]
-    name = f"sbuf_merge_{build}_{reads}{'_partial' if partial else ''}"
+    name = (f"sbuf_merge_{build}_{reads}{'_partial' if partial else ''}"
+            f"{'_secondary' if secondary else ''}")
     folder = simrun.BUILD / "sim" / name / "case"
     folder.mkdir(parents=True, exist_ok=True)
     blocks, length, streams = make_merge_case(folder, build, 31 + 7 * reads + build, reads,
-                                              partial)
+                                              partial, secondary)
     print(f"[sbuf] build {build}: {reads} reads merged into the held slot"
           f"{', the last one partial' if partial else ''}", flush=True)
     binary = simrun.build(f"sbuf_merge_{build}", "tb_sbuf_merge", sources,
@@ -335,3 +339,8 @@ def test_sbuf_merge_fifth_read_keeps_four():
     """A position at a count of four keeps its reads, so a fifth read adds nothing there."""
     _, count = run_merge(0, 5, partial=False)
     assert np.count_nonzero(count == COUNT_FULL) > 0, "no position holds four reads"
+
+
+def test_sbuf_merge_secondary_origin():
+    """A retry placed by its secondary mark starts its merge halfway through its samples."""
+    run_merge(0, 2, partial=False, secondary=True)
