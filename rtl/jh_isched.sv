@@ -174,8 +174,6 @@ module jh_isched
   jh_entry_t                 info_entry_q;
 
   // Free resources as registered
-  logic       [   SLOTS-1:0] slot_free;
-  logic       [ ENTRIES-1:0] entry_free;
   logic       [    SLOT_W:0] free_slots;
   logic       [   ENTRY_W:0] free_entries;
   logic       [   ENTRY_W:0] headroom;
@@ -192,64 +190,87 @@ module jh_isched
   logic                      newest_found;
   row_index_t                newest_row;
 
-  always_comb begin
-    row_index_t distance;
-    for (int unsigned index = 0; index < ROWS; index++) begin
-      distance = row_index_t'(index) - head_q;
-      row_live[index] = ({1'b0, distance} < count_q);
-    end
-  end
-
-  always_comb begin
-    for (int unsigned index = 0; index < SLOTS; index++) begin
-      slot_free[index] = (slot_owner_q[index] == OWN_FREE);
-    end
-    for (int unsigned index = 0; index < ENTRIES; index++) begin
-      entry_free[index] = (entry_owner_q[index] == OWN_FREE);
-    end
-    free_slots = (SLOT_W + 1)'($countones(slot_free));
-    free_entries = (ENTRY_W + 1)'($countones(entry_free));
-    headroom     = ((ENTRY_W + 1)'(free_slots) < free_entries) ? (ENTRY_W + 1)'(free_slots) :
-        free_entries;
-  end
-
-  // Pick the lowest free slot and entry
-  always_comb begin
-    slot_found  = 1'b0;
-    slot_pick   = '0;
-    entry_found = 1'b0;
-    entry_pick  = '0;
-    for (int index = SLOTS - 1; index >= 0; index--) begin
-      if (slot_free[index]) begin
-        slot_found = 1'b1;
-        slot_pick  = jh_slot_t'(index);
-      end
-    end
-    for (int index = ENTRIES - 1; index >= 0; index--) begin
-      if (entry_free[index]) begin
-        entry_found = 1'b1;
-        entry_pick  = jh_entry_t'(index);
-      end
-    end
-  end
-
-  // Find the oldest waiting row
-  always_comb begin
-    row_index_t position;
-    waiting_found = 1'b0;
-    waiting_row   = '0;
-    for (int index = ROWS - 1; index >= 0; index--) begin
-      position = head_q + row_index_t'(index);
-      if (row_count_t'(index) < count_q && rows_q[position].state == ROW_WAITING) begin
-        waiting_found = 1'b1;
-        waiting_row   = position;
-      end
-    end
-  end
+  jh_isched_pool #(
+      .BUILD(BUILD)
+  ) u_pool (
+      .rows_i         (rows_q),
+      .head_i         (head_q),
+      .count_i        (count_q),
+      .slot_owner_i   (slot_owner_q),
+      .entry_owner_i  (entry_owner_q),
+      .row_live_o     (row_live),
+      .free_slots_o   (free_slots),
+      .free_entries_o (free_entries),
+      .headroom_o     (headroom),
+      .slot_found_o   (slot_found),
+      .slot_pick_o    (slot_pick),
+      .entry_found_o  (entry_found),
+      .entry_pick_o   (entry_pick),
+      .waiting_found_o(waiting_found),
+      .waiting_row_o  (waiting_row)
+  );
 
   assign newest_found = arrival_pending_q[1] ? arrival_recorded_q[1] :
       (arrival_pending_q[0] && arrival_recorded_q[0]);
   assign newest_row = arrival_pending_q[1] ? arrival_row_q[1] : arrival_row_q[0];
+
+  // RS returns, held slot releases and merge steps, which the steps below continue from
+  jh_row_t                   rows_held          [    ROWS];
+  jh_owner_e                 slot_owner_held    [   SLOTS];
+  jh_owner_e                 entry_owner_held   [ ENTRIES];
+  logic       [ ENTRIES-1:0] entry_released_held;
+  logic                      held_next;
+  logic       [         1:0] held_reads_next;
+  logic                      held_wait_next;
+  logic                      held_drop_next;
+  logic                      held_loop_next;
+  logic                      merge_next;
+  jh_slot_t                  merge_source_next;
+  row_index_t                merge_row_next;
+  logic                      merge_owed_next;
+
+  jh_isched_held #(
+      .BUILD(BUILD)
+  ) u_held (
+      .rows_i            (rows_q),
+      .slot_owner_i      (slot_owner_q),
+      .entry_owner_i     (entry_owner_q),
+      .entry_released_i  (entry_released_q),
+      .entry_free_valid_i(entry_free_valid_i),
+      .entry_free_i      (entry_free_i),
+      .rs_success_i      (rs_success_i),
+      .release_held_i    (release_held_i),
+      .combine_valid_i   (combine_valid_i),
+      .combine_seen_i    (combine_valid_q),
+      .combine_done_i    (combine_done_i),
+      .newest_found_i    (newest_found),
+      .newest_row_i      (newest_row),
+      .held_i            (held_q),
+      .held_slot_i       (held_slot_q),
+      .held_reads_i      (held_reads_q),
+      .held_wait_i       (held_wait_q),
+      .held_entry_i      (held_entry_q),
+      .held_drop_i       (held_drop_q),
+      .held_loop_i       (held_loop_q),
+      .merge_i           (merge_q),
+      .merge_source_i    (merge_source_q),
+      .merge_row_i       (merge_row_q),
+      .merge_owed_i      (merge_owed_q),
+      .rows_o            (rows_held),
+      .slot_owner_o      (slot_owner_held),
+      .entry_owner_o     (entry_owner_held),
+      .entry_released_o  (entry_released_held),
+      .held_o            (held_next),
+      .held_reads_o      (held_reads_next),
+      .held_wait_o       (held_wait_next),
+      .held_drop_o       (held_drop_next),
+      .held_loop_o       (held_loop_next),
+      .merge_o           (merge_next),
+      .merge_source_o    (merge_source_next),
+      .merge_row_o       (merge_row_next),
+      .merge_owed_o      (merge_owed_next),
+      .held_busy_o       (held_busy)
+  );
 
   always_comb begin
     logic       [ARRIVALS-1:0] pending;
@@ -264,12 +285,12 @@ module jh_isched
     logic                      merged_reported;
     jh_entry_t                 merged_entry;
 
-    rows_d             = rows_q;
+    rows_d             = rows_held;
     head_d             = head_q;
     count_d            = count_q;
-    slot_owner_d       = slot_owner_q;
-    entry_owner_d      = entry_owner_q;
-    entry_released_d   = entry_released_q;
+    slot_owner_d       = slot_owner_held;
+    entry_owner_d      = entry_owner_held;
+    entry_released_d   = entry_released_held;
     arrival_pending_d  = arrival_pending_q;
     arrival_row_d      = arrival_row_q;
     arrival_recorded_d = arrival_recorded_q;
@@ -291,94 +312,17 @@ module jh_isched
     merged_leaves      = 1'b0;
     merged_reported    = 1'b0;
     merged_entry       = '0;
-    held_d             = held_q;
+    held_d             = held_next;
     held_slot_d        = held_slot_q;
-    held_reads_d       = held_reads_q;
-    held_wait_d        = held_wait_q;
+    held_reads_d       = held_reads_next;
+    held_wait_d        = held_wait_next;
     held_entry_d       = held_entry_q;
-    held_drop_d        = held_drop_q;
-    held_loop_d        = held_loop_q;
-    merge_d            = merge_q;
-    merge_source_d     = merge_source_q;
-    merge_row_d        = merge_row_q;
-    merge_owed_d       = merge_owed_q;
-
-    // Return entries freed by the RS decoder
-    if (entry_free_valid_i && entry_owner_q[entry_free_i] == OWN_RS) begin
-      entry_owner_d[entry_free_i]    = OWN_FREE;
-      entry_released_d[entry_free_i] = 1'b0;
-    end
-
-    // Release the held slot on RS success of its read, or keep it on failure
-    if (entry_free_valid_i && held_q && held_wait_q && entry_free_i == held_entry_q) begin
-      held_wait_d = 1'b0;
-      if (rs_success_i && held_busy) begin
-        held_drop_d = 1'b1;
-      end else if (rs_success_i) begin
-        held_d = 1'b0;
-        held_drop_d = 1'b0;
-        slot_owner_d[held_slot_q] = OWN_FREE;
-      end
-    end
-
-    // Release on request, or once the slot is out of use
-    if (release_held_i && held_q) begin
-      if (held_busy) begin
-        held_drop_d = 1'b1;
-      end else begin
-        held_d = 1'b0;
-        held_wait_d = 1'b0;
-        held_drop_d = 1'b0;
-        slot_owner_d[held_slot_q] = OWN_FREE;
-      end
-    end
-
-    // Start the merge of the combining read in its gate
-    if (combine_valid_i && !combine_valid_q && !merge_q && held_d && !held_busy &&
-        newest_found &&
-        rows_q[newest_row].stored && rows_q[newest_row].combine) begin
-      merge_d = 1'b1;
-      merge_source_d = rows_q[newest_row].slot;
-      merge_row_d = newest_row;
-      merge_owed_d = 1'b1;
-    end
-
-    // Finish the merge, and hand the held slot to a read already waiting for it
-    if (combine_done_i && merge_q) begin
-      merge_d = 1'b0;
-      held_reads_d = (held_reads_q == 2'd3) ? held_reads_q : held_reads_q + 1'b1;
-      if (!merge_owed_q) begin
-        slot_owner_d[merge_source_q] = OWN_FREE;
-        if (held_drop_q || held_reads_q == 2'd2) begin
-          held_d = 1'b0;
-          held_wait_d = 1'b0;
-          held_drop_d = 1'b0;
-          slot_owner_d[held_slot_q] = OWN_FREE;
-        end
-      end else if (held_drop_q) begin
-        held_d = 1'b0;
-        held_wait_d = 1'b0;
-        held_drop_d = 1'b0;
-        slot_owner_d[held_slot_q] = OWN_FREE;
-        merge_owed_d = 1'b0;
-        if (rows_q[merge_row_q].state == ROW_MERGING) begin
-          rows_d[merge_row_q].state = ROW_WAITING;
-          slot_owner_d[merge_source_q] = OWN_SISO;
-        end
-      end else if (rows_q[merge_row_q].state == ROW_MERGING) begin
-        merge_owed_d = 1'b0;
-        held_loop_d = 1'b1;
-        rows_d[merge_row_q].state = ROW_WAITING;
-        rows_d[merge_row_q].combined = 1'b1;
-        rows_d[merge_row_q].reads = held_reads_q + 1'b1;
-        rows_d[merge_row_q].slot = held_slot_q;
-        slot_owner_d[merge_source_q] = OWN_FREE;
-        slot_owner_d[held_slot_q] = OWN_SISO;
-      end else begin
-        rows_d[merge_row_q].combined = 1'b1;
-        rows_d[merge_row_q].reads = held_reads_q + 1'b1;
-      end
-    end
+    held_drop_d        = held_drop_next;
+    held_loop_d        = held_loop_next;
+    merge_d            = merge_next;
+    merge_source_d     = merge_source_next;
+    merge_row_d        = merge_row_next;
+    merge_owed_d       = merge_owed_next;
 
     // Hand the head sector to the RS decoder
     if (release_valid_o && release_ready_i) begin
@@ -642,8 +586,6 @@ module jh_isched
       merge_owed_d = 1'b0;
     end
   end
-
-  assign held_busy = merge_q || merge_owed_q || held_loop_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

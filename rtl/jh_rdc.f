@@ -36,6 +36,8 @@ rtl/jh_vit.sv
 rtl/jh_isched_pkg.sv
 rtl/jh_isched_loop.sv
 rtl/jh_isched_check.sv
+rtl/jh_isched_pool.sv
+rtl/jh_isched_held.sv
 rtl/jh_isched.sv
 rtl/jh_sbuf_entry.sv
 rtl/jh_sbuf_place.sv

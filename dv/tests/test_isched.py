@@ -479,7 +479,7 @@ def binary(build):
         root = simrun.ROOT
         sources = [str(root / "rtl" / name) for name in
                    ("jh_pkg.sv", "jh_isched_pkg.sv", "jh_isched_loop.sv", "jh_isched_check.sv",
-                    "jh_isched.sv")]
+                    "jh_isched_pool.sv", "jh_isched_held.sv", "jh_isched.sv")]
         sources.append(str(root / "dv" / "tb" / "isched" / "tb_isched.sv"))
         _binaries[build] = simrun.build(f"isched_{build}", "tb_isched", sources,
                                         parameters={"BUILD": BUILDS[build]["param"]})
