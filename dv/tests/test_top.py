@@ -99,9 +99,10 @@ RS_FAILED_DATA = ("a sector whose RS decode fails leaves with one or two data be
 RECORD_CLEAR = ("the interrupt scoreboard sees an event of read record 1 cleared by a W1C in "
                 "the clock of the record's transfer and EV_COMMIT_DONE kept by a W1C in the "
                 "clock of the copy")
-SPLIT = ("jh_vit, jh_isched and jh_sbuf do not yet join the two fragments of a split read, so every split "
-         "sector leaves SC_FAILED with 38 erasures after its budget, while the decisions of both fragments "
-         "match the model")
+SPLIT = ("jh_sbuf_slot does not yet place the second fragment of a split read at its frame position (its "
+         "sample position restarts at the second window start) nor erase a fragment with no mark, so a split "
+         "sector that needs the loop decodes wrongly; before the Viterbi join every split sector left "
+         "SC_FAILED with 38 erasures, while the decisions of both fragments matched the model")
 SHORT_GATE = ("a read gate that falls before the search window opens leaves its sector SC_ABORTED instead of "
               "SC_SYNC_MISSED, and the clean sector after it never leaves")
 
