@@ -165,7 +165,7 @@ names the planned test.
        scenario of ``make test-top-long`` (splits at bits 10,000, 17,664 and
        17,674, a missed primary in either fragment, a fragment with no mark
        at either end, errors beside the marks). The scenario fails, because
-       the Viterbi and buffer do not yet join the fragments (known issue)
+       the buffer does not yet place the second fragment (known issue)
    * - DR-13
      - A clean sector behind a 3-iteration sector waits for it and leaves
        2,554 clocks after its last sample.
