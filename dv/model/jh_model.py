@@ -220,7 +220,7 @@ def build_case(folder, lanes, name="base", seed=1):
     for index, entry in enumerate(settings["reads"]):
         source, pset_id, rise, lba, snr_db = entry[:5]
         options = entry[5] if len(entry) > 5 else {}
-        pset = psets[pset_id]
+        pset = options["pset"] if "pset" in options else psets[pset_id]
         if source is None:
             data = None
             length = jh_write.CW_BITS + 192
@@ -305,6 +305,7 @@ def build_case(folder, lanes, name="base", seed=1):
         lines.append(f"{r.get('combine', 0)} {r.get('extended', 0)} {r['result']['held']}")
     lines.append(f"{1 if scheduler.held is not None else 0}")
     (folder / "case.txt").write_text("\n".join(lines) + "\n")
+    jh_scenarios.write_zones(folder, settings)
     return {"writes": writes, "reads": reads, "wave": wave, "lanes": lanes, "codes": codes,
             "scheduler": scheduler, "settings": settings, "name": name}
 

@@ -59,7 +59,7 @@ GROUP_GAP_PERIODS = 2
 COMBINE_RECOVERED = [2, 3]
 
 NAMES = ["read_abort", "write_abort", "secondary", "bursty", "slot_fill", "asperity", "split",
-         "combine"]
+         "combine", "zones"]
 
 
 def flips(*groups):
@@ -70,6 +70,8 @@ def flips(*groups):
 def scenario(name, lanes, period, first, read_set):
     """Settings of a corner-case scenario, in the form of jh_model.scenario()."""
     full = jh_read.GATE_CLOCKS[lanes]
+    if name == "zones":
+        return zone_scenario(period, first)
     if name == "read_abort":
         # An abort inside the codeword, a gate that ends in the preamble, then good sectors
         return {"writes": False, "soft_reset_read": False, "ready": (100, 100),
@@ -446,3 +448,234 @@ def load_condition(needs):
     if any(needs[k] > 12 for k in ordered):
         return False
     return all(later - earlier >= 32 for earlier, later in zip(ordered, ordered[1:]))
+
+
+# Zones: parameter-set commits while the sectors that hold the set are in flight
+
+ZONE_ONCE = 0
+ZONE_GATE = 1
+ZONE_ARRIVAL = 2
+ZONE_RELEASE = 3
+
+# Another FIR start and target that the test channel still decodes with
+ZONE_FIR = [0, 1, -5, 1, 14, -26, -45, 190, 14, -25, -4, 8, -3, -1, 1, 0]
+ZONE_TARGET = [14, 32, 18, 0, 0]
+
+# Commits as (set, trigger, read of the trigger, delay in clocks, changed fields). Set 3 starts at
+# its reset values and set 1 with another framing, so both take the channel's set before any read.
+ZONE_COMMITS = [
+    (3, ZONE_ONCE, -1, 0, "tuned"),
+    (1, ZONE_ONCE, -1, 0, "tuned"),
+    (2, ZONE_ARRIVAL, 0, 100, {"fir_init": ZONE_FIR, "target": ZONE_TARGET}),
+    (3, ZONE_RELEASE, 1, 0, {"vit_a": 2, "vit_b": -1}),
+    (2, ZONE_GATE, 5, 200, {"event_enable": 0x03, "event_bias": [4, 4, 0, 0, 0, 0, 0, 0]}),
+    (3, ZONE_ARRIVAL, 4, 100, {"max_iterations": 1}),
+    (3, ZONE_RELEASE, 7, 0, {"erase_policy": 0}),
+    (2, ZONE_RELEASE, 6, 0, {"rs_parity": 16, "event_enable": 0xFF,
+                             "event_bias": [0, 0, 0, 0, 0, 0, 0, 0]}),
+    (2, ZONE_ARRIVAL, 9, 200, {"stall_iterations": 1}),
+]
+
+# Reads as (set, gate slot in read periods, snr_db, written bit flips). Each set is read every
+# third period, so a sector that iterates has left before its set is read again, and the waveform
+# stays within the testbench's 2^25 points.
+ZONE_READS = [
+    (2, 0, None, 10),
+    (3, 1, None, 0),
+    (1, 2, None, 0),
+    (2, 3, 22.0, 0),
+    (3, 4, 20.0, 0),
+    (1, 5, None, 0),
+    (2, 6, None, 10),
+    (3, 7, None, 10),
+    (1, 8, None, 0),
+    (2, 9, 22.0, 0),
+    (3, 10, None, 10),
+    (1, 11, None, 0),
+    (2, 13, 22.0, 0),
+]
+
+# Clocks that a copy must keep from the gate of the first read that uses it
+ZONE_MARGIN = 1000
+
+# Clocks of the 18 shadow writes and the commit request, with room for a busy APB
+ZONE_REQUEST_CLOCKS = 200
+
+
+def zone_start(set_id):
+    """Values of a zone set before the reads: the channel's tuned set for both."""
+    import jh_model
+    del set_id
+    return jh_model.tuned_pset()
+
+
+def zone_next(commit):
+    """Index of the first read that must see a commit's values."""
+    set_id, _, read, _, _ = commit
+    return next(k for k, entry in enumerate(ZONE_READS) if entry[0] == set_id and k > read)
+
+
+def zone_values():
+    """Parameter-set values of every read, and the values every commit writes."""
+    current = {set_id: zone_start(set_id) for set_id, _, _, _ in ZONE_READS}
+    written = []
+    for commit in ZONE_COMMITS:
+        set_id, _, _, _, fields = commit
+        values = dict(current[set_id]) if fields != "tuned" else zone_start(set_id)
+        if fields != "tuned":
+            values.update(fields)
+        current[set_id] = values
+        written.append(values)
+    per_read = []
+    for k, (set_id, _, _, _) in enumerate(ZONE_READS):
+        values = zone_start(set_id)
+        for commit, words in zip(ZONE_COMMITS, written):
+            if commit[0] == set_id and zone_next(commit) <= k:
+                values = words
+        per_read.append(values)
+    return per_read, written
+
+
+def zone_scenario(period, first):
+    per_read, written = zone_values()
+    reads = []
+    for k, ((set_id, slot, snr_db, count), values) in enumerate(zip(ZONE_READS, per_read)):
+        options = {"pset": values}
+        if count:
+            options.update(flips(count))
+        reads.append(("random", set_id, first + slot * period, 0x8C0 + k, snr_db, options))
+    commits = [dict(set=set_id, kind=kind, read=read, delay=delay, next=zone_next(commit),
+                    words=jh_pset.words(values))
+               for commit, values in zip(ZONE_COMMITS, written)
+               for set_id, kind, read, delay, _ in [commit]]
+    return {"writes": False, "soft_reset_read": False, "ready": (100, 100), "reads": reads,
+            "zones": commits}
+
+
+def write_zones(folder, settings):
+    """The commits of a zones scenario for the testbench, one line each."""
+    commits = settings.get("zones")
+    if not commits:
+        return
+    lines = [f"{len(commits)}"]
+    for commit in commits:
+        lines.append(f"{commit['kind']} {commit['read']} {commit['delay']} {commit['set']} "
+                     f"{commit['next']} " + " ".join(f"{w:08x}" for w in commit["words"]))
+    (folder / "zones.txt").write_text("\n".join(lines) + "\n")
+
+
+def zone_hold_end(sector):
+    """Clock of a sector's formatter result, after which its set is free."""
+    if sector.get("stream_start") is None:
+        return sector["complete"] + 2
+    return sector["stream_start"] + jh_read.RS_STREAM_CLOCKS + 2
+
+
+def zone_timeline(case):
+    """Request and copy clock of every zone commit from the model, and what breaks the plan."""
+    reads = case["reads"]
+    sectors = [read["result"]["sector"] for read in reads]
+    holds = [(read["pset_id"], read["rise"], zone_hold_end(sector))
+             for read, sector in zip(reads, sectors)]
+    rows = []
+    problems = []
+    for index, commit in enumerate(case["settings"]["zones"]):
+        set_id, kind, read = commit["set"], commit["kind"], commit["read"]
+        if kind == ZONE_ONCE:
+            trigger = -20
+        elif kind == ZONE_GATE:
+            trigger = reads[read]["rise"]
+        elif kind == ZONE_ARRIVAL:
+            trigger = sectors[read]["arrived"]
+        else:
+            trigger = sectors[read]["released"]
+        request = trigger + commit["delay"] + ZONE_REQUEST_CLOCKS
+        copy = request
+        while True:
+            covering = [end for held, rise, end in holds if held == set_id and rise <= copy < end]
+            if not covering:
+                break
+            copy = max(covering)
+        held = [k for k, (owner, rise, end) in enumerate(holds)
+                if owner == set_id and rise <= request < end]
+        upcoming = reads[commit["next"]]["rise"]
+        rows.append({"commit": index, "set": set_id, "request": request, "copy": copy,
+                     "held": held, "next": commit["next"], "next_rise": upcoming})
+        if copy + ZONE_MARGIN > upcoming:
+            problems.append(f"commit {index}: copy at {copy} within {ZONE_MARGIN} of read "
+                            f"{commit['next']} at {upcoming}")
+        earlier = [k for k, (owner, rise, _) in enumerate(holds)
+                   if owner == set_id and k < commit["next"] and rise + ZONE_MARGIN > request
+                   and k not in held]
+        if earlier:
+            problems.append(f"commit {index}: reads {earlier} of set {set_id} rise close to the "
+                            f"request at {request}")
+        if kind == ZONE_ARRIVAL and not (read in held and request < sectors[read]["complete"]):
+            problems.append(f"commit {index}: read {read} is not in the loop at the request")
+        if kind == ZONE_RELEASE and read not in held:
+            problems.append(f"commit {index}: read {read} no longer holds the set at the request")
+        if kind == ZONE_GATE and held:
+            problems.append(f"commit {index}: reads {held} still hold the set at the request")
+    return rows, problems
+
+
+def zone_variants():
+    """(commit, field, read) of every field a commit changes, and the read that shows it."""
+    out = []
+    for index, commit in enumerate(ZONE_COMMITS):
+        if commit[4] == "tuned":
+            continue
+        for field in commit[4]:
+            out.append((index, field, zone_next(commit)))
+    return out
+
+
+def zone_before(commit_index):
+    """Values of a commit's set just before the commit."""
+    set_id = ZONE_COMMITS[commit_index][0]
+    _, written = zone_values()
+    values = zone_start(set_id)
+    for index in range(commit_index):
+        if ZONE_COMMITS[index][0] == set_id:
+            values = written[index]
+    return values
+
+
+def zone_read_alone(lanes, read, values, written_values, seed=1):
+    """One zone read on its own channel, written with one set and read with another.
+
+    Returns what the testbench and the trace compare: the status record, the data, the final
+    and early decisions, the equalized samples and the soft values of every pass.
+    """
+    import jh_model
+    set_id, _, snr_db, count = ZONE_READS[read]
+    # Draw the data as the scenario draws it, one sector per read in order
+    rng = np.random.default_rng(seed)
+    for _ in range(read + 1):
+        data = rng.integers(0, 256, jh_write.DATA_BYTES, dtype=np.uint8).tobytes()
+    lba = 0x8C0 + read
+    encoded = jh_write.encode_sector(data, lba, written_values)
+    nrz = shape_nrz(flips(count) if count else {}, encoded, encoded["nrz"], written_values, seed)
+    rise = jh_model.READ_FIRST_GATE
+    gate = -(-nrz.size // lanes) + jh_model.GATE_EXTRA_CLOCKS
+    entry = {"tag": 0, "lba": lba, "pset": values, "pset_id": set_id, "rise": rise, "gate": gate,
+             "written": data, "snr_db": snr_db, "asperities": ()}
+    wave = jh_model.read_waveform([entry], [(rise * lanes, nrz)], (rise + gate + 300) * lanes,
+                                  lanes, seed)
+    _, results, _ = jh_read.model_reads(wave, [entry], lanes)
+    sector = results[0]["sector"]
+    passes = sector["loop"].checkpoints[:sector["iterations"]] if sector["loop"] else []
+    soft = [np.asarray(c["siso_extrinsic"]) for c in passes] + [np.asarray(c["ld"]) for c in passes]
+    return {"status": jh_read.pack_status(results[0]["status"]), "data": results[0]["data"],
+            "final": np.asarray(sector["detection"].final),
+            "early": np.asarray(sector["front"].early), "eq": np.asarray(sector["front"].eq),
+            "soft": np.concatenate(soft) if soft else np.zeros(0, dtype=np.int64)}
+
+
+def zone_differences(first, second):
+    """Names of the compared results that differ between two zone_read_alone results."""
+    out = [name for name in ("status", "data") if first[name] != second[name]]
+    for name in ("final", "early", "eq", "soft"):
+        if first[name].shape != second[name].shape or np.any(first[name] != second[name]):
+            out.append(name)
+    return out

@@ -23,6 +23,11 @@ EV_CORRECTED = 14
 RECORD_EVENTS = (1 << EV_READ_DONE | 1 << EV_READ_FAILED | 1 << EV_OVERRUN | 1 << EV_SYNC_MISSED
                  | 1 << EV_ASPERITY | 1 << EV_FORCED_STOP | 1 << EV_STALLED | 1 << EV_CORRECTED)
 
+EVENT_NAMES = ["EV_READ_DONE", "EV_READ_FAILED", "EV_OVERRUN", "EV_SYNC_MISSED", "EV_ASPERITY",
+               "EV_WRITE_DONE", "EV_UNDERRUN", "EV_WRITE_ERROR", "EV_FLUSHED", "EV_SECDED_SINGLE",
+               "EV_SECDED_DOUBLE", "EV_GATE_ERROR", "EV_FORCED_STOP", "EV_STALLED", "EV_CORRECTED",
+               "EV_COMMIT_DONE"]
+
 COUNTERS = ["STAT_READS", "STAT_FAILED", "STAT_CORRECTED", "STAT_OVERRUNS", "STAT_SECDED_SINGLE",
             "STAT_SECDED_DOUBLE", "STAT_ITERATIONS"]
 SATURATED = 0xFFFF_FFFF
@@ -111,3 +116,12 @@ def compare_counters(board, when, expected):
         elif board.values[key] != value:
             out.append(f"{key} read {board.values[key]}, model predicts {value}")
     return out
+
+
+def pending_sources(board):
+    """Names of the events seen pending in any IRQ_STATUS read that the testbench recorded."""
+    seen = 0
+    for key, value in board.values.items():
+        if key.endswith(".IRQ_STATUS"):
+            seen |= value
+    return [name for bit, name in enumerate(EVENT_NAMES) if seen >> bit & 1]

@@ -7,6 +7,7 @@ import subprocess
 import pytest
 
 import jh_model
+import jh_scenarios
 import jh_scoreboard
 import jh_trace
 import simrun
@@ -15,7 +16,7 @@ BUILDS = {"large": (0, 8), "small": (1, 4)}
 ALL_SCENARIOS = ["base", "noisy", "fullrate", "backpressure", "recovery", "overload", "latency",
                  "short_gate", "mark_edges",
                  "read_abort", "write_abort", "secondary", "bursty", "slot_fill", "asperity",
-                 "split", "combine"]
+                 "split", "combine", "zones"]
 ALL_SCENARIOS += [name for name in jh_model.jh_scenarios.RECOVERY_NAMES if name not in ALL_SCENARIOS]
 # make test runs the base scenario, and make test-top-long every scenario
 SCENARIOS = [name for name in os.environ.get("JH_TOP_SCENARIOS", "base").split(",")
@@ -192,22 +193,123 @@ def test_top_interrupts(build, scenario):
     """IRQ_STATUS from every source, masking by IRQ_ENABLE, W1C, and an event beside its clear."""
     result, board = scoreboard(build, scenario)
     print(board.report("interrupts"))
+    # The race clears the last record's events, whichever record raised them
     _, events = jh_scoreboard.predict_case(result["case"])
+    raced = board.values.get("races.record_bits")
+    if raced is not None:
+        events &= ~raced
     seen = board.values.get("reads.IRQ_STATUS")
     assert board.count("interrupts") > 0, "the testbench checked no interrupt"
     assert seen is not None, "IRQ_STATUS was not read after the reads"
     print(f"[top] IRQ_STATUS after the reads 0x{seen:04x}, record events from the model 0x{events:04x}")
+    sources = jh_scoreboard.pending_sources(board)
+    print(f"[top] events seen pending in {scenario}: {', '.join(sources)}")
+    print(f"[top] events of the last record cleared one clock after its transfer: "
+          f"0x{raced or 0:04x}")
     assert not board.failures("interrupts"), board.report("interrupts")
     assert seen & jh_scoreboard.RECORD_EVENTS == events
 
 
 @pytest.mark.parametrize("build,scenario", cases({}))
+def test_top_races(build, scenario):
+    """A W1C beside the event it clears: the last record's events and EV_COMMIT_DONE."""
+    _, board = scoreboard(build, scenario)
+    print(board.report("races"))
+    assert board.count("races") > 0, "the testbench ran no race"
+    assert not board.failures("races"), board.report("races")
+
+
+@pytest.mark.parametrize("build,scenario", cases({}))
 def test_top_commit(build, scenario):
     """Commits wait for every sector that holds their set and copy the shadow words exactly."""
-    _, board = scoreboard(build, scenario)
+    result, board = scoreboard(build, scenario)
     print(board.report("commit"))
     assert board.count("commit") > 0, "the testbench checked no commit"
     assert not board.failures("commit"), board.report("commit")
+
+    # Zone commits under traffic, each checked against the model's timeline
+    if scenario == "zones":
+        rows, problems = jh_scenarios.zone_timeline(result["case"])
+        for row in rows:
+            waited = board.values.get(f"zones.{row['commit']}.wait")
+            print(f"[top] zone commit {row['commit']} of set {row['set']}: model request "
+                  f"{row['request']}, copy {row['copy']}, held by reads {row['held']}, first "
+                  f"read of the new values {row['next']}; testbench waited {waited} clocks")
+        print(board.report("zones"))
+        assert not problems, "; ".join(problems)
+        assert board.count("zones") > len(rows), "the testbench checked no zone commit"
+        assert not board.failures("zones"), board.report("zones")
+
+
+ZONE_LANES = {"large": 8, "small": 4}
+
+
+def zone_cases():
+    return [param for param in cases({}) if param.values[1] == "zones"]
+
+
+# About six minutes a build, so it runs with the zones scenario only
+@pytest.mark.parametrize("build,scenario", zone_cases())
+def test_zone_fields_matter(build, scenario):
+    """Every field a zone commit changes gives its first read another result in the model."""
+    lanes = ZONE_LANES[build]
+    per_read, _ = jh_scenarios.zone_values()
+    seen = {}
+    unchanged = []
+    for commit, field, read in jh_scenarios.zone_variants():
+        values = per_read[read]
+        if read not in seen:
+            seen[read] = jh_scenarios.zone_read_alone(lanes, read, values, values)
+        older = dict(values)
+        older[field] = jh_scenarios.zone_before(commit)[field]
+        other = jh_scenarios.zone_read_alone(lanes, read, older, values)
+        differences = jh_scenarios.zone_differences(seen[read], other)
+        print(f"[zones] commit {commit} {field}: read {read} with the old value differs in "
+              f"{', '.join(differences) or 'nothing'}", flush=True)
+        if not differences:
+            unchanged.append(field)
+    assert not unchanged, f"fields whose old value gives the same result: {unchanged}"
+
+
+# Saturation: every counter preloaded just below all-ones after the first record
+
+SATURATION_SCENARIOS = ["base", "recovery", "overload"]
+
+
+def saturation_cases():
+    return [param for param in cases({}) if param.values[1] in SATURATION_SCENARIOS]
+
+
+@pytest.mark.parametrize("build,scenario", saturation_cases())
+def test_top_saturation(build, scenario):
+    """Counters count up to all-ones, hold there, read and clear as specified."""
+    result = run(build, scenario)
+    folder = simrun.BUILD / "top" / build / f"{scenario}_saturation"
+    shutil.rmtree(folder, ignore_errors=True)
+    shutil.copytree(result["folder"], folder)
+    plusargs = ["+saturate"] + (["+secded"] if scenario == "base" else [])
+    command = [str(binary(build)), "+verilator+seed+1", "+verilator+rand+reset+2",
+               f"+case={folder}", ERROR_LIMIT] + plusargs
+    print(f"[top] saturation run in {folder} with {' '.join(plusargs)}", flush=True)
+    output = subprocess.run(command, capture_output=True, text=True, timeout=RUN_TIMEOUT,
+                            cwd=str(simrun.ROOT))
+    text = output.stdout + output.stderr
+    print("\n".join(line for line in text.splitlines() if "[score]" in line or "FAIL" in line))
+    board = jh_scoreboard.Board(folder)
+    print(board.report("saturation"))
+    print(board.report("statistics"))
+    held = []
+    for name in jh_scoreboard.COUNTERS:
+        value = board.values.get(f"saturation.{name}")
+        steps = board.values.get(f"saturation.{name}.steps")
+        print(f"[top] {name}: 0x{value or 0:08x} after {steps} counts from the preload")
+        if steps is not None and steps >= 2:
+            held.append(name)
+    print(f"[top] counters held at all-ones past the top: {', '.join(held) or 'none'}")
+    assert board.count("saturation") >= len(jh_scoreboard.COUNTERS), "the saturation run checked nothing"
+    assert not board.failures("saturation"), board.report("saturation")
+    assert not board.failures("statistics"), board.report("statistics")
+    assert "STAT_READS" in held, "no counter was stepped past all-ones"
 
 
 @pytest.mark.parametrize("build", list(BUILDS))

@@ -1246,6 +1246,10 @@ module tb_top
   int secded_clean_read = -1;
   bit traffic_commit = 1'b0;
 
+  // Zone commits from the case, and counters preloaded near saturation
+  bit zone_mode = 1'b0;
+  bit saturate_mode = 1'b0;
+
   task automatic phase_reads();
     int adc_log_base;
     int limit;
@@ -1271,6 +1275,7 @@ module tb_top
       clear_on_transfer();
       if (traffic_commit) commit_under_reads();
       if (secded_mode) secded_injections();
+      if (zone_mode) zone_commits();
     join
     limit = 40000 + 30000 * read_count;
     wait_packets(read_count, limit, "reads");
@@ -1336,7 +1341,9 @@ module tb_top
     if (!secded_mode) check_held_slot(expect_held_after_reads, "after the reads");
     recovery_descs = 1'b0;
     check(status_upper_nonzero == 0, "status record upper bits zero");
-    if (!secded_mode) begin
+    if (saturate_mode) begin
+      saturation_counts();
+    end else if (!secded_mode) begin
       apb_expect(REG_STAT_READS, 32'hFFFF_FFFF, expect_stat_reads, "STAT_READS");
       apb_expect(REG_STAT_FAILED, 32'hFFFF_FFFF, expect_stat_failed, "STAT_FAILED");
       apb_expect(REG_STAT_ITERATIONS, 32'hFFFF_FFFF, expect_stat_iterations, "STAT_ITERATIONS");
@@ -1488,6 +1495,7 @@ module tb_top
     flush_clear_race(1, 1'b0);
     gate_error_events();
     commit_directed();
+    commit_clear_race();
     clear_statistics("end");
     commit_after_hardware_reset();
     check_statistics("end");
@@ -1508,6 +1516,8 @@ module tb_top
     load_wave();
     secded_mode = $test$plusargs("secded");
     traffic_commit = run_writes && !secded_mode;
+    saturate_mode = $test$plusargs("saturate");
+    zone_mode = load_zones();
     score_open();
     shadow_reset();
     track_psets = 1'b1;

@@ -71,6 +71,16 @@
   bit packet_presented = 1'b0;
   bit armed_model = 1'b1;
 
+  // Counter preload of the saturation run
+  localparam logic [31:0] PRELOAD = 32'hFFFF_FFFE;
+  bit preload_now = 1'b0;
+  bit preloaded = 1'b0;
+  longint saturate_steps[STAT_COUNT];
+
+  // Clock of the last internal pulse of each event, and of the last record transfer
+  longint unsigned event_pulse_cycle[EVENTS];
+  longint unsigned record_transfer_cycle = '1;
+
   // Events that the test itself raises, applied at the next edge
   int directed_requests[EVENTS];
   int directed_applied[EVENTS];
@@ -178,9 +188,15 @@
       step[STAT_DOUBLE_INDEX] = 32'(raised[EV_SECDED_DOUBLE]);
       step[STAT_ITERATIONS_INDEX] = transfer ? 32'(record.iterations) : '0;
       for (int i = 0; i < STAT_COUNT; i++) begin
-        if (write && paddr_i == REG_STAT_BASE + 12'(4 * i)) stat_model[i] <= step[i];
+        if (preload_now) stat_model[i] <= PRELOAD;
+        else if (write && paddr_i == REG_STAT_BASE + 12'(4 * i)) stat_model[i] <= step[i];
         else stat_model[i] <= saturating_add(stat_model[i], step[i]);
+        if (preloaded) saturate_steps[i] += longint'(step[i]);
       end
+      for (int i = 0; i < EVENTS; i++) begin
+        if (probe[i]) event_pulse_cycle[i] = cycle;
+      end
+      if (transfer) record_transfer_cycle = cycle;
 
       // Sticky bits, where an event beats its own clear
       begin
@@ -196,10 +212,13 @@
   end
 
   initial begin
+    for (int i = 0; i < STAT_COUNT; i++) saturate_steps[i] = 0;
+    for (int s = 0; s < PSETS; s++) copy_cycle[s] = '1;
     for (int i = 0; i < EVENTS; i++) begin
       directed_requests[i] = 0;
       directed_applied[i] = 0;
       event_pulses[i]  = 0;
+      event_pulse_cycle[i] = '1;
       event_records[i] = 0;
       late_events[i]   = 0;
     end
@@ -403,6 +422,7 @@
   jh_tag_t tag_model = '0;
   bit rd_gate_before = 1'b0;
   int commit_copies[PSETS];
+  longint unsigned copy_cycle[PSETS];
   bit track_psets = 1'b0;
 
   task automatic shadow_reset();
@@ -483,9 +503,9 @@
     if (32'(p.secondary_offset) != 32'(w[3][15:0])) out = {out, " secondary_offset"};
     if (32'(p.search_window) != 32'(w[3][27:16])) out = {out, " search_window"};
     for (int i = 0; i < 4; i++) begin
-      if (32'(p.target[i]) != 32'(w[4][8*i+:7])) out = {out, $sformatf(" target[%0d]", i)};
+      if (7'(p.target[i]) != w[4][8*i+:7]) out = {out, $sformatf(" target[%0d]", i)};
     end
-    if (32'(p.target[4]) != 32'(w[5][6:0])) out = {out, " target[4]"};
+    if (7'(p.target[4]) != w[5][6:0]) out = {out, " target[4]"};
     if (32'(p.lms_shift) != 32'(w[5][11:8])) out = {out, " lms_shift"};
     if (32'(p.gain_shift) != 32'(w[5][15:12])) out = {out, " gain_shift"};
     if (32'(p.baseline_shift) != 32'(w[5][19:16])) out = {out, " baseline_shift"};
@@ -496,8 +516,9 @@
     if (32'(p.timing_ki_acq) != 32'(w[6][15:12])) out = {out, " timing_ki_acq"};
     if (32'(p.timing_kp_track) != 32'(w[6][19:16])) out = {out, " timing_kp_track"};
     if (32'(p.timing_ki_track) != 32'(w[6][23:20])) out = {out, " timing_ki_track"};
-    if (32'(p.vit_a) != 32'(w[7][3:0])) out = {out, " vit_a"};
-    if (32'(p.vit_b) != 32'(w[7][7:4])) out = {out, " vit_b"};
+    // Signed fields are compared at their own width, so a negative value is not sign-extended
+    if (4'(p.vit_a) != w[7][3:0]) out = {out, " vit_a"};
+    if (4'(p.vit_b) != w[7][7:4]) out = {out, " vit_b"};
     if (32'(p.long_filter_off) != 32'(w[7][15:12])) out = {out, " long_filter_off"};
     if (32'(p.min_sum_offset) != 32'(w[7][18:16])) out = {out, " min_sum_offset"};
     if (32'(p.max_iterations) != 32'(w[7][23:20])) out = {out, " max_iterations"};
@@ -507,10 +528,10 @@
     if (32'(p.erase_policy) != 32'(w[8][17:16])) out = {out, " erase_policy"};
     if (32'(p.erase_cap) != 32'(w[8][30:24])) out = {out, " erase_cap"};
     for (int i = 0; i < EVENT_FILTERS; i++) begin
-      if (32'(p.event_bias[i]) != 32'(w[9][4*i+:4])) out = {out, $sformatf(" event_bias[%0d]", i)};
+      if (4'(p.event_bias[i]) != w[9][4*i+:4]) out = {out, $sformatf(" event_bias[%0d]", i)};
     end
     for (int i = 0; i < FIR_TAPS; i++) begin
-      if (32'(p.fir_init[i]) != 32'(w[10+i/2][16*(i%2)+:10])) begin
+      if (10'(p.fir_init[i]) != w[10+i/2][16*(i%2)+:10]) begin
         out = {out, $sformatf(" fir_init[%0d]", i)};
       end
     end
@@ -529,6 +550,7 @@
               holders = {holders, $sformatf(" %0d", t)};
           end
           commit_copies[s]++;
+          copy_cycle[s] = cycle - 1;
           score_check("commit", holders == "", $sformatf(
                       "set %0d copied in cycle %0d while held by tags%s", s, cycle - 1, holders));
           score_check("commit", fields == "", $sformatf(
@@ -914,6 +936,10 @@
       wait_record_offered(offered);
       score_check("interrupts", offered, $sformatf("status record %0d of the reads offered", k + 2));
       if (!offered) break;
+      if (k == records - 1) begin
+        record_clear_race();
+        continue;
+      end
       transfer_with_access(1'b0, REG_STAT_BASE + 12'(4 * STAT_READS_INDEX), 1, record, data);
       score_check("interrupts", data == stat_model[STAT_READS_INDEX], $sformatf(
                   "record of tag %0d (code %0d) counted in STAT_READS by the clock after its transfer: read %0d, predicted %0d",
@@ -930,6 +956,13 @@
     int index;
     bit offered;
     status_hold = 1'b1;
+
+    // The saturation run preloads before any record, so every record steps the counters
+    if (saturate_mode) begin
+      preload_counters();
+      record_timing(read_count);
+      return;
+    end
     wait_record_offered(offered);
     score_check("statistics", offered, "first status record of the reads offered");
     if (!offered) begin
@@ -991,4 +1024,293 @@
     score_check("statistics", single == 0 && double == 0, $sformatf(
                 "no SECDED event without a placed error: STAT_SECDED_SINGLE %0d, STAT_SECDED_DOUBLE %0d",
                 single, double));
+  endtask
+
+  // Saturation run
+
+  // Hold every counter just below all-ones for one clock, then let the records count on
+  task automatic preload_counters();
+    logic [STAT_COUNT-1:0][31:0] value;
+    for (int i = 0; i < STAT_COUNT; i++) value[i] = PRELOAD;
+    @(negedge clk_i);
+    force u_dut.u_regs.counter_q = value;
+    preload_now = 1'b1;
+    @(negedge clk_i);
+    release u_dut.u_regs.counter_q;
+    preload_now = 1'b0;
+    preloaded = 1'b1;
+    $display("[score] cycle %0d: counters preloaded to 0x%08h", cycle, PRELOAD);
+  endtask
+
+  // Every counter against its saturating prediction, all-ones once it was stepped past the top
+  task automatic saturation_counts();
+    logic [31:0] data;
+    for (int i = 0; i < STAT_COUNT; i++) begin
+      apb_read(REG_STAT_BASE + 12'(4 * i), data);
+      score_check("saturation", preloaded && data == stat_model[i], $sformatf(
+                  "%s read 0x%08h after %0d counts from the preload, predicted 0x%08h", stat_names[i],
+                  data, saturate_steps[i], stat_model[i]));
+      if (saturate_steps[i] > longint'(32'hFFFF_FFFF - PRELOAD)) begin
+        score_check("saturation", data == 32'hFFFF_FFFF, $sformatf(
+                    "%s holds at all-ones after %0d counts from 0x%08h (read 0x%08h)",
+                    stat_names[i], saturate_steps[i], PRELOAD, data));
+      end
+      score_value($sformatf("saturation.%s", stat_names[i]), longint'(data));
+      score_value($sformatf("saturation.%s.steps", stat_names[i]), saturate_steps[i]);
+    end
+  endtask
+
+  // Interrupt races
+
+  // Events of one status record, as the specification raises them
+  function automatic logic [EVENTS-1:0] record_event_bits(input jh_status_t record);
+    logic [EVENTS-1:0] bits;
+    bits = '0;
+    bits[EV_READ_DONE] = 1'b1;
+    bits[EV_READ_FAILED] = record.code != SC_OK && record.code != SC_FLUSHED;
+    bits[EV_OVERRUN] = record.code == SC_OVERRUN;
+    bits[EV_SYNC_MISSED] = record.code == SC_SYNC_MISSED;
+    bits[EV_ASPERITY] = record.asperity;
+    bits[EV_FORCED_STOP] = record.exit_reason == 2'd3;
+    bits[EV_STALLED] = record.exit_reason == 2'd2;
+    bits[EV_CORRECTED] = record.code == SC_OK && record.rs_errors != '0;
+    return bits;
+  endfunction
+
+  // The last record's events are raised no later than its transfer clock, so a W1C of them one
+  // clock later must leave every one of them clear
+  task automatic record_clear_race();
+    jh_status_t record;
+    logic [31:0] data;
+    logic [31:0] unused;
+    logic [EVENTS-1:0] bits;
+    logic error;
+    while (apb_in_use) @(negedge clk_i);
+    apb_in_use = 1'b1;
+    record = jh_status_t'(m_st_tdata_o[STATUS_BITS-1:0]);
+    bits = record_event_bits(record);
+    psel_i = 1'b1;
+    penable_i = 1'b0;
+    pwrite_i = 1'b1;
+    paddr_i = REG_IRQ_STATUS;
+    pwdata_i = 32'(bits);
+    pstrb_i = 4'hF;
+    status_force = 1'b1;
+    @(negedge clk_i);
+    status_force = 1'b0;
+    penable_i = 1'b1;
+    @(posedge clk_i);
+    @(negedge clk_i);
+    psel_i = 1'b0;
+    penable_i = 1'b0;
+    pwrite_i = 1'b0;
+    pstrb_i = '0;
+    apb_in_use = 1'b0;
+    apb_read(REG_IRQ_STATUS, data);
+    score_check("races", (data[EVENTS-1:0] & bits) == '0, $sformatf(
+                "events 0x%04h of the last record (tag %0d) cleared by a W1C one clock after its transfer in cycle %0d, IRQ_STATUS 0x%08h",
+                bits, record.tag, record_transfer_cycle, data));
+    score_value("races.record_bits", longint'(bits));
+
+    // Clear what the race left, so the prediction and the register agree again
+    apb_access(1'b1, REG_IRQ_STATUS, 32'(bits), 4'hF, unused, error);
+  endtask
+
+  // Two writes with the second access phase a chosen number of idle clocks after the earliest one
+  longint unsigned race_access_cycle[2];
+
+  task automatic apb_write_spaced(input logic [11:0] first_address, input logic [31:0] first_data,
+                                  input logic [11:0] second_address,
+                                  input logic [31:0] second_data, input int gap);
+    @(negedge clk_i);
+    while (apb_in_use) @(negedge clk_i);
+    apb_in_use = 1'b1;
+    for (int k = 0; k < 2; k++) begin
+      psel_i = 1'b1;
+      penable_i = 1'b0;
+      pwrite_i = 1'b1;
+      paddr_i = k == 0 ? first_address : second_address;
+      pwdata_i = k == 0 ? first_data : second_data;
+      pstrb_i = 4'hF;
+      @(negedge clk_i);
+      penable_i = 1'b1;
+      @(posedge clk_i);
+      race_access_cycle[k] = cycle;
+      @(negedge clk_i);
+      psel_i = 1'b0;
+      penable_i = 1'b0;
+      pwrite_i = 1'b0;
+      pstrb_i = '0;
+
+      // The second setup phase follows at once when gap is 0
+      if (k == 0) repeat (gap) @(negedge clk_i);
+    end
+    apb_in_use = 1'b0;
+  endtask
+
+  // A write descriptor holds set 1 while its commit waits, and a soft reset frees the set. A W1C
+  // of EV_COMMIT_DONE follows the soft reset at several distances, so one of them falls in the
+  // clock of the copy, where the event must win.
+  localparam int RACE_GAPS = 4;
+
+  task automatic commit_clear_race();
+    logic [31:0] data;
+    logic [31:0] word;
+    int hits;
+    int waited;
+    bit accepted;
+    $display("[tb] EV_COMMIT_DONE beside its W1C");
+    hits = 0;
+    for (int gap = 0; gap < RACE_GAPS; gap++) begin
+      automatic int copies = commit_copies[1];
+      apb_write(REG_IRQ_STATUS, 32'(EVENT_MASK));
+      push_desc(make_desc(OP_WRITE, 48'h0000_0000_0790 + 48'(gap), 1, 0, 0), accepted);
+      word = shadow_model[1][9] ^ 32'h0000_0011;
+      apb_write(REG_PSET_SHADOW + 12'(128 + 4 * 9), word);
+      apb_write(REG_COMMIT, 32'h2);
+      idle(20);
+      apb_read(REG_COMMIT, data);
+      score_check("races", accepted && data[1] && commit_copies[1] == copies, $sformatf(
+                  "commit of set 1 waits while write descriptor %0d holds it (COMMIT 0x%08h)", gap,
+                  data));
+      apb_write_spaced(REG_CTRL, CTRL_READ_ENABLE | CTRL_WRITE_ENABLE | CTRL_SOFT_RESET,
+                       REG_IRQ_STATUS, 32'(1) << EV_COMMIT_DONE, gap);
+      waited = 0;
+      while (commit_copies[1] == copies && waited < 200) begin
+        @(negedge clk_i);
+        waited++;
+      end
+      apb_read(REG_IRQ_STATUS, data);
+      score_check("races", commit_copies[1] == copies + 1 &&
+                  data[EV_COMMIT_DONE] == (copy_cycle[1] >= race_access_cycle[1]), $sformatf(
+                  "EV_COMMIT_DONE %0d after a copy at the end of cycle %0d and a W1C access in cycle %0d (soft reset access in %0d)",
+                  data[EV_COMMIT_DONE], copy_cycle[1], race_access_cycle[1], race_access_cycle[0]));
+      if (commit_copies[1] == copies + 1 && copy_cycle[1] == race_access_cycle[1]) hits++;
+      apb_read(REG_PSET_ACTIVE + 12'(128 + 4 * 9), data);
+      score_check("races", data == word, $sformatf("set 1 word 9 copied as 0x%08h (read 0x%08h)",
+                                                   word, data));
+      idle(20);
+      apb_write(REG_IRQ_STATUS, 32'(EVENT_MASK));
+      apb_write(REG_FLUSH_RANGE, FLUSH_VALID);
+      rearm();
+    end
+    score_value("races.commit_hits", hits);
+    score_check("races", hits > 0, $sformatf(
+                "a W1C fell in the clock of the copy in %0d of %0d tries", hits, RACE_GAPS));
+  endtask
+
+  // Zone commits
+
+  localparam int unsigned MAX_ZONES = 16;
+  localparam int ZONE_AT_ONCE = 0;
+  localparam int ZONE_GATE = 1;
+  localparam int ZONE_ARRIVAL = 2;
+  localparam int ZONE_RELEASE = 3;
+  localparam int ZONE_POLL_LIMIT = 200000;
+
+  int zone_count = 0;
+  int zone_kind[MAX_ZONES];
+  int zone_read[MAX_ZONES];
+  int zone_delay[MAX_ZONES];
+  int zone_set[MAX_ZONES];
+  int zone_next[MAX_ZONES];
+  logic [31:0] zone_words[MAX_ZONES][PSET_WORDS];
+  bit zone_done[MAX_ZONES];
+
+  // Each line: trigger, read, delay, set, first read of the new values, then the 18 shadow words
+  function automatic bit load_zones();
+    int fd;
+    int count;
+    fd = $fopen({case_dir, "/zones.txt"}, "r");
+    if (fd == 0) return 1'b0;
+    count = $fscanf(fd, "%d", zone_count);
+    if (zone_count > int'(MAX_ZONES)) $fatal(1, "case lists %0d zone commits", zone_count);
+    for (int z = 0; z < zone_count; z++) begin
+      count = $fscanf(fd, "%d %d %d %d %d", zone_kind[z], zone_read[z], zone_delay[z], zone_set[z],
+                      zone_next[z]);
+      for (int w = 0; w < PSET_WORDS; w++) count = $fscanf(fd, "%h", zone_words[z][w]);
+      if (count != 1) $fatal(1, "zone commit %0d ends early", z);
+      zone_done[z] = 1'b0;
+    end
+    $fclose(fd);
+    $display("[tb] %0d zone commits", zone_count);
+    return 1'b1;
+  endfunction
+
+  function automatic string set_holders(input int set);
+    string holders;
+    holders = "";
+    for (int t = 0; t < 256; t++) begin
+      if (hold_valid[t] && hold_set[t] == jh_pset_id_t'(set)) holders = {holders, $sformatf(" %0d", t)};
+    end
+    return holders;
+  endfunction
+
+  task automatic zone_commit(input int z);
+    logic [31:0] data;
+    string holders;
+    int copies;
+    int waited;
+    int set;
+    set = zone_set[z];
+    case (zone_kind[z])
+      ZONE_GATE: while (gates_risen < zone_read[z] + 1) @(negedge clk_i);
+      ZONE_ARRIVAL: while (arrivals_seen < zone_read[z] + 1) @(negedge clk_i);
+      ZONE_RELEASE: while (releases_seen < zone_read[z] + 1) @(negedge clk_i);
+      default: ;
+    endcase
+    idle(zone_delay[z]);
+
+    // Write the whole shadow while sectors run, then request the commit
+    copies = commit_copies[set];
+    for (int w = 0; w < PSET_WORDS; w++) begin
+      apb_write(REG_PSET_SHADOW + 12'(128 * set + 4 * w), zone_words[z][w]);
+    end
+    score_check("zones", commit_copies[set] == copies, $sformatf(
+                "zone %0d: shadow writes of set %0d leave its active copy alone", z, set));
+    apb_write(REG_COMMIT, 32'(1) << set);
+    holders = set_holders(set);
+    $display("[tb] cycle %0d: zone %0d commit of set %0d requested, gates %0d, held by tags%s", cycle,
+             z, set, gates_risen, holders);
+    if (holders != "") begin
+      apb_read(REG_COMMIT, data);
+      score_check("zones", data[set] || commit_copies[set] != copies, $sformatf(
+                  "zone %0d: commit of set %0d pending while tags%s hold it (COMMIT 0x%08h)", z, set,
+                  holders, data));
+    end
+
+    // The copy must land before the gate of the first read that uses the new values
+    waited = 0;
+    while (commit_copies[set] == copies && waited < ZONE_POLL_LIMIT) begin
+      @(negedge clk_i);
+      waited++;
+    end
+    score_check("zones", commit_copies[set] == copies + 1, $sformatf(
+                "zone %0d: set %0d copied once, %0d clocks after the request", z, set, waited));
+    score_check("zones", gates_risen <= zone_next[z], $sformatf(
+                "zone %0d: set %0d copied before the gate of read %0d (gates risen %0d)", z, set,
+                zone_next[z], gates_risen));
+    score_value($sformatf("zones.%0d.wait", z), waited);
+    score_value($sformatf("zones.%0d.held", z), holders != "");
+    for (int w = 0; w < PSET_WORDS; w++) begin
+      apb_read(REG_PSET_ACTIVE + 12'(128 * set + 4 * w), data);
+      score_check("zones", data == zone_words[z][w], $sformatf(
+                  "zone %0d: PSET_ACTIVE[%0d] word %0d reads 0x%08h, written 0x%08h", z, set, w, data,
+                  zone_words[z][w]));
+    end
+    zone_done[z] = 1'b1;
+  endtask
+
+  // Offer every zone commit at its own trigger, in parallel
+  task automatic zone_commits();
+    for (int z = 0; z < zone_count; z++) begin
+      fork
+        automatic int index = z;
+        zone_commit(index);
+      join_none
+    end
+    wait fork;
+    for (int z = 0; z < zone_count; z++) begin
+      score_check("zones", zone_done[z], $sformatf("zone %0d commit finished", z));
+    end
   endtask
