@@ -70,6 +70,12 @@ RS_MARGIN = 400
 FORMATTER_CLOCKS = RS_STREAM_CLOCKS + 2
 JOIN_MARGIN = 3000
 
+# Merge pace while the retry's store runs and after it ends, frame words past the codeword and marks
+MERGE_STREAM_CLOCKS = 4
+MERGE_WORD_CLOCKS = 2
+MERGE_DONE_CLOCKS = 5
+MERGE_FRAME_EXTRA = 4
+
 
 def signed(value, width):
     value = int(value) & ((1 << width) - 1)
@@ -585,6 +591,21 @@ def merge_frame(held, source):
     return merged_sample, merged_count, held_hard, merged_flags
 
 
+def merge_end(sector, lanes):
+    """Clock at which a retry's merge is done.
+
+    The merge starts the clock after the sync result and keeps the pace of the stream, one held
+    word of S positions every 4 clocks, until the store ends, then takes 2 clocks a word. A retry
+    placed by its secondary mark therefore finishes well after its last sample.
+    """
+    detection = sector["detection"]
+    front = getattr(detection, "fronts", [detection.front])[-1]
+    words = -(-(2 * detection.mark_len + jh_write.CW_BITS + MERGE_FRAME_EXTRA) // SISO_LANES[lanes])
+    last = detection.last_sample_clock
+    merged = max(last - front.sync_clock - 1, 0) // MERGE_STREAM_CLOCKS
+    return last + MERGE_WORD_CLOCKS * max(words - merged, 0) + MERGE_DONE_CLOCKS
+
+
 def stalled(checkpoints, count, stall_iterations):
     """The decoder's stalled flag after pass count (1-based) of a sector."""
     sets = [c["syndrome"] for c in checkpoints[:count]]
@@ -703,6 +724,8 @@ class Scheduler:
                 self.gate(sector, when)
             elif kind == 1:
                 self.arrive(sector, when)
+            elif kind == 3:
+                continue
             else:
                 self.entries.set(sector["entry"], when, None)
                 self.rs_result(sector, when)
@@ -747,6 +770,10 @@ class Scheduler:
             self.complete(sector, clock)
             self.leave_slot(sector, clock)
         else:
+            # A combined sector waits for its merge, which the clock must reach
+            if sector.get("merged"):
+                sector["arrived"] = max(clock, merge_end(sector, self.lanes))
+                self.inputs.append((sector["arrived"], 3, sector))
             self.waiting.append(sector)
 
     # Combining
