@@ -282,6 +282,7 @@ module jh_isched
     logic                      missed;
     logic                      merging;
     logic                      merged_leaves;
+    logic                      gate_arrived;
     logic                      merged_reported;
     jh_entry_t                 merged_entry;
 
@@ -310,6 +311,7 @@ module jh_isched
     missed             = 1'b0;
     merging            = 1'b0;
     merged_leaves      = 1'b0;
+    gate_arrived       = 1'b0;
     merged_reported    = 1'b0;
     merged_entry       = '0;
     held_d             = held_next;
@@ -361,7 +363,8 @@ module jh_isched
 
       // End the front end's store so that the slot has one owner from here
       if (arrival_stored && fe_store_q && (fe_slot_q == rows_q[row].slot)) begin
-        fe_store_d = 1'b0;
+        fe_store_d   = 1'b0;
+        gate_arrived = 1'b1;
       end
       if (arrival_stored && hard_store_q && (hard_slot_q == rows_q[row].slot)) begin
         hard_store_d = 1'b0;
@@ -383,6 +386,12 @@ module jh_isched
             rows_d[row].stored = 1'b0;
             rows_d[row].code = missed ? SC_SYNC_MISSED : SC_ABORTED;
             entry_owner_d[rows_q[row].entry] = OWN_FREE;
+
+            // Count an aborted read whose merge still runs among the held reads
+            if (merging && merge_d) begin
+              rows_d[row].combined = 1'b1;
+              rows_d[row].reads = held_reads_q + 1'b1;
+            end
           end
           if (merging && merge_d) begin
             slot_owner_d[rows_q[row].slot] = OWN_MERGE;
@@ -440,6 +449,10 @@ module jh_isched
           rows_d[row].state = ROW_DONE;
           rows_d[row].stored = 1'b0;
           rows_d[row].code = SC_ABORTED;
+          if (merging && merge_d) begin
+            rows_d[row].combined = 1'b1;
+            rows_d[row].reads = held_reads_q + 1'b1;
+          end
           slot_owner_d[rows_q[row].slot] = (merging && merge_d) ? OWN_MERGE : OWN_FREE;
           entry_owner_d[rows_q[row].entry] = OWN_FREE;
           merged_leaves = merged_leaves || (merging && !merge_d);
@@ -495,9 +508,10 @@ module jh_isched
     arrival_row_d = pending_row;
     arrival_recorded_d = recorded;
 
-    // Move the decision targets to the sector in the gate at its first decisions
-    if (hard_first_i) hard_store_d = fe_store_q;
-    if (info_first_i) info_store_d = fe_store_q;
+    // Move the decision targets to the sector in the gate at its first decisions.
+    // An arrival in the same clock wins, so the target never outlives its owner.
+    if (hard_first_i) hard_store_d = fe_store_q && !gate_arrived;
+    if (info_first_i) info_store_d = fe_store_q && !gate_arrived;
 
     // Take the joining sector into the pair
     if (join_valid) begin
