@@ -6,6 +6,7 @@ BUILD ?= build
 COVERAGE ?= 0
 CORES := $(shell nproc)
 JOBS ?= $(CORES)
+TOP_JOBS ?= 2
 export TMPDIR ?= /tmp
 
 RTL_FILES := $(shell grep -v '^//' rtl/jh_rdc.f)
@@ -68,9 +69,8 @@ formal:
 
 # Every top-level scenario, the corner cases included, outside CI
 test-top-long:
-	JH_BUILD=$(abspath $(BUILD)) \
-	  JH_TOP_SCENARIOS=base,noisy,fullrate,backpressure,recovery,overload,latency,read_abort,write_abort,secondary,bursty,slot_fill,asperity,split,combine,short_gate,mark_edges \
-	  $(PYTHON) -m pytest -q -rxXs -s dv/tests/test_top.py
+	JH_BUILD=$(abspath $(BUILD)) JH_TOP_SCENARIOS=all \
+	  $(PYTHON) -m pytest -q -rxXs -s -n $(TOP_JOBS) --dist loadgroup dv/tests/test_top.py
 
 # Recovery rate of four-read combining in the read model alone, outside CI (about half an hour)
 .PHONY: recovery-rate

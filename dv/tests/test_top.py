@@ -19,8 +19,9 @@ ALL_SCENARIOS = ["base", "noisy", "fullrate", "backpressure", "recovery", "overl
                  "split", "combine", "zones"]
 ALL_SCENARIOS += [name for name in jh_model.jh_scenarios.RECOVERY_NAMES if name not in ALL_SCENARIOS]
 # make test runs the base scenario, and make test-top-long every scenario
-SCENARIOS = [name for name in os.environ.get("JH_TOP_SCENARIOS", "base").split(",")
-             if name in ALL_SCENARIOS]
+SELECTED = os.environ.get("JH_TOP_SCENARIOS", "base")
+SCENARIOS = ALL_SCENARIOS if SELECTED == "all" else [name for name in SELECTED.split(",")
+                                                   if name in ALL_SCENARIOS]
 RUN_TIMEOUT = 3600
 ERROR_LIMIT = "+verilator+error+limit+1000"
 ASSERTION_FAILED = "Assertion failed"
@@ -132,6 +133,8 @@ def cases(reasons):
         for scenario in SCENARIOS:
             reason = reasons.get((build, scenario), reasons.get(scenario))
             marks = [pytest.mark.xfail(reason=reason, strict=False)] if reason else []
+            # Keep every test of one case folder on one worker under make test-top-long
+            marks.append(pytest.mark.xdist_group(f"{build}-{scenario}"))
             params.append(pytest.param(build, scenario, marks=marks, id=f"{build}-{scenario}"))
     return params
 
@@ -313,7 +316,8 @@ def test_top_saturation(build, scenario):
     assert "STAT_READS" in held, "no counter was stepped past all-ones"
 
 
-@pytest.mark.parametrize("build", list(BUILDS))
+@pytest.mark.parametrize("build", [pytest.param(build, marks=pytest.mark.xdist_group(f"{build}-base"))
+                                   for build in BUILDS])
 def test_top_secded(build):
     """Single and double errors in a sample slot, an LLR context and two decision entries."""
     result = run(build, "base")
