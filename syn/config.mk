@@ -15,6 +15,12 @@ export SDC_FILE = $(JH_ROOT)/syn/constraint.sdc
 
 # Synthesis
 export SYNTH_HDL_FRONTEND = slang
+
+# Keep modules above 2,000 gate equivalents as their own netlists, so that ABC maps
+# each one alone and a module used many times is mapped once. Flat synthesis of the
+# decoder was still in ABC after 90 minutes.
+export SYNTH_HIERARCHICAL ?= 1
+export SYNTH_MINIMUM_KEEP_SIZE ?= 2000
 export SYNTH_ARGS = -noabc
 
 # Raise the unroll limit, because the Galois-field loops of the RS decoder
