@@ -31,76 +31,6 @@ A column is touched once in each of its layers (three in the product code). Its 
 pass is the entry with ``LAYER_FIRST = 1`` and its last touch the entry with
 ``LAYER_LAST = 1``.
 
-Code construction
-~~~~~~~~~~~~~~~~~
-
-The product code is built by ``scripts/gen_code.py`` from a fixed seed in four
-steps, and ``dv/tests/test_code_tables.py`` recomputes every figure below from
-the package, where the generator states it as a ``localparam``.
-
-1. The parity part (block columns 132 to 137) is chosen first. Every 6 x 6
-   base of weight-3 columns whose GF(2) inverse has the fewest ones (18) is
-   grouped into classes, and in each class the shifts off a spanning tree
-   are swept over -2 to 3. A shift set is kept only when it closes no
-   4-cycle and its determinant is a single circulant, because any other
-   determinant makes the inverse dense. The cheapest set is then scaled by
-   the smallest odd factor that puts its block-row differences at least 3
-   apart. Scaling by an odd factor maps the circulant ring onto itself, so
-   the inverse keeps its weight.
-2. The info base matrix meets the row weight of 69 and evens out the
-   overlap of every two block rows.
-3. The info shifts are chosen column by column against the block 6-cycles,
-   with every block-row difference at least 3 away from that of any other
-   column on the same two block rows. A difference of 0 would close a
-   4-cycle, and a difference of 2 would let the in-column neighbours of two
-   columns join the same two checks of different block rows at every row.
-4. Each block column is rotated as a whole to lower the proximity 4-cycles.
-   A rotation keeps every cycle of the code and moves only the checks that
-   written neighbours meet.
-
-A proximity 4-cycle is counted as in "Architecture and Implementation of a
-First-Generation Iterative Detection Read Channel", Section II: two checks
-joined by two different pairs of written neighbours, each pair with one bit
-in either check. The ISI span is one bit. Written neighbours never share a
-check.
-
-Note that in-order filling puts bits z and z + 1 of every circulant on checks
-r and r + 1 of its block row, so every two circulants of a block row close a
-proximity 4-cycle at nearly every r. These in-row cycles, a little under
-6 x 256 x 69 x 68 / 2, do not depend on the shifts. Rotations only move the
-few places where a column ends or a parity pair breaks the run, so only a
-written order that interleaves the bits of a group could remove them.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - Previous tables
-     - Present tables
-   * - 4-cycles
-     - 0
-     - 0
-   * - 6-cycles (block 6-cycles times Z)
-     - 116,736 (456)
-     - 122,880 (480)
-   * - Proximity 4-cycles within a block row
-     - 3,271,489
-     - 3,270,671
-   * - Proximity 4-cycles across block rows
-     - 1,053
-     - 1,315
-   * - Parity inverse terms (``PINV_TERMS``)
-     - 50
-     - 48
-   * - Schedule minimum gap (``SCHEDULE_MIN_GAP``)
-     - 92
-     - 92
-
-The rotations trade cycles between the two proximity counts, and their sum
-falls from 3,272,542 to 3,271,986. The sweep of the parity part reaches 48
-terms at best, against 18 ones in the GF(2) inverse. The present tables have
-24 more block 6-cycles, and their girth is still 6.
-
 Number formats
 --------------
 

@@ -46,11 +46,6 @@ package jh_code_proof_pkg;
   localparam logic [ROW_W-1:0] PINV_IN[PINV_TERMS] = '{1'b0, 1'b1, 1'b1};
   localparam logic [SHIFT_W-1:0] PINV_SHIFT[PINV_TERMS] = '{3'd0, 3'd4, 3'd4};
 
-  // Code figures, rechecked by the table test
-  localparam int unsigned SIX_CYCLES = 0;
-  localparam int unsigned PROXIMITY_IN_ROW = 66;
-  localparam int unsigned PROXIMITY_ACROSS_ROWS = 16;
-
   /* verilator lint_on UNUSEDPARAM */
 
 endpackage : jh_code_proof_pkg

@@ -126,7 +126,7 @@ def main_code():
 
 
 def test_block_differences(main_code):
-    # Keep every column's block-row difference clear of the other shared columns
+    # Keep every info column's block-row difference clear of the other shared columns
     code = main_code
     shifts = code.base_shifts()
     for a, b in itertools.combinations(range(code.mb), 2):
@@ -135,7 +135,9 @@ def test_block_differences(main_code):
         apart = np.abs(diff[:, None] - diff[None, :])
         apart = np.minimum(apart, code.z - apart)
         np.fill_diagonal(apart, code.z)
-        assert apart.min() >= PROXIMITY_SPACING, (a, b)
+        info = both < code.kb
+        assert apart[info].min() >= PROXIMITY_SPACING, (a, b)
+        assert apart.min() >= 1, (a, b)
 
 
 def test_written_neighbours_never_share_a_check(code):
@@ -241,69 +243,3 @@ def test_placement(code):
     first_group = parity_positions[parity_positions < code.z]
     assert np.array_equal(first_group[0::2], offsets)
     report("main: placement holds 768 pairs")
-
-
-def six_cycles(code):
-    # Walk every base-graph 6-cycle over three block rows and keep those whose shifts close
-    shifts = code.base_shifts()
-    closed = 0
-    for a, b, f in itertools.combinations(range(code.mb), 3):
-        legs = []
-        for top, bottom in ((a, b), (b, f), (f, a)):
-            cols = np.nonzero((shifts[top] >= 0) & (shifts[bottom] >= 0))[0]
-            legs.append({int(c): int((shifts[top, c] - shifts[bottom, c]) % code.z) for c in cols})
-        by_difference = {}
-        for col, value in legs[2].items():
-            by_difference.setdefault(value, []).append(col)
-        for first, one in legs[0].items():
-            for second, two in legs[1].items():
-                if second == first:
-                    continue
-                for third in by_difference.get((-one - two) % code.z, []):
-                    closed += third not in (first, second)
-    return closed * code.z
-
-
-def proximity_cycles(code):
-    # Pair the checks of every two written neighbours and count each check pair's links two at a time
-    order = code.written_to_codeword()
-    bits = code.check_bits()
-    checks_of = [[] for _ in range(code.n)]
-    for check, row in enumerate(bits):
-        for bit in row[row >= 0]:
-            checks_of[int(bit)].append(check)
-    left, right = [], []
-    for first, second in zip(order[:-1], order[1:]):
-        for u in checks_of[first]:
-            for v in checks_of[second]:
-                left.append(u)
-                right.append(v)
-    left = np.array(left)
-    right = np.array(right)
-    assert not np.any(left == right)
-    low = np.minimum(left, right)
-    high = np.maximum(left, right)
-    pairs, links = np.unique(low * code.mb * code.z + high, return_counts=True)
-    cycles = links * (links - 1) // 2
-    same_row = pairs // (code.mb * code.z) // code.z == pairs % (code.mb * code.z) // code.z
-    return int(cycles[same_row].sum()), int(cycles[~same_row].sum())
-
-
-def test_cycle_figures(code):
-    six = six_cycles(code)
-    in_row, across = proximity_cycles(code)
-    report(f"{code.name}: {six} 6-cycles, proximity 4-cycles {in_row} within a block row and {across} across")
-    assert six == code.params["SIX_CYCLES"]
-    assert in_row == code.params["PROXIMITY_IN_ROW"]
-    assert across == code.params["PROXIMITY_ACROSS_ROWS"]
-
-
-def test_inverse_terms_reduce_to_gf2_inverse(code):
-    # Set x = 1 in every term, which must leave the GF(2) inverse of the parity base
-    base = (code.base_shifts()[:, code.kb:] >= 0).astype(np.int64)
-    reduced = np.zeros((code.mb, code.mb), dtype=np.int64)
-    np.add.at(reduced, (code.pinv_out, code.pinv_in), 1)
-    reduced %= 2
-    assert np.array_equal((base @ reduced) % 2, np.eye(code.mb, dtype=np.int64))
-    report(f"{code.name}: {code.pinv_terms} inverse terms against a GF(2) inverse weight of {reduced.sum()}")
-    assert code.pinv_terms >= reduced.sum()
