@@ -26,9 +26,9 @@ names the planned test.
        next gate can rise, at the last iteration end before then, and the
        stop is dropped if a slot frees first.
      - ``test_isched.py::test_small_patterns_no_forced_stop`` (patterns 4,1
-       and 6,3,1). The top-level ``bursty`` and ``slot_fill`` scenarios of
-       ``make test-top-long`` are written and fail at full rate (known
-       issue).
+       and 6,3,1), and the top-level ``slot_fill`` scenario of
+       ``make test-top-long`` (the oldest sector at its limit as the last
+       slot fills, both builds).
    * - DR-02
      - One sector needing 12 iterations among neighbours at about 3.5 needs
        five to six slots. In the small build 1, 1, 12, 1, .. fills six
@@ -39,9 +39,8 @@ names the planned test.
        eight decision entries. Entry shortage also triggers the forced stop.
        The load condition is stated for any window of three sectors.
      - ``test_isched.py::test_one_sector_of_twelve`` (both builds) and
-       ``test_model_scenarios.py::test_bursty_load``. The top-level
-       ``bursty`` scenario of ``make test-top-long`` fails at full rate
-       (known issue).
+       ``test_model_scenarios.py::test_bursty_load``, and the top-level
+       ``bursty`` scenario of ``make test-top-long`` (both builds).
    * - DR-03
      - A column holds three check messages of +18. A stored L_d saturated at
        +31 and a new L_s of -20 give Q = -7 where the true value is +16.
@@ -113,7 +112,8 @@ names the planned test.
        retries, the fourth read) and ``combine_pset`` (another FIR start
        decoded alone, another set with the same target joined) scenarios of
        ``test_top.py``. ``combine_retry`` is xfail for the ``reads`` field of
-       the aborted retry (known issue)
+       the aborted retry, fixed in the scheduler since and not re-run, and for
+       the merge end in the model (known issue)
    * - DR-09
      - Soft reset while the host holds TREADY low at beat 200 of a sector.
        TVALID falls without a handshake, the packet has no TLAST, and the
@@ -244,4 +244,5 @@ names the planned test.
        counts of the bits it covers. Filter taps and prior costs are not
        scaled.
      - ``test_siso.py::test_mixed_sector`` (read counts 2 and 3 and missing
-       reads). The top-level ``combine`` scenario fails (known issue)
+       reads), and the top-level ``combine`` scenario of
+       ``make test-top-long`` (two and three reads, large build)

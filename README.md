@@ -23,9 +23,9 @@ The specification is `doc/interface.rst`. The arithmetic of each datapath unit i
 | jh_wenc | CRC-32 seeded from the LBA, mask modulation code (rate 0.9954), RS encoder with 2t from 0 to 64, QC-LDPC encoder by rotated accumulation and a parity-inverse multiply-accumulate, parity-pair placement, framing with two sync marks, split sectors, two codeword buffers, underrun and write-error handling, a descriptor taken in the first cycle after reset, the write output idle from the cycle after a soft reset |
 | jh_fe | baseline and gain loops, 16-tap FIR with LMS adaptation to the programmable target on early decisions, thermal-asperity detection with programmable threshold, run and tail, loop hold during a burst, the second fragment of a split read with the loops kept |
 | jh_tr | zero-phase start, acquisition and tracking PI loop with a plant model that cancels the loop delay, coasting on the frequency register under asperity flags, sync-mark search with error tolerance and secondary-mark recovery, one sync result per fragment of a split read |
-| jh_vit | 16-state radix-4 Viterbi with the matched-filter metric and whitening integers a and b, block-parallel engines over overlapped windows, early decisions released exactly `EARLY_LATENCY` clocks after their block, a window that drains across the next read start, info gathering and the LDPC syndrome on the fly |
-| jh_sbuf | six sample slots, two LLR contexts, eight decision entries banked by word parity behind a 256-bit decoder port, SECDED on every RAM word, no L_d read on a sector's first pass, asperity flags carried to the decoder, the pipelined merge of a combining retry into the held slot, SISO and decoder ports |
-| jh_isched | sector table in tag order with each sector's sync result, abort and asperity, single ownership of slots, contexts and entries (held and merge owners included), ping-pong of the active pair with fixed pass lengths, dynamic budget, extended mode, deadline-based forced stop, overrun, in-order release |
+| jh_vit | 16-state radix-4 Viterbi with the matched-filter metric and whitening integers a and b, block-parallel engines over overlapped windows, early decisions released exactly `EARLY_LATENCY` clocks after their block, a window that drains across the next read start, the two fragments of a split read joined into one codeword and syndrome, flags on the first hard block and first info word of each sector, info gathering and the LDPC syndrome on the fly |
+| jh_sbuf | six sample slots, two LLR contexts, eight decision entries banked by word parity behind a 256-bit decoder port, SECDED on every RAM word, no L_d read on a sector's first pass, asperity flags carried to the decoder, decisions written to the sector they belong to while the next one fills, read counts up to four per bit, the pipelined merge of a combining retry into the held slot, SISO and decoder ports |
+| jh_isched | sector table in tag order with each sector's sync result, abort and asperity, single ownership of slots, contexts and entries (held and merge owners included), decision targets that follow the detector output, ping-pong of the active pair with fixed pass lengths, dynamic budget, extended mode, deadline-based forced stop, overrun, in-order release |
 | jh_siso | error-event SISO with eight events at 32 (16) positions a clock, context bias, prior cost, L_s = LLR - L_d, known mark and pad bits, erased asperity bits, read-count weighting |
 | jh_ldpc | layered offset min-sum at one circulant a clock, compressed check messages for two contexts, exact L_d sums, one posterior copy behind a one-read one-write wrapper, info bits written at each column's last touch, stall detection on the whole unsatisfied set, the ranked and capped erasure map with asperity symbols, convergence only on a zero syndrome of the released decisions |
 | jh_rsdec | syndromes at 128 bits a clock, inversionless Berlekamp-Massey with erasures and errors-only fallback, Chien search and Forney values alongside the read stream, gap-free back-to-back sectors, mask decoder, CRC and LBA check, read stream and status records with `memory_corrected`, packet close on a soft reset |
@@ -57,10 +57,11 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with y
 | `make test` | every unit test, the model cross-checks and the base top-level scenario in both builds, with the register scoreboard (pytest, in parallel) |
 | `make formal` | the SymbiYosys proofs, each with the Verilator run of the same properties as concurrent SVA |
 | `make test COVERAGE=1`, then `make coverage` (lowest units: jh_ldpc 87.8 % and 87.8 %, jh_regs 89.0 % and 90.1 %) | the same tests with Verilator line and branch coverage, then the RTL figures per unit against the 90 % target |
-| `make test-top-long` | every top-level scenario against the read model, outside CI |
+| `make test-top-long` | every top-level scenario against the read model, outside CI (`TOP_JOBS` workers, 2 by default) |
+| `make recovery-rate` | the model-only recovery-rate run: the SNR at which one first read in ten fails, and how many of those four-read combining with erasure RS recovers (outside CI) |
 | `make mutants` | the enabled rows of the mutant table (deliberate test bugs), each applied to a copy and run against its test |
 | `python3 scripts/mutants.py prove ID` | eqy on the module of a surviving row against its mutated copy |
-| `make synth-unit UNIT=<unit>`, `make synth` | synthesis and post-synthesis timing of one unit, or of the whole design, on ASAP7 through the OpenROAD flow (outside CI, `FLOW_HOME` names the flow) |
+| `make synth-unit UNIT=<unit>`, `make synth` | hierarchical synthesis and post-synthesis timing of one unit, or of the whole design, on ASAP7 through the OpenROAD flow (outside CI, `FLOW_HOME` names the flow) |
 | `make pnr UNIT=<unit>` | floorplan, placement, clock tree, routing and post-route timing of one unit (outside CI) |
 
 The test command is `make lint elab test formal`. CI runs `bash .ci/run`, which installs the Python packages and runs the same targets with `COVERAGE=1`, then `make coverage` and the enabled mutants, and prints the time of each step.
@@ -78,6 +79,7 @@ Every figure below was printed by the test named beside it, which `make test` ru
 | Decoder pass, result known | 507 clocks | 990 clocks | `test_ldpc.py` |
 | Decoder pass with its info bits and erasure map written | 599 clocks (`DEC_CLOCKS` 660) | 1,082 clocks (`DEC_CLOCKS` 1,320) | `test_ldpc.py` |
 | Merge of a combining retry, request to done (limit `GATE_CLOCKS`) | 4,427 to 4,430 clocks (4,480) | 8,846 clocks (8,960) | `test_sbuf.py` |
+| Merge of a retry placed by its secondary mark, last sample to done | 1,273 clocks | | `test_sbuf.py::test_sbuf_merge_secondary_origin` |
 | RS release to last beat, clean, 2t = 64 | 790 clocks | 790 clocks | `test_rsdec.py::test_latency` |
 | RS release to last beat, 32 errors, 2t = 64 | 898 clocks | 899 clocks | `test_rsdec.py::test_latency` |
 | Idle clocks between back-to-back sectors on the read stream | 0 | 0 | `test_rsdec.py::test_back_to_back` |
@@ -87,42 +89,47 @@ Every figure below was printed by the test named beside it, which `make test` ru
 | Mean squared error after an asperity tail, with the hold (without) | 58.3 (13,400) | 125.8 (2,969) | `test_fe.py::test_fe_asperity_flags_and_hold` |
 | Erasures in the map per policy (off, checks, asperity, both), one failing sector | 0, 3, 40, 62 | 0, 3, 40, 62 | `test_erase_policy.py` |
 | Decoder memory | 961,024 bits (plan about 710 kbit) | | sum of the RAM sizes in `doc/decoder.rst` |
+| Recovery rate: first reads failing at 17.88 dB, and of those recovered by combining with erasure RS (target 90 %) | 10 of 67, then 10 of 10 (8 with two reads, 2 with three) | | `make recovery-rate` (model only, seed 1, 1,486 s) |
+| Throughput: reads `GATE_CLOCKS` apart, twelve sectors whose needs average at most 3.5 outer iterations in every window of three, one of them 12 | no overrun, every sector once and in order, equal to the model | same | `bursty` scenario of `make test-top-long` |
 | Latency, last sample of a clean sector to its last data beat (limit 1,500) | 872 clocks | 869 clocks | `latency` scenario of `make test-top-long` |
 | RTL coverage, Verilator line and branch points, both builds together (target 90 %) | 96.8 % of 6,620 lines, 96.5 % of 7,780 branches | | `make test COVERAGE=1` with `make formal COVERAGE=1`, then `make coverage` (lowest units: jh_ldpc 87.8 % and 87.8 %, jh_regs 89.0 % and 90.1 %) |
 
 Front-end and timing figures for asperity runs and split reads are in `doc/front_end.rst`.
 
-At the top level, `test_top.py` writes each scenario with the closed-loop read model (`dv/model/jh_read.py`), runs it through `tb_top` and compares every read against the model. The testbench checks the data beats, every status-record field, the formatter results, the decisions and the latency. `jh_trace.py` then compares the probe trace: PI codes, equalized samples, sync results, decisions, pass boundaries, soft values and releases. A register scoreboard (`tb_top_score.svh`, `dv/model/jh_scoreboard.py`) predicts every statistics counter and interrupt bit from the records and results seen, drives clears and W1C writes beside the events they race, checks each parameter-set commit against the sectors that hold its set, and places SECDED errors in the buffer RAMs. `make test` runs the base scenario in both builds: a noise-free sector that needs one outer iteration, a clean sector, a sync-missed empty gate, soft and hardware resets in mid-traffic and accesses in the first cycle after each reset.
+At the top level, `test_top.py` writes each scenario with the closed-loop read model (`dv/model/jh_read.py`), runs it through `tb_top` and compares every read against the model. The testbench checks the data beats, every status-record field, the formatter results, the decisions and the latency. `jh_trace.py` then compares the probe trace: PI codes, equalized samples, sync results, decisions, pass boundaries, soft values and releases. A register scoreboard (`tb_top_score.svh`, `dv/model/jh_scoreboard.py`) predicts every statistics counter and interrupt bit from the records and results seen, drives clears and W1C writes beside the events they race, checks each parameter-set commit against the sectors that hold its set, places SECDED errors in the buffer RAMs, and preloads every statistics counter two below all-ones from the testbench (`+saturate`) to check that it holds there. `make test` runs the base scenario in both builds: a noise-free sector that needs one outer iteration, a clean sector, a sync-missed empty gate, soft and hardware resets in mid-traffic and accesses in the first cycle after each reset, then its SECDED and saturation runs.
 
-The scenarios of `make test-top-long` and their last results, in both builds unless named. These runs were made on earlier heads, before the last changes to the buffer, the combining control and the timing loop's plant model, and `make test-top-long` was not re-run on the final head.
+The scenarios of `make test-top-long` and their last results. Each was run on the head where its own change landed, not on the final head: `make test-top-long` was started on the final head but had not finished when this list was written. `test_zone_fields_matter` (six minutes a build, model only) runs with the `zones` scenario alone, so under `make test` pytest reports it as skipped.
 
-| Scenario | What it holds | Result |
+| Scenario | What it holds | Last result |
 | --- | --- | --- |
-| noisy, backpressure, latency | reads at SNR 20 to 24 dB, host and status back-pressure, a clean sector behind iterated ones | pass |
-| recovery, overload | stalls, budget stops with erasures, wrong LBA, corrupted written bits | pass, marked xfail until re-run on the present RS decoder |
-| secondary | a damaged primary mark recovered through the secondary | pass |
-| asperity | a baseline burst in the middle of a sector | pass |
-| write_abort | a write gate that falls before the sector's last bit | pass |
-| read_abort | read gates that fall in the preamble and inside the codeword | xfail, see the known issues |
-| fullrate, bursty, slot_fill | reads `GATE_CLOCKS` apart, bursts averaging 3.5 iterations with one sector of 12, the oldest sector at its limit as the last slot fills | xfail (the small `fullrate` run passes `test_top`) |
-| split, combine | split reads, re-read combining | xfail, the testbench does not drive them yet |
+| noisy, backpressure, latency, secondary, asperity | reads at SNR 20 to 24 dB, host and status back-pressure, a clean sector behind iterated ones, a damaged primary mark, a baseline burst in the middle of a sector | pass in the small build after the decision-target change, and in the large build before it |
+| recovery, overload | stalls, budget stops with erasures, wrong LBA, corrupted written bits | in the small build after the decision-target change `test_top` of recovery passes (marked xfail) and of overload fails (xfail); the large build was not re-run |
+| fullrate, bursty, slot_fill | reads `GATE_CLOCKS` apart, bursts averaging 3.5 iterations with one sector of 12, the oldest sector at its limit as the last slot fills | pass in both builds (`test_top`, `test_top_trace`), no overrun, every sector once and in order |
+| write_abort, mark_edges | a write gate that falls before the sector's last bit, errors next to both sync marks | pass (write_abort large only) |
+| read_abort | read gates that fall in the preamble and inside the codeword | `test_top` passes in both builds (marked xfail until a run on the final head) |
+| short_gate | a read gate that falls before its search window opens | xfail, see the known issues |
+| split | split reads at three split bits, fragments placed through their secondary mark or with no mark | xfail, see the known issues |
+| combine, combine_pressure, combine_cycle, combine_pset, extended, erasure, erasure_cap | sectors recovered by two and three reads, back-pressure during a merge, every free slot cycled while one is held and a soft reset with the slot held, retries with another FIR start or set, extended mode alone and with another sector, every erasure policy and a cap | pass in the large build, not run in the small build |
+| combine_retry | aborted, secondary-placed and asperity retries, and the fourth read | large build: xfail for the `reads` field of an aborted retry (fixed in `jh_isched` since, not re-run) and for the merge end in the model |
+| zones | set commits while sectors that hold the set are in the loop, at the RS decoder and queued, every field a unit reads | pass in both builds |
 
-Post-synthesis timing on ASAP7 at the slow corner and a 3,125 ps clock, from `make synth-unit UNIT=<unit>` (synthesis and static timing only, no placement). Every unit was synthesized on its own with the one config and SDC of `syn/`, because the flattened whole design does not finish synthesis on this machine (see the known issues).
+Post-synthesis timing on ASAP7 at the slow corner and a 3,125 ps clock, from `make synth-unit UNIT=<unit>` (synthesis and static timing only, no placement, so no net is buffered). Every unit was synthesized on its own with the one config and SDC of `syn/`, because the whole design has not finished synthesis on this machine (see the known issues). Every row but jh_ldpc was run flat, before synthesis was made hierarchical.
 
 | Unit | Cells | Worst setup slack |
 | --- | --- | --- |
 | jh_regs | 19,008 | +641.7 ps |
 | jh_recov | 42,900 | +622.9 ps |
 | jh_wenc | 201,006 | +628.3 ps (run before its 64 x 64 RAMs were mapped to macros) |
-| jh_fe | 179,184 | +723.7 ps (before the asperity detector) |
-| jh_tr | 28,544 | +550.2 ps (before the loop hold and split reads) |
-| jh_isched | 13,692 | +1,357.0 ps (before the held slot) |
+| jh_fe | 179,270 | +666.2 ps |
+| jh_tr | 29,097 | +501.8 ps |
+| jh_isched | 14,464 | +1,416.0 ps (before the decision targets) |
 | jh_siso | 478,685 | +1,153.6 ps |
 | jh_rsdec | 223,061 | +985.7 ps |
+| jh_ldpc | 140,524 um2 of standard cells (the hierarchical report gives area, not a flat cell count), 293 macros | -3,290.0 ps (2 h 25 min), see the known issues |
 
-`make pnr UNIT=jh_isched` (12,639 cells after synthesis) was started and reached detailed routing, where its first pass stood at 60 % with 1,808 violations to be repaired when the run ended. No routed figure is given.
+`make pnr UNIT=jh_isched` (12,639 cells after synthesis) reached detailed routing, where its first pass stood at 60 % with 1,808 violations when the run ended. `make pnr UNIT=jh_regs` reached the same point after 18 minutes of detailed routing, with 2,462 violations at 60 % and 6.2 GB of memory, and was stopped to free the machine. No routed figure is given.
 
-The formal proofs and their depths: the LDPC encoder core gives a zero syndrome for every encoded word (abc pdr, unbounded), the decoder core claims convergence only on a zero syndrome (bounded, depth 46), and the scheduler's ownership, order and progress properties, the held slot included, hold to depth 12 (bounded). Each property also runs as concurrent SVA in Verilator.
+The formal proofs and their depths: the LDPC encoder core gives a zero syndrome for every encoded word (abc pdr, unbounded), the decoder core claims convergence only on a zero syndrome (bounded, depth 46), and the scheduler's ownership (the held slot and the decision targets included), release order, status and iteration properties hold without a bound (k-induction of depth 2 with ten invariants proven in the same run). The scheduler's release bound of 66 clocks is not proven: its bounded run (`sby isched.sby progress`, outside CI) reached depth 23 of the 68 it needs, and the random simulation of the same harness gives a longest wait of 38 to 39 clocks over four seeds. Each property also runs as concurrent SVA in Verilator.
 
 ## Known issues
 
@@ -130,28 +137,28 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 
 | Item | Reason |
 | --- | --- |
-| Full-rate reads | `jh_vit` now drains a window across the next read start, but `jh_isched` and `jh_sbuf` move the decision target (slot, entry and hard position) to the next sector at its `rd_start`, so the last 30 hard decisions and info words of the draining sector land in the next sector's slot and entry. The `fullrate` (large), `bursty` and `slot_fill` scenarios are xfail. The testbench and `jh_trace.py` also assign hard pulses to reads by window start, where they must count them |
-| Throughput target | Not met at the top level because of the fault above. The scheduler's own timeline test (`test_isched.py`) holds the load patterns of the design review, and the model shows the bursty load condition met with no overrun |
-| Gate in the preamble | A read gate that falls just after the search window opens gives a syndrome pulse with `syndrome_zero_o` high and fires `jh_vit`'s `a_engine_owner` assertion (`read_abort`, xfail). The sector still leaves as `SC_SYNC_MISSED`. A gate that falls before the window opens gives no window and no arrival, which the specification does not cover |
+| Split sectors on read | The front end, the timing loop and `jh_vit` read and join the two fragments (`test_vit.py::test_split_sector`), but `jh_sbuf_slot` restarts its sample position at the second window start. The second fragment's samples overwrite the first fragment's from address 0, and a fragment with no mark is not erased. Clean split sectors decode through the detector, and every split sector that needs the SISO loop fails (`split`, xfail). Placing the second fragment needs a second layout base per slot, because a block that straddles the fragment base takes lanes from two word pairs |
+| Gate before the search window | A read gate that falls before its search window opens (`short_gate`, 16 clocks) gives no window and no syndrome pulse. The sector leaves as `SC_ABORTED` instead of `SC_SYNC_MISSED`, and the clean sector after it never leaves (no packet, record or formatter result). The scheduler needs its own completion for a gate with no window (`short_gate`, xfail) |
 | Gate-abort rule | A read gate is judged against the nominal sector length from its rise. A sector whose data arrives up to half a search window late and whose gate falls in that margin is not flagged and decodes as `SC_FAILED` |
-| Split sectors on read | The front end and timing loop read the second fragment (`doc/front_end.rst`). `jh_vit` takes the second window start as a new stream, and `jh_isched` and `jh_sbuf` do not yet join the fragments or erase a fragment with no mark. The testbench drives no second fragment (`split`, xfail) |
-| Re-read combining at the top level | The held slot, the merge and the combining control are built and tested in their units. The testbench sets no combine bit, so combining has not run end to end (`combine`, xfail). The read model and the RTL differ on when a hold starts and whether flagged retry samples are added |
-| Fourth read | The read count is 2 bits wide, so a position that holds three reads skips the fourth (`test_sbuf.py::test_sbuf_merge_four_reads_exact`, xfail) |
-| SECDED outside the entries | `memory_corrected` is set for a corrected decision-entry word only. Whether a corrected slot or context word counts as the sector's data is not stated in the specification. `test_top_statistics` and `test_top_secded` are still marked xfail for the spurious events and the missing flag, which the buffer and RS decoder now fix, until a top-level run confirms them |
-| Decoder memory | 961 kbit against about 710 kbit in the plan. The L_s store (212 kbit) could go if the buffer gave a second L_s read at each column's last touch |
+| Combining and the CRC | The RS result alone keeps or frees a held slot, so a wrong-codeword RS decode that fails the CRC frees it. With the reset `erase_cap` of 38 and 2t = 40, 8 of the 10 failing first reads of `make recovery-rate` decoded to a wrong codeword and lost their hold, so its figure mostly counts plain re-reads. The recovery scenarios use a cap of 20. Either the reset cap should leave RS more check symbols, or a CRC failure after an erasure decode should keep the slot |
+| Merge end in the model | The scheduler document gives the end of a merge whose retry is still arriving only as about 2 (F - W) + 5 clocks after the last sample. The read model starts the first pass of such a retry 10 clocks before the RTL (`test_top_trace[*-combine_retry]`, xfail) |
+| Late merges | While the retry's slot is still being written, the merge takes one word every 4 clocks, so a retry placed by its secondary mark finishes its merge 1,273 clocks after its last sample and delays its first pass by as much |
+| Overrun at the top level | No top-level scenario reaches a status record with `SC_OVERRUN` (overload ends in forced stops), so `EV_OVERRUN` and `STAT_OVERRUNS` are checked in the scheduler and register tests only |
+| SECDED outside the entries | `memory_corrected` is set for a corrected decision-entry word only. Whether a corrected slot or context word counts as the sector's data is not stated in the specification |
+| Decoder memory | 961 kbit against about 710 kbit in the plan. The L_s store (212 kbit) could go if the buffer gave a second L_s read at each column's last touch. Mapped to the ASAP7 register files, the decoder takes 293 macros of 1,721,536 bits (64,249 um2, 110,405 um2 with halo), because the 192 `fakeregfile_128x64` macros are partly filled |
 | Pad bits and low SNR | Known pad bits reach the decoder with L_s = 0, so with `rs_parity` = 16 about 450 checks never resolve and such sectors stall (RS still recovers them). At 15 to 16.5 dB the timing loop loses lock and the slip carries into the next reads |
-| Specification points | The wrong-LBA cause, the meaning of `rs_errors` (also for an `SC_MEM_ERROR` sector), the timing-loop reset gains, the clock of `EV_FLUSHED` after a packet close, and whether `secondary_sync` and `asperity` are reported for aborted sectors differ between documents or are not stated |
-| Fixed-point loss, recovery rate, 5,000-sector overload | The long runs are not written |
-| Statistics saturation | Counters cannot be preloaded, so saturation is not checked at the top level |
+| Specification points | The wrong-LBA cause, the meaning of `rs_errors` (also for an `SC_MEM_ERROR` sector), the timing-loop reset gains, the clock of `EV_FLUSHED` after a packet close, whether `secondary_sync` and `asperity` are reported for aborted and split sectors, the sample and hard bit of an erased fragment (the model and RTL use zeros), when the timing loop stops for a gate whose window never opened, and the result of such a gate differ between documents or are not stated. The front-end document names the second fragment's origin as written bit `split_bit`, where its formulas give the secondary mark's first bit when `secondary_offset` equals `split_bit` |
+| Fixed-point loss, 5,000-sector overload | The long runs are not written |
+| Testbench length | The waveform buffer of `tb_top` (2^25 points) limits a scenario to about 65,000 clocks in the large build |
 | Viterbi whitening | The lag-5 and lag-6 terms are left out to stay at 16 states |
-| Whole-design synthesis | `make synth` now passes the flow's canonicalize step (8 min 38 s, 2.09 GB) with the proc passes of `make elab`, but the flattened whole did not finish: it was stopped after 21.5 minutes in the first `OPT_EXPR` after flatten. `jh_sbuf` alone took 3 h 18 min and 1,070,243 cells in an earlier unit run. The units are synthesized one by one |
-| Timing of units | `jh_vit`, `jh_ldpc` and `jh_sbuf` have no timing result. `jh_vit` ran out of memory at 6.73 GB in TECHMAP, mainly from the lane-indexed buffer write in `jh_vit_engine.sv`, which becomes 64 full-buffer multiplexers. `jh_ldpc` was still in ABC after 90 minutes, from variable-index selects inside unrolled loops in `jh_ldpc_form.sv`, `jh_ldpc_finish.sv` and `jh_ldpc_erase.sv`. `jh_sbuf`'s lane multiplexer of the L_d read in `jh_sbuf_llr.sv` takes about a third of its cells. The units changed since their runs (asperity, hold, split reads, held slot) are not re-timed |
-| RAM macros per unit | The macro area and bits per unit against the plan's memory table are not given, because the units that hold most RAM (`jh_sbuf`, `jh_ldpc`) have no finished synthesis on the present RTL. An earlier `jh_sbuf` run mapped 1,194 macros (720 fakeregfile_128x64, 280 fakeregfile_32x46, 180 fakeram7_64x25 and 14 fakeram7_256x256) |
-| Layout | `make pnr` is written but has not completed on any unit. The gate-level run of the synthesized netlist in Icarus (one top-level test, and every control output known after reset from X) is not written |
-| Module size | `jh_isched.sv` (815 lines), `jh_vit.sv` (709) and `jh_ldpc_core.sv` (698) are still past the split size, after `jh_isched_loop`, `jh_isched_check`, `jh_ldpc_pass` and `jh_ldpc_entry` were split out |
-| Proof depth | The scheduler proof reaches depth 12, short of the progress bound, and abc pdr did not converge |
-| LDPC code | The parity inverse has 50 circulant terms against a floor of 18. The in-row proximity cycles that in-order filling creates are not reduced |
-| Mutants | Of the 30 rows in `dv/mutants.tsv` (16 in control logic), 27 are killed and run in CI, and M016 and M027 are waived as equivalent. M025 survives. The default it changes is overwritten on every path that reads it, and `mutants.py prove M025` (eqy, sat strategy) proved every partition it reached but had not finished the `info_column_d` partition after 30 minutes, so the row is not claimed equivalent. M011's line was removed by the Viterbi drain rework and M032 was drawn in its place. `mutants.py check --follow` takes the nearest line with the old text, which can be the wrong one where a line repeats (`if (!rst_ni) begin`), so a followed row must be checked by eye |
-| CI time | A full `.ci/run` took 2,653 s on eight cores (lint 80 s, elab 415 s, test with coverage 1,414 s, formal 205 s, coverage 2 s, mutants 533 s), against the aim of half an hour. On two cores it will take about four times as long |
+| Whole-design synthesis | `make synth` passes the flow's canonicalize step (8 min 38 s, 2.09 GB), but the flattened whole did not finish: it was stopped after 21.5 minutes in the first `OPT_EXPR` after flatten. Synthesis is now hierarchical, and the whole design has not been run that way |
+| Timing of units | `jh_ldpc` synthesizes hierarchically in 2 h 25 min with a worst setup slack of -3,290 ps. Every violating path ends on one net, the read address of the check-message record RAM, which fans out unbuffered to 190 register-file macros (6.1 ns on one AO21x1); the logic before it takes 272 ps. Post-synthesis timing has no buffering, and no placed run has checked the repair. The slow corner's hold slack is -1.4 ps on the erasure levels RAM. `jh_vit` ran out of memory at 6.73 GB in TECHMAP when flat, mainly from the lane-indexed buffer write in `jh_vit_engine.sv`, and has not been run hierarchically. `jh_sbuf` took 3 h 18 min flat; its hierarchical run had not finished. `jh_isched`, `jh_sbuf`, `jh_vit`, `jh_siso` and `jh_recov` changed since their runs |
+| RAM macros per unit | Macro figures exist for `jh_ldpc` only (above). An earlier flat `jh_sbuf` run mapped 1,194 macros (720 fakeregfile_128x64, 280 fakeregfile_32x46, 180 fakeram7_64x25 and 14 fakeram7_256x256) |
+| Layout | `make pnr` is written but has not completed on any unit (`jh_isched` and `jh_regs` stopped in detailed routing). The gate-level run of the synthesized netlist in Icarus (one top-level test, and every control output known after reset from X) is not written |
+| Module size | `jh_isched.sv` (821 lines), `jh_recov.sv` (774), `jh_vit.sv` (761), `jh_ldpc_core.sv` (698) and `jh_tr.sv` (696) are past the split size. The arrival and leave steps of `jh_isched` share too much intermediate state to move out cheaply |
+| Proof depth | The scheduler's release bound (66 clocks) is checked by bounded model checking to depth 23 of 68 only, outside CI, and by random simulation. The formal harness reads the scheduler's internal registers by name |
+| LDPC code | The parity inverse has 50 circulant terms against a floor of 18, and the in-row proximity cycles that in-order filling creates are not reduced. A second search was tried and not taken: its best parity part had 48 terms, and its shifts lowered the proximity 4-cycles from 3,272,542 to 3,271,986 but raised the 6-cycles from 116,736 to 122,880 and the cross-row proximity cycles from 1,053 to 1,315. No base with an 18-term inverse kept every inverse entry a single circulant without a 4-cycle. The in-row cycles come from in-order filling and cannot be removed by shifts, only by interleaving the written order inside each group |
+| Mutants | Of the 30 rows in `dv/mutants.tsv` (16 in control logic), 27 are killed and run in CI, and M016 and M027 are waived as equivalent. M025 survives. The default it changes is overwritten on every path that reads it, and `mutants.py prove M025` (eqy, sat strategy) proved every partition it reached but had not finished the `info_column_d` partition after 30 minutes, so the row is not claimed equivalent. `mutants.py check --follow` takes the nearest line with the old text, which can be the wrong one where a line repeats (`if (!rst_ni) begin`), so a followed row must be checked by eye |
+| CI time | The last full `.ci/run` took 2,653 s on eight cores (lint 80 s, elab 415 s, test with coverage 1,414 s, formal 205 s, coverage 2 s, mutants 533 s), against the aim of half an hour. A later run on a loaded machine took 39 minutes for its test step alone. On two cores CI will take about four times as long |
 | Testbench repetition | `dv/tb/sbuf/tb_sbuf_asperity.sv` repeats about 110 lines of the set-up of `tb_sbuf_slot.sv`, and `tb_sbuf_merge.sv` and `dv/tb/regs/tb_regs_trace.sv` repeat smaller blocks of the other buffer and register testbenches instead of sharing them |
 | Cover points | The coverage report counts Verilator line and branch points only. The test plan's cover points are not written |
