@@ -98,19 +98,21 @@ Front-end and timing figures for asperity runs and split reads are in `doc/front
 
 At the top level, `test_top.py` writes each scenario with the closed-loop read model (`dv/model/jh_read.py`), runs it through `tb_top` and compares every read against the model. The testbench checks the data beats, every status-record field, the formatter results, the decisions and the latency. `jh_trace.py` then compares the probe trace: PI codes, equalized samples, sync results, decisions, pass boundaries, soft values and releases. A register scoreboard (`tb_top_score.svh`, `dv/model/jh_scoreboard.py`) predicts every statistics counter and interrupt bit from the records and results seen, drives clears and W1C writes beside the events they race, checks each parameter-set commit against the sectors that hold its set, places SECDED errors in the buffer RAMs, and preloads every statistics counter two below all-ones from the testbench (`+saturate`) to check that it holds there. `make test` runs the base scenario in both builds: a noise-free sector that needs one outer iteration, a clean sector, a sync-missed empty gate, soft and hardware resets in mid-traffic and accesses in the first cycle after each reset, then its SECDED and saturation runs.
 
-The scenarios of `make test-top-long` and their last results. Each was run on the head where its own change landed, not on the final head: `make test-top-long` was started on the final head but had not finished when this list was written. `test_zone_fields_matter` (six minutes a build, model only) runs with the `zones` scenario alone, so under `make test` pytest reports it as skipped.
+The scenarios of `make test-top-long` and their results on the final head, from a run with six workers that had finished 130 of its 312 tests (no failure among them) when this list was written. A row that names an earlier head gives the last result seen there. `test_zone_fields_matter` (six minutes a build, model only) runs with the `zones` scenario alone, so under `make test` pytest reports it as skipped.
 
-| Scenario | What it holds | Last result |
+| Scenario | What it holds | Result |
 | --- | --- | --- |
-| noisy, backpressure, latency, secondary, asperity | reads at SNR 20 to 24 dB, host and status back-pressure, a clean sector behind iterated ones, a damaged primary mark, a baseline burst in the middle of a sector | pass in the small build after the decision-target change, and in the large build before it |
-| recovery, overload | stalls, budget stops with erasures, wrong LBA, corrupted written bits | in the small build after the decision-target change `test_top` of recovery passes (marked xfail) and of overload fails (xfail); the large build was not re-run |
-| fullrate, bursty, slot_fill | reads `GATE_CLOCKS` apart, bursts averaging 3.5 iterations with one sector of 12, the oldest sector at its limit as the last slot fills | pass in both builds (`test_top`, `test_top_trace`), no overrun, every sector once and in order |
-| write_abort, mark_edges | a write gate that falls before the sector's last bit, errors next to both sync marks | pass (write_abort large only) |
-| read_abort | read gates that fall in the preamble and inside the codeword | `test_top` passes in both builds (marked xfail until a run on the final head) |
+| noisy, backpressure, latency, secondary, asperity | reads at SNR 20 to 24 dB, host and status back-pressure, a clean sector behind iterated ones, a damaged primary mark, a baseline burst in the middle of a sector | pass (large); the small build passed on an earlier head |
+| recovery, overload | stalls, budget stops with erasures, wrong LBA, corrupted written bits | pass in both builds, including the runs still marked xfail |
+| fullrate, bursty | reads `GATE_CLOCKS` apart, bursts averaging 3.5 iterations with one sector of 12 | pass (large), no overrun, every sector once and in order; the small build passed on the head where the decision targets landed |
+| slot_fill | the oldest sector at its limit as the last slot fills | passed in both builds on the head where the decision targets landed |
+| write_abort, mark_edges | a write gate that falls before the sector's last bit, errors next to both sync marks | pass (large) |
+| read_abort | read gates that fall in the preamble and inside the codeword | pass (large), with `test_top` still marked xfail |
 | short_gate | a read gate that falls before its search window opens | xfail, see the known issues |
 | split | split reads at three split bits, fragments placed through their secondary mark or with no mark | xfail, see the known issues |
-| combine, combine_pressure, combine_cycle, combine_pset, extended, erasure, erasure_cap | sectors recovered by two and three reads, back-pressure during a merge, every free slot cycled while one is held and a soft reset with the slot held, retries with another FIR start or set, extended mode alone and with another sector, every erasure policy and a cap | pass in the large build, not run in the small build |
-| combine_retry | aborted, secondary-placed and asperity retries, and the fourth read | large build: xfail for the `reads` field of an aborted retry (fixed in `jh_isched` since, not re-run) and for the merge end in the model |
+| combine | sectors recovered by two and three reads | pass (large) |
+| combine_pressure, combine_cycle, combine_pset, extended, erasure, erasure_cap | back-pressure during a merge, every free slot cycled while one is held and a soft reset with the slot held, retries with another FIR start or set, extended mode alone and with another sector, every erasure policy and a cap | passed in the large build on an earlier head, not run in the small build |
+| combine_retry | aborted, secondary-placed and asperity retries, and the fourth read | large build, earlier head: xfail for the `reads` field of an aborted retry (fixed in `jh_isched` since) and for the merge end in the model |
 | zones | set commits while sectors that hold the set are in the loop, at the RS decoder and queued, every field a unit reads | pass in both builds |
 
 Post-synthesis timing on ASAP7 at the slow corner and a 3,125 ps clock, from `make synth-unit UNIT=<unit>` (synthesis and static timing only, no placement, so no net is buffered). Every unit was synthesized on its own with the one config and SDC of `syn/`, because the whole design has not finished synthesis on this machine (see the known issues). Every row but jh_ldpc was run flat, before synthesis was made hierarchical.
