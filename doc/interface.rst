@@ -1164,7 +1164,7 @@ both the shadow and the active copy.
    * - 8
      - 30:24
      - ``erase_cap``
-     - 38
+     - 24
      - Largest erasure count given to RS
    * - 9
      - 4i+3:4i
@@ -1364,6 +1364,9 @@ The RS result alone decides whether a slot is held or released, because the
 slot is given back before the CRC is checked. A read whose RS decode succeeds
 but whose CRC then fails (``SC_FAILED``, cause 2) frees its slot and gives
 ``held`` = 0, whether it is a first read or a combined one.
+The reset ``erase_cap`` of 24 leaves RS 16 check symbols beyond the erasures,
+so that an erasure decode seldom ends on a wrong codeword and frees a held slot
+that the CRC would have rejected.
 
 The merge adds each retry sample to the held sample of the same written bit,
 and each bit keeps its read count. A sample outside the frame, past the end of

@@ -81,7 +81,7 @@ module jh_regs_pset
     value.stall_iterations    = 4'd3;
     value.rs_parity           = 7'd40;
     value.erase_policy        = ERASE_BOTH;
-    value.erase_cap           = 7'd38;
+    value.erase_cap           = 7'd24;
     return value;
   endfunction
 

@@ -36,7 +36,7 @@ FIELDS = [
     (8, 0, 8, "event_enable", 0xFF),
     (8, 8, 7, "rs_parity", 40),
     (8, 16, 2, "erase_policy", 3),
-    (8, 24, 7, "erase_cap", 38),
+    (8, 24, 7, "erase_cap", 24),
 ] + [(9, 4 * i, 4, ("event_bias", i), 0) for i in range(8)] + [
     (10 + j, 16 * h, 10, ("fir_init", 2 * j + h), 128 if 2 * j + h == 7 else 0)
     for j in range(8) for h in range(2)

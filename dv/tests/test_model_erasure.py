@@ -59,7 +59,7 @@ def test_flag_ranking_example():
     level[picks[:30]] = 3
     level[picks[30:50]] = 2
     level[picks[50:]] = 1
-    pset = jh_pset.defaults()
+    pset = dict(jh_pset.defaults(), erase_cap=38)
     cap = jh_decoder.erasure_cap(pset)
     flags = jh_decoder.flag_symbols(level, cap)
     want = set(picks[:30].tolist()) | set(sorted(picks[30:50].tolist())[:8])

@@ -72,7 +72,7 @@ FIELDS = [
     ("event_enable", 8, 0, 8, 0xFF),
     ("rs_parity", 8, 8, 7, 40),
     ("erase_policy", 8, 16, 2, 3),
-    ("erase_cap", 8, 24, 7, 38),
+    ("erase_cap", 8, 24, 7, 24),
 ] + [
     (f"event_bias[{index}]", 9, 4 * index, 4, 0) for index in range(8)
 ] + [
