@@ -77,6 +77,12 @@ test-top-long:
 recovery-rate:
 	NUMBA_CACHE_DIR=$(abspath $(BUILD))/numba $(PYTHON) scripts/recovery_rate.py
 
+# Fixed-point loss of the loop against its floating-point twin in the read model, outside CI
+# (3,000 sectors at each SNR take many hours; FIXED_POINT_ARGS can cut them)
+.PHONY: fixed-point-loss
+fixed-point-loss:
+	NUMBA_CACHE_DIR=$(abspath $(BUILD))/numba $(PYTHON) scripts/fixed_point_loss.py --jobs $(JOBS) $(FIXED_POINT_ARGS)
+
 # Line and branch coverage of the RTL from the runs of `make test COVERAGE=1`
 coverage:
 	JH_BUILD=$(abspath $(BUILD)) $(PYTHON) scripts/coverage.py
