@@ -306,6 +306,7 @@ def build_case(folder, lanes, name="base", seed=1):
     lines.append(f"{1 if scheduler.held is not None else 0}")
     (folder / "case.txt").write_text("\n".join(lines) + "\n")
     jh_scenarios.write_zones(folder, settings)
+    jh_scenarios.write_read_hold(folder, settings)
     return {"writes": writes, "reads": reads, "wave": wave, "lanes": lanes, "codes": codes,
             "scheduler": scheduler, "settings": settings, "name": name}
 

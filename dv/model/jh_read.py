@@ -680,12 +680,29 @@ class Pool:
         self.changes[index].append((clock, owner))
 
 
+def stream_end(start, holds):
+    """End of a packet offered from start, where the host holds the read stream in each hold.
+
+    A hold is (first, last) in model clocks, and the stream takes no beat from first to last.
+    """
+    clock, remaining = start, RS_STREAM_CLOCKS
+    for first, last in sorted(holds):
+        if last <= clock:
+            continue
+        if first >= clock + remaining:
+            break
+        remaining -= max(first - clock, 0)
+        clock = last
+    return clock + remaining
+
+
 class Scheduler:
     """Loop controller, pools and release order of the iteration scheduler."""
 
-    def __init__(self, sectors, lanes):
+    def __init__(self, sectors, lanes, holds=()):
         self.sectors = sorted(sectors, key=lambda s: s["start"])
         self.lanes = lanes
+        self.holds = list(holds)
         self.siso_clocks = SISO_CLOCKS[lanes]
         self.dec_clocks = DEC_CLOCKS[lanes]
         span = 2 * (self.siso_clocks + 2)
@@ -889,7 +906,7 @@ class Scheduler:
             sector["entry_free"] = decode_end
             self.inputs.append((decode_end, 2, sector))
         sector["stream_start"] = stream
-        self.stream_free = stream + RS_STREAM_CLOCKS
+        self.stream_free = stream_end(stream, self.holds)
 
     # Loop controller
 
@@ -1061,7 +1078,9 @@ def model_reads(wave, reads, lanes, gain=1, shift=8):
         result["flags"] = flags
         return result
 
-    scheduler = Scheduler(sectors, lanes)
+    # Host holds on the read stream delay every packet behind them, and so the entry frees
+    holds = [tuple(read["read_hold"]) for read in reads if read.get("read_hold")]
+    scheduler = Scheduler(sectors, lanes, holds)
     scheduler.run(finish)
 
     results = []

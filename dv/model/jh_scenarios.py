@@ -59,7 +59,7 @@ GROUP_GAP_PERIODS = 2
 COMBINE_RECOVERED = [2, 3]
 
 NAMES = ["read_abort", "write_abort", "secondary", "bursty", "slot_fill", "asperity", "split",
-         "combine", "zones"]
+         "combine", "zones", "overrun"]
 
 
 def flips(*groups):
@@ -148,7 +148,36 @@ def scenario(name, lanes, period, first, read_set):
     if name == "slot_fill":
         return {"writes": False, "soft_reset_read": False, "ready": (100, 100),
                 "reads": slot_fill_reads(lanes, first, read_set)}
+    if name == "overrun":
+        return overrun_scenario(lanes, first, read_set)
     raise ValueError(f"unknown scenario {name}")
+
+
+# Sectors arrive at full rate while the host holds the read stream. The RS decoder frees the
+# entries of the first two packets before the hold stops it, so the next eight sectors keep every
+# entry and the two gates after them overrun. The hold ends soon after the last of those gates,
+# and the sector that follows is stored again.
+OVERRUN_READS = 13
+OVERRUN_HOLD_END_CLOCKS = 500
+
+
+def overrun_scenario(lanes, first, read_set):
+    """Sectors at full rate behind a held read stream, the last two gates of the hold overrun."""
+    full = jh_read.GATE_CLOCKS[lanes]
+    rises = [first + k * full for k in range(OVERRUN_READS)]
+    hold = (0, rises[-2] + OVERRUN_HOLD_END_CLOCKS)
+    reads = [("random", read_set, rise, 0x8E0 + k, None, {"read_hold": hold} if k == 0 else {})
+             for k, rise in enumerate(rises)]
+    return {"writes": False, "soft_reset_read": False, "ready": (100, 100), "reads": reads,
+            "read_hold": hold}
+
+
+def write_read_hold(folder, settings):
+    """The first and last clock of the host's hold on the read stream, for the testbench."""
+    hold = settings.get("read_hold")
+    if hold is None:
+        return
+    (folder / "read_hold.txt").write_text(f"{hold[0]} {hold[1]}\n")
 
 
 # Recovery scenarios: re-read combining, extended mode and the erasure policies
@@ -369,6 +398,8 @@ def shape_read(reads, options, segments, lanes):
     read = reads[-1]
     read["combine"] = options.get("combine", 0)
     read["extended"] = options.get("extended", 0)
+    if options.get("read_hold"):
+        read["read_hold"] = options["read_hold"]
     if read["written"] is None:
         return
     read["nrz"] = segments[-1][1]

@@ -1250,6 +1250,32 @@ module tb_top
   bit zone_mode = 1'b0;
   bit saturate_mode = 1'b0;
 
+  // Host hold on the read stream, in clocks from the waveform base
+  bit read_hold_mode = 1'b0;
+  longint read_hold_first;
+  longint read_hold_last;
+
+  function automatic bit load_read_hold();
+    int fd;
+    int count;
+    fd = $fopen({case_dir, "/read_hold.txt"}, "r");
+    if (fd == 0) return 1'b0;
+    count = $fscanf(fd, "%d %d", read_hold_first, read_hold_last);
+    $fclose(fd);
+    if (count != 2) $fatal(1, "read_hold.txt gives %0d of its 2 clocks", count);
+    $display("[tb] host holds the read stream from clock %0d to %0d", read_hold_first,
+             read_hold_last);
+    return 1'b1;
+  endfunction
+
+  task automatic hold_read_stream();
+    while (adc_clock < wave_base_clock + read_hold_first) @(negedge clk_i);
+    read_hold = 1'b1;
+    while (adc_clock < wave_base_clock + read_hold_last) @(negedge clk_i);
+    read_hold = 1'b0;
+    $display("[tb] read stream released at clock %0d", adc_clock - wave_base_clock);
+  endtask
+
   task automatic phase_reads();
     int adc_log_base;
     int limit;
@@ -1276,6 +1302,7 @@ module tb_top
       if (traffic_commit) commit_under_reads();
       if (secded_mode) secded_injections();
       if (zone_mode) zone_commits();
+      if (read_hold_mode) hold_read_stream();
     join
     limit = 40000 + 30000 * read_count;
     wait_packets(read_count, limit, "reads");
@@ -1313,7 +1340,8 @@ module tb_top
 
     // Latency of clean sectors whose predecessors have left
     for (int k = 0; k < read_count; k++) begin
-      if (read_latency[k] && ready_percent_in_case == 100 && status_percent_in_case == 100) begin
+      if (read_latency[k] && !read_hold_mode && ready_percent_in_case == 100 &&
+          status_percent_in_case == 100) begin
         if (k == 0 || read_tlast[k-1] < read_last_sample[k]) begin
           $display("[tb] latency of read %0d: %0d clocks from its last sample to its last beat (limit %0d)",
                    k, read_tlast[k] - read_last_sample[k], LATENCY_LIMIT);
@@ -1518,6 +1546,7 @@ module tb_top
     traffic_commit = run_writes && !secded_mode;
     saturate_mode = $test$plusargs("saturate");
     zone_mode = load_zones();
+    read_hold_mode = load_read_hold();
     score_open();
     shadow_reset();
     track_psets = 1'b1;
