@@ -23,6 +23,7 @@ rtl/jh_wenc_frame.sv
 rtl/jh_wenc_status.sv
 rtl/jh_wenc.sv
 rtl/jh_fe.sv
+rtl/jh_tr_sync.sv
 rtl/jh_tr.sv
 rtl/jh_vit_mf.sv
 rtl/jh_vit_acs.sv
