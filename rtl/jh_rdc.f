@@ -33,6 +33,8 @@ rtl/jh_vit_early.sv
 rtl/jh_vit_gather.sv
 rtl/jh_vit_frame.sv
 rtl/jh_vit_syndrome.sv
+rtl/jh_vit_release.sv
+rtl/jh_vit_serial.sv
 rtl/jh_vit.sv
 rtl/jh_isched_pkg.sv
 rtl/jh_isched_loop.sv

@@ -60,17 +60,9 @@ module jh_vit
 
   localparam int unsigned ENGINES = L;
   localparam int unsigned ENGINE_W = $clog2(ENGINES);
-  localparam int unsigned BEATS_PER_WINDOW = WIN_DATA / L;
-  localparam int unsigned SERIAL_W = $clog2(BEATS_PER_WINDOW);
   localparam int unsigned LANE_SHIFT = $clog2(L);
   localparam int unsigned WIN_SHIFT = $clog2(WIN_DATA);
   localparam int unsigned HARD_DELAY = 7;
-  localparam int unsigned EARLY_DUE_DEPTH = early_latency(BUILD) - 1;
-  localparam int unsigned EARLY_QUEUE = 4;
-  localparam int unsigned EARLY_QUEUE_W = $clog2(EARLY_QUEUE + 1);
-  localparam int unsigned EARLY_OWED_W = 6;
-  localparam int unsigned RESULTS = 2;
-  localparam int unsigned RESULT_COUNT_W = $clog2(RESULTS + 1);
   localparam int unsigned MF_LOOK = (MF_TAPS + L - 2) / L;
   localparam int unsigned PAD_DONE = MF_LOOK + 2;
   localparam int unsigned DRAIN_GAP = (L == 8) ? 13 : 15;
@@ -90,7 +82,6 @@ module jh_vit
   logic keep;
   logic drop;
   logic clear;
-  logic early_clear;
   stream_e stream_q;
   logic [SINCE_W-1:0] since_end_q;
 
@@ -100,22 +91,21 @@ module jh_vit
       (!live_q[current_q] || ((stream_q != STREAM_RUN) && (since_end_q >= SINCE_W'(DRAIN_GAP))));
   assign drop = (start && !keep) || (rd_start_i && live_q[other]);
   assign clear = flush_i || drop;
-  assign early_clear = flush_i || rd_start_i || start;
 
   // Start, end and pad the sample stream
   logic take;
   logic stream_end;
   logic pad_done;
-  logic early_on_q;
+  logic early_on;
   logic [STREAMS-1:0] ended_q;
   jh_vit_pos_t [STREAMS-1:0] blocks_q;
-  jh_vit_pos_t early_count_q;
+  jh_vit_pos_t early_count;
 
   assign take = start ? !flush_i :
       (eq_valid_i && window_active_i && (stream_q == STREAM_RUN) && !clear);
   assign stream_end = (stream_q == STREAM_RUN) && !window_active_i && !start;
   assign pad_done = (since_end_q >= SINCE_W'(PAD_DONE)) &&
-      (!early_on_q || (early_count_q == blocks_q[current_q]));
+      (!early_on || (early_count == blocks_q[current_q]));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -348,102 +338,40 @@ module jh_vit
     );
   end
 
-  // Queue finished windows in order
-  logic result_push;
-  logic result_stream;
-  jh_vit_pos_t result_window;
-  logic [WIN_DATA-1:0] result_bits;
-
-  always_comb begin
-    result_push   = 1'b0;
-    result_stream = 1'b0;
-    result_window = '0;
-    result_bits   = '0;
-    for (int engine = 0; engine < ENGINES; engine++) begin
-      if (done_valid[engine]) begin
-        result_push   = 1'b1;
-        result_stream = done_stream[engine];
-        result_window = done_window[engine];
-        result_bits   = done_bits[engine];
-      end
-    end
-  end
-
-  logic [RESULTS-1:0][WIN_DATA-1:0] result_bits_q;
-  logic [RESULTS-1:0] result_stream_q;
-  jh_vit_pos_t [RESULTS-1:0] result_window_q;
-  logic [RESULT_COUNT_W-1:0] result_count_q;
-  logic result_read_q;
-  logic result_write_q;
+  // Queue finished windows in order and serialize them
   logic result_pop;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      result_count_q  <= '0;
-      result_read_q   <= 1'b0;
-      result_write_q  <= 1'b0;
-      result_bits_q   <= '0;
-      result_stream_q <= '0;
-      result_window_q <= '0;
-    end else if (clear) begin
-      result_count_q <= '0;
-      result_read_q  <= 1'b0;
-      result_write_q <= 1'b0;
-    end else begin
-      if (result_push) begin
-        result_bits_q[result_write_q]   <= result_bits;
-        result_stream_q[result_write_q] <= result_stream;
-        result_window_q[result_write_q] <= result_window;
-        result_write_q                  <= ~result_write_q;
-      end
-      if (result_pop) begin
-        result_read_q <= ~result_read_q;
-      end
-      result_count_q <= result_count_q + RESULT_COUNT_W'(result_push) - RESULT_COUNT_W'(result_pop);
-    end
-  end
-
-  // Serialize L decisions a clock
-  logic serial_active_q;
-  logic serial_stream_q;
-  logic [WIN_DATA-1:0] serial_bits_q;
-  logic [SERIAL_W-1:0] serial_beat_q;
-  jh_vit_pos_t serial_block_q;
-  jh_vit_pos_t [STREAMS-1:0] next_window_q;
-  logic serial_last_beat;
   logic pop_stream;
+  jh_vit_pos_t pop_window;
+  logic serial_active;
+  logic serial_stream;
+  logic [L-1:0] serial_bits;
+  jh_vit_pos_t serial_block;
+  logic serial_last_beat;
 
-  assign serial_last_beat = serial_active_q && (serial_beat_q == SERIAL_W'(BEATS_PER_WINDOW - 1));
-  assign result_pop = (result_count_q != '0) && (!serial_active_q || serial_last_beat);
-  assign pop_stream = result_stream_q[result_read_q];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      serial_active_q <= 1'b0;
-      serial_stream_q <= 1'b0;
-      serial_bits_q   <= '0;
-      serial_beat_q   <= '0;
-      serial_block_q  <= '0;
-    end else if (clear) begin
-      serial_active_q <= 1'b0;
-      serial_beat_q   <= '0;
-    end else if (result_pop) begin
-      serial_active_q <= 1'b1;
-      serial_stream_q <= pop_stream;
-      serial_bits_q   <= result_bits_q[result_read_q];
-      serial_beat_q   <= '0;
-      serial_block_q  <= result_window_q[result_read_q] << (WIN_SHIFT - LANE_SHIFT);
-    end else if (serial_active_q) begin
-      serial_bits_q  <= serial_bits_q >> L;
-      serial_beat_q  <= serial_beat_q + 1'b1;
-      serial_block_q <= serial_block_q + 1'b1;
-      if (serial_last_beat) begin
-        serial_active_q <= 1'b0;
-      end
-    end
-  end
+  jh_vit_serial #(
+      .L      (L),
+      .ENGINES(ENGINES)
+  ) u_serial (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear),
+      .done_valid_i (done_valid),
+      .done_stream_i(done_stream),
+      .done_window_i(done_window),
+      .done_bits_i  (done_bits),
+      .pop_o        (result_pop),
+      .pop_stream_o (pop_stream),
+      .pop_window_o (pop_window),
+      .active_o     (serial_active),
+      .stream_o     (serial_stream),
+      .bits_o       (serial_bits),
+      .block_o      (serial_block),
+      .last_beat_o  (serial_last_beat)
+  );
 
   // Count the windows of each stream for the order checks
+  jh_vit_pos_t [STREAMS-1:0] next_window_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       next_window_q <= '0;
@@ -467,18 +395,18 @@ module jh_vit
   jh_vit_pos_t decision_position;
   jh_vit_pos_t [STREAMS-1:0] hard_count_q;
 
-  assign decision_stream = serial_stream_q;
-  assign decision_valid = serial_active_q && !clear &&
-      (!ended_q[decision_stream] || (serial_block_q < blocks_q[decision_stream]));
+  assign decision_stream = serial_stream;
+  assign decision_valid = serial_active && !clear &&
+      (!ended_q[decision_stream] || (serial_block < blocks_q[decision_stream]));
   assign decision_end = decision_valid && ended_q[decision_stream] &&
-      (serial_block_q == blocks_q[decision_stream] - 1'b1);
+      (serial_block == blocks_q[decision_stream] - 1'b1);
   assign stream_done = serial_last_beat && !clear && ended_q[decision_stream] &&
-      (serial_block_q >= blocks_q[decision_stream] - 1'b1);
+      (serial_block >= blocks_q[decision_stream] - 1'b1);
   assign decision_start = decision_valid && (hard_count_q[decision_stream] == '0);
   assign decision_first = decision_start && frame_opens;
   assign decision_resume = decision_start && frame_fragment;
-  assign decision_bits = serial_bits_q[L-1:0];
-  assign decision_position = serial_block_q << LANE_SHIFT;
+  assign decision_bits = serial_bits;
+  assign decision_position = serial_block << LANE_SHIFT;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -519,121 +447,26 @@ module jh_vit
   assign hard_first_o = hard_first_q[HARD_DELAY-1];
   assign hard_bits_o  = hard_bits_q[HARD_DELAY-1];
 
-  // Early decisions of the current stream only
-  logic early_in_valid;
-  logic early_valid;
-  logic [L-1:0] early_bits;
-  logic early_valid_q;
-  logic [L-1:0] early_bits_q;
-
-  assign early_in_valid = metric_valid && early_on_q && (metric_stream == current_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      early_on_q <= 1'b0;
-    end else if (start && !flush_i) begin
-      early_on_q <= 1'b1;
-    end else if (flush_i || rd_start_i) begin
-      early_on_q <= 1'b0;
-    end
-  end
-
-  jh_vit_early #(
-      .L(L)
-  ) u_early (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .clear_i (early_clear),
-      .valid_i (early_in_valid),
-      .metric_i(metric),
-      .k_i     (k),
-      .valid_o (early_valid),
-      .bits_o  (early_bits)
+  // Early decisions of the current stream
+  jh_vit_release #(
+      .BUILD(BUILD)
+  ) u_release (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (flush_i),
+      .rd_start_i   (rd_start_i),
+      .start_i      (start),
+      .take_i       (take),
+      .ended_i      (ended_q[current_q]),
+      .blocks_i     (blocks_q[current_q]),
+      .valid_i      (metric_valid && (metric_stream == current_q)),
+      .metric_i     (metric),
+      .k_i          (k),
+      .early_valid_o(early_valid_o),
+      .early_bits_o (early_bits_o),
+      .on_o         (early_on),
+      .count_o      (early_count)
   );
-
-  // Keep the decisions of received blocks, drop those of pad blocks
-  logic early_push;
-  assign early_push = early_valid && early_on_q &&
-      (!ended_q[current_q] || (early_count_q < blocks_q[current_q]));
-
-  // Mark each block when its decisions are due
-  // Inside the stream a window's decisions are ready a clock before they are
-  // due and at the end of the stream only when due, so they wait in a small
-  // queue to leave exactly EARLY_LATENCY clocks after their block.
-  logic [EARLY_DUE_DEPTH-1:0] early_due_q;
-  logic [EARLY_OWED_W-1:0] early_owed_q;
-  logic [EARLY_OWED_W-1:0] early_owed;
-  logic [EARLY_QUEUE-1:0][L-1:0] early_queue_q;
-  logic [EARLY_QUEUE_W-1:0] early_queue_count_q;
-  logic early_pop;
-  logic [L-1:0] early_head;
-
-  assign early_owed = early_owed_q + EARLY_OWED_W'(early_due_q[EARLY_DUE_DEPTH-1]);
-  assign early_pop  = (early_owed != '0) && ((early_queue_count_q != '0) || early_push);
-  assign early_head = (early_queue_count_q != '0) ? early_queue_q[0] : early_bits;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      early_due_q <= '0;
-      early_owed_q <= '0;
-    end else if (early_clear) begin
-      early_due_q <= EARLY_DUE_DEPTH'(start && !flush_i);
-      early_owed_q <= '0;
-    end else begin
-      early_due_q <= {early_due_q[EARLY_DUE_DEPTH-2:0], take};
-      early_owed_q <= early_owed - EARLY_OWED_W'(early_pop);
-    end
-  end
-
-  // Queue the decisions until due
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      early_queue_q       <= '0;
-      early_queue_count_q <= '0;
-    end else if (early_clear) begin
-      early_queue_count_q <= '0;
-    end else begin
-      case ({
-        early_push, early_pop
-      })
-        2'b10: begin
-          early_queue_q[early_queue_count_q] <= early_bits;
-          early_queue_count_q <= early_queue_count_q + 1'b1;
-        end
-        2'b01: begin
-          early_queue_q <= early_queue_q >> L;
-          early_queue_count_q <= early_queue_count_q - 1'b1;
-        end
-        2'b11: begin
-          if (early_queue_count_q != '0) begin
-            early_queue_q <= early_queue_q >> L;
-            early_queue_q[early_queue_count_q-1'b1] <= early_bits;
-          end
-        end
-        default: ;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      early_valid_q <= 1'b0;
-      early_bits_q  <= '0;
-      early_count_q <= '0;
-    end else if (early_clear) begin
-      early_valid_q <= 1'b0;
-      early_count_q <= '0;
-    end else begin
-      early_valid_q <= early_pop;
-      early_bits_q  <= early_head;
-      if (early_push) begin
-        early_count_q <= early_count_q + 1'b1;
-      end
-    end
-  end
-
-  assign early_valid_o = early_valid_q;
-  assign early_bits_o  = early_bits_q;
 
   // Take the first usable origin, one that no released decision has passed
   logic [STREAMS-1:0] sync_seen_q;
@@ -731,23 +564,17 @@ module jh_vit
   assign syndrome_zero_o  = syndrome_valid && syndrome_zero;
   assign events_o         = '0;
 
-  `JH_ASSERT_NEVER(a_engine_collision, clk_i, rst_ni, !$onehot0(done_valid))
-  `JH_ASSERT_NEVER(a_result_overflow, clk_i, rst_ni,
-                   result_push && !result_pop && (result_count_q == RESULT_COUNT_W'(RESULTS)))
   `JH_ASSERT_NEVER(a_result_order, clk_i, rst_ni,
-                   result_pop && (result_window_q[result_read_q] != next_window_q[pop_stream]))
+                   result_pop && (pop_window != next_window_q[pop_stream]))
   // Every window of the draining stream leaves before the first one of the next
-  `JH_ASSERT_NEVER(a_stream_order, clk_i, rst_ni,
-                   result_pop && (pop_stream == current_q) && live_q[other] &&
-                   (next_window_q[other] <= ((blocks_q[other] - 1'b1) >> (WIN_SHIFT - LANE_SHIFT))))
-  `JH_ASSERT_NEVER(a_early_queue_overflow, clk_i, rst_ni,
-                   early_push && !early_pop && (early_queue_count_q == EARLY_QUEUE_W'(EARLY_QUEUE)))
-  `JH_ASSERT_NEVER(a_early_owed_overflow, clk_i, rst_ni, early_owed_q == '1)
-  `JH_ASSERT_NEVER(a_hard_ahead, clk_i, rst_ni,
-                   ended_q[decision_stream] &&
-                   (hard_count_q[decision_stream] > blocks_q[decision_stream]))
+  `JH_ASSERT_NEVER(
+      a_stream_order, clk_i, rst_ni,
+      result_pop && (pop_stream == current_q) && live_q[other] && (next_window_q[other] <= ((blocks_q[other] - 1'b1) >> (WIN_SHIFT - LANE_SHIFT))))
+  `JH_ASSERT_NEVER(
+      a_hard_ahead, clk_i, rst_ni,
+      ended_q[decision_stream] && (hard_count_q[decision_stream] > blocks_q[decision_stream]))
   `JH_ASSERT_NEVER(a_engine_owner, clk_i, rst_ni,
-                   |(busy & (busy_stream ^ {ENGINES{current_q}})) && !live_q[other])
+                   |(busy & (busy_stream ^{ENGINES{current_q}})) && !live_q[other])
   `JH_ASSERT_NEVER(a_hard_first_alone, clk_i, rst_ni, hard_first_o && !hard_valid_o)
   `JH_ASSERT_NEVER(a_info_first_alone, clk_i, rst_ni, info_first_o && !info_valid_o)
   `JH_ASSERT_KNOWN(a_hard_valid_known, clk_i, rst_ni, hard_valid_o)

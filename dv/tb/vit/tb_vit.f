@@ -10,5 +10,7 @@ rtl/jh_vit_gather.sv
 rtl/jh_sbuf_place.sv
 rtl/jh_vit_frame.sv
 rtl/jh_vit_syndrome.sv
+rtl/jh_vit_release.sv
+rtl/jh_vit_serial.sv
 rtl/jh_vit.sv
 dv/tb/vit/tb_vit.sv
