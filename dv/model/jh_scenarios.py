@@ -51,6 +51,16 @@ NO_MARK_SPLITS = [35000, 300]
 WEDGE_CLOCKS = 40
 FRAGMENT_EXTRA_CLOCKS = 4
 
+# Split bit 32 bits before the secondary mark, whose search region then overlaps the second
+# primary's, while the mark itself lies past it
+CLOSE_MARK_SPLIT = 17632
+
+# Split bit with the secondary mark in the first fragment and a short second fragment
+LATE_SPLIT = 25000
+
+# Written bits flipped on each side of a split bit, so that the loop decodes across it
+SPLIT_EDGE_BITS = 3
+
 # Combining groups as (LBA, SNR of each read). The reads use COMBINE_SET, whose short budget lets
 # a retry rise COMBINE_SPACING periods later, after the failed read's formatter result.
 COMBINE_GROUPS = [(0x881, [17.5, 17.5]), (0x884, [16.5, 16.5, 16.5])]
@@ -125,23 +135,33 @@ def scenario(name, lanes, period, first, read_set):
                            {"asperities": [LARGE_BURST]}),
                           ("random", read_set, first + 4 * period, 0x854, 24.0)]}
     if name == "split":
-        # Every split bit, then a missed primary mark in the second and in the first fragment
-        splits = [{"split": bit} for bit in SPLIT_BITS]
-        splits += [{"split": 10000, "damage_second_primary": MARK_DAMAGE_BITS},
-                   {"split": 25000, "damage_primary": MARK_DAMAGE_BITS}]
+        # A clean split, then a split inside the secondary's search region that needs the loop
+        splits = [{"split": SPLIT_BITS[0]},
+                  {"split": SPLIT_BITS[2], "flip_bits": split_edge_bits(SPLIT_BITS[2])}]
+
+        # A missed primary mark in the second and in the first fragment, and a second fragment
+        # whose secondary mark follows its damaged primary by 32 bits
+        second_missed = {"damage_second_primary": MARK_DAMAGE_BITS}
+        first_missed = {"damage_primary": MARK_DAMAGE_BITS}
+        splits += [{"split": SPLIT_BITS[0]} | second_missed, {"split": LATE_SPLIT} | first_missed,
+                   {"split": CLOSE_MARK_SPLIT} | second_missed]
 
         # A fragment with no mark at all, first the second one and then the first
-        splits += [{"split": NO_MARK_SPLITS[0], "damage_second_primary": MARK_DAMAGE_BITS},
-                   {"split": NO_MARK_SPLITS[1], "damage_primary": MARK_DAMAGE_BITS}]
+        splits += [{"split": NO_MARK_SPLITS[0]} | second_missed,
+                   {"split": NO_MARK_SPLITS[1]} | first_missed]
+
+        # Neither fragment finds a mark, the secondary in the second fragment damaged as well
+        splits.append({"split": NO_MARK_SPLITS[1], "damage_secondary": MARK_DAMAGE_BITS}
+                      | first_missed | second_missed)
 
         # Written bits flipped beside both marks, split where the secondary mark starts
         splits.append({"split": SPLIT_BITS[1], "flip_bits": mark_edge_bits(jh_pset.defaults())})
-        reads = [("random", read_set, first, 0x860, None)]
-        rise = first + period
+        reads = []
+        rise = first
         for k, options in enumerate(splits):
-            reads.append(("random", read_set, rise, 0x861 + k, None, options))
+            reads.append(("random", read_set, rise, 0x860 + k, None, options))
             rise += split_span(options["split"], lanes) + period
-        reads.append(("random", read_set, rise, 0x870, None))
+        reads.append(("random", read_set, rise, 0x860 + len(splits), None))
         return {"writes": False, "soft_reset_read": False, "ready": (100, 100), "reads": reads}
     if name in RECOVERY_NAMES:
         return recovery_scenario(name, lanes, period, first, read_set)
@@ -328,6 +348,11 @@ def split_span(split_bit, lanes):
     return -(-bits // lanes) + FRAGMENT_EXTRA_CLOCKS + WEDGE_CLOCKS
 
 
+def split_edge_bits(split_bit):
+    """Written bits on both sides of a split bit."""
+    return list(range(split_bit - SPLIT_EDGE_BITS, split_bit + SPLIT_EDGE_BITS))
+
+
 NAMES += ["short_gate", "mark_edges"]
 
 
@@ -426,6 +451,17 @@ def shape_read(reads, options, segments, lanes):
     if options.get("damage_second_primary"):
         second = damage_mark(second, int(pset["split_preamble_bits"]), pset,
                              options["damage_second_primary"])
+
+    # Damage the secondary mark in whichever fragment holds it
+    if options.get("damage_secondary"):
+        length = int(pset["mark_len"])
+        offset = int(pset["secondary_offset"])
+        if offset < split_bit:
+            first = damage_mark(first, int(pset["preamble_bits"]) + length + offset, pset,
+                                options["damage_secondary"])
+        else:
+            start = int(pset["split_preamble_bits"]) + length + offset - split_bit
+            second = damage_mark(second, start, pset, options["damage_secondary"])
 
     # The first fragment's 2T pattern runs on until its gate falls, as the write side leaves it
     gate = -(-first.size // lanes) + FRAGMENT_EXTRA_CLOCKS

@@ -145,14 +145,49 @@ def test_asperity():
     assert all(decoded(result["reads"][k]) for k in (0, 4))
 
 
-def test_split_sectors():
-    result = case("split", 8)
+# Marks that each split read finds in its two fragments, and whether it runs the loop
+SPLIT_KINDS = [("primary", "primary"), ("primary", "primary"), ("primary", "secondary"),
+               ("secondary", "primary"), ("primary", "secondary"), ("primary", "missed"),
+               ("missed", "primary"), ("missed", "missed"), ("primary", "primary")]
+SPLIT_LOOPS = [False] + [True] * 6 + [False, True]
+
+
+@pytest.mark.parametrize("lanes", [8, 4])
+def test_split_sectors(lanes):
+    """Split reads at several split bits, through their secondary marks or with missing marks."""
+    result = case("split", lanes)
     report(result)
+    pset = jh_pset.defaults()
+    offset = int(pset["secondary_offset"])
     reads = result["reads"]
-    for read in reads:
+    splits = [read for read in reads if read.get("split")]
+    bits = [read["split"] for read in splits]
+    print(f"[scenario] split bits {bits}", flush=True)
+
+    # Split bits on both sides of the secondary mark, and one inside its search region
+    assert any(bit <= offset for bit in bits) and any(bit > offset for bit in bits)
+    assert any(0 < abs(bit - offset) <= int(pset["search_window"]) // 2 for bit in bits)
+    assert len(splits) == len(SPLIT_KINDS)
+    for read, kinds, loop in zip(splits, SPLIT_KINDS, SPLIT_LOOPS):
+        sector = read["result"]["sector"]
+        status = read["result"]["status"]
+        found = tuple(part.kind for part in sector["detection"].parts)
+        print(f"[scenario] tag {read['tag']}: split at {read['split']}, marks {found}, loop "
+              f"{sector['loop'] is not None}", flush=True)
+        assert found == kinds, f"tag {read['tag']}"
+        assert (sector["loop"] is not None) == loop, f"tag {read['tag']}"
+        assert status["secondary_sync"] == int("secondary" in kinds)
+
+        # Only a sector with no mark in either fragment is sync missed, with zero data
+        if kinds == ("missed", "missed"):
+            assert status["code"] == jh_read.SC_SYNC_MISSED
+            assert status["iterations"] == 0
+            assert read["result"]["data"] == bytes(jh_write.DATA_BYTES)
+            continue
         assert decoded(read), f"tag {read['tag']} not decoded"
-    secondary = [s["secondary_sync"] for s in statuses(result)]
-    assert secondary == [0] * 4 + [1, 1, 0, 0, 0, 0]
+        assert status["iterations"] >= int(loop)
+        assert sector["clean"] == (not loop)
+    assert all(decoded(read) for read in reads if not read.get("split"))
 
 
 def test_combining():
