@@ -140,3 +140,16 @@ pnr:
 	@grep -q '^pnr_timing: done' $(PNR_LOGS)/6_2_pnr_timing.log || { echo "[pnr] timing script failed"; exit 1; }
 	@grep -e '^route' -e '^corner' $(SYNTH_REPORTS)/pnr_timing.rpt
 	@echo "[pnr] reports in $(SYNTH_REPORTS)"
+
+# Gate-level run of the synthesized register netlist in Icarus, started from X, outside CI.
+# It needs the netlist of `make synth-unit UNIT=jh_regs`.
+GATE_NETLIST = $(SYNTH_HOME)/jh_regs/results/asap7/jh_regs/base/1_2_yosys.v
+GATE_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+
+.PHONY: gate
+gate:
+	@test -s $(GATE_NETLIST) || { echo "[gate] no netlist $(GATE_NETLIST), run make synth-unit UNIT=jh_regs"; exit 1; }
+	@mkdir -p $(BUILD)/gate
+	iverilog -g2012 -o $(BUILD)/gate/tb_regs_gate.vvp -s tb_regs_gate dv/tb/gate/tb_regs_gate.sv \
+	  $(GATE_NETLIST) $(wildcard $(GATE_CELLS)/*RVT*.v) $(GATE_CELLS)/empty.v
+	vvp -n $(BUILD)/gate/tb_regs_gate.vvp
