@@ -259,6 +259,14 @@ module jh_sbuf_entry
              dec_entry_write_i |-> dec_entry_index_i < jh_index_t'(INFO_GROUPS + ERASE_GROUPS))
   `JH_ASSERT(ReadInRange_A, clk_i, rst_ni, rs_read_i |-> rs_in_range)
   `JH_ASSERT_KNOWN(ReadValidKnown_A, clk_i, rst_ni, rs_read_valid_o)
+
+  // SECDED outcomes and erasure words
+  `JH_COVER(EntryCorrected_C, clk_i, rst_ni,
+            read_live && (low_result.corrected || high_result.corrected))
+  `JH_COVER(EntryUncorrectable_C, clk_i, rst_ni,
+            read_live && (low_result.uncorrectable || high_result.uncorrectable))
+  `JH_COVER(ErasureWordRead_C, clk_i, rst_ni, read_live && read_erase_q)
+  `JH_COVER(ErasureWordBlank_C, clk_i, rst_ni, read_q && read_blank_q)
   /* verilator lint_on SYNCASYNCNET */
 
   // Group and code counts follow from the widths

@@ -620,6 +620,13 @@ module jh_sbuf_llr
              dec_read_i |-> dec_read_column_i < jh_index_t'(COLUMNS))
   `JH_ASSERT(WriteColumnRange_A, clk_i, rst_ni,
              dec_write_i |-> dec_write_column_i < jh_index_t'(COLUMNS))
+
+  // SECDED outcomes and asperity codes
+  `JH_COVER(DecoderReadCorrected_C, clk_i, rst_ni, read_q && any_corrected)
+  `JH_COVER(DecoderReadErased_C, clk_i, rst_ni, read_q && any_uncorrectable)
+  `JH_COVER(PriorCorrected_C, clk_i, rst_ni, siso_read_q && siso_lane_corrected != '0)
+  `JH_COVER(PriorErased_C, clk_i, rst_ni, siso_read_q && siso_lane_failed != '0)
+  `JH_COVER(AsperityToDecoder_C, clk_i, rst_ni, read_q && ls_asperity != '0)
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
