@@ -111,12 +111,10 @@ SHORT_GATE = ("a read gate that falls before the search window opens leaves its 
 # Scenarios that fail every check of their run, not only the testbench's own
 OPEN_CASES = {"split": SPLIT, "short_gate": SHORT_GATE}
 # Expected failures of the recovery scenarios, by scenario or (build, scenario)
-ABORTED_MERGE = ("jh_isched leaves reads = 0 in the status record of an aborted retry that was merged into "
-                 "the held slot and arrives before its merge is done")
 SECONDARY_MERGE = ("the first SISO pass of a combined retry placed by the secondary mark starts 10 clocks after "
                    "the model's merge end, which the scheduler document gives only as about 2 (F - W) + 5 "
                    "clocks after the last sample")
-RECOVERY_XFAIL = {"combine_retry": ABORTED_MERGE}
+RECOVERY_XFAIL = {}
 RECOVERY_TRACE_XFAIL = {"combine_retry": SECONDARY_MERGE}
 PREAMBLE_GATE = ("a read gate that falls in the preamble, just after the search window opens, gives a syndrome "
                  "pulse with syndrome_zero_o high and fires jh_vit's a_engine_owner assertion")
