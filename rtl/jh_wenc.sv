@@ -637,4 +637,20 @@ module jh_wenc
   `JH_ASSERT(encoder_owner_busy_a, clk_i, rst_ni, encoder_valid_q |-> encoder_busy || encoder_done)
   `JH_ASSERT_KNOWN(tready_known_a, clk_i, rst_ni, s_wr_tready_o)
 
+  // Write errors and soft resets
+  `JH_COVER(underrun_c, clk_i, rst_ni, gate_underrun)
+  `JH_COVER(underrun_encoding_c, clk_i, rst_ni,
+            gate_underrun && encoder_valid_q && match_entry == encoder_entry_q)
+  `JH_COVER(underrun_packet_dropped_c, clk_i, rst_ni,
+            packet_drop && beat_take && entry_underrun_q[packet_q])
+  `JH_COVER(tag_mismatch_c, clk_i, rst_ni,
+            stream_error && s_wr_tuser_i != packet_desc.lba[LBA_TAG_W-1:0])
+  `JH_COVER(tlast_misplaced_c, clk_i, rst_ni,
+            stream_error && s_wr_tlast_i != (beat_q == LAST_BEAT))
+  `JH_COVER(pattern_gate_c, clk_i, rst_ni, gate_rise && !gate_write && !gate_underrun)
+  `JH_COVER(split_first_fragment_c, clk_i, rst_ni, end_write && !end_sector)
+  `JH_COVER(flush_mid_packet_c, clk_i, rst_ni, flush_i && beat_q != '0)
+  `JH_COVER(flush_gate_high_c, clk_i, rst_ni, flush_i && gate_mode_q == GATE_WRITE)
+  `JH_COVER(owed_beat_taken_c, clk_i, rst_ni, owed_mode && beat_take)
+
 endmodule
