@@ -256,4 +256,15 @@ module jh_rsdec_decode
   `JH_ASSERT_NEVER(decode_hold_detached, clk_i, rst_ni, search_go && hold_stream_q && detached_q)
   `JH_ASSERT_NEVER(decode_record_when_full, clk_i, rst_ni, record_valid_o && !record_ready_i)
 
+  // Decode outcomes
+  `JH_COVER(decode_erasures_corrected, clk_i, rst_ni,
+            state_q == DEC_SEARCH && chien_done && !chien_fail && erase_mode_q && erase_count != '0)
+  `JH_COVER(decode_errors_only_retry, clk_i, rst_ni, bm_retry)
+  `JH_COVER(decode_retry_corrected, clk_i, rst_ni,
+            state_q == DEC_SEARCH && chien_done && !chien_fail && !erase_mode_q)
+  `JH_COVER(decode_search_failed, clk_i, rst_ni, chien_done && chien_fail)
+  `JH_COVER(decode_locator_failed, clk_i, rst_ni, state_q == DEC_LOCATE && bm_done && bm_fail)
+  `JH_COVER(decode_alongside_stream, clk_i, rst_ni, search_go && !hold_stream_q)
+  `JH_COVER(decode_unstored, clk_i, rst_ni, start_valid_i && start_ready_o && !stored_i)
+
 endmodule

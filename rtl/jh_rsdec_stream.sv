@@ -616,4 +616,24 @@ module jh_rsdec_stream
   `JH_ASSERT_NEVER(rd_result_without_pending, clk_i, rst_ni,
                    result_valid_i && !records_q[pending_index_q].pending)
 
+  // Status outcomes
+  `JH_COVER(rd_crc_mismatch, clk_i, rst_ni,
+            status_push && !closing_q && status_value.cause == CAUSE_CRC)
+  `JH_COVER(rd_wrong_lba, clk_i, rst_ni,
+            status_push && !closing_q && status_value.cause == CAUSE_LBA)
+  `JH_COVER(rd_rs_failed, clk_i, rst_ni, status_push && status_value.cause == CAUSE_RS)
+  `JH_COVER(rd_erasures_ok, clk_i, rst_ni,
+            status_push && status_value.code == SC_OK && status_value.rs_erasures != '0)
+  `JH_COVER(rd_memory_corrected, clk_i, rst_ni, status_push && status_value.memory_corrected)
+  `JH_COVER(rd_memory_error, clk_i, rst_ni, status_push && status_value.code == SC_MEM_ERROR)
+  `JH_COVER(rd_sync_missed, clk_i, rst_ni, status_push && status_value.code == SC_SYNC_MISSED)
+  `JH_COVER(rd_aborted, clk_i, rst_ni, status_push && status_value.code == SC_ABORTED)
+  `JH_COVER(rd_overrun, clk_i, rst_ni, status_push && status_value.code == SC_OVERRUN)
+  `JH_COVER(rd_secondary_sync, clk_i, rst_ni, status_push && status_value.secondary_sync)
+  `JH_COVER(rd_asperity, clk_i, rst_ni, status_push && status_value.asperity)
+  `JH_COVER(rd_packet_closed, clk_i, rst_ni, status_push && closing_q)
+  `JH_COVER(rd_flush_mid_packet, clk_i, rst_ni, flush_i && !closing_q && tvalid_d)
+  `JH_COVER(rd_data_held, clk_i, rst_ni, tvalid_q && !m_rd_tready_i)
+  `JH_COVER(rd_status_held, clk_i, rst_ni, m_st_tvalid_o && !m_st_tready_i && !status_room)
+
 endmodule
