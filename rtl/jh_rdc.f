@@ -11,6 +11,8 @@ rtl/jh_rst_sync.sv
 rtl/jh_regs_pset.sv
 rtl/jh_regs.sv
 rtl/jh_recov_combine.sv
+rtl/jh_recov_abort.sv
+rtl/jh_recov_flush.sv
 rtl/jh_recov.sv
 rtl/jh_ldpc_enc.sv
 rtl/jh_wenc_mod.sv

@@ -80,35 +80,11 @@ module jh_recov
   localparam logic [QUEUE_W:0] QUEUE_FULL = (QUEUE_W + 1)'(QUEUE_DEPTH);
   localparam logic [READS_W-1:0] READS_FULL = READS_W'(READS_MAX);
   localparam logic [STATUS_PTR_W:0] STATUS_FULL = (STATUS_PTR_W + 1)'(STATUS_DEPTH);
-  localparam int unsigned LANE_SHIFT = $clog2(lanes(BUILD));
-  localparam int unsigned GATE_W = 15;
-  localparam int unsigned SPAN_W = GATE_W + LANE_SHIFT;
-  localparam logic [GATE_W-1:0] GATE_MAX = '1;
-
-  typedef logic [SPAN_W-1:0] span_t;
 
   typedef struct packed {
     jh_tag_t  tag;
     jh_desc_t desc;
   } queue_entry_t;
-
-  // Bits from a gate rise to the last codeword bit, or for a write to the last postamble bit
-  function automatic span_t fragment_span(logic [11:0] preamble, logic [MARK_LEN_W-1:0] mark_len,
-                                          jh_index_t secondary_offset, logic [7:0] postamble,
-                                          jh_index_t first_bit, logic write);
-    span_t span;
-    span_t offset;
-    offset = span_t'(secondary_offset);
-    span   = span_t'(preamble) + span_t'(mark_len) + span_t'(CW_BITS) - span_t'(first_bit);
-    if (offset >= span_t'(first_bit) && (offset < span_t'(CW_BITS) ||
-                                         (write && offset == span_t'(CW_BITS)))) begin
-      span += span_t'(mark_len);
-    end
-    if (write) begin
-      span += span_t'(postamble);
-    end
-    return span;
-  endfunction
 
   typedef struct packed {
     logic rise;
@@ -124,8 +100,8 @@ module jh_recov
   logic                               rearm;
 
   // Descriptor queues, one per op, sharing one depth
-  queue_entry_t                       read_queue_q        [ QUEUE_DEPTH];
-  queue_entry_t                       write_queue_q       [ QUEUE_DEPTH];
+  queue_entry_t                       read_queue_q       [ QUEUE_DEPTH];
+  queue_entry_t                       write_queue_q      [ QUEUE_DEPTH];
   logic            [     QUEUE_W-1:0] read_head_q;
   logic            [     QUEUE_W-1:0] read_tail_q;
   logic            [       QUEUE_W:0] read_count_q;
@@ -164,58 +140,27 @@ module jh_recov
   jh_pset_id_t                        wr_set_q;
   jh_index_t                          wr_split_bit_q;
 
-  // Gate lengths against the sector's span
+
+  // Gate falls and the sets that the abort check reads
   jh_pset_t                           head_set;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Only the framing fields of a write's set are needed here
   jh_pset_t                           write_set;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic            [      GATE_W-1:0] rd_clocks_q;
-  span_t                              rd_span_q;
   logic                               rd_fall;
   logic                               rd_last_fall;
-  logic                               rd_aborted_q;
-  logic            [      GATE_W-1:0] wr_clocks_q;
-  span_t                              wr_span_q;
   logic                               wr_fall;
   logic                               wr_last_fall;
-  logic            [        TAGS-1:0] wr_aborted_q;
   jh_fmt_status_t                     wr_result;
 
-  // Read packet on the stream
-  logic                               packet_open_q;
-  jh_tag_t                            packet_tag_q;
-  logic                               packet_handshake;
-  logic                               packet_closing;
-  jh_tag_t                            packet_tag;
-  logic                               flush_quiet_q;
-
-  // Tags for the discard report
-  logic            [        TAGS-1:0] outstanding_q;
-  logic            [        TAGS-1:0] queued_q;
-  logic            [        TAGS-1:0] outstanding_d;
-  logic            [        TAGS-1:0] queued_d;
+  // Disarm report
   logic            [        TAGS-1:0] discard;
-  logic            [        TAGS-1:0] unfinished;
-  logic            [        TAGS-1:0] closed;
-  logic            [        TAGS-1:0] discard_rotated_q;
-  logic                               discard_stage_q;
-  jh_tag_t                            discard_base_q;
-  jh_tag_t                            discard_last_q;
-  jh_tag_t                            flush_first_q;
-  jh_tag_t                            flush_last_q;
-  logic                               flush_range_valid_q;
-  logic                               discard_found;
-  jh_tag_t                            discard_offset;
-  jh_tag_t                            discard_base;
+  logic                               flush_quiet;
 
   // Set usage
   logic            [        TAGS-1:0] holding_q;
   logic            [        TAGS-1:0] holding_d;
-  jh_pset_id_t                        pset_of_tag_q       [        TAGS];
+  jh_pset_id_t                        pset_of_tag_q      [        TAGS];
 
   // Formatter status queue
-  jh_fmt_status_t                     status_q            [STATUS_DEPTH];
+  jh_fmt_status_t                     status_q           [STATUS_DEPTH];
   logic            [STATUS_PTR_W-1:0] status_head_q;
   logic            [STATUS_PTR_W-1:0] status_tail_q;
   logic            [  STATUS_PTR_W:0] status_count_q;
@@ -433,85 +378,30 @@ module jh_recov
   assign wr_fall = ~wr_gate_i & wr_gate_q & wr_active_q;
   assign wr_last_fall = wr_fall & ~(wr_split_q & ~wr_fragment_seen_q) & ~flush_i;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_clocks_q  <= '0;
-      rd_span_q    <= '0;
-      rd_aborted_q <= 1'b0;
-      wr_clocks_q  <= '0;
-      wr_span_q    <= '0;
-      wr_aborted_q <= '0;
-    end else begin
-      rd_aborted_q <= rd_last_fall && (span_t'(rd_clocks_q) << LANE_SHIFT) < rd_span_q;
-
-      // Count the clocks of each fragment from its gate rise
-      if (rd.take || rd.second) begin
-        rd_clocks_q <= GATE_W'(1);
-      end else if (rd_gate_i && rd_clocks_q != GATE_MAX) begin
-        rd_clocks_q <= rd_clocks_q + 1'b1;
-      end
-      if (rd.take) begin
-        rd_span_q <= fragment_span(
-            head_set.preamble_bits,
-            head_set.mark_len,
-            head_set.secondary_offset,
-            head_set.postamble_bits,
-            '0,
-            1'b0
-        );
-      end else if (rd.second) begin
-        rd_span_q <= fragment_span(
-            12'(rd_pset_q.split_preamble_bits),
-            rd_pset_q.mark_len,
-            rd_pset_q.secondary_offset,
-            rd_pset_q.postamble_bits,
-            rd_sector_q.split_bit,
-            1'b0
-        );
-      end
-
-      if (wr.take || wr.second) begin
-        wr_clocks_q <= GATE_W'(1);
-      end else if (wr_gate_i && wr_clocks_q != GATE_MAX) begin
-        wr_clocks_q <= wr_clocks_q + 1'b1;
-      end
-      if (wr.take) begin
-        wr_span_q <= fragment_span(
-            write_set.preamble_bits,
-            write_set.mark_len,
-            write_set.secondary_offset,
-            write_set.postamble_bits,
-            '0,
-            1'b1
-        );
-      end else if (wr.second) begin
-        wr_span_q <= fragment_span(
-            12'(write_set.split_preamble_bits),
-            write_set.mark_len,
-            write_set.secondary_offset,
-            write_set.postamble_bits,
-            wr_split_bit_q,
-            1'b1
-        );
-      end
-      if (wr.take) begin
-        wr_aborted_q[write_head.tag] <= 1'b0;
-      end
-      if (wr_last_fall) begin
-        wr_aborted_q[wr_tag_q] <= (span_t'(wr_clocks_q) << LANE_SHIFT) < wr_span_q;
-      end
-    end
-  end
-
-  assign rd_aborted_o = rd_aborted_q;
-
-  // A write cut short reports an abort instead of its written result
-  always_comb begin
-    wr_result = wr_done_i;
-    if (wr_done_i.code == SC_WRITTEN && wr_aborted_q[wr_done_i.tag]) begin
-      wr_result.code = SC_ABORTED;
-    end
-  end
+  jh_recov_abort #(
+      .BUILD(BUILD)
+  ) u_abort (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .rd_take_i     (rd.take),
+      .rd_fragment_i (rd.second),
+      .rd_gate_i     (rd_gate_i),
+      .rd_last_fall_i(rd_last_fall),
+      .rd_start_set_i(head_set),
+      .rd_set_i      (rd_pset_q),
+      .rd_split_bit_i(rd_sector_q.split_bit),
+      .rd_aborted_o  (rd_aborted_o),
+      .wr_take_i     (wr.take),
+      .wr_fragment_i (wr.second),
+      .wr_gate_i     (wr_gate_i),
+      .wr_last_fall_i(wr_last_fall),
+      .wr_set_i      (write_set),
+      .wr_split_bit_i(wr_split_bit_q),
+      .wr_start_tag_i(write_head.tag),
+      .wr_tag_i      (wr_tag_q),
+      .wr_done_i     (wr_done_i),
+      .wr_result_o   (wr_result)
+  );
 
   assign wr_start_o = wr.take | wr.second;
   assign wr_tag_o   = wr.take ? write_head.tag : wr_tag_q;
@@ -564,123 +454,35 @@ module jh_recov
     end
   end
 
-  // Mark tags queued until their gate, and outstanding until their result
-  always_comb begin
-    unfinished = outstanding_q;
-    if (done_valid_i) begin
-      unfinished[done_i.tag] = 1'b0;
-    end
-    if (wr_done_valid_i) begin
-      unfinished[wr_done_i.tag] = 1'b0;
-    end
-  end
+  // Report the tags that a disarm discards
+  jh_recov_flush u_flush (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .flush_i            (flush_i),
+      .push_i             (push),
+      .push_tag_i         (next_tag_q),
+      .rd_take_i          (rd.take),
+      .rd_tag_i           (read_head.tag),
+      .wr_take_i          (wr.take),
+      .wr_tag_i           (write_head.tag),
+      .gate_error_i       (rd.error | wr.error),
+      .disarm_i           (disarm),
+      .armed_i            (armed_q),
+      .done_valid_i       (done_valid_i),
+      .done_tag_i         (done_i.tag),
+      .wr_done_valid_i    (wr_done_valid_i),
+      .wr_done_tag_i      (wr_done_i.tag),
+      .rd_tvalid_i        (rd_tvalid_i),
+      .rd_tready_i        (rd_tready_i),
+      .rd_tlast_i         (rd_tlast_i),
+      .rd_tuser_i         (rd_tuser_i),
+      .discard_o          (discard),
+      .flush_range_valid_o(flush_range_valid_o),
+      .flush_first_o      (flush_first_o),
+      .flush_last_o       (flush_last_o),
+      .flush_quiet_o      (flush_quiet)
+  );
 
-  always_comb begin
-    outstanding_d = unfinished;
-    queued_d      = queued_q;
-    if (push) begin
-      outstanding_d[next_tag_q] = 1'b1;
-      queued_d[next_tag_q]      = 1'b1;
-    end
-    if (rd.take) begin
-      queued_d[read_head.tag] = 1'b0;
-    end
-    if (wr.take) begin
-      queued_d[write_head.tag] = 1'b0;
-    end
-    if (flush_i) begin
-      outstanding_d = '0;
-      queued_d      = '0;
-    end else if (rd.error || wr.error) begin
-      outstanding_d = outstanding_d & ~discard;
-      queued_d      = '0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      outstanding_q <= '0;
-      queued_q      <= '0;
-    end else begin
-      outstanding_q <= outstanding_d;
-      queued_q      <= queued_d;
-    end
-  end
-
-  // Follow the read packet on the stream, as the read stream decides what a soft reset closes
-  assign packet_handshake = rd_tvalid_i & rd_tready_i;
-  assign packet_closing = ~(packet_handshake & rd_tlast_i) & (rd_tvalid_i | packet_open_q);
-  assign packet_tag = rd_tvalid_i ? rd_tuser_i : packet_tag_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      packet_open_q <= 1'b0;
-      packet_tag_q  <= '0;
-      flush_quiet_q <= 1'b0;
-    end else begin
-      if (packet_handshake) begin
-        packet_open_q <= ~rd_tlast_i;
-        packet_tag_q  <= rd_tuser_i;
-      end
-      flush_quiet_q <= flush_i & ~packet_closing;
-    end
-  end
-
-  // Choose what a disarm discards, leaving out a packet that the read stream closes
-  always_comb begin
-    closed = '0;
-    if (packet_closing) begin
-      closed[packet_tag] = 1'b1;
-    end
-    discard = flush_i ? (unfinished & ~closed) : queued_q;
-    if (push) begin
-      discard[next_tag_q] = 1'b1;
-    end
-  end
-
-  // Find the oldest discarded tag over two clocks
-  assign discard_base = next_tag_q + jh_tag_t'(push);
-
-  always_comb begin
-    discard_found  = 1'b0;
-    discard_offset = '0;
-    for (int unsigned index = 0; index < TAGS; index++) begin
-      if (!discard_found && discard_rotated_q[index]) begin
-        discard_found  = 1'b1;
-        discard_offset = jh_tag_t'(index);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      discard_rotated_q   <= '0;
-      discard_stage_q     <= 1'b0;
-      discard_base_q      <= '0;
-      discard_last_q      <= '0;
-      flush_first_q       <= '0;
-      flush_last_q        <= '0;
-      flush_range_valid_q <= 1'b0;
-    end else begin
-      flush_range_valid_q <= 1'b0;
-      discard_stage_q     <= disarm & armed_q;
-      if (disarm && armed_q) begin
-        // Rotate so that index 0 is the oldest tag that can still be live
-        discard_base_q <= discard_base;
-        discard_last_q <= discard_base - 1'b1;
-        discard_rotated_q <= (discard >> discard_base) | (discard << (TAGS - int'(discard_base)));
-      end
-      if (discard_stage_q && discard_found) begin
-        flush_range_valid_q <= 1'b1;
-        flush_first_q       <= discard_base_q + discard_offset;
-        flush_last_q        <= discard_last_q;
-      end
-    end
-  end
-
-  assign flush_range_valid_o = flush_range_valid_q;
-  assign flush_first_o       = flush_first_q;
-  assign flush_last_o        = flush_last_q;
 
   // Merge write and read results for the formatter
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -754,7 +556,7 @@ module jh_recov
   always_comb begin
     events_o                = '0;
     events_o[EV_GATE_ERROR] = rd.error | wr.error;
-    events_o[EV_FLUSHED]    = flush_quiet_q;
+    events_o[EV_FLUSHED]    = flush_quiet;
   end
 
   // Queue and status invariants
@@ -767,8 +569,5 @@ module jh_recov
   `JH_ASSERT(one_gate_take, clk_i, rst_ni, !(rd.take && wr.take))
   `JH_ASSERT(write_forward_taken, clk_i, rst_ni, !(push_write && !wdesc_ready_i))
   `JH_ASSERT(no_accept_disarmed, clk_i, rst_ni, !(push && !armed_q))
-  `JH_ASSERT(closed_packet_unfinished, clk_i, rst_ni,
-             flush_i && packet_closing |-> unfinished[packet_tag])
-  `JH_ASSERT(abort_on_last_fall, clk_i, rst_ni, rd_aborted_q |-> $past(rd_last_fall))
 
 endmodule

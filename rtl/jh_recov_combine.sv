@@ -266,4 +266,17 @@ module jh_recov_combine
   `JH_ASSERT(merge_into_other_slot, clk_i, rst_ni,
              combine_valid_o |-> combine_source_o != combine_target_o)
 
+  // Combining cases
+  `JH_COVER(aborted_retry_merged, clk_i, rst_ni,
+            done_read && done_retry && done_code_i == SC_ABORTED &&
+            (retry_merged_q || retry_state_q == RETRY_MERGE))
+  `JH_COVER(release_during_merge, clk_i, rst_ni,
+            retry_state_q == RETRY_MERGE && release_held_i && !combine_done_i)
+  `JH_COVER(fourth_read_merged, clk_i, rst_ni,
+            merge_finished && hold_reads_q == READS_LAST - 1'b1)
+  `JH_COVER(retry_cannot_join, clk_i, rst_ni,
+            rd_take_i && rd_combine_i && hold_known_q && held_valid_i &&
+            retry_state_q == RETRY_IDLE && hold_reads_q != READS_LAST &&
+            (rd_target_i != hold_target_q || rd_fir_i != hold_fir_q))
+
 endmodule
