@@ -544,7 +544,7 @@ module jh_tr
       .secondary_offset_i(secondary_offset),
       .nominal_i         (nominal),
       .window_active_i   (window_active_o),
-      .ended_i           (ended_q),
+      .ended_i           (ended_q | (sector_q & ~window_open_q & (block_q != '0) & ~eq_valid_i)),
       .early_valid_i     (early_valid_i),
       .early_bits_i      (early_bits_i),
       .sync_valid_o      (sync_valid_o),
