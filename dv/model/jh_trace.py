@@ -237,7 +237,8 @@ def retimed(case, arrivals):
         copy["roots"] = sector.get("finish", {}).get("roots", 0)
         copy["cause"] = sector.get("finish", {}).get("cause", 0)
         sectors.append(copy)
-    scheduler = jh_read.Scheduler(sectors, case["lanes"])
+    holds = [tuple(read["read_hold"]) for read in case["reads"] if read.get("read_hold")]
+    scheduler = jh_read.Scheduler(sectors, case["lanes"], holds)
     scheduler.run(lambda s: {"roots": s["roots"], "cause": s["cause"]})
     return sorted(sectors, key=lambda s: s["tag"])
 
