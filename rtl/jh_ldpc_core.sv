@@ -62,13 +62,11 @@ module jh_ldpc_core
   localparam int unsigned LAYER_W = (MB > 1) ? $clog2(MB) : 1;
   localparam int unsigned POS_W = (DC > 1) ? $clog2(DC) : 1;
   localparam int unsigned SHIFT_W = $clog2(Z);
-  localparam int unsigned Q_W = POST_W;
   localparam int unsigned MAG_W = MSG_W - 1;
   localparam int unsigned LAYER_SLOTS = DC + 1;
   localparam int unsigned LAYER_SLOT_W = $clog2(LAYER_SLOTS);
   localparam int unsigned PIPE = HALVES + 6;
   localparam int unsigned PIPE2 = 5;
-  localparam int unsigned POST_MAX = (1 << (POST_W - 1)) - 1;
 
   // Stages of the read pipeline, counted from the clock after the issue
   localparam int unsigned ST_RAM = HALVES - 1;
@@ -159,16 +157,6 @@ module jh_ldpc_core
   localparam edge_table_t EDGE = edge_table();
   localparam layer_table_t LAYER_START = layer_start_table();
 
-  // Clamp to a symmetric signed range
-  function automatic logic [POST_W-1:0] clamp_post(logic signed [POST_W+1:0] value);
-    if (value > $signed((POST_W + 2)'(POST_MAX))) begin
-      return POST_W'(POST_MAX);
-    end
-    if (value < -$signed((POST_W + 2)'(POST_MAX))) begin
-      return POST_W'(-POST_MAX);
-    end
-    return value[POST_W-1:0];
-  endfunction
 
 
   // Pass control
@@ -194,7 +182,6 @@ module jh_ldpc_core
   logic                               count_done;
   logic                               count_converged;
   logic             [    UNSAT_W-1:0] count_unsatisfied;
-  logic                               stall_done;
   logic                               stall_hit;
   logic                               map_done;
 
@@ -294,9 +281,9 @@ module jh_ldpc_core
 
   logic                                    record_read;
   logic   [LAYER_W-1:0]                    record_read_layer;
+  logic   [LAYER_W-1:0]                    record_write_layer_q;
   logic   [      Z-1:0][        MSG_W-1:0] old_message_q;
   logic                                    record_write;
-  logic   [LAYER_W-1:0]                    record_write_layer_q;
   logic   [      Z-1:0][2*MAG_W+POS_W-1:0] record_write_data;
   logic                                    sign_write;
   logic   [      Z-1:0]                    sign_write_data;
@@ -398,75 +385,37 @@ module jh_ldpc_core
       .data_o (aligned)
   );
 
-  // Subtract the old message
-  logic signed [Z-1:0][Q_W-1:0] q_value;
-  logic signed [Z-1:0][Q_W-1:0] q_q;
+  // Subtract the old message and find both minima of every check row
+  logic                      record_valid;
+  logic                      fifo_read;
+  edge_t                     fifo_read_info;
+  logic         [EDGE_W-1:0] fifo_read_index;
+  column_word_t              updated_q;
 
-  always_comb begin
-    for (int unsigned row = 0; row < Z; row++) begin
-      logic signed [POST_W+1:0] difference;
-      difference = (POST_W + 2)'($signed(aligned[row])) -
-          (POST_W + 2)'($signed(old_message_q[row]));
-      q_value[row] = clamp_post(difference);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    q_q <= q_value;
-  end
-
-  // Hold each layer's values until its check nodes finish
-  logic                                 record_valid;
-  logic         [     Z-1:0][MAG_W-1:0] new_min1;
-  logic         [     Z-1:0][MAG_W-1:0] new_min2;
-  logic         [     Z-1:0][POS_W-1:0] new_index;
-  logic         [     Z-1:0]            new_parity;
-  logic                                 fifo_read;
-  edge_t                                fifo_read_info;
-  logic         [EDGE_W-1:0]            fifo_read_index;
-  column_word_t                         updated_q;
-
-  jh_ldpc_layer #(
+  jh_ldpc_check #(
       .LANES  (Z),
       .ENTRIES(DC),
       .SLOTS  (LAYER_SLOTS)
-  ) u_layer (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .write_i     (stage_q[ST_SUBTRACT].valid),
-      .write_slot_i(stage_q[ST_SUBTRACT].info.slot),
-      .write_data_i(q_value),
-      .read_i      (fifo_read),
-      .read_slot_i (fifo_read_info.slot),
-      .add_entry_i (update_q[ST2_ADD].info.entry),
-      .min1_i      (new_min1),
-      .min2_i      (new_min2),
-      .index_i     (new_index),
-      .parity_i    (new_parity),
-      .sign_o      (sign_write_data),
-      .updated_o   (updated_q)
-  );
-
-  // Find both minima of every check row
-
-  jh_ldpc_cnu #(
-      .LANES(Z),
-      .POS_W(POS_W)
-  ) u_cnu (
+  ) u_check (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .flush_i       (flush_i),
       .offset_i      (pass_offset),
-      .valid_i       (stage_q[ST_CHECK].valid),
-      .first_i       (stage_q[ST_CHECK].info.layer_start),
-      .last_i        (stage_q[ST_CHECK].info.layer_end),
-      .index_i       (stage_q[ST_CHECK].info.entry),
-      .q_i           (q_q),
+      .aligned_i     (aligned),
+      .old_message_i (old_message_q),
+      .write_i       (stage_q[ST_SUBTRACT].valid),
+      .write_slot_i  (stage_q[ST_SUBTRACT].info.slot),
+      .check_valid_i (stage_q[ST_CHECK].valid),
+      .check_first_i (stage_q[ST_CHECK].info.layer_start),
+      .check_last_i  (stage_q[ST_CHECK].info.layer_end),
+      .check_entry_i (stage_q[ST_CHECK].info.entry),
+      .read_i        (fifo_read),
+      .read_slot_i   (fifo_read_info.slot),
+      .add_entry_i   (update_q[ST2_ADD].info.entry),
       .record_valid_o(record_valid),
-      .min1_o        (new_min1),
-      .min2_o        (new_min2),
-      .index_o       (new_index),
-      .parity_o      (new_parity)
+      .record_o      (record_write_data),
+      .sign_o        (sign_write_data),
+      .updated_o     (updated_q)
   );
 
   // Store the finished record
@@ -477,11 +426,6 @@ module jh_ldpc_core
   end
 
   assign record_write = record_valid;
-  always_comb begin
-    for (int unsigned row = 0; row < Z; row++) begin
-      record_write_data[row] = {new_min1[row], new_min2[row], new_index[row]};
-    end
-  end
 
   // Replay the layer once its check nodes are done
   logic              update_active_q;
@@ -595,64 +539,34 @@ module jh_ldpc_core
   assign decision_column_o = write_stage.info.column;
   assign decision_bits_o = decision_q;
 
-  jh_ldpc_synd #(
-      .PROOF(PROOF)
-  ) u_synd (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .flush_i      (flush_i),
-      .clear_i      (accept),
-      .valid_i      (decision_write_o),
-      .column_i     (decision_column_o),
-      .bits_i       (decision_q),
-      .count_i      (count_start),
-      .done_o       (count_done),
-      .unsatisfied_o(count_unsatisfied),
-      .converged_o  (count_converged),
-      .syndrome_o   (syndrome_o)
-  );
-
-  // Detect a sector whose unsatisfied set stopped changing
-  jh_ldpc_stall #(
-      .LAYERS(MB),
-      .LANES (Z)
-  ) u_stall (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .flush_i   (flush_i),
-      .start_i   (count_start),
-      .context_i (pass_context),
-      .first_i   (first_pass),
-      .limit_i   (stall_limit),
-      .syndrome_i(syndrome_o),
-      .done_o    (stall_done),
-      .stall_o   (stall_hit)
-  );
-
-  // Write the decisions and the erasure map into the entry
-  jh_ldpc_entry #(
+  jh_ldpc_result #(
       .PROOF(PROOF),
       .ROWS (ROWS)
-  ) u_entry (
+  ) u_result (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .flush_i          (flush_i),
       .clear_i          (accept),
-      .read_i           (read_o),
-      .read_column_i    (read_column_o),
-      .read_valid_i     (read_valid_i),
-      .asperity_i       (asperity_i),
+      .context_i        (pass_context),
+      .first_i          (first_pass),
+      .stall_limit_i    (stall_limit),
       .entry_i          (pass_entry),
       .parity_i         (pass_parity),
       .policy_i         (pass_policy),
       .cap_i            (pass_cap),
+      .read_i           (read_o),
+      .read_column_i    (read_column_o),
+      .read_valid_i     (read_valid_i),
+      .asperity_i       (asperity_i),
       .decision_write_i (decision_write_o),
       .decision_column_i(decision_column_o),
       .decision_bits_i  (decision_q),
-      .start_i          (count_start),
-      .syndrome_i       (syndrome_o),
-      .converged_valid_i(count_done),
-      .converged_i      (count_converged),
+      .count_i          (count_start),
+      .count_done_o     (count_done),
+      .unsatisfied_o    (count_unsatisfied),
+      .converged_o      (count_converged),
+      .syndrome_o       (syndrome_o),
+      .stall_o          (stall_hit),
       .map_done_o       (map_done),
       .entry_write_o    (entry_write_o),
       .entry_o          (entry_o),
@@ -660,36 +574,8 @@ module jh_ldpc_core
       .entry_word_o     (entry_word_o)
   );
 
-  // Layer and result checks
-  logic [LAYER_SLOT_W:0] layer_fill_q;
-  logic                  stall_done_q;
-
-  // Count the layer values that wait for their replay
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      layer_fill_q <= '0;
-    end else if (flush_i) begin
-      layer_fill_q <= '0;
-    end else begin
-      layer_fill_q <= layer_fill_q + (LAYER_SLOT_W + 1)'(stage_q[ST_SUBTRACT].valid) -
-          (LAYER_SLOT_W + 1)'(fifo_read);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stall_done_q <= 1'b0;
-    end else if (count_start || flush_i) begin
-      stall_done_q <= 1'b0;
-    end else if (stall_done) begin
-      stall_done_q <= 1'b1;
-    end
-  end
-
+  // Replay and result checks
   `JH_ASSERT_NEVER(ldpc_update_overlap, clk_i, rst_ni, update_start && update_active_q)
-  `JH_ASSERT_NEVER(ldpc_layer_full, clk_i, rst_ni,
-                   stage_q[ST_SUBTRACT].valid && layer_fill_q == (LAYER_SLOT_W + 1)'(LAYER_SLOTS))
-  `JH_ASSERT_NEVER(ldpc_stall_late, clk_i, rst_ni, count_done && !stall_done_q)
   `JH_ASSERT(ldpc_converged_zero, clk_i, rst_ni,
              !(done_o && result_o.converged) || syndrome_o == '0)
   `JH_ASSERT(ldpc_unsatisfied_zero, clk_i, rst_ni,

@@ -61,12 +61,14 @@ rtl/jh_ldpc_cnu.sv
 rtl/jh_ldpc_msg.sv
 rtl/jh_ldpc_form.sv
 rtl/jh_ldpc_layer.sv
+rtl/jh_ldpc_check.sv
 rtl/jh_ldpc_finish.sv
 rtl/jh_ldpc_synd.sv
 rtl/jh_ldpc_stall.sv
 rtl/jh_ldpc_erase.sv
 rtl/jh_ldpc_pass.sv
 rtl/jh_ldpc_entry.sv
+rtl/jh_ldpc_result.sv
 rtl/jh_ldpc_core.sv
 rtl/jh_ldpc.sv
 rtl/jh_rsdec_gf_pkg.sv

@@ -32,7 +32,7 @@ def rtl_sources():
     sources = [ROOT / "rtl" / name for name in (
         "jh_pkg.sv", "jh_code_main_pkg.sv", "jh_code_proof_pkg.sv", "jh_ldpc_table_pkg.sv",
         "jh_ram_sp.sv", "jh_ram_1r1w.sv", "jh_ldpc_rotate.sv", "jh_ldpc_cnu.sv", "jh_ldpc_msg.sv",
-        "jh_ldpc_form.sv", "jh_ldpc_layer.sv", "jh_ldpc_finish.sv", "jh_ldpc_synd.sv", "jh_ldpc_stall.sv", "jh_ldpc_erase.sv", "jh_ldpc_pass.sv", "jh_ldpc_entry.sv", "jh_ldpc_core.sv",
+        "jh_ldpc_form.sv", "jh_ldpc_layer.sv", "jh_ldpc_check.sv", "jh_ldpc_finish.sv", "jh_ldpc_synd.sv", "jh_ldpc_stall.sv", "jh_ldpc_erase.sv", "jh_ldpc_pass.sv", "jh_ldpc_entry.sv", "jh_ldpc_result.sv", "jh_ldpc_core.sv",
         "jh_ldpc.sv")]
     return [str(path) for path in sources] + [str(TB)]
 
