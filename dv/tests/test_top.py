@@ -16,7 +16,7 @@ BUILDS = {"large": (0, 8), "small": (1, 4)}
 ALL_SCENARIOS = ["base", "noisy", "fullrate", "backpressure", "recovery", "overload", "latency",
                  "short_gate", "mark_edges",
                  "read_abort", "write_abort", "secondary", "bursty", "slot_fill", "asperity",
-                 "split", "combine", "zones"]
+                 "split", "combine", "zones", "overrun"]
 ALL_SCENARIOS += [name for name in jh_model.jh_scenarios.RECOVERY_NAMES if name not in ALL_SCENARIOS]
 # make test runs the base scenario, and make test-top-long every scenario
 SELECTED = os.environ.get("JH_TOP_SCENARIOS", "base")
@@ -98,9 +98,6 @@ def test_adc_model(build):
 
 RS_FAILED_DATA = ("a sector whose RS decode fails leaves with one or two data beats changed instead "
                   "of its data as read")
-RECORD_CLEAR = ("the interrupt scoreboard sees an event of read record 1 cleared by a W1C in "
-                "the clock of the record's transfer and EV_COMMIT_DONE kept by a W1C in the "
-                "clock of the copy")
 SPLIT = ("jh_sbuf_slot does not yet place the second fragment of a split read at its frame position (its "
          "sample position restarts at the second window start) nor erase a fragment with no mark, so a split "
          "sector that needs the loop decodes wrongly; before the Viterbi join every split sector left "
@@ -138,10 +135,10 @@ def cases(reasons):
 
 
 @pytest.mark.parametrize("build,scenario", cases({("small", "recovery"): RS_FAILED_DATA,
-                                                  "overload": RS_FAILED_DATA,
+                                                  ("small", "overload"): RS_FAILED_DATA,
                                                   "split": SPLIT,
                                                   **RECOVERY_XFAIL,
-                                                  "read_abort": PREAMBLE_GATE}))
+                                                  ("small", "read_abort"): PREAMBLE_GATE}))
 def test_top(build, scenario):
     """Every testbench check: data, status fields, formatter results, decisions, latency."""
     result = run(build, scenario)
@@ -176,7 +173,8 @@ def scoreboard(build, scenario):
     return result, board
 
 
-@pytest.mark.parametrize("build,scenario", cases(dict.fromkeys(ITERATING, SPURIOUS_SECDED)))
+@pytest.mark.parametrize("build,scenario", cases(dict.fromkeys([("small", name) for name in ITERATING],
+                                                               SPURIOUS_SECDED)))
 def test_top_statistics(build, scenario):
     """Every counter against the records seen and the model, clear on write, clear beside an increment."""
     result, board = scoreboard(build, scenario)
@@ -188,9 +186,11 @@ def test_top_statistics(build, scenario):
     assert board.count("statistics") > 0, "the testbench checked no counter"
     assert not board.failures("statistics"), board.report("statistics")
     assert not differences, "; ".join(differences)
+    if scenario == "overrun":
+        assert expected["STAT_OVERRUNS"] > 0, "the model predicts no overrun"
 
 
-@pytest.mark.parametrize("build,scenario", cases({("large", "fullrate"): RECORD_CLEAR}))
+@pytest.mark.parametrize("build,scenario", cases({}))
 def test_top_interrupts(build, scenario):
     """IRQ_STATUS from every source, masking by IRQ_ENABLE, W1C, and an event beside its clear."""
     result, board = scoreboard(build, scenario)
@@ -210,6 +210,8 @@ def test_top_interrupts(build, scenario):
           f"0x{raced or 0:04x}")
     assert not board.failures("interrupts"), board.report("interrupts")
     assert seen & jh_scoreboard.RECORD_EVENTS == events
+    if scenario == "overrun":
+        assert "EV_OVERRUN" in sources, "EV_OVERRUN was never seen pending"
 
 
 @pytest.mark.parametrize("build,scenario", cases({}))
