@@ -1457,7 +1457,8 @@ Errors
        fragment) plus ``mark_len`` plus the fragment's codeword bits, plus
        ``mark_len`` again when the secondary mark lies before its last
        codeword bit. A sector in which no mark was found is
-       ``SC_SYNC_MISSED`` whatever its gate length
+       ``SC_SYNC_MISSED`` whatever its gate length, also when the gate falls
+       before its search window opens, and it leaves in order with no pass
      - ``SC_ABORTED``
    * - No slot or entry free at a read gate rise
      - The sector is not stored

@@ -119,7 +119,8 @@ the detector output instead of the gate. Each moves to the sample target
 (``fe_store_o``, ``fe_slot_o`` and ``fe_entry_o`` as registered) at the first
 hard block or first info word of a sector, and that block or word is already
 written to the new target. A second fragment of a split sector raises neither
-marker, so its decisions go on into the same slot and entry.
+marker unless its first fragment gave no hard block or no info word, and
+either way its decisions go on into the same slot and entry.
 
 .. list-table::
    :header-rows: 1
@@ -141,7 +142,9 @@ sector with no slot or entry gives no decision target, and its decisions are
 dropped.
 
 Every read gate must be followed by exactly one ``arrival_valid_i`` pulse,
-which belongs to the oldest read gate still without one. Two sectors can be in
+which belongs to the oldest read gate still without one, unless its last
+fragment opens no search window (see Gates without a window below). Two
+sectors can be in
 arrival at once because the Viterbi latency overlaps the next gate. A third
 ``rd_start_i`` closes the oldest of them as aborted. Because the store ends
 at the arrival, the front end must have written its last sample and hard bit
@@ -161,7 +164,8 @@ and a report in the clock of the sector's own arrival counts for it.
      - Kept in the row
    * - ``sync_valid_i`` with ``sync_missed_i``, ``sync_secondary_i``
      - a mark found (primary or secondary) or a search that found neither.
-       ``sync_secondary_i`` with a found mark sets the secondary flag
+       ``sync_secondary_i`` with a found mark sets the secondary flag. A
+       split sector has one result per fragment, and both are kept
    * - ``asperity_i``
      - the asperity flag, set by any clock with it high
    * - ``aborted_i``
@@ -195,9 +199,43 @@ At ``arrival_valid_i`` of a stored sector the first matching rule applies:
      - the sector waits for the loop
 
 A missed mark ranks above an abort, because without a mark the sector has no
-codeword position to measure the gate against. The secondary and asperity flags
-are passed on in the release. For a sector that was not stored the reports and
-the arrival pulse are consumed and ignored.
+codeword position to measure the gate against. A split sector is therefore
+``SC_SYNC_MISSED`` only when neither fragment found a mark, and its secondary
+flag is set when either fragment was placed by its secondary mark. The
+secondary and asperity flags are passed on in the release. For a sector that
+was not stored the reports and the arrival pulse are consumed and ignored.
+
+Gates without a window
+~~~~~~~~~~~~~~~~~~~~~~
+
+A read gate that falls before its search window opens leaves no stream, so
+the detector gives no syndrome pulse for it. The timing loop still gives a
+missed sync result three clocks after the last equalized block, and the
+scheduler closes the sector at that result. It follows the fragments and
+windows of the sector whose gate rose last with two more inputs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input
+     - Meaning
+   * - ``window_start_i``
+     - the search window of the fragment in its gate opens
+   * - ``rd_fragment_i``
+     - the second fragment of a split sector starts, and its window is not
+       yet open
+
+A sync result of the sector's last fragment (the only one, or the second of a
+split sector) in a clock in which no window has opened since that fragment
+started closes the sector at once. It leaves the arrival queue, and no
+arrival pulse is expected for it. The row is complete with ``stored = 0``,
+``SC_SYNC_MISSED`` when no fragment found a mark and ``SC_ABORTED``
+otherwise, and its slot and entry are freed as for an arrival with that
+result. A sector ahead of it that is still in arrival keeps its own pulse,
+and an arrival of that sector in the same clock is taken first. After the
+close the sector takes no more reports, so a report before the next read gate
+is dropped. The missed result of a first fragment with no window only marks
+the row, and the sector goes on with its second fragment.
 
 The loop
 --------
@@ -467,14 +505,19 @@ build checks their single-expression forms with SymbiYosys
 The proof harness gives every parameter set a budget of 2 iterations, answers
 commands within 2 clocks, ends every SISO and decoder pass within 3 clocks of
 its command handshake and every merge within 2 clocks of its request, sends
-each arrival within 4 clocks and returns each entry within 2 clocks of its
-release. It merges a stored combining read in its
-gate into the held slot when no earlier combined read is still in the table,
-and raises the detector's first-block flags only while a stored sector is in
-its gate. The results are free inputs, and so are the read gates, the combine
-flags, the sync results, aborts and asperities, the arrival codes, the RS
-results, the release requests and flush. The same harness runs 200,000 random
-clocks in Verilator with the properties as concurrent assertions.
+each arrival within 4 clocks unless a sync result has closed the gate, and
+returns each entry within 2 clocks of its release. It holds back a read gate
+whose table row is still that of the oldest sector in arrival. That cannot
+happen at the top level, because read gates are at least ``GATE_CLOCKS`` apart
+and a sector arrives well within one such period. It merges a stored combining
+read in its gate into the held slot when no earlier combined read is still in
+the table, and raises the detector's first-block flags only while a stored
+sector is in its gate. The results are free inputs, and so are the read gates,
+the combine and split flags, the window starts, the sync results, aborts and
+asperities, the arrival codes, the RS results, the release requests and flush.
+A second fragment starts only in the gate of a split sector. The same harness
+runs 200,000 random clocks in Verilator with the properties as concurrent
+assertions.
 
 Because every pass ends inside its padded length, a loop phase takes at most
 ``SISO_CLOCKS + 2`` = 8 clocks. The release bound is the worst case of the
@@ -504,9 +547,10 @@ first, and four passes) and 4 for the release handshake.
 
 The ``prove`` task of ``formal/isched/isched.sby`` is k-induction of depth 2
 (smtbmc with bitwuzla) and takes under a minute. It closes because the harness
-also asserts invariants that tie the sector table to the arrival queue, the
-front-end store, the loop phase and pair, the stand-ins, the entries awaiting
-their free pulse, the held slot and the merge. They are proven in the same run.
+also asserts invariants that tie the sector table to the arrival queue and the
+closed gates behind it, the front-end store, the loop phase and pair, the
+stand-ins, the entries awaiting their free pulse, the held slot and the merge.
+They are proven in the same run.
 When you add state to the scheduler, extend these invariants, or the induction
 will fail with a trace that starts in an unreachable state.
 

@@ -14,6 +14,8 @@ module jh_isched
     // Arrivals
     input  logic            rd_start_i,
     input  jh_read_sector_t rd_sector_i,
+    input  logic            rd_fragment_i,
+    input  logic            window_start_i,
     input  logic            sync_valid_i,
     input  logic            sync_missed_i,
     input  logic            sync_secondary_i,
@@ -71,7 +73,6 @@ module jh_isched
   localparam int unsigned ENTRIES = entries(BUILD);
   localparam int unsigned ROWS = table_rows(BUILD);
   localparam int unsigned RIDX_W = $clog2(ROWS);
-  localparam int unsigned ARRIVALS = 2;
   localparam int unsigned PAIR = 2;
 
   typedef logic [RIDX_W-1:0] row_index_t;
@@ -94,14 +95,6 @@ module jh_isched
   jh_owner_e                 context_owner      [CONTEXTS];
   logic       [ ENTRIES-1:0] entry_released_q;
   logic       [ ENTRIES-1:0] entry_released_d;
-
-  // Sectors still in arrival, oldest first
-  logic       [ARRIVALS-1:0] arrival_pending_q;
-  logic       [ARRIVALS-1:0] arrival_pending_d;
-  row_index_t                arrival_row_q      [ARRIVALS];
-  row_index_t                arrival_row_d      [ARRIVALS];
-  logic       [ARRIVALS-1:0] arrival_recorded_q;
-  logic       [ARRIVALS-1:0] arrival_recorded_d;
 
   // Active pair, older first
   logic       [    PAIR-1:0] active;
@@ -155,23 +148,9 @@ module jh_isched
   logic       [   AGE_W-1:0] age_q;
   logic       [   AGE_W-1:0] age_d;
 
-  // Outputs held in registers
-  logic                      fe_store_q;
-  logic                      fe_store_d;
-  jh_slot_t                  fe_slot_q;
-  jh_slot_t                  fe_slot_d;
-  jh_entry_t                 fe_entry_q;
-  jh_entry_t                 fe_entry_d;
+  // Events held in a register
   logic       [  EVENTS-1:0] events_q;
   logic       [  EVENTS-1:0] events_d;
-
-  // Sector whose decisions are still arriving
-  logic                      hard_store_q;
-  logic                      hard_store_d;
-  jh_slot_t                  hard_slot_q;
-  logic                      info_store_q;
-  logic                      info_store_d;
-  jh_entry_t                 info_entry_q;
 
   // Free resources as registered
   logic       [    SLOT_W:0] free_slots;
@@ -209,10 +188,6 @@ module jh_isched
       .waiting_found_o(waiting_found),
       .waiting_row_o  (waiting_row)
   );
-
-  assign newest_found = arrival_pending_q[1] ? arrival_recorded_q[1] :
-      (arrival_pending_q[0] && arrival_recorded_q[0]);
-  assign newest_row = arrival_pending_q[1] ? arrival_row_q[1] : arrival_row_q[0];
 
   // RS returns, held slot releases and merge steps, which the steps below continue from
   jh_row_t                   rows_held          [    ROWS];
@@ -272,59 +247,114 @@ module jh_isched
       .held_busy_o       (held_busy)
   );
 
-  always_comb begin
-    logic       [ARRIVALS-1:0] pending;
-    row_index_t                pending_row     [ARRIVALS];
-    logic       [ARRIVALS-1:0] recorded;
-    row_index_t                row;
-    row_index_t                tail;
-    logic                      arrival_stored;
-    logic                      missed;
-    logic                      merging;
-    logic                      merged_leaves;
-    logic                      gate_arrived;
-    logic                      merged_reported;
-    jh_entry_t                 merged_entry;
+  // Gate, report and arrival steps
+  jh_row_t                   rows_arrived       [    ROWS];
+  jh_owner_e                 slot_owner_arrived [   SLOTS];
+  jh_owner_e                 entry_owner_arrived[ ENTRIES];
+  logic                      admit;
+  logic                      overrun;
+  logic                      held_arrived;
+  logic                      held_wait_arrived;
+  logic                      held_drop_arrived;
+  logic                      held_loop_arrived;
+  logic                      merge_owed_arrived;
+  logic                      arrival_leaves;
+  logic                      arrival_reported;
+  jh_entry_t                 arrival_entry;
 
-    rows_d             = rows_held;
-    head_d             = head_q;
-    count_d            = count_q;
-    slot_owner_d       = slot_owner_held;
-    entry_owner_d      = entry_owner_held;
-    entry_released_d   = entry_released_held;
-    arrival_pending_d  = arrival_pending_q;
-    arrival_row_d      = arrival_row_q;
-    arrival_recorded_d = arrival_recorded_q;
-    age_d              = (age_q == AGE_W'(AGE_MAX)) ? age_q : age_q + 1'b1;
-    fe_store_d         = fe_store_q;
-    fe_slot_d          = fe_slot_q;
-    fe_entry_d         = fe_entry_q;
-    hard_store_d       = hard_store_q;
-    info_store_d       = info_store_q;
-    events_d           = '0;
-    pending            = arrival_pending_q;
-    pending_row        = arrival_row_q;
-    recorded           = arrival_recorded_q;
-    row                = '0;
-    tail               = '0;
-    arrival_stored     = 1'b0;
-    missed             = 1'b0;
-    merging            = 1'b0;
-    merged_leaves      = 1'b0;
-    gate_arrived       = 1'b0;
-    merged_reported    = 1'b0;
-    merged_entry       = '0;
-    held_d             = held_next;
-    held_slot_d        = held_slot_q;
-    held_reads_d       = held_reads_next;
-    held_wait_d        = held_wait_next;
-    held_entry_d       = held_entry_q;
-    held_drop_d        = held_drop_next;
-    held_loop_d        = held_loop_next;
-    merge_d            = merge_next;
-    merge_source_d     = merge_source_next;
-    merge_row_d        = merge_row_next;
-    merge_owed_d       = merge_owed_next;
+  jh_isched_arrive #(
+      .BUILD(BUILD)
+  ) u_arrive (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .flush_i           (flush_i),
+      .rd_start_i        (rd_start_i),
+      .rd_sector_i       (rd_sector_i),
+      .rd_fragment_i     (rd_fragment_i),
+      .window_start_i    (window_start_i),
+      .sync_valid_i      (sync_valid_i),
+      .sync_missed_i     (sync_missed_i),
+      .sync_secondary_i  (sync_secondary_i),
+      .asperity_i        (asperity_i),
+      .aborted_i         (aborted_i),
+      .arrival_valid_i   (arrival_valid_i),
+      .arrival_clean_i   (arrival_clean_i),
+      .hard_first_i      (hard_first_i),
+      .info_first_i      (info_first_i),
+      .rows_q_i          (rows_q),
+      .rows_i            (rows_held),
+      .head_i            (head_q),
+      .count_i           (count_q),
+      .slot_owner_i      (slot_owner_held),
+      .entry_owner_i     (entry_owner_held),
+      .slot_found_i      (slot_found),
+      .slot_pick_i       (slot_pick),
+      .entry_found_i     (entry_found),
+      .entry_pick_i      (entry_pick),
+      .fe_store_o        (fe_store_o),
+      .fe_slot_o         (fe_slot_o),
+      .fe_entry_o        (fe_entry_o),
+      .hard_store_o      (hard_store_o),
+      .hard_slot_o       (hard_slot_o),
+      .info_store_o      (info_store_o),
+      .info_entry_o      (info_entry_o),
+      .newest_found_o    (newest_found),
+      .newest_row_o      (newest_row),
+      .held_slot_q_i     (held_slot_q),
+      .held_reads_q_i    (held_reads_q),
+      .held_i            (held_next),
+      .held_wait_i       (held_wait_next),
+      .held_drop_i       (held_drop_next),
+      .held_loop_i       (held_loop_next),
+      .merge_i           (merge_next),
+      .merge_row_i       (merge_row_next),
+      .merge_owed_i      (merge_owed_next),
+      .rows_o            (rows_arrived),
+      .slot_owner_o      (slot_owner_arrived),
+      .entry_owner_o     (entry_owner_arrived),
+      .admit_o           (admit),
+      .overrun_o         (overrun),
+      .held_o            (held_arrived),
+      .held_wait_o       (held_wait_arrived),
+      .held_drop_o       (held_drop_arrived),
+      .held_loop_o       (held_loop_arrived),
+      .merge_owed_o      (merge_owed_arrived),
+      .merged_leaves_o   (arrival_leaves),
+      .merged_reported_o (arrival_reported),
+      .merged_entry_o    (arrival_entry)
+  );
+
+  always_comb begin
+    row_index_t row;
+    logic       merged_leaves;
+    logic       merged_reported;
+    jh_entry_t  merged_entry;
+
+    rows_d           = rows_arrived;
+    head_d           = head_q;
+    count_d          = count_q + row_count_t'(admit);
+    slot_owner_d     = slot_owner_arrived;
+    entry_owner_d    = entry_owner_arrived;
+    entry_released_d = entry_released_held;
+    age_d            = rd_start_i ? AGE_W'(1) :
+        (age_q == AGE_W'(AGE_MAX)) ? age_q : age_q + 1'b1;
+    events_d         = '0;
+    events_d[EV_OVERRUN] = overrun;
+    row              = '0;
+    merged_leaves    = arrival_leaves;
+    merged_reported  = arrival_reported;
+    merged_entry     = arrival_entry;
+    held_d           = held_arrived;
+    held_slot_d      = held_slot_q;
+    held_reads_d     = held_reads_next;
+    held_wait_d      = held_wait_arrived;
+    held_entry_d     = held_entry_q;
+    held_drop_d      = held_drop_arrived;
+    held_loop_d      = held_loop_arrived;
+    merge_d          = merge_next;
+    merge_source_d   = merge_source_next;
+    merge_row_d      = merge_row_next;
+    merge_owed_d     = merge_owed_arrived;
 
     // Hand the head sector to the RS decoder
     if (release_valid_o && release_ready_i) begin
@@ -334,184 +364,6 @@ module jh_isched
         entry_released_d[rows_q[head_q].entry] = 1'b1;
       end
     end
-
-    // Keep the sync result, gate abort and asperity with the sector in its gate
-    if (newest_found && rows_q[newest_row].stored) begin
-      if (sync_valid_i && sync_missed_i) begin
-        rows_d[newest_row].sync_missed = 1'b1;
-      end
-      if (sync_valid_i && !sync_missed_i) begin
-        rows_d[newest_row].sync_found = 1'b1;
-        rows_d[newest_row].secondary_sync = rows_q[newest_row].secondary_sync | sync_secondary_i;
-      end
-      if (aborted_i) begin
-        rows_d[newest_row].aborted = 1'b1;
-      end
-      if (asperity_i) begin
-        rows_d[newest_row].asperity = 1'b1;
-      end
-    end
-
-    // Close the oldest sector in arrival
-    if (arrival_valid_i && pending[0]) begin
-      row = pending_row[0];
-      arrival_stored = recorded[0] && rows_q[row].stored;
-      pending[0] = pending[1];
-      pending_row[0] = pending_row[1];
-      recorded[0] = recorded[1];
-      pending[1] = 1'b0;
-
-      // End the front end's store so that the slot has one owner from here
-      if (arrival_stored && fe_store_q && (fe_slot_q == rows_q[row].slot)) begin
-        fe_store_d   = 1'b0;
-        gate_arrived = 1'b1;
-      end
-      if (arrival_stored && hard_store_q && (hard_slot_q == rows_q[row].slot)) begin
-        hard_store_d = 1'b0;
-      end
-      if (arrival_stored && info_store_q && (info_entry_q == rows_q[row].entry)) begin
-        info_store_d = 1'b0;
-      end
-      if (arrival_stored) begin
-        missed  = rows_d[row].sync_missed && !rows_d[row].sync_found;
-        merging = merge_owed_d && merge_row_d == row;
-        if (missed || rows_d[row].aborted || arrival_clean_i) begin
-          rows_d[row].state = ROW_DONE;
-          if (arrival_clean_i && !missed && !rows_d[row].aborted) begin
-            rows_d[row].exit_reason = EXIT_CLEAN;
-            entry_owner_d[rows_q[row].entry] = OWN_RS;
-            merged_reported = merging || rows_d[row].combined;
-            merged_entry = rows_q[row].entry;
-          end else begin
-            rows_d[row].stored = 1'b0;
-            rows_d[row].code = missed ? SC_SYNC_MISSED : SC_ABORTED;
-            entry_owner_d[rows_q[row].entry] = OWN_FREE;
-
-            // Count an aborted read whose merge still runs among the held reads
-            if (merging && merge_d) begin
-              rows_d[row].combined = 1'b1;
-              rows_d[row].reads = held_reads_q + 1'b1;
-            end
-          end
-          if (merging && merge_d) begin
-            slot_owner_d[rows_q[row].slot] = OWN_MERGE;
-            merge_owed_d = 1'b0;
-          end else begin
-            slot_owner_d[rows_q[row].slot] = OWN_FREE;
-            merge_owed_d = merge_owed_d && !merging;
-            merged_leaves = merging;
-          end
-        end else if (merging && merge_d) begin
-          rows_d[row].state = ROW_MERGING;
-          slot_owner_d[rows_q[row].slot] = OWN_MERGE;
-          entry_owner_d[rows_q[row].entry] = OWN_DEC;
-        end else if (merging && rows_d[row].combined && !held_drop_d) begin
-          rows_d[row].state = ROW_WAITING;
-          rows_d[row].slot = held_slot_q;
-          slot_owner_d[rows_q[row].slot] = OWN_FREE;
-          slot_owner_d[held_slot_q] = OWN_SISO;
-          entry_owner_d[rows_q[row].entry] = OWN_DEC;
-          merge_owed_d = 1'b0;
-          held_loop_d = 1'b1;
-        end else begin
-          rows_d[row].state = ROW_WAITING;
-          rows_d[row].combined = 1'b0;
-          rows_d[row].reads = '0;
-          slot_owner_d[rows_q[row].slot] = OWN_SISO;
-          entry_owner_d[rows_q[row].entry] = OWN_DEC;
-          if (merging) begin
-            merge_owed_d = 1'b0;
-            if (held_drop_d && held_d) begin
-              held_d = 1'b0;
-              held_wait_d = 1'b0;
-              held_drop_d = 1'b0;
-              slot_owner_d[held_slot_q] = OWN_FREE;
-            end
-          end
-        end
-      end
-    end
-
-    // Admit a sector at the read gate
-    if (rd_start_i) begin
-      age_d = AGE_W'(1);
-
-      // Close an arrival that never came as aborted
-      if (pending[1]) begin
-        row = pending_row[0];
-        arrival_stored = recorded[0] && rows_q[row].stored;
-        pending[0] = 1'b1;
-        pending_row[0] = pending_row[1];
-        recorded[0] = recorded[1];
-        pending[1] = 1'b0;
-        if (arrival_stored) begin
-          merging = merge_owed_d && merge_row_d == row;
-          rows_d[row].state = ROW_DONE;
-          rows_d[row].stored = 1'b0;
-          rows_d[row].code = SC_ABORTED;
-          if (merging && merge_d) begin
-            rows_d[row].combined = 1'b1;
-            rows_d[row].reads = held_reads_q + 1'b1;
-          end
-          slot_owner_d[rows_q[row].slot] = (merging && merge_d) ? OWN_MERGE : OWN_FREE;
-          entry_owner_d[rows_q[row].entry] = OWN_FREE;
-          merged_leaves = merged_leaves || (merging && !merge_d);
-          merge_owed_d = merge_owed_d && !merging;
-          if (hard_store_q && hard_slot_q == rows_q[row].slot) hard_store_d = 1'b0;
-          if (info_store_q && info_entry_q == rows_q[row].entry) info_store_d = 1'b0;
-        end
-      end
-
-      fe_store_d = 1'b0;
-      if (count_q < row_count_t'(ROWS)) begin
-        tail = row_index_t'(head_q + row_index_t'(count_q));
-        rows_d[tail] = '0;
-        rows_d[tail].tag = rd_sector_i.tag;
-        rows_d[tail].lba = rd_sector_i.lba;
-        rows_d[tail].pset = rd_sector_i.pset;
-        rows_d[tail].extended = rd_sector_i.extended;
-        rows_d[tail].combine = rd_sector_i.combine;
-        rows_d[tail].code = SC_OK;
-        if (slot_found && entry_found) begin
-          rows_d[tail].state = ROW_ARRIVING;
-          rows_d[tail].stored = 1'b1;
-          rows_d[tail].slot = slot_pick;
-          rows_d[tail].entry = entry_pick;
-          slot_owner_d[slot_pick] = OWN_FE;
-          entry_owner_d[entry_pick] = OWN_FE;
-          fe_store_d = 1'b1;
-          fe_slot_d = slot_pick;
-          fe_entry_d = entry_pick;
-        end else begin
-          rows_d[tail].state = ROW_DONE;
-          rows_d[tail].code = SC_OVERRUN;
-          events_d[EV_OVERRUN] = 1'b1;
-        end
-        count_d = count_d + 1'b1;
-      end else begin
-        events_d[EV_OVERRUN] = 1'b1;
-      end
-
-      // Queue the arrival, which comes even for a sector with no row
-      if (pending[0]) begin
-        pending[1] = 1'b1;
-        pending_row[1] = tail;
-        recorded[1] = (count_q < row_count_t'(ROWS));
-      end else begin
-        pending[0] = 1'b1;
-        pending_row[0] = tail;
-        recorded[0] = (count_q < row_count_t'(ROWS));
-      end
-    end
-
-    arrival_pending_d = pending;
-    arrival_row_d = pending_row;
-    arrival_recorded_d = recorded;
-
-    // Move the decision targets to the sector in the gate at its first decisions.
-    // An arrival in the same clock wins, so the target never outlives its owner.
-    if (hard_first_i) hard_store_d = fe_store_q && !gate_arrived;
-    if (info_first_i) info_store_d = fe_store_q && !gate_arrived;
 
     // Take the joining sector into the pair
     if (join_valid) begin
@@ -587,10 +439,6 @@ module jh_isched
         entry_owner_d[index] = OWN_FREE;
       end
       entry_released_d = '0;
-      arrival_pending_d = '0;
-      fe_store_d = 1'b0;
-      hard_store_d = 1'b0;
-      info_store_d = 1'b0;
       age_d = AGE_W'(AGE_MAX);
       held_d = 1'b0;
       held_wait_d = 1'b0;
@@ -614,12 +462,7 @@ module jh_isched
       for (int unsigned index = 0; index < ENTRIES; index++) begin
         entry_owner_q[index] <= OWN_FREE;
       end
-      entry_released_q   <= '0;
-      arrival_pending_q  <= '0;
-      arrival_recorded_q <= '0;
-      for (int unsigned index = 0; index < ARRIVALS; index++) begin
-        arrival_row_q[index] <= '0;
-      end
+      entry_released_q <= '0;
       age_q <= AGE_W'(AGE_MAX);
       held_q <= 1'b0;
       held_slot_q <= '0;
@@ -633,13 +476,6 @@ module jh_isched
       merge_row_q <= '0;
       merge_owed_q <= 1'b0;
       combine_valid_q <= 1'b0;
-      fe_store_q <= 1'b0;
-      fe_slot_q <= '0;
-      fe_entry_q <= '0;
-      hard_store_q <= 1'b0;
-      hard_slot_q <= '0;
-      info_store_q <= 1'b0;
-      info_entry_q <= '0;
       events_q <= '0;
     end else begin
       rows_q <= rows_d;
@@ -648,9 +484,6 @@ module jh_isched
       slot_owner_q <= slot_owner_d;
       entry_owner_q <= entry_owner_d;
       entry_released_q <= entry_released_d;
-      arrival_pending_q <= arrival_pending_d;
-      arrival_row_q <= arrival_row_d;
-      arrival_recorded_q <= arrival_recorded_d;
       age_q <= age_d;
       held_q <= held_d;
       held_slot_q <= held_slot_d;
@@ -664,13 +497,6 @@ module jh_isched
       merge_row_q <= merge_row_d;
       merge_owed_q <= merge_owed_d;
       combine_valid_q <= combine_valid_i && !flush_i;
-      fe_store_q <= fe_store_d;
-      fe_slot_q <= fe_slot_d;
-      fe_entry_q <= fe_entry_d;
-      hard_store_q <= hard_store_d;
-      if (hard_first_i) hard_slot_q <= fe_slot_q;
-      info_store_q <= info_store_d;
-      if (info_first_i) info_entry_q <= fe_entry_q;
       events_q <= events_d;
     end
   end
@@ -720,15 +546,6 @@ module jh_isched
   );
 
   // Outputs
-  assign fe_store_o = fe_store_q;
-  assign fe_slot_o = fe_slot_q;
-  assign fe_entry_o = fe_entry_q;
-
-  // The first block of a sector goes to the new target in its own clock
-  assign hard_store_o = hard_first_i ? fe_store_q : hard_store_q;
-  assign hard_slot_o = hard_first_i ? fe_slot_q : hard_slot_q;
-  assign info_store_o = info_first_i ? fe_store_q : info_store_q;
-  assign info_entry_o = info_first_i ? fe_entry_q : info_entry_q;
   assign events_o = events_q;
 
   assign release_valid_o = (count_q != '0) && (rows_q[head_q].state == ROW_DONE);
@@ -751,12 +568,6 @@ module jh_isched
 
   assign held_valid_o = held_q;
   assign held_slot_o  = held_slot_q;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Fragments of a split sector share one row
-  logic unused_split;
-  assign unused_split = (|rd_sector_i.split_bit) ^ rd_sector_i.split;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Ownership and iteration checks
   logic ownership_ok;
@@ -790,7 +601,7 @@ module jh_isched
   `JH_ASSERT(OwnershipExact_A, clk_i, rst_ni, ownership_ok)
   `JH_ASSERT(IterationBound_A, clk_i, rst_ni, budget_ok)
   `JH_ASSERT(TableBound_A, clk_i, rst_ni, count_q <= row_count_t'(ROWS))
-  `JH_ASSERT(StoreOwnsSlot_A, clk_i, rst_ni, fe_store_q |-> (slot_owner_q[fe_slot_q] == OWN_FE))
+  `JH_ASSERT(StoreOwnsSlot_A, clk_i, rst_ni, fe_store_o |-> (slot_owner_q[fe_slot_o] == OWN_FE))
   `JH_ASSERT(HardOwnsSlot_A, clk_i, rst_ni, hard_store_o |-> (slot_owner_q[hard_slot_o] == OWN_FE))
   `JH_ASSERT(InfoOwnsEntry_A, clk_i, rst_ni,
              info_store_o |-> (entry_owner_q[info_entry_o] == OWN_FE))
@@ -804,6 +615,22 @@ module jh_isched
              entry_free_valid_i && !flush_i |-> entry_owner_q[entry_free_i] == OWN_RS)
   `JH_ASSERT_KNOWN(ReleaseValidKnown_A, clk_i, rst_ni, release_valid_o)
   `JH_COVER(ForcedStop_C, clk_i, rst_ni, events_o[EV_FORCED_STOP])
+  `JH_COVER(ForcedStopSlots_C, clk_i, rst_ni, dec_close && forced_stop && free_slots == '0)
+  `JH_COVER(ForcedStopEntries_C, clk_i, rst_ni,
+            dec_close && forced_stop && free_entries == '0 && free_slots != '0)
+  `JH_COVER(LimitAsSlotsFill_C, clk_i, rst_ni,
+            dec_close && leave && budget_hit && active[0] && dec_close_row == active_row[0] &&
+            free_slots == '0)
+  `JH_COVER(Overrun_C, clk_i, rst_ni, events_o[EV_OVERRUN])
+  `JH_COVER(HeldFreedByRs_C, clk_i, rst_ni,
+            held_q && !held_d && entry_free_valid_i && rs_success_i && !flush_i)
+  `JH_COVER(HeldFreedByFourthRead_C, clk_i, rst_ni,
+            held_q && !held_d && held_reads_q == 2'd3 && !flush_i)
+  `JH_COVER(HeldFreedByRequest_C, clk_i, rst_ni, release_held_i && held_q && !held_busy)
+  `JH_COVER(HeldFreedAfterMerge_C, clk_i, rst_ni, combine_done_i && held_drop_q && !held_d)
+  `JH_COVER(HeldFreedAfterLoop_C, clk_i, rst_ni,
+            held_loop_q && held_drop_q && !held_d && !flush_i)
+  `JH_COVER(HeldFreedByFlush_C, clk_i, rst_ni, flush_i && held_q)
   /* verilator lint_on SYNCASYNCNET */
 
 `ifdef FORMAL

@@ -43,6 +43,7 @@ rtl/jh_isched_loop.sv
 rtl/jh_isched_check.sv
 rtl/jh_isched_pool.sv
 rtl/jh_isched_held.sv
+rtl/jh_isched_arrive.sv
 rtl/jh_isched.sv
 rtl/jh_sbuf_entry.sv
 rtl/jh_sbuf_place.sv

@@ -396,6 +396,8 @@ module jh_rdc
       .psets_i              (psets),
       .rd_start_i           (rd_start),
       .rd_sector_i          (rd_sector),
+      .rd_fragment_i        (rd_fragment),
+      .window_start_i       (window_start),
       .sync_valid_i         (sync_valid),
       .sync_missed_i        (sync.missed),
       .sync_secondary_i     (sync.found_secondary),

@@ -27,10 +27,13 @@ EXIT_CLEAN, EXIT_CONVERGED, EXIT_STALLED, EXIT_STOPPED = range(4)
 FLAG_CLEAN, FLAG_SYNC, FLAG_ABORT, FLAG_SECONDARY, FLAG_ASPERITY = 1, 2, 4, 8, 16
 # combining: merged at its sync result, RS fails, combine flag alone
 FLAG_MERGE, FLAG_RS_FAIL, FLAG_COMBINE = 32, 64, 128
+# a gate whose last fragment opens no window gives no arrival pulse
+FLAG_NO_ARRIVAL = 256
 SYNC_PRIMARY, SYNC_SECONDARY, SYNC_MISSED = 0, 1, 2
 
 # Default times, from the gate rise, of the front end's per-sector reports
 SYNC_DELAY = 120
+WINDOW_DELAY = 60
 ASPERITY_DELAY = 700
 ABORT_DELAY = 2000
 # First hard block and first info word of a sector, which come before the sector ahead arrives
@@ -57,7 +60,11 @@ class Sector:
     sync_kind: int = None
     abort_at: int = None   # clock of the gate abort pulse, -1 for none
     asperity_at: int = None
-    found_at: int = -1     # clock of a second sync result that found the primary mark
+    found_at: int = -1     # clock of a second sync result, as from a second fragment
+    sync2_kind: int = SYNC_PRIMARY
+    window_at: int = None  # clock of the window start, -1 for none
+    fragment_at: int = -1  # clock of the second fragment's start, -1 for a sector in one piece
+    window2_at: int = -1   # clock of the second fragment's window start
     hard_at: int = None    # clock of the first hard block, -1 for none
     info_at: int = None    # clock of the first info word, -1 for none
 
@@ -65,6 +72,8 @@ class Sector:
         """Turn the flags into report times unless the test gave them."""
         if self.sync_at is None:
             self.sync_at = self.start + SYNC_DELAY
+        if self.window_at is None:
+            self.window_at = self.start + WINDOW_DELAY
         if self.sync_kind is None:
             self.sync_kind = (SYNC_MISSED if self.flags & FLAG_SYNC else
                               SYNC_SECONDARY if self.flags & FLAG_SECONDARY else SYNC_PRIMARY)
@@ -80,7 +89,7 @@ class Sector:
     def shift(self, clocks):
         self.place_reports()
         for name in ("start", "arrive", "sync_at", "abort_at", "asperity_at", "found_at",
-                     "hard_at", "info_at"):
+                     "hard_at", "info_at", "window_at", "fragment_at", "window2_at"):
             value = getattr(self, name)
             if value >= 0:
                 setattr(self, name, value + clocks)
@@ -149,6 +158,9 @@ class Timeline:
         self.merge = None         # (source slot, clock of its done pulse)
         self.merge_row = None     # row still owed the merge result
         self.merge_ends = set()
+        self.gate_split = False   # fragments and windows of the sector whose gate rose last
+        self.gate_second = False
+        self.gate_window = False
 
     def ready(self, t):
         return not any(a <= t < b for a, b in self.blocks)
@@ -166,7 +178,11 @@ class Timeline:
                     r.sync_found = True
                     r.secondary |= int(s.sync_kind == SYNC_SECONDARY)
             if s.found_at == t:
-                r.sync_found = True
+                if s.sync2_kind == SYNC_MISSED:
+                    r.sync_missed = True
+                else:
+                    r.sync_found = True
+                    r.secondary |= int(s.sync2_kind == SYNC_SECONDARY)
             if s.abort_at == t:
                 r.aborted = True
             if s.asperity_at == t:
@@ -174,12 +190,16 @@ class Timeline:
 
     def run(self, sectors, cycles):
         self.rs_fail = {}
+        self.closed = 0
         self.held_seen = (0, 0)
         self.merge_starts = {s.sync_at + 1 for s in sectors if s.flags & FLAG_MERGE}
         starts = {s.start: (i, s) for i, s in enumerate(sectors)}
-        arrivals = {s.arrive: s for s in sectors}
+        arrivals = {s.arrive: s for s in sectors if not s.flags & FLAG_NO_ARRIVAL}
         reports = {t for s in sectors
                    for t in (s.sync_at, s.abort_at, s.asperity_at, s.found_at) if t >= 0}
+        syncs = {t for s in sectors for t in (s.sync_at, s.found_at) if t >= 0}
+        windows = {t for s in sectors for t in (s.window_at, s.window2_at) if t >= 0}
+        fragments = {s.fragment_at for s in sectors if s.fragment_at >= 0}
         log = []
         for t in range(cycles):
             c = self.c
@@ -262,6 +282,12 @@ class Timeline:
                 else:
                     r.combined, r.reads = True, reads_q + 1
 
+            # a sync result of a last fragment that opened no window closes the newest sector
+            closing = None
+            if (t in syncs and self.arriving and not (self.gate_window or t in windows)
+                    and (not self.gate_split or self.gate_second)):
+                closing = self.arriving[-1]
+
             # reports of the sector in its gate
             if t in reports:
                 self.report(t, sectors)
@@ -275,23 +301,7 @@ class Timeline:
                     merging = self.merge_row is r
                     running = self.merge is not None
                     if missed or r.aborted or s.flags & FLAG_CLEAN:
-                        r.state = DONE
-                        if missed or r.aborted:
-                            r.stored = False
-                            r.code = SC_SYNC_MISSED if missed else SC_ABORTED
-                            self.entry_own[r.entry] = FREE
-                        else:
-                            r.exit = EXIT_CLEAN
-                            self.entry_own[r.entry] = RS
-                            if merging or r.combined:
-                                self.reported = r.entry
-                        if merging and running:
-                            self.slot_own[r.slot] = MERGE
-                        else:
-                            self.slot_own[r.slot] = FREE
-                            self.leaving = self.leaving or merging
-                        if merging:
-                            self.merge_row = None
+                        self.close(r, missed or r.aborted)
                     elif merging and running:
                         r.state = MERGING
                         self.slot_own[r.slot] = MERGE
@@ -313,10 +323,23 @@ class Timeline:
                             if self.held_drop and self.held is not None:
                                 self.free_held()
 
+            # the newest sector, still in arrival, leaves at once as missed or aborted
+            if closing is not None and self.arriving and self.arriving[-1] is closing:
+                self.arriving.pop()
+                if closing.stored:
+                    self.close(closing, True)
+                self.closed += 1
+
+            if t in windows:
+                self.gate_window = True
+            if t in fragments:
+                self.gate_second, self.gate_window = True, False
+
             # read gate
             if t in starts:
                 index, s = starts[t]
                 self.age = 1
+                self.gate_split, self.gate_second, self.gate_window = s.fragment_at >= 0, False, False
                 if len(self.arriving) == 2:
                     r = self.arriving.pop(0)
                     if r.stored:
@@ -359,6 +382,29 @@ class Timeline:
                 log.append(("held", t + 1) + held)
                 self.held_seen = held
         return log
+
+    def close(self, r, ended):
+        """Close a sector in arrival: clean, or ended as missed or aborted."""
+        missed = r.sync_missed and not r.sync_found
+        merging = self.merge_row is r
+        running = self.merge is not None
+        r.state = DONE
+        if ended:
+            r.stored = False
+            r.code = SC_SYNC_MISSED if missed else SC_ABORTED
+            self.entry_own[r.entry] = FREE
+        else:
+            r.exit = EXIT_CLEAN
+            self.entry_own[r.entry] = RS
+            if merging or r.combined:
+                self.reported = r.entry
+        if merging and running:
+            self.slot_own[r.slot] = MERGE
+        else:
+            self.slot_own[r.slot] = FREE
+            self.leaving = self.leaving or merging
+        if merging:
+            self.merge_row = None
 
     def free_held(self):
         self.slot_own[self.held] = FREE
@@ -467,11 +513,14 @@ def write_case(path, sectors, cycles, psets, drain, blocks=(), flush_at=-1, merg
     for s in sectors:
         lines.append(f"sector {s.start} {s.arrive} {s.flags} {s.need} {s.stall} {s.pset} "
                      f"{s.extended} {s.sync_at} {s.sync_kind} {s.abort_at} {s.asperity_at} "
-                     f"{s.found_at} {s.hard_at} {s.info_at}")
+                     f"{s.found_at} {s.hard_at} {s.info_at} {s.window_at} {s.fragment_at} "
+                     f"{s.window2_at} {s.sync2_kind}")
     path.write_text("\n".join(lines) + "\n")
 
 
 _binaries = {}
+# gates closed by their sync result, by case name
+CLOSED = {}
 
 
 def binary(build):
@@ -479,7 +528,8 @@ def binary(build):
         root = simrun.ROOT
         sources = [str(root / "rtl" / name) for name in
                    ("jh_pkg.sv", "jh_isched_pkg.sv", "jh_isched_loop.sv", "jh_isched_check.sv",
-                    "jh_isched_pool.sv", "jh_isched_held.sv", "jh_isched.sv")]
+                    "jh_isched_pool.sv", "jh_isched_held.sv", "jh_isched_arrive.sv",
+                    "jh_isched.sv")]
         sources.append(str(root / "dv" / "tb" / "isched" / "tb_isched.sv"))
         _binaries[build] = simrun.build(f"isched_{build}", "tb_isched", sources,
                                         parameters={"BUILD": BUILDS[build]["param"]})
@@ -509,6 +559,7 @@ def run_case(name, build, sectors, cycles=None, psets=(12, 12, 12, 12), drain=No
         seen.append((words[0],) + tuple(int(w) for w in words[1:]))
     model = Timeline(build, list(psets), drain, blocks, flush_at, merge, release_held)
     expected = model.run(sectors, cycles)
+    CLOSED[name] = model.closed
     # events of one clock may be logged in either order
     expected.sort(key=lambda e: (e[1], e[0]))
     seen.sort(key=lambda e: (e[1], e[0]))
@@ -615,6 +666,88 @@ def test_sync_missed_and_aborted():
     assert tags[7][4] == SC_OK and tags[7][9] == 1
     assert tags[8][4] == SC_OK and tags[8][5] == EXIT_CLEAN
     assert tags[2][6] == 4
+
+
+def no_window(sector, closes_at, abort_after=None):
+    """Give a sector a last fragment that opens no window: its missed result closes it."""
+    sector.flags = (sector.flags & ~FLAG_CLEAN) | FLAG_NO_ARRIVAL
+    sector.hard_at = sector.info_at = -1
+    sector.arrive = closes_at
+    if abort_after is not None:
+        sector.abort_at = closes_at - abort_after
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_gate_without_window(build):
+    """A gate with no window leaves as missed at its result, and the sectors around it go on."""
+    c = BUILDS[build]
+    sectors = stream(build, [3, 0, 0, 2, 0, 4, 0, 0, 3, 0])
+    # a short gate while the sector ahead still arrives, with its abort pulse first
+    sectors[1].window_at, sectors[1].sync_kind = -1, SYNC_MISSED
+    sectors[1].sync_at = sectors[1].start + 40
+    no_window(sectors[1], sectors[1].sync_at, abort_after=6)
+    # its result in the clock of the arrival of the sector ahead
+    sectors[3].window_at, sectors[3].sync_kind = -1, SYNC_MISSED
+    sectors[3].sync_at = sectors[2].arrive
+    no_window(sectors[3], sectors[3].sync_at)
+    # a split sector whose first fragment found its mark and whose second opened no window
+    split = sectors[6]
+    split.sync_kind, split.fragment_at = SYNC_PRIMARY, split.start + 900
+    split.found_at, split.sync2_kind = split.fragment_at + 40, SYNC_MISSED
+    no_window(split, split.found_at, abort_after=6)
+    split.hard_at = split.start + HARD_DELAY
+    # the same with no mark in the first fragment either
+    both = sectors[8]
+    both.window_at, both.sync_kind, both.sync_at = -1, SYNC_MISSED, both.start + 40
+    both.fragment_at, both.found_at, both.sync2_kind = both.start + 900, both.start + 940, \
+        SYNC_MISSED
+    no_window(both, both.found_at)
+    releases, _ = run_case(f"no_window_{build}", build, sectors)
+    tags = by_tag(releases)
+    assert [e[2] for e in releases] == list(range(len(sectors)))
+    for tag, code in ((1, SC_SYNC_MISSED), (3, SC_SYNC_MISSED), (6, SC_ABORTED),
+                      (8, SC_SYNC_MISSED)):
+        assert tags[tag][3] == 0 and tags[tag][4] == code, tags[tag]
+    assert tags[2][5] == EXIT_CLEAN and tags[4][5] == EXIT_CLEAN and tags[7][5] == EXIT_CLEAN
+    assert tags[5][6] == 4 and tags[9][4] == SC_OK
+    # the closed sectors leave right after their results once the sector ahead has left
+    assert tags[1][1] > sectors[0].arrive and tags[3][1] == tags[2][1] + 1
+    assert tags[6][1] == max(split.found_at, tags[5][1]) + 1
+    print(f"[isched] no window: {CLOSED[f'no_window_{build}']} gates closed at their results, "
+          f"{c['latency']} clocks of arrival overlap", flush=True)
+
+
+def test_gate_without_window_first_fragment():
+    """A first fragment with no window gives a missed result that leaves its sector open."""
+    sectors = stream("large", [2, 3, 0, 2, 0])
+    first = sectors[1]
+    first.window_at, first.sync_kind, first.sync_at = -1, SYNC_MISSED, first.start + 40
+    first.fragment_at, first.window2_at = first.start + 900, first.start + 960
+    first.found_at, first.sync2_kind = first.start + 1020, SYNC_SECONDARY
+    # the first hard block and info word come from the second fragment
+    first.hard_at, first.info_at = first.start + 1100, first.start + 1160
+    releases, _ = run_case("no_window_first", "large", sectors)
+    tags = by_tag(releases)
+    assert tags[1][4] == SC_OK and tags[1][6] == 3 and tags[1][8] == 1, tags[1]
+    assert CLOSED["no_window_first"] == 0
+
+
+def test_split_fragment_results():
+    """Both sync results of a split sector count: missed only when neither fragment found a mark,
+    and placed by its secondary mark when either fragment was."""
+    kinds = (SYNC_PRIMARY, SYNC_SECONDARY, SYNC_MISSED)
+    pairs = [(a, b) for a in kinds for b in kinds]
+    sectors = stream("large", [2] * len(pairs) + [0])
+    for s, (first, second) in zip(sectors, pairs):
+        s.sync_kind, s.fragment_at = first, s.start + 2000
+        s.window2_at, s.found_at, s.sync2_kind = s.start + 2060, s.start + 2120, second
+    releases, _ = run_case("split_results", "large", sectors)
+    tags = by_tag(releases)
+    for tag, (first, second) in enumerate(pairs):
+        missed = first == second == SYNC_MISSED
+        assert tags[tag][4] == (SC_SYNC_MISSED if missed else SC_OK), (tag, tags[tag])
+        assert tags[tag][8] == int(SYNC_SECONDARY in (first, second) and not missed), tags[tag]
+    print(f"[isched] split results: {len(pairs)} pairs of fragment results", flush=True)
 
 
 def test_reports_kept_per_sector():

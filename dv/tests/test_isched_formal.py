@@ -13,7 +13,7 @@ FORMAL = simrun.ROOT / "formal" / "isched"
 def test_properties_in_simulation():
     sources = [str(simrun.ROOT / "rtl" / name) for name in
                ("jh_pkg.sv", "jh_isched_pkg.sv", "jh_isched_loop.sv", "jh_isched_check.sv",
-                "jh_isched_pool.sv", "jh_isched_held.sv", "jh_isched.sv")]
+                "jh_isched_pool.sv", "jh_isched_held.sv", "jh_isched_arrive.sv", "jh_isched.sv")]
     sources += [str(FORMAL / "jh_isched_formal.sv"),
                 str(simrun.ROOT / "dv" / "tb" / "isched" / "tb_isched_formal.sv")]
     print("[formal] proof harness with random stimulus in Verilator", flush=True)

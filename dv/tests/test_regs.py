@@ -336,7 +336,7 @@ def test_pset_commit_traffic():
     sources = [str(root / "rtl" / name) for name in (
         "jh_pkg.sv", "jh_isched_pkg.sv", "jh_sync.sv", "jh_rst_sync.sv", "jh_regs_pset.sv",
         "jh_regs.sv", "jh_recov.sv", "jh_isched_loop.sv", "jh_isched_check.sv",
-        "jh_isched_pool.sv", "jh_isched_held.sv", "jh_isched.sv")]
+        "jh_isched_pool.sv", "jh_isched_held.sv", "jh_isched_arrive.sv", "jh_isched.sv")]
     sources.append(str(root / "dv" / "tb" / "regs" / "tb_pset_traffic.sv"))
     binary = simrun.build("pset_traffic", "tb_pset_traffic", sources)
     output = simrun.run(binary, timeout=600)

@@ -12,8 +12,8 @@ progress: depth 70
 smtbmc bitwuzla
 
 [script]
-prove: read_slang -D SYNTHESIS -D FORMAL -I. jh_pkg.sv jh_isched_pkg.sv jh_isched_loop.sv jh_isched_check.sv jh_isched_pool.sv jh_isched_held.sv jh_isched.sv jh_isched_formal.sv --top jh_isched_formal
-progress: read_slang -D SYNTHESIS -D FORMAL -D PROGRESS -I. jh_pkg.sv jh_isched_pkg.sv jh_isched_loop.sv jh_isched_check.sv jh_isched_pool.sv jh_isched_held.sv jh_isched.sv jh_isched_formal.sv --top jh_isched_formal
+prove: read_slang -D SYNTHESIS -D FORMAL -I. jh_pkg.sv jh_isched_pkg.sv jh_isched_loop.sv jh_isched_check.sv jh_isched_pool.sv jh_isched_held.sv jh_isched_arrive.sv jh_isched.sv jh_isched_formal.sv --top jh_isched_formal
+progress: read_slang -D SYNTHESIS -D FORMAL -D PROGRESS -I. jh_pkg.sv jh_isched_pkg.sv jh_isched_loop.sv jh_isched_check.sv jh_isched_pool.sv jh_isched_held.sv jh_isched_arrive.sv jh_isched.sv jh_isched_formal.sv --top jh_isched_formal
 prep -top jh_isched_formal
 async2sync
 dffunmap
@@ -25,6 +25,7 @@ dffunmap
 ../../rtl/jh_isched_check.sv
 ../../rtl/jh_isched_pool.sv
 ../../rtl/jh_isched_held.sv
+../../rtl/jh_isched_arrive.sv
 ../../rtl/jh_isched.sv
 ../../rtl/jh_assert.svh
 jh_isched_formal.sv

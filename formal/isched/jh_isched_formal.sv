@@ -11,6 +11,9 @@ module jh_isched_formal
     input logic arrive_clean_i,
     input logic hard_first_i,
     input logic info_first_i,
+    input logic split_i,
+    input logic fragment_i,
+    input logic window_i,
     input logic sync_valid_i,
     input logic sync_missed_i,
     input logic sync_secondary_i,
@@ -64,6 +67,9 @@ module jh_isched_formal
 
   logic rd_start;
   jh_read_sector_t rd_sector;
+  logic rd_fragment;
+  logic window_start;
+  logic gate_close;
   logic arrival_valid;
   logic fe_store;
   jh_slot_t fe_slot;
@@ -105,6 +111,8 @@ module jh_isched_formal
       .psets_i           (psets),
       .rd_start_i        (rd_start),
       .rd_sector_i       (rd_sector),
+      .rd_fragment_i     (rd_fragment),
+      .window_start_i    (window_start),
       .sync_valid_i      (sync_valid_i),
       .sync_missed_i     (sync_missed_i),
       .sync_secondary_i  (sync_secondary_i),
@@ -152,12 +160,28 @@ module jh_isched_formal
   logic [2:0] arrival_age_q;
   logic [7:0] stuck_q;
 
-  assign rd_start = start_i && (outstanding_q < 3'(ROWS)) && !flush_i;
+  // The oldest sector in arrival arrives before its table row comes round again
+  logic row_reused;
+  assign row_reused = dut.u_arrive.arrival_pending_q[0] && dut.u_arrive.arrival_recorded_q[0] &&
+      dut.head_q + $clog2(ROWS)'(dut.count_q) == dut.u_arrive.arrival_row_q[0];
+  assign rd_start = start_i && (outstanding_q < 3'(ROWS)) && !row_reused && !flush_i;
   always_comb begin
     rd_sector         = '0;
     rd_sector.tag     = issue_tag_q;
     rd_sector.combine = combine_i;
+    rd_sector.split   = split_i;
   end
+
+  // Second fragment of a split sector in its gate, and window starts at any time
+  assign rd_fragment = fragment_i && dut.u_arrive.gate_open_q && dut.u_arrive.gate_split_q && !dut.u_arrive.gate_second_q &&
+      (arrivals_q != 2'd0) && !rd_start && !flush_i;
+  assign window_start = window_i && !flush_i;
+
+  // A sync result of a last fragment that opened no window closes the newest sector,
+  // which then gets no arrival pulse
+  assign gate_close = sync_valid_i && dut.u_arrive.gate_open_q && (arrivals_q != 2'd0) && !flush_i &&
+      !(dut.u_arrive.gate_window_q || window_start) && (!dut.u_arrive.gate_split_q || dut.u_arrive.gate_second_q) &&
+      (arrivals_q == 2'd2 || !arrival_valid);
 
   // First hard block and info word of the sector in its gate, before its arrival
   assign hard_first = hard_first_i && fe_store && !arrival_valid && !flush_i;
@@ -222,16 +246,20 @@ module jh_isched_formal
       if (release_valid && release_ready) release_tag_q <= release_tag_q + 1'b1;
 
       // Sectors in arrival, the third gate aborts the oldest
-      if (rd_start && arrival_valid) begin
-        arrival_age_q <= '0;
-      end else if (rd_start) begin
-        arrivals_q <= (arrivals_q == 2'd2) ? 2'd2 : arrivals_q + 1'b1;
-        if (arrivals_q == 2'd2) arrival_age_q <= '0;
-      end else if (arrival_valid) begin
-        arrivals_q <= arrivals_q - 1'b1;
-        arrival_age_q <= '0;
-      end else if (arrivals_q != 2'd0) begin
-        arrival_age_q <= arrival_age_q + 1'b1;
+      begin
+        logic [1:0] remaining;
+        remaining = arrivals_q - 2'(arrival_valid) - 2'(gate_close);
+        if (rd_start) begin
+          arrivals_q <= (remaining == 2'd2) ? 2'd2 : remaining + 1'b1;
+        end else begin
+          arrivals_q <= remaining;
+        end
+        if (arrival_valid || (gate_close && arrivals_q == 2'd1) ||
+            (rd_start && remaining == 2'd2)) begin
+          arrival_age_q <= '0;
+        end else if (arrivals_q != 2'd0) begin
+          arrival_age_q <= arrival_age_q + 1'b1;
+        end
       end
 
       siso_wait_q <= (siso_cmd_valid && !siso_cmd_ready) ? siso_wait_q + 1'b1 : '0;
@@ -285,7 +313,7 @@ module jh_isched_formal
   logic merge_start;
 
   assign merge_start = merge_i && !merge_q && !combined_q && held_valid && fe_store &&
-      last_combine_q && !rd_start && !arrival_valid && !flush_i;
+      last_combine_q && !rd_start && !arrival_valid && !gate_close && !flush_i;
   assign combine_valid = merge_q;
   assign combine_done = merge_q && !merge_rise_q && !flush_i &&
       (merge_finish_i || merge_time_q == PASS_W'(PASS_MAX));
@@ -346,8 +374,8 @@ module jh_isched_formal
       offset = RIDX_W'(index) - dut.head_q;
       pending_match = 1'b0;
       for (int unsigned position = 0; position < 2; position++) begin
-        if (dut.arrival_pending_q[position] && dut.arrival_recorded_q[position] &&
-            dut.arrival_row_q[position] == RIDX_W'(index)) begin
+        if (dut.u_arrive.arrival_pending_q[position] && dut.u_arrive.arrival_recorded_q[position] &&
+            dut.u_arrive.arrival_row_q[position] == RIDX_W'(index)) begin
           pending_match = 1'b1;
         end
       end
@@ -387,7 +415,7 @@ module jh_isched_formal
              (dut.active[1] && dut.active_row[1] == RIDX_W'(index)))) begin
           rows_ok = 1'b0;
         end
-      end else if (pending_match && sector.stored) begin
+      end else if (pending_match && (sector.stored || sector.state != ROW_DONE)) begin
         rows_ok = 1'b0;
       end
     end
@@ -397,17 +425,33 @@ module jh_isched_formal
   always_comb begin
     logic [1:0] pending;
     logic [RIDX_W-1:0] newest;
+    logic [RIDX_W-1:0] last;
     newest = dut.head_q + RIDX_W'(dut.count_q) - 1'b1;
-    pending = 2'(dut.arrival_pending_q[0]) + 2'(dut.arrival_pending_q[1]);
+    pending = 2'(dut.u_arrive.arrival_pending_q[0]) + 2'(dut.u_arrive.arrival_pending_q[1]);
     arrivals_ok = (arrivals_q == pending) &&
-        (!dut.arrival_pending_q[1] || dut.arrival_pending_q[0]) &&
+        (!dut.u_arrive.arrival_pending_q[1] || dut.u_arrive.arrival_pending_q[0]) &&
         (arrival_age_q <= 3'(ARRIVE_MAX)) &&
-        ((dut.arrival_pending_q & ~dut.arrival_recorded_q) == '0);
-    if (dut.arrival_pending_q[0] && dut.newest_row != newest) arrivals_ok = 1'b0;
+        ((dut.u_arrive.arrival_pending_q & ~dut.u_arrive.arrival_recorded_q) == '0);
+    // A closed gate leaves its sector done behind the sector still in arrival
+    if (dut.u_arrive.arrival_pending_q[0] && dut.u_arrive.gate_open_q && dut.newest_row != newest) arrivals_ok = 1'b0;
+    if (dut.u_arrive.arrival_pending_q[1] && !dut.u_arrive.gate_open_q) arrivals_ok = 1'b0;
+    if (dut.u_arrive.arrival_pending_q[0] && !dut.u_arrive.gate_open_q && dut.newest_row == newest) arrivals_ok = 1'b0;
     if (dut.rows_q[newest].combine != last_combine_q) arrivals_ok = 1'b0;
-    if (dut.arrival_pending_q == 2'b11 && (&dut.arrival_recorded_q) &&
-        dut.arrival_row_q[1] != dut.arrival_row_q[0] + 1'b1) begin
+    if (dut.u_arrive.arrival_pending_q == 2'b11 && (&dut.u_arrive.arrival_recorded_q) &&
+        dut.u_arrive.arrival_row_q[1] == dut.u_arrive.arrival_row_q[0]) begin
       arrivals_ok = 1'b0;
+    end
+
+    // Every row after the oldest sector in arrival that is not in arrival itself had its
+    // gate closed, up to the newest pending row, or to the newest row when that gate closed
+    last = dut.u_arrive.arrival_pending_q[1] ? dut.u_arrive.arrival_row_q[1] : newest + 1'b1;
+    for (int unsigned offset = 1; offset < ROWS; offset++) begin
+      logic [RIDX_W-1:0] between;
+      between = dut.u_arrive.arrival_row_q[0] + RIDX_W'(offset);
+      if (dut.u_arrive.arrival_pending_q[0] && RIDX_W'(offset) < RIDX_W'(last - dut.u_arrive.arrival_row_q[0]) &&
+          (dut.rows_q[between].state != ROW_DONE || dut.rows_q[between].stored)) begin
+        arrivals_ok = 1'b0;
+      end
     end
   end
 
@@ -415,9 +459,9 @@ module jh_isched_formal
   always_comb begin
     jh_row_t sector;
     sector = dut.rows_q[dut.newest_row];
-    store_ok = !dut.fe_store_q || (dut.newest_found && dut.row_live[dut.newest_row] &&
-        sector.stored && sector.state == ROW_ARRIVING && dut.fe_slot_q == sector.slot &&
-        dut.fe_entry_q == sector.entry);
+    store_ok = !dut.u_arrive.fe_store_q || (dut.newest_found && dut.row_live[dut.newest_row] &&
+        sector.stored && sector.state == ROW_ARRIVING && dut.u_arrive.fe_slot_q == sector.slot &&
+        dut.u_arrive.fe_entry_q == sector.entry);
   end
 
   // Loop phases

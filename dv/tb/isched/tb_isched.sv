@@ -12,6 +12,7 @@ module tb_isched
   localparam int unsigned MAX_PULSES = 16;
   localparam int FLAG_MERGE = 32;
   localparam int FLAG_RS_FAIL = 64;
+  localparam int FLAG_NO_ARRIVAL = 256;
   localparam int unsigned SISO_LENGTH = siso_clocks(BUILD);
   localparam int unsigned DEC_LENGTH = dec_clocks(BUILD);
 
@@ -22,6 +23,8 @@ module tb_isched
 
   logic rd_start;
   jh_read_sector_t rd_sector;
+  logic rd_fragment;
+  logic window_start;
   logic sync_valid;
   logic sync_missed;
   logic sync_secondary;
@@ -71,6 +74,8 @@ module tb_isched
       .psets_i           (psets),
       .rd_start_i        (rd_start),
       .rd_sector_i       (rd_sector),
+      .rd_fragment_i     (rd_fragment),
+      .window_start_i    (window_start),
       .sync_valid_i      (sync_valid),
       .sync_missed_i     (sync_missed),
       .sync_secondary_i  (sync_secondary),
@@ -128,6 +133,10 @@ module tb_isched
   int found_at[MAX_SECTORS];
   int hard_at[MAX_SECTORS];
   int info_at[MAX_SECTORS];
+  int window_at[MAX_SECTORS];
+  int fragment_at[MAX_SECTORS];
+  int window2_at[MAX_SECTORS];
+  int sync2_kind[MAX_SECTORS];
   int window_count;
   int window_from[MAX_WINDOWS];
   int window_to[MAX_WINDOWS];
@@ -163,7 +172,7 @@ module tb_isched
     int file;
     int code;
     string key;
-    int values[14];
+    int values[18];
     file = $fopen(path, "r");
     if (file == 0) $fatal(1, "cannot open case file %s", path);
     sector_count = 0;
@@ -200,7 +209,7 @@ module tb_isched
         "sector": begin
           code = $fscanf(
               file,
-              "%d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+              "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
               values[0],
               values[1],
               values[2],
@@ -214,7 +223,11 @@ module tb_isched
               values[10],
               values[11],
               values[12],
-              values[13]
+              values[13],
+              values[14],
+              values[15],
+              values[16],
+              values[17]
           );
           start_at[sector_count] = values[0];
           arrive_at[sector_count] = values[1];
@@ -230,6 +243,10 @@ module tb_isched
           found_at[sector_count] = values[11];
           hard_at[sector_count] = values[12];
           info_at[sector_count] = values[13];
+          window_at[sector_count] = values[14];
+          fragment_at[sector_count] = values[15];
+          window2_at[sector_count] = values[16];
+          sync2_kind[sector_count] = values[17];
           sector_count++;
         end
         default:  $fatal(1, "unknown key %s in case file", key);
@@ -238,10 +255,12 @@ module tb_isched
     $fclose(file);
   endtask
 
-  // Drive the read gates, sync results, aborts, asperities and arrivals
+  // Drive the read gates, fragments, windows, sync results, aborts, asperities and arrivals
   always_ff @(posedge clk) begin
     rd_start <= 1'b0;
     rd_sector <= '0;
+    rd_fragment <= 1'b0;
+    window_start <= 1'b0;
     sync_valid <= 1'b0;
     sync_missed <= 1'b0;
     sync_secondary <= 1'b0;
@@ -260,18 +279,25 @@ module tb_isched
         rd_sector.pset <= jh_pset_id_t'(pset_of[index]);
         rd_sector.extended <= extended_of[index][0];
         rd_sector.combine <= flags[index][5] | flags[index][7];
+        rd_sector.split <= (fragment_at[index] >= 0);
       end
+      if (fragment_at[index] == cycle + 1) rd_fragment <= 1'b1;
+      if (window_at[index] == cycle + 1 || window2_at[index] == cycle + 1) window_start <= 1'b1;
       if (sync_at[index] == cycle + 1) begin
         sync_valid <= 1'b1;
         sync_missed <= (sync_kind[index] == 2);
         sync_secondary <= (sync_kind[index] == 1);
       end
-      if (found_at[index] == cycle + 1) sync_valid <= 1'b1;
+      if (found_at[index] == cycle + 1) begin
+        sync_valid <= 1'b1;
+        sync_missed <= (sync2_kind[index] == 2);
+        sync_secondary <= (sync2_kind[index] == 1);
+      end
       if (hard_at[index] == cycle + 1) hard_first <= 1'b1;
       if (info_at[index] == cycle + 1) info_first <= 1'b1;
       if (abort_at[index] == cycle + 1) aborted <= 1'b1;
       if (asperity_at[index] == cycle + 1) asperity <= 1'b1;
-      if (arrive_at[index] == cycle + 1) begin
+      if (arrive_at[index] == cycle + 1 && (flags[index] & FLAG_NO_ARRIVAL) == 0) begin
         arrival_valid <= 1'b1;
         arrival_clean <= flags[index][0];
       end

@@ -5,7 +5,7 @@ module tb_isched_formal;
   localparam int unsigned CYCLES = 200000;
 
   logic clk = 1'b0;
-  logic [23:0] stimulus;
+  logic [26:0] stimulus;
   int cycle = 0;
   int releases = 0;
   int longest = 0;
@@ -20,6 +20,9 @@ module tb_isched_formal;
       .arrive_clean_i  (stimulus[3]),
       .hard_first_i    (stimulus[22]),
       .info_first_i    (stimulus[23]),
+      .split_i         (stimulus[24]),
+      .fragment_i      (stimulus[25]),
+      .window_i        (stimulus[26]),
       .sync_valid_i    (stimulus[4]),
       .sync_missed_i   (stimulus[13]),
       .sync_secondary_i(stimulus[14]),
@@ -42,7 +45,7 @@ module tb_isched_formal;
 
   // Draw new inputs after each rising edge; flush, sync results and aborts are rare
   always @(negedge clk) begin
-    stimulus <= 24'($urandom);
+    stimulus <= 27'($urandom);
     stimulus[20] <= ($urandom_range(255, 0) == 0);
     stimulus[0] <= ($urandom_range(4095, 0) == 0);
     stimulus[1] <= ($urandom_range(7, 0) == 0);
@@ -50,6 +53,7 @@ module tb_isched_formal;
     stimulus[9] <= ($urandom_range(5, 0) == 0);
     stimulus[10] <= ($urandom_range(15, 0) == 0);
     stimulus[16] <= ($urandom_range(31, 0) == 0);
+    stimulus[25] <= ($urandom_range(15, 0) == 0);
     cycle <= cycle + 1;
   end
 

@@ -204,6 +204,8 @@ module tb_pset_traffic
       .psets_i           (psets),
       .rd_start_i        (rd_start),
       .rd_sector_i       (rd_sector),
+      .rd_fragment_i     (rd_fragment),
+      .window_start_i    (1'b0),
       .sync_valid_i      (1'b0),
       .sync_missed_i     (1'b0),
       .sync_secondary_i  (1'b0),
