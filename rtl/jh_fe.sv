@@ -489,4 +489,13 @@ module jh_fe
              (eq_valid_o && !asperity_o) |-> tail_count_q == '0)
   `JH_ASSERT(fe_fragment_idle_a, clk_i, rst_ni, fragment |-> !(s4_valid_q || in_flight))
 
+  // Asperity and loop cases
+  `JH_COVER(fe_burst_start_c, clk_i, rst_ni, s3_valid_q && burst && !burst_q)
+  `JH_COVER(fe_burst_tail_c, clk_i, rst_ni, s3_valid_q && !burst && tail_count_q != '0)
+  `JH_COVER(fe_burst_run_three_c, clk_i, rst_ni, s3_valid_q && burst && pset_i.ta_run == 2'd3)
+  `JH_COVER(fe_loops_held_c, clk_i, rst_ni, e3_valid_q && hold_i)
+  `JH_COVER(fe_second_fragment_c, clk_i, rst_ni, fragment)
+  `JH_COVER(fe_restart_in_flight_c, clk_i, rst_ni, rd_start_i && in_flight)
+  `JH_COVER(fe_flush_in_flight_c, clk_i, rst_ni, flush_i && (s4_valid_q || in_flight))
+
 endmodule
