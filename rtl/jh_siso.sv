@@ -436,5 +436,13 @@ module jh_siso
   `JH_ASSERT_KNOWN(write_known, clk_i, rst_ni, write_o)
   `JH_ASSERT_KNOWN(done_known, clk_i, rst_ni, done_o)
   `JH_COVER(pass_done, clk_i, rst_ni, done_o)
+  `JH_COVER(pass_flushed, clk_i, rst_ni, flush_i && state_q != SISO_IDLE)
+  `JH_COVER(long_filters_off, clk_i, rst_ni,
+            issue && iteration_q >= long_filter_off_q &&
+            event_enable_q[EVENT_FILTERS-1:SHORT_EVENTS] != '0)
+  `JH_COVER(asperity_bits, clk_i, rst_ni, read_valid_i && asperity_i != '0)
+  `JH_COVER(combined_bits, clk_i, rst_ni, read_valid_i && count_i[0] > READ_COUNT_W'(1))
+  `JH_COVER(four_read_bits, clk_i, rst_ni,
+            read_valid_i && count_i[0] == READ_COUNT_W'(READ_COUNT_MAX))
 
 endmodule
