@@ -453,4 +453,57 @@ module jh_regs
   `JH_ASSERT_KNOWN(ctrl_known, clk_i, rst_ni, ctrl_o)
   `JH_COVER(commit_waited, clk_i, rst_ni, (pending_q != '0) && ((pending_q & pset_busy_i) != '0))
 
+`ifndef SYNTHESIS
+  // Mark the first clock after reset
+  logic after_reset_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      after_reset_q <= 1'b1;
+    end else begin
+      after_reset_q <= 1'b0;
+    end
+  end
+
+  // Find counters at all-ones and clears beside an increment
+  logic [COUNTERS-1:0] counter_held;
+  logic [COUNTERS-1:0] clear_beside_increment;
+
+  always_comb begin
+    for (int unsigned index = 0; index < COUNTERS; index++) begin
+      counter_held[index] = (counter_q[index] == '1) && (increment[index] != '0);
+      clear_beside_increment[index] = write_ok && control_window &&
+          (word == REG_STAT_FIRST + WORD_W'(index)) && (pstrb_i != '0) && (increment[index] != '0);
+    end
+  end
+`endif
+
+  // Access rules
+  `JH_COVER(apb_access_after_reset, clk_i, rst_ni, access && after_reset_q)
+  `JH_COVER(apb_unaligned, clk_i, rst_ni, access && !aligned)
+  `JH_COVER(apb_unmapped, clk_i, rst_ni, access && aligned && !mapped)
+  `JH_COVER(apb_read_only_write, clk_i, rst_ni, write_access && aligned && mapped && read_only)
+  `JH_COVER(apb_partial_strobe, clk_i, rst_ni, write_ok && pstrb_i != '0 && pstrb_i != '1)
+
+  // Commands
+  `JH_COVER(soft_reset_while_flushing, clk_i, rst_ni,
+            ctrl_write && set_bits[CTRL_SOFT_RESET] && flushing_q)
+  `JH_COVER(rearm_taken, clk_i, rst_ni, rearm_d)
+  `JH_COVER(rearm_ignored, clk_i, rst_ni, ctrl_write && set_bits[CTRL_REARM] && !rearm_d)
+  `JH_COVER(gate_error_disarms, clk_i, rst_ni, events_i[EV_GATE_ERROR] && armed_q)
+
+  // Races with a write
+  `JH_COVER(irq_set_in_clear, clk_i, rst_ni,
+            write_ok && control_window && (word == REG_IRQ_STATUS) &&
+            ((set_bits[EVENTS-1:0] & event_set) != '0))
+  `JH_COVER(flush_range_in_clear, clk_i, rst_ni,
+            flush_range_valid_i && write_ok && control_window && (word == REG_FLUSH_RANGE) &&
+            set_bits[FLUSH_VALID])
+  `JH_COVER(commit_beside_shadow_write, clk_i, rst_ni, (commit & shadow_write) != '0)
+  `JH_COVER(commit_beside_request, clk_i, rst_ni,
+            write_ok && control_window && (word == REG_COMMIT) &&
+            ((commit & set_bits[PSETS-1:0]) != '0))
+  `JH_COVER(counter_clear_beside_increment, clk_i, rst_ni, clear_beside_increment != '0)
+  `JH_COVER(counter_saturated, clk_i, rst_ni, counter_held != '0)
+
 endmodule
