@@ -1394,6 +1394,12 @@ stored, finds no mark, or whose held slot is released before its origin is
 known is not merged. The combined sector keeps the joining read's tag,
 descriptor and set.
 
+Samples that the retry stored before its origin was known are merged at twice
+the pace of the read stream, and the merge then follows the stream, so a merge
+ends within one sector time of its start and never holds back later reads. A
+retry placed by its primary mark finishes its merge a few clocks after its
+last sample. The scheduler document gives the exact clock of the merge's end.
+
 The formatter result has ``held`` = 1 for a combining read that ends
 ``SC_FAILED`` or ``SC_MEM_ERROR`` while its own slot, or for a merged read the
 held slot, stays held. The fourth read of a held slot, a read that ends in any

@@ -750,9 +750,10 @@ Merge
 The merge adds a retry's samples into the held slot position by position, at
 the same frame position, so both reads meet at their own data origins. It runs
 inside the slot pool as a pipelined stream over the held slot's frame, one word
-of S positions every 2 clocks. Each step reads a held word and the next source
-word in one clock, decodes both in the next and writes the merged word in the
-third, overlapped with the read of the next word from the other bank.
+of S positions every 2 clocks. Each step reads a held word in one clock,
+decodes it in the next beside the source word read ahead for it, and writes the
+merged word in the third, overlapped with the read of the next held word from
+the other bank.
 
 .. list-table:: Merge port
    :header-rows: 1
@@ -774,37 +775,69 @@ third, overlapped with the read of the next word from the other bank.
      - out
      - one-cycle pulse in the cycle after the last merged word is written
 
-The request can start while the front end still writes the source slot. The
-merge reads a source word only once the front end has written all of it or
-its store has ended, and never in a clock in which the front end writes the
-same bank. It therefore follows the stream. The frame covers ``last_block`` + S
-positions of the held slot (1,106 words in the large build and 2,212 in the
-small one with a 24-bit mark). While the front end still writes the source,
-the merge takes one word every 4 clocks, the pace of the stream, even for
-words that were stored before the request. A retry whose origin comes late,
-such as one placed by its secondary mark, therefore never catches up and ends
-its merge well after its last sample. Once the store has ended, every
-remaining word takes 2 clocks. No other owner may touch the source or the held
-slot during the merge, which the buffer asserts.
+The request can start while the front end still writes the source slot. A
+reader fetches source words up to four ahead of the merge step, one word a
+clock, the lower word first, from a bank that the front end does not write in
+that clock. It reads a word only once the front end has written all of it or
+its store has ended. Words stored before the request are therefore merged at
+the full pace of one word every 2 clocks, and once the merge reaches the stream
+it follows it, taking each word 3 clocks after the front end writes the word's
+last position. The first step waits 7 clocks after the request, which covers
+the longest wait of the first two source reads behind the front end, so the end
+of the merge does not depend on the phase of the stream. No other owner may
+touch the source or the held slot during the merge, which the buffer asserts.
 
-.. list-table:: Merge times measured by ``test_sbuf.py``
+The end of the merge is exact, in clocks as the buffer samples its inputs.
+Let R be the first clock of ``combine_valid_i``, b_t and b_s the frame
+origins of the held slot and the source (origin minus ``mark_len``), and
+``last_block`` that of the held slot. The frame covers held words
+f_0 = floor(b_t / S) to f_1 = floor((b_t + ``last_block`` + S - 1) / S), so
+F = f_1 - f_0 + 1 (with a 24-bit mark, 1,106 words in the large build and
+2,212 in the small one, one more when b_t is not a multiple of S). The merge
+takes the source words n = s_0 .. s_0 + F in order, where
+s_0 = f_0 + floor((b_s - b_t) / S). Source word n is ready at
+
+* R + 7 if n is negative,
+* max(R + 7, w_n + 3) if the front end writes all S positions of word n, where
+  w_n is the clock in which it writes the word's last position,
+* max(R + 7, E + 2) otherwise, where E is the first clock in which the front
+  end no longer stores the source slot.
+
+The step of word s_0 is at its ready clock, and the step of each later word n
+at max(step of n - 1 + 2, ready clock of n). ``combine_done_o`` is high 3
+clocks after the step of word s_0 + F.
+
+For a source that the front end writes without a gap from its window start at
+clock W, w_n = W + (n + 1) S / L - 1. With N = floor(E' / S) - 1 the last
+word that is written in full (E' the source's written extent in positions)
+and m = min(N, s_0 + F), ``combine_done_o`` is high in the largest of
+
+* R + 2F + 10,
+* w_m + 2 (s_0 + F - m) + 6, if m >= max(s_0, 0),
+* E + 2 (s_0 + F - max(N + 1, s_0)) + 5, if N < s_0 + F.
+
+The first term is a merge at the full pace, the second one that follows the
+stream to its last full word, and the third one that waits for the store to
+end.
+
+.. list-table:: Merge times measured by ``test_sbuf.py``, each equal to the rule
    :header-rows: 1
 
-   * - Retry, merged from the clock after its sync result
+   * - Retry, request to ``combine_done_o``
      - Large
      - Small
-   * - Whole sector, last sample to ``combine_done_o``
-     - 5 to 9 clocks
-     - 9 clocks
-   * - Whole sector, request to ``combine_done_o``
-     - 4,427 to 4,430 clocks
-     - 8,846 clocks
-   * - Cut off near written bit 20,000, last sample to ``combine_done_o``
-     - 975 clocks
+   * - Requested in the clock after its primary sync result
+     - 4,419 to 4,424 clocks, at most 3 after its last sample
+     - 8,839 to 8,840 clocks, at most 4 after its last sample
+   * - Placed by its secondary mark, requested in the clock after that sync
+       result
+     - 2,224 clocks, 338 after its last sample (mark at written bit 20,247)
+     - 4,434 clocks, 3,599 after its last sample (mark at written bit 31,993)
+   * - Cut off near written bit 20,000
+     - 3,457 clocks, 970 after its last sample
      -
-   * - Placed by its secondary mark at written bit 20,247, last sample to
-       ``combine_done_o``
-     - 1,273 clocks
+   * - Requested 2 or 301 clocks after its last sample
+     - 2,224 clocks
      -
 
 .. list-table:: Merge of one position

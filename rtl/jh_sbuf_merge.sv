@@ -61,8 +61,18 @@ module jh_sbuf_merge
   localparam int unsigned FIELD_ASPERITY = SUM_W + READ_COUNT_W;
   localparam logic [READ_COUNT_W-1:0] COUNT_FULL = READ_COUNT_W'(READ_COUNT_MAX);
 
+  // Source words read ahead of the step
+  localparam int unsigned AHEAD = 4;
+  localparam int unsigned AHEAD_W = $clog2(AHEAD);
+
+  // Hold the first step until 7 clocks after the request, the longest wait of the first two
+  // source reads behind the front end, so that the merge's end does not depend on its phase.
+  localparam int unsigned START_CLOCKS = 7;
+  localparam int unsigned HOLD_W = $clog2(START_CLOCKS);
+
   typedef logic [FIELD_W-1:0] field_t;
   typedef logic signed [WORD_W-1:0] word_t;
+  typedef logic signed [WORD_W+LANE_W:0] position_t;
 
   typedef struct packed {
     field_t [S-1:0] fields;
@@ -107,6 +117,11 @@ module jh_sbuf_merge
     return decoded;
   endfunction
 
+  // First frame position of a word
+  function automatic position_t word_position(word_t word);
+    return position_t'(word) <<< LANE_W;
+  endfunction
+
   // Encode a sample word, the last code shortened
   function automatic logic [SAMPLE_RAM_W-1:0] sample_encode(logic [SAMPLE_DATA_W-1:0] data);
     logic [SAMPLE_CODES*SECDED_DATA_W-1:0] padded;
@@ -123,71 +138,105 @@ module jh_sbuf_merge
   endfunction
 
   // Request and geometry, taken at the start
-  merge_state_e              state_q;
-  jh_slot_t                  source_q;
-  jh_slot_t                  target_q;
-  jh_index_t                 delta_q;
-  logic         [LANE_W-1:0] shift_q;
-  word_t                     word_q;
-  word_t                     last_word_q;
-  word_t                     word_offset_q;
+  merge_state_e                      state_q;
+  jh_slot_t                          source_q;
+  jh_slot_t                          target_q;
+  jh_index_t                         delta_q;
+  logic         [ LANE_W-1:0]        shift_q;
+  word_t                             word_q;
+  word_t                             last_word_q;
+  logic         [ HOLD_W-1:0]        hold_q;
+
+  // Source words read ahead of the merge step, each in the entry of its low word bits
+  word_t                             read_next_q           [2];
+  word_t                             read_last_q;
+  word_t                             step_source_q;
+  logic                              capture_q;
+  logic                              capture_stored_q;
+  logic                              capture_bank_q;
+  logic         [AHEAD_W-1:0]        capture_entry_q;
+  logic         [  AHEAD-1:0]        ahead_valid_q;
+  field_t       [  AHEAD-1:0][S-1:0] ahead_fields_q;
+  logic         [  AHEAD-1:0][S-1:0] ahead_failed_q;
 
   // Pipeline: fetch, decode, write
-  logic                      fetch_q;
-  logic                      fetch_prime_q;
-  logic                      fetch_source_q;
-  logic                      fetch_bank_q;
-  word_t                     fetch_word_q;
-  field_t       [     S-1:0] previous_q;
-  logic         [     S-1:0] previous_failed_q;
-  logic                      write_q;
-  word_t                     write_word_q;
-  field_t       [     S-1:0] write_target_q;
-  logic         [     S-1:0] write_target_failed_q;
-  field_t       [   2*S-1:0] write_source_q;
-  logic         [   2*S-1:0] write_source_failed_q;
-  logic                      corrected_q;
+  logic                              fetch_q;
+  logic                              fetch_prime_q;
+  logic         [AHEAD_W-1:0]        fetch_entry_q;
+  word_t                             fetch_word_q;
+  field_t       [      S-1:0]        previous_q;
+  logic         [      S-1:0]        previous_failed_q;
+  logic                              write_q;
+  word_t                             write_word_q;
+  field_t       [      S-1:0]        write_target_q;
+  logic         [      S-1:0]        write_target_failed_q;
+  field_t       [    2*S-1:0]        write_source_q;
+  logic         [    2*S-1:0]        write_source_failed_q;
+  logic                              corrected_q;
 
-  // Source word that the next step needs, and whether it can be read now
-  word_t                     need_word;
-  logic                      need_written;
-  logic                      need_read;
-  logic                      need_ready;
-  logic                      fetch;
-  logic                      last_write;
+  // Next source word of each parity, and whether it can be taken now
+  logic         [        1:0]        read_stored;
+  logic         [        1:0]        read_written;
+  logic         [        1:0]        read_ready;
+  logic                              read_go;
+  logic                              read_bank;
+  logic                              reading;
+  logic         [AHEAD_W-1:0]        step_entry;
+  logic                              fetch;
+  logic                              last_write;
 
   always_comb begin
-    need_word = (state_q == MERGE_PRIME) ? word_q + word_offset_q : word_q + word_offset_q + 1'b1;
-    need_read = need_word >= 0 && (WORD_W + 1)'(need_word) * S < (WORD_W + 1)'(source_end_i);
-    need_written = (WORD_W + 1)'(need_word + 1'b1) * S <= (WORD_W + 1)'(source_end_i);
-    need_ready = (need_written || !source_storing_i) &&
-        !(need_read && source_bank_busy_i[need_word[0]]);
-    fetch = (state_q == MERGE_PRIME || (state_q == MERGE_RUN && word_q <= last_word_q)) &&
-        need_ready && !fetch_q;
+    reading = state_q == MERGE_PRIME || state_q == MERGE_RUN;
+    for (int unsigned bank = 0; bank < 2; bank++) begin
+      word_t word;
+      logic  room;
+      word = read_next_q[bank];
+      room = word <= read_last_q && word < step_source_q + word_t'(AHEAD);
+      read_stored[bank] = word >= 0 && word_position(word) < position_t'(source_end_i);
+      read_written[bank] = word_position(word + word_t'(1)) <= position_t'(source_end_i);
+      read_ready[bank] = reading && room && (read_written[bank] || !source_storing_i) &&
+          !(read_stored[bank] && source_bank_busy_i[bank]);
+    end
+    read_go = |read_ready;
+    read_bank = read_ready[1] && (!read_ready[0] || read_next_q[1] < read_next_q[0]);
+    step_entry = step_source_q[AHEAD_W-1:0];
+    fetch = ((state_q == MERGE_PRIME && hold_q == '0) ||
+             (state_q == MERGE_RUN && word_q <= last_word_q)) &&
+        ahead_valid_q[step_entry] && !fetch_q;
   end
 
   assign last_write = write_q && write_word_q == last_word_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q        <= MERGE_IDLE;
-      source_q       <= '0;
-      target_q       <= '0;
-      delta_q        <= '0;
-      shift_q        <= '0;
-      word_q         <= '0;
-      last_word_q    <= '0;
-      word_offset_q  <= '0;
-      fetch_q        <= 1'b0;
-      fetch_prime_q  <= 1'b0;
-      fetch_source_q <= 1'b0;
-      fetch_bank_q   <= 1'b0;
-      fetch_word_q   <= '0;
-      write_q        <= 1'b0;
-      write_word_q   <= '0;
-      combine_done_o <= 1'b0;
+      state_q          <= MERGE_IDLE;
+      source_q         <= '0;
+      target_q         <= '0;
+      delta_q          <= '0;
+      shift_q          <= '0;
+      word_q           <= '0;
+      last_word_q      <= '0;
+      hold_q           <= '0;
+      read_next_q[0]   <= '0;
+      read_next_q[1]   <= '0;
+      read_last_q      <= '0;
+      step_source_q    <= '0;
+      capture_q        <= 1'b0;
+      capture_stored_q <= 1'b0;
+      capture_bank_q   <= 1'b0;
+      capture_entry_q  <= '0;
+      ahead_valid_q    <= '0;
+      fetch_q          <= 1'b0;
+      fetch_prime_q    <= 1'b0;
+      fetch_entry_q    <= '0;
+      fetch_word_q     <= '0;
+      write_q          <= 1'b0;
+      write_word_q     <= '0;
+      combine_done_o   <= 1'b0;
     end else if (flush_i) begin
       state_q        <= MERGE_IDLE;
+      capture_q      <= 1'b0;
+      ahead_valid_q  <= '0;
       fetch_q        <= 1'b0;
       write_q        <= 1'b0;
       combine_done_o <= 1'b0;
@@ -196,31 +245,55 @@ module jh_sbuf_merge
       fetch_q        <= fetch;
       write_q        <= fetch_q && !fetch_prime_q;
       write_word_q   <= fetch_word_q;
-      if (fetch) begin
-        fetch_prime_q  <= state_q == MERGE_PRIME;
-        fetch_source_q <= need_read;
-        fetch_bank_q   <= need_word[0];
-        fetch_word_q   <= word_q;
+      capture_q      <= read_go;
+
+      // Read the lower of the two next words, one a clock
+      if (read_go) begin
+        read_next_q[read_bank] <= read_next_q[read_bank] + word_t'(2);
+        capture_stored_q <= read_stored[read_bank];
+        capture_bank_q <= read_bank;
+        capture_entry_q <= read_next_q[read_bank][AHEAD_W-1:0];
       end
+
+      // Free the entry of each step, and fill the one read a clock before
+      if (fetch) begin
+        ahead_valid_q[step_entry] <= 1'b0;
+        step_source_q <= step_source_q + 1'b1;
+        fetch_prime_q <= state_q == MERGE_PRIME;
+        fetch_entry_q <= step_entry;
+        fetch_word_q <= word_q;
+      end
+      if (capture_q) ahead_valid_q[capture_entry_q] <= 1'b1;
 
       unique case (state_q)
         MERGE_IDLE: begin
           // Align the source on the target by their frame origins
           if (combine_valid_i) begin
             jh_index_t delta;
+            word_t     first_word;
+            word_t     last_word;
+            word_t     first_source;
             delta = source_base_i - target_base_i;
+            first_word = word_t'({1'b0, target_base_i >> LANE_W});
+            last_word = word_t'((target_base_i + target_last_block_i + jh_index_t'(S - 1)) >>
+                                LANE_W);
+            first_source = first_word + (word_t'({delta[INDEX_W-1], delta}) >>> LANE_W);
             state_q <= MERGE_PRIME;
             source_q <= combine_source_i;
             target_q <= combine_target_i;
             delta_q <= delta;
             shift_q <= delta[LANE_W-1:0];
-            word_q <= word_t'({1'b0, target_base_i >> LANE_W});
-            last_word_q <= word_t'((target_base_i + target_last_block_i + jh_index_t'(S - 1)) >>
-                                   LANE_W);
-            word_offset_q <= word_t'({delta[INDEX_W-1], delta}) >>> LANE_W;
+            word_q <= first_word;
+            last_word_q <= last_word;
+            hold_q <= HOLD_W'(START_CLOCKS - 1);
+            read_next_q[first_source[0]] <= first_source;
+            read_next_q[!first_source[0]] <= first_source + word_t'(1);
+            read_last_q <= first_source + last_word - first_word + word_t'(1);
+            step_source_q <= first_source;
           end
         end
         MERGE_PRIME: begin
+          if (hold_q != '0) hold_q <= hold_q - 1'b1;
           if (fetch) state_q <= MERGE_RUN;
         end
         MERGE_RUN: begin
@@ -235,11 +308,22 @@ module jh_sbuf_merge
     end
   end
 
-  // Decode the fetched words one clock after the read
+  // Decode a source word in the clock after its read, and the held word one clock after the step
   decoded_t source_decoded;
   decoded_t target_decoded;
-  assign source_decoded = sample_decode(source_raw_i[fetch_bank_q]);
+  assign source_decoded = sample_decode(source_raw_i[capture_bank_q]);
   assign target_decoded = sample_decode(target_raw_i[fetch_word_q[0]]);
+
+  // A source word past the written extent counts as unwritten
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ahead_fields_q <= '0;
+      ahead_failed_q <= '0;
+    end else if (capture_q) begin
+      ahead_fields_q[capture_entry_q] <= capture_stored_q ? source_decoded.fields : '0;
+      ahead_failed_q[capture_entry_q] <= capture_stored_q ? source_decoded.failed : '1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -251,16 +335,15 @@ module jh_sbuf_merge
       write_source_failed_q <= '0;
       corrected_q           <= 1'b0;
     end else begin
-      corrected_q <= fetch_q && (target_decoded.corrected ||
-                                 (fetch_source_q && source_decoded.corrected));
+      corrected_q <= (fetch_q && !fetch_prime_q && target_decoded.corrected) ||
+          (capture_q && capture_stored_q && source_decoded.corrected);
       if (fetch_q) begin
-        // A source word past the written extent counts as unwritten
-        previous_q <= fetch_source_q ? source_decoded.fields : '0;
-        previous_failed_q <= fetch_source_q ? source_decoded.failed : '1;
+        previous_q <= ahead_fields_q[fetch_entry_q];
+        previous_failed_q <= ahead_failed_q[fetch_entry_q];
         write_target_q <= target_decoded.fields;
         write_target_failed_q <= target_decoded.failed;
-        write_source_q <= {fetch_source_q ? source_decoded.fields : '0, previous_q};
-        write_source_failed_q <= {fetch_source_q ? source_decoded.failed : '1, previous_failed_q};
+        write_source_q <= {ahead_fields_q[fetch_entry_q], previous_q};
+        write_source_failed_q <= {ahead_failed_q[fetch_entry_q], previous_failed_q};
       end
     end
   end
@@ -299,9 +382,9 @@ module jh_sbuf_merge
   end
 
   // RAM requests
-  assign source_read_o = fetch && need_read;
-  assign source_bank_o = need_word[0];
-  assign source_address_o = SAMPLE_ADDR_W'(need_word >>> 1);
+  assign source_read_o = read_go && read_stored[read_bank];
+  assign source_bank_o = read_bank;
+  assign source_address_o = SAMPLE_ADDR_W'(read_next_q[read_bank] >>> 1);
   assign target_read_o = fetch && state_q == MERGE_RUN;
   assign target_read_bank_o = word_q[0];
   assign target_read_address_o = SAMPLE_ADDR_W'(word_q >>> 1);
@@ -324,6 +407,16 @@ module jh_sbuf_merge
       busy_o && state_q != MERGE_DONE && !flush_i |-> combine_valid_i && combine_source_i == source_q && combine_target_i == target_q)
   `JH_ASSERT(MergeTargetOnePort_A, clk_i, rst_ni,
              !(target_read_o && target_write_o && word_q[0] == write_word_q[0]))
+  `JH_ASSERT(MergeSourceBankFree_A, clk_i, rst_ni,
+             !(source_read_o && source_bank_busy_i[source_bank_o]))
+  `JH_ASSERT(MergeSourceWritten_A, clk_i, rst_ni,
+             source_read_o && source_storing_i |-> read_written[read_bank])
+  `JH_ASSERT(MergeAheadFree_A, clk_i, rst_ni, capture_q |-> !ahead_valid_q[capture_entry_q])
+  `JH_ASSERT(MergeStepFilled_A, clk_i, rst_ni, fetch |-> ahead_valid_q[step_entry])
+  `JH_ASSERT(MergeAheadEmptyIdle_A, clk_i, rst_ni, state_q == MERGE_IDLE |-> ahead_valid_q == '0)
+  `JH_COVER(
+      MergeCatchesStream_C, clk_i, rst_ni,
+      state_q == MERGE_RUN && source_storing_i && read_next_q[step_source_q[0]] == step_source_q && !read_written[step_source_q[0]])
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -211,7 +211,7 @@ def unpack(value, width, count):
     return [(value >> (lane * width)) & mask for lane in range(count)]
 
 
-def make_merge_case(folder, build, seed, reads, partial, secondary=False):
+def make_merge_case(folder, build, seed, reads, partial, secondary=False, late=0):
     """Write the reads of one sector, the held read first, and the expected held slot."""
     lanes, siso, _ = build_shape(build)
     rng = np.random.default_rng(seed)
@@ -233,14 +233,19 @@ def make_merge_case(folder, build, seed, reads, partial, secondary=False):
         if secondary and read == reads - 1:
             # a retry whose primary mark was missed, placed by its secondary mark
             sync_block = (origin + secondary_offset + 2 * mark_len) // lanes + 4
+        # request in the clock after the sync result, or late clocks after the last sample
+        request_block = sync_block + 1 if not late else stream_blocks - 1 + late
         samples = rng.integers(-128, 128, size=(stream_blocks, lanes))
         asperity = (rng.random(stream_blocks) < 0.03).astype(np.int64)
         # each read starts at its own address of the testbench arrays
         sample_lines += [f"@{read * MERGE_STREAM:x}"] + [f"{pack(row, 8):x}" for row in samples]
         asperity_lines += [f"@{read * MERGE_STREAM:x}"] + [f"{value:x}" for value in asperity]
-        config += [origin, stream_blocks, sync_block, 0]
+        config += [origin, stream_blocks, sync_block, request_block]
         streams.append((base, samples.reshape(-1), np.repeat(asperity, lanes),
                         min(stream_blocks * lanes, CAPACITY)))
+    print(f"[sbuf] mark {mark_len}, {blocks} frame words, retry requests at "
+          f"{'the clock after the sync result' if not late else f'{late} clocks after the last sample'}",
+          flush=True)
     (folder / "fe_sample.hex").write_text("\n".join(sample_lines) + "\n")
     (folder / "fe_asperity.hex").write_text("\n".join(asperity_lines) + "\n")
     write_hex(folder / "config.hex", config, 32)
@@ -272,14 +277,34 @@ def merge_reference(length, streams, reads, exact):
     return total, count, flag
 
 
-def run_merge(build, reads, partial, exact=False, secondary=False):
+def merge_end(build, target_base, frame_words, source_base, source_end, window, request,
+              store_end):
+    """Clock of combine_done_o by the rule of the scheduler document (Merge)."""
+    lanes, siso, _ = build_shape(build)
+    first_word = target_base // siso
+    last_word = (target_base + (frame_words - 1) * siso + siso - 1) // siso
+    first_source = first_word + (source_base - target_base) // siso
+    step = None
+    for word in range(first_source, first_source + last_word - first_word + 2):
+        if word >= 0 and (word + 1) * siso <= source_end:
+            # the clock in which the front end writes the word's last position, plus 3
+            ready = max(request + 7, window + (word + 1) * siso // lanes - 1 + 3)
+        elif word >= 0:
+            ready = max(request + 7, store_end + 2)
+        else:
+            ready = request + 7
+        step = ready if step is None else max(step + 2, ready)
+    return step + 3
+
+
+def run_merge(build, reads, partial, exact=False, secondary=False, late=0):
     sources = [str(simrun.ROOT / name) for name in SOURCES + ["dv/tb/sbuf/tb_sbuf_merge.sv"]]
     name = (f"sbuf_merge_{build}_{reads}{'_partial' if partial else ''}"
-            f"{'_secondary' if secondary else ''}")
+            f"{'_secondary' if secondary else ''}{f'_late{late}' if late else ''}")
     folder = simrun.BUILD / "sim" / name / "case"
     folder.mkdir(parents=True, exist_ok=True)
     blocks, length, streams = make_merge_case(folder, build, 31 + 7 * reads + build, reads,
-                                              partial, secondary)
+                                              partial, secondary, late)
     print(f"[sbuf] build {build}: {reads} reads merged into the held slot"
           f"{', the last one partial' if partial else ''}", flush=True)
     binary = simrun.build(f"sbuf_merge_{build}", "tb_sbuf_merge", sources,
@@ -294,7 +319,7 @@ def run_merge(build, reads, partial, exact=False, secondary=False):
     for line in out.read_text().splitlines():
         words = line.split()
         if words[0] == "merge":
-            timings.append((int(words[1]), int(words[2])))
+            timings.append(tuple(int(word) for word in words[1:5]))
             continue
         block = int(words[1])
         sums = unpack(int(words[2], 16), SUM_W, siso)
@@ -304,24 +329,32 @@ def run_merge(build, reads, partial, exact=False, secondary=False):
         flag[frame] = unpack(int(words[4], 16), 1, siso)
     want_total, want_count, want_flag = merge_reference(length, streams, reads, exact)
     assert len(timings) == reads - 1, timings
-    for read, (start, tail) in enumerate(timings, start=1):
-        print(f"[sbuf] merge of read {read}: {start} clocks from its start, "
-              f"{tail} clocks after its last sample", flush=True)
+    lanes = build_shape(build)[0]
+    ends = []
+    for read, (window, request, store_end, done) in enumerate(timings, start=1):
+        want = merge_end(build, streams[0][0], blocks, streams[read][0], streams[read][3], window,
+                         request, store_end)
+        print(f"[sbuf] merge of read {read}: done {done - request} clocks after its request, "
+              f"{done - (store_end - 1)} after its last sample, rule {want - request}",
+              flush=True)
+        ends.append(done - request)
+        assert done == want, (f"read {read}: combine_done_o at clock {done}, the rule gives {want} "
+                              f"(window {window}, request {request}, store end {store_end})")
     bad = np.flatnonzero((total != want_total) | (count != want_count) | (flag != want_flag))
     assert bad.size == 0, (f"{bad.size} positions differ, first at frame {bad[0]}: sum "
                            f"{total[bad[0]]} count {count[bad[0]]} flag {flag[bad[0]]}, want "
                            f"{want_total[bad[0]]} {want_count[bad[0]]} {want_flag[bad[0]]}")
     print(f"[sbuf] {length} frame positions of the held slot match the reference, read counts "
           f"{np.bincount(count, minlength=COUNT_FULL + 1).tolist()}", flush=True)
-    return timings, count
+    return ends, count
 
 
 @pytest.mark.parametrize("build", [0, 1])
 def test_sbuf_merge_three_reads(build):
     """Two retries merge into the held read within a sector time of their start."""
     gate = {0: 4480, 1: 8960}[build]
-    timings, _ = run_merge(build, 3, partial=False)
-    assert all(start < gate for start, _ in timings), timings
+    ends, _ = run_merge(build, 3, partial=False)
+    assert all(end < gate for end in ends), ends
 
 
 def test_sbuf_merge_partial_read():
@@ -341,6 +374,15 @@ def test_sbuf_merge_fifth_read_keeps_four():
     assert np.count_nonzero(count == COUNT_FULL) > 0, "no position holds four reads"
 
 
-def test_sbuf_merge_secondary_origin():
-    """A retry placed by its secondary mark starts its merge halfway through its samples."""
-    run_merge(0, 2, partial=False, secondary=True)
+@pytest.mark.parametrize("build", [0, 1])
+def test_sbuf_merge_secondary_origin(build):
+    """A retry placed by its secondary mark catches up with its stream inside a sector time."""
+    gate = {0: 4480, 1: 8960}[build]
+    ends, _ = run_merge(build, 2, partial=False, secondary=True)
+    assert all(end < gate for end in ends), ends
+
+
+@pytest.mark.parametrize("late", [1, 300])
+def test_sbuf_merge_after_last_sample(late):
+    """A request after the retry's last sample merges every word at the full pace."""
+    run_merge(0, 2, partial=False, late=late)

@@ -139,8 +139,6 @@ module tb_sbuf_merge
   int failed = 0;
   int out_file;
   int cycle = 0;
-  int merge_start;
-  int stream_end;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -161,35 +159,67 @@ module tb_sbuf_merge
       combine_valid <= 1'b1;
     end else if (combine_valid && combine_done) begin
       combine_valid <= 1'b0;
-      $display("[tb_sbuf_merge] merge into slot %0d done %0d clocks after its start, %0d after the last sample",
-               TARGET, cycle - merge_start, cycle - stream_end);
-      $fdisplay(out_file, "merge %0d %0d", cycle - merge_start, cycle - stream_end);
     end
   end
 
-  // Stream one read into a slot, and for a combining read request the merge from the clock
-  // after its sync result
+  // Log the clocks of each merge as the buffer sees them, once both its done pulse and the end
+  // of its store are known: window start, request, store end, done
+  int window_clock;
+  int request_clock;
+  int store_end_clock;
+  int done_clock;
+  logic storing = 1'b0;
+  logic requested = 1'b0;
+  logic reported = 1'b1;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (fe_store && window_start && sample_valid) begin
+        window_clock = cycle;
+        storing = 1'b1;
+      end else if (storing && !fe_store) begin
+        store_end_clock = cycle;
+        storing = 1'b0;
+      end
+      if (combine_valid && !requested) begin
+        request_clock = cycle;
+        requested = 1'b1;
+        reported = 1'b0;
+      end
+      if (combine_valid && combine_done) begin
+        done_clock = cycle;
+        requested = 1'b0;
+      end
+      if (!requested && !reported && !storing) begin
+        reported = 1'b1;
+        $display("[tb_sbuf_merge] merge into slot %0d done %0d clocks after its request, %0d after the last sample",
+                 TARGET, done_clock - request_clock, done_clock - store_end_clock + 1);
+        $fdisplay(out_file, "merge %0d %0d %0d %0d", window_clock, request_clock,
+                  store_end_clock, done_clock);
+      end
+    end
+  end
+
+  // Stream one read into a slot, and for a combining read raise the request in the clock after
+  // the given block, which can come after the last sample
   task automatic stream_read(input int read, input int slot, input int blocks, input int sync_block,
-                             input int origin, input bit merge);
+                             input int origin, input int request_block, input bit merge);
+    int clocks;
+    clocks = (merge && request_block >= blocks) ? request_block + 1 : blocks;
     fe_slot <= jh_slot_t'(slot);
-    fe_store <= 1'b1;
-    for (int block = 0; block < blocks; block++) begin
+    combine_source <= jh_slot_t'(slot);
+    for (int block = 0; block < clocks; block++) begin
+      fe_store <= block < blocks;
       window_start <= block == 0;
-      sample_valid <= 1'b1;
-      sample <= fe_sample[read*MAX_STREAM+block];
-      asperity <= fe_asperity[read*MAX_STREAM+block];
+      sample_valid <= block < blocks;
+      sample <= fe_sample[read*MAX_STREAM+(block < blocks ? block : 0)];
+      asperity <= fe_asperity[read*MAX_STREAM+(block < blocks ? block : 0)];
       sync_valid <= block == sync_block;
       sync.found_primary <= block == sync_block;
       sync.origin <= jh_index_t'(origin);
-      merge_go <= 1'b0;
+      merge_go <= merge && block == request_block;
       @(negedge clk);
-      if (merge && block == sync_block) begin
-        merge_go <= 1'b1;
-        combine_source <= jh_slot_t'(slot);
-        merge_start = cycle + 1;
-      end
     end
-    stream_end = cycle;
     merge_go <= 1'b0;
     fe_store <= 1'b0;
     window_start <= 1'b0;
@@ -264,13 +294,15 @@ module tb_sbuf_merge
       int origin;
       int stream_blocks;
       int sync_block;
+      int request_block;
       origin = int'(config_words[4+4*read]);
       stream_blocks = int'(config_words[5+4*read]);
       sync_block = int'(config_words[6+4*read]);
+      request_block = int'(config_words[7+4*read]);
       $display("[tb_sbuf_merge] read %0d into slot %0d: origin %0d, %0d clocks of samples",
                read, read == 0 ? TARGET : read, origin, stream_blocks);
       stream_read(read, read == 0 ? int'(TARGET) : read, stream_blocks, sync_block, origin,
-                  read != 0);
+                  request_block, read != 0);
       @(negedge clk);
       while (combine_valid) @(negedge clk);
     end
