@@ -83,7 +83,7 @@ recovery-rate:
 fixed-point-loss:
 	NUMBA_CACHE_DIR=$(abspath $(BUILD))/numba $(PYTHON) scripts/fixed_point_loss.py --jobs $(JOBS) $(FIXED_POINT_ARGS)
 
-# Line and branch coverage of the RTL from the runs of `make test COVERAGE=1`
+# Line, branch and cover-point coverage of the RTL from the runs of `make test COVERAGE=1`
 coverage:
 	JH_BUILD=$(abspath $(BUILD)) $(PYTHON) scripts/coverage.py
 

@@ -1,13 +1,15 @@
 #!/usr/bin/env python3
-"""RTL line and branch coverage from the runs of `make test COVERAGE=1`.
+"""RTL coverage from the runs of `make test COVERAGE=1`.
 
 Merges every coverage file under $JH_BUILD/coverage with verilator_coverage, keeps the
 files under rtl/, applies the exclusions of dv/coverage_exclusions.tsv and prints the line
-and branch figures per unit and in all against the 90 % target.
+and branch figures per unit and in all against the 90 % target. Then prints the hit count
+of every cover point of the RTL and of the test plan, doc/verification.rst.
 
-Exit status: 0 when both totals meet the target, 1 when either is short, 2 when the check
-cannot run (no data, a tool missing, an entry it cannot parse or an exclusion that names
-no line).
+Exit status: 0 when both totals meet the target and every cover point was hit, 1 when a
+total is short or a cover point was never hit, 2 when the check cannot run (no data, a
+tool missing, an entry it cannot parse, an exclusion that names no line, or a cover point
+of the test plan that the data does not hold).
 """
 
 import csv
@@ -22,6 +24,7 @@ ROOT = Path(__file__).resolve().parents[1]
 BUILD = Path(os.environ.get("JH_BUILD", ROOT / "build"))
 DATA = BUILD / "coverage"
 EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.tsv"
+PLAN = ROOT / "doc" / "verification.rst"
 TARGET = 90.0
 
 
@@ -83,6 +86,45 @@ def parse(info):
     return records
 
 
+def cover_points():
+    """Sum each cover property's hits over every run: {"module.name": (file, line, hits)}."""
+    points = {}
+    for data in sorted(DATA.glob("*.dat")):
+        for text in data.read_text(errors="replace").splitlines():
+            if not text.startswith("C '"):
+                continue
+            key, _, count = text[3:].rpartition("' ")
+            fields = dict(item.split("\x02", 1) for item in key.split("\x01") if "\x02" in item)
+            if fields.get("t") != "user":
+                continue
+            path = Path(fields["f"])
+            if not path.is_absolute():
+                path = ROOT / path
+            try:
+                name = str(path.resolve().relative_to(ROOT))
+            except ValueError:
+                continue
+            if not name.startswith("rtl/"):
+                continue
+            # Verilator names a parameterized module jh_x__<parameters>
+            module = fields["page"].split("/", 1)[1].split("__", 1)[0]
+            point = f"{module}.{fields['o']}"
+            hits = points.get(point, (name, 0, 0))[2] + int(count)
+            points[point] = (name, int(fields["l"]), hits)
+    return points
+
+
+def declared_points():
+    """Every `JH_COVER of the RTL as "module.name", one module a file."""
+    points = set()
+    for source in sorted((ROOT / "rtl").glob("*.sv")):
+        text = source.read_text()
+        module = re.search(r"^module\s+(\w+)", text, re.MULTILINE)
+        for name in re.findall(r"`JH_COVER\(\s*(\w+)", text):
+            points.add(f"{module.group(1)}.{name}")
+    return points
+
+
 def exclusions():
     """Read the exclusion table: file, first line, last line, reason."""
     rows = []
@@ -102,6 +144,19 @@ def unit_of(name):
 
 def main():
     records = parse(merge())
+    points = cover_points()
+    if not PLAN.is_file():
+        fail(f"no test plan at {PLAN}")
+    planned = set(re.findall(r"``(jh_\w+\.\w+)``", PLAN.read_text()))
+    missing = sorted(planned - set(points))
+    if missing:
+        fail(f"cover points of the test plan not in the data: {', '.join(missing)}")
+
+    # A cover property is not an RTL line
+    for name, line, _ in points.values():
+        if name in records:
+            records[name][0].pop(line, None)
+
     for name, first, last, reason in exclusions():
         if name not in records:
             fail(f"exclusion names {name}, which has no coverage data")
@@ -148,10 +203,23 @@ def main():
                 handle.write(f"{name}: {' '.join(map(str, missed))}\n")
     print(f"[coverage] uncovered lines listed in {uncovered}")
 
+    # Cover points, those of the RTL that no run built counted as never hit
+    print(f"{'cover point':60} {'hits':>10}")
+    counts = {point: hits for point, (_, _, hits) in points.items()}
+    counts.update({point: 0 for point in declared_points() if point not in points})
+    for point in sorted(counts):
+        mark = " (test plan)" if point in planned else ""
+        print(f"{point:60} {counts[point]:10}{mark}")
+    never = sorted(point for point, hits in counts.items() if not hits)
+    print(f"[coverage] {len(counts) - len(never)} of {len(counts)} cover points hit, "
+          f"{len(planned)} named in the test plan")
+    for point in never:
+        print(f"[coverage] never hit: {point}{' (not built by any run)' if point not in points else ''}")
+
     met = line_figure >= TARGET and branch_figure >= TARGET
     print(f"coverage: lines {line_figure:.1f}%, branches {branch_figure:.1f}%, target {TARGET:.0f}%"
-          f" {'met' if met else 'not met'}")
-    return 0 if met else 1
+          f" {'met' if met else 'not met'}, {len(never)} cover points never hit")
+    return 0 if met and not never else 1
 
 
 if __name__ == "__main__":

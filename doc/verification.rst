@@ -1,0 +1,411 @@
+Verification
+============
+
+The block is verified at three levels. Each hard unit has its own testbench
+under ``dv/tb/``, run by a pytest file under ``dv/tests/`` that builds it with
+Verilator and compares its results with the Python reference model in
+``dv/model/`` or with an independent implementation (reedsolo, galois and a
+NumPy parity check for the codes). The top-level testbench ``tb_top`` runs
+``jh_rdc`` with bus-functional models of APB, the streams and the formatter,
+and an ADC model that samples the channel waveform at the phase the block
+commands. Every read is compared with the closed-loop read model: the
+sector's data and status record, the formatter results, the decisions, and a
+probe trace of PI codes, samples, sync results, passes and releases. The
+scheduler, the LDPC encoder and the decoder's convergence rule are also proved
+with SymbiYosys, and each proved property runs as concurrent SVA in the
+simulations. The mutant table ``dv/mutants.tsv`` checks that the tests catch
+one-line faults in the RTL.
+
+Running the tests
+-----------------
+
+You run the unit tests, the model cross-checks and the ``base`` top-level
+scenario in both builds with ``make test``. ``make test-top-long`` runs every
+top-level scenario, and ``JH_TOP_SCENARIOS`` picks some of them for
+``dv/tests/test_top.py`` (for example ``JH_TOP_SCENARIOS=secondary,asperity``).
+The scenarios are defined in ``dv/model/jh_model.py`` and
+``dv/model/jh_scenarios.py``. A test named below as ``file::test`` is a pytest
+test under ``dv/tests/``, and a scenario name stands for the runs of
+``test_top.py`` with that scenario in both builds.
+
+A test that fails stays in the suite, marked xfail with its reason. The README
+lists those cases among its known issues.
+
+Coverage
+--------
+
+Run ``make test COVERAGE=1`` and then ``make coverage``. The tests are built
+with Verilator line, branch and user coverage, and every run writes its counts
+under the build folder. ``scripts/coverage.py`` merges them, applies the
+exclusions of ``dv/coverage_exclusions.tsv`` (each with its reason) and prints
+the line and branch figures of every unit against the 90 % target. It then
+prints the hit count of every cover point of the RTL, summed over all runs
+and over every instance of its module.
+
+A cover point is a ``JH_COVER`` property (``rtl/jh_assert.svh``) and is named
+here as ``module.label``. The report fails as follows:
+
+* It exits with 2 (cannot run) when a cover point named in this document is
+  missing from the coverage data, for example after a rename.
+* It exits with 1 (target missed) when a line or branch total is under 90 %
+  or when a cover point of the RTL was never hit. A cover point of a module
+  that no run built counts as never hit.
+
+Features
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - Feature
+     - Test
+     - Cover points
+   * - CRC, modulation code, RS and LDPC encoding, parity placement and framing
+     - ``test_wenc.py::test_random_sectors``,
+       ``test_parity_extremes_and_framing``,
+       ``test_superblock_excludes_228_candidates``, ``test_model_write.py``
+       (reedsolo, galois and H c = 0), ``test_ldpc_enc_formal.py``
+     - none
+   * - Write packets back to back under host back-pressure
+     - ``test_wenc.py::test_back_to_back_backpressure``
+     - none
+   * - Front-end loops and the LMS FIR, bit-exact with the model
+     - ``test_fe.py::test_fe_converges_bit_exact``,
+       ``test_fe_model_xcheck.py``
+     - none
+   * - Loop hold and restart
+     - ``test_fe.py::test_fe_hold_freezes_loops``,
+       ``test_fe_restart_drops_updates``
+     - ``jh_fe.fe_loops_held_c``, ``jh_fe.fe_restart_in_flight_c``
+   * - Timing loop acquisition, tracking and mark search with tolerance
+     - ``test_tr.py::test_tr_acquire_and_track``,
+       ``test_tr_negative_phase_and_tolerance``, ``test_tr_zero_in_phase_sum``,
+       ``test_fe_model_xcheck.py::test_tr_primary``
+     - none
+   * - Viterbi detector, early decisions, windows that drain across the next
+       read start, syndrome on the fly
+     - ``test_vit.py`` (every test), ``test_model_viterbi.py``
+     - ``jh_vit.c_clean_sector``, ``jh_vit.c_drain``,
+       ``jh_vit.c_drain_dropped``, ``jh_vit.c_late_origin``
+   * - SISO pass, long filters dropped in late iterations, read-count
+       weighting
+     - ``test_siso.py::test_clean_sector``, ``test_mixed_sector``,
+       ``test_long_filters_off``, ``test_random_extremes``,
+       ``test_siso_model_xcheck.py``
+     - ``jh_siso.pass_done``, ``jh_siso.long_filters_off``,
+       ``jh_siso.combined_bits``, ``jh_siso.four_read_bits``
+   * - LDPC decoder pass, stall detection and erasure map
+     - ``test_ldpc.py::test_decoder_passes``,
+       ``test_message_store_posted_write``, ``test_erase_policy.py``,
+       ``test_ldpc_formal.py`` (convergence only on a zero syndrome, depth 46)
+     - none
+   * - Sector buffer round trips, first pass without L_d, SISO and decoder
+       ports
+     - ``test_sbuf.py::test_sbuf_round_trips_and_secded``,
+       ``test_sbuf_first_pass_over_random_ram``, ``test_sbuf_slot_and_siso_port``
+     - ``jh_sbuf_entry.ErasureWordRead_C``,
+       ``jh_sbuf_entry.ErasureWordBlank_C``
+   * - Scheduler ping-pong, budget, stall exit, in-order release under
+       back-pressure
+     - ``test_isched.py::test_small_patterns_no_forced_stop``,
+       ``test_budget_and_stall``, ``test_clean_shortcut``,
+       ``test_release_backpressure``, ``test_isched_formal.py`` (ownership,
+       order, status and iteration properties, unbounded)
+     - ``jh_isched_loop.PairBusy_C``
+   * - Forced stop under slot and entry shortage
+     - ``test_isched.py::test_forced_stop_exact``,
+       ``test_forced_stop_entry_shortage``, ``overload`` scenario
+     - ``jh_isched.ForcedStop_C``, ``jh_isched.ForcedStopSlots_C``,
+       ``jh_isched.ForcedStopEntries_C``
+   * - RS decoding with errors and erasures, back to back and with the stream
+       held
+     - ``test_rsdec.py::test_clean``, ``test_max_errors``, ``test_latency``,
+       ``test_errors_and_erasures``, ``test_back_to_back``,
+       ``test_back_pressure``, ``test_model_rs.py``
+     - ``jh_rsdec_decode.decode_erasures_corrected``,
+       ``jh_rsdec_decode.decode_alongside_stream``,
+       ``jh_rsdec_stream.rd_erasures_ok``, ``jh_rsdec_stream.rd_data_held``,
+       ``jh_rsdec_stream.rd_status_held``
+   * - Descriptors, tags, gate pairing and formatter status
+     - ``test_recov.py::test_recov``
+     - none
+   * - Re-read combining, held slot and merge
+     - ``test_recov.py::test_recov``,
+       ``test_isched.py::test_held_slot_merge_and_release`` and the other
+       ``test_held_*`` tests, ``test_sbuf.py::test_sbuf_merge_*``,
+       ``combine``, ``combine_retry``, ``combine_cycle`` and ``combine_pset``
+       scenarios
+     - ``jh_isched.HeldFreedByRs_C``, ``jh_isched.HeldFreedByFourthRead_C``,
+       ``jh_isched.HeldFreedByRequest_C``, ``jh_isched.HeldReleasedBusy_C``,
+       ``jh_isched.HeldFreedAfterMerge_C``,
+       ``jh_isched.HeldFreedAfterLoop_C``,
+       ``jh_recov_combine.aborted_retry_merged``,
+       ``jh_recov_combine.release_during_merge``,
+       ``jh_recov_combine.fourth_read_merged``,
+       ``jh_recov_combine.retry_cannot_join``,
+       ``jh_sbuf_merge.MergeCatchesStream_C``, ``jh_siso.four_read_bits``
+   * - Extended mode and erasure policies at the top level
+     - ``extended``, ``erasure`` and ``erasure_cap`` scenarios
+     - none
+   * - Parameter sets committed only when no sector uses them
+     - ``test_regs.py::test_regs``, ``test_pset_commit_traffic``,
+       ``test_top.py::test_top_commit`` (every scenario), ``zones`` scenario
+     - ``jh_regs.commit_waited``
+   * - Statistics and interrupts from the status records
+     - ``test_regs.py::test_regs``, ``test_top.py::test_top_statistics``,
+       ``test_top_interrupts``
+     - none
+   * - Throughput at full rate and under bursts
+     - ``fullrate``, ``bursty`` scenarios,
+       ``test_isched.py::test_one_sector_of_twelve``
+     - none
+   * - Latency of a clean sector
+     - ``test_top.py::test_top`` (``base`` and ``latency`` scenarios),
+       ``test_rsdec.py::test_latency``
+     - none
+
+Corner cases
+------------
+
+These are the five corner cases of the requirements.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - Case
+     - Test
+     - Cover points
+   * - A sector split by a servo wedge
+     - ``test_wenc.py::test_split_sector``,
+       ``test_fe.py::test_fe_split_keeps_loops``, the ``test_tr_split_*``
+       tests of ``test_tr.py``, ``test_vit.py::test_split_sector``,
+       ``test_split_fragment_missed``,
+       ``test_isched.py::test_split_fragment_results``, ``split`` scenario
+       (xfail)
+     - ``jh_wenc.split_first_fragment_c``, ``jh_fe.fe_second_fragment_c``,
+       ``jh_isched_arrive.SplitOneFragmentMissed_C``
+   * - A primary mark missed and recovered through the secondary
+     - ``test_tr.py::test_tr_secondary_recovery``,
+       ``test_tr_split_secondary_in_second``,
+       ``test_tr_split_secondary_in_first``,
+       ``test_sbuf.py::test_sbuf_merge_secondary_origin``, ``secondary``
+       scenario
+     - ``jh_rsdec_stream.rd_secondary_sync``
+   * - An asperity burst in the middle of a sector
+     - ``test_fe.py::test_fe_asperity_flags_and_hold``,
+       ``test_fe_asperity_run_length``, ``test_tr.py::test_tr_asperity_coast``,
+       ``test_siso.py::test_mixed_sector``,
+       ``test_sbuf_asperity.py::test_sbuf_asperity_to_decoder``,
+       ``asperity`` scenario
+     - ``jh_fe.fe_burst_start_c``, ``jh_fe.fe_burst_tail_c``,
+       ``jh_fe.fe_burst_run_three_c``, ``jh_siso.asperity_bits``,
+       ``jh_sbuf_llr.AsperityToDecoder_C``, ``jh_rsdec_stream.rd_asperity``
+   * - The oldest sector reaching its iteration limit as the last slot fills
+     - ``test_isched.py::test_forced_stop_exact``, ``slot_fill`` scenario
+     - ``jh_isched.LimitAsSlotsFill_C``, ``jh_isched.ForcedStopSlots_C``
+   * - Host back-pressure during a combine
+     - ``combine_pressure`` scenario
+     - ``jh_rsdec_stream.rd_data_held``
+
+The ``combine_pressure`` scenario drops the read stream's ready at random
+while a retry merges, but no cover point or check shows the held stream and
+the merge in the same clock, so the overlap in the last row is not shown.
+
+Errors
+------
+
+The rows follow the Errors table of the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - Case
+     - Test
+     - Cover points
+   * - Primary mark missed, secondary found
+     - see Corner cases
+     - ``jh_rsdec_stream.rd_secondary_sync``
+   * - Neither mark found
+     - ``test_tr.py::test_tr_missed``,
+       ``test_isched.py::test_sync_missed_and_aborted``,
+       ``test_rsdec.py::test_unstored_and_memory_error``, ``recovery``
+       scenario
+     - ``jh_rsdec_decode.decode_unstored``,
+       ``jh_rsdec_stream.rd_sync_missed``
+   * - Thermal asperity
+     - see Corner cases
+     - ``jh_siso.asperity_bits``, ``jh_rsdec_stream.rd_asperity``
+   * - Decoder fails, stalls or is stopped, erasure map to RS
+     - ``test_ldpc.py::test_decoder_passes``, ``test_erase_policy.py``,
+       ``test_model_read.py``, ``recovery``, ``overload``, ``erasure`` and
+       ``erasure_cap`` scenarios
+     - ``jh_isched.ForcedStop_C``,
+       ``jh_rsdec_decode.decode_erasures_corrected``
+   * - Erasure decoding fails, errors-only retry
+     - ``test_rsdec.py::test_erasure_fallback``
+     - ``jh_rsdec_decode.decode_errors_only_retry``,
+       ``jh_rsdec_decode.decode_retry_corrected``
+   * - RS uncorrectable, or CRC mismatch (a wrong LBA included)
+     - ``test_rsdec.py::test_too_many_errors``, ``test_search_failure``,
+       ``test_no_parity_and_checks``,
+       ``test_model_read.py::test_crc_cause_tells_an_lba_mismatch_from_data_errors``,
+       ``recovery`` scenario (wrong LBA)
+     - ``jh_rsdec_decode.decode_locator_failed``,
+       ``jh_rsdec_decode.decode_search_failed``,
+       ``jh_rsdec_stream.rd_rs_failed``, ``jh_rsdec_stream.rd_crc_mismatch``,
+       ``jh_rsdec_stream.rd_wrong_lba``
+   * - SECDED single error
+     - ``test_sbuf.py::test_sbuf_round_trips_and_secded``,
+       ``test_top.py::test_top_secded``
+     - ``jh_sbuf_llr.DecoderReadCorrected_C``,
+       ``jh_sbuf_llr.PriorCorrected_C``, ``jh_sbuf_entry.EntryCorrected_C``,
+       ``jh_rsdec_stream.rd_memory_corrected``
+   * - SECDED double error in samples or LLRs
+     - ``test_sbuf.py::test_sbuf_round_trips_and_secded``,
+       ``test_top.py::test_top_secded``
+     - ``jh_sbuf_llr.DecoderReadErased_C``, ``jh_sbuf_llr.PriorErased_C``
+   * - SECDED double error in a decision entry
+     - ``test_rsdec.py::test_unstored_and_memory_error``,
+       ``test_top.py::test_top_secded``
+     - ``jh_sbuf_entry.EntryUncorrectable_C``,
+       ``jh_rsdec_stream.rd_memory_error``
+   * - Read gate falls before the last codeword bit
+     - ``test_recov.py::test_recov`` (read gate abort),
+       ``test_vit.py::test_restart_and_short_stream``,
+       ``test_isched.py::test_sync_missed_and_aborted``,
+       ``test_gate_without_window``,
+       ``test_gate_without_window_first_fragment``, ``read_abort`` and
+       ``short_gate`` scenarios
+     - ``jh_rsdec_stream.rd_aborted``,
+       ``jh_isched_arrive.GateWithoutWindow_C``
+   * - No slot or entry free at a read gate rise
+     - ``test_isched.py::test_overrun_when_no_slot``,
+       ``test_overrun_when_no_entry``, ``test_decision_target_overrun``,
+       ``overrun`` scenario (the host holds the read stream while sectors
+       arrive at full rate)
+     - ``jh_isched.Overrun_C``, ``jh_rsdec_stream.rd_overrun``
+   * - Write data not ready at the write gate rise
+     - ``test_wenc.py::test_underrun_and_late_packet``,
+       ``test_underrun_during_encode``
+     - ``jh_wenc.underrun_c``, ``jh_wenc.underrun_encoding_c``,
+       ``jh_wenc.underrun_packet_dropped_c``
+   * - Write packet tag mismatch or TLAST not on beat 511
+     - ``test_wenc.py::test_bad_packet``
+     - ``jh_wenc.tag_mismatch_c``, ``jh_wenc.tlast_misplaced_c``,
+       ``jh_wenc.pattern_gate_c``
+   * - Write gate falls before the last postamble bit
+     - ``test_recov.py::test_recov`` (write gate abort), ``write_abort``
+       scenario
+     - none
+   * - Gate without a descriptor, with its op disabled, during servo, against
+       the other gate or past 16 reads in flight
+     - ``test_recov.py::test_recov`` (gate error conditions, read limit)
+     - ``jh_regs.gate_error_disarms``
+   * - Datapath soft reset
+     - see Resets
+     - ``jh_rsdec_stream.rd_packet_closed``
+
+Resets
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - Case
+     - Test
+     - Cover points
+   * - Hardware reset, every port idle while it is held and an APB access and
+       a descriptor in the first cycle after it
+     - ``test_top.py::test_top`` (``base``), ``test_regs.py::test_regs``
+     - ``jh_regs.apb_access_after_reset``
+   * - Hardware reset in mid-access
+     - ``test_regs.py::test_regs``
+     - none
+   * - Hardware reset in mid-packet, mid-encode and mid-gate
+     - ``test_wenc.py::test_hard_reset_mid_traffic``,
+       ``test_recov.py::test_recov``, ``test_top.py::test_top`` (``base``)
+     - none
+   * - Soft reset during a read packet held by the host
+     - ``test_top.py::test_top`` (``base``), ``test_rsdec.py::test_flush``,
+       ``test_recov.py::test_recov`` (flush range and flush event)
+     - ``jh_rsdec_stream.rd_flush_mid_packet``,
+       ``jh_rsdec_stream.rd_packet_closed``
+   * - Soft reset during a write packet and while the NRZ is going out
+     - ``test_wenc.py::test_flush_mid_packet``, ``test_flush_during_write``,
+       ``test_top.py::test_top`` (``base``)
+     - ``jh_wenc.flush_mid_packet_c``, ``jh_wenc.owed_beat_taken_c``,
+       ``jh_wenc.flush_gate_high_c``
+   * - Soft reset with sectors in the loop and a slot held
+     - ``test_isched.py::test_flush_mid_traffic``, ``test_held_flush``,
+       ``test_siso.py::test_mixed_sector`` (a soft reset and a hardware reset
+       in mid-pass), ``combine_cycle`` scenario
+     - ``jh_siso.pass_flushed``, ``jh_fe.fe_flush_in_flight_c``,
+       ``jh_isched.HeldFreedByFlush_C``
+   * - ``SOFT_RESET`` written during a flush, ``REARM`` while armed, during a
+       flush or with ``SOFT_RESET``
+     - ``test_regs.py::test_regs`` (control pulses, arming and flushing)
+     - ``jh_regs.soft_reset_while_flushing``, ``jh_regs.rearm_taken``,
+       ``jh_regs.rearm_ignored``
+
+Register access rules
+---------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - Rule
+     - Test
+     - Cover points
+   * - Reset values, ``pslverr_o`` on an unmapped or misaligned address and on
+       a write to a read-only register
+     - ``test_regs.py::test_regs``, ``test_header_matches_map``
+     - ``jh_regs.apb_unaligned``, ``jh_regs.apb_unmapped``,
+       ``jh_regs.apb_read_only_write``
+   * - Byte strobes on every shadow word, ``pprot_i`` ignored
+     - ``test_regs.py::test_regs``, ``test_access_against_events``
+     - ``jh_regs.apb_partial_strobe``
+   * - An event and a W1C of its ``IRQ_STATUS`` bit in one clock
+     - ``test_regs.py::test_regs``, ``test_access_against_events``,
+       ``test_top.py::test_top_races``, ``test_top_interrupts``
+     - ``jh_regs.irq_set_in_clear``
+   * - A flush range report and a W1C of ``FLUSH_RANGE.VALID`` in one clock
+     - ``test_regs.py::test_regs`` (flush range capture and W1C)
+     - ``jh_regs.flush_range_in_clear``
+   * - A commit held back by a sector in flight that uses its set
+     - ``test_regs.py::test_pset_commit_traffic``,
+       ``test_top.py::test_top_commit``
+     - ``jh_regs.commit_waited``
+   * - A commit copy beside a shadow write or a new request for its set
+     - ``test_regs.py::test_regs`` (commit races)
+     - ``jh_regs.commit_beside_shadow_write``,
+       ``jh_regs.commit_beside_request``
+   * - Counters saturate, and a clear beside an increment keeps the increment
+     - ``test_regs.py::test_regs``, ``test_top.py::test_top_saturation``,
+       ``test_top_statistics``
+     - ``jh_regs.counter_saturated``,
+       ``jh_regs.counter_clear_beside_increment``
+
+Open cases
+----------
+
+These cases have a test that still fails, marked xfail:
+
+* split sectors that need the SISO loop (``split`` scenario),
+* a read gate that falls before its search window opens (``short_gate``
+  scenario),
+* the start of the first pass after a merge whose retry was placed by its
+  secondary mark (``test_top.py::test_top_trace``, ``combine_retry``).
+
+These cases have no test:
+
+* the fixed-point loss target and the count of sectors reported good with
+  wrong data over 5,000 overloaded sectors, whose long runs are not written,
+* ``CTRL.READ_ENABLE`` cleared while a read sector is in flight,
+* a descriptor transfer in the clock of a gate rise of its op,
+* the gate-level run of the whole synthesized design, because only the
+  register netlist runs from X under ``make gate``.
