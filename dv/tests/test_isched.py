@@ -339,7 +339,8 @@ class Timeline:
             if t in starts:
                 index, s = starts[t]
                 self.age = 1
-                self.gate_split, self.gate_second, self.gate_window = s.fragment_at >= 0, False, False
+                self.gate_split = s.fragment_at >= 0
+                self.gate_second = self.gate_window = False
                 if len(self.arriving) == 2:
                     r = self.arriving.pop(0)
                     if r.stored:

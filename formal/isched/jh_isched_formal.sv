@@ -173,14 +173,15 @@ module jh_isched_formal
   end
 
   // Second fragment of a split sector in its gate, and window starts at any time
-  assign rd_fragment = fragment_i && dut.u_arrive.gate_open_q && dut.u_arrive.gate_split_q && !dut.u_arrive.gate_second_q &&
-      (arrivals_q != 2'd0) && !rd_start && !flush_i;
+  assign rd_fragment = fragment_i && dut.u_arrive.gate_open_q && dut.u_arrive.gate_split_q &&
+      !dut.u_arrive.gate_second_q && (arrivals_q != 2'd0) && !rd_start && !flush_i;
   assign window_start = window_i && !flush_i;
 
   // A sync result of a last fragment that opened no window closes the newest sector,
   // which then gets no arrival pulse
-  assign gate_close = sync_valid_i && dut.u_arrive.gate_open_q && (arrivals_q != 2'd0) && !flush_i &&
-      !(dut.u_arrive.gate_window_q || window_start) && (!dut.u_arrive.gate_split_q || dut.u_arrive.gate_second_q) &&
+  assign gate_close = sync_valid_i && dut.u_arrive.gate_open_q && (arrivals_q != 2'd0) &&
+      !flush_i && !(dut.u_arrive.gate_window_q || window_start) &&
+      (!dut.u_arrive.gate_split_q || dut.u_arrive.gate_second_q) &&
       (arrivals_q == 2'd2 || !arrival_valid);
 
   // First hard block and info word of the sector in its gate, before its arrival
@@ -433,9 +434,15 @@ module jh_isched_formal
         (arrival_age_q <= 3'(ARRIVE_MAX)) &&
         ((dut.u_arrive.arrival_pending_q & ~dut.u_arrive.arrival_recorded_q) == '0);
     // A closed gate leaves its sector done behind the sector still in arrival
-    if (dut.u_arrive.arrival_pending_q[0] && dut.u_arrive.gate_open_q && dut.newest_row != newest) arrivals_ok = 1'b0;
+    if (dut.u_arrive.arrival_pending_q[0] && dut.u_arrive.gate_open_q &&
+        dut.newest_row != newest) begin
+      arrivals_ok = 1'b0;
+    end
     if (dut.u_arrive.arrival_pending_q[1] && !dut.u_arrive.gate_open_q) arrivals_ok = 1'b0;
-    if (dut.u_arrive.arrival_pending_q[0] && !dut.u_arrive.gate_open_q && dut.newest_row == newest) arrivals_ok = 1'b0;
+    if (dut.u_arrive.arrival_pending_q[0] && !dut.u_arrive.gate_open_q &&
+        dut.newest_row == newest) begin
+      arrivals_ok = 1'b0;
+    end
     if (dut.rows_q[newest].combine != last_combine_q) arrivals_ok = 1'b0;
     if (dut.u_arrive.arrival_pending_q == 2'b11 && (&dut.u_arrive.arrival_recorded_q) &&
         dut.u_arrive.arrival_row_q[1] == dut.u_arrive.arrival_row_q[0]) begin
@@ -448,7 +455,8 @@ module jh_isched_formal
     for (int unsigned offset = 1; offset < ROWS; offset++) begin
       logic [RIDX_W-1:0] between;
       between = dut.u_arrive.arrival_row_q[0] + RIDX_W'(offset);
-      if (dut.u_arrive.arrival_pending_q[0] && RIDX_W'(offset) < RIDX_W'(last - dut.u_arrive.arrival_row_q[0]) &&
+      if (dut.u_arrive.arrival_pending_q[0] &&
+          RIDX_W'(offset) < RIDX_W'(last - dut.u_arrive.arrival_row_q[0]) &&
           (dut.rows_q[between].state != ROW_DONE || dut.rows_q[between].stored)) begin
         arrivals_ok = 1'b0;
       end
