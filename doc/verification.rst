@@ -403,8 +403,10 @@ These cases have a test that still fails, marked xfail:
 
 These cases have no test:
 
-* the fixed-point loss target and the count of sectors reported good with
-  wrong data over 5,000 overloaded sectors, whose long runs are not written,
+* the count of sectors reported good with wrong data over 5,000 overloaded
+  sectors, whose long run is not written,
+* the fixed-point loss target, which ``make fixed-point-loss`` measures
+  outside CI and which no test checks,
 * ``CTRL.READ_ENABLE`` cleared while a read sector is in flight,
 * a descriptor transfer in the clock of a gate rise of its op,
 * the gate-level run of the whole synthesized design, because only the

@@ -87,8 +87,9 @@ def parse(info):
 
 
 def cover_points():
-    """Sum each cover property's hits over every run: {"module.name": (file, line, hits)}."""
-    points = {}
+    """Sum each cover property's hits over every run: ({"module.name": hits}, {(file, line)})."""
+    points = defaultdict(int)
+    places = set()
     for data in sorted(DATA.glob("*.dat")):
         for text in data.read_text(errors="replace").splitlines():
             if not text.startswith("C '"):
@@ -109,9 +110,9 @@ def cover_points():
             # Verilator names a parameterized module jh_x__<parameters>
             module = fields["page"].split("/", 1)[1].split("__", 1)[0]
             point = f"{module}.{fields['o']}"
-            hits = points.get(point, (name, 0, 0))[2] + int(count)
-            points[point] = (name, int(fields["l"]), hits)
-    return points
+            points[point] += int(count)
+            places.add((name, int(fields["l"])))
+    return points, places
 
 
 def declared_points():
@@ -144,7 +145,7 @@ def unit_of(name):
 
 def main():
     records = parse(merge())
-    points = cover_points()
+    points, places = cover_points()
     if not PLAN.is_file():
         fail(f"no test plan at {PLAN}")
     planned = set(re.findall(r"``(jh_\w+\.\w+)``", PLAN.read_text()))
@@ -153,7 +154,7 @@ def main():
         fail(f"cover points of the test plan not in the data: {', '.join(missing)}")
 
     # A cover property is not an RTL line
-    for name, line, _ in points.values():
+    for name, line in places:
         if name in records:
             records[name][0].pop(line, None)
 
@@ -205,7 +206,7 @@ def main():
 
     # Cover points, those of the RTL that no run built counted as never hit
     print(f"{'cover point':60} {'hits':>10}")
-    counts = {point: hits for point, (_, _, hits) in points.items()}
+    counts = dict(points)
     counts.update({point: 0 for point in declared_points() if point not in points})
     for point in sorted(counts):
         mark = " (test plan)" if point in planned else ""
