@@ -361,7 +361,7 @@ L_d = P - L_s is formed.
      - 3 banks of 276 words of 256 bits
      - 212 k
    * - Layer records
-     - 12 words of 256 x 17 bits
+     - 8 groups of 12 words of 32 x 17 bits
      - 52 k
    * - Symbol levels of the map
      - 22 words of 128 x 2 bits
@@ -383,6 +383,16 @@ clock in which layer l + 1 writes its entry j, so at most DC words wait at
 any time, and a write never lands on a word that is still to be read. The
 sign store uses three banks so that a layer's late writes never meet the
 reads of the next two layers.
+
+The layer records are split by rows into eight groups of 32, each behind its
+own single-port wrapper, which maps a group onto 12 ``fakeregfile_32x46``
+macros (96 in all). The record access (enable, write, address and the choice
+of held write data) is formed a clock ahead from the next clock's read and
+write and registered once per group, so each of the eight address copies
+drives the 24 address pins of its own 12 macros. A single combinational
+address would drive all 190 of them. The copies carry the ``keep`` attribute,
+because synthesis otherwise merges registers that share their input. A record
+still arrives the clock after its read, as with a combinational address.
 
 The small build keeps the same datapath of 256 rows and takes two clocks per
 circulant, gathering or splitting the halves at the buffer port.

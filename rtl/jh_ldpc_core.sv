@@ -279,15 +279,16 @@ module jh_ldpc_core
       .write_data_i   (post_write_data)
   );
 
-  logic                                    record_read;
-  logic   [LAYER_W-1:0]                    record_read_layer;
-  logic   [LAYER_W-1:0]                    record_write_layer_q;
-  logic   [      Z-1:0][        MSG_W-1:0] old_message_q;
-  logic                                    record_write;
-  logic   [      Z-1:0][2*MAG_W+POS_W-1:0] record_write_data;
-  logic                                    sign_write;
-  logic   [      Z-1:0]                    sign_write_data;
-  stage_t [  PIPE2-1:0]                    update_q;
+  logic                                     read_ahead;
+  logic    [LAYER_W-1:0]                    read_layer_ahead;
+  jh_ctx_t                                  context_ahead;
+  logic                                     write_ahead;
+  logic    [      Z-1:0][        MSG_W-1:0] old_message_q;
+  logic                                     record_write;
+  logic    [      Z-1:0][2*MAG_W+POS_W-1:0] record_write_data;
+  logic                                     sign_write;
+  logic    [      Z-1:0]                    sign_write_data;
+  stage_t  [  PIPE2-1:0]                    update_q;
 
   jh_ldpc_msg #(
       .LANES   (Z),
@@ -295,38 +296,41 @@ module jh_ldpc_core
       .ENTRIES (DC),
       .EXPAND_DELAY(ST_OLD - ST_RAM - 1)
   ) u_msg (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .flush_i             (flush_i),
-      .context_i           (pass_context),
-      .record_read_i       (record_read),
-      .record_read_layer_i (record_read_layer),
-      .record_write_i      (record_write),
-      .record_write_layer_i(record_write_layer_q),
-      .record_i            (record_write_data),
-      .sign_read_i         (stage_q[ST_RAM].valid),
-      .sign_read_layer_i   (stage_q[ST_RAM].info.layer),
-      .sign_read_entry_i   (stage_q[ST_RAM].info.entry),
-      .sign_write_i        (sign_write),
-      .sign_write_layer_i  (update_q[ST2_ADD].info.layer),
-      .sign_write_entry_i  (update_q[ST2_ADD].info.entry),
-      .sign_i              (sign_write_data),
-      .expand_zero_i       (first_pass),
-      .expand_bank_i       (stage_q[ST_OLD].info.layer[0]),
-      .expand_entry_i      (stage_q[ST_OLD].info.entry),
-      .old_message_o       (old_message_q)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .flush_i            (flush_i),
+      .context_i          (pass_context),
+      .record_write_i     (record_write),
+      .record_i           (record_write_data),
+      .ahead_context_i    (context_ahead),
+      .ahead_read_i       (read_ahead),
+      .ahead_read_layer_i (read_layer_ahead),
+      .ahead_write_i      (write_ahead),
+      .ahead_write_layer_i(stage_q[ST_CHECK].info.layer),
+      .sign_read_i        (stage_q[ST_RAM].valid),
+      .sign_read_layer_i  (stage_q[ST_RAM].info.layer),
+      .sign_read_entry_i  (stage_q[ST_RAM].info.entry),
+      .sign_write_i       (sign_write),
+      .sign_write_layer_i (update_q[ST2_ADD].info.layer),
+      .sign_write_entry_i (update_q[ST2_ADD].info.entry),
+      .sign_i             (sign_write_data),
+      .expand_zero_i      (first_pass),
+      .expand_bank_i      (stage_q[ST_OLD].info.layer[0]),
+      .expand_entry_i     (stage_q[ST_OLD].info.entry),
+      .old_message_o      (old_message_q)
   );
 
-  // Read the next layer's record while this layer runs
+  // Read the next layer's record while this layer runs. Decide it a clock
+  // ahead, because the record RAM takes its address from registers.
   always_comb begin
-    record_read = 1'b0;
-    record_read_layer = '0;
-    if (pass_load) begin
-      record_read = 1'b1;
-    end else if (stage_q[ST_ROTATE].valid && stage_q[ST_ROTATE].info.layer_start &&
-                 stage_q[ST_ROTATE].info.layer != LAYER_W'(MB - 1)) begin
-      record_read = 1'b1;
-      record_read_layer = stage_q[ST_ROTATE].info.layer + 1'b1;
+    read_ahead = 1'b0;
+    read_layer_ahead = '0;
+    if (accept) begin
+      read_ahead = 1'b1;
+    end else if (!flush_i && stage_q[ST_ROTATE-1].valid && stage_q[ST_ROTATE-1].info.layer_start &&
+                 stage_q[ST_ROTATE-1].info.layer != LAYER_W'(MB - 1)) begin
+      read_ahead = 1'b1;
+      read_layer_ahead = stage_q[ST_ROTATE-1].info.layer + 1'b1;
     end
   end
 
@@ -419,13 +423,9 @@ module jh_ldpc_core
   );
 
   // Store the finished record
-  always_ff @(posedge clk_i) begin
-    if (stage_q[ST_CHECK].valid && stage_q[ST_CHECK].info.layer_end) begin
-      record_write_layer_q <= stage_q[ST_CHECK].info.layer;
-    end
-  end
-
-  assign record_write = record_valid;
+  assign context_ahead = accept ? cmd_i.llr_context : pass_context;
+  assign write_ahead   = stage_q[ST_CHECK].valid && stage_q[ST_CHECK].info.layer_end && !flush_i;
+  assign record_write  = record_valid;
 
   // Replay the layer once its check nodes are done
   logic              update_active_q;
@@ -576,6 +576,9 @@ module jh_ldpc_core
 
   // Replay and result checks
   `JH_ASSERT_NEVER(ldpc_update_overlap, clk_i, rst_ni, update_start && update_active_q)
+  // The record read of a pass load is announced in the accept clock
+  `JH_ASSERT(ldpc_load_after_accept, clk_i, rst_ni, accept |=> pass_load)
+  `JH_ASSERT(ldpc_load_only_after_accept, clk_i, rst_ni, pass_load |-> $past(accept))
   `JH_ASSERT(ldpc_converged_zero, clk_i, rst_ni,
              !(done_o && result_o.converged) || syndrome_o == '0)
   `JH_ASSERT(ldpc_unsatisfied_zero, clk_i, rst_ni,

@@ -17,12 +17,15 @@ module jh_ldpc_msg
     input logic    flush_i,
     input jh_ctx_t context_i,
 
-    // Layer records, read ahead into one of two registers
-    input logic                             record_read_i,
-    input logic [LAYER_W-1:0]               record_read_layer_i,
-    input logic                             record_write_i,
-    input logic [LAYER_W-1:0]               record_write_layer_i,
-    input logic [  LANES-1:0][RECORD_W-1:0] record_i,
+    // Layer records, read ahead into one of two registers. Reads and writes are
+    // announced a clock ahead, because the RAM takes its access from registers.
+    input jh_ctx_t                             ahead_context_i,
+    input logic                                ahead_read_i,
+    input logic    [LAYER_W-1:0]               ahead_read_layer_i,
+    input logic                                ahead_write_i,
+    input logic    [LAYER_W-1:0]               ahead_write_layer_i,
+    input logic                                record_write_i,
+    input logic    [  LANES-1:0][RECORD_W-1:0] record_i,
 
     // Edge signs
     input logic               sign_read_i,
@@ -50,7 +53,12 @@ module jh_ldpc_msg
   localparam int unsigned RECORD_WORDS = CONTEXTS * LAYERS;
   localparam int unsigned RECORD_ADDR_W = (RECORD_WORDS > 1) ? $clog2(RECORD_WORDS) : 1;
 
+  // Lane groups of the record RAM, one wrapper and one access register each
+  localparam int unsigned GROUP_LANES = (LANES % 32 == 0) ? 32 : LANES;
+  localparam int unsigned RECORD_GROUPS = LANES / GROUP_LANES;
+
   typedef logic [LANES-1:0][RECORD_W-1:0] record_t;
+  typedef logic [GROUP_LANES-1:0][RECORD_W-1:0] group_record_t;
 
   // Map a layer to its sign bank and group
   function automatic int unsigned layer_bank(logic [LAYER_W-1:0] layer);
@@ -127,60 +135,149 @@ module jh_ldpc_msg
   end
 
   // Record RAM with one posted write
+  logic                        record_read_q;
+  logic    [      LAYER_W-1:0] record_read_layer_q;
+  logic    [      LAYER_W-1:0] record_write_layer_q;
   logic                        pending_q;
+  logic                        pending_d;
   logic    [      LAYER_W-1:0] pending_layer_q;
+  logic    [      LAYER_W-1:0] pending_layer_d;
   record_t                     pending_record_q;
-  logic                        record_enable;
-  logic                        record_write;
-  logic    [RECORD_ADDR_W-1:0] record_address_mux;
-  record_t                     record_write_data;
+  logic                        hold_write;
+  logic                        ahead_enable;
+  logic                        ahead_write;
+  logic                        ahead_pending;
+  logic    [RECORD_ADDR_W-1:0] ahead_address;
   record_t                     record_read_data;
 
-  always_comb begin
-    record_enable = record_read_i || record_write_i || pending_q;
-    record_write = !record_read_i && (record_write_i || pending_q);
-    record_address_mux = record_address(context_i, record_read_layer_i);
-    record_write_data = record_i;
-    if (!record_read_i) begin
-      if (pending_q) begin
-        record_address_mux = record_address(context_i, pending_layer_q);
-        record_write_data  = pending_record_q;
-      end else begin
-        record_address_mux = record_address(context_i, record_write_layer_i);
+  // Take the announced commands
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_read_q        <= 1'b0;
+      record_read_layer_q  <= '0;
+      record_write_layer_q <= '0;
+    end else begin
+      record_read_q       <= ahead_read_i;
+      record_read_layer_q <= ahead_read_layer_i;
+      if (ahead_write_i) begin
+        record_write_layer_q <= ahead_write_layer_i;
       end
+    end
+  end
+
+  // Hold a write that meets a read or a held write
+  assign hold_write = record_write_i && (record_read_q || pending_q);
+
+  always_comb begin
+    pending_d = pending_q;
+    pending_layer_d = pending_layer_q;
+    if (flush_i) begin
+      pending_d = 1'b0;
+    end else if (hold_write) begin
+      pending_d = 1'b1;
+    end else if (!record_read_q) begin
+      pending_d = 1'b0;
+    end
+    if (hold_write) begin
+      pending_layer_d = record_write_layer_q;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q <= 1'b0;
-    end else if (flush_i) begin
-      pending_q <= 1'b0;
-    end else if (record_write_i && (record_read_i || pending_q)) begin
-      pending_q <= 1'b1;
-    end else if (!record_read_i) begin
-      pending_q <= 1'b0;
+    end else begin
+      pending_q <= pending_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (record_write_i && (record_read_i || pending_q)) begin
-      pending_layer_q  <= record_write_layer_i;
+    pending_layer_q <= pending_layer_d;
+    if (hold_write) begin
       pending_record_q <= record_i;
     end
   end
 
-  jh_ram_sp #(
-      .WORDS(RECORD_WORDS),
-      .WIDTH(LANES * RECORD_W)
-  ) u_record_ram (
-      .clk_i       (clk_i),
-      .enable_i    (record_enable),
-      .write_i     (record_write),
-      .address_i   (record_address_mux),
-      .write_data_i(record_write_data),
-      .read_data_o (record_read_data)
-  );
+  // Pick next clock's access from the commands ahead and the held write
+  always_comb begin
+    ahead_enable  = ahead_read_i || ahead_write_i || pending_d;
+    ahead_write   = !ahead_read_i && (ahead_write_i || pending_d);
+    ahead_pending = !ahead_read_i && pending_d;
+    ahead_address = record_address(ahead_context_i, ahead_read_layer_i);
+    if (!ahead_read_i) begin
+      if (pending_d) begin
+        ahead_address = record_address(ahead_context_i, pending_layer_d);
+      end else begin
+        ahead_address = record_address(ahead_context_i, ahead_write_layer_i);
+      end
+    end
+  end
+
+  // Register the access once per lane group, so each copy drives the macros of one wrapper
+  for (genvar group = 0; group < RECORD_GROUPS; group++) begin : g_record
+    localparam int unsigned FIRST = group * GROUP_LANES;
+
+    logic                              enable_q;
+    logic                              write_q;
+    logic                              pending_select_q;
+    logic          [RECORD_ADDR_W-1:0] address_q;
+    group_record_t                     write_data;
+
+    // Keep the copies apart, because synthesis merges registers with one input
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        enable_q         <= 1'b0;
+        write_q          <= 1'b0;
+        pending_select_q <= 1'b0;
+        address_q        <= '0;
+      end else begin
+        enable_q         <= ahead_enable;
+        write_q          <= ahead_write;
+        pending_select_q <= ahead_pending;
+        address_q        <= ahead_address;
+      end
+    end
+
+    assign write_data = pending_select_q ? pending_record_q[FIRST+:GROUP_LANES] :
+        record_i[FIRST+:GROUP_LANES];
+
+    jh_ram_sp #(
+        .WORDS(RECORD_WORDS),
+        .WIDTH(GROUP_LANES * RECORD_W)
+    ) u_record_ram (
+        .clk_i       (clk_i),
+        .enable_i    (enable_q),
+        .write_i     (write_q),
+        .address_i   (address_q),
+        .write_data_i(write_data),
+        .read_data_o (record_read_data[FIRST+:GROUP_LANES])
+    );
+
+`ifndef SYNTHESIS
+    // Check the copy against the access that this clock's commands ask for
+    logic                     now_enable;
+    logic                     now_write;
+    logic [RECORD_ADDR_W-1:0] now_address;
+
+    assign now_enable = record_read_q || record_write_i || pending_q;
+    assign now_write  = !record_read_q && (record_write_i || pending_q);
+
+    always_comb begin
+      if (record_read_q) begin
+        now_address = record_address(context_i, record_read_layer_q);
+      end else if (pending_q) begin
+        now_address = record_address(context_i, pending_layer_q);
+      end else begin
+        now_address = record_address(context_i, record_write_layer_q);
+      end
+    end
+
+    `JH_ASSERT_NEVER(
+        msg_record_ahead, clk_i, rst_ni,
+        enable_q != now_enable || (enable_q && (write_q != now_write || address_q != now_address)))
+`endif
+  end
 
   // Capture a record the clock after its read
   logic                capture_q;
@@ -193,8 +290,8 @@ module jh_ldpc_msg
       capture_q      <= 1'b0;
       capture_bank_q <= 1'b0;
     end else begin
-      capture_q      <= record_read_i && !flush_i;
-      capture_bank_q <= record_read_layer_i[0];
+      capture_q      <= record_read_q && !flush_i;
+      capture_bank_q <= record_read_layer_q[0];
     end
   end
 
@@ -230,6 +327,6 @@ module jh_ldpc_msg
   // Check port use
   `JH_ASSERT_NEVER(msg_sign_collision, clk_i, rst_ni, sign_read_i && sign_write_i && layer_bank(
                    sign_read_layer_i) == layer_bank(sign_write_layer_i))
-  `JH_ASSERT_NEVER(msg_record_overflow, clk_i, rst_ni, record_write_i && pending_q && record_read_i)
+  `JH_ASSERT_NEVER(msg_record_overflow, clk_i, rst_ni, record_write_i && pending_q && record_read_q)
 
 endmodule

@@ -34,6 +34,15 @@ module tb_ldpc_msg;
   logic             [   POS_W-1:0]          expand_entry = '0;
   logic             [   LANES-1:0][MSG_W-1:0] old_message;
 
+  // Announce every record command a clock ahead of its write data
+  logic    record_write_now;
+  record_t record_data_now;
+
+  always_ff @(posedge clk) begin
+    record_write_now <= record_write;
+    record_data_now  <= record_data;
+  end
+
   jh_ldpc_msg #(
       .LANES       (LANES),
       .LAYERS      (LAYERS),
@@ -44,11 +53,13 @@ module tb_ldpc_msg;
       .rst_ni              (rst_n),
       .flush_i             (1'b0),
       .context_i           (context_index),
-      .record_read_i       (record_read),
-      .record_read_layer_i (record_read_layer),
-      .record_write_i      (record_write),
-      .record_write_layer_i(record_write_layer),
-      .record_i            (record_data),
+      .ahead_context_i     (context_index),
+      .ahead_read_i        (record_read),
+      .ahead_read_layer_i  (record_read_layer),
+      .ahead_write_i       (record_write),
+      .ahead_write_layer_i (record_write_layer),
+      .record_write_i      (record_write_now),
+      .record_i            (record_data_now),
       .sign_read_i         (!sign_write),
       .sign_read_layer_i   (sign_layer),
       .sign_read_entry_i   (sign_entry),
@@ -128,7 +139,8 @@ module tb_ldpc_msg;
       record_write = 1'b0;
     end
 
-    // Expand the captured record for two entries
+    // Wait for the announced read, then expand the captured record for two entries
+    @(negedge clk);
     for (int unsigned entry = 0; entry < 2; entry++) begin
       expand_bank = layer[0];
       expand_entry = POS_W'(entry == 0 ? 0 : ENTRIES - 1);
