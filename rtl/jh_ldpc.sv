@@ -40,6 +40,8 @@ module jh_ldpc
     output logic      [GROUP_BITS-1:0] entry_word_o
 );
 
+  `include "jh_assert.svh"
+
   localparam int unsigned STALL_W = 16;
   localparam int unsigned Z = jh_ldpc_table_pkg::code_z(1'b0);
   localparam int unsigned MB = jh_ldpc_table_pkg::code_mb(1'b0);
@@ -88,5 +90,31 @@ module jh_ldpc
       .syndrome_o         (syndrome),
       .stalls_o           (stalls)
   );
+
+  // Note the pass in flight for the coverage points
+`ifndef SYNTHESIS
+  logic     pass_busy_q;
+  jh_iter_t pass_iteration_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_busy_q      <= 1'b0;
+      pass_iteration_q <= '0;
+    end else if (cmd_valid_i && cmd_ready_o) begin
+      pass_busy_q      <= 1'b1;
+      pass_iteration_q <= cmd_i.iteration;
+    end else if (done_o || flush_i) begin
+      pass_busy_q <= 1'b0;
+    end
+  end
+`endif
+
+  // The decoder cannot tell a forced stop from a budget stop, so the last two
+  // points mark the pass either one ends on and a pass cut short by a flush.
+  `JH_COVER(c_early_stop, clk_i, rst_ni, done_o && result_o.converged && pass_iteration_q != '0)
+  `JH_COVER(c_stall, clk_i, rst_ni, done_o && result_o.stalled)
+  `JH_COVER(c_stop_unconverged, clk_i, rst_ni,
+            done_o && !result_o.converged && !result_o.stalled && pass_iteration_q != '0)
+  `JH_COVER(c_flush_in_pass, clk_i, rst_ni, flush_i && pass_busy_q)
 
 endmodule

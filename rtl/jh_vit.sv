@@ -582,6 +582,8 @@ module jh_vit
   `JH_COVER(c_clean_sector, clk_i, rst_ni, syndrome_valid_o && syndrome_zero_o)
   `JH_COVER(c_drain, clk_i, rst_ni, start && keep && live_q[current_q])
   `JH_COVER(c_drain_dropped, clk_i, rst_ni, start && !keep)
+  `JH_COVER(c_drain_read_start, clk_i, rst_ni, rd_start_i && live_q[current_q] && !live_q[other])
+  `JH_COVER(c_split_second_window, clk_i, rst_ni, decision_resume)
   `JH_COVER(c_late_origin, clk_i, rst_ni,
             sync_seen_q[decision_stream] && !origin_valid_q[decision_stream] && decision_end)
 
