@@ -70,11 +70,21 @@ RS_MARGIN = 400
 FORMATTER_CLOCKS = RS_STREAM_CLOCKS + 2
 JOIN_MARGIN = 3000
 
-# Merge pace while the retry's store runs and after it ends, frame words past the codeword and marks
-MERGE_STREAM_CLOCKS = 4
+# Merge steps: 2 clocks a word, the first one 7 clocks after the request, a word that follows the
+# stream 3 clocks after its last position is written, or 2 after the store ends, and the done
+# pulse 3 clocks after the last step
 MERGE_WORD_CLOCKS = 2
-MERGE_DONE_CLOCKS = 5
-MERGE_FRAME_EXTRA = 4
+MERGE_FIRST_CLOCKS = 7
+MERGE_WRITTEN_CLOCKS = 3
+MERGE_STORE_END_CLOCKS = 2
+MERGE_DONE_CLOCKS = 3
+
+# The model's clocks against the buffer's inputs. The request comes in the clock after the sync
+# result, a sample reaches its slot in the clock it leaves the front end, and the store ends in
+# the clock after the arrival pulse. The specification does not give these three offsets.
+MERGE_REQUEST_DELAY = 1
+MERGE_STORE_DELAY = 0
+MERGE_STORE_END_DELAY = 1
 
 
 def signed(value, width):
@@ -591,19 +601,43 @@ def merge_frame(held, source):
     return merged_sample, merged_count, held_hard, merged_flags
 
 
-def merge_end(sector, lanes):
-    """Clock at which a retry's merge is done.
+def merge_end(sector, lanes, held):
+    """Clock of a retry's combine_done, by the merge rule of the scheduler document.
 
-    The merge starts the clock after the sync result and keeps the pace of the stream, one held
-    word of S positions every 4 clocks, until the store ends, then takes 2 clocks a word. A retry
-    placed by its secondary mark therefore finishes well after its last sample.
+    held gives the held slot's frame origin (base) and set. The merge steps through held words
+    f_0 .. f_1 with the retry's words s_0 .. s_0 + F, 2 clocks apart at the least, each once its
+    source word is ready: stored in full, or past the store's end.
     """
     detection = sector["detection"]
     front = getattr(detection, "fronts", [detection.front])[-1]
-    words = -(-(2 * detection.mark_len + jh_write.CW_BITS + MERGE_FRAME_EXTRA) // SISO_LANES[lanes])
-    last = detection.last_sample_clock
-    merged = max(last - front.sync_clock - 1, 0) // MERGE_STREAM_CLOCKS
-    return last + MERGE_WORD_CLOCKS * max(words - merged, 0) + MERGE_DONE_CLOCKS
+    size = SISO_LANES[lanes]
+    base = held["base"]
+    last_block = (jh_siso.blocks(held["pset"], size) - 1) * size
+    first_word = base // size
+    words = (base + last_block + size - 1) // size - first_word + 1
+    source_base = detection.origin - detection.mark_len
+    source_first = first_word + (source_base - base) // size
+
+    # Clocks of the request, of each stored block and of the store's end at the buffer
+    request = front.sync_clock + MERGE_REQUEST_DELAY
+    store_end = sector["arrival"] + MERGE_STORE_END_DELAY
+    written = [clock + MERGE_STORE_DELAY for clock in front.block_clocks]
+    written = [clock for clock in written if clock < store_end]
+    stored = min(len(written) * lanes, SLOT_CAPACITY)
+
+    # Step through the source words, each at its ready clock and 2 clocks after the one before
+    first = request + MERGE_FIRST_CLOCKS
+    step = None
+    for word in range(source_first, source_first + words + 1):
+        last_position = (word + 1) * size - 1
+        if word < 0:
+            ready = first
+        elif last_position < stored:
+            ready = max(first, written[last_position // lanes] + MERGE_WRITTEN_CLOCKS)
+        else:
+            ready = max(first, store_end + MERGE_STORE_END_CLOCKS)
+        step = ready if step is None else max(step + MERGE_WORD_CLOCKS, ready)
+    return step + MERGE_DONE_CLOCKS
 
 
 def stalled(checkpoints, count, stall_iterations):
@@ -789,7 +823,7 @@ class Scheduler:
         else:
             # A combined sector waits for its merge, which the clock must reach
             if sector.get("merged"):
-                sector["arrived"] = max(clock, merge_end(sector, self.lanes))
+                sector["arrived"] = max(clock, merge_end(sector, self.lanes, self.held))
                 self.inputs.append((sector["arrived"], 3, sector))
             self.waiting.append(sector)
 
@@ -859,9 +893,10 @@ class Scheduler:
             return
         if (sector.get("combine") and sector["loop"] is not None and self.held is None
                 and not sector.get("never_hold")):
+            detection = sector["detection"]
             self.held = {"slot": sector["slot"], "pset": sector["pset"], "reads": 0,
                          "frame": sector["loop"].frame(), "owner": None, "busy": None,
-                         "pending": sector}
+                         "pending": sector, "base": detection.origin - detection.mark_len}
             sector["held"] = int(rs_failed)
             return
         self.slots.set(sector["slot"], clock, None)

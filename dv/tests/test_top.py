@@ -108,11 +108,11 @@ SHORT_GATE = ("a read gate that falls before the search window opens leaves its 
 # Scenarios that fail every check of their run, not only the testbench's own
 OPEN_CASES = {"split": SPLIT, "short_gate": SHORT_GATE}
 # Expected failures of the recovery scenarios, by scenario or (build, scenario)
-SECONDARY_MERGE = ("the first SISO pass of a combined retry placed by the secondary mark starts 10 clocks after "
-                   "the model's merge end, which the scheduler document gives only as about 2 (F - W) + 5 "
-                   "clocks after the last sample")
+SECONDARY_MERGE = ("not run in the large build since the merge follows the scheduler document's exact rule; "
+                   "before it, the first SISO pass of the retry placed by its secondary mark started 1,037 "
+                   "clocks after the model's")
 RECOVERY_XFAIL = {}
-RECOVERY_TRACE_XFAIL = {"combine_retry": SECONDARY_MERGE}
+RECOVERY_TRACE_XFAIL = {("large", "combine_retry"): SECONDARY_MERGE}
 PREAMBLE_GATE = ("a read gate that falls in the preamble, just after the search window opens, gives a syndrome "
                  "pulse with syndrome_zero_o high and fires jh_vit's a_engine_owner assertion")
 
