@@ -134,8 +134,7 @@ def cases(reasons):
     return params
 
 
-@pytest.mark.parametrize("build,scenario", cases({("small", "recovery"): RS_FAILED_DATA,
-                                                  ("small", "overload"): RS_FAILED_DATA,
+@pytest.mark.parametrize("build,scenario", cases({("small", "overload"): RS_FAILED_DATA,
                                                   "split": SPLIT,
                                                   **RECOVERY_XFAIL,
                                                   ("small", "read_abort"): PREAMBLE_GATE}))
@@ -162,7 +161,8 @@ def test_top_trace(build, scenario):
 SECDED_TIMEOUT = 3600
 SPURIOUS_SECDED = ("SECDED events with no error placed were counted here before the buffer stopped reading L_d "
                    "on a sector's first pass, and this scenario has not run since")
-ITERATING = ["noisy", "fullrate", "backpressure", "recovery", "overload"]
+# Small-build statistics not yet seen to pass since that change
+SECDED_UNSEEN = ["backpressure", "overload"]
 
 
 def scoreboard(build, scenario):
@@ -173,7 +173,7 @@ def scoreboard(build, scenario):
     return result, board
 
 
-@pytest.mark.parametrize("build,scenario", cases(dict.fromkeys([("small", name) for name in ITERATING],
+@pytest.mark.parametrize("build,scenario", cases(dict.fromkeys([("small", name) for name in SECDED_UNSEEN],
                                                                SPURIOUS_SECDED)))
 def test_top_statistics(build, scenario):
     """Every counter against the records seen and the model, clear on write, clear beside an increment."""
