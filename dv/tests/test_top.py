@@ -113,8 +113,6 @@ SECONDARY_MERGE = ("not run in the large build since the merge follows the sched
                    "clocks after the model's")
 RECOVERY_XFAIL = {}
 RECOVERY_TRACE_XFAIL = {("large", "combine_retry"): SECONDARY_MERGE}
-PREAMBLE_GATE = ("a read gate that falls in the preamble, just after the search window opens, gives a syndrome "
-                 "pulse with syndrome_zero_o high and fires jh_vit's a_engine_owner assertion")
 
 
 def cases(reasons):
@@ -136,8 +134,7 @@ def cases(reasons):
 
 @pytest.mark.parametrize("build,scenario", cases({("small", "overload"): RS_FAILED_DATA,
                                                   "split": SPLIT,
-                                                  **RECOVERY_XFAIL,
-                                                  ("small", "read_abort"): PREAMBLE_GATE}))
+                                                  **RECOVERY_XFAIL}))
 def test_top(build, scenario):
     """Every testbench check: data, status fields, formatter results, decisions, latency."""
     result = run(build, scenario)
