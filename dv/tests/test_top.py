@@ -96,8 +96,6 @@ def test_adc_model(build):
     assert mismatches == 0
 
 
-RS_FAILED_DATA = ("a sector whose RS decode fails leaves with one or two data beats changed instead "
-                  "of its data as read")
 SPLIT = ("jh_sbuf_slot does not yet place the second fragment of a split read at its frame position (its "
          "sample position restarts at the second window start) nor erase a fragment with no mark, so a split "
          "sector that needs the loop decodes wrongly; before the Viterbi join every split sector left "
@@ -132,8 +130,7 @@ def cases(reasons):
     return params
 
 
-@pytest.mark.parametrize("build,scenario", cases({("small", "overload"): RS_FAILED_DATA,
-                                                  "split": SPLIT,
+@pytest.mark.parametrize("build,scenario", cases({"split": SPLIT,
                                                   **RECOVERY_XFAIL}))
 def test_top(build, scenario):
     """Every testbench check: data, status fields, formatter results, decisions, latency."""
@@ -156,10 +153,6 @@ def test_top_trace(build, scenario):
 # Register scoreboard: statistics, interrupts, parameter-set commits and SECDED errors
 
 SECDED_TIMEOUT = 3600
-SPURIOUS_SECDED = ("SECDED events with no error placed were counted here before the buffer stopped reading L_d "
-                   "on a sector's first pass, and this scenario has not run since")
-# Small-build statistics not yet seen to pass since that change
-SECDED_UNSEEN = ["backpressure", "overload"]
 
 
 def scoreboard(build, scenario):
@@ -170,8 +163,7 @@ def scoreboard(build, scenario):
     return result, board
 
 
-@pytest.mark.parametrize("build,scenario", cases(dict.fromkeys([("small", name) for name in SECDED_UNSEEN],
-                                                               SPURIOUS_SECDED)))
+@pytest.mark.parametrize("build,scenario", cases({}))
 def test_top_statistics(build, scenario):
     """Every counter against the records seen and the model, clear on write, clear beside an increment."""
     result, board = scoreboard(build, scenario)
