@@ -251,15 +251,21 @@ def build(name, top, sources, parameters=None, defines=None, extra=None):
         return binary
 
 
+def coverage_file(binary):
+    """The plusarg that writes a run's coverage counts to a file of its own, none without coverage."""
+    if not COVERAGE:
+        return []
+    COVERAGE_DATA.mkdir(parents=True, exist_ok=True)
+    data = COVERAGE_DATA / f"{Path(binary).parent.parent.name}-{uuid.uuid4().hex[:12]}.dat"
+    return [f"+verilator+coverage+file+{data}"]
+
+
 def run(binary, plusargs=None, timeout=600, seed=1):
     """Run a testbench binary and check its closing result line."""
     binary = Path(binary)
     command = [str(binary), f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]
     command += list(plusargs or [])
-    if COVERAGE:
-        COVERAGE_DATA.mkdir(parents=True, exist_ok=True)
-        data = COVERAGE_DATA / f"{binary.parent.parent.name}-{uuid.uuid4().hex[:12]}.dat"
-        command.append(f"+verilator+coverage+file+{data}")
+    command += coverage_file(binary)
     print(f"[run] {' '.join(command[1:])}", flush=True)
     start = time.monotonic()
     result = subprocess.run(command, capture_output=True, text=True, timeout=timeout,

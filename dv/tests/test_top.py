@@ -282,7 +282,7 @@ def test_top_saturation(build, scenario):
     shutil.copytree(result["folder"], folder)
     plusargs = ["+saturate"] + (["+secded"] if scenario == "base" else [])
     command = [str(binary(build)), "+verilator+seed+1", "+verilator+rand+reset+2",
-               f"+case={folder}", ERROR_LIMIT] + plusargs
+               f"+case={folder}", ERROR_LIMIT] + plusargs + simrun.coverage_file(binary(build))
     print(f"[top] saturation run in {folder} with {' '.join(plusargs)}", flush=True)
     output = subprocess.run(command, capture_output=True, text=True, timeout=RUN_TIMEOUT,
                             cwd=str(simrun.ROOT))
@@ -314,7 +314,7 @@ def test_top_secded(build):
     shutil.rmtree(folder, ignore_errors=True)
     shutil.copytree(result["folder"], folder)
     command = [str(binary(build)), "+verilator+seed+1", "+verilator+rand+reset+2",
-               f"+case={folder}", "+secded", ERROR_LIMIT]
+               f"+case={folder}", "+secded", ERROR_LIMIT] + simrun.coverage_file(binary(build))
     print(f"[top] SECDED run in {folder}", flush=True)
     output = subprocess.run(command, capture_output=True, text=True, timeout=SECDED_TIMEOUT,
                             cwd=str(simrun.ROOT))
