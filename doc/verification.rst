@@ -407,6 +407,9 @@ These cases have no test:
   sectors, whose long run is not written,
 * the fixed-point loss target, which ``make fixed-point-loss`` measures
   outside CI and which no test checks,
+* an RS decode that fails in the Berlekamp-Massey step
+  (``jh_rsdec_decode.decode_locator_failed``), because every failing decode
+  of ``test_rsdec.py`` ends in the Chien search,
 * ``CTRL.READ_ENABLE`` cleared while a read sector is in flight,
 * a descriptor transfer in the clock of a gate rise of its op,
 * the gate-level run of the whole synthesized design, because only the
