@@ -339,7 +339,9 @@ In the sector buffer the same rule places the second fragment. With B =
 ``secondary_offset`` < ``split_bit`` because the second mark then lies in
 the first fragment, frame position q >= B holds stream position o + q - B of
 the second fragment. Frame positions below B come from the first fragment
-and its own origin.
+and its own origin, o - ``mark_len`` + q. A fragment in which no mark was
+found is erased, so its positions hold sample 0, read count 0 and hard bit 0
+and the SISO gives them L_s = 0.
 
 A fragment without a usable origin gives no codeword bits. The sector then
 closes with ``syndrome_zero_o`` low, the info words of the other fragment

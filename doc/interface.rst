@@ -404,7 +404,8 @@ On the read side the first fall of the gate after the first fragment starts
 ends that fragment, and the next rise of the read gate starts the second
 fragment of the same sector, with the same tag, descriptor, slot and entry. A
 missed mark is placed back only within its own fragment, and a fragment in
-which no mark is found has all its bits erased. The two fragments are decoded
+which no mark is found has all its bits erased (sample, read count and hard bit
+0, so the SISO gives them L_s = 0). The two fragments are decoded
 as one codeword, every written bit at its own frame position, and the sector
 is clean only when both fragments find their primary marks and the joined
 decisions satisfy every check. It is ``SC_SYNC_MISSED`` only when neither

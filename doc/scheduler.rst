@@ -599,6 +599,21 @@ parameter set ``fe_pset_i``. Frame position q of the SISO port is stream
 position ``origin - mark_len + q``, so frame position 0 is the first bit of
 the primary mark.
 
+The second fragment of a split sector is announced by ``rd_fragment_i``, and
+its window start does not restart the slot. Its samples are stored from the
+first multiple of 64 at or after the end of the first fragment's samples, and
+its hard bits, which carry on without ``hard_first_i``, follow them to the same
+place. Each fragment keeps its own origin, from the first sync of its own
+window whose ``missed`` bit is low. The frame is joined at the boundary B given
+in the detector document (``split_bit_i`` is the sector's ``split_bit``):
+frame positions below B come from the first fragment and the rest from the
+second. A fragment in which no mark was found is erased. Its positions read
+with sample, count and hard bit 0 on the sector's first pass.
+
+The SISO's hard path is written back at every frame position, an erased
+fragment's included. From the end of a sector's first pass, every position
+reads the hard path written back, also where the front end wrote nothing.
+
 SISO port
 ~~~~~~~~~
 
@@ -615,7 +630,9 @@ handshake (``siso_start_i`` and ``siso_first_i``, the latter set when
 
 +31. Mark and tail lanes return a prior of 0. A pass must read its blocks in
 increasing order from frame position 0 without a gap, as jh_siso does, because
-the hard path is fetched ahead (see below).
+the hard path and the words of a split sector's second fragment are fetched
+ahead (see below). A split whose boundary B lies in block 0 or 1 leaves no
+block to fetch ahead in, so some lanes of its straddling block read as erased.
 
 Writes carry S new hard bits and S L_s values at ``siso_write_position_i``,
 for the slot and context of the latest read. They can run at any distance
@@ -637,13 +654,22 @@ offsets of the code package.
    * - Samples
      - S positions of 13 bits, two banks by word parity
      - the front end writes its word every clock, a read fetches two
-       neighbouring words and shifts them by the layout
+       neighbouring words and shifts them by the layout. The block that
+       straddles a split's boundary takes its first lanes from the first
+       fragment and the rest from the second. The block before it reuses the
+       word it shares with the block before that, so one bank is free to
+       fetch a word of the second fragment, and the straddling block reuses
+       the word it shares with the block before it, so the other bank fetches
+       the second fragment's other word
    * - Hard path
      - 64 positions, two banks by word parity
      - a read of a block whose index is a multiple of 64 / S fetches the
        two words that hold the next 64 / S blocks, and the later blocks come
-       from that copy. Written blocks are combined into whole words, queued
-       and written in the clocks without a fetch
+       from that copy. The second fragment's words of a straddling block are
+       fetched in its own clock, or in the clock before when it starts a word.
+       Written blocks are combined into whole words, queued and written in
+       the clocks without a fetch. A straddling block closes the first
+       fragment's word and starts a word of the second
    * - L_d
      - one column, banks for even and odd info columns and even and odd parity
        columns

@@ -48,6 +48,8 @@ rtl/jh_isched.sv
 rtl/jh_sbuf_entry.sv
 rtl/jh_sbuf_place.sv
 rtl/jh_sbuf_merge.sv
+rtl/jh_sbuf_back.sv
+rtl/jh_sbuf_lanes.sv
 rtl/jh_sbuf_slot.sv
 rtl/jh_sbuf_llr.sv
 rtl/jh_sbuf.sv

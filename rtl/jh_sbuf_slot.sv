@@ -14,6 +14,9 @@ module jh_sbuf_slot
     // Front-end writes in stream order
     input logic                fe_store_i,
     input jh_slot_t            fe_slot_i,
+    input logic                rd_start_i,
+    input logic                rd_fragment_i,
+    input jh_index_t           split_bit_i,
     input logic                sync_valid_i,
     input jh_sync_t            sync_i,
     input jh_pset_t            psets_i       [PSETS],
@@ -91,8 +94,6 @@ module jh_sbuf_slot
   localparam int unsigned OFFSET_W = $clog2(HARD_W);
   localparam int unsigned WORD_SHIFT = $clog2(S);
   localparam int unsigned BANKS = 2;
-  localparam int unsigned QUEUE = 4;
-  localparam int unsigned QUEUE_W = $clog2(QUEUE);
   localparam int unsigned FIELD_SUM = 0;
   localparam int unsigned FIELD_COUNT = SUM_W;
   localparam int unsigned FIELD_ASPERITY = SUM_W + READ_COUNT_W;
@@ -104,10 +105,18 @@ module jh_sbuf_slot
 
   typedef struct packed {
     jh_index_t             base;
+    jh_index_t             second_base;
+    jh_index_t             boundary;
+    jh_index_t             first_end;
+    jh_index_t             second_start;
+    logic                  split;
+    logic                  first_found;
+    logic                  second_found;
     logic [MARK_LEN_W-1:0] mark_len;
     jh_index_t             secondary_offset;
     jh_index_t             last_block;
   } layout_t;
+
 
   // Encode a sample word, the last code shortened
   function automatic logic [SAMPLE_RAM_W-1:0] sample_encode(sample_word_t data);
@@ -134,8 +143,34 @@ module jh_sbuf_slot
     return field;
   endfunction
 
+  // Second fragment of a split read
+  logic      fragment_pending_q;
+  logic      second_window_q;
+  logic      second_window;
+  jh_index_t sample_position_q;
+  jh_index_t second_start;
+
+  // Start the second fragment on a hard word of its own, so no written-back word holds both
+  assign second_window = window_start_i && (fragment_pending_q || rd_fragment_i);
+  assign second_start = (sample_position_q + jh_index_t'(HARD_W - 1)) & ~jh_index_t'(HARD_W - 1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fragment_pending_q <= 1'b0;
+      second_window_q    <= 1'b0;
+    end else if (flush_i || rd_start_i) begin
+      fragment_pending_q <= 1'b0;
+      second_window_q    <= 1'b0;
+    end else begin
+      if (rd_fragment_i) fragment_pending_q <= 1'b1;
+      if (window_start_i) begin
+        fragment_pending_q <= 1'b0;
+        second_window_q    <= second_window;
+      end
+    end
+  end
+
   // Front-end sample writes
-  jh_index_t         sample_position_q;
   jh_index_t         sample_position;
   field_t    [S-1:0] sample_stage_q;
   field_t    [S-1:0] sample_merged;
@@ -144,7 +179,8 @@ module jh_sbuf_slot
   jh_index_t         sample_end_q      [SLOTS];
 
   always_comb begin
-    sample_position = window_start_i ? '0 : sample_position_q;
+    sample_position = sample_position_q;
+    if (window_start_i) sample_position = second_window ? second_start : '0;
     sample_word = sample_position >> WORD_SHIFT;
     sample_merged = (sample_position[LANE_W-1:0] == '0) ? '0 : sample_stage_q;
     for (int unsigned lane = 0; lane < L; lane++) begin
@@ -163,8 +199,8 @@ module jh_sbuf_slot
       sample_position_q <= '0;
     end else begin
       if (window_start_i) begin
-        sample_position_q <= '0;
-        if (fe_store_i) sample_end_q[SLOT_INDEX_W'(fe_slot_i)] <= '0;
+        sample_position_q <= sample_position;
+        if (fe_store_i && !second_window) sample_end_q[SLOT_INDEX_W'(fe_slot_i)] <= '0;
       end
       if (sample_write) begin
         sample_position_q <= sample_position + jh_index_t'(L);
@@ -174,8 +210,13 @@ module jh_sbuf_slot
     end
   end
 
+  // Frame layout, set at each window start and by the first usable sync of the window
+  layout_t layout_q[SLOTS];
+  logic    written_q[SLOTS];
+
   // Front-end hard bits
-  jh_index_t  hard_position_q;
+  jh_index_t  hard_count_q;
+  jh_index_t  hard_count;
   jh_index_t  hard_position;
   hard_word_t hard_stage_q;
   hard_word_t hard_merged;
@@ -183,9 +224,14 @@ module jh_sbuf_slot
   jh_index_t  hard_word;
   jh_index_t  hard_end_q      [SLOTS];
 
-  // Restart at the sector's first block, which can come after the next window start
+  // Restart at the sector's first block, which can come after the next window start. The
+  // second fragment's blocks carry on the count and move to its own start.
   always_comb begin
-    hard_position = hard_first_i ? '0 : hard_position_q;
+    hard_count = hard_first_i ? '0 : hard_count_q;
+    hard_position = hard_count;
+    if (layout_q[SLOT_INDEX_W'(hard_slot_i)].split && hard_count >= layout_q[SLOT_INDEX_W'(hard_slot_i)].first_end) begin
+      hard_position = hard_count + layout_q[SLOT_INDEX_W'(hard_slot_i)].second_start - layout_q[SLOT_INDEX_W'(hard_slot_i)].first_end;
+    end
     hard_word = hard_position >> OFFSET_W;
     hard_merged = (hard_position[OFFSET_W-1:0] == '0) ? '0 : hard_stage_q;
     hard_merged[hard_position[OFFSET_W-1:0]+:L] = hard_bits_i;
@@ -194,38 +240,47 @@ module jh_sbuf_slot
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hard_position_q <= '0;
-      hard_stage_q    <= '0;
+      hard_count_q <= '0;
+      hard_stage_q <= '0;
       for (int unsigned slot = 0; slot < SLOTS; slot++) hard_end_q[slot] <= '0;
     end else if (flush_i) begin
-      hard_position_q <= '0;
+      hard_count_q <= '0;
     end else begin
       if (hard_first_i) begin
-        hard_position_q <= '0;
+        hard_count_q <= '0;
         if (hard_store_i) hard_end_q[SLOT_INDEX_W'(hard_slot_i)] <= '0;
       end
       if (hard_write) begin
-        hard_position_q <= hard_position + jh_index_t'(L);
+        hard_count_q <= hard_count + jh_index_t'(L);
         hard_stage_q <= hard_merged;
         hard_end_q[SLOT_INDEX_W'(hard_slot_i)] <= hard_position + jh_index_t'(L);
       end
     end
   end
 
-  // Frame layout from the first usable sync of the window
-  layout_t layout_q   [SLOTS];
-  logic    sync_taken_q;
-  layout_t sync_layout;
+  // Framing of the stored read
+  logic                  sync_taken_q;
+  logic                  sync_take;
+  logic [MARK_LEN_W-1:0] fe_mark_len;
+  jh_index_t             fe_secondary_offset;
+  jh_index_t             fe_last_block;
+  jh_index_t             fe_boundary;
 
   always_comb begin
     jh_index_t frame_end;
-    sync_layout.mark_len = psets_i[fe_pset_i].mark_len;
-    sync_layout.secondary_offset = psets_i[fe_pset_i].secondary_offset;
-    sync_layout.base = sync_i.origin - jh_index_t'(sync_layout.mark_len);
-    frame_end = (jh_index_t'(sync_layout.mark_len) << 1) + jh_index_t'(FRAME_EXTRA);
-    sync_layout.last_block = (frame_end - 1'b1) & ~jh_index_t'(S - 1);
+    fe_mark_len = psets_i[fe_pset_i].mark_len;
+    fe_secondary_offset = psets_i[fe_pset_i].secondary_offset;
+    frame_end = (jh_index_t'(fe_mark_len) << 1) + jh_index_t'(FRAME_EXTRA);
+    fe_last_block = (frame_end - 1'b1) & ~jh_index_t'(S - 1);
+
+    // The second fragment takes over at written bit split_bit, after the secondary mark
+    // when the first fragment holds it
+    fe_boundary = jh_index_t'(fe_mark_len) + split_bit_i;
+    if (fe_secondary_offset < split_bit_i) fe_boundary = fe_boundary + jh_index_t'(fe_mark_len);
+    sync_take = fe_store_i && sync_valid_i && !sync_i.missed && !sync_taken_q && !window_start_i;
   end
 
+  // A fragment without an origin keeps a default base, so its hard path is still written back
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sync_taken_q <= 1'b0;
@@ -235,9 +290,32 @@ module jh_sbuf_slot
     end else begin
       if (window_start_i) begin
         sync_taken_q <= 1'b0;
-      end else if (fe_store_i && sync_valid_i && !sync_i.missed && !sync_taken_q) begin
+        if (fe_store_i) begin
+          layout_q[SLOT_INDEX_W'(fe_slot_i)].mark_len <= fe_mark_len;
+          layout_q[SLOT_INDEX_W'(fe_slot_i)].secondary_offset <= fe_secondary_offset;
+          layout_q[SLOT_INDEX_W'(fe_slot_i)].last_block <= fe_last_block;
+          layout_q[SLOT_INDEX_W'(fe_slot_i)].split <= second_window;
+          if (second_window) begin
+            layout_q[SLOT_INDEX_W'(fe_slot_i)].second_base <= second_start - fe_boundary;
+            layout_q[SLOT_INDEX_W'(fe_slot_i)].boundary <= fe_boundary;
+            layout_q[SLOT_INDEX_W'(fe_slot_i)].first_end <= sample_position_q;
+            layout_q[SLOT_INDEX_W'(fe_slot_i)].second_start <= second_start;
+          end else begin
+            layout_q[SLOT_INDEX_W'(fe_slot_i)].base <= '0;
+            layout_q[SLOT_INDEX_W'(fe_slot_i)].first_found  <= 1'b0;
+            layout_q[SLOT_INDEX_W'(fe_slot_i)].second_found <= 1'b0;
+          end
+        end
+      end else if (sync_take) begin
         sync_taken_q <= 1'b1;
-        layout_q[SLOT_INDEX_W'(fe_slot_i)] <= sync_layout;
+        if (second_window_q) begin
+          layout_q[SLOT_INDEX_W'(fe_slot_i)].second_base <=
+              layout_q[SLOT_INDEX_W'(fe_slot_i)].second_start + sync_i.origin - layout_q[SLOT_INDEX_W'(fe_slot_i)].boundary;
+          layout_q[SLOT_INDEX_W'(fe_slot_i)].second_found <= 1'b1;
+        end else begin
+          layout_q[SLOT_INDEX_W'(fe_slot_i)].base <= sync_i.origin - jh_index_t'(fe_mark_len);
+          layout_q[SLOT_INDEX_W'(fe_slot_i)].first_found <= 1'b1;
+        end
       end
     end
   end
@@ -247,105 +325,122 @@ module jh_sbuf_slot
   assign write_mark_len_o = layout_q[SLOT_INDEX_W'(write_slot_i)].mark_len;
   assign write_secondary_offset_o = layout_q[SLOT_INDEX_W'(write_slot_i)].secondary_offset;
 
-  // Read addresses
-  jh_index_t              read_stream;
-  jh_index_t              read_sample_word;
-  jh_index_t              read_hard_word;
-  logic      [LANE_W-1:0] read_block_phase;
-  logic                   read_hard;
+  // Read addresses, the seam block and the block before it fetching the second fragment's
+  // first words into the bank that the held word leaves free
+  jh_index_t                  read_base;
+  jh_index_t                  read_stream;
+  jh_index_t                  read_sample_word;
+  jh_index_t                  read_hard_word;
+  logic      [   LANE_W-1:0]  read_block_phase;
+  logic                       read_hard;
+  logic                       read_second;
+  logic                       read_seam;
+  logic                       read_ahead;
+  logic                       read_hard_extra;
+  logic                       read_hard_seam;
+  logic                       read_hard_ahead;
+  logic                       read_in_order;
+  jh_index_t                  head_stream;
+  jh_index_t                  head_word;
+  jh_index_t                  head_hard_word;
+  logic      [   LANE_W-1:0]  seam_phase;
+  jh_index_t                  read_bank_word[BANKS];
+  jh_index_t                  read_hard_bank_word[BANKS];
+  logic                       read_q;
+  jh_slot_t                   read_slot_q;
+  jh_index_t                  read_position_q;
 
   always_comb begin
-    read_stream = layout_q[SLOT_INDEX_W'(read_slot_i)].base + read_position_i;
+    jh_index_t seam_position;
+    logic      straddle;
+    jh_index_t hard_word_read;
+    seam_position = layout_q[SLOT_INDEX_W'(read_slot_i)].boundary & ~jh_index_t'(S - 1);
+    straddle = layout_q[SLOT_INDEX_W'(read_slot_i)].split && layout_q[SLOT_INDEX_W'(read_slot_i)].boundary[LANE_W-1:0] != '0;
+    seam_phase = LANE_W'((seam_position >> WORD_SHIFT) & jh_index_t'(BLOCKS_PER_HARD - 1));
+    read_second = layout_q[SLOT_INDEX_W'(read_slot_i)].split && read_position_i >= layout_q[SLOT_INDEX_W'(read_slot_i)].boundary;
+    read_seam = read_i && straddle && read_position_i == seam_position;
+    read_ahead = read_i && straddle && seam_position >= jh_index_t'(2 * S) &&
+        read_position_i + jh_index_t'(S) == seam_position;
+    read_in_order = read_q && read_slot_q == read_slot_i &&
+        read_position_q + jh_index_t'(S) == read_position_i;
+
+    read_base = read_second ? layout_q[SLOT_INDEX_W'(read_slot_i)].second_base :
+        layout_q[SLOT_INDEX_W'(read_slot_i)].base;
+    read_stream = read_base + read_position_i;
     read_sample_word = read_stream >> WORD_SHIFT;
     read_hard_word = read_stream >> OFFSET_W;
     read_block_phase = LANE_W'((read_position_i >> WORD_SHIFT) & jh_index_t'(BLOCKS_PER_HARD - 1));
     read_hard = read_i && read_block_phase == '0;
-  end
 
-  // Hard path write-back, combined into whole words
-  typedef struct packed {
-    jh_slot_t   slot;
-    jh_index_t  word;
-    hard_word_t data;
-  } hard_write_t;
-
-  hard_word_t                back_acc_q;
-  jh_index_t                 back_word_q;
-  logic        [  QUEUE_W:0] queue_count_q;
-  logic        [QUEUE_W-1:0] queue_head_q;
-  hard_write_t               queue_q        [QUEUE];
-  logic        [        1:0] push_count;
-  hard_write_t               push           [    2];
-  hard_word_t                back_acc_next;
-  jh_index_t                 back_word_next;
-  logic                      drain;
-
-  always_comb begin
-    jh_index_t                stream;
-    jh_index_t                word;
-    logic      [OFFSET_W-1:0] offset;
-    logic      [2*HARD_W-1:0] window;
-    logic                     complete;
-    logic                     spill;
-    stream = layout_q[SLOT_INDEX_W'(write_slot_i)].base + write_position_i;
-    word = stream >> OFFSET_W;
-    offset = stream[OFFSET_W-1:0];
-    window = '0;
-    window[HARD_W-1:0] = (write_position_i == '0) ? '0 : back_acc_q;
-    window[HARD_SHIFT_W'(offset)+:S] = write_hard_i;
-    complete = 32'(offset) + S >= HARD_W;
-    spill = 32'(offset) + S > HARD_W;
-    push_count = '0;
-    push[0] = '0;
-    push[1] = '0;
-    back_acc_next = back_acc_q;
-    back_word_next = back_word_q;
-    if (write_i) begin
-      if (complete) begin
-        push[0] = '{slot: write_slot_i, word: word, data: window[HARD_W-1:0]};
-        push_count = 2'd1;
-        back_acc_next = window[2*HARD_W-1:HARD_W];
-        back_word_next = word + 1'b1;
+    // First words of the second fragment past the seam
+    head_stream = layout_q[SLOT_INDEX_W'(read_slot_i)].second_base + seam_position;
+    head_word = head_stream >> WORD_SHIFT;
+    head_hard_word = (layout_q[SLOT_INDEX_W'(read_slot_i)].second_base + (layout_q[SLOT_INDEX_W'(read_slot_i)].boundary & ~jh_index_t'(HARD_W - 1)))
+        >> OFFSET_W;
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      if ((read_seam || read_ahead) && read_sample_word[0] == 1'(bank)) begin
+        read_bank_word[bank] = (head_word[0] == 1'(bank)) ? head_word : head_word + 1'b1;
       end else begin
-        back_acc_next  = window[HARD_W-1:0];
-        back_word_next = word;
+        read_bank_word[bank] = (read_sample_word[0] == 1'(bank)) ? read_sample_word :
+            read_sample_word + 1'b1;
       end
+    end
 
-      // Flush the open word after the last block of the pass
-      if (write_position_i == layout_q[SLOT_INDEX_W'(write_slot_i)].last_block && (spill || !complete)) begin
-        push[push_count[0]] = '{slot: write_slot_i, word: back_word_next, data: back_acc_next};
-        push_count = push_count + 1'b1;
-      end
+    // The seam's hard words come in its own clock, or the clock before when it opens a word.
+    // A boundary inside a hard word needs them also when it starts a block.
+    read_hard_seam = read_i && layout_q[SLOT_INDEX_W'(read_slot_i)].split &&
+        layout_q[SLOT_INDEX_W'(read_slot_i)].boundary[OFFSET_W-1:0] != '0 &&
+        read_position_i == seam_position;
+    read_hard_ahead = read_i && straddle && seam_phase == '0 && seam_position != '0 &&
+        read_position_i + jh_index_t'(S) == seam_position;
+    read_hard_extra = (read_hard_seam && seam_phase != '0) || read_hard_ahead;
+    hard_word_read = read_hard_extra ? head_hard_word : read_hard_word;
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      read_hard_bank_word[bank] = (hard_word_read[0] == 1'(bank)) ? hard_word_read :
+          hard_word_read + 1'b1;
     end
   end
 
-  assign drain = queue_count_q != '0 && !read_hard;
-
+  // Past a sector's first pass every frame position reads the hard path written back
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      back_acc_q <= '0;
-      back_word_q <= '0;
-      queue_count_q <= '0;
-      queue_head_q <= '0;
-      for (int unsigned index = 0; index < QUEUE; index++) queue_q[index] <= '0;
-    end else if (flush_i) begin
-      queue_count_q <= '0;
-      queue_head_q  <= '0;
+      for (int unsigned slot = 0; slot < SLOTS; slot++) written_q[slot] <= 1'b0;
     end else begin
-      back_acc_q  <= back_acc_next;
-      back_word_q <= back_word_next;
-      for (int unsigned index = 0; index < 2; index++) begin
-        if (index < 32'(push_count)) begin
-          queue_q[QUEUE_W'(queue_head_q+QUEUE_W'(queue_count_q)+QUEUE_W'(index))] <= push[index];
-        end
+      if (window_start_i && fe_store_i && !second_window) written_q[SLOT_INDEX_W'(fe_slot_i)] <= 1'b0;
+      if (write_i && write_position_i == layout_q[SLOT_INDEX_W'(write_slot_i)].last_block) begin
+        written_q[SLOT_INDEX_W'(write_slot_i)] <= 1'b1;
       end
-      if (drain) queue_head_q <= queue_head_q + 1'b1;
-      queue_count_q <= queue_count_q + (QUEUE_W + 1)'(push_count) - (QUEUE_W + 1)'(drain);
     end
   end
 
-  hard_write_t queue_head;
-  assign queue_head = queue_q[queue_head_q];
+  // Hard path write-back
+  logic       drain;
+  jh_slot_t   drain_slot;
+  jh_index_t  drain_word;
+  hard_word_t drain_data;
+
+  jh_sbuf_back #(
+      .BUILD(BUILD)
+  ) u_back (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .flush_i         (flush_i),
+      .write_i         (write_i),
+      .write_slot_i    (write_slot_i),
+      .write_position_i(write_position_i),
+      .write_hard_i    (write_hard_i),
+      .base_i          (layout_q[SLOT_INDEX_W'(write_slot_i)].base),
+      .second_base_i   (layout_q[SLOT_INDEX_W'(write_slot_i)].second_base),
+      .boundary_i      (layout_q[SLOT_INDEX_W'(write_slot_i)].boundary),
+      .second_start_i  (layout_q[SLOT_INDEX_W'(write_slot_i)].second_start),
+      .last_block_i    (layout_q[SLOT_INDEX_W'(write_slot_i)].last_block),
+      .split_i         (layout_q[SLOT_INDEX_W'(write_slot_i)].split),
+      .port_busy_i     (read_hard || read_hard_extra),
+      .drain_o         (drain),
+      .drain_slot_o    (drain_slot),
+      .drain_word_o    (drain_word),
+      .drain_data_o    (drain_data)
+  );
 
   // Slot RAMs, two banks by word parity
   logic     [ SAMPLE_RAM_W-1:0] sample_read                [SLOTS] [BANKS];
@@ -419,7 +514,7 @@ module jh_sbuf_slot
 
   assign sample_encoded = sample_encode(sample_merged);
   assign hard_encoded   = {secded_check(hard_merged), hard_merged};
-  assign drain_encoded  = {secded_check(queue_head.data), queue_head.data};
+  assign drain_encoded  = {secded_check(drain_data), drain_data};
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
     logic fe_here;
@@ -429,7 +524,7 @@ module jh_sbuf_slot
     assign fe_here = fe_store_i && fe_slot_i == jh_slot_t'(slot);
     assign hard_here = hard_store_i && hard_slot_i == jh_slot_t'(slot);
     assign read_here = read_i && read_slot_i == jh_slot_t'(slot);
-    assign drain_here = drain && queue_head.slot == jh_slot_t'(slot);
+    assign drain_here = drain && drain_slot == jh_slot_t'(slot);
 
     for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
       logic                     sample_fe;
@@ -450,7 +545,7 @@ module jh_sbuf_slot
       assign merge_write_here = merge_busy && merge_target_write &&
           merge_target == jh_slot_t'(slot) && merge_target_write_bank == 1'(bank);
       assign hard_fe = hard_here && hard_write && hard_word[0] == 1'(bank);
-      assign hard_drain = drain_here && queue_head.word[0] == 1'(bank);
+      assign hard_drain = drain_here && drain_word[0] == 1'(bank);
 
       // The odd word of a read may be one past the even one
       always_comb begin
@@ -463,17 +558,16 @@ module jh_sbuf_slot
         end else if (merge_read_here) begin
           sample_address = merge_target_read_address;
         end else begin
-          sample_address = SAMPLE_ADDR_W'((read_sample_word + 16'(bank == 0 &&
-                                                                   read_sample_word[0])) >> 1);
+          sample_address = SAMPLE_ADDR_W'(read_bank_word[bank] >> 1);
         end
         if (hard_fe) begin
           hard_address = HARD_ADDR_W'(hard_word >> 1);
           hard_data = hard_encoded;
         end else if (hard_drain) begin
-          hard_address = HARD_ADDR_W'(queue_head.word >> 1);
+          hard_address = HARD_ADDR_W'(drain_word >> 1);
           hard_data = drain_encoded;
         end else begin
-          hard_address = HARD_ADDR_W'((read_hard_word + 16'(bank == 0 && read_hard_word[0])) >> 1);
+          hard_address = HARD_ADDR_W'(read_hard_bank_word[bank] >> 1);
           hard_data = hard_encoded;
         end
       end
@@ -495,7 +589,7 @@ module jh_sbuf_slot
           .WIDTH(HARD_RAM_W)
       ) u_hard (
           .clk_i       (clk_i),
-          .enable_i    (hard_fe || hard_drain || (read_here && read_hard)),
+          .enable_i    (hard_fe || hard_drain || (read_here && (read_hard || read_hard_extra))),
           .write_i     (hard_fe || hard_drain),
           .address_i   (hard_address),
           .write_data_i(hard_data),
@@ -514,166 +608,158 @@ module jh_sbuf_slot
   end
 
   // Read stage one
-  logic                         read_q;
-  jh_slot_t                     read_slot_q;
   logic                         read_odd_q;
   logic      [      LANE_W-1:0] read_shift_q;
   logic                         read_hard_q;
   logic                         read_hard_odd_q;
   logic      [HARD_SHIFT_W-1:0] read_hard_shift_q;
   jh_index_t                    read_stream_q;
+  logic                         read_second_q;
+  logic                         read_seam_q;
+  logic                         read_ahead_q;
+  logic                         read_in_order_q;
+  logic                         read_hard_ahead_q;
+  logic                         read_hard_seam_q;
+  logic      [      LANE_W-1:0] seam_lanes_q;
+  logic      [      LANE_W-1:0] head_shift_q;
+  logic                         head_odd_q;
+  jh_index_t                    head_stream_q;
+  logic      [HARD_SHIFT_W-1:0] head_hard_shift_q;
+  logic                         seam_hard_ahead_q;
+  logic      [SLOT_INDEX_W-1:0] read_slot_index;
+
+  assign read_slot_index = SLOT_INDEX_W'(read_slot_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_q            <= 1'b0;
       read_slot_q       <= '0;
+      read_position_q   <= '0;
       read_odd_q        <= 1'b0;
       read_shift_q      <= '0;
       read_hard_q       <= 1'b0;
       read_hard_odd_q   <= 1'b0;
       read_hard_shift_q <= '0;
       read_stream_q     <= '0;
+      read_second_q     <= 1'b0;
+      read_seam_q       <= 1'b0;
+      read_ahead_q      <= 1'b0;
+      read_in_order_q   <= 1'b0;
+      read_hard_ahead_q <= 1'b0;
+      read_hard_seam_q  <= 1'b0;
+      seam_lanes_q      <= '0;
+      head_shift_q      <= '0;
+      head_odd_q        <= 1'b0;
+      head_stream_q     <= '0;
+      head_hard_shift_q <= '0;
+      seam_hard_ahead_q <= 1'b0;
     end else begin
-      read_q       <= read_i && !flush_i;
-      read_slot_q  <= read_slot_i;
-      read_odd_q   <= read_sample_word[0];
-      read_shift_q <= read_stream[LANE_W-1:0];
-      read_hard_q  <= read_hard;
-      if (read_hard) read_hard_odd_q <= read_hard_word[0];
-      read_hard_shift_q <= HARD_SHIFT_W'(layout_q[SLOT_INDEX_W'(read_slot_i)].base[OFFSET_W-1:0]) +
+      read_q          <= read_i && !flush_i;
+      read_slot_q     <= read_slot_i;
+      read_position_q <= read_position_i;
+      read_odd_q      <= read_sample_word[0];
+      read_shift_q    <= read_stream[LANE_W-1:0];
+      read_hard_q     <= read_hard;
+      if (read_hard || read_hard_extra) begin
+        read_hard_odd_q <= read_hard_extra ? head_hard_word[0] : read_hard_word[0];
+      end
+      read_hard_shift_q <= HARD_SHIFT_W'(read_base[OFFSET_W-1:0]) +
           HARD_SHIFT_W'(32'(read_block_phase) * S);
       read_stream_q <= read_stream;
+      read_second_q <= read_second;
+      read_seam_q <= read_seam;
+      read_ahead_q <= read_ahead;
+      read_in_order_q <= read_in_order;
+      read_hard_ahead_q <= read_hard_ahead;
+      read_hard_seam_q <= read_hard_seam;
+      seam_lanes_q <= layout_q[SLOT_INDEX_W'(read_slot_i)].boundary[LANE_W-1:0];
+      head_shift_q <= head_stream[LANE_W-1:0];
+      head_odd_q <= head_word[0];
+      head_stream_q <= layout_q[SLOT_INDEX_W'(read_slot_i)].second_base + read_position_i;
+      head_hard_shift_q <= HARD_SHIFT_W'(layout_q[SLOT_INDEX_W'(read_slot_i)].second_base[OFFSET_W-1:0]) +
+          HARD_SHIFT_W'(32'(read_block_phase) * S);
+      seam_hard_ahead_q <= seam_phase == '0;
     end
   end
 
-  // Correct the two sample words and flag fields of a failed code
-  field_t [2*S-1:0] pair_fields;
-  logic   [2*S-1:0] pair_corrected;
-  logic   [2*S-1:0] pair_failed;
+  // Lanes of the block
+  logic lane_corrected;
+  logic lane_failed;
+  logic lane_erased;
 
-  for (genvar half = 0; half < 2; half++) begin : g_sample_decode
-    logic [SAMPLE_RAM_W-1:0] raw;
-    sample_word_t data;
-    logic [SAMPLE_CODES-1:0] code_corrected;
-    logic [SAMPLE_CODES-1:0] code_failed;
-    assign raw = sample_read[SLOT_INDEX_W'(read_slot_q)][1'(half)^read_odd_q];
+  jh_sbuf_lanes #(
+      .BUILD(BUILD)
+  ) u_lanes (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .flush_i          (flush_i),
+      .read_i           (read_q),
+      .read_odd_i       (read_odd_q),
+      .read_shift_i     (read_shift_q),
+      .read_hard_i      (read_hard_q),
+      .read_hard_odd_i  (read_hard_odd_q),
+      .read_hard_shift_i(read_hard_shift_q),
+      .read_stream_i    (read_stream_q),
+      .read_second_i    (read_second_q),
+      .read_seam_i      (read_seam_q),
+      .read_ahead_i     (read_ahead_q),
+      .read_in_order_i  (read_in_order_q),
+      .read_hard_ahead_i(read_hard_ahead_q),
+      .read_hard_seam_i (read_hard_seam_q),
+      .seam_lanes_i     (seam_lanes_q),
+      .head_shift_i     (head_shift_q),
+      .head_odd_i       (head_odd_q),
+      .head_stream_i    (head_stream_q),
+      .head_hard_shift_i(head_hard_shift_q),
+      .seam_hard_ahead_i(seam_hard_ahead_q),
+      .sample_raw_i     (sample_read[read_slot_index]),
+      .hard_raw_i       (hard_read[read_slot_index]),
+      .split_i          (layout_q[read_slot_index].split),
+      .first_found_i    (layout_q[read_slot_index].first_found),
+      .second_found_i   (layout_q[read_slot_index].second_found),
+      .first_end_i      (layout_q[read_slot_index].first_end),
+      .second_start_i   (layout_q[read_slot_index].second_start),
+      .sample_end_i     (sample_end_q[read_slot_index]),
+      .hard_end_i       (hard_end_q[read_slot_index]),
+      .written_i        (written_q[read_slot_index]),
+      .read_valid_o     (read_valid_o),
+      .sample_o         (sample_o),
+      .count_o          (count_o),
+      .asperity_o       (asperity_o),
+      .hard_o           (hard_o),
+      .corrected_o      (lane_corrected),
+      .failed_o         (lane_failed),
+      .erased_o         (lane_erased)
+  );
 
-    for (genvar code = 0; code < SAMPLE_CODES; code++) begin : g_code
-      localparam int unsigned LOW = code * SECDED_DATA_W;
-      localparam int unsigned WIDTH = (SAMPLE_DATA_W - LOW < SECDED_DATA_W) ?
-          SAMPLE_DATA_W - LOW : SECDED_DATA_W;
-      jh_secded_result_t result;
-      assign result = secded_decode(
-          SECDED_DATA_W'(raw[LOW+:WIDTH]), raw[SAMPLE_DATA_W+code*SECDED_CHECK_W+:SECDED_CHECK_W]
-      );
-      assign data[LOW+:WIDTH] = result.data[WIDTH-1:0];
-      assign code_corrected[code] = result.corrected;
-      assign code_failed[code] = result.uncorrectable;
-    end
-
-    for (genvar lane = 0; lane < S; lane++) begin : g_field
-      localparam int unsigned FIRST = lane * FIELD_W / SECDED_DATA_W;
-      localparam int unsigned LAST = (lane * FIELD_W + FIELD_W - 1) / SECDED_DATA_W;
-      assign pair_fields[half*S+lane] = code_failed[LAST:FIRST] != '0 ?
-          field_t'(1 << FIELD_ASPERITY) : data[lane*FIELD_W+:FIELD_W];
-      assign pair_corrected[half*S+lane] = code_corrected[LAST:FIRST] != '0;
-      assign pair_failed[half*S+lane] = code_failed[LAST:FIRST] != '0;
-    end
-  end
-
-  // Correct the hard window, or reuse the one read earlier
-  logic [2*HARD_W-1:0] hard_window_q;
-  logic [         1:0] hard_failed_q;
-  logic [         1:0] hard_corrected_q;
-  logic [2*HARD_W-1:0] hard_window;
-  logic [         1:0] hard_failed;
-  logic [         1:0] hard_corrected;
-
-  for (genvar half = 0; half < 2; half++) begin : g_hard_decode
-    jh_secded_result_t result;
-    logic [HARD_RAM_W-1:0] raw;
-    assign raw = hard_read[SLOT_INDEX_W'(read_slot_q)][1'(half)^read_hard_odd_q];
-    assign result = secded_decode(raw[HARD_W-1:0], raw[HARD_W+:SECDED_CHECK_W]);
-    assign hard_window[half*HARD_W+:HARD_W] = read_hard_q ? result.data :
-        hard_window_q[half*HARD_W+:HARD_W];
-    assign hard_failed[half] = read_hard_q ? result.uncorrectable : hard_failed_q[half];
-    assign hard_corrected[half] = read_hard_q ? result.corrected : hard_corrected_q[half];
-  end
-
+  // SECDED events of the read and the merge
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hard_window_q    <= '0;
-      hard_failed_q    <= '0;
-      hard_corrected_q <= '0;
-    end else if (read_q) begin
-      hard_window_q    <= hard_window;
-      hard_failed_q    <= hard_failed;
-      hard_corrected_q <= hard_corrected;
-    end
-  end
-
-  // Select the lanes, blank positions the front end never wrote
-  logic   [S-1:0] lane_corrected;
-  logic   [S-1:0] lane_failed;
-  field_t [S-1:0] lane_field;
-  logic   [S-1:0] lane_hard;
-
-  always_comb begin
-    for (int unsigned lane = 0; lane < S; lane++) begin
-      int unsigned sample_index;
-      int unsigned hard_index;
-      jh_index_t stream;
-      logic sample_known;
-      logic hard_known;
-      sample_index = 32'(read_shift_q) + lane;
-      hard_index = 32'(read_hard_shift_q) + lane;
-      stream = read_stream_q + jh_index_t'(lane);
-      sample_known = stream < sample_end_q[SLOT_INDEX_W'(read_slot_q)];
-      hard_known = stream < hard_end_q[SLOT_INDEX_W'(read_slot_q)];
-      lane_field[lane] = sample_known ? pair_fields[sample_index] : '0;
-      lane_hard[lane] = hard_known && hard_window[hard_index];
-      if (hard_known && hard_failed[hard_index/HARD_W]) lane_field[lane][FIELD_ASPERITY] = 1'b1;
-      lane_corrected[lane] = (sample_known && pair_corrected[sample_index]) ||
-          (hard_known && hard_corrected[hard_index/HARD_W]);
-      lane_failed[lane] = (sample_known && pair_failed[sample_index]) ||
-          (hard_known && hard_failed[hard_index/HARD_W]);
-    end
-  end
-
-  // Read stage two
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_valid_o    <= 1'b0;
-      sample_o        <= '0;
-      count_o         <= '0;
-      asperity_o      <= '0;
-      hard_o          <= '0;
       corrected_o     <= 1'b0;
       uncorrectable_o <= 1'b0;
     end else begin
-      read_valid_o    <= read_q && !flush_i;
-      corrected_o     <= (read_q && lane_corrected != '0) || merge_corrected;
-      uncorrectable_o <= read_q && lane_failed != '0;
-      if (read_q) begin
-        for (int unsigned lane = 0; lane < S; lane++) begin
-          sample_o[lane]   <= lane_field[lane][FIELD_SUM+:SUM_W];
-          count_o[lane]    <= lane_field[lane][FIELD_COUNT+:READ_COUNT_W];
-          asperity_o[lane] <= lane_field[lane][FIELD_ASPERITY];
-        end
-        hard_o <= lane_hard;
-      end
+      corrected_o     <= lane_corrected || merge_corrected;
+      uncorrectable_o <= lane_failed;
     end
   end
 
   /* verilator lint_off SYNCASYNCNET */
   // Assertions are disabled by the same asynchronous reset that clears the flops
-  `JH_ASSERT(QueueNoOverflow_A, clk_i, rst_ni,
-             32'(queue_count_q) + 32'(push_count) <= QUEUE + 32'(drain))
   `JH_ASSERT(ReadAligned_A, clk_i, rst_ni, read_i |-> read_position_i[LANE_W-1:0] == '0)
   `JH_ASSERT(ReadInOrder_A, clk_i, rst_ni,
              read_i && read_block_phase != '0 |-> $past(read_i) && $past(read_position_i)
              + jh_index_t'(S) == read_position_i && $past(read_slot_i) == read_slot_i)
   `JH_ASSERT(ReadInside_A, clk_i, rst_ni, read_i |-> 32'(read_stream) + 2 * HARD_W <= CAPACITY)
+  `JH_ASSERT(SeamInOrder_A, clk_i, rst_ni,
+             (read_seam && read_position_i != '0) || read_ahead |-> read_in_order)
+
+  // Split sectors
+  `JH_COVER(SeamStraddle_C, clk_i, rst_ni, read_seam)
+  `JH_COVER(SeamHardAhead_C, clk_i, rst_ni, read_hard_ahead)
+  `JH_COVER(SeamInsideWord_C, clk_i, rst_ni, read_hard_seam && !read_seam)
+  `JH_COVER(FragmentErased_C, clk_i, rst_ni, lane_erased && layout_q[read_slot_index].split)
+  `JH_COVER(FragmentSecondary_C, clk_i, rst_ni,
+            sync_take && second_window_q && sync_i.found_secondary && !sync_i.found_primary)
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

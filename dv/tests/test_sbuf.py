@@ -8,6 +8,7 @@ from jh_code import Code
 
 SOURCES = ["rtl/jh_pkg.sv", "rtl/jh_code_main_pkg.sv", "rtl/jh_ram_sp.sv",
            "rtl/jh_sbuf_entry.sv", "rtl/jh_sbuf_place.sv", "rtl/jh_sbuf_merge.sv",
+           "rtl/jh_sbuf_back.sv", "rtl/jh_sbuf_lanes.sv",
            "rtl/jh_sbuf_slot.sv", "rtl/jh_sbuf_llr.sv", "rtl/jh_sbuf.sv"]
 
 CW_BITS = 35328
@@ -149,6 +150,8 @@ def make_case(folder, build, seed):
               single_word, double_word, double_code, ls_single_column, ls_double_column,
               ls_double_code, 0, 0, 0, 0]
     write_hex(folder / "config.hex", config, 32)
+    for name, width in (("sample", lanes * 8), ("asperity", 1), ("hard", lanes)):
+        write_hex(folder / f"fe_{name}_second.hex", [0], width)
     write_hex(folder / "fe_sample.hex", [pack(row, 8) for row in samples], lanes * 8)
     write_hex(folder / "fe_asperity.hex", asperity, 1)
     write_hex(folder / "fe_hard.hex", [pack(row, 1) for row in hard], lanes)
@@ -197,6 +200,169 @@ def test_sbuf_slot_and_siso_port(build):
                           parameters={"BUILD": build})
     output = simrun.run(binary, plusargs=[f"+cases={folder}"], seed=build + 5)
     assert "[tb_sbuf_slot] decoder pass over L_s" in output
+
+
+def split_reference(q, mark_len, secondary_offset, split_bit, fragments):
+    """Slot contents at frame positions q of a split sector, by the placement rule: past the
+    boundary B a position holds stream position o + q - B of the second fragment, below it
+    the first fragment's stream from its own origin. A fragment without a mark holds nothing."""
+    boundary = mark_len + split_bit + (mark_len if secondary_offset < split_bit else 0)
+    values = {name: np.zeros(q.size, dtype=np.int64) for name in ("sample", "count", "asperity",
+                                                                  "hard")}
+    for part, (origin, samples, asperity, hard) in enumerate(fragments):
+        own = q < boundary if part == 0 else q >= boundary
+        if origin is None:
+            continue
+        stream = origin - mark_len + q if part == 0 else origin + q - boundary
+        stored = own & (stream >= 0) & (stream < samples.size)
+        safe = np.clip(stream, 0, samples.size - 1)
+        values["sample"] = np.where(stored, samples[safe], values["sample"])
+        values["count"] = np.where(stored, 1, values["count"])
+        values["asperity"] = np.where(stored, asperity[safe], values["asperity"])
+        values["hard"] = np.where(stored, hard[safe], values["hard"])
+    return boundary, values
+
+
+def make_split_case(folder, build, seed, split_bit, secondary_offset, kinds, aligned=None):
+    """Write stimulus and expected values for a split sector. kinds gives each fragment's mark:
+    primary, secondary or none. An aligned case moves the split so that B mod 64 is aligned."""
+    lanes, siso, rows = build_shape(build)
+    rng = np.random.default_rng(seed)
+    code = Code.load(simrun.ROOT / "rtl" / "jh_code_main_pkg.sv")
+    written_to_codeword = code.written_to_codeword()
+    columns = GROUPS * GROUP_BITS // rows
+
+    mark_len = int(rng.integers(8, 25))
+    frame_length = 2 * mark_len + CW_BITS + 4
+    blocks = -(-frame_length // siso)
+    if aligned is not None:
+        split_bit += (aligned - mark_len - split_bit) % 64
+    boundary = mark_len + split_bit + (mark_len if secondary_offset < split_bit else 0)
+    origins = [int(rng.integers(mark_len + 1, 2000)), int(rng.integers(mark_len + 1, 600))]
+
+    # The first fragment runs a little past the boundary, the second to the end of the frame
+    first_blocks = -(-(origins[0] - mark_len + boundary + int(rng.integers(0, 200))) // lanes)
+    second_blocks = -(-(origins[1] + blocks * siso - boundary + 2 * siso) // lanes)
+    fragments, streams, syncs = [], [], []
+    for part, stream_blocks in enumerate((first_blocks, second_blocks)):
+        samples = rng.integers(-128, 128, size=(stream_blocks, lanes))
+        asperity = (rng.random(stream_blocks) < 0.03).astype(np.int64)
+        hard = rng.integers(0, 2, size=(stream_blocks, lanes))
+        streams.append((samples, asperity, hard))
+        origin = origins[part] if kinds[part] != "none" else None
+        fragments.append((origin, samples.reshape(-1), np.repeat(asperity, lanes),
+                          hard.reshape(-1)))
+        # A mark found on the secondary comes after that mark, later in the fragment
+        mark_end = origins[part] + mark_len
+        if kinds[part] == "secondary":
+            mark_end += secondary_offset - (split_bit if part else 0)
+        syncs.append(mark_end // lanes + 4)
+    print(f"[case] build {build}: split bit {split_bit}, secondary offset {secondary_offset}, "
+          f"boundary {boundary}, mark {mark_len}, origins {origins}, marks {kinds}, "
+          f"{blocks} SISO blocks", flush=True)
+
+    ld = rng.integers(-128, 128, size=(columns, rows))
+    new_hard = rng.integers(0, 2, size=(blocks, siso))
+    new_ls = rng.integers(-31, 32, size=(blocks, siso))
+    index = frame_map(mark_len, secondary_offset, blocks * siso, written_to_codeword)
+    ld_flat = ld.reshape(-1)
+    _, values = split_reference(np.arange(blocks * siso), mark_len, secondary_offset, split_bit,
+                                fragments)
+
+    want = {name: [] for name in ("sample", "count", "asperity", "hard", "prior", "hard_back")}
+    ls_codeword = np.zeros(CW_BITS, dtype=np.int64)
+    for block in range(blocks):
+        frame = slice(block * siso, (block + 1) * siso)
+        lane_index = index[frame]
+        codeword = lane_index >= 0
+        prior = np.where(codeword, np.clip(ld_flat[np.maximum(lane_index, 0)], -LS_MAX, LS_MAX),
+                         0)
+        for name in ("sample", "count", "asperity", "hard"):
+            want[name].append(pack(values[name][frame], {"sample": SUM_W, "count": COUNT_W}.get(
+                name, 1)))
+        want["prior"].append(pack(prior, 6))
+        want["hard_back"].append(pack(new_hard[block], 1))
+        ls_codeword[lane_index[codeword]] = new_ls[block][codeword]
+    erased = int(np.count_nonzero(values["count"][:frame_length] == 0))
+    print(f"[case] {erased} of {frame_length} frame positions hold no sample", flush=True)
+
+    folder.mkdir(parents=True, exist_ok=True)
+    kind_code = {"none": 0, "primary": 1, "secondary": 2}
+    config = [origins[0], mark_len, secondary_offset, first_blocks, syncs[0], blocks,
+              0, 0, 0, 0, 0, 0, 1, split_bit, second_blocks, syncs[1], origins[1],
+              kind_code[kinds[0]], kind_code[kinds[1]], 0, 0, 0, 0, 0]
+    write_hex(folder / "config.hex", config, 32)
+    for suffix, (samples, asperity, hard) in zip(("", "_second"), streams):
+        write_hex(folder / f"fe_sample{suffix}.hex", [pack(row, 8) for row in samples], lanes * 8)
+        write_hex(folder / f"fe_asperity{suffix}.hex", asperity, 1)
+        write_hex(folder / f"fe_hard{suffix}.hex", [pack(row, 1) for row in hard], lanes)
+    write_hex(folder / "ld.hex", [pack(row, 8) for row in ld], rows * 8)
+    write_hex(folder / "write_hard.hex", [pack(row, 1) for row in new_hard], siso)
+    write_hex(folder / "write_ls.hex", [pack(row, 6) for row in new_ls], siso * 6)
+    widths = {"sample": SUM_W, "count": COUNT_W, "asperity": 1, "hard": 1, "prior": 6,
+              "hard_back": 1}
+    for name, rows_out in want.items():
+        write_hex(folder / f"want_{name}.hex", rows_out, siso * widths[name])
+        if name in ("sample", "count", "asperity"):
+            write_hex(folder / f"want_{name}_flip.hex", rows_out, siso * widths[name])
+    ls_columns = ls_codeword.reshape(columns, rows)
+    write_hex(folder / "want_ls.hex", [pack(row, 6) for row in ls_columns], rows * 6)
+    write_hex(folder / "want_ls_flip.hex", [pack(row, 6) for row in ls_columns], rows * 6)
+    return erased
+
+
+# Split bit, secondary offset and the marks of both fragments. The boundary B falls at several
+# lanes of a block and, in the small build, at each block of a hard word.
+SPLITS = {
+    "secondary_after": (12_345, 17_664, ("primary", "primary")),
+    "secondary_before": (25_003, 17_664, ("primary", "primary")),
+    "at_secondary_mark": (17_664, 17_664, ("primary", "primary")),
+    "second_by_secondary": (9_001, 17_664, ("primary", "secondary")),
+    "first_by_secondary": (30_017, 17_664, ("secondary", "primary")),
+    "second_without_mark": (10_000, 17_664, ("primary", "none")),
+    "first_without_mark": (20_107, 17_664, ("none", "primary")),
+    "inside_secondary_search": (17_674, 17_664, ("primary", "primary")),
+    "block_inside_word": (4_000, 17_664, ("primary", "primary")),
+    "block_inside_word_secondary": (10_000, 17_664, ("primary", "secondary")),
+    "word_aligned": (4_000, 17_664, ("primary", "primary")),
+}
+
+# Boundaries B that start a block, inside a hard word or at its start
+ALIGNED = {"block_inside_word": 32, "block_inside_word_secondary": 32, "word_aligned": 0}
+
+# A seam in the first block of a pass has no block before it to fetch the second fragment's
+# words, so some of its lanes read as erased
+TINY_SPLIT = ("the seam block is the first block of the pass, so the buffer cannot fetch both "
+              "fragments' words of that block through its two banks and erases some lanes")
+
+
+def run_split(build, name, split_bit, secondary_offset, kinds):
+    sources = [str(simrun.ROOT / source) for source in SOURCES + ["dv/tb/sbuf/tb_sbuf_slot.sv"]]
+    folder = simrun.BUILD / "sim" / f"sbuf_slot_{build}" / f"split_{name}"
+    print(f"[sbuf] build {build}: split sector, {name}", flush=True)
+    erased = make_split_case(folder, build, 101 + build + split_bit, split_bit, secondary_offset,
+                             kinds, aligned=ALIGNED.get(name))
+    if "none" in kinds:
+        assert erased > 1000, "the fragment without a mark must leave its positions erased"
+    binary = simrun.build(f"sbuf_slot_{build}", "tb_sbuf_slot", sources,
+                          parameters={"BUILD": build})
+    output = simrun.run(binary, plusargs=[f"+cases={folder}"], seed=build + 9)
+    assert "[tb_sbuf_slot] decoder pass over L_s" in output
+
+
+@pytest.mark.parametrize("name", list(SPLITS))
+@pytest.mark.parametrize("build", [0, 1])
+def test_sbuf_split_sector(build, name):
+    """Both fragments of a split read land at their frame positions, through the SISO port,
+    the hard path write-back and the decoder port."""
+    run_split(build, name, *SPLITS[name])
+
+
+@pytest.mark.xfail(reason=TINY_SPLIT, strict=False)
+@pytest.mark.parametrize("build", [0, 1])
+def test_sbuf_split_in_first_block(build):
+    """A split a few bits into the codeword puts the seam in block 0."""
+    run_split(build, "first_block", 3, 17_664, ("primary", "primary"))
 
 
 MERGE_READS = 5

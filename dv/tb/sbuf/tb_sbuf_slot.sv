@@ -19,7 +19,8 @@ module tb_sbuf_slot
   localparam int unsigned CONTEXT = 1;
   localparam int unsigned PSET = 2;
   localparam int unsigned WRITE_LAG = 19;
-  localparam int unsigned CONFIG_WORDS = 16;
+  localparam int unsigned CONFIG_WORDS = 24;
+  localparam int unsigned FRAGMENT_GAP = 12;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -30,6 +31,9 @@ module tb_sbuf_slot
   logic [L*EQ_W-1:0] fe_sample[MAX_STREAM];
   logic fe_asperity[MAX_STREAM];
   logic [L-1:0] fe_hard[MAX_STREAM];
+  logic [L*EQ_W-1:0] fe_sample_second[MAX_STREAM];
+  logic fe_asperity_second[MAX_STREAM];
+  logic [L-1:0] fe_hard_second[MAX_STREAM];
   logic [R*LD_W-1:0] ld_column[COLUMNS];
   logic [S-1:0] write_hard[MAX_BLOCKS];
   logic [S*LS_W-1:0] write_ls[MAX_BLOCKS];
@@ -48,6 +52,9 @@ module tb_sbuf_slot
   // Port signals
   logic fe_store;
   jh_slot_t fe_slot;
+  logic rd_start;
+  logic rd_fragment;
+  jh_index_t split_bit;
   logic hard_store;
   jh_slot_t hard_slot;
   logic hard_first;
@@ -97,6 +104,9 @@ module tb_sbuf_slot
       .fe_store_i             (fe_store),
       .fe_slot_i              (fe_slot),
       .fe_entry_i             ('0),
+      .rd_start_i             (rd_start),
+      .rd_fragment_i          (rd_fragment),
+      .split_bit_i            (split_bit),
       .sync_valid_i           (sync_valid),
       .sync_i                 (sync),
       .psets_i                (psets),
@@ -199,6 +209,9 @@ module tb_sbuf_slot
   task automatic idle();
     fe_store = 1'b0;
     fe_slot = jh_slot_t'(SLOT);
+    rd_start = 1'b0;
+    rd_fragment = 1'b0;
+    split_bit = '0;
     hard_store = 1'b0;
     hard_slot = jh_slot_t'(SLOT);
     hard_first = 1'b0;
@@ -264,6 +277,90 @@ module tb_sbuf_slot
     hard_valid   <= 1'b0;
     hard_first   <= 1'b0;
     sync_valid   <= 1'b0;
+    fe_slot      <= jh_slot_t'(SLOT);
+    @(negedge clk);
+  endtask
+
+  // Sync result of a fragment: a missed search first, then the mark found, if any
+  task automatic drive_sync(input int block, input int sync_block, input int kind,
+                            input int origin);
+    sync_valid <= block == sync_block - 3 || block == sync_block;
+    sync.missed <= block == sync_block - 3 || kind == 0;
+    sync.found_primary <= block == sync_block && kind == 1;
+    sync.found_secondary <= block == sync_block && kind == 2;
+    sync.origin <= block == sync_block ? jh_index_t'(origin) : jh_index_t'(origin + 77);
+  endtask
+
+  // Stream a split sector: the first fragment, a gap with the fragment pulse, the second
+  // fragment, then the next sector's window in another slot. The hard bits lag the samples
+  // by HARD_LAG clocks and run on from the first fragment into the second without a marker.
+  task automatic stream_split(input int first_blocks, input int second_blocks,
+                              input int first_sync, input int first_kind, input int first_origin,
+                              input int second_sync, input int second_kind,
+                              input int second_origin);
+    int second_start;
+    int second_end;
+    int total;
+    second_start = first_blocks + int'(FRAGMENT_GAP);
+    second_end = second_start + second_blocks;
+    total = second_end + int'(NEXT_BLOCKS);
+    rd_start <= 1'b1;
+    @(negedge clk);
+    rd_start <= 1'b0;
+    fe_store <= 1'b1;
+    hard_store <= 1'b1;
+    for (int clock = 0; clock < total; clock++) begin
+      int hard_clock;
+      int block;
+      bit first;
+      bit second;
+      bit next;
+      first = clock < first_blocks;
+      second = clock >= second_start && clock < second_end;
+      next = clock >= second_end;
+      block = second ? clock - second_start : (next ? clock - second_end : clock);
+      fe_slot <= jh_slot_t'(next ? NEXT_SLOT : SLOT);
+      rd_start <= clock == second_end;
+      rd_fragment <= clock == first_blocks + 2;
+      window_start <= clock == 0 || clock == second_start || clock == second_end;
+      sample_valid <= first || second || next;
+      sample <= next ? ~fe_sample[block] : (second ? fe_sample_second[block] : fe_sample[block]);
+      asperity <= second ? fe_asperity_second[block] : (first ? fe_asperity[block] : 1'b0);
+      if (first) begin
+        drive_sync(block, first_sync, first_kind, first_origin);
+      end else if (second) begin
+        drive_sync(block, second_sync, second_kind, second_origin);
+      end else begin
+        sync_valid <= 1'b0;
+      end
+
+      // Hard bits of the sample clock HARD_LAG earlier
+      hard_clock = clock - int'(HARD_LAG);
+      hard_valid <= 1'b0;
+      hard_first <= 1'b0;
+      hard_slot <= jh_slot_t'(SLOT);
+      if (hard_clock >= 0 && hard_clock < first_blocks) begin
+        hard_valid <= 1'b1;
+        hard_first <= hard_clock == 0;
+        hard_bits  <= fe_hard[hard_clock];
+      end else if (hard_clock >= second_start && hard_clock < second_end) begin
+        hard_valid <= 1'b1;
+        hard_bits  <= fe_hard_second[hard_clock-second_start];
+      end else if (hard_clock >= second_end) begin
+        hard_valid <= 1'b1;
+        hard_first <= hard_clock == second_end;
+        hard_slot  <= jh_slot_t'(NEXT_SLOT);
+        hard_bits  <= ~fe_hard[hard_clock-second_end];
+      end
+      @(negedge clk);
+    end
+    window_start <= 1'b0;
+    sample_valid <= 1'b0;
+    hard_valid   <= 1'b0;
+    hard_first   <= 1'b0;
+    sync_valid   <= 1'b0;
+    rd_start     <= 1'b0;
+    rd_fragment  <= 1'b0;
     fe_slot      <= jh_slot_t'(SLOT);
     @(negedge clk);
   endtask
@@ -386,6 +483,9 @@ module tb_sbuf_slot
     $readmemh({cases, "/fe_sample.hex"}, fe_sample);
     $readmemh({cases, "/fe_asperity.hex"}, fe_asperity);
     $readmemh({cases, "/fe_hard.hex"}, fe_hard);
+    $readmemh({cases, "/fe_sample_second.hex"}, fe_sample_second);
+    $readmemh({cases, "/fe_asperity_second.hex"}, fe_asperity_second);
+    $readmemh({cases, "/fe_hard_second.hex"}, fe_hard_second);
     $readmemh({cases, "/ld.hex"}, ld_column);
     $readmemh({cases, "/write_hard.hex"}, write_hard);
     $readmemh({cases, "/write_ls.hex"}, write_ls);
@@ -424,8 +524,18 @@ module tb_sbuf_slot
     @(negedge clk);
 
     // Store the sector and the decoder's L_d
-    $display("[tb_sbuf_slot] front-end stream of %0d blocks", stream_blocks);
-    stream_sector(stream_blocks, int'(config_words[4]), origin);
+    split_bit = jh_index_t'(config_words[13]);
+    if (config_words[12] != 0) begin
+      $display("[tb_sbuf_slot] split at bit %0d: fragments of %0d and %0d blocks, marks %0d and %0d",
+               config_words[13], stream_blocks, config_words[14], config_words[17],
+               config_words[18]);
+      stream_split(stream_blocks, int'(config_words[14]), int'(config_words[4]),
+                   int'(config_words[17]), origin, int'(config_words[15]),
+                   int'(config_words[18]), int'(config_words[16]));
+    end else begin
+      $display("[tb_sbuf_slot] front-end stream of %0d blocks", stream_blocks);
+      stream_sector(stream_blocks, int'(config_words[4]), origin);
+    end
     fill_ld();
 
     // First pass reads the front-end data and writes L_s and the new hard path
@@ -437,6 +547,11 @@ module tb_sbuf_slot
     siso_pass(blocks, 1'b0, 1);
     $display("[tb_sbuf_slot] decoder pass over L_s");
     decoder_pass(1'b0);
+    if (config_words[12] != 0) begin
+      $display("%0d passed, %0d failed", passed, failed);
+      if (failed != 0) $fatal(1, "split sector checks failed");
+      $finish;
+    end
 
     // Sample words: one single error and one double error
     $display("[tb_sbuf_slot] SECDED in the sample words");
