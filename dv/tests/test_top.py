@@ -106,11 +106,8 @@ SHORT_GATE = ("a read gate that falls before the search window opens leaves its 
 # Scenarios that fail every check of their run, not only the testbench's own
 OPEN_CASES = {"split": SPLIT, "short_gate": SHORT_GATE}
 # Expected failures of the recovery scenarios, by scenario or (build, scenario)
-SECONDARY_MERGE = ("not run in the large build since the merge follows the scheduler document's exact rule; "
-                   "before it, the first SISO pass of the retry placed by its secondary mark started 1,037 "
-                   "clocks after the model's")
 RECOVERY_XFAIL = {}
-RECOVERY_TRACE_XFAIL = {("large", "combine_retry"): SECONDARY_MERGE}
+RECOVERY_TRACE_XFAIL = {}
 
 
 def cases(reasons):
