@@ -87,7 +87,8 @@ Features
        read start, syndrome on the fly
      - ``test_vit.py`` (every test), ``test_model_viterbi.py``
      - ``jh_vit.c_clean_sector``, ``jh_vit.c_drain``,
-       ``jh_vit.c_drain_dropped``, ``jh_vit.c_late_origin``
+       ``jh_vit.c_drain_read_start``, ``jh_vit.c_drain_dropped``,
+       ``jh_vit.c_late_origin``
    * - SISO pass, long filters dropped in late iterations, read-count
        weighting
      - ``test_siso.py::test_clean_sector``, ``test_mixed_sector``,
@@ -99,7 +100,8 @@ Features
      - ``test_ldpc.py::test_decoder_passes``,
        ``test_message_store_posted_write``, ``test_erase_policy.py``,
        ``test_ldpc_formal.py`` (convergence only on a zero syndrome, depth 46)
-     - none
+     - ``jh_ldpc.c_early_stop``, ``jh_ldpc.c_stall``,
+       ``jh_ldpc.c_stop_unconverged``
    * - Sector buffer round trips, first pass without L_d, SISO and decoder
        ports
      - ``test_sbuf.py::test_sbuf_round_trips_and_secded``,
@@ -182,9 +184,13 @@ These are the five corner cases of the requirements.
        ``test_fe.py::test_fe_split_keeps_loops``, the ``test_tr_split_*``
        tests of ``test_tr.py``, ``test_vit.py::test_split_sector``,
        ``test_split_fragment_missed``,
-       ``test_isched.py::test_split_fragment_results``, ``split`` scenario
-       (xfail)
+       ``test_isched.py::test_split_fragment_results``,
+       ``test_sbuf.py::test_sbuf_split_sector``,
+       ``test_sbuf_split_in_first_block``, ``split`` scenario (xfail)
      - ``jh_wenc.split_first_fragment_c``, ``jh_fe.fe_second_fragment_c``,
+       ``jh_vit.c_split_second_window``, ``jh_sbuf_slot.SeamStraddle_C``,
+       ``jh_sbuf_slot.SeamInsideWord_C``, ``jh_sbuf_slot.SeamHardAhead_C``,
+       ``jh_sbuf_slot.FragmentErased_C``,
        ``jh_isched_arrive.SplitOneFragmentMissed_C``
    * - A primary mark missed and recovered through the secondary
      - ``test_tr.py::test_tr_secondary_recovery``,
@@ -192,7 +198,8 @@ These are the five corner cases of the requirements.
        ``test_tr_split_secondary_in_first``,
        ``test_sbuf.py::test_sbuf_merge_secondary_origin``, ``secondary``
        scenario
-     - ``jh_rsdec_stream.rd_secondary_sync``
+     - ``jh_sbuf_slot.FragmentSecondary_C``,
+       ``jh_rsdec_stream.rd_secondary_sync``
    * - An asperity burst in the middle of a sector
      - ``test_fe.py::test_fe_asperity_flags_and_hold``,
        ``test_fe_asperity_run_length``, ``test_tr.py::test_tr_asperity_coast``,
@@ -343,8 +350,8 @@ Resets
      - ``test_isched.py::test_flush_mid_traffic``, ``test_held_flush``,
        ``test_siso.py::test_mixed_sector`` (a soft reset and a hardware reset
        in mid-pass), ``combine_cycle`` scenario
-     - ``jh_siso.pass_flushed``, ``jh_fe.fe_flush_in_flight_c``,
-       ``jh_isched.HeldFreedByFlush_C``
+     - ``jh_siso.pass_flushed``, ``jh_ldpc.c_flush_in_pass``,
+       ``jh_fe.fe_flush_in_flight_c``, ``jh_isched.HeldFreedByFlush_C``
    * - ``SOFT_RESET`` written during a flush, ``REARM`` while armed, during a
        flush or with ``SOFT_RESET``
      - ``test_regs.py::test_regs`` (control pulses, arming and flushing)
