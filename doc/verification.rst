@@ -404,9 +404,7 @@ These cases have a test that still fails, marked xfail:
 
 * split sectors that need the SISO loop (``split`` scenario),
 * a read gate that falls before its search window opens (``short_gate``
-  scenario),
-* the start of the first pass after a merge whose retry was placed by its
-  secondary mark (``test_top.py::test_top_trace``, ``combine_retry``).
+  scenario).
 
 These cases have no test:
 
