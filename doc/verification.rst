@@ -403,6 +403,8 @@ Open cases
 These cases have a test that still fails, marked xfail:
 
 * split sectors that need the SISO loop (``split`` scenario),
+* a split whose seam falls in the first block
+  (``test_sbuf.py::test_sbuf_split_in_first_block``),
 * a read gate that falls before its search window opens (``short_gate``
   scenario).
 
