@@ -243,7 +243,10 @@ sample arrived. That holds for a primary mark found by the
 early decisions. A sector found only on its secondary mark (or a missed sync)
 gives no info words and a syndrome pulse with ``syndrome_zero_o`` low at the
 end of the stream, which sends it to the iterative loop. Only the first
-``sync_valid_i`` of a window with ``missed`` low is taken.
+``sync_valid_i`` of a window with ``missed`` low is taken, and only a primary
+origin is used. A fragment of a split sector placed by its secondary mark
+therefore gives no info words even when its origin comes in time, so that a
+sector is clean only when both fragments find their primary marks.
 
 Timing
 ~~~~~~

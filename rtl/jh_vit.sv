@@ -468,7 +468,9 @@ module jh_vit
       .count_o      (early_count)
   );
 
-  // Take the first usable origin, one that no released decision has passed
+  // Take the first usable origin, a primary one that no released decision has passed. A
+  // secondary origin is never used, even one found in time in a split sector's second
+  // fragment, because only a sector with both primary marks may take the clean path.
   logic [STREAMS-1:0] sync_seen_q;
   logic [STREAMS-1:0] origin_valid_q;
   jh_vit_pos_t [STREAMS-1:0] origin_q;
@@ -491,7 +493,8 @@ module jh_vit
     end else if (sync_valid_i && !sync_i.missed && !sync_seen_q[current_q]) begin
       sync_seen_q[current_q]    <= 1'b1;
       origin_q[current_q]       <= jh_vit_pos_t'(sync_i.origin);
-      origin_valid_q[current_q] <= jh_vit_pos_t'(sync_i.origin) >= released;
+      origin_valid_q[current_q] <= sync_i.found_primary &&
+          (jh_vit_pos_t'(sync_i.origin) >= released);
     end
   end
 
