@@ -96,15 +96,16 @@ def test_adc_model(build):
     assert mismatches == 0
 
 
-SPLIT = ("jh_sbuf_slot does not yet place the second fragment of a split read at its frame position (its "
-         "sample position restarts at the second window start) nor erase a fragment with no mark, so a split "
-         "sector that needs the loop decodes wrongly; before the Viterbi join every split sector left "
-         "SC_FAILED with 38 erasures, while the decisions of both fragments matched the model")
-SHORT_GATE = ("a read gate that falls before the search window opens leaves its sector SC_ABORTED instead of "
-              "SC_SYNC_MISSED, and the clean sector after it never leaves")
+SPLIT = ("jh_vit gives a split sector whose second fragment is placed by its secondary mark, 32 bits after a "
+         "damaged primary, a syndrome pulse with syndrome_zero_o high, so the sector leaves clean with 0 "
+         "iterations where it should go to the loop; before the slot placement of the second fragment every "
+         "split sector that needs the loop also left SC_FAILED")
+SHORT_GATE = ("not run in the small build since the scheduler closes a sector whose gate falls before its search "
+              "window opens at its missed sync result; before that, the sector left SC_ABORTED instead of "
+              "SC_SYNC_MISSED and the clean sector after it never left")
 
 # Scenarios that fail every check of their run, not only the testbench's own
-OPEN_CASES = {"split": SPLIT, "short_gate": SHORT_GATE}
+OPEN_CASES = {"split": SPLIT, ("small", "short_gate"): SHORT_GATE}
 # Expected failures of the recovery scenarios, by scenario or (build, scenario)
 RECOVERY_XFAIL = {}
 RECOVERY_TRACE_XFAIL = {}
