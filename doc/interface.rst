@@ -1388,9 +1388,11 @@ a commit to its set after that result counts as a difference. A combining read
 that meets a held slot and cannot join it is decoded alone and is never held.
 Any other combining read, including one whose gate rises before the held
 read's result, is decoded alone and is held if it fails while no slot is held.
+A read with ``split`` = 1 is never combined. Its ``combine`` bit is ignored, so
+it is decoded alone, never joins a held slot and is never held, because the
+merge follows one frame origin for each slot.
 
-The merge starts once the joining read's data origin is known, which for a
-split sector is the sync result of its second fragment. A read that is not
+The merge starts once the joining read's data origin is known. A read that is not
 stored, finds no mark, or whose held slot is released before its origin is
 known is not merged. The combined sector keeps the joining read's tag,
 descriptor and set.

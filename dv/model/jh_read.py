@@ -1089,7 +1089,8 @@ def model_reads(wave, reads, lanes, gain=1, shift=8):
         sector = {
             "tag": read["tag"], "lba": read["lba"], "pset": read["pset"],
             "pset_id": read["pset_id"], "start": front.start, "arrival": detection.arrival_clock,
-            "extended": read.get("extended", 0), "combine": read.get("combine", 0),
+            "extended": read.get("extended", 0),
+            "combine": read.get("combine", 0) if not read.get("split") else 0,
             "front": front, "detection": detection, "asperity": asperity,
             "sync_missed": detection.kind == "missed", "secondary": detection.kind == "secondary",
             "clean": detection.clean, "aborted": aborted, "loop": None,

@@ -904,10 +904,10 @@ module tb_recov;
       check(seen.tag == 8'd10 && !seen.held, "its failure is not held");
       psets[1].fir_init[7] = 10'd128;
 
-      // A split retry is merged only once its second fragment has its origin
-      combine_read(48'hC10, 2'd2, 1'b1, 3'd5, 1'b0, 1'b1, 1'b1);
+      // A retry on set 2 is merged into the held slot
+      combine_read(48'hC10, 2'd2, 1'b1, 3'd5);
       check(merges == merges_before + 1 && merge_source == 3'd5 && merge_target == 3'd3,
-            "split retry merged after its second fragment");
+            "retry merged into the held slot");
       finish_read(8'd11, SC_OK, seen);
       check(seen.tag == 8'd11 && seen.code == SC_OK && !seen.held, "combined read that succeeds");
       held_valid <= 1'b0;
@@ -1075,6 +1075,37 @@ module tb_recov;
 
       check(merges_unheld == 0, "no merge command rose with no slot held");
       check(merge_errors == 0, "merge commands held still until done");
+    end
+
+    $display("[recov] split reads are never combined");
+    begin
+      jh_fmt_status_t seen;
+      int             merges_before;
+      reset_all();
+      psets[1].target = '{7'd10, 7'd20, 7'd30, 7'd20, 7'd10};
+      psets[1].fir_init[7] = 10'd128;
+
+      // A split read with the combine bit is handed over alone when no slot is held
+      combine_read(48'hD00, 2'd1, 1'b1, 3'd2, 1'b0, 1'b1, 1'b1);
+      check(start_sector.tag == 8'd0 && !start_sector.combine,
+            "split read is handed over without the combine flag");
+      finish_read(8'd0, SC_FAILED, seen);
+      check(seen.tag == 8'd0 && seen.code == SC_FAILED && !seen.held, "failed split read is not held");
+
+      // A whole read holds its slot, and a split retry neither joins it nor is held
+      combine_read(48'hD00, 2'd1, 1'b1, 3'd3);
+      held_valid <= 1'b1;
+      held_slot  <= 3'd3;
+      finish_read(8'd1, SC_FAILED, seen);
+      check(seen.tag == 8'd1 && seen.held, "failed whole combining read is held");
+      merges_before = merges;
+      combine_read(48'hD00, 2'd1, 1'b1, 3'd4, 1'b0, 1'b1, 1'b1);
+      check(!start_sector.combine && merges == merges_before && !combine_valid,
+            "split retry is not merged into the held slot");
+      finish_read(8'd2, SC_FAILED, seen);
+      check(seen.tag == 8'd2 && !seen.held, "failed split retry is not held");
+      held_valid <= 1'b0;
+      @(posedge clk);
     end
 
     check(start_checks > 40 && start_errors == 0, $sformatf(
