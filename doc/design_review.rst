@@ -111,9 +111,7 @@ names the planned test.
        top-level ``combine_retry`` (aborted, secondary-placed and asperity
        retries, the fourth read) and ``combine_pset`` (another FIR start
        decoded alone, another set with the same target joined) scenarios of
-       ``test_top.py``. ``combine_retry`` is xfail for the ``reads`` field of
-       the aborted retry, fixed in the scheduler since and not re-run, and for
-       the merge end in the model (known issue)
+       ``make test-top-long``, which pass in both builds
    * - DR-09
      - Soft reset while the host holds TREADY low at beat 200 of a sector.
        TVALID falls without a handshake, the packet has no TLAST, and the
@@ -160,12 +158,18 @@ names the planned test.
        with no mark found is erased.
      - ``test_fe.py::test_fe_split_keeps_loops`` and
        ``test_tr.py::test_tr_split_*`` (a missed mark placed back only within
-       its fragment), ``test_model_scenarios.py::test_split_placement``
-       (every fragment's frame against the written sector), and the ``split``
-       scenario of ``make test-top-long`` (splits at bits 10,000, 17,664 and
-       17,674, a missed primary in either fragment, a fragment with no mark
-       at either end, errors beside the marks). The scenario fails, because
-       the buffer does not yet place the second fragment (known issue)
+       its fragment), ``test_sbuf.py::test_sbuf_split_sector`` (eleven
+       placements of the second fragment against a model of the rule, both
+       builds), ``test_isched.py::test_split_fragment_results`` (sync missed
+       only when both fragments miss), ``test_recov.py::test_recov`` (the gate
+       fall at the split is no abort, and a split read is never combined),
+       ``test_model_scenarios.py::test_split_placement`` (every fragment's
+       frame against the written sector), and the ``split`` scenario of
+       ``make test-top-long`` (splits at bits 300, 10,000, 17,632, 17,664,
+       17,674, 25,000 and 35,000, a primary missed in either fragment and
+       placed by its secondary, a fragment with no mark at either end, both
+       fragments missed, errors beside the marks). A split in the first two
+       blocks of a SISO pass is a known issue
    * - DR-13
      - A clean sector behind a 3-iteration sector waits for it and leaves
        2,554 clocks after its last sample.
@@ -223,7 +227,10 @@ names the planned test.
      - With entries short the oldest sector stops ``DRAIN_CLOCKS`` earlier,
        with the decision write inside the decoder pass. Under read
        back-pressure an overrun can still happen, and it is reported.
-     - ``test_isched.py::test_forced_stop_entry_shortage`` (both builds)
+     - ``test_isched.py::test_forced_stop_entry_shortage`` (both builds),
+       and the ``overrun`` scenario of ``make test-top-long`` (read back-pressure
+       fills every entry, and two sectors leave as ``SC_OVERRUN`` in order
+       with ``STAT_OVERRUNS`` and ``EV_OVERRUN``, both builds)
    * - DR-19
      - A flagged bit whose three checks each returned +8 has L_d = +24. If the
        SISO gives it an LLR of 0, it writes L_s = -24, the decoder forms

@@ -186,7 +186,7 @@ These are the five corner cases of the requirements.
        ``test_split_fragment_missed``,
        ``test_isched.py::test_split_fragment_results``,
        ``test_sbuf.py::test_sbuf_split_sector``,
-       ``test_sbuf_split_in_first_block``, ``split`` scenario (xfail)
+       ``test_sbuf_split_in_first_block`` (xfail), ``split`` scenario
      - ``jh_wenc.split_first_fragment_c``, ``jh_fe.fe_second_fragment_c``,
        ``jh_vit.c_split_second_window``, ``jh_sbuf_slot.SeamStraddle_C``,
        ``jh_sbuf_slot.SeamInsideWord_C``, ``jh_sbuf_slot.SeamHardAhead_C``,
@@ -400,13 +400,10 @@ Register access rules
 Open cases
 ----------
 
-These cases have a test that still fails, marked xfail:
+This case has a test that still fails, marked xfail:
 
-* split sectors that need the SISO loop (``split`` scenario),
-* a split whose seam falls in the first block
-  (``test_sbuf.py::test_sbuf_split_in_first_block``),
-* a read gate that falls before its search window opens (``short_gate``
-  scenario).
+* a split whose seam falls in the first two blocks of a SISO pass
+  (``test_sbuf.py::test_sbuf_split_in_first_block``).
 
 These cases have no test:
 

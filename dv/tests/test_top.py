@@ -96,16 +96,8 @@ def test_adc_model(build):
     assert mismatches == 0
 
 
-SPLIT = ("jh_vit gives a split sector whose second fragment is placed by its secondary mark, 32 bits after a "
-         "damaged primary, a syndrome pulse with syndrome_zero_o high, so the sector leaves clean with 0 "
-         "iterations where it should go to the loop; before the slot placement of the second fragment every "
-         "split sector that needs the loop also left SC_FAILED")
-SHORT_GATE = ("not run in the small build since the scheduler closes a sector whose gate falls before its search "
-              "window opens at its missed sync result; before that, the sector left SC_ABORTED instead of "
-              "SC_SYNC_MISSED and the clean sector after it never left")
-
 # Scenarios that fail every check of their run, not only the testbench's own
-OPEN_CASES = {"split": SPLIT, ("small", "short_gate"): SHORT_GATE}
+OPEN_CASES = {}
 # Expected failures of the recovery scenarios, by scenario or (build, scenario)
 RECOVERY_XFAIL = {}
 RECOVERY_TRACE_XFAIL = {}
@@ -128,8 +120,7 @@ def cases(reasons):
     return params
 
 
-@pytest.mark.parametrize("build,scenario", cases({"split": SPLIT,
-                                                  **RECOVERY_XFAIL}))
+@pytest.mark.parametrize("build,scenario", cases(RECOVERY_XFAIL))
 def test_top(build, scenario):
     """Every testbench check: data, status fields, formatter results, decisions, latency."""
     result = run(build, scenario)
@@ -138,8 +129,7 @@ def test_top(build, scenario):
         raise result["error"]
 
 
-@pytest.mark.parametrize("build,scenario", cases({"split": SPLIT,
-                                                  **RECOVERY_TRACE_XFAIL}))
+@pytest.mark.parametrize("build,scenario", cases(RECOVERY_TRACE_XFAIL))
 def test_top_trace(build, scenario):
     """Probe trace against the model: PI codes, samples, sync, decisions, passes, releases."""
     result = run(build, scenario)
