@@ -14,7 +14,7 @@ Jinghu-RDC is the digital back end of an iterative-detection hard-disk read chan
                       jh_siso  jh_ldpc       jh_rsdec --> AXI-S read data, status record
 ```
 
-The specification is `doc/interface.rst`. The arithmetic of each datapath unit is given in `doc/front_end.rst`, `doc/detector.rst` (Viterbi and SISO), `doc/decoder.rst`, `doc/scheduler.rst` (iteration schedule and sector buffer) and `doc/rs_decoder.rst`. `doc/design_review.rst` lists the faults found in the plan and the test that covers each.
+The specification is `doc/interface.rst`. The arithmetic of each datapath unit is given in `doc/front_end.rst`, `doc/detector.rst` (Viterbi and SISO), `doc/decoder.rst`, `doc/scheduler.rst` (iteration schedule and sector buffer) and `doc/rs_decoder.rst`. `doc/design_review.rst` lists the faults found in the plan and the test that covers each. The test plan, with the tests and cover points of every feature, corner case, error, reset and register rule, is `doc/verification.rst`.
 
 ## Features
 
@@ -24,8 +24,8 @@ The specification is `doc/interface.rst`. The arithmetic of each datapath unit i
 | jh_fe | baseline and gain loops, 16-tap FIR with LMS adaptation to the programmable target on early decisions, thermal-asperity detection with programmable threshold, run and tail, loop hold during a burst, the second fragment of a split read with the loops kept |
 | jh_tr | zero-phase start, acquisition and tracking PI loop with a plant model that cancels the loop delay, coasting on the frequency register under asperity flags, sync-mark search with error tolerance and secondary-mark recovery, one sync result per fragment of a split read |
 | jh_vit | 16-state radix-4 Viterbi with the matched-filter metric and whitening integers a and b, block-parallel engines over overlapped windows, early decisions released exactly `EARLY_LATENCY` clocks after their block, a window that drains across the next read start, the two fragments of a split read joined into one codeword and syndrome, flags on the first hard block and first info word of each sector, info gathering and the LDPC syndrome on the fly |
-| jh_sbuf | six sample slots, two LLR contexts, eight decision entries banked by word parity behind a 256-bit decoder port, SECDED on every RAM word, no L_d read on a sector's first pass, asperity flags carried to the decoder, decisions written to the sector they belong to while the next one fills, read counts up to four per bit, the pipelined merge of a combining retry into the held slot, SISO and decoder ports |
-| jh_isched | sector table in tag order with each sector's sync result, abort and asperity, single ownership of slots, contexts and entries (held and merge owners included), decision targets that follow the detector output, ping-pong of the active pair with fixed pass lengths, dynamic budget, extended mode, deadline-based forced stop, overrun, in-order release |
+| jh_sbuf | six sample slots, two LLR contexts, eight decision entries banked by word parity behind a 256-bit decoder port, SECDED on every RAM word, no L_d read on a sector's first pass, asperity flags carried to the decoder, decisions written to the sector they belong to while the next one fills, read counts up to four per bit, each fragment of a split read stored at its written-bit index and a fragment with no mark read as erased, the pipelined merge of a combining retry into the held slot that catches up with the stream and ends at a stated clock, SISO and decoder ports |
+| jh_isched | sector table in tag order with each sector's sync result, abort and asperity, single ownership of slots, contexts and entries (held and merge owners included), decision targets that follow the detector output, ping-pong of the active pair with fixed pass lengths, dynamic budget, extended mode, deadline-based forced stop, overrun, the completion of a gate whose search window never opened, in-order release |
 | jh_siso | error-event SISO with eight events at 32 (16) positions a clock, context bias, prior cost, L_s = LLR - L_d, known mark and pad bits, erased asperity bits, read-count weighting |
 | jh_ldpc | layered offset min-sum at one circulant a clock, compressed check messages for two contexts, exact L_d sums, one posterior copy behind a one-read one-write wrapper, info bits written at each column's last touch, stall detection on the whole unsatisfied set, the ranked and capped erasure map with asperity symbols, convergence only on a zero syndrome of the released decisions |
 | jh_rsdec | syndromes at 128 bits a clock, inversionless Berlekamp-Massey with erasures and errors-only fallback, Chien search and Forney values alongside the read stream, gap-free back-to-back sectors, mask decoder, CRC and LBA check, read stream and status records with `memory_corrected`, packet close on a soft reset |
@@ -41,7 +41,7 @@ The specification is `doc/interface.rst`. The arithmetic of each datapath unit i
 | doc/ | the specification, the unit arithmetic and the design review table |
 | formal/ | SymbiYosys proofs of the LDPC encoder, the decoder and the scheduler |
 | syn/ | elaboration checks, the synthesis and layout set-up |
-| scripts/ | the LDPC code generator (`gen_code.py`), the RS table generator, the mutation script and the coverage report |
+| scripts/ | the LDPC code generator (`gen_code.py`), the RS table generator, the mutation script, the coverage report and the model-only recovery-rate and fixed-point runs |
 | sw/ | the C register header |
 
 `rtl/jh_code_main_pkg.sv`, `rtl/jh_code_proof_pkg.sv` and `rtl/jh_rsdec_table_pkg.sv` are generated by the scripts named in their first lines. Everything else under rtl/ is hand-written.
@@ -56,9 +56,11 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with y
 | `make elab` | Yosys reads the whole design and rejects latches, combinational loops, undriven and multiply driven nets |
 | `make test` | every unit test, the model cross-checks and the base top-level scenario in both builds, with the register scoreboard (pytest, in parallel) |
 | `make formal` | the SymbiYosys proofs, each with the Verilator run of the same properties as concurrent SVA |
-| `make test COVERAGE=1`, then `make coverage` (lowest units: jh_ldpc 87.8 % and 87.8 %, jh_regs 89.0 % and 90.1 %) | the same tests with Verilator line and branch coverage, then the RTL figures per unit against the 90 % target |
+| `make test COVERAGE=1`, then `make coverage` | the same tests with Verilator line, branch and user coverage, then the RTL line and branch figures per unit against the 90 % target and the hits of every `JH_COVER` cover point, those of the test plan included. A cover point never hit makes the step miss its target, and a cover point of the test plan missing from the data stops it |
 | `make test-top-long` | every top-level scenario against the read model, outside CI (`TOP_JOBS` workers, 2 by default) |
 | `make recovery-rate` | the model-only recovery-rate run: the SNR at which one first read in ten fails, and how many of those four-read combining with erasure RS recovers (outside CI) |
+| `make fixed-point-loss` | the model-only fixed-point loss run: the loop and its floating-point twin read the same sectors at a few SNRs, and the SNRs at which each fails one sector in a hundred are compared (outside CI, `FIXED_POINT_ARGS` sets the sectors and SNRs) |
+| `make gate` | the synthesized `jh_regs` netlist in Icarus with the ASAP7 cell models, started from X: every output known in and after reset, then APB reads, writes, an interrupt and the error responses checked against the register map (outside CI, after `make synth-unit UNIT=jh_regs`) |
 | `make mutants` | the enabled rows of the mutant table (deliberate test bugs), each applied to a copy and run against its test |
 | `python3 scripts/mutants.py prove ID` | eqy on the module of a surviving row against its mutated copy |
 | `make synth-unit UNIT=<unit>`, `make synth` | hierarchical synthesis and post-synthesis timing of one unit, or of the whole design, on ASAP7 through the OpenROAD flow (outside CI, `FLOW_HOME` names the flow) |
@@ -78,8 +80,8 @@ Every figure below was printed by the test named beside it, which `make test` ru
 | SISO pass, command to done (mark length 24) | 1,134 clocks (limit 1,150) | 2,240 clocks (limit 2,300) | `test_siso.py` |
 | Decoder pass, result known | 507 clocks | 990 clocks | `test_ldpc.py` |
 | Decoder pass with its info bits and erasure map written | 599 clocks (`DEC_CLOCKS` 660) | 1,082 clocks (`DEC_CLOCKS` 1,320) | `test_ldpc.py` |
-| Merge of a combining retry, request to done (limit `GATE_CLOCKS`) | 4,427 to 4,430 clocks (4,480) | 8,846 clocks (8,960) | `test_sbuf.py` |
-| Merge of a retry placed by its secondary mark, last sample to done | 1,273 clocks | | `test_sbuf.py::test_sbuf_merge_secondary_origin` |
+| Merge of a combining retry, request to done (limit `GATE_CLOCKS`), every merge equal to the rule of `doc/scheduler.rst` | 4,419 to 4,424 clocks (4,480) | 8,839 to 8,840 clocks (8,960) | `test_sbuf.py` |
+| Merge of a retry placed by its secondary mark, request to done and last sample to done | 2,224 and 338 clocks | 4,434 and 3,599 clocks | `test_sbuf.py::test_sbuf_merge_secondary_origin` |
 | RS release to last beat, clean, 2t = 64 | 790 clocks | 790 clocks | `test_rsdec.py::test_latency` |
 | RS release to last beat, 32 errors, 2t = 64 | 898 clocks | 899 clocks | `test_rsdec.py::test_latency` |
 | Idle clocks between back-to-back sectors on the read stream | 0 | 0 | `test_rsdec.py::test_back_to_back` |
@@ -89,7 +91,7 @@ Every figure below was printed by the test named beside it, which `make test` ru
 | Mean squared error after an asperity tail, with the hold (without) | 58.3 (13,400) | 125.8 (2,969) | `test_fe.py::test_fe_asperity_flags_and_hold` |
 | Erasures in the map per policy (off, checks, asperity, both), one failing sector | 0, 3, 40, 62 | 0, 3, 40, 62 | `test_erase_policy.py` |
 | Decoder memory | 961,024 bits (plan about 710 kbit) | | sum of the RAM sizes in `doc/decoder.rst` |
-| Recovery rate: first reads failing at 17.88 dB, and of those recovered by combining with erasure RS (target 90 %) | 10 of 67, then 10 of 10 (8 with two reads, 2 with three) | | `make recovery-rate` (model only, seed 1, 1,486 s) |
+| Recovery rate: first reads failing at 17.88 dB, and of those recovered by combining with erasure RS (target 90 %), with the reset `erase_cap` of 24 | 10 of 72 (13.9 %), every one held, then 10 of 10 recovered with two reads | | `make recovery-rate` (model only, seed 1, 731 s) |
 | Throughput: reads `GATE_CLOCKS` apart, twelve sectors whose needs average at most 3.5 outer iterations in every window of three, one of them 12 | no overrun, every sector once and in order, equal to the model | same | `bursty` scenario of `make test-top-long` |
 | Latency, last sample of a clean sector to its last data beat (limit 1,500) | 872 clocks | 869 clocks | `latency` scenario of `make test-top-long` |
 | RTL coverage, Verilator line and branch points, both builds together (target 90 %) | 96.8 % of 6,620 lines, 96.5 % of 7,780 branches | | `make test COVERAGE=1` with `make formal COVERAGE=1`, then `make coverage` (lowest units: jh_ldpc 87.8 % and 87.8 %, jh_regs 89.0 % and 90.1 %) |
@@ -98,33 +100,31 @@ Front-end and timing figures for asperity runs and split reads are in `doc/front
 
 At the top level, `test_top.py` writes each scenario with the closed-loop read model (`dv/model/jh_read.py`), runs it through `tb_top` and compares every read against the model. The testbench checks the data beats, every status-record field, the formatter results, the decisions and the latency. `jh_trace.py` then compares the probe trace: PI codes, equalized samples, sync results, decisions, pass boundaries, soft values and releases. A register scoreboard (`tb_top_score.svh`, `dv/model/jh_scoreboard.py`) predicts every statistics counter and interrupt bit from the records and results seen, drives clears and W1C writes beside the events they race, checks each parameter-set commit against the sectors that hold its set, places SECDED errors in the buffer RAMs, and preloads every statistics counter two below all-ones from the testbench (`+saturate`) to check that it holds there. `make test` runs the base scenario in both builds: a noise-free sector that needs one outer iteration, a clean sector, a sync-missed empty gate, soft and hardware resets in mid-traffic and accesses in the first cycle after each reset, then its SECDED and saturation runs.
 
-The scenarios of `make test-top-long` and their results on the final head, from a run with six workers that had finished 130 of its 312 tests (no failure among them) when this list was written. A row that names an earlier head gives the last result seen there. `test_zone_fields_matter` (six minutes a build, model only) runs with the `zones` scenario alone, so under `make test` pytest reports it as skipped.
+The scenarios of `make test-top-long` and their last results. Each run covered `test_top`, the trace and the statistics, interrupt, race and commit checks of its scenario. The RTL changed under several rows after their run (module splits with behaviour unchanged, the split placement, the scheduler's gate completion, the merge pace), and the whole list has not been run on one head. `test_zone_fields_matter` (six minutes a build, model only) runs with the `zones` scenario alone, so under `make test` pytest reports it as skipped.
 
 | Scenario | What it holds | Result |
 | --- | --- | --- |
-| noisy, backpressure, latency, secondary, asperity | reads at SNR 20 to 24 dB, host and status back-pressure, a clean sector behind iterated ones, a damaged primary mark, a baseline burst in the middle of a sector | pass (large); the small build passed on an earlier head |
-| recovery, overload | stalls, budget stops with erasures, wrong LBA, corrupted written bits | pass in both builds, including the runs still marked xfail |
-| fullrate, bursty | reads `GATE_CLOCKS` apart, bursts averaging 3.5 iterations with one sector of 12 | pass (large), no overrun, every sector once and in order; the small build passed on the head where the decision targets landed |
-| slot_fill | the oldest sector at its limit as the last slot fills | passed in both builds on the head where the decision targets landed |
-| write_abort, mark_edges | a write gate that falls before the sector's last bit, errors next to both sync marks | pass (large) |
-| read_abort | read gates that fall in the preamble and inside the codeword | pass (large), with `test_top` still marked xfail |
-| short_gate | a read gate that falls before its search window opens | xfail, see the known issues |
-| split | split reads at three split bits, fragments placed through their secondary mark or with no mark | xfail, see the known issues |
-| combine | sectors recovered by two and three reads | pass (large) |
-| combine_pressure, combine_cycle, combine_pset, extended, erasure, erasure_cap | back-pressure during a merge, every free slot cycled while one is held and a soft reset with the slot held, retries with another FIR start or set, extended mode alone and with another sector, every erasure policy and a cap | passed in the large build on an earlier head, not run in the small build |
-| combine_retry | aborted, secondary-placed and asperity retries, and the fourth read | large build, earlier head: xfail for the `reads` field of an aborted retry (fixed in `jh_isched` since) and for the merge end in the model |
-| zones | set commits while sectors that hold the set are in the loop, at the RS decoder and queued, every field a unit reads | pass in both builds |
+| noisy, backpressure, latency, secondary, asperity | reads at SNR 20 to 24 dB, host and status back-pressure, a clean sector behind iterated ones, a damaged primary mark, a baseline burst in the middle of a sector | pass in both builds |
+| recovery, overload | stalls, budget stops with erasures, wrong LBA, corrupted written bits | pass in both builds |
+| overrun | the host holds the read stream while 13 sectors arrive at full rate, so two leave as `SC_OVERRUN` with zero data, in order, with `STAT_OVERRUNS` and `EV_OVERRUN` | pass in both builds |
+| fullrate, bursty | reads `GATE_CLOCKS` apart, bursts averaging 3.5 iterations with one sector of 12 | pass in both builds, no overrun, every sector once and in order |
+| slot_fill | the oldest sector at its limit as the last slot fills | pass in both builds, the large one on an earlier head |
+| write_abort, mark_edges, read_abort | a write gate that falls before the sector's last bit, errors next to both sync marks, read gates that fall in the preamble and inside the codeword | pass in both builds |
+| short_gate | a read gate that falls before its search window opens, then a clean sector | pass in both builds |
+| split | split reads at bits 300 to 35,000, a primary missed in either fragment and placed by its secondary, a fragment with no mark at either end, both fragments missed, errors beside the marks | pass in both builds |
+| combine, combine_retry, combine_pressure, combine_cycle, combine_pset, extended, erasure, erasure_cap | two, three and four reads, aborted, secondary-placed and asperity retries, back-pressure during a merge, every free slot cycled while one is held and a soft reset with the slot held, retries with another FIR start or set, extended mode alone and with another sector, every erasure policy and a cap | pass in both builds, the merge end equal to the model's rule |
+| zones | set commits while sectors that hold the set are in the loop, at the RS decoder and queued, every field a unit reads | pass in both builds, on an earlier head |
 
-Post-synthesis timing on ASAP7 at the slow corner and a 3,125 ps clock, from `make synth-unit UNIT=<unit>` (synthesis and static timing only, no placement, so no net is buffered). Every unit was synthesized on its own with the one config and SDC of `syn/`, because the whole design has not finished synthesis on this machine (see the known issues). Every row but jh_ldpc was run flat, before synthesis was made hierarchical.
+Post-synthesis timing on ASAP7 at the slow corner and a 3,125 ps clock, from `make synth-unit UNIT=<unit>` (synthesis and static timing only, no placement, so no net is buffered). Every unit was synthesized on its own with the one config and SDC of `syn/`, because the whole design has not finished synthesis on this machine (see the known issues). The rows marked hierarchical and jh_ldpc were run hierarchically, the others flat before synthesis was made hierarchical.
 
 | Unit | Cells | Worst setup slack |
 | --- | --- | --- |
-| jh_regs | 19,008 | +641.7 ps |
+| jh_regs | 19,481 (hierarchical) | +657.5 ps, hold +31.8 ps |
 | jh_recov | 42,900 | +622.9 ps |
 | jh_wenc | 201,006 | +628.3 ps (run before its 64 x 64 RAMs were mapped to macros) |
 | jh_fe | 179,270 | +666.2 ps |
 | jh_tr | 29,097 | +501.8 ps |
-| jh_isched | 14,464 | +1,416.0 ps (before the decision targets) |
+| jh_isched | 19,650 (hierarchical) | +1,107.6 ps |
 | jh_siso | 478,685 | +1,153.6 ps |
 | jh_rsdec | 223,061 | +985.7 ps |
 | jh_ldpc | 140,524 um2 of standard cells (the hierarchical report gives area, not a flat cell count), 293 macros | -3,290.0 ps (2 h 25 min), see the known issues |
@@ -139,28 +139,27 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 
 | Item | Reason |
 | --- | --- |
-| Split sectors on read | The front end, the timing loop and `jh_vit` read and join the two fragments (`test_vit.py::test_split_sector`), but `jh_sbuf_slot` restarts its sample position at the second window start. The second fragment's samples overwrite the first fragment's from address 0, and a fragment with no mark is not erased. Clean split sectors decode through the detector, and every split sector that needs the SISO loop fails (`split`, xfail). Placing the second fragment needs a second layout base per slot, because a block that straddles the fragment base takes lanes from two word pairs |
-| Gate before the search window | A read gate that falls before its search window opens (`short_gate`, 16 clocks) gives no window and no syndrome pulse. The sector leaves as `SC_ABORTED` instead of `SC_SYNC_MISSED`, and the clean sector after it never leaves (no packet, record or formatter result). The scheduler needs its own completion for a gate with no window (`short_gate`, xfail) |
+| Split sectors on read | The buffer places each fragment at its written-bit index, but a split that falls in the first two blocks of a SISO pass (`split_bit` below 40 in the large build and 8 in the small one with a 24-bit mark) leaves some lanes of the straddling block erased, because there is no earlier block to fetch the second fragment's word from (`test_sbuf.py::test_sbuf_split_in_first_block`, xfail). If the first fragment's samples end before frame position B, the written-back hard path of those positions is dropped and they read 0 |
+| Combining split sectors | A split read is never combined: its `combine` bit is ignored, so it is decoded alone and never held, because the merge follows one frame origin for each slot (`test_recov.py`). A split sector that fails is recovered only by plain re-reads |
 | Gate-abort rule | A read gate is judged against the nominal sector length from its rise. A sector whose data arrives up to half a search window late and whose gate falls in that margin is not flagged and decodes as `SC_FAILED` |
-| Combining and the CRC | The RS result alone keeps or frees a held slot, so a wrong-codeword RS decode that fails the CRC frees it. With the reset `erase_cap` of 38 and 2t = 40, 8 of the 10 failing first reads of `make recovery-rate` decoded to a wrong codeword and lost their hold, so its figure mostly counts plain re-reads. The recovery scenarios use a cap of 20. Either the reset cap should leave RS more check symbols, or a CRC failure after an erasure decode should keep the slot |
-| Merge end in the model | The scheduler document gives the end of a merge whose retry is still arriving only as about 2 (F - W) + 5 clocks after the last sample. The read model starts the first pass of such a retry 10 clocks before the RTL (`test_top_trace[*-combine_retry]`, xfail) |
-| Late merges | While the retry's slot is still being written, the merge takes one word every 4 clocks, so a retry placed by its secondary mark finishes its merge 1,273 clocks after its last sample and delays its first pass by as much |
-| Overrun at the top level | No top-level scenario reaches a status record with `SC_OVERRUN` (overload ends in forced stops), so `EV_OVERRUN` and `STAT_OVERRUNS` are checked in the scheduler and register tests only |
+| Per-record events | The register scoreboard sees some per-record events of the units' internal event vector in the clock after their record's transfer (`internal event ... pulsed after its record's transfer`). `jh_regs` raises those events from the status record itself, and every `IRQ_STATUS` and counter value read at the ports matches the model, but the scoreboard checks `IRQ_STATUS` only when it reads it, not in the clock of the transfer |
 | SECDED outside the entries | `memory_corrected` is set for a corrected decision-entry word only. Whether a corrected slot or context word counts as the sector's data is not stated in the specification |
-| Decoder memory | 961 kbit against about 710 kbit in the plan. The L_s store (212 kbit) could go if the buffer gave a second L_s read at each column's last touch. Mapped to the ASAP7 register files, the decoder takes 293 macros of 1,721,536 bits (64,249 um2, 110,405 um2 with halo), because the 192 `fakeregfile_128x64` macros are partly filled |
+| Decoder memory | 961 kbit against about 710 kbit in the plan. The L_s store (212 kbit) could go if the buffer gave a second L_s read at each column's last touch. Mapped to the ASAP7 register files, the decoder took 293 macros of 1,721,536 bits (64,249 um2, 110,405 um2 with halo), because the 192 `fakeregfile_128x64` macros are partly filled. The check-message records now sit in eight groups of 12 macros, one more than before |
 | Pad bits and low SNR | Known pad bits reach the decoder with L_s = 0, so with `rs_parity` = 16 about 450 checks never resolve and such sectors stall (RS still recovers them). At 15 to 16.5 dB the timing loop loses lock and the slip carries into the next reads |
-| Specification points | The wrong-LBA cause, the meaning of `rs_errors` (also for an `SC_MEM_ERROR` sector), the timing-loop reset gains, the clock of `EV_FLUSHED` after a packet close, whether `secondary_sync` and `asperity` are reported for aborted and split sectors, the sample and hard bit of an erased fragment (the model and RTL use zeros), when the timing loop stops for a gate whose window never opened, and the result of such a gate differ between documents or are not stated. The front-end document names the second fragment's origin as written bit `split_bit`, where its formulas give the secondary mark's first bit when `secondary_offset` equals `split_bit` |
-| Fixed-point loss, 5,000-sector overload | The long runs are not written |
+| Specification points | The wrong-LBA cause, the meaning of `rs_errors` (also for an `SC_MEM_ERROR` sector), the timing-loop reset gains, the clock of `EV_FLUSHED` after a packet close, whether `secondary_sync` and `asperity` are reported for aborted and split sectors, when the timing loop stops for a gate whose window never opened, the clock at which the RS decoder takes a release while the read stream is held, and three offsets at the top level that the read model assumes for a merge (1 clock from the sync result to the merge request, 0 from the front-end output to the slot, 1 from the arrival pulse to the end of the store) differ between documents or are not stated. The front-end document names the second fragment's origin as written bit `split_bit`, where its formulas give the secondary mark's first bit when `secondary_offset` equals `split_bit` |
+| Fixed-point loss | `make fixed-point-loss` is written (3,000 sectors at each of five SNRs from 17.7 to 18.1 dB, the loop and its floating-point twin on the same slot contents). A reduced run of 100 sectors a point was stopped after 5 sectors, at about four minutes a sector on the loaded machine, so no loss figure is given. Of those 5 sectors at 17.7 dB, fixed point failed 1 and floating point 3: two sectors that converged in fixed point failed in floating point. The twin runs min-sum with the same offset and no saturation, which may make it the weaker reference, and this is not yet understood |
+| 5,000-sector overload | The long run that counts sectors reported good with wrong data over 5,000 overloaded sectors is not written. A top-level scenario is limited to about 14 sectors (see testbench length), and the model alone reads about one sector in 10 to 20 seconds |
 | Testbench length | The waveform buffer of `tb_top` (2^25 points) limits a scenario to about 65,000 clocks in the large build |
 | Viterbi whitening | The lag-5 and lag-6 terms are left out to stay at 16 states |
 | Whole-design synthesis | `make synth` passes the flow's canonicalize step (8 min 38 s, 2.09 GB), but the flattened whole did not finish: it was stopped after 21.5 minutes in the first `OPT_EXPR` after flatten. Synthesis is now hierarchical, and the whole design has not been run that way |
-| Timing of units | `jh_ldpc` synthesizes hierarchically in 2 h 25 min with a worst setup slack of -3,290 ps. Every violating path ends on one net, the read address of the check-message record RAM, which fans out unbuffered to 190 register-file macros (6.1 ns on one AO21x1); the logic before it takes 272 ps. Post-synthesis timing has no buffering, and no placed run has checked the repair. The slow corner's hold slack is -1.4 ps on the erasure levels RAM. `jh_vit` ran out of memory at 6.73 GB in TECHMAP when flat, mainly from the lane-indexed buffer write in `jh_vit_engine.sv`, and has not been run hierarchically. `jh_sbuf` took 3 h 18 min flat; its hierarchical run had not finished. `jh_isched`, `jh_sbuf`, `jh_vit`, `jh_siso` and `jh_recov` changed since their runs |
+| Timing of units | `jh_ldpc` synthesized hierarchically in 2 h 25 min with a worst setup slack of -3,290 ps. Every violating path ended on one net, the read address of the check-message record RAM, which fanned out unbuffered to 190 register-file macros (6.1 ns on one AO21x1). The RTL now registers that access in eight copies, one for each group of 12 macros, and `make synth-unit UNIT=jh_ldpc_msg` gives the message store alone +951.4 ps of setup slack at the slow corner, with the eight copies kept. The whole decoder has not been synthesized again. Post-synthesis hold slack is -10.0 ps at the macro pins of the message store and was -1.4 ps on the erasure levels RAM, before any hold buffering. `jh_vit` ran out of memory at 6.73 GB in TECHMAP when flat, mainly from the lane-indexed buffer write in `jh_vit_engine.sv`. Its hierarchical run, the second attempt, was killed by the machine's out-of-memory handler after 44 minutes at 6.17 GB, in the `OPT` pass after `TECHMAP`, while other builds held the rest of the 23 GB, so no `jh_vit` figure is given. `jh_sbuf` took 3 h 18 min flat; its hierarchical run had not finished. `jh_isched`, `jh_sbuf`, `jh_vit`, `jh_siso` and `jh_recov` changed since their runs |
 | RAM macros per unit | Macro figures exist for `jh_ldpc` only (above). An earlier flat `jh_sbuf` run mapped 1,194 macros (720 fakeregfile_128x64, 280 fakeregfile_32x46, 180 fakeram7_64x25 and 14 fakeram7_256x256) |
 | Layout | `make pnr` is written but has not completed on any unit (`jh_isched` and `jh_regs` stopped in detailed routing). The gate-level run of the synthesized netlist in Icarus (one top-level test, and every control output known after reset from X) is not written |
-| Module size | `jh_isched.sv` (821 lines), `jh_recov.sv` (774), `jh_vit.sv` (761), `jh_ldpc_core.sv` (698) and `jh_tr.sv` (696) are past the split size. The arrival and leave steps of `jh_isched` share too much intermediate state to move out cheaply |
+| Module size | `jh_sbuf_slot.sv` (765 lines) is past the split size after the split placement, and `jh_isched.sv` (648), `jh_wenc.sv` (656), `jh_rsdec_stream.sv` (639), `jh_sbuf_llr.sv` (632) and `jh_ldpc_erase.sv` (630) are near it with their comments |
 | Proof depth | The scheduler's release bound (66 clocks) is checked by bounded model checking to depth 23 of 68 only, outside CI, and by random simulation. The formal harness reads the scheduler's internal registers by name |
 | LDPC code | The parity inverse has 50 circulant terms against a floor of 18, and the in-row proximity cycles that in-order filling creates are not reduced. A second search was tried and not taken: its best parity part had 48 terms, and its shifts lowered the proximity 4-cycles from 3,272,542 to 3,271,986 but raised the 6-cycles from 116,736 to 122,880 and the cross-row proximity cycles from 1,053 to 1,315. No base with an 18-term inverse kept every inverse entry a single circulant without a 4-cycle. The in-row cycles come from in-order filling and cannot be removed by shifts, only by interleaving the written order inside each group |
 | Mutants | Of the 30 rows in `dv/mutants.tsv` (16 in control logic), 27 are killed and run in CI, and M016 and M027 are waived as equivalent. M025 survives. The default it changes is overwritten on every path that reads it, and `mutants.py prove M025` (eqy, sat strategy) proved every partition it reached but had not finished the `info_column_d` partition after 30 minutes, so the row is not claimed equivalent. `mutants.py check --follow` takes the nearest line with the old text, which can be the wrong one where a line repeats (`if (!rst_ni) begin`), so a followed row must be checked by eye |
 | CI time | The last full `.ci/run` took 2,653 s on eight cores (lint 80 s, elab 415 s, test with coverage 1,414 s, formal 205 s, coverage 2 s, mutants 533 s), against the aim of half an hour. A later run on a loaded machine took 39 minutes for its test step alone. On two cores CI will take about four times as long |
 | Testbench repetition | `dv/tb/sbuf/tb_sbuf_asperity.sv` repeats about 110 lines of the set-up of `tb_sbuf_slot.sv`, and `tb_sbuf_merge.sv` and `dv/tb/regs/tb_regs_trace.sv` repeat smaller blocks of the other buffer and register testbenches instead of sharing them |
-| Cover points | The coverage report counts Verilator line and branch points only. The test plan's cover points are not written |
+| Cover points | `make test` alone never reaches `rd_aborted`, `rd_secondary_sync` and `rd_asperity` (their scenarios run under `make test-top-long`), and no test reaches `decode_locator_failed`, `rd_status_held` or `fe_flush_in_flight_c`, so `make coverage` misses its target. `doc/verification.rst` lists every case with no test |
+| Top-level reruns | In `test_top.py`, a scenario whose trace has findings is simulated again by every test function of that scenario, six times a build, because its run is not cached when the trace replay raises. The replay diagnostic of `jh_trace.py` also reports front-end sample differences of a few codes "on the DUT's ADC samples" where the main comparison of PI codes and samples matches |
