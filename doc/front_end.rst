@@ -547,6 +547,8 @@ A primary hit gives origin s + n in both fragments. In a fragment without a
 secondary region, the missed result is given two clocks after the early
 decisions that contain the first position with s > N0 + ``search_window`` / 2,
 or three clocks after the last early decision of a fragment that ends first.
+A fragment whose gate falls before its search window opens gives its missed
+result three clocks after its last equalized block.
 A missed mark is therefore placed back only through the secondary mark of its
 own fragment, and a fragment with neither mark found gives ``missed``, so that
 the units downstream can erase its bits. The first result of a split sector
