@@ -19,7 +19,7 @@ import jh_model  # noqa: E402
 import jh_read  # noqa: E402
 import jh_siso  # noqa: E402
 import jh_write  # noqa: E402
-from recovery_rate import Sector, good  # noqa: E402
+from recovery_rate import Sector, good, iterate  # noqa: E402
 
 TARGET_FAILURE = 0.01
 TARGET_LOSS_DB = 0.3
@@ -59,21 +59,9 @@ class FloatLoop(jh_read.SectorLoop):
 
 
 def run_loop(loop, sector):
-    """Iterate to convergence, a stall or the budget, then RS with the erasure map."""
-    budget = max(int(pset["max_iterations"]), 1)
-    for count in range(1, budget + 1):
-        checkpoint = loop.upto(count)
-        if checkpoint["converged"]:
-            exit_reason = jh_read.EXIT_CONVERGED
-            break
-        if jh_read.stalled(loop.checkpoints, count, int(pset["stall_iterations"])):
-            exit_reason = jh_read.EXIT_STALLED
-            break
-        exit_reason = jh_read.EXIT_STOPPED
-    flags = jh_decoder.erasure_map(code, checkpoint["syndrome"], pset, loop.bit_asperity)
-    result = jh_read.rs_finish(checkpoint["hard"][:jh_write.INFO_BITS], sector.lba, pset, flags,
-                               exit_reason)
-    return good(sector, result), count
+    """The loop, then RS: whether the sector is good, and its iterations."""
+    result = iterate(code, sector, loop)
+    return good(sector, result), result["iterations"]
 
 
 def setup():

@@ -69,6 +69,16 @@ def decode(code, sector, detection, held):
     loop = jh_read.SectorLoop(detection, code, LANES)
     if held is not None:
         loop.frame_from(*jh_read.merge_frame(held, loop.own))
+    result = iterate(code, sector, loop)
+
+    # The RS result alone decides whether the slot is held
+    keep = loop.frame() if result["cause"] == jh_read.CAUSE_RS else None
+    return result, keep
+
+
+def iterate(code, sector, loop):
+    """Run the loop to convergence, a stall or the budget, then RS with the erasure map."""
+    pset = sector.pset
     budget = max(int(pset["max_iterations"]), 1)
     for count in range(1, budget + 1):
         checkpoint = loop.upto(count)
@@ -83,10 +93,7 @@ def decode(code, sector, detection, held):
     result = jh_read.rs_finish(checkpoint["hard"][:jh_write.INFO_BITS], sector.lba, pset, flags,
                                exit_reason)
     result["iterations"] = count
-
-    # The RS result alone decides whether the slot is held
-    keep = loop.frame() if result["cause"] == jh_read.CAUSE_RS else None
-    return result, keep
+    return result
 
 
 def good(sector, result):
