@@ -215,7 +215,7 @@ def test_crc_cause_tells_an_lba_mismatch_from_data_errors():
 
 
 def test_erasures_rescue_a_stopped_sector_and_fall_back_to_errors_only():
-    pset = jh_pset.defaults()
+    pset = dict(jh_pset.defaults(), erase_cap=38)
     data = bytes((7 * i) & 0xFF for i in range(4096))
     lba = 0x77
     info = jh_write.encode_sector(data, lba, pset)["info"].copy()
@@ -233,6 +233,10 @@ def test_erasures_rescue_a_stopped_sector_and_fall_back_to_errors_only():
           f"{stopped['rs_erasures']}, converged {converged['code']}")
     assert (stopped["code"], stopped["rs_errors"], stopped["rs_erasures"]) == (0, 0, 30)
     assert stopped["data"] == data
+
+    # The reset cap of 24 takes no map of 30 flags, so RS decodes errors-only and fails
+    capped = jh_read.rs_finish(info, lba, jh_pset.defaults(), flags, jh_read.EXIT_STOPPED)
+    assert (capped["code"], capped["rs_erasures"]) == (jh_read.SC_FAILED, 0)
     assert (converged["code"], converged["cause"]) == (jh_read.SC_FAILED, jh_read.CAUSE_RS)
 
     # A wrong map fails (2e + f = 42), and the errors-only retry corrects the 16 errors
