@@ -94,7 +94,7 @@ Every figure below was printed by the test named beside it, which `make test` ru
 | Recovery rate: first reads failing at 17.88 dB, and of those recovered by combining with erasure RS (target 90 %), with the reset `erase_cap` of 24 | 10 of 72 (13.9 %), every one held, then 10 of 10 recovered with two reads | | `make recovery-rate` (model only, seed 1, 731 s) |
 | Throughput: reads `GATE_CLOCKS` apart, twelve sectors whose needs average at most 3.5 outer iterations in every window of three, one of them 12 | no overrun, every sector once and in order, equal to the model | same | `bursty` scenario of `make test-top-long` |
 | Latency, last sample of a clean sector to its last data beat (limit 1,500) | 872 clocks | 869 clocks | `latency` scenario of `make test-top-long` |
-| RTL coverage, Verilator line and branch points, both builds together (target 90 %) | 96.8 % of 6,620 lines, 96.5 % of 7,780 branches | | `make test COVERAGE=1` with `make formal COVERAGE=1`, then `make coverage` (lowest units: jh_ldpc 87.8 % and 87.8 %, jh_regs 89.0 % and 90.1 %) |
+| RTL coverage, Verilator line and branch points, both builds together (target 90 %), and the test plan's cover points | 97.0 % of 7,154 lines, 96.7 % of 8,522 branches, 100 of 105 cover points hit | | `make test COVERAGE=1` with `make formal COVERAGE=1`, then `make coverage` (lowest units: jh_ldpc 88.3 % and 88.3 %, jh_regs 89.3 % and 90.8 %) |
 
 Front-end and timing figures for asperity runs and split reads are in `doc/front_end.rst`.
 
@@ -108,12 +108,12 @@ The scenarios of `make test-top-long` and their last results. Each run covered `
 | recovery, overload | stalls, budget stops with erasures, wrong LBA, corrupted written bits | pass in both builds |
 | overrun | the host holds the read stream while 13 sectors arrive at full rate, so two leave as `SC_OVERRUN` with zero data, in order, with `STAT_OVERRUNS` and `EV_OVERRUN` | pass in both builds |
 | fullrate, bursty | reads `GATE_CLOCKS` apart, bursts averaging 3.5 iterations with one sector of 12 | pass in both builds, no overrun, every sector once and in order |
-| slot_fill | the oldest sector at its limit as the last slot fills | pass in both builds, the large one on an earlier head |
+| slot_fill | the oldest sector at its limit as the last slot fills | pass in both builds |
 | write_abort, mark_edges, read_abort | a write gate that falls before the sector's last bit, errors next to both sync marks, read gates that fall in the preamble and inside the codeword | pass in both builds |
 | short_gate | a read gate that falls before its search window opens, then a clean sector | pass in both builds |
 | split | split reads at bits 300 to 35,000, a primary missed in either fragment and placed by its secondary, a fragment with no mark at either end, both fragments missed, errors beside the marks | pass in both builds |
 | combine, combine_retry, combine_pressure, combine_cycle, combine_pset, extended, erasure, erasure_cap | two, three and four reads, aborted, secondary-placed and asperity retries, back-pressure during a merge, every free slot cycled while one is held and a soft reset with the slot held, retries with another FIR start or set, extended mode alone and with another sector, every erasure policy and a cap | pass in both builds, the merge end equal to the model's rule |
-| zones | set commits while sectors that hold the set are in the loop, at the RS decoder and queued, every field a unit reads | pass in both builds, on an earlier head |
+| zones | set commits while sectors that hold the set are in the loop, at the RS decoder and queued, every field a unit reads | pass in both builds |
 
 Post-synthesis timing on ASAP7 at the slow corner and a 3,125 ps clock, from `make synth-unit UNIT=<unit>` (synthesis and static timing only, no placement, so no net is buffered). Every unit was synthesized on its own with the one config and SDC of `syn/`, because the whole design has not finished synthesis on this machine (see the known issues). The rows marked hierarchical and jh_ldpc were run hierarchically, the others flat before synthesis was made hierarchical.
 
@@ -129,7 +129,7 @@ Post-synthesis timing on ASAP7 at the slow corner and a 3,125 ps clock, from `ma
 | jh_rsdec | 223,061 | +985.7 ps |
 | jh_ldpc | 140,524 um2 of standard cells (the hierarchical report gives area, not a flat cell count), 293 macros | -3,290.0 ps (2 h 25 min), see the known issues |
 
-`make pnr UNIT=jh_isched` (12,639 cells after synthesis) reached detailed routing, where its first pass stood at 60 % with 1,808 violations when the run ended. `make pnr UNIT=jh_regs` reached the same point after 18 minutes of detailed routing, with 2,462 violations at 60 % and 6.2 GB of memory, and was stopped to free the machine. No routed figure is given.
+`make pnr UNIT=jh_isched` (12,639 cells after synthesis) reached detailed routing, where its first pass stood at 60 % with 1,808 violations when the run ended. `make pnr UNIT=jh_regs` reached the same point after 18 minutes of detailed routing, with 2,462 violations at 60 % and 6.2 GB of memory, and was stopped to free the machine. A second `jh_regs` run with a core utilization of 10 %, to spread its 2,000 port pins, left no setup or hold violation after clock-tree synthesis (1,571 hold buffers) and global routing, but its detailed routing stood at 50 % with 1,354 violations after 21 minutes and 12.2 GB, and was stopped so that it would not starve the CI run. No routed figure is given.
 
 The formal proofs and their depths: the LDPC encoder core gives a zero syndrome for every encoded word (abc pdr, unbounded), the decoder core claims convergence only on a zero syndrome (bounded, depth 46), and the scheduler's ownership (the held slot and the decision targets included), release order, status and iteration properties hold without a bound (k-induction of depth 2 with ten invariants proven in the same run). The scheduler's release bound of 66 clocks is not proven: its bounded run (`sby isched.sby progress`, outside CI) reached depth 23 of the 68 it needs, and the random simulation of the same harness gives a longest wait of 38 to 39 clocks over four seeds. Each property also runs as concurrent SVA in Verilator.
 
@@ -147,19 +147,19 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Decoder memory | 961 kbit against about 710 kbit in the plan. The L_s store (212 kbit) could go if the buffer gave a second L_s read at each column's last touch. Mapped to the ASAP7 register files, the decoder took 293 macros of 1,721,536 bits (64,249 um2, 110,405 um2 with halo), because the 192 `fakeregfile_128x64` macros are partly filled. The check-message records now sit in eight groups of 12 macros, one more than before |
 | Pad bits and low SNR | Known pad bits reach the decoder with L_s = 0, so with `rs_parity` = 16 about 450 checks never resolve and such sectors stall (RS still recovers them). At 15 to 16.5 dB the timing loop loses lock and the slip carries into the next reads |
 | Specification points | The wrong-LBA cause, the meaning of `rs_errors` (also for an `SC_MEM_ERROR` sector), the timing-loop reset gains, the clock of `EV_FLUSHED` after a packet close, whether `secondary_sync` and `asperity` are reported for aborted and split sectors, when the timing loop stops for a gate whose window never opened, the clock at which the RS decoder takes a release while the read stream is held, and three offsets at the top level that the read model assumes for a merge (1 clock from the sync result to the merge request, 0 from the front-end output to the slot, 1 from the arrival pulse to the end of the store) differ between documents or are not stated. The front-end document names the second fragment's origin as written bit `split_bit`, where its formulas give the secondary mark's first bit when `secondary_offset` equals `split_bit` |
-| Fixed-point loss | `make fixed-point-loss` is written (3,000 sectors at each of five SNRs from 17.7 to 18.1 dB, the loop and its floating-point twin on the same slot contents). A reduced run of 100 sectors a point was stopped after 5 sectors, at about four minutes a sector on the loaded machine, so no loss figure is given. Of those 5 sectors at 17.7 dB, fixed point failed 1 and floating point 3: two sectors that converged in fixed point failed in floating point. The twin runs min-sum with the same offset and no saturation, which may make it the weaker reference, and this is not yet understood |
+| Fixed-point loss | `make fixed-point-loss` is written (3,000 sectors at each of five SNRs from 17.7 to 18.1 dB, the loop and its floating-point twin on the same slot contents), and the full run, about 29 hours on two jobs, was not made. A reduced run of 40 sectors at each of 17.7, 17.8, 17.9 and 18.0 dB (`FIXED_POINT_ARGS="--sectors 40 --snr 17.7 17.8 17.9 18.0"`, 1,108 s on two jobs) gave failure rates of 37.5, 22.5, 10.0 and 5.0 % in fixed point against 27.5, 12.5, 7.5 and 0 % in floating point, so fixed point reaches 10 % failure about 0.06 dB after floating point. These points do not reach the 1 % failure rate of the target, so the target is not measured |
 | 5,000-sector overload | The long run that counts sectors reported good with wrong data over 5,000 overloaded sectors is not written. A top-level scenario is limited to about 14 sectors (see testbench length), and the model alone reads about one sector in 10 to 20 seconds |
 | Testbench length | The waveform buffer of `tb_top` (2^25 points) limits a scenario to about 65,000 clocks in the large build |
 | Viterbi whitening | The lag-5 and lag-6 terms are left out to stay at 16 states |
 | Whole-design synthesis | `make synth` passes the flow's canonicalize step (8 min 38 s, 2.09 GB), but the flattened whole did not finish: it was stopped after 21.5 minutes in the first `OPT_EXPR` after flatten. Synthesis is now hierarchical, and the whole design has not been run that way |
 | Timing of units | `jh_ldpc` synthesized hierarchically in 2 h 25 min with a worst setup slack of -3,290 ps. Every violating path ended on one net, the read address of the check-message record RAM, which fanned out unbuffered to 190 register-file macros (6.1 ns on one AO21x1). The RTL now registers that access in eight copies, one for each group of 12 macros, and `make synth-unit UNIT=jh_ldpc_msg` gives the message store alone +951.4 ps of setup slack at the slow corner, with the eight copies kept. The whole decoder has not been synthesized again. Post-synthesis hold slack is -10.0 ps at the macro pins of the message store and was -1.4 ps on the erasure levels RAM, before any hold buffering. `jh_vit` ran out of memory at 6.73 GB in TECHMAP when flat, mainly from the lane-indexed buffer write in `jh_vit_engine.sv`. Its hierarchical run, the second attempt, was killed by the machine's out-of-memory handler after 44 minutes at 6.17 GB, in the `OPT` pass after `TECHMAP`, while other builds held the rest of the 23 GB, so no `jh_vit` figure is given. `jh_sbuf` took 3 h 18 min flat; its hierarchical run had not finished. `jh_isched`, `jh_sbuf`, `jh_vit`, `jh_siso` and `jh_recov` changed since their runs |
 | RAM macros per unit | Macro figures exist for `jh_ldpc` only (above). An earlier flat `jh_sbuf` run mapped 1,194 macros (720 fakeregfile_128x64, 280 fakeregfile_32x46, 180 fakeram7_64x25 and 14 fakeram7_256x256) |
-| Layout | `make pnr` is written but has not completed on any unit (`jh_isched` and `jh_regs` stopped in detailed routing). The gate-level run of the synthesized netlist in Icarus (one top-level test, and every control output known after reset from X) is not written |
+| Layout | `make pnr` is written but has not completed on any unit after two attempts: `jh_isched` and `jh_regs` (at 40 % and at 10 % core utilization) stopped in detailed routing with 1,354 to 2,462 violations. The gate-level run covers the `jh_regs` netlist alone (`make gate`, which passes); the whole block has no netlist, so the top-level test of the synthesized design is not run |
 | Module size | `jh_sbuf_slot.sv` (765 lines) is past the split size after the split placement, and `jh_isched.sv` (648), `jh_wenc.sv` (656), `jh_rsdec_stream.sv` (639), `jh_sbuf_llr.sv` (632) and `jh_ldpc_erase.sv` (630) are near it with their comments |
 | Proof depth | The scheduler's release bound (66 clocks) is checked by bounded model checking to depth 23 of 68 only, outside CI, and by random simulation. The formal harness reads the scheduler's internal registers by name |
 | LDPC code | The parity inverse has 50 circulant terms against a floor of 18, and the in-row proximity cycles that in-order filling creates are not reduced. A second search was tried and not taken: its best parity part had 48 terms, and its shifts lowered the proximity 4-cycles from 3,272,542 to 3,271,986 but raised the 6-cycles from 116,736 to 122,880 and the cross-row proximity cycles from 1,053 to 1,315. No base with an 18-term inverse kept every inverse entry a single circulant without a 4-cycle. The in-row cycles come from in-order filling and cannot be removed by shifts, only by interleaving the written order inside each group |
 | Mutants | Of the 30 rows in `dv/mutants.tsv` (16 in control logic), 27 are killed and run in CI, and M016 and M027 are waived as equivalent. M025 survives. The default it changes is overwritten on every path that reads it, and `mutants.py prove M025` (eqy, sat strategy) proved every partition it reached but had not finished the `info_column_d` partition after 30 minutes, so the row is not claimed equivalent. `mutants.py check --follow` takes the nearest line with the old text, which can be the wrong one where a line repeats (`if (!rst_ni) begin`), so a followed row must be checked by eye |
-| CI time | The last full `.ci/run` took 2,653 s on eight cores (lint 80 s, elab 415 s, test with coverage 1,414 s, formal 205 s, coverage 2 s, mutants 533 s), against the aim of half an hour. A later run on a loaded machine took 39 minutes for its test step alone. On two cores CI will take about four times as long |
+| CI time | The last `.ci/run` on a clean clone with an empty HOME ran on eight cores while other work shared the machine: lint about 100 s, elab 769 s (one job, as only 13 GB were free), test with coverage 1,613 s, which stopped the run on one model test that the lower reset erasure cap broke. That test was fixed, and its file passes. Formal (195 s), coverage (5 s) and the mutants (489 s, 27 of 27 killed) were then run with the same commands on the same tree. The steps add up to about 3,200 s against the aim of half an hour, and on two cores CI will take about three to four times as long |
 | Testbench repetition | `dv/tb/sbuf/tb_sbuf_asperity.sv` repeats about 110 lines of the set-up of `tb_sbuf_slot.sv`, and `tb_sbuf_merge.sv` and `dv/tb/regs/tb_regs_trace.sv` repeat smaller blocks of the other buffer and register testbenches instead of sharing them |
-| Cover points | `make test` alone never reaches `rd_aborted`, `rd_secondary_sync` and `rd_asperity` (their scenarios run under `make test-top-long`), and no test reaches `decode_locator_failed`, `rd_status_held` or `fe_flush_in_flight_c`, so `make coverage` misses its target. `doc/verification.rst` lists every case with no test |
+| Cover points | `make test` never reaches `jh_rsdec_stream.rd_aborted` and `rd_secondary_sync` (their scenarios run under `make test-top-long`), and no test reaches `jh_rsdec_decode.decode_locator_failed`, `jh_rsdec_stream.rd_status_held` or `jh_fe.fe_flush_in_flight_c`, so `make coverage` reports 100 of 105 cover points hit and misses its target. `doc/verification.rst` lists every case with no test |
 | Top-level reruns | In `test_top.py`, a scenario whose trace has findings is simulated again by every test function of that scenario, six times a build, because its run is not cached when the trace replay raises. The replay diagnostic of `jh_trace.py` also reports front-end sample differences of a few codes "on the DUT's ADC samples" where the main comparison of PI codes and samples matches |
