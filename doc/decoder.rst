@@ -69,8 +69,8 @@ Saturation is symmetric. sat9(x) clamps x to -255 to +255 and sat8(x) clamps
 x to -127 to +127. Nothing is rounded, because every step is an addition, a
 subtraction or a comparison.
 
-In normal operation no saturation ever takes effect. L_d is always the exact
-sum of the column's three stored messages, so |P| <= 31 + 93 and |Q| <= 31 +
+In normal operation no saturation ever takes effect outside the known bits.
+L_d of any other bit is always the exact sum of the column's three stored messages, so |P| <= 31 + 93 and |Q| <= 31 +
 62 at every step. The clamps only bound values that a corrupted buffer word
 could produce.
 
@@ -87,7 +87,8 @@ For each layer l in order 0 to MB-1:
 1. For every valid entry j (column c, shift s) and every row r, form the
    column value x = P(c, (r + s) mod Z). If this entry is the column's first
    touch, P(c, z) is first set to L_s(c, z) + L_d(c, z) for every z, with L_d
-   read as 0 when ``first = 1``.
+   read as 0 when ``first = 1``. A known bit is set instead to +255 when its
+   known value is 0 and to -255 when it is 1, whatever L_s and L_d hold.
 2. Q(r, j) = sat9(x - R(l, r, j)).
 3. For every row r, over the valid entries of the layer:
 
@@ -112,6 +113,14 @@ All entries of a layer read P before any of them writes it, which is exact
 because a layer touches a column at most once. The decoder stalls where the
 hardware would otherwise read a posterior before the previous layer has
 written it, so stalls change the pass length and never the values.
+
+Codeword bit k = Z*c + z is a known bit when it is a pad bit of the info
+field, that is k < 33,792 and k >= 12 (2,747 + p), with p the parity
+count defined below for the erasure map. Its known value is k mod 2, as in
+the SISO. The SISO writes L_s = 0 there, so the decoder is the one place that
+gives pad bits their value. A known bit enters every layer with |Q| >= 224
+and the right sign, so no pass can flip its decision, and its L_d is written
+by step 7 like any other (it comes out as +127 or -127).
 
 Note that a message sum past the SISO's range comes out right. A column with
 three messages of +18 stores L_d = +54. With a new L_s = -20 its first touch

@@ -578,7 +578,9 @@ must pair records and packets by order, not by time.
      - A thermal asperity flagged at least one sample of the sector
    * - ``memory_corrected``
      - 30
-     - A SECDED single error was corrected in the sector's data
+     - A SECDED single error was corrected in a word read for the sector:
+       a sample slot word, a hard path word, an LLR context word or a
+       decision entry word, on any pass
    * - ``reads``
      - 29:28
      - Number of reads combined, minus one
@@ -1452,7 +1454,7 @@ Errors
      - ``SC_FAILED`` with ``cause``
    * - SECDED single error
      - Corrected and counted
-     - ``memory_corrected`` = 1 when in the sector's data
+     - ``memory_corrected`` = 1 in the sector's status record
    * - SECDED double error in samples or LLRs
      - The bits of the word are erased
      - none
@@ -1460,12 +1462,17 @@ Errors
      - The sector fails
      - ``SC_MEM_ERROR``
    * - Read gate falls before the last codeword bit (not at a split)
-     - The sector ends with zero data. The gate falls early when it is high
-       for fewer than ceil(B / L) clocks, counting the clock of its rise,
-       where B is ``preamble_bits`` (``split_preamble_bits`` for a second
-       fragment) plus ``mark_len`` plus the fragment's codeword bits, plus
-       ``mark_len`` again when the secondary mark lies before its last
-       codeword bit. A sector in which no mark was found is
+     - The sector ends with zero data. The gate is judged against the
+       codeword as its sync result places it. With the fragment's origin
+       from its sync result (the stream position of its first codeword bit),
+       E = origin + the fragment's codeword bits - 1, plus ``mark_len`` when
+       the secondary mark lies before its last codeword bit, is the stream
+       position of its last codeword bit. The gate falls early when it is
+       high for fewer than ceil((b_W L + E + 1) / L) clocks, counting the
+       clock of its rise, where b_W L is the gate position of stream
+       position 0 (the search window's first block, as in the front-end
+       document). Data placed late inside the search window therefore moves
+       the limit with it. A sector in which no mark was found is
        ``SC_SYNC_MISSED`` whatever its gate length, also when the gate falls
        before its search window opens, and it leaves in order with no pass
      - ``SC_ABORTED``

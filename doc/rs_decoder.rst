@@ -121,7 +121,8 @@ The decoder fills these fields of ``jh_status_t``. The other fields (tag, LBA,
 parameter set, exit reason, budget flag, sync and asperity flags, read count,
 iterations, unsatisfied checks) are copied from the release.
 ``memory_corrected`` is 1 when a read of the sector's decision entry corrected
-a SECDED single error.
+a SECDED single error, or when the release reports a correction in the
+sector's slot or LLR context words.
 
 .. list-table::
    :header-rows: 1
