@@ -138,7 +138,10 @@ pnr:
 	  test -s $(SYNTH_REPORTS)/$$report || { echo "[pnr] missing $(SYNTH_REPORTS)/$$report"; exit 1; }; \
 	done
 	@grep -q '^pnr_timing: done' $(PNR_LOGS)/6_2_pnr_timing.log || { echo "[pnr] timing script failed"; exit 1; }
-	@grep -e '^route' -e '^corner' $(SYNTH_REPORTS)/pnr_timing.rpt
+	@for section in 'route drc' 'route nets' 'cells' 'die' 'corner WC' 'corner BC' 'power WC' 'power BC'; do \
+	  grep -q "^$$section" $(SYNTH_REPORTS)/pnr_timing.rpt || { echo "[pnr] no '$$section' line in pnr_timing.rpt"; exit 1; }; \
+	done
+	@grep -e '^route' -e '^cells' -e '^die' -e '^corner' -e '^power' $(SYNTH_REPORTS)/pnr_timing.rpt
 	@echo "[pnr] reports in $(SYNTH_REPORTS)"
 
 # Gate-level run of the synthesized register netlist in Icarus, started from X, outside CI.

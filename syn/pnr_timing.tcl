@@ -43,13 +43,36 @@ foreach net [$block getNets] {
   }
 }
 
-# Count logic cells and macros, leaving out fillers and tap cells
+# Count logic cells and macros and their areas, leaving out fillers and tap cells
+set dbu [$block getDbUnitsPerMicron]
 set logic_cells 0
+set cell_area 0.0
+set macros 0
+set macro_area 0.0
 foreach inst [$block getInsts] {
-  if {[[$inst getMaster] getType] in {CORE BLOCK}} {
-    incr logic_cells
+  set master [$inst getMaster]
+  set area [expr {double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+  switch -- [$master getType] {
+    CORE {
+      incr logic_cells
+      set cell_area [expr {$cell_area + $area}]
+    }
+    BLOCK {
+      incr macros
+      set macro_area [expr {$macro_area + $area}]
+    }
   }
 }
+
+# Measure die and core, and the share of the core that cells and macros fill
+set die [$block getDieArea]
+set die_area [expr {double([$die dx]) * [$die dy] / $dbu / $dbu}]
+set core [$block getCoreArea]
+set core_area [expr {double([$core dx]) * [$core dy] / $dbu / $dbu}]
+if {$core_area <= 0} {
+  error "pnr_timing: empty core area"
+}
+set utilization [expr {100.0 * ($cell_area + $macro_area) / $core_area}]
 
 # Summarize DRC, routing and slack per corner
 set out [open $report w]
@@ -57,12 +80,18 @@ puts $out "design $::env(DESIGN_NAME), clock period [get_property [get_clocks cl
 set lines [list \
   [format "route drc violations %d" $drc_errors] \
   [format "route nets %d, open %d" $signal_nets $open_nets] \
-  [format "cells %d, core utilization %s%%" $logic_cells $::env(CORE_UTILIZATION)]]
+  [format "cells %d, cell area %.1f um2, macros %d, macro area %.1f um2" \
+    $logic_cells $cell_area $macros $macro_area] \
+  [format "die %.1f um2, core %.1f um2, utilization %.1f%%" $die_area $core_area $utilization]]
 foreach corner $::env(CORNERS) {
   set setup [sta::worst_slack -corner $corner -max]
   set hold [sta::worst_slack -corner $corner -min]
   lappend lines [format "corner %s worst setup slack %.1f ps, worst hold slack %.1f ps" \
     $corner $setup $hold]
+  lassign [sta::design_power [sta::find_corner $corner]] internal switching leakage total
+  lappend lines [format "power %s total %.3f mW, internal %.3f, switching %.3f, leakage %.3f" \
+    $corner [expr {1e3 * $total}] [expr {1e3 * $internal}] [expr {1e3 * $switching}] \
+    [expr {1e3 * $leakage}]]
 }
 foreach line $lines {
   puts $out $line
