@@ -130,7 +130,8 @@ module jh_tr
   assign in_sector = sector_q & eq_valid_i & ~ended_q;
   assign window_start_o = in_sector & ~window_open_q & (block_q == window_block);
   assign window_active_o = in_sector & (window_open_q | (block_q == window_block));
-  assign stopping = ended_q | (window_open_q & ~eq_valid_i);
+  // Stop at the gate fall also when the window never opened
+  assign stopping = ended_q | ((block_q != '0) & ~eq_valid_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -150,7 +151,7 @@ module jh_tr
       if (window_start_o) begin
         window_open_q <= 1'b1;
       end
-      if (window_open_q && !eq_valid_i) begin
+      if (block_q != '0 && !eq_valid_i) begin
         ended_q <= 1'b1;
       end
     end
@@ -470,8 +471,11 @@ module jh_tr
   // do not correct it again when tracking has started ahead of the jump.
   assign jump_plant = jump ? PLANT_W'(jump_signed) <<< PHASE_FRAC : '0;
 
+  // Park the phase at 0 between reads, so that no read starts where the last one ended
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      phase_q <= '0;
+    end else if (restart || stopping) begin
       phase_q <= '0;
     end else begin
       logic [PHASE_W-1:0] phase;
@@ -479,7 +483,7 @@ module jh_tr
       if (run) begin
         phase = phase + PHASE_W'(freq_q) + PHASE_W'(correction);
       end
-      if (jump && !clear) begin
+      if (jump) begin
         phase = phase + PHASE_W'({jump_steps, PHASE_FRAC'(0)});
       end
       phase_q <= phase;
@@ -493,18 +497,12 @@ module jh_tr
       plant_line_q <= '0;
       recent_q     <= '0;
       running_q    <= 1'b0;
-    end else if (clear) begin
+    end else if (restart) begin
       freq_q       <= '0;
       plant_q      <= '0;
       plant_line_q <= '0;
       recent_q     <= '0;
       running_q    <= 1'b0;
-    end else if (fragment) begin
-      // Keep F and let Phi coast on it from the next clock
-      plant_q      <= '0;
-      plant_line_q <= '0;
-      recent_q     <= '0;
-      running_q    <= 1'b1;
     end else begin
       plant_line_q <= {plant_line_q[PLANT_DEPTH-2:0], plant_q};
       recent_q     <= plant_base + PLANT_W'(correction) + jump_plant;

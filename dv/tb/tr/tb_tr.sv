@@ -47,6 +47,7 @@ module tb_tr #(
   localparam int CFG_PREAMBLE2 = CFG_BLOCKS2 + 1;
   localparam int CFG_KIND2 = CFG_PREAMBLE2 + 1;
   localparam int CFG_ORIGIN2 = CFG_KIND2 + 1;
+  localparam int CFG_RESTART = CFG_ORIGIN2 + 1;
   localparam logic [31:0] CFG_ABSENT = '1;
 
   localparam int KIND_PRIMARY = 1;
@@ -146,6 +147,8 @@ module tb_tr #(
     int syncs;
     int mismatches;
     logic split;
+    logic restart;
+    logic gate_before;
     int gate2;
     int blocks2;
     int early_block[int];
@@ -165,9 +168,12 @@ module tb_tr #(
     blocks = int'(config_mem[CFG_BLOCKS]);
     $display("[tb_tr] L=%0d clocks=%0d case %s", L, clocks, folder);
     split   = (config_mem[CFG_SPLIT_BIT] != CFG_ABSENT);
+    restart = split && config_mem[CFG_RESTART] != CFG_ABSENT && config_mem[CFG_RESTART] != 0;
     gate2   = split ? int'(config_mem[CFG_GATE2]) : -1;
     blocks2 = split ? int'(config_mem[CFG_BLOCKS2]) : 0;
-    if (split) begin
+    if (restart) begin
+      $display("[tb_tr] second read of %0d blocks from clock %0d", blocks2, gate2);
+    end else if (split) begin
       $display("[tb_tr] split at bit %0d, second gate %0d blocks from clock %0d",
                config_mem[CFG_SPLIT_BIT], blocks2, gate2);
     end
@@ -192,7 +198,7 @@ module tb_tr #(
     pset.timing_kp_track = config_mem[CFG_KP_TRACK][3:0];
     pset.timing_ki_track = config_mem[CFG_KI_TRACK][3:0];
     for (int i = 0; i < TARGET_TAPS; i++) pset.target[i] = config_mem[CFG_TARGET+i][TARGET_W-1:0];
-    if (split) begin
+    if (split && !restart) begin
       rd_sector.split = 1'b1;
       rd_sector.split_bit = config_mem[CFG_SPLIT_BIT][INDEX_W-1:0];
       pset.split_preamble_bits = config_mem[CFG_PREAMBLE2][7:0];
@@ -210,6 +216,7 @@ module tb_tr #(
     rst_n = 1'b1;
     phase = 0;
     effective_before = 0;
+    gate_before = 1'b0;
     window_blocks = 0;
     syncs = 0;
     mismatches = 0;
@@ -232,21 +239,26 @@ module tb_tr #(
           $display("clock %0d: pi_code %0d hold %b, model %0h", n, pi_code, hold, expect_mem[n]);
       end
 
-      // Sample at the phase commanded PI_LATENCY clocks ago
+      // Sample at the phase commanded PI_LATENCY clocks ago, from one bit period at a gate rise
+      rd_gate = (n - int'(config_mem[CFG_GATE]) >= 0 && n - int'(config_mem[CFG_GATE]) < blocks) ||
+          (split && n >= gate2 && n < gate2 + blocks2);
       code_history.push_back(pi_code);
       effective = (n >= PI_LATENCY) ? int'(code_history[n-PI_LATENCY]) : 0;
       step = ((effective - effective_before + 64) % 128 + 128) % 128 - 64;
-      phase += step;
+      if (rd_gate && !gate_before) begin
+        phase = longint'((effective + 64) % 128 - 64);
+      end else begin
+        phase += step;
+      end
       effective_before = effective;
+      gate_before = rd_gate;
       for (int k = 0; k < L; k++) adc_block[k] = adc_model((longint'(n) * L + k) * 128 + phase);
       adc_history.push_back(adc_block);
 
       // Front-end stand-in: gain of four and FE_LATENCY clocks
       gate_clock = n - FE_LATENCY - int'(config_mem[CFG_GATE]);
-      rd_start = (n == int'(config_mem[CFG_START]));
-      rd_fragment = (n == gate2);
-      rd_gate = (n - int'(config_mem[CFG_GATE]) >= 0 && n - int'(config_mem[CFG_GATE]) < blocks) ||
-          (split && n >= gate2 && n < gate2 + blocks2);
+      rd_start = (n == int'(config_mem[CFG_START])) || (restart && n == gate2);
+      rd_fragment = !restart && n == gate2;
       eq_valid = (gate_clock >= 0 && gate_clock < blocks) ||
           (split && n - FE_LATENCY >= gate2 && n - FE_LATENCY < gate2 + blocks2);
       for (int k = 0; k < L; k++) begin
