@@ -66,6 +66,16 @@ A read therefore starts from exactly the loaded values and adapts only on the
 early decisions of its own blocks. Blocks of the previous read that are still
 in the sample path finish their steps and leave as usual.
 
+``flush_i`` also acts at the end of its clock, but it drops the blocks in the
+sample path too. The blocks that arrived in the flush clock and in the three
+clocks before it never leave. Every delay-line entry, early decision and loop
+update in flight is discarded, including an update due at the end of the
+flush clock and the early decisions of that clock. The FIR history, the
+decision history, P and C are cleared, while B, G and W keep their values
+until the next ``rd_start_i`` loads them. A gate that is still high after the
+flush clock gives blocks again from the next clock, which start from the
+cleared histories and the kept loops.
+
 .. list-table::
    :header-rows: 1
 
@@ -376,9 +386,9 @@ own clock, ``timing_kp_acq`` and ``timing_ki_acq`` for an acquisition error and
 The loop stops at the end of the first clock after block 0 of the read in
 which ``eq_valid_i`` is low. This holds whether or not the search window has
 opened, so a gate that falls before its window opens stops the loop as well.
-At the end of that clock Phi loads 0, and errors and a zero-phase jump that are
-still in the pipeline are dropped. ``pi_code_o`` then stays 0 until the next
-start. The code is 0 from ``FE_LATENCY`` + 2 clocks after the last gated clock
+The loop makes no update in that clock, and at its end Phi loads 0. Errors and
+a zero-phase jump that are still in the pipeline are dropped, and
+``pi_code_o`` stays 0 until the next start. The code is 0 from ``FE_LATENCY`` + 2 clocks after the last gated clock
 on, so a read gate that rises at least 9 clocks after the previous one fell
 samples its preamble at code 0 from its first block. With the ADC model of the
 interface specification, which takes the phase back into one bit period at
@@ -622,7 +632,19 @@ bump of 40 ADC steps sits on the samples. The read-start test pulses
 flight, and jh_vit is modelled as dropping the decisions of the earlier blocks.
 The run test holds the loops and adds groups of 1 to 4 blocks 20 ADC steps
 past a threshold of 12 to a channel of 4 ADC steps a transition peak, with
-``ta_hold`` = 3, and reads it once for every value of ``ta_run``.
+``ta_hold`` = 3, and reads it once for every value of ``ta_run``. The flush
+test pulses ``flush_i`` in clock 128 with the gate high, fast loops
+(``lms_shift`` = 2, ``gain_shift`` = 4, ``baseline_shift`` = 3) and a bump of 6
+peaks over the 10 blocks that start 18 blocks before it, so that blocks,
+updates and an asperity tail are all in flight. The testbench returns no
+early decision after the flush.
+
+The timing tests place every read and fragment against its own gate, as the
+ADC model does. The lost-read test feeds the first read decisions that are
+one bit late after its primary mark, which pulls its loop more than half a bit
+period off, and then starts a second read of another sector 40 clocks after
+the first gate falls. The short-gate test lets the gate fall halfway between
+the first acquisition block and the window start.
 
 The split tests hold the gate low for 40 clocks between the fragments. The
 front-end split test runs its stream on across the wedge from bit 2,400, with
@@ -693,18 +715,31 @@ clean case.
    * - Second fragment, phase error at the end of a 255-bit split preamble,
        then worst and rms while tracking, 300 ppm
      - 10, then 20 and 8 PI steps
-     - 3.8, then 10.8 and 5.8
-     - 1.6, then 11.8 and 5.1
+     - 13.5 (expected failure), then 12.4 and 6.5
+     - 6.8, then 13.6 and 6.4
    * - Second fragment after a 64-bit split preamble, worst phase error while
        tracking (rms in brackets)
      - 20 PI steps
-     - 13.9 (8.4)
-     - 10.7 (5.9)
+     - 14.9 (9.8)
+     - 11.1 (5.4)
    * - Split results with both primaries, the second primary missed with the
        secondary in the second fragment, the first primary missed, and the
        second primary missed with the secondary in the first fragment
      - primary and primary, primary and secondary, missed and primary,
        primary and missed
+     - pass
+     - pass
+   * - Read after a read that slipped 1.84 (large) or 0.84 (small) bit periods
+     - PI codes equal to the same read alone, settled on its own bit cells
+     - pass
+     - pass
+   * - Gate that falls between the first acquisition block and the window
+       start
+     - bit-exact, Phi 0 from the stop, one missed result
+     - pass
+     - pass
+   * - Flush with blocks, updates and an asperity tail in flight
+     - bit-exact, four blocks dropped, no flag after the flush
      - pass
      - pass
 

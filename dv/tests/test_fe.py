@@ -41,7 +41,8 @@ def sat(value, low, high):
 
 
 def fe_model(adc, bits, lanes, pset, hold=(-1, -1), start=START, restart=None,
-             drop_at_start=True, hold_flags=False, split=None, fragment="keep"):
+             drop_at_start=True, hold_flags=False, split=None, fragment="keep", flush=None,
+             flush_drops=True):
     """Clock-by-clock front end of doc/front_end.rst for one read.
 
     adc holds the samples of the gated blocks in order and bits the early decision of
@@ -50,8 +51,9 @@ def fe_model(adc, bits, lanes, pset, hold=(-1, -1), start=START, restart=None,
     follows asperity_o through the update delay, as jh_tr drives it. split is the first
     block and the gate-low clocks before it of a second fragment, which keeps the loops,
     or reloads them with fragment "reload", or also keeps the histories with "continue".
-    Returns the equalized samples, the error of every adapted sample in stream order and
-    the asperity flag of every block.
+    flush_i pulses in clock flush, and flush_drops False applies the updates in flight and
+    keeps the asperity tail instead. Returns the equalized samples, the error of every
+    adapted sample in stream order and the asperity flag of every block.
     """
     blocks = len(adc) // lanes
     split_block, wedge = split if split is not None else (blocks, 0)
@@ -86,6 +88,11 @@ def fe_model(adc, bits, lanes, pset, hold=(-1, -1), start=START, restart=None,
     symbol = lambda d: 1 if d else -1
     starts = {start} if restart is None else {start, restart}
     last = GATE + blocks + wedge + latency + 8
+
+    # A flush drops the blocks that arrive in its clock and the three before it
+    dropped = set()
+    if flush is not None:
+        dropped = {block_at(c) for c in range(flush - 3, flush + 1)} - {None}
     for n in range(last):
         # Baseline step
         j = block_at(n)
@@ -113,7 +120,7 @@ def fe_model(adc, bits, lanes, pset, hold=(-1, -1), start=START, restart=None,
 
         # Final step: asperity burst and tail
         j = block_at(n - 3)
-        if j is not None:
+        if j is not None and j not in dropped:
             ahead = block_at(n - 2)
             burst = over[j] and (burst_before or (ahead is not None and over[ahead]))
             flags.append(int(burst or tail_count != 0))
@@ -130,6 +137,7 @@ def fe_model(adc, bits, lanes, pset, hold=(-1, -1), start=START, restart=None,
         j = block_at(n - 4 - latency)
         exit_clock = n - latency
         stale = restart is not None and exit_clock <= restart < n
+        stale = stale or (flush is not None and n >= flush)
         if j is not None and window_block(j) and not stale:
             terms = [0] * 16
             gain_term = 0
@@ -148,6 +156,8 @@ def fe_model(adc, bits, lanes, pset, hold=(-1, -1), start=START, restart=None,
             pending[n + 3] = (terms, gain_term, base_term)
 
         # Register updates at the end of the clock
+        if flush_drops and n == flush:
+            pending.clear()
         if n in pending:
             terms, gain_term, base_term = pending.pop(n)
             if not (hold[0] <= n <= hold[1] or n in held):
@@ -179,7 +189,15 @@ def fe_model(adc, bits, lanes, pset, hold=(-1, -1), start=START, restart=None,
             decisions = [0, 0, 0, 0]
             fir_floor = len(x_all)
             lms_floor = split_block * lanes
-    return np.array(y_all), np.array(errors), flags
+
+        # Flush: clear the histories and, by the rule, the tail, keeping the loops
+        if n == flush:
+            decisions = [0, 0, 0, 0]
+            fir_floor = (n + 1 - GATE) * lanes
+            if flush_drops:
+                burst_before, tail_count = False, 0
+    kept = [y for p, y in enumerate(y_all) if p // lanes not in dropped]
+    return np.array(kept), np.array(errors), flags
 
 
 def make_case(lanes, samples, seed, offset, noise, scale=16, asperity=None):
@@ -205,7 +223,7 @@ def make_case(lanes, samples, seed, offset, noise, scale=16, asperity=None):
 
 
 def write_case(folder, adc, bits, expect, lanes, pset, hold, start=START, restart=None,
-               flags=None, hold_flags=False, split=None):
+               flags=None, hold_flags=False, split=None, flush=None):
     folder.mkdir(parents=True, exist_ok=True)
     (folder / "adc.hex").write_text("".join(f"{a & 0xFF:02x}\n" for a in adc))
     (folder / "bits.hex").write_text("".join(f"{b}\n" for b in bits))
@@ -215,8 +233,10 @@ def write_case(folder, adc, bits, expect, lanes, pset, hold, start=START, restar
               pset["baseline_shift"]] + [t & 0x7F for t in pset["target"]] + pset["fir_init"]
     config += [pset.get("ta_threshold", TA_OFF), pset.get("ta_hold", 0),
                -1 if restart is None else restart, int(hold_flags)]
-    if split is not None:
-        config += list(split)
+    if split is not None or flush is not None:
+        config += list(split) if split is not None else [-1, -1]
+    if flush is not None:
+        config += [flush, len(expect) // lanes]
     (folder / "config.hex").write_text("".join(f"{c & 0xFFFFFFFF:08x}\n" for c in config))
     flag_path = folder / "flags.hex"
     if flags is None:
@@ -461,3 +481,46 @@ def test_fe_split_keeps_loops(build):
     print(f"[fe] {build}: error energy over the first 200 samples of the second fragment's "
           f"window {kept:.1f} with the loops kept, {fresh:.1f} reloaded", flush=True)
     assert kept < fresh / 2, "keeping the loops did not help the second fragment"
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_fe_flush_in_flight(build):
+    """A flush with blocks, updates and an asperity tail in flight drops the blocks and the
+    updates, clears the tail and keeps the loops for the blocks of a gate that stays high,
+    bit-exact with the model."""
+    _, lanes = BUILDS[build]
+    samples = 3200
+    flush_block = 120
+    flush = GATE + flush_block
+
+    # Fast loops, so that the three updates in flight change the samples after the flush
+    pset = pset_with(lms_shift=2, gain_shift=4, baseline_shift=3, ta_threshold=24, ta_hold=40)
+
+    # A short bump just before the flush leaves its tail running at the flush, while the
+    # updates in flight still come from clean blocks
+    bump = ((flush_block - 18) * lanes, 10 * lanes, 6.0)
+    adc, bits = make_case(lanes, samples, seed=41, offset=0.12, noise=0.02, scale=12,
+                          asperity=bump)
+    expect, _, flags = fe_model(adc, bits, lanes, pset, start=GATE, hold_flags=True,
+                                flush=flush)
+    applied, _, kept_tail = fe_model(adc, bits, lanes, pset, start=GATE, hold_flags=True,
+                                     flush=flush, flush_drops=False)
+    before = flags[:flush_block - 3]
+    after = flags[flush_block - 3:]
+    print(f"[fe] {build}: flush in clock {flush}, {len(flags)} of {samples // lanes} blocks "
+          f"leave, {sum(before[-18:])} flagged just before it, {sum(after)} after it "
+          f"({sum(kept_tail[flush_block - 3:])} with the tail kept), "
+          f"{int(np.count_nonzero(expect != applied))} samples depend on the dropped updates",
+          flush=True)
+    assert len(flags) == samples // lanes - 4, "a flush must drop exactly four blocks"
+    assert sum(before[-18:]) > 0 and sum(after) == 0, "the tail was not running at the flush"
+    assert kept_tail != flags, "clearing the tail has no effect on the flags"
+    assert not np.array_equal(expect, applied), "no update was in flight at the flush"
+
+    folder = Path(os.environ.get("JH_BUILD", "build")) / "sim" / f"fe_{build}" / "flush"
+    write_case(folder, adc, bits, expect, lanes, pset, (-1, -1), start=GATE, flags=flags,
+               hold_flags=True, flush=flush)
+    simrun.run(binary(build), [f"+case={folder}"])
+    assert np.array_equal(read_output(folder), expect), "equalized samples differ from the model"
+    got_flags = [int(v) for v in (folder / "flag_out.hex").read_text().split()]
+    assert got_flags == flags, "asperity_o differs from the model"

@@ -29,6 +29,8 @@ module tb_fe #(
   localparam int CFG_HOLD_FLAGS = CFG_RESTART + 1;
   localparam int CFG_SPLIT_BLOCK = CFG_HOLD_FLAGS + 1;
   localparam int CFG_WEDGE = CFG_SPLIT_BLOCK + 1;
+  localparam int CFG_FLUSH = CFG_WEDGE + 1;
+  localparam int CFG_OUT_BLOCKS = CFG_FLUSH + 1;
   localparam int UPDATE_DELAY = 3;
   localparam int CFG_TA_OFF = 63;
   localparam logic [31:0] CFG_ABSENT = '1;
@@ -37,6 +39,7 @@ module tb_fe #(
   logic rst_n = 1'b0;
   always #5 clk = ~clk;
 
+  logic flush;
   logic rd_start;
   logic rd_gate;
   jh_pset_t pset;
@@ -54,7 +57,7 @@ module tb_fe #(
   ) u_dut (
       .clk_i        (clk),
       .rst_ni       (rst_n),
-      .flush_i      (1'b0),
+      .flush_i      (flush),
       .rd_start_i   (rd_start),
       .rd_gate_i    (rd_gate),
       .pset_i       (pset),
@@ -104,6 +107,7 @@ module tb_fe #(
     int restart;
     int split_block;
     int wedge;
+    int flush_clock;
 
     if (!$value$plusargs("case=%s", folder)) $fatal(1, "no +case= folder");
     $readmemh({folder, "/adc.hex"}, adc_mem);
@@ -140,12 +144,15 @@ module tb_fe #(
     $display("[tb_fe] asperity run %0d", pset.ta_run);
     restart = config_word(CFG_RESTART, -1);
     hold_flags = config_word(CFG_HOLD_FLAGS, 0) != 0;
+    flush_clock = config_word(CFG_FLUSH, -1);
     flag_line = '0;
     $display("[tb_fe] asperity threshold %0d, tail %0d, restart at clock %0d, flags %s",
              pset.ta_threshold, pset.ta_hold, restart, check_flags ? "checked" : "not checked");
     if (wedge != 0)
       $display("[tb_fe] gate low for %0d clocks before block %0d", wedge, split_block);
+    if (flush_clock >= 0) $display("[tb_fe] flush in clock %0d", flush_clock);
 
+    flush = 1'b0;
     rd_start = 1'b0;
     rd_gate = 1'b0;
     adc_sample = '0;
@@ -165,7 +172,14 @@ module tb_fe #(
       block = n - int'(config_mem[CFG_GATE]);
       if (block >= split_block) block = (block < split_block + wedge) ? -1 : block - wedge;
       rd_start = (n == int'(config_mem[CFG_START])) || (n == restart);
-      // A read start clears jh_vit, so no decision of an earlier block arrives after it
+      // A read start or a flush clears jh_vit, so no decision of an earlier block arrives
+      // after it, and a flush also takes the decisions of its own clock
+      flush = (n == flush_clock);
+      if (flush) begin
+        int stale[$];
+        foreach (early_block[clock]) if (clock >= n) stale.push_back(clock);
+        foreach (stale[i]) early_block.delete(stale[i]);
+      end
       if (n == restart) begin
         int stale[$];
         foreach (early_block[clock]) if (clock > n) stale.push_back(clock);
@@ -209,7 +223,8 @@ module tb_fe #(
           end
         end
         if (out_block - ((out_block >= split_block) ? split_block : 0) >=
-            int'(config_mem[CFG_WINDOW]) && n != restart) begin
+            int'(config_mem[CFG_WINDOW]) && n != restart &&
+            (flush_clock < 0 || n < flush_clock)) begin
           early_block[n+EARLY_LATENCY] = out_block;
         end
         out_block++;
@@ -221,12 +236,12 @@ module tb_fe #(
       flag_line = {flag_line[EARLY_LATENCY+UPDATE_DELAY-2:0], eq_valid & asperity};
     end
 
-    // Every block must have left
-    if (out_block == blocks) begin
+    // Every block must have left, less those that a flush dropped
+    if (out_block == config_word(CFG_OUT_BLOCKS, blocks)) begin
       passed++;
     end else begin
       failed++;
-      $display("%0d blocks out, %0d expected", out_block, blocks);
+      $display("%0d blocks out, %0d expected", out_block, config_word(CFG_OUT_BLOCKS, blocks));
     end
     $fclose(output_file);
     $fclose(flag_file);
