@@ -651,7 +651,8 @@ front-end split test runs its stream on across the wedge from bit 2,400, with
 a bump of 4 peaks over 170 bits that ends 10 bits before the split, so that
 its tail would reach into the second fragment if it were kept. The timing
 split tests cut the sector at written bit 1,000, which leaves the secondary
-mark in the second fragment, or at bit 2,000, which leaves it in the first.
+mark in the second fragment, at bit 1,500, where the secondary mark starts,
+or at bit 2,000, which leaves it in the first.
 The second fragment is written at its own phase, 0.35 T from the first in the
 clean case.
 
@@ -727,6 +728,10 @@ clean case.
        second primary missed with the secondary in the first fragment
      - primary and primary, primary and secondary, missed and primary,
        primary and missed
+     - pass
+     - pass
+   * - Split at the start of the secondary mark, second primary missed
+     - secondary, origin at the first bit of the secondary mark
      - pass
      - pass
    * - Read after a read that slipped 1.84 (large) or 0.84 (small) bit periods

@@ -642,6 +642,16 @@ def test_tr_split_missed_first(build):
 
 
 @pytest.mark.parametrize("build", ["large", "small"])
+def test_tr_split_at_secondary(build):
+    """Split where the secondary mark starts, so it follows the second primary mark directly:
+    with the second primary missed, the secondary gives the origin a primary would give, the
+    first bit of the secondary mark."""
+    run_split_case(build, "split_at_secondary", split_bit=PSET["secondary_offset"],
+                   preamble2=255, offset=0.15, offset2=0.05, frequency=150e-6,
+                   flips={"primary2": (0, 5, 10)}, seed=16)
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
 def test_tr_split_secondary_in_first(build):
     """With the secondary mark in the first fragment, a second fragment whose primary mark
     is missed reports missed. With the reset split preamble of 64 bits the zero-phase jump
