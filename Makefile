@@ -144,15 +144,24 @@ pnr:
 	@grep -e '^route' -e '^cells' -e '^die' -e '^corner' -e '^power' $(SYNTH_REPORTS)/pnr_timing.rpt
 	@echo "[pnr] reports in $(SYNTH_REPORTS)"
 
-# Gate-level run of the synthesized register netlist in Icarus, started from X, outside CI.
-# It needs the netlist of `make synth-unit UNIT=jh_regs`.
-GATE_NETLIST = $(SYNTH_HOME)/jh_regs/results/asap7/jh_regs/base/1_2_yosys.v
+# Gate-level run of one unit in Icarus, started from X, outside CI. It takes the routed
+# netlist of `make pnr UNIT=<unit>` when there is one, and otherwise the synthesized one of
+# `make synth-unit UNIT=<unit>`. The whole block has no gate testbench, so the default UNIT
+# runs the register unit.
+GATE_UNIT = $(if $(filter jh_rdc,$(UNIT)),jh_regs,$(UNIT))
+GATE_TB = tb_$(patsubst jh_%,%,$(GATE_UNIT))_gate
+GATE_RESULTS = $(SYNTH_HOME)/$(GATE_UNIT)/results/asap7/$(GATE_UNIT)/base
+GATE_NETLIST = $(firstword $(wildcard $(GATE_RESULTS)/6_final.v) $(GATE_RESULTS)/1_2_yosys.v)
+GATE_KIND = $(if $(filter %/6_final.v,$(GATE_NETLIST)),routed,synthesized)
 GATE_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 
 .PHONY: gate
 gate:
-	@test -s $(GATE_NETLIST) || { echo "[gate] no netlist $(GATE_NETLIST), run make synth-unit UNIT=jh_regs"; exit 1; }
+	@test -s dv/tb/gate/$(GATE_TB).sv || { echo "[gate] no gate testbench dv/tb/gate/$(GATE_TB).sv for $(GATE_UNIT)"; exit 1; }
+	@test -s $(GATE_NETLIST) || { echo "[gate] no netlist in $(GATE_RESULTS), run make synth-unit UNIT=$(GATE_UNIT)"; exit 1; }
+	@test -d "$(GATE_CELLS)" || { echo "[gate] no cell models in $(GATE_CELLS), set FLOW_HOME"; exit 1; }
+	@echo "[gate] $(GATE_UNIT), $(GATE_KIND) netlist $(GATE_NETLIST)"
 	@mkdir -p $(BUILD)/gate
-	iverilog -g2012 -o $(BUILD)/gate/tb_regs_gate.vvp -s tb_regs_gate dv/tb/gate/tb_regs_gate.sv \
+	iverilog -g2012 -o $(BUILD)/gate/$(GATE_TB).vvp -s $(GATE_TB) dv/tb/gate/$(GATE_TB).sv \
 	  $(GATE_NETLIST) $(wildcard $(GATE_CELLS)/*RVT*.v) $(GATE_CELLS)/empty.v
-	vvp -n $(BUILD)/gate/tb_regs_gate.vvp
+	vvp -n $(BUILD)/gate/$(GATE_TB).vvp
