@@ -42,7 +42,7 @@ module tb_isched_gate;
   localparam int DRAIN = 20;
   localparam longint LBA_BASE = 48'h1234_5600_0000;
 
-  // Plain ports of the netlist
+  // Netlist ports
   logic                       clk;
   logic                       rst_n;
   logic                       flush;
@@ -535,7 +535,6 @@ module tb_isched_gate;
     errors = 0;
     checks = 0;
     now = 0;
-    start = 1 << 30;
     siso_passes = 0;
     dec_passes = 0;
     siso_wait = 0;
@@ -551,9 +550,12 @@ module tb_isched_gate;
       entry_busy[index] = 1'b0;
       free_entry_at[index] = -1;
     end
+
+    // Plan the traffic far away until reset has been run
+    start = 1 << 30;
     plan();
 
-    // Give every parameter set the same budget, so that the order of the flattened array does not matter
+    // Give every parameter set the same budget, because the order of the flattened array is unknown
     psets = '0;
     for (int index = 0; index < PSETS; index++) begin
       psets[index*PSET_BITS+MAX_ITERATIONS_LSB+:4] = 4'(MAX_ITERATIONS);
@@ -588,7 +590,7 @@ module tb_isched_gate;
     $display("[gate] %0d sectors from cycle %0d, loop closes at cycle %0d", SECTORS, start,
              loop_close);
 
-    // Run one clock at a time: drive at the falling edge, check just before the rising edge
+    // Drive each clock at the falling edge and check it just before the rising edge
     now = 0;
     while (release_head < SECTORS || now <= release_last + DRAIN) begin
       now++;
