@@ -88,7 +88,15 @@ foreach corner $::env(CORNERS) {
   set hold [sta::worst_slack -corner $corner -min]
   lappend lines [format "corner %s worst setup slack %.1f ps, worst hold slack %.1f ps" \
     $corner $setup $hold]
-  lassign [sta::design_power [sta::find_corner $corner]] internal switching leakage total
+  set power_file $::env(REPORTS_DIR)/pnr_power_$corner.rpt
+  report_power -corner $corner > $power_file
+  set power_channel [open $power_file r]
+  set power_text [read $power_channel]
+  close $power_channel
+  if {![regexp -line {^Total\s+(\S+)\s+(\S+)\s+(\S+)\s+(\S+)} $power_text -> \
+      internal switching leakage total]} {
+    error "pnr_timing: no total in the power report of corner $corner"
+  }
   lappend lines [format "power %s total %.3f mW, internal %.3f, switching %.3f, leakage %.3f" \
     $corner [expr {1e3 * $total}] [expr {1e3 * $internal}] [expr {1e3 * $switching}] \
     [expr {1e3 * $leakage}]]
