@@ -45,14 +45,19 @@ module jh_vit_engine
 
   `include "jh_assert.svh"
 
-  localparam int unsigned INDEX_W = $clog2(WIN_SPAN);
   localparam int unsigned STEP_W = $clog2(WIN_STEPS);
   localparam int unsigned ENGINE_W = $clog2(ENGINES);
   localparam int unsigned WIN_SHIFT = $clog2(WIN_DATA);
   localparam int unsigned BEST_DELAY = 2;
 
-  typedef logic [INDEX_W-1:0] index_t;
+  localparam int unsigned BLOCKS = WIN_SPAN / L;
+  localparam int unsigned BLOCK_W = $clog2(BLOCKS);
+  localparam int unsigned PAIRS = WIN_SPAN / STEP_BITS;
+  localparam int unsigned PAIR_W = $clog2(PAIRS);
+
   typedef logic [STEP_W-1:0] step_t;
+  typedef logic [BLOCK_W-1:0] block_t;
+  typedef logic [PAIR_W-1:0] pair_t;
 
   // Place the block in the windows that cover it. The engine count is a power of
   // two, so the low bits of a window number, offset by the stream's first engine,
@@ -64,7 +69,7 @@ module jh_vit_engine
   logic write_here;
   logic start_window;
   logic start_first;
-  index_t write_index;
+  block_t write_slot;
 
   assign block_position = write_block_i << $clog2(L);
   assign covering = (block_position + jh_vit_pos_t'(WIN_WARM)) >> WIN_SHIFT;
@@ -72,21 +77,29 @@ module jh_vit_engine
   assign owner_before = ENGINE_W'(covering - 1'b1) + write_base_i;
   assign write_here = write_valid_i &&
       ((owner_now == ENGINE_W'(ENGINE)) || ((covering != '0) && (owner_before == ENGINE_W'(ENGINE))));
-  assign write_index = index_t'(block_position + jh_vit_pos_t'(WIN_WARM));
+  assign write_slot = block_t'(write_block_i + jh_vit_pos_t'(WIN_WARM / L));
   assign start_window = write_valid_i && (owner_now == ENGINE_W'(ENGINE)) &&
       (block_position[WIN_SHIFT-1:0] == WIN_SHIFT'(WIN_WARM));
   assign start_first = write_valid_i && (owner_now == ENGINE_W'(ENGINE)) && (write_block_i == '0);
 
-  jh_vit_m_t [WIN_SPAN-1:0] buffer_q;
+  // Write whole blocks at a block address. A lane-by-lane write at a variable
+  // base puts a comparator on every entry and does not fit in synthesis.
+  jh_vit_m_t [BLOCKS-1:0][L-1:0] buffer_q;
+  jh_vit_m_t [PAIRS-1:0][STEP_BITS-1:0] buffer_pairs;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       buffer_q <= '0;
     end else if (write_here && !clear_i) begin
-      for (int lane = 0; lane < L; lane++) begin
-        buffer_q[write_index+index_t'(lane)] <= metric_i[lane];
-      end
+      buffer_q[write_slot] <= metric_i;
     end
+  end
+
+  assign buffer_pairs = buffer_q;
+
+  // Check that blocks tile the window
+  if ((WIN_WARM % L) != 0 || (WIN_SPAN % L) != 0) begin : g_block_check
+    $error("window engine: the warm-up span and the window must be whole blocks");
   end
 
   // Fetch two positions a step once they are written. Past the end of an ended
@@ -98,7 +111,7 @@ module jh_vit_engine
   logic fetch;
   logic fetch_zero;
   logic beyond_end;
-  index_t fetch_index;
+  pair_t fetch_pair;
   jh_vit_pos_t fetch_end;
 
   assign fetch_end = (window_q << WIN_SHIFT) + jh_vit_pos_t'({step_q, 1'b1});
@@ -109,7 +122,7 @@ module jh_vit_engine
 
   // Drop a window that starts in the last warm-up span and decides nothing
   assign beyond_end = active_q && ended_i[stream_q] && ((window_q << WIN_SHIFT) >= end_i[stream_q]);
-  assign fetch_index = index_t'({window_q[0], {WIN_SHIFT{1'b0}}}) + index_t'({step_q, 1'b0});
+  assign fetch_pair = pair_t'({window_q[0], {(WIN_SHIFT - 1) {1'b0}}}) + pair_t'(step_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -166,8 +179,8 @@ module jh_vit_engine
         fetch_last_q <= (step_q == step_t'(WIN_STEPS - 1));
         fetch_stream_q <= stream_q;
         fetch_step_q <= step_q;
-        metric0_q <= fetch_zero ? '0 : buffer_q[fetch_index];
-        metric1_q <= fetch_zero ? '0 : buffer_q[fetch_index+1'b1];
+        metric0_q <= fetch_zero ? '0 : buffer_pairs[fetch_pair][0];
+        metric1_q <= fetch_zero ? '0 : buffer_pairs[fetch_pair][1];
       end
     end
   end
