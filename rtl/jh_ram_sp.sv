@@ -81,22 +81,27 @@ module jh_ram_sp #(
       210
   };
 
-  // Pick the shape whose tiling takes the least macro area
+  // Charge every macro a fixed cost, in the units of SHAPE_AREA, on top of its
+  // footprint. Each macro takes its own power straps, pin channel and place in
+  // the macro budget, so a partly filled large macro wins over a stack of small ones.
+  localparam int unsigned MACRO_COST = 1000;
+
+  // Pick the shape with the least macro cost
   function automatic shape_e best_shape();
     shape_e best;
-    int unsigned best_area;
+    int unsigned best_cost;
     best = RAM_256X256;
-    best_area = '1;
+    best_cost = '1;
     for (int unsigned shape = 0; shape < RAM_SHAPES; shape++) begin
       int unsigned rows;
       int unsigned columns;
-      int unsigned area;
+      int unsigned cost;
       rows = (WORDS + SHAPE_WORDS[shape] - 1) / SHAPE_WORDS[shape];
       columns = (WIDTH + SHAPE_BITS[shape] - 1) / SHAPE_BITS[shape];
-      area = rows * columns * SHAPE_AREA[shape];
-      if (area < best_area) begin
+      cost = rows * columns * (SHAPE_AREA[shape] + MACRO_COST);
+      if (cost < best_cost) begin
         best = shape_e'(shape);
-        best_area = area;
+        best_cost = cost;
       end
     end
     return best;
