@@ -94,6 +94,11 @@ mutants:
 clean:
 	rm -rf $(BUILD)
 
+# RAM macros of each unit and their fill, from the slang elaboration with the ASAP7 macros
+.PHONY: macros
+macros:
+	JH_BUILD=$(abspath $(BUILD)) $(PYTHON) scripts/ram_macros.py
+
 # Synthesis and post-synthesis timing on ASAP7, outside CI
 SYNTH_HOME ?= $(abspath $(BUILD))/synth
 SYNTH_CORES ?= 2
