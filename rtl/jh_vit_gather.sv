@@ -307,6 +307,16 @@ module jh_vit_gather
   logic parity_column_side;
   logic [COLUMN_W-1:0] parity_column_index;
 
+  // Name the word and the columns that a block can complete. A block is
+  // narrower than a word, so the one it completes holds its first info or
+  // parity bit, which lane 0 numbers whether or not it carries one.
+  assign word_side           = sort_info_index_q[0][WORD_W];
+  assign word_index          = jh_index_t'(sort_info_index_q[0] >> WORD_W);
+  assign info_column_side    = sort_info_index_q[0][GROUP_W];
+  assign info_column_index   = COLUMN_W'(sort_info_index_q[0] >> GROUP_W);
+  assign parity_column_side  = sort_parity_index_q[0][GROUP_W];
+  assign parity_column_index = COLUMN_W'(sort_parity_index_q[0] >> GROUP_W);
+
   // Start the word across the split from zeros when the first fragment is
   // missing, so that its earlier bits are known
   always_comb begin
@@ -314,14 +324,8 @@ module jh_vit_gather
     info_column_d = info_column_q;
     parity_column_d = parity_column_q;
     word_done = 1'b0;
-    word_side = 1'b0;
-    word_index = '0;
     info_column_done = 1'b0;
-    info_column_side = 1'b0;
-    info_column_index = '0;
     parity_column_done = 1'b0;
-    parity_column_side = 1'b0;
-    parity_column_index = '0;
     for (int lane = 0; lane < L; lane++) begin
       logic [  INFO_W-1:0] info_index;
       logic [PARITY_W-1:0] parity_index;
@@ -331,22 +335,16 @@ module jh_vit_gather
         word_d[info_index[WORD_W]][info_index[WORD_W-1:0]] = sort_bits_q[lane];
         info_column_d[info_index[GROUP_W]][info_index[GROUP_W-1:0]] = sort_bits_q[lane];
         if (&info_index[WORD_W-1:0]) begin
-          word_done  = 1'b1;
-          word_side  = info_index[WORD_W];
-          word_index = jh_index_t'(info_index >> WORD_W);
+          word_done = 1'b1;
         end
         if (&info_index[GROUP_W-1:0]) begin
-          info_column_done  = 1'b1;
-          info_column_side  = info_index[GROUP_W];
-          info_column_index = COLUMN_W'(info_index >> GROUP_W);
+          info_column_done = 1'b1;
         end
       end
       if (sort_parity_q[lane]) begin
         parity_column_d[parity_index[GROUP_W]][parity_index[GROUP_W-1:0]] = sort_bits_q[lane];
         if (&parity_index[GROUP_W-1:0]) begin
-          parity_column_done  = 1'b1;
-          parity_column_side  = parity_index[GROUP_W];
-          parity_column_index = COLUMN_W'(parity_index >> GROUP_W);
+          parity_column_done = 1'b1;
         end
       end
     end
@@ -446,5 +444,10 @@ module jh_vit_gather
   `JH_ASSERT_KNOWN(a_info_valid_known, clk_i, rst_ni, info_valid_o)
   `JH_ASSERT_NEVER(a_info_overflow, clk_i, rst_ni,
                    sort_valid_q && (info_count_q > INFO_W'(INFO_BITS)))
+
+  // Check that a block never spans a whole word
+  if (L >= DATA_W) begin : g_block_check
+    $error("gather: a block must be narrower than an info word");
+  end
 
 endmodule
