@@ -65,6 +65,9 @@ module jh_vit_gather
   localparam int unsigned INFO_W = $clog2(INFO_BITS);
   localparam int unsigned PARITY_W = $clog2(PARITY_BITS);
   localparam int unsigned LANE_COUNT_W = $clog2(L + 1);
+  localparam int unsigned RUN_W = $clog2(L);
+  localparam int unsigned WORD_SLOTS = 2 * DATA_W / L;
+  localparam int unsigned COLUMN_SLOTS = 2 * GROUP_BITS / L;
 
   typedef logic signed [POS_W:0] offset_t;
 
@@ -162,11 +165,12 @@ module jh_vit_gather
   end
 
   logic sort_valid_q;
-  logic [L-1:0] sort_info_q;
-  logic [L-1:0] sort_parity_q;
-  logic [L-1:0][INFO_W-1:0] sort_info_index_q;
-  logic [L-1:0][PARITY_W-1:0] sort_parity_index_q;
-  logic [L-1:0] sort_bits_q;
+  logic [INFO_W-1:0] sort_info_base_q;
+  logic [PARITY_W-1:0] sort_parity_base_q;
+  logic [LANE_COUNT_W-1:0] sort_info_count_q;
+  logic [LANE_COUNT_W-1:0] sort_parity_count_q;
+  logic [L-1:0] sort_info_run_q;
+  logic [L-1:0] sort_parity_run_q;
   logic sort_last_q;
   logic sort_joined_q;
   logic sort_end_q;
@@ -177,6 +181,8 @@ module jh_vit_gather
   logic [PARITY_W-1:0] parity_start;
   logic [L:0][LANE_COUNT_W-1:0] info_before;
   logic [L:0][LANE_COUNT_W-1:0] parity_before;
+  logic [L-1:0] info_run;
+  logic [L-1:0] parity_run;
   logic last_here;
 
   // Count the info and parity bits ahead of each lane
@@ -199,6 +205,20 @@ module jh_vit_gather
     parity_before[L] = parity_running;
   end
 
+  // Pack the info bits and the parity bits of a block into runs from lane 0
+  always_comb begin
+    info_run   = '0;
+    parity_run = '0;
+    for (int lane = 0; lane < L; lane++) begin
+      if (is_info[lane]) begin
+        info_run[RUN_W'(info_before[lane])] = map_bits_q[lane];
+      end
+      if (is_parity[lane]) begin
+        parity_run[RUN_W'(parity_before[lane])] = map_bits_q[lane];
+      end
+    end
+  end
+
   // Count from zero at a sector start and from the split at its second fragment
   always_comb begin
     info_start   = info_count_q;
@@ -216,11 +236,12 @@ module jh_vit_gather
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sort_valid_q        <= 1'b0;
-      sort_info_q         <= '0;
-      sort_parity_q       <= '0;
-      sort_info_index_q   <= '0;
-      sort_parity_index_q <= '0;
-      sort_bits_q         <= '0;
+      sort_info_base_q    <= '0;
+      sort_parity_base_q  <= '0;
+      sort_info_count_q   <= '0;
+      sort_parity_count_q <= '0;
+      sort_info_run_q     <= '0;
+      sort_parity_run_q   <= '0;
       sort_last_q         <= 1'b0;
       sort_joined_q       <= 1'b0;
       sort_end_q          <= 1'b0;
@@ -230,9 +251,9 @@ module jh_vit_gather
       info_count_q        <= '0;
       parity_count_q      <= '0;
     end else if (clear_i) begin
-      sort_valid_q   <= 1'b0;
-      sort_info_q    <= '0;
-      sort_parity_q  <= '0;
+      sort_valid_q        <= 1'b0;
+      sort_info_count_q   <= '0;
+      sort_parity_count_q <= '0;
       sort_last_q    <= 1'b0;
       sort_joined_q  <= 1'b0;
       sort_end_q     <= 1'b0;
@@ -249,13 +270,12 @@ module jh_vit_gather
       sort_resume_q <= map_valid_q && map_resume_q;
       if (map_valid_q) begin
         sort_partial_q <= map_partial_q;
-        for (int lane = 0; lane < L; lane++) begin
-          sort_info_index_q[lane]   <= info_start + INFO_W'(info_before[lane]);
-          sort_parity_index_q[lane] <= parity_start + PARITY_W'(parity_before[lane]);
-        end
-        sort_info_q   <= is_info;
-        sort_parity_q <= is_parity;
-        sort_bits_q   <= map_bits_q;
+        sort_info_base_q    <= info_start;
+        sort_parity_base_q  <= parity_start;
+        sort_info_count_q   <= info_before[L];
+        sort_parity_count_q <= parity_before[L];
+        sort_info_run_q     <= info_run;
+        sort_parity_run_q   <= parity_run;
 
         // Count from zero again after the last block of a stream
         if (map_end_q) begin
@@ -266,8 +286,8 @@ module jh_vit_gather
           parity_count_q <= parity_start + PARITY_W'(parity_before[L]);
         end
       end else begin
-        sort_info_q   <= '0;
-        sort_parity_q <= '0;
+        sort_info_count_q   <= '0;
+        sort_parity_count_q <= '0;
       end
     end
   end
@@ -309,46 +329,84 @@ module jh_vit_gather
 
   // Name the word and the columns that a block can complete. A block is
   // narrower than a word, so the one it completes holds its first info or
-  // parity bit, which lane 0 numbers whether or not it carries one.
-  assign word_side           = sort_info_index_q[0][WORD_W];
-  assign word_index          = jh_index_t'(sort_info_index_q[0] >> WORD_W);
-  assign info_column_side    = sort_info_index_q[0][GROUP_W];
-  assign info_column_index   = COLUMN_W'(sort_info_index_q[0] >> GROUP_W);
-  assign parity_column_side  = sort_parity_index_q[0][GROUP_W];
-  assign parity_column_index = COLUMN_W'(sort_parity_index_q[0] >> GROUP_W);
+  // parity bit, and it completes when the run reaches that word's last bit.
+  assign word_side           = sort_info_base_q[WORD_W];
+  assign word_index          = jh_index_t'(sort_info_base_q >> WORD_W);
+  assign info_column_side    = sort_info_base_q[GROUP_W];
+  assign info_column_index   = COLUMN_W'(sort_info_base_q >> GROUP_W);
+  assign parity_column_side  = sort_parity_base_q[GROUP_W];
+  assign parity_column_index = COLUMN_W'(sort_parity_base_q >> GROUP_W);
+
+  assign word_done = ((WORD_W + 1)'(sort_info_base_q[WORD_W-1:0]) +
+                      (WORD_W + 1)'(sort_info_count_q)) >= (WORD_W + 1)'(DATA_W);
+  assign info_column_done = ((GROUP_W + 1)'(sort_info_base_q[GROUP_W-1:0]) +
+                             (GROUP_W + 1)'(sort_info_count_q)) >= (GROUP_W + 1)'(GROUP_BITS);
+  assign parity_column_done = ((GROUP_W + 1)'(sort_parity_base_q[GROUP_W-1:0]) +
+                               (GROUP_W + 1)'(sort_parity_count_q)) >= (GROUP_W + 1)'(GROUP_BITS);
+
+  // Write each run as two aligned slots of L bits at a slot address. Writing
+  // it bit by bit at its base would put a comparator per lane on every bit.
+  typedef logic [1:0][L-1:0] spread_t;
+  typedef logic [$clog2(WORD_SLOTS)-1:0] word_slot_t;
+  typedef logic [$clog2(COLUMN_SLOTS)-1:0] column_slot_t;
+
+  function automatic spread_t spread(logic [L-1:0] run, logic [RUN_W-1:0] shift);
+    return spread_t'({{L{1'b0}}, run} << shift);
+  endfunction
+
+  function automatic spread_t spread_fill(logic [LANE_COUNT_W-1:0] count,
+                                          logic [RUN_W-1:0] shift);
+    logic [L-1:0] fill;
+    for (int k = 0; k < L; k++) begin
+      fill[k] = LANE_COUNT_W'(k) < count;
+    end
+    return spread(fill, shift);
+  endfunction
+
+  spread_t info_bits;
+  spread_t info_mask;
+  spread_t parity_bits;
+  spread_t parity_mask;
+  word_slot_t word_slot;
+  column_slot_t info_slot;
+  column_slot_t parity_slot;
+  logic [WORD_SLOTS-1:0][L-1:0] word_slots;
+  logic [COLUMN_SLOTS-1:0][L-1:0] info_slots;
+  logic [COLUMN_SLOTS-1:0][L-1:0] parity_slots;
+
+  assign info_bits   = spread(sort_info_run_q, sort_info_base_q[RUN_W-1:0]);
+  assign info_mask   = spread_fill(sort_info_count_q, sort_info_base_q[RUN_W-1:0]);
+  assign parity_bits = spread(sort_parity_run_q, sort_parity_base_q[RUN_W-1:0]);
+  assign parity_mask = spread_fill(sort_parity_count_q, sort_parity_base_q[RUN_W-1:0]);
+  assign word_slot   = sort_info_base_q[WORD_W:RUN_W];
+  assign info_slot   = sort_info_base_q[GROUP_W:RUN_W];
+  assign parity_slot = sort_parity_base_q[GROUP_W:RUN_W];
 
   // Start the word across the split from zeros when the first fragment is
   // missing, so that its earlier bits are known
   always_comb begin
-    word_d = (sort_resume_q && !whole) ? '0 : word_q;
-    info_column_d = info_column_q;
-    parity_column_d = parity_column_q;
-    word_done = 1'b0;
-    info_column_done = 1'b0;
-    parity_column_done = 1'b0;
-    for (int lane = 0; lane < L; lane++) begin
-      logic [  INFO_W-1:0] info_index;
-      logic [PARITY_W-1:0] parity_index;
-      info_index   = sort_info_index_q[lane];
-      parity_index = sort_parity_index_q[lane];
-      if (sort_info_q[lane]) begin
-        word_d[info_index[WORD_W]][info_index[WORD_W-1:0]] = sort_bits_q[lane];
-        info_column_d[info_index[GROUP_W]][info_index[GROUP_W-1:0]] = sort_bits_q[lane];
-        if (&info_index[WORD_W-1:0]) begin
-          word_done = 1'b1;
-        end
-        if (&info_index[GROUP_W-1:0]) begin
-          info_column_done = 1'b1;
-        end
-      end
-      if (sort_parity_q[lane]) begin
-        parity_column_d[parity_index[GROUP_W]][parity_index[GROUP_W-1:0]] = sort_bits_q[lane];
-        if (&parity_index[GROUP_W-1:0]) begin
-          parity_column_done = 1'b1;
-        end
-      end
+    word_slots   = (sort_resume_q && !whole) ? '0 : word_q;
+    info_slots   = info_column_q;
+    parity_slots = parity_column_q;
+    for (int half = 0; half < 2; half++) begin
+      word_slot_t word_at;
+      column_slot_t info_at;
+      column_slot_t parity_at;
+      word_at   = word_slot + word_slot_t'(half);
+      info_at   = info_slot + column_slot_t'(half);
+      parity_at = parity_slot + column_slot_t'(half);
+      word_slots[word_at] = (word_slots[word_at] & ~info_mask[half]) |
+          (info_bits[half] & info_mask[half]);
+      info_slots[info_at] = (info_slots[info_at] & ~info_mask[half]) |
+          (info_bits[half] & info_mask[half]);
+      parity_slots[parity_at] = (parity_slots[parity_at] & ~parity_mask[half]) |
+          (parity_bits[half] & parity_mask[half]);
     end
   end
+
+  assign word_d          = word_slots;
+  assign info_column_d   = info_slots;
+  assign parity_column_d = parity_slots;
 
   always_ff @(posedge clk_i) begin
     word_q          <= word_d;
@@ -445,9 +503,9 @@ module jh_vit_gather
   `JH_ASSERT_NEVER(a_info_overflow, clk_i, rst_ni,
                    sort_valid_q && (info_count_q > INFO_W'(INFO_BITS)))
 
-  // Check that a block never spans a whole word
-  if (L >= DATA_W) begin : g_block_check
-    $error("gather: a block must be narrower than an info word");
+  // Check that blocks tile a word
+  if ((L >= DATA_W) || ((DATA_W % L) != 0) || ((1 << RUN_W) != L)) begin : g_block_check
+    $error("gather: a block must be a power of two narrower than an info word");
   end
 
 endmodule
