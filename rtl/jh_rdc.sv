@@ -269,6 +269,7 @@ module jh_rdc
       .fe_slot_i          (fe_slot),
       .sync_valid_i       (sync_valid),
       .sync_missed_i      (sync.missed),
+      .sync_origin_i      (sync.origin),
       .rd_tvalid_i        (m_rd_tvalid_o),
       .rd_tready_i        (m_rd_tready_i),
       .rd_tlast_i         (m_rd_tlast_o),

@@ -43,6 +43,7 @@ module jh_recov
     input  jh_slot_t        fe_slot_i,
     input  logic            sync_valid_i,
     input  logic            sync_missed_i,
+    input  jh_index_t       sync_origin_i,
 
     // Read stream, to find the packet that a soft reset closes
     input logic    rd_tvalid_i,
@@ -386,8 +387,13 @@ module jh_recov
       .rst_ni        (rst_ni),
       .rd_take_i     (rd.take),
       .rd_fragment_i (rd.second),
+      .rd_split_i    (head_sector.split),
       .rd_gate_i     (rd_gate_i),
       .rd_last_fall_i(rd_last_fall),
+      .flush_i       (flush_i),
+      .sync_valid_i  (sync_valid_i),
+      .sync_missed_i (sync_missed_i),
+      .sync_origin_i (sync_origin_i),
       .rd_start_set_i(head_set),
       .rd_set_i      (rd_pset_q),
       .rd_split_bit_i(rd_sector_q.split_bit),

@@ -12,8 +12,13 @@ module jh_recov_abort
     // Read fragments, with the set of a new sector and of the one in progress
     input  logic      rd_take_i,
     input  logic      rd_fragment_i,
+    input  logic      rd_split_i,
     input  logic      rd_gate_i,
     input  logic      rd_last_fall_i,
+    input  logic      flush_i,
+    input  logic      sync_valid_i,
+    input  logic      sync_missed_i,
+    input  jh_index_t sync_origin_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the framing fields of each set are needed here
     input  jh_pset_t  rd_start_set_i,
@@ -62,24 +67,71 @@ module jh_recov_abort
     return span;
   endfunction
 
-  // Gate lengths against the sector's span
+  // Gate position of the last codeword bit, less the fragment's origin, plus one. The search
+  // window's first block holds stream position 0, so its gate position b_W L is added here.
+  function automatic span_t fragment_extent(logic [11:0] preamble, logic [11:0] search_window,
+                                            logic [MARK_LEN_W-1:0] mark_len,
+                                            jh_index_t secondary_offset, jh_index_t first_bit);
+    span_t window;
+    span_t half;
+    span_t extent;
+    half   = span_t'(search_window) >> 1;
+    window = (span_t'(preamble) >= half) ? ((span_t'(preamble) - half) >> LANE_SHIFT) : '0;
+    extent = (window << LANE_SHIFT) + span_t'(CW_BITS) - span_t'(first_bit);
+    if (secondary_offset >= first_bit && span_t'(secondary_offset) < span_t'(CW_BITS)) begin
+      extent += span_t'(mark_len);
+    end
+    return extent;
+  endfunction
+
+  // Read gate length against the codeword as its sync result places it
   logic  [GATE_W-1:0] rd_clocks_q;
-  span_t              rd_span_q;
+  span_t              rd_extent_q;
+  logic               rd_pending_q;
+  logic               rd_fell_q;
+  logic  [GATE_W-1:0] rd_fall_clocks_q;
+  logic               rd_synced_q;
+  logic               rd_found_q;
+  span_t              rd_limit_q;
   logic               rd_aborted_q;
+  logic               rd_sync;
+  logic               rd_fell;
+  logic               rd_synced;
+  logic               rd_found;
+  span_t              rd_limit;
+  logic  [GATE_W-1:0] rd_fall_clocks;
+  logic               rd_judge;
+
+  // Write gate length against the nominal span
   logic  [GATE_W-1:0] wr_clocks_q;
   span_t              wr_span_q;
   logic  [  TAGS-1:0] wr_aborted_q;
 
+  // Judge the last fragment once both its gate fall and its sync result are in
+  assign rd_sync        = sync_valid_i && rd_pending_q;
+  assign rd_fell        = rd_fell_q || (rd_last_fall_i && rd_pending_q);
+  assign rd_synced      = rd_synced_q || rd_sync;
+  assign rd_found       = rd_synced_q ? rd_found_q : !sync_missed_i;
+  assign rd_limit       = rd_synced_q ? rd_limit_q : span_t'(sync_origin_i) + rd_extent_q;
+  assign rd_fall_clocks = rd_fell_q ? rd_fall_clocks_q : rd_clocks_q;
+  assign rd_judge       = rd_pending_q && rd_fell && rd_synced && !flush_i && !rd_take_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_clocks_q  <= '0;
-      rd_span_q    <= '0;
-      rd_aborted_q <= 1'b0;
-      wr_clocks_q  <= '0;
-      wr_span_q    <= '0;
-      wr_aborted_q <= '0;
+      rd_clocks_q      <= '0;
+      rd_extent_q      <= '0;
+      rd_pending_q     <= 1'b0;
+      rd_fell_q        <= 1'b0;
+      rd_fall_clocks_q <= '0;
+      rd_synced_q      <= 1'b0;
+      rd_found_q       <= 1'b0;
+      rd_limit_q       <= '0;
+      rd_aborted_q     <= 1'b0;
+      wr_clocks_q      <= '0;
+      wr_span_q        <= '0;
+      wr_aborted_q     <= '0;
     end else begin
-      rd_aborted_q <= rd_last_fall_i && (span_t'(rd_clocks_q) << LANE_SHIFT) < rd_span_q;
+      rd_aborted_q <= rd_judge && rd_found && ((span_t'(rd_fall_clocks) << LANE_SHIFT) < rd_limit);
 
       // Count the clocks of each fragment from its gate rise
       if (rd_take_i || rd_fragment_i) begin
@@ -87,23 +139,45 @@ module jh_recov_abort
       end else if (rd_gate_i && rd_clocks_q != GATE_MAX) begin
         rd_clocks_q <= rd_clocks_q + 1'b1;
       end
+
+      // Follow the last fragment from its rise to its judgement. A read start drops a judgement
+      // still owed, because its pulse would reach the scheduler after the new sector's start.
+      if (flush_i) begin
+        rd_pending_q <= 1'b0;
+      end else if (rd_take_i || rd_fragment_i) begin
+        rd_pending_q <= rd_fragment_i || !rd_split_i;
+      end else if (rd_judge) begin
+        rd_pending_q <= 1'b0;
+      end
+      if (rd_take_i || rd_fragment_i) begin
+        rd_fell_q   <= 1'b0;
+        rd_synced_q <= 1'b0;
+      end else begin
+        if (rd_last_fall_i && rd_pending_q) begin
+          rd_fell_q        <= 1'b1;
+          rd_fall_clocks_q <= rd_clocks_q;
+        end
+        if (rd_sync) begin
+          rd_synced_q <= 1'b1;
+          rd_found_q  <= !sync_missed_i;
+          rd_limit_q  <= rd_limit;
+        end
+      end
       if (rd_take_i) begin
-        rd_span_q <= fragment_span(
+        rd_extent_q <= fragment_extent(
             rd_start_set_i.preamble_bits,
+            rd_start_set_i.search_window,
             rd_start_set_i.mark_len,
             rd_start_set_i.secondary_offset,
-            rd_start_set_i.postamble_bits,
-            '0,
-            1'b0
+            '0
         );
       end else if (rd_fragment_i) begin
-        rd_span_q <= fragment_span(
+        rd_extent_q <= fragment_extent(
             12'(rd_set_i.split_preamble_bits),
+            rd_set_i.search_window,
             rd_set_i.mark_len,
             rd_set_i.secondary_offset,
-            rd_set_i.postamble_bits,
-            rd_split_bit_i,
-            1'b0
+            rd_split_bit_i
         );
       end
 
@@ -150,6 +224,9 @@ module jh_recov_abort
     end
   end
 
-  `JH_ASSERT(abort_on_last_fall, clk_i, rst_ni, rd_aborted_q |-> $past(rd_last_fall_i))
+  `JH_ASSERT(abort_after_fall, clk_i, rst_ni, rd_aborted_q |-> $past(rd_fell))
+  `JH_ASSERT(abort_after_sync, clk_i, rst_ni, rd_aborted_q |-> $past(rd_synced && rd_found))
+  `JH_COVER(abort_judged_at_sync, clk_i, rst_ni, rd_judge && rd_fell_q && !rd_synced_q)
+  `JH_COVER(abort_judged_at_fall, clk_i, rst_ni, rd_judge && rd_synced_q && !rd_fell_q)
 
 endmodule

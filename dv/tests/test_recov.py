@@ -1,12 +1,146 @@
 """Recovery unit: descriptor queue, tags, gate pairing, arming, aborts, flush report and combining."""
 
+import pytest
+
 import simrun
+
+CW_BITS = 35328
+SOURCES = ["jh_pkg.sv", "jh_recov_combine.sv", "jh_recov_abort.sv", "jh_recov_flush.sv",
+           "jh_recov.sv"]
+
+# Framing of the sets under test: preamble, split preamble, search window, mark length and
+# secondary offset. The second set holds no secondary mark, the third has a preamble that is not
+# a multiple of the lanes, and the fourth a window wider than twice its preamble, so b_W = 0.
+SETS = {
+    "marked": (320, 64, 128, 16, 20000),
+    "unmarked": (160, 64, 64, 20, CW_BITS),
+    "ragged": (203, 77, 100, 24, 17664),
+    "wide": (40, 40, 200, 16, 1500),
+}
+
+
+def sources():
+    return [str(simrun.ROOT / "rtl" / name) for name in SOURCES]
+
+
+def lanes(build):
+    return 8 if build == 0 else 4
+
+
+def window_block(preamble, search_window, lane_count):
+    """b_W of the front-end document."""
+    return max(preamble - search_window // 2, 0) // lane_count
+
+
+def nominal_origin(preamble, search_window, mark_len, lane_count):
+    """Stream position of the fragment's first codeword bit when its primary mark is on time."""
+    return preamble - window_block(preamble, search_window, lane_count) * lane_count + mark_len
+
+
+def gate_limit(framing, lane_count, origin, first_bit):
+    """Fewest clocks of the gate, its rise counted, that cover the last codeword bit.
+
+    E = origin + the fragment's codeword bits - 1, plus mark_len when the fragment holds the
+    secondary mark before its last codeword bit, and the limit is ceil((b_W L + E + 1) / L).
+    """
+    preamble, split_preamble, search_window, mark_len, secondary_offset = framing
+    fragment_preamble = split_preamble if first_bit else preamble
+    last = origin + (CW_BITS - first_bit) - 1
+    if first_bit <= secondary_offset < CW_BITS:
+        last += mark_len
+    position = window_block(fragment_preamble, search_window, lane_count) * lane_count + last + 1
+    return -(-position // lane_count)
+
+
+def make_cases(build):
+    """Cases as stimulus lines, each with the abort clock that the rule gives, or -1."""
+    lane_count = lanes(build)
+    rows = []
+
+    def add(framing, split, split_bit, first_length, length, sync_clock, missed, origin, first_bit):
+        preamble, split_preamble, search_window, mark_len, secondary_offset = framing
+        expected = -1
+        if not missed and length < gate_limit(framing, lane_count, origin, first_bit):
+            expected = max(length, sync_clock) + 1
+        rows.append([len(rows), preamble, split_preamble, search_window, mark_len,
+                     secondary_offset, split, split_bit, first_length, length, sync_clock,
+                     int(missed), origin, expected])
+        return expected
+
+    for framing in SETS.values():
+        preamble, split_preamble, search_window, mark_len, _ = framing
+        half = search_window // 2
+
+        # Whole sectors placed early, on time and late, with gates at the limit and one short
+        nominal = nominal_origin(preamble, search_window, mark_len, lane_count)
+        for shift in (-half, 0, half):
+            origin = max(nominal + shift, mark_len)
+            limit = gate_limit(framing, lane_count, origin, 0)
+            sync_clock = (preamble + 2 * mark_len) // lane_count + 30
+            for length in (limit - 1, limit, limit + 1):
+                add(framing, 0, 0, 0, length, sync_clock, False, origin, 0)
+
+        # A sync result after the fall, in the clock of the fall, and a missed one
+        origin = nominal + half
+        limit = gate_limit(framing, lane_count, origin, 0)
+        add(framing, 0, 0, 0, limit - 1, limit + 3, False, origin, 0)
+        add(framing, 0, 0, 0, limit - 1, limit - 1, False, origin, 0)
+        add(framing, 0, 0, 0, 200, 205, False, origin, 0)
+        add(framing, 0, 0, 0, limit - 1, 60, True, 0, 0)
+        add(framing, 0, 0, 0, 120, 125, True, 0, 0)
+
+        # Second fragments of split reads, the secondary mark in either fragment
+        split_nominal = nominal_origin(split_preamble, search_window, mark_len, lane_count)
+        for split_bit in (1000, 30000):
+            for shift in (-half, 0, half):
+                origin = max(split_nominal + shift, mark_len)
+                limit = gate_limit(framing, lane_count, origin, split_bit)
+                sync_clock = (split_preamble + 2 * mark_len) // lane_count + 30
+                for length in (limit - 1, limit):
+                    add(framing, 1, split_bit, 100, length, sync_clock, False, origin, split_bit)
+
+            # A short first fragment is never judged, and a second one with no mark is not either
+            origin = split_nominal
+            limit = gate_limit(framing, lane_count, origin, split_bit)
+            add(framing, 1, split_bit, 10, limit, 40, False, origin, split_bit)
+            add(framing, 1, split_bit, 100, limit - 1, 40, True, 0, split_bit)
+    return rows
+
+
+def test_rule_moves_with_the_data():
+    """The limit moves one clock for every L bits that the data is placed late."""
+    for build in (0, 1):
+        lane_count = lanes(build)
+        framing = SETS["marked"]
+        nominal = nominal_origin(320, 128, 16, lane_count)
+        base = gate_limit(framing, lane_count, nominal, 0)
+        assert gate_limit(framing, lane_count, nominal + 64, 0) == base + 64 // lane_count
+        assert gate_limit(framing, lane_count, nominal - 64, 0) == base - 64 // lane_count
+    # Nominal placement gives the former span of preamble, marks and codeword
+    assert gate_limit(SETS["marked"], 8, nominal_origin(320, 128, 16, 8), 0) == 4460
+    assert gate_limit(SETS["unmarked"], 8, nominal_origin(160, 64, 20, 8), 0) == -(-35508 // 8)
 
 
 def test_recov():
-    root = simrun.ROOT
-    sources = [str(root / "rtl" / name) for name in ("jh_pkg.sv", "jh_recov_combine.sv", "jh_recov_abort.sv",
-                                                    "jh_recov_flush.sv", "jh_recov.sv")]
-    sources.append(str(root / "dv/tb/recov/tb_recov.sv"))
-    binary = simrun.build("recov", "tb_recov", sources)
+    sources_list = sources() + [str(simrun.ROOT / "dv/tb/recov/tb_recov.sv")]
+    print("[recov] queue, tags, arming, write aborts, flush and combining", flush=True)
+    binary = simrun.build("recov", "tb_recov", sources_list)
     simrun.run(binary)
+
+
+@pytest.mark.parametrize("build", [0, 1])
+def test_recov_gate_abort(build):
+    rows = make_cases(build)
+    aborts = sum(1 for row in rows if row[-1] >= 0)
+    print(f"[recov] build {build}: {len(rows)} read gate cases, {aborts} of them aborts",
+          flush=True)
+    assert 0 < aborts < len(rows)
+    folder = simrun.BUILD / "sim" / f"recov_gate_{build}"
+    folder.mkdir(parents=True, exist_ok=True)
+    case_file = folder / "cases.txt"
+    case_file.write_text("".join(" ".join(str(value) for value in row) + "\n" for row in rows))
+    binary = simrun.build(f"recov_gate_{build}", "tb_recov_gate",
+                          sources() + [str(simrun.ROOT / "dv/tb/recov/tb_recov_gate.sv")],
+                          parameters={"BUILD": build})
+    output = simrun.run(binary, plusargs=[f"+cases={case_file}"], seed=build + 3)
+    assert f"[recov_gate] {len(rows)} cases run" in output

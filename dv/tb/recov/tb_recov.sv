@@ -45,6 +45,7 @@ module tb_recov;
   jh_slot_t         fe_slot;
   logic             sync_valid;
   logic             sync_missed;
+  jh_index_t        sync_origin;
   logic             flush_range_valid;
   jh_tag_t          flush_first;
   jh_tag_t          flush_last;
@@ -104,6 +105,7 @@ module tb_recov;
       .fe_slot_i          (fe_slot),
       .sync_valid_i       (sync_valid),
       .sync_missed_i      (sync_missed),
+      .sync_origin_i      (sync_origin),
       .rd_tvalid_i        (rd_tvalid),
       .rd_tready_i        (rd_tready),
       .rd_tlast_i         (rd_tlast),
@@ -376,6 +378,20 @@ module tb_recov;
     repeat (4) @(posedge clk);
   endtask
 
+  // Raise and drop the read gate with a found sync result at the given origin in its clock 50
+  task automatic read_gate(input int length, input int origin);
+    for (int clock = 0; clock < length; clock++) begin
+      rd_gate     <= 1'b1;
+      sync_valid  <= (clock == 50);
+      sync_missed <= 1'b0;
+      sync_origin <= jh_index_t'(origin);
+      @(posedge clk);
+    end
+    rd_gate    <= 1'b0;
+    sync_valid <= 1'b0;
+    repeat (4) @(posedge clk);
+  endtask
+
   // Read one sector through its gate and sync result, with the combine flag and set given
   jh_tag_t next_read_tag = '0;
 
@@ -460,6 +476,7 @@ module tb_recov;
     held_slot     = '0;
     sync_valid    = 1'b0;
     sync_missed   = 1'b0;
+    sync_origin   = '0;
     fe_slot       = '0;
     for (int set = 0; set < PSETS; set++) begin
       psets[set] = '0;
@@ -654,34 +671,35 @@ module tb_recov;
     gate(0, 10);
     check(rd_sector.tag == 8'd0 && rd_sector.lba == 48'h800, "fresh tags after reset");
 
-    // Read gates against the codeword span (preamble, two marks and 35,328 bits)
-    $display("[recov] read gate abort");
+    // Read gates against the codeword placed at its nominal origin
+    $display("[recov] read gate abort at the nominal origin");
     begin
+      // With no search window, b_W L is the preamble and the origin is mark_len.
       // Set 1: 320 + 16 + 35,328 + 16 = 35,680 bits, 4,460 clocks of 8 bits
       // Set 2: 160 + 20 + 35,328 + 20 = 35,528 bits, 4,441 clocks
       // Split at 1,000, set 1: 64 + 16 + 34,328 + 16 = 34,424 bits, 4,303 clocks
       int aborts;
       aborts = read_aborts;
       push(OP_READ, 48'h900, 1'b0, 2'd1);
-      gate(0, 4460);
+      read_gate(4460, 16);
       check(read_aborts == aborts, "a set 1 read gate of 4,460 clocks covers the codeword");
       push(OP_READ, 48'h901, 1'b0, 2'd1);
-      gate(0, 4459);
+      read_gate(4459, 16);
       check(read_aborts == aborts + 1, "a set 1 read gate of 4,459 clocks is an abort");
       push(OP_READ, 48'h902, 1'b0, 2'd2);
-      gate(0, 4441);
+      read_gate(4441, 20);
       check(read_aborts == aborts + 1, "a set 2 read gate of 4,441 clocks covers the codeword");
       push(OP_READ, 48'h903, 1'b0, 2'd2);
-      gate(0, 4440);
+      read_gate(4440, 20);
       check(read_aborts == aborts + 2, "a set 2 read gate of 4,440 clocks is an abort");
       push(OP_READ, 48'h904, 1'b1, 2'd1);
       gate(0, 100);
       check(read_aborts == aborts + 2, "the gate fall at a split is not an abort");
-      gate(0, 4303);
+      read_gate(4303, 16);
       check(read_aborts == aborts + 2, "a second fragment of 4,303 clocks covers the codeword");
       push(OP_READ, 48'h905, 1'b1, 2'd1);
       gate(0, 100);
-      gate(0, 4302);
+      read_gate(4302, 16);
       check(read_aborts == aborts + 3, "a second fragment of 4,302 clocks is an abort");
     end
 

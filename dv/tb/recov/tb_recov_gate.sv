@@ -1,0 +1,281 @@
+// Read gate abort testbench
+
+module tb_recov_gate #(
+    parameter jh_pkg::jh_build_e BUILD = jh_pkg::BUILD_LARGE
+);
+  import jh_pkg::*;
+
+  localparam int unsigned GAP_CLOCKS = 40;
+  localparam int unsigned TAIL_CLOCKS = 6;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  jh_ctrl_t          ctrl;
+  jh_pset_t          psets             [PSETS];
+  logic [PSETS-1:0]  pset_busy;
+  logic              rd_gate;
+  logic              desc_valid;
+  logic              desc_ready;
+  jh_desc_t          desc;
+  logic              fmt_status_valid;
+  jh_fmt_status_t    fmt_status;
+  logic              wdesc_valid;
+  jh_write_sector_t  wdesc;
+  logic              wr_start;
+  jh_tag_t           wr_tag;
+  logic              wr_gate_out;
+  logic              rd_start;
+  logic              rd_fragment;
+  logic              rd_gate_out;
+  jh_read_sector_t   rd_sector;
+  jh_pset_t          rd_pset;
+  logic              rd_aborted;
+  logic              sync_valid;
+  logic              sync_missed;
+  jh_index_t         sync_origin;
+  logic              status_done;
+  logic              combine_valid;
+  jh_slot_t          combine_source;
+  jh_slot_t          combine_target;
+  logic              flush_range_valid;
+  jh_tag_t           flush_first;
+  jh_tag_t           flush_last;
+  logic [EVENTS-1:0] events;
+
+  jh_recov #(
+      .BUILD(BUILD)
+  ) dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .flush_i            (1'b0),
+      .ctrl_i             (ctrl),
+      .psets_i            (psets),
+      .pset_busy_o        (pset_busy),
+      .rd_gate_i          (rd_gate),
+      .wr_gate_i          (1'b0),
+      .servo_gate_i       (1'b0),
+      .desc_valid_i       (desc_valid),
+      .desc_ready_o       (desc_ready),
+      .desc_i             (desc),
+      .fmt_status_valid_o (fmt_status_valid),
+      .fmt_status_o       (fmt_status),
+      .wdesc_valid_o      (wdesc_valid),
+      .wdesc_ready_i      (1'b1),
+      .wdesc_o            (wdesc),
+      .wr_start_o         (wr_start),
+      .wr_tag_o           (wr_tag),
+      .wr_gate_o          (wr_gate_out),
+      .wr_done_valid_i    (1'b0),
+      .wr_done_i          ('0),
+      .rd_start_o         (rd_start),
+      .rd_fragment_o      (rd_fragment),
+      .rd_gate_o          (rd_gate_out),
+      .rd_sector_o        (rd_sector),
+      .rd_pset_o          (rd_pset),
+      .rd_aborted_o       (rd_aborted),
+      .fe_store_i         (1'b0),
+      .fe_slot_i          ('0),
+      .sync_valid_i       (sync_valid),
+      .sync_missed_i      (sync_missed),
+      .sync_origin_i      (sync_origin),
+      .rd_tvalid_i        (1'b0),
+      .rd_tready_i        (1'b0),
+      .rd_tlast_i         (1'b0),
+      .rd_tuser_i         ('0),
+      .done_valid_i       (1'b0),
+      .done_i             ('0),
+      .status_done_i      (status_done),
+      .held_valid_i       (1'b0),
+      .held_slot_i        ('0),
+      .combine_valid_o    (combine_valid),
+      .combine_source_o   (combine_source),
+      .combine_target_o   (combine_target),
+      .combine_done_i     (1'b0),
+      .flush_range_valid_o(flush_range_valid),
+      .flush_first_o      (flush_first),
+      .flush_last_o       (flush_last),
+      .events_o           (events)
+  );
+
+  int passed = 0;
+  int failed = 0;
+  int cycle = 0;
+
+  // Tally one check
+  task automatic check(input bit condition, input string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL at cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > 2000000) begin
+      $display("FAIL: watchdog at cycle %0d", cycle);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // One case of the stimulus file
+  typedef struct {
+    int name;
+    int preamble;
+    int split_preamble;
+    int search_window;
+    int mark_len;
+    int secondary_offset;
+    int split;
+    int split_bit;
+    int first_length;
+    int length;
+    int sync_clock;
+    int missed;
+    int origin;
+    int expected;
+  } case_t;
+
+  // Push the case's descriptor and wait for it to be queued
+  task automatic push(input case_t item);
+    desc_valid     <= 1'b1;
+    desc           <= '0;
+    desc.op        <= OP_READ;
+    desc.lba       <= 48'(item.name);
+    desc.split     <= item.split[0];
+    desc.split_bit <= jh_index_t'(item.split_bit);
+    @(posedge clk);
+    while (!desc_ready) @(posedge clk);
+    desc_valid <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  // Run one case and return the clock of each abort pulse, counted from the last rise
+  task automatic run_case(input case_t item, output int pulses, output int pulse_clock,
+                          output int early_pulses);
+    int last;
+    pulses       = 0;
+    pulse_clock  = -1;
+    early_pulses = 0;
+
+    psets[0].preamble_bits       = 12'(item.preamble);
+    psets[0].split_preamble_bits = 8'(item.split_preamble);
+    psets[0].search_window       = 12'(item.search_window);
+    psets[0].mark_len            = MARK_LEN_W'(item.mark_len);
+    psets[0].secondary_offset    = jh_index_t'(item.secondary_offset);
+    push(item);
+
+    // Drive the first fragment of a split read and its sync result in the gap
+    if (item.split != 0) begin
+      for (int clock = 0; clock < item.first_length + GAP_CLOCKS; clock++) begin
+        rd_gate     <= (clock < item.first_length);
+        sync_valid  <= (clock == item.first_length + 2);
+        sync_missed <= 1'b0;
+        sync_origin <= jh_index_t'(item.origin);
+        @(posedge clk);
+        #1;
+        if (rd_aborted) early_pulses++;
+      end
+    end
+
+    // Drive the last gate and its sync result, and watch for the pulse
+    last = (item.length > item.sync_clock ? item.length : item.sync_clock) + TAIL_CLOCKS;
+    for (int clock = 0; clock <= last; clock++) begin
+      rd_gate     <= (clock < item.length);
+      sync_valid  <= (clock == item.sync_clock);
+      sync_missed <= item.missed[0];
+      sync_origin <= jh_index_t'(item.origin);
+      @(posedge clk);
+      #1;
+      if (rd_aborted) begin
+        pulses++;
+        pulse_clock = clock + 1;
+      end
+    end
+    sync_valid <= 1'b0;
+
+    // Retire the read so that the count in flight stays low
+    status_done <= 1'b1;
+    @(posedge clk);
+    status_done <= 1'b0;
+    repeat (4) @(posedge clk);
+  endtask
+
+  initial begin
+    string  path;
+    int     file;
+    int     count;
+    int     index;
+    case_t  item;
+
+    ctrl        = '0;
+    rd_gate     = 1'b0;
+    desc_valid  = 1'b0;
+    desc        = '0;
+    sync_valid  = 1'b0;
+    sync_missed = 1'b0;
+    sync_origin = '0;
+    status_done = 1'b0;
+    for (int set = 0; set < PSETS; set++) begin
+      psets[set] = '0;
+    end
+    ctrl.read_enable = 1'b1;
+
+    if (!$value$plusargs("cases=%s", path)) begin
+      $display("FAIL: no +cases file given");
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $finish;
+    end
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      $display("FAIL: cannot open %s", path);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $finish;
+    end
+
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    // Run every case of the file
+    index = 0;
+    while (!$feof(file)) begin
+      int pulses;
+      int pulse_clock;
+      int early_pulses;
+      count = $fscanf(file, "%d %d %d %d %d %d %d %d %d %d %d %d %d %d\n", item.name,
+                      item.preamble, item.split_preamble, item.search_window, item.mark_len,
+                      item.secondary_offset, item.split, item.split_bit, item.first_length,
+                      item.length, item.sync_clock, item.missed, item.origin, item.expected);
+      if (count <= 0) break;
+      if (count != 14) begin
+        failed++;
+        $display("FAIL: case line %0d has %0d fields", index, count);
+        break;
+      end
+      run_case(item, pulses, pulse_clock, early_pulses);
+      check(early_pulses == 0, $sformatf("case %0d: no pulse from the first fragment (%0d)",
+                                         item.name, early_pulses));
+      if (item.expected < 0) begin
+        check(pulses == 0, $sformatf("case %0d: no abort expected, %0d pulses, last at %0d",
+                                     item.name, pulses, pulse_clock));
+      end else begin
+        check(pulses == 1 && pulse_clock == item.expected, $sformatf(
+              "case %0d: abort expected at clock %0d, %0d pulses, last at %0d", item.name,
+              item.expected, pulses, pulse_clock));
+      end
+      index++;
+      if (index % 20 == 0) $display("[recov_gate] %0d cases run", index);
+    end
+    $fclose(file);
+    check(index > 0, "the case file holds cases");
+    $display("[recov_gate] %0d cases run", index);
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule
