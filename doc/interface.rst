@@ -1484,9 +1484,9 @@ Errors
        position of its last codeword bit. A whole sector has 35,328 codeword
        bits and holds the secondary mark when ``secondary_offset`` < 35,328.
        A second fragment has 35,328 - ``split_bit`` bits and holds it when
-       ``split_bit`` <= ``secondary_offset`` < 35,328. The gate falls early when it is
-       high for fewer than ceil((b_W L + E + 1) / L) clocks, counting the
-       clock of its rise, where b_W L is the gate position of stream
+       ``split_bit`` <= ``secondary_offset`` < 35,328. The gate falls early
+       when it is high for fewer than ceil((b_W L + E + 1) / L) clocks,
+       counting the clock of its rise, where b_W L is the gate position of stream
        position 0 (the search window's first block, as in the front-end
        document). Data placed late inside the search window therefore moves
        the limit with it. Only the gate of the last fragment is judged (the
