@@ -701,6 +701,16 @@ module tb_recov;
       gate(0, 100);
       read_gate(4302, 16);
       check(read_aborts == aborts + 3, "a second fragment of 4,302 clocks is an abort");
+
+      // Start the next read before the short read's sync result, which then never comes
+      push(OP_READ, 48'h906, 1'b0, 2'd1);
+      push(OP_READ, 48'h907, 1'b0, 2'd1);
+      rd_gate <= 1'b1;
+      repeat (100) @(posedge clk);
+      rd_gate <= 1'b0;
+      repeat (3) @(posedge clk);
+      read_gate(4460, 16);
+      check(read_aborts == aborts + 3, "a read start before the sync result drops the judgement");
     end
 
     // Write gates against the sector span, postamble included
