@@ -49,20 +49,17 @@ module jh_recov_abort
 
   typedef logic [SPAN_W-1:0] span_t;
 
-  // Bits from a gate rise to the last codeword bit, or for a write to the last postamble bit
+  // Bits from a write gate rise to the last postamble bit
   function automatic span_t fragment_span(logic [11:0] preamble, logic [MARK_LEN_W-1:0] mark_len,
                                           jh_index_t secondary_offset, logic [7:0] postamble,
-                                          jh_index_t first_bit, logic write);
+                                          jh_index_t first_bit);
     span_t span;
     span_t offset;
     offset = span_t'(secondary_offset);
-    span   = span_t'(preamble) + span_t'(mark_len) + span_t'(CW_BITS) - span_t'(first_bit);
-    if (offset >= span_t'(first_bit) && (offset < span_t'(CW_BITS) ||
-                                         (write && offset == span_t'(CW_BITS)))) begin
+    span = span_t'(preamble) + span_t'(mark_len) + span_t'(CW_BITS) - span_t'(first_bit) +
+        span_t'(postamble);
+    if (offset >= span_t'(first_bit) && offset <= span_t'(CW_BITS)) begin
       span += span_t'(mark_len);
-    end
-    if (write) begin
-      span += span_t'(postamble);
     end
     return span;
   endfunction
@@ -192,8 +189,7 @@ module jh_recov_abort
             wr_set_i.mark_len,
             wr_set_i.secondary_offset,
             wr_set_i.postamble_bits,
-            '0,
-            1'b1
+            '0
         );
       end else if (wr_fragment_i) begin
         wr_span_q <= fragment_span(
@@ -201,8 +197,7 @@ module jh_recov_abort
             wr_set_i.mark_len,
             wr_set_i.secondary_offset,
             wr_set_i.postamble_bits,
-            wr_split_bit_i,
-            1'b1
+            wr_split_bit_i
         );
       end
       if (wr_take_i) begin
