@@ -187,13 +187,14 @@ A release is taken in a clock in which ``release_valid_i`` and
 ``release_ready_o`` are both high. ``release_ready_o`` is high when the read
 step holds no sector, no flushed packet is being closed, ``flush_i`` is low,
 and, for a stored release, one of the three codeword banks is free. The read
-step is empty from the clock after it hands its sector to the locate step,
-which takes it only once the locate step is empty. A bank is free from the
-clock after the stream fetches the last line of the bank's sector. Back-pressure
-on ``m_rd_tready_i`` therefore stops the takes only through the banks and the
-steps, so with the stream held the decoder goes on taking stored releases
-until all three banks are busy. An unstored release needs no bank and is taken
-whenever the read step is empty.
+step is empty from the clock after it hands its sector to the locate step. The
+locate step takes a sector only when it holds none, and it holds a sector
+decoded with erasures until that sector's search has passed and it has entered
+the stream. A bank is free from the clock after the stream fetches the last
+line of the bank's sector. Back-pressure on ``m_rd_tready_i`` therefore stops
+the takes only through the banks and the steps, so with the stream held the
+decoder goes on taking stored releases until all three banks are busy. An
+unstored release needs no bank and is taken whenever the read step is empty.
 
 A release with ``stored`` low reads nothing and sends 512 zero beats and its
 status record with the release's code. ``entry_free_valid_o`` pulses once for
