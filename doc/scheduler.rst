@@ -745,6 +745,32 @@ A sample word holds 13 S data bits, so its last code is shortened (zero data
 bits are implied and not stored). L_s values are 6 bits wide and can straddle
 two codes.
 
+A corrected single error is also reported against the slot or context that was
+read, so that the sector's status can show it. A SISO or decoder read reports
+with its answer, and a merge reports the errors of both of its slots against
+the source slot.
+
+.. list-table:: Correction reports
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``slot_corrected_o``
+     - out
+     - bit s is high for a clock when a SISO read of slot s, or a merge whose
+       source is slot s, corrected a sample or hard path word
+   * - ``context_corrected_o``
+     - out
+     - bit c is high for a clock when a SISO prior read or a decoder read of
+       context c corrected an L_d or L_s word
+
+The scheduler sets the sector's ``memory_corrected`` flag for a slot report
+when the sector owns that slot and has not finished its passes, and for a context
+report when the sector is in the active pair with that context. The release
+carries the flag to the RS decoder, which also sets it for a corrected read of
+the decision entry.
+
 RAMs
 ~~~~
 

@@ -64,6 +64,10 @@ module jh_isched
     input  logic     combine_valid_i,
     input  logic     combine_done_i,
 
+    // Single errors corrected in a slot or context word
+    input logic [slots(BUILD)-1:0] slot_corrected_i,
+    input logic [    CONTEXTS-1:0] context_corrected_i,
+
     output logic [EVENTS-1:0] events_o
 );
 
@@ -425,6 +429,18 @@ module jh_isched
       held_entry_d = merged_entry;
     end
 
+    // Mark the owners of corrected slot and context words
+    for (int unsigned index = 0; index < ROWS; index++) begin
+      if (rows_q[index].state != ROW_DONE && row_live[index] &&
+          slot_corrected_i[rows_q[index].slot]) begin
+        rows_d[index].memory_corrected = 1'b1;
+      end
+      if (rows_q[index].state == ROW_ACTIVE && row_live[index] &&
+          context_corrected_i[rows_q[index].llr_context]) begin
+        rows_d[index].memory_corrected = 1'b1;
+      end
+    end
+
     // Flush every sector and return all owners
     if (flush_i) begin
       for (int unsigned index = 0; index < ROWS; index++) begin
@@ -564,6 +580,8 @@ module jh_isched
     release_o.secondary_sync = rows_q[head_q].secondary_sync;
     release_o.asperity       = rows_q[head_q].asperity;
     release_o.reads          = rows_q[head_q].reads;
+
+    release_o.memory_corrected = rows_q[head_q].memory_corrected;
   end
 
   assign held_valid_o = held_q;

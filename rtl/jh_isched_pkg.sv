@@ -101,6 +101,7 @@ package jh_isched_pkg;
     logic             secondary_sync;
     logic             asperity;
     logic             aborted;
+    logic             memory_corrected;
   } jh_row_t;
 
 endpackage

@@ -340,8 +340,10 @@ package jh_pkg;
     logic [10:0] unsatisfied;
   } jh_dec_result_t;
 
-  // Sector hand-off to the RS decoder
+  // Sector hand-off to the RS decoder. memory_corrected leads so that the fields below keep
+  // their bit positions.
   typedef struct packed {
+    logic             memory_corrected;
     jh_tag_t          tag;
     logic [LBA_W-1:0] lba;
     jh_pset_id_t      pset;

@@ -183,6 +183,10 @@ module jh_rdc
   logic                                              rs_read_error;
   logic                                              rs_read_corrected;
 
+  // Buffer corrections to the scheduler
+  logic             [ slots(BUILD)-1:0]               slot_corrected;
+  logic             [     CONTEXTS-1:0]               context_corrected;
+
   // Events
   logic             [  EVENTS-1:0]                   events_recov;
   logic             [  EVENTS-1:0]                   events_wenc;
@@ -434,6 +438,8 @@ module jh_rdc
       .held_slot_o          (held_slot),
       .combine_valid_i      (combine_valid),
       .combine_done_i       (combine_done),
+      .slot_corrected_i     (slot_corrected),
+      .context_corrected_i  (context_corrected),
       .events_o             (events_isched)
   );
 
@@ -512,6 +518,8 @@ module jh_rdc
       .combine_source_i       (combine_source),
       .combine_target_i       (combine_target),
       .combine_done_o         (combine_done),
+      .slot_corrected_o       (slot_corrected),
+      .context_corrected_o    (context_corrected),
       .events_o               (events_sbuf)
   );
 

@@ -232,7 +232,8 @@ module jh_rsdec
     status.secondary_sync   = bm_sector_q.secondary_sync;
     status.asperity         = bm_sector_q.asperity;
     status.reads            = bm_sector_q.reads;
-    status.memory_corrected = bm_sector_q.stored && bm_mem_corrected_q;
+    status.memory_corrected = bm_sector_q.memory_corrected ||
+        (bm_sector_q.stored && bm_mem_corrected_q);
     status.iterations       = bm_sector_q.iterations;
     status.unsatisfied      = bm_sector_q.unsatisfied;
     status.code             = SC_OK;

@@ -6,7 +6,8 @@ module jh_sbuf
     parameter jh_build_e BUILD = BUILD_LARGE,
     localparam int unsigned L = lanes(BUILD),
     localparam int unsigned S = siso_lanes(BUILD),
-    localparam int unsigned R = dec_rows(BUILD)
+    localparam int unsigned R = dec_rows(BUILD),
+    localparam int unsigned SLOTS = slots(BUILD)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -96,15 +97,19 @@ module jh_sbuf
     input  jh_slot_t combine_target_i,
     output logic     combine_done_o,
 
+    // Single errors corrected in a slot or context word, by the slot or context read
+    output logic [   SLOTS-1:0] slot_corrected_o,
+    output logic [CONTEXTS-1:0] context_corrected_o,
+
     output logic [EVENTS-1:0] events_o
 );
 
   `include "jh_assert.svh"
 
-  logic entry_corrected;
-  logic entry_uncorrectable;
-  logic llr_corrected;
-  logic llr_uncorrectable;
+  logic                entry_corrected;
+  logic                entry_uncorrectable;
+  logic [CONTEXTS-1:0] llr_corrected;
+  logic                llr_uncorrectable;
 
   // Decision entries
   jh_sbuf_entry #(
@@ -168,7 +173,7 @@ module jh_sbuf
   jh_index_t                  read_secondary_offset;
   logic      [MARK_LEN_W-1:0] write_mark_len;
   jh_index_t                  write_secondary_offset;
-  logic                       slot_corrected;
+  logic      [     SLOTS-1:0] slot_corrected;
   logic                       slot_uncorrectable;
 
   jh_sbuf_slot #(
@@ -289,6 +294,8 @@ module jh_sbuf
   );
 
   assign rs_read_corrected_o = entry_corrected;
+  assign slot_corrected_o    = slot_corrected;
+  assign context_corrected_o = llr_corrected;
 
   /* verilator lint_off SYNCASYNCNET */
   // Assertions are disabled by the same asynchronous reset that clears the flops
@@ -300,7 +307,7 @@ module jh_sbuf
 
   always_comb begin
     events_o = '0;
-    events_o[EV_SECDED_SINGLE] = entry_corrected | llr_corrected | slot_corrected;
+    events_o[EV_SECDED_SINGLE] = entry_corrected | (|llr_corrected) | (|slot_corrected);
     events_o[EV_SECDED_DOUBLE] = entry_uncorrectable | llr_uncorrectable | slot_uncorrectable;
   end
 

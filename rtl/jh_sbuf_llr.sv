@@ -47,8 +47,9 @@ module jh_sbuf_llr
     input  jh_index_t                   dec_write_column_i,
     input  logic      [R-1:0][LD_W-1:0] dec_write_message_sum_i,
 
-    output logic corrected_o,
-    output logic uncorrectable_o
+    // Corrections by context
+    output logic [CONTEXTS-1:0] corrected_o,
+    output logic                uncorrectable_o
 );
 
   `include "jh_assert.svh"
@@ -595,7 +596,7 @@ module jh_sbuf_llr
       dec_message_sum_o <= '0;
       dec_asperity_o    <= '0;
       siso_prior_o      <= '0;
-      corrected_o       <= 1'b0;
+      corrected_o       <= '0;
       uncorrectable_o   <= 1'b0;
     end else begin
       dec_read_valid_o <= read_q && !flush_i;
@@ -605,7 +606,12 @@ module jh_sbuf_llr
         dec_asperity_o    <= ls_asperity;
       end
       if (siso_read_q) siso_prior_o <= siso_prior;
-      corrected_o <= (read_q && any_corrected) || (siso_read_q && siso_lane_corrected != '0);
+      for (int unsigned context_index = 0; context_index < CONTEXTS; context_index++) begin
+        corrected_o[context_index] <=
+            (read_q && any_corrected && read_context_q == jh_ctx_t'(context_index)) ||
+            (siso_read_q && siso_lane_corrected != '0 &&
+             siso_context_q == jh_ctx_t'(context_index));
+      end
       uncorrectable_o <= (read_q && any_uncorrectable) || (siso_read_q && siso_lane_failed != '0);
     end
   end

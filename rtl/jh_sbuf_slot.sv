@@ -5,7 +5,8 @@ module jh_sbuf_slot
 #(
     parameter jh_build_e BUILD = BUILD_LARGE,
     localparam int unsigned L = lanes(BUILD),
-    localparam int unsigned S = siso_lanes(BUILD)
+    localparam int unsigned S = siso_lanes(BUILD),
+    localparam int unsigned SLOTS = slots(BUILD)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -61,8 +62,9 @@ module jh_sbuf_slot
     input  jh_slot_t combine_target_i,
     output logic     combine_done_o,
 
-    output logic corrected_o,
-    output logic uncorrectable_o
+    // Corrections by slot, a merge's against its source
+    output logic [SLOTS-1:0] corrected_o,
+    output logic             uncorrectable_o
 );
 
   `include "jh_assert.svh"
@@ -73,7 +75,6 @@ module jh_sbuf_slot
   assign unused_sync = ^{sync_i.found_primary, sync_i.found_secondary};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  localparam int unsigned SLOTS = slots(BUILD);
   localparam int unsigned SLOT_INDEX_W = $clog2(SLOTS);
   localparam int unsigned CAPACITY = 40960;
   localparam int unsigned FIELD_W = SUM_W + READ_COUNT_W + 1;
@@ -735,10 +736,13 @@ module jh_sbuf_slot
   // SECDED events of the read and the merge
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      corrected_o     <= 1'b0;
+      corrected_o     <= '0;
       uncorrectable_o <= 1'b0;
     end else begin
-      corrected_o     <= lane_corrected || merge_corrected;
+      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+        corrected_o[slot] <= (lane_corrected && read_slot_index == SLOT_INDEX_W'(slot)) ||
+            (merge_corrected && merge_source == jh_slot_t'(slot));
+      end
       uncorrectable_o <= lane_failed;
     end
   end

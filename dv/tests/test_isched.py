@@ -554,6 +554,9 @@ def run_case(name, build, sectors, cycles=None, psets=(12, 12, 12, 12), drain=No
     output = simrun.run(binary(build), [f"+case={case}", f"+out={out}"], seed=seed)
     checked = re.search(r"decision targets checked in (\d+) clocks", output)
     assert checked and int(checked.group(1)) > 0, f"{name}: no decision target was checked"
+    corrected = re.search(r"(\d+) buffer corrections reported, (\d+) releases flagged", output)
+    assert corrected, f"{name}: no count of buffer corrections"
+    CORRECTED[name] = (int(corrected.group(1)), int(corrected.group(2)))
     seen = []
     for line in out.read_text().splitlines():
         words = line.split()
@@ -574,6 +577,10 @@ def run_case(name, build, sectors, cycles=None, psets=(12, 12, 12, 12), drain=No
     assert all(e[10] == 0 for e in releases if e[2] not in combining), \
         f"{name}: reads field set on a read that was not combined"
     return releases, expected
+
+
+# Buffer corrections reported and releases flagged with memory_corrected, by case
+CORRECTED = {}
 
 
 def by_tag(releases):
@@ -597,6 +604,10 @@ def test_one_sector_of_twelve(build):
     sectors = stream(build, needs)
     releases, events = run_case(f"twelve_{build}", build, sectors)
     assert not [e for e in events if e[0] in ("forced", "overrun")]
+    reported, flagged = CORRECTED[f"twelve_{build}"]
+    print(f"[isched] twelve_{build}: {reported} buffer corrections reported, {flagged} releases "
+          "flagged with memory_corrected", flush=True)
+    assert reported > 0 and flagged == reported, (reported, flagged)
     for e in releases:
         assert e[4] == SC_OK and e[6] == needs[e[2]], e
 

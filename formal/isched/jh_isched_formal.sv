@@ -149,6 +149,8 @@ module jh_isched_formal
       .held_slot_o       (held_slot),
       .combine_valid_i   (combine_valid),
       .combine_done_i    (combine_done),
+      .slot_corrected_i  ('0),
+      .context_corrected_i('0),
       .events_o          (events)
   );
 

@@ -112,6 +112,8 @@ module tb_isched
       .held_slot_o       (held_slot),
       .combine_valid_i   (combine_valid),
       .combine_done_i    (combine_done),
+      .slot_corrected_i  (slot_corrected),
+      .context_corrected_i(context_corrected),
       .events_o          (events)
   );
 
@@ -455,6 +457,40 @@ module tb_isched
     dec_cmd_ready <= ($urandom_range(1, 0) == 0);
   end
 
+  // Report a buffer correction on the first decoder pass of some sectors, against the context
+  // or against the slot of the SISO pass just run in that context
+  logic [slots(BUILD)-1:0] slot_corrected;
+  logic [CONTEXTS-1:0] context_corrected;
+  int context_slot[CONTEXTS];
+  bit corrected_sector[MAX_SECTORS];
+  int corrections = 0;
+  int flagged_releases = 0;
+
+  always_ff @(posedge clk) begin
+    int sector;
+    slot_corrected <= '0;
+    context_corrected <= '0;
+    if (flush || !rst_n) begin
+      for (int index = 0; index < int'(MAX_SECTORS); index++) corrected_sector[index] <= 1'b0;
+    end else begin
+      if (siso_cmd_valid && siso_cmd_ready) begin
+        context_slot[siso_cmd.llr_context] <= int'(siso_cmd.slot);
+      end
+      if (dec_cmd_valid && dec_cmd_ready && dec_cmd.iteration == '0) begin
+        sector = entry_sector[dec_cmd.entry];
+        if (sector % 4 == 1) begin
+          context_corrected[dec_cmd.llr_context] <= 1'b1;
+          corrected_sector[sector] <= 1'b1;
+          corrections <= corrections + 1;
+        end else if (sector % 4 == 2) begin
+          slot_corrected[context_slot[dec_cmd.llr_context]] <= 1'b1;
+          corrected_sector[sector] <= 1'b1;
+          corrections <= corrections + 1;
+        end
+      end
+    end
+  end
+
   // RS stand-in takes releases outside the blocked windows
   always_comb begin
     release_ready = 1'b1;
@@ -495,6 +531,11 @@ module tb_isched
       next_tag <= int'(release_sector.tag) + 1;
       check(release_sector.stored == (release_sector.code == SC_OK), $sformatf(
             "tag %0d stored flag against code %0d", release_sector.tag, release_sector.code));
+      check(release_sector.memory_corrected ==
+            (release_sector.stored && corrected_sector[int'(release_sector.tag)]), $sformatf(
+            "tag %0d memory_corrected %0d against the reports", release_sector.tag,
+            release_sector.memory_corrected));
+      if (release_sector.memory_corrected) flagged_releases <= flagged_releases + 1;
       releases <= releases + 1;
       $fdisplay(out_file, "release %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", cycle,
                 release_sector.tag, release_sector.stored, release_sector.code,
@@ -566,6 +607,8 @@ module tb_isched
     check(!dut.u_loop.siso_pending_q || siso_end >= 0, "SISO pass lost");
     $display("[tb_isched] %0d sectors released", releases);
     $display("[tb_isched] decision targets checked in %0d clocks", target_clocks);
+    $display("[tb_isched] %0d buffer corrections reported, %0d releases flagged", corrections,
+             flagged_releases);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "scheduler checks failed");
     $finish;

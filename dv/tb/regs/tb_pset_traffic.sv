@@ -236,6 +236,8 @@ module tb_pset_traffic
       .held_slot_o       (held_slot),
       .combine_valid_i   (1'b0),
       .combine_done_i    (1'b0),
+      .slot_corrected_i  ('0),
+      .context_corrected_i('0),
       .events_o          (events_isched)
   );
 

@@ -61,6 +61,8 @@ module tb_sbuf
   logic [S-1:0] siso_hard;
   logic [S-1:0][LS_W-1:0] siso_prior;
   logic combine_done;
+  logic [slots(BUILD)-1:0] slot_corrected;
+  logic [CONTEXTS-1:0] context_corrected;
   logic siso_start;
   logic siso_first;
   logic siso_read;
@@ -140,6 +142,8 @@ module tb_sbuf
       .combine_source_i       ('0),
       .combine_target_i       ('0),
       .combine_done_o         (combine_done),
+      .slot_corrected_o       (slot_corrected),
+      .context_corrected_o    (context_corrected),
       .events_o               (events)
   );
 
@@ -166,6 +170,19 @@ module tb_sbuf
     if (rst_n && events[EV_SECDED_SINGLE]) singles <= singles + 1;
     if (rst_n && events[EV_SECDED_DOUBLE]) doubles <= doubles + 1;
     if (rst_n && rs_read_valid && rs_read_corrected) corrected_reads <= corrected_reads + 1;
+  end
+
+  // Count correction reports by slot and by context
+  int slot_reports = 0;
+  int context_reports[CONTEXTS];
+
+  always_ff @(posedge clk) begin
+    if (rst_n && slot_corrected != '0) slot_reports <= slot_reports + 1;
+    for (int context_index = 0; context_index < int'(CONTEXTS); context_index++) begin
+      if (rst_n && context_corrected[context_index]) begin
+        context_reports[context_index] <= context_reports[context_index] + 1;
+      end
+    end
   end
 
   task automatic idle();
@@ -376,6 +393,7 @@ module tb_sbuf
     int double_before;
     int corrected_before;
     int main_address;
+    int reports_before[CONTEXTS];
     idle();
     fe_entry = '0;
     dec_entry = '0;
@@ -432,6 +450,7 @@ module tb_sbuf
 
     // Single errors are corrected and counted
     $display("[tb_sbuf] SECDED single errors");
+    reports_before = context_reports;
     single_before = singles;
     corrected_before = corrected_reads;
     main_address = 17;
@@ -442,6 +461,10 @@ module tb_sbuf
     check(singles == single_before + 3, $sformatf("single events %0d", singles - single_before));
     check(corrected_reads == corrected_before + 3, $sformatf(
           "%0d reads flagged corrected", corrected_reads - corrected_before));
+    check(slot_reports == 0 && context_reports[0] == reports_before[0] &&
+          context_reports[1] == reports_before[1], $sformatf(
+          "entry corrections reported on no slot or context (%0d, %0d, %0d)", slot_reports,
+          context_reports[0] - reports_before[0], context_reports[1] - reports_before[1]));
 
     // A double error fails the sector
     $display("[tb_sbuf] SECDED double errors");
@@ -459,9 +482,14 @@ module tb_sbuf
     llr_check(0, -1, 0);
     llr_check(1, -1, 0);
     single_before = singles;
+    reports_before = context_reports;
     dut.u_llr.g_context[1].g_bank[1].u_ld.flip_bit(3, 72 * 2 + 9);
     llr_check(1, -1, 0);
     check(singles == single_before + 1, "LLR single error counted");
+    check(context_reports[1] == reports_before[1] + 1 && context_reports[0] == reports_before[0],
+          $sformatf("decoder L_d correction reported on context 1 alone (%0d, %0d)",
+                    context_reports[0] - reports_before[0],
+                    context_reports[1] - reports_before[1]));
     double_before = doubles;
     dut.u_llr.g_context[0].g_bank[0].u_ld.flip_bit(5, 72 * 4 + 1);
     dut.u_llr.g_context[0].g_bank[0].u_ld.flip_bit(5, 72 * 4 + 2);
@@ -489,6 +517,7 @@ module tb_sbuf
     double_before = doubles;
     siso_pass(0, 1'b0, LS_W'(PRIOR_VALUE));
     check(singles == single_before && doubles == double_before, "no event on a clean SISO pass");
+    reports_before = context_reports;
     dut.u_llr.g_context[0].g_bank[0].u_ld.flip_bit(3, 9);
     siso_pass(0, 1'b0, LS_W'(PRIOR_VALUE));
     check(singles > single_before && doubles == double_before, $sformatf(
@@ -496,6 +525,11 @@ module tb_sbuf
           singles - single_before,
           doubles - double_before
           ));
+    check(context_reports[0] > reports_before[0] && context_reports[1] == reports_before[1] &&
+          slot_reports == 0, $sformatf(
+          "SISO prior correction reported on context 0 alone (%0d, %0d, slots %0d)",
+          context_reports[0] - reports_before[0], context_reports[1] - reports_before[1],
+          slot_reports));
 
     // A first pass ignores what the context holds
     single_before = singles;

@@ -21,6 +21,7 @@ module tb_sbuf_slot
   localparam int unsigned WRITE_LAG = 19;
   localparam int unsigned CONFIG_WORDS = 24;
   localparam int unsigned FRAGMENT_GAP = 12;
+  localparam int unsigned HARD_BITS = 64;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -94,6 +95,8 @@ module tb_sbuf_slot
   logic rs_read_error;
   logic rs_read_corrected;
   logic combine_done;
+  logic [slots(BUILD)-1:0] slot_corrected;
+  logic [CONTEXTS-1:0] context_corrected;
 
   jh_sbuf #(
       .BUILD(BUILD)
@@ -170,6 +173,8 @@ module tb_sbuf_slot
       .combine_source_i       ('0),
       .combine_target_i       ('0),
       .combine_done_o         (combine_done),
+      .slot_corrected_o       (slot_corrected),
+      .context_corrected_o    (context_corrected),
       .events_o               (events)
   );
 
@@ -183,6 +188,45 @@ module tb_sbuf_slot
     if (rst_n && events[EV_SECDED_SINGLE]) singles++;
     if (rst_n && events[EV_SECDED_DOUBLE]) doubles++;
   end
+
+  // Count correction reports by slot and by context
+  int slot_reports[slots(BUILD)];
+  int context_reports[CONTEXTS];
+
+  always @(posedge clk) begin
+    for (int slot = 0; slot < int'(slots(BUILD)); slot++) begin
+      if (rst_n && slot_corrected[slot]) slot_reports[slot]++;
+    end
+    for (int context_index = 0; context_index < int'(CONTEXTS); context_index++) begin
+      if (rst_n && context_corrected[context_index]) context_reports[context_index]++;
+    end
+  end
+
+  // Check that only the named slot or context reported since the last snapshot
+  int slot_snapshot[slots(BUILD)];
+  int context_snapshot[CONTEXTS];
+
+  task automatic snapshot_reports();
+    slot_snapshot = slot_reports;
+    context_snapshot = context_reports;
+  endtask
+
+  task automatic check_reports(input int slot_want, input int context_want, input string what);
+    for (int slot = 0; slot < int'(slots(BUILD)); slot++) begin
+      int seen;
+      seen = slot_reports[slot] - slot_snapshot[slot];
+      check((slot == slot_want) == (seen > 0), $sformatf(
+            "%s: slot %0d reported %0d corrections", what, slot, seen));
+    end
+    for (int context_index = 0; context_index < int'(CONTEXTS); context_index++) begin
+      int seen;
+      seen = context_reports[context_index] - context_snapshot[context_index];
+      check((context_index == context_want) == (seen > 0), $sformatf(
+            "%s: context %0d reported %0d corrections", what, context_index, seen));
+    end
+    $display("[tb_sbuf_slot] %s reported against slot %0d and context %0d", what, slot_want,
+             context_want);
+  endtask
 
   task automatic check(input bit condition, input string message);
     if (condition) begin
@@ -477,6 +521,7 @@ module tb_sbuf_slot
     int ls_single_column;
     int ls_double_column;
     int ls_double_code;
+    int hard_word;
 
     if (!$value$plusargs("cases=%s", cases)) $fatal(1, "no +cases= folder");
     $readmemh({cases, "/config.hex"}, config_words);
@@ -557,17 +602,49 @@ module tb_sbuf_slot
     $display("[tb_sbuf_slot] SECDED in the sample words");
     single_before = singles;
     double_before = doubles;
+    snapshot_reports();
     dut.u_slot.g_slot[SLOT].g_bank[0].u_sample.flip_bit(single_word / 2, 3);
     dut.u_slot.g_slot[SLOT].g_bank[0].u_sample.flip_bit(double_word / 2, double_code * 64 + 5);
     dut.u_slot.g_slot[SLOT].g_bank[0].u_sample.flip_bit(double_word / 2, double_code * 64 + 9);
     siso_pass(blocks, 1'b0, 2);
     check(singles > single_before, "sample single error counted");
     check(doubles > double_before, "sample double error counted");
+    check_reports(SLOT, -1, "sample word single error");
+
+    // Undo the sample errors, then one single error in a hard path word
+    $display("[tb_sbuf_slot] SECDED in a hard path word");
+    dut.u_slot.g_slot[SLOT].g_bank[0].u_sample.flip_bit(single_word / 2, 3);
+    dut.u_slot.g_slot[SLOT].g_bank[0].u_sample.flip_bit(double_word / 2, double_code * 64 + 5);
+    dut.u_slot.g_slot[SLOT].g_bank[0].u_sample.flip_bit(double_word / 2, double_code * 64 + 9);
+    single_before = singles;
+    double_before = doubles;
+    snapshot_reports();
+    hard_word = (origin - int'(config_words[1])) / int'(HARD_BITS) + 20;
+    if (hard_word % 2 == 0) dut.u_slot.g_slot[SLOT].g_bank[0].u_hard.flip_bit(hard_word / 2, 17);
+    else dut.u_slot.g_slot[SLOT].g_bank[1].u_hard.flip_bit(hard_word / 2, 17);
+    siso_pass(blocks, 1'b0, 1);
+    check(singles > single_before && doubles == double_before, $sformatf(
+          "hard path single error counted (%0d, %0d)", singles - single_before,
+          doubles - double_before));
+    check_reports(SLOT, -1, "hard path word single error");
+
+    // L_d words read as SISO priors
+    $display("[tb_sbuf_slot] SECDED in an L_d word read as a prior");
+    if (hard_word % 2 == 0) dut.u_slot.g_slot[SLOT].g_bank[0].u_hard.flip_bit(hard_word / 2, 17);
+    else dut.u_slot.g_slot[SLOT].g_bank[1].u_hard.flip_bit(hard_word / 2, 17);
+    single_before = singles;
+    snapshot_reports();
+    dut.u_llr.g_context[CONTEXT].g_bank[1].u_ld.flip_bit(3, 72 * 2 + 9);
+    siso_pass(blocks, 1'b0, 1);
+    check(singles > single_before, "L_d single error counted on the SISO pass");
+    check_reports(-1, CONTEXT, "L_d word single error");
+    dut.u_llr.g_context[CONTEXT].g_bank[1].u_ld.flip_bit(3, 72 * 2 + 9);
 
     // L_s words: one single error and one double error
     $display("[tb_sbuf_slot] SECDED in the L_s words");
     single_before = singles;
     double_before = doubles;
+    snapshot_reports();
     dut.u_llr.g_ls[CONTEXT].u_ls_info.flip_bit(ls_single_column, 100);
     dut.u_llr.g_ls[CONTEXT].u_ls_info.flip_bit(ls_double_column, ls_double_code * 72 + 1);
     dut.u_llr.g_ls[CONTEXT].u_ls_info.flip_bit(ls_double_column, ls_double_code * 72 + 2);
@@ -576,6 +653,7 @@ module tb_sbuf_slot
           "L_s single error counted once (%0d)", singles - single_before));
     check(doubles == double_before + 1, $sformatf(
           "L_s double error counted once (%0d)", doubles - double_before));
+    check_reports(-1, CONTEXT, "L_s word single error");
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "sample slot checks failed");
