@@ -601,9 +601,12 @@ the primary mark.
 
 The second fragment of a split sector is announced by ``rd_fragment_i``, and
 its window start does not restart the slot. Its samples are stored from the
-first multiple of 64 at or after the end of the first fragment's samples, and
-its hard bits, which carry on without ``hard_first_i``, follow them to the same
-place. Each fragment keeps its own origin, from the first sync of its own
+first multiple of 64 at or after the larger of two stream positions: the end of
+the first fragment's samples, and the first fragment's stream position of frame
+position B (its ``origin - mark_len + B``, or B when it has no origin yet). Its
+hard bits, which carry on without ``hard_first_i``, follow them to the same
+place. The second bound keeps room for the hard path of a first fragment whose
+samples end before B. Each fragment keeps its own origin, from the first sync of its own
 window whose ``missed`` bit is low. The frame is joined at the boundary B given
 in the detector document (``split_bit_i`` is the sector's ``split_bit``):
 frame positions below B come from the first fragment and the rest from the

@@ -151,9 +151,7 @@ module jh_sbuf_slot
   jh_index_t sample_position_q;
   jh_index_t second_start;
 
-  // Start the second fragment on a hard word of its own, so no written-back word holds both
   assign second_window = window_start_i && (fragment_pending_q || rd_fragment_i);
-  assign second_start = (sample_position_q + jh_index_t'(HARD_W - 1)) & ~jh_index_t'(HARD_W - 1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -279,6 +277,17 @@ module jh_sbuf_slot
     fe_boundary = jh_index_t'(fe_mark_len) + split_bit_i;
     if (fe_secondary_offset < split_bit_i) fe_boundary = fe_boundary + jh_index_t'(fe_mark_len);
     sync_take = fe_store_i && sync_valid_i && !sync_i.missed && !sync_taken_q && !window_start_i;
+  end
+
+  // Start the second fragment on a hard word of its own, so no written-back word holds both.
+  // A first fragment cut short before B still keeps room for its frame positions up to B,
+  // because the SISO writes their hard path back.
+  always_comb begin
+    jh_index_t first_frame_end;
+    jh_index_t first_extent;
+    first_frame_end = layout_q[SLOT_INDEX_W'(fe_slot_i)].base + fe_boundary;
+    first_extent = (sample_position_q > first_frame_end) ? sample_position_q : first_frame_end;
+    second_start = (first_extent + jh_index_t'(HARD_W - 1)) & ~jh_index_t'(HARD_W - 1);
   end
 
   // A fragment without an origin keeps a default base, so its hard path is still written back

@@ -223,9 +223,11 @@ def split_reference(q, mark_len, secondary_offset, split_bit, fragments):
     return boundary, values
 
 
-def make_split_case(folder, build, seed, split_bit, secondary_offset, kinds, aligned=None):
+def make_split_case(folder, build, seed, split_bit, secondary_offset, kinds, aligned=None,
+                    short=None):
     """Write stimulus and expected values for a split sector. kinds gives each fragment's mark:
-    primary, secondary or none. An aligned case moves the split so that B mod 64 is aligned."""
+    primary, secondary or none. An aligned case moves the split so that B mod 64 is aligned,
+    and a short case ends the first fragment's samples that many positions before B."""
     lanes, siso, rows = build_shape(build)
     rng = np.random.default_rng(seed)
     code = Code.load(simrun.ROOT / "rtl" / "jh_code_main_pkg.sv")
@@ -242,6 +244,8 @@ def make_split_case(folder, build, seed, split_bit, secondary_offset, kinds, ali
 
     # The first fragment runs a little past the boundary, the second to the end of the frame
     first_blocks = -(-(origins[0] - mark_len + boundary + int(rng.integers(0, 200))) // lanes)
+    if short is not None:
+        first_blocks = (origins[0] - mark_len + boundary - short) // lanes
     second_blocks = -(-(origins[1] + blocks * siso - boundary + 2 * siso) // lanes)
     fragments, streams, syncs = [], [], []
     for part, stream_blocks in enumerate((first_blocks, second_blocks)):
@@ -325,10 +329,17 @@ SPLITS = {
     "block_inside_word": (4_000, 17_664, ("primary", "primary")),
     "block_inside_word_secondary": (10_000, 17_664, ("primary", "secondary")),
     "word_aligned": (4_000, 17_664, ("primary", "primary")),
+    "first_ends_before_boundary": (12_345, 17_664, ("primary", "primary")),
+    "first_ends_just_before_boundary": (25_003, 17_664, ("primary", "primary")),
+    "first_ends_early_without_mark": (20_107, 17_664, ("none", "primary")),
 }
 
 # Boundaries B that start a block, inside a hard word or at its start
 ALIGNED = {"block_inside_word": 32, "block_inside_word_secondary": 32, "word_aligned": 0}
+
+# First fragments whose samples end this many positions before B
+SHORT = {"first_ends_before_boundary": 700, "first_ends_just_before_boundary": 5,
+         "first_ends_early_without_mark": 3000}
 
 # A seam in the first block of a pass has no block before it to fetch the second fragment's
 # words, so some of its lanes read as erased
@@ -341,7 +352,7 @@ def run_split(build, name, split_bit, secondary_offset, kinds):
     folder = simrun.BUILD / "sim" / f"sbuf_slot_{build}" / f"split_{name}"
     print(f"[sbuf] build {build}: split sector, {name}", flush=True)
     erased = make_split_case(folder, build, 101 + build + split_bit, split_bit, secondary_offset,
-                             kinds, aligned=ALIGNED.get(name))
+                             kinds, aligned=ALIGNED.get(name), short=SHORT.get(name))
     if "none" in kinds:
         assert erased > 1000, "the fragment without a mark must leave its positions erased"
     binary = simrun.build(f"sbuf_slot_{build}", "tb_sbuf_slot", sources,
