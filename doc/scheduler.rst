@@ -624,6 +624,8 @@ The SISO reads S frame positions a clock at ``siso_read_position_i`` (a
 multiple of S) and gets them exactly 2 clocks later. Each lane returns the
 sample sum, count, asperity flag and hard bit of its position, and, at a
 codeword position, the decoder's L_d of that codeword bit saturated to -31 ..
++31. Mark and tail lanes return a prior of 0.
+
 On the first pass of a sector every lane returns a prior of 0. The buffer
 does not read the L_d banks then, because they still hold the previous
 sector's values or power-up contents, so those reads raise no SECDED event.
@@ -631,11 +633,16 @@ It takes the pass start and its first-pass flag from the SISO command
 handshake (``siso_start_i`` and ``siso_first_i``, the latter set when
 ``iteration`` is 0).
 
-+31. Mark and tail lanes return a prior of 0. A pass must read its blocks in
-increasing order from frame position 0 without a gap, as jh_siso does, because
-the hard path and the words of a split sector's second fragment are fetched
-ahead (see below). A split whose boundary B lies in block 0 or 1 leaves no
-block to fetch ahead in, so some lanes of its straddling block read as erased.
+A pass must read its blocks in increasing order from frame position 0 without
+a gap, as jh_siso does, because the hard path and the words of a split
+sector's second fragment are fetched ahead (see below). When the boundary B of
+a split lies in block 0 or 1, there is no earlier block to fetch ahead in. The
+buffer then fetches the second fragment's first sample words and hard path
+words in the clock after ``siso_start_i``, from slot ``siso_slot_i``. That slot
+must already be the pass's slot in that clock, and the first read must come at
+least 2 clocks after ``siso_start_i``. jh_siso meets both (its slot is
+registered with the command, and it reads 9 clocks after the handshake), so the
+pass keeps its length.
 
 Writes carry S new hard bits and S L_s values at ``siso_write_position_i``,
 for the slot and context of the latest read. They can run at any distance
@@ -663,13 +670,15 @@ offsets of the code package.
        word it shares with the block before that, so one bank is free to
        fetch a word of the second fragment, and the straddling block reuses
        the word it shares with the block before it, so the other bank fetches
-       the second fragment's other word
+       the second fragment's other word. A straddling block 0 or 1 takes both
+       words of the second fragment from the fetch at the pass start
    * - Hard path
      - 64 positions, two banks by word parity
      - a read of a block whose index is a multiple of 64 / S fetches the
        two words that hold the next 64 / S blocks, and the later blocks come
        from that copy. The second fragment's words of a straddling block are
-       fetched in its own clock, or in the clock before when it starts a word.
+       fetched in its own clock, or in the clock before when it starts a word,
+       or at the pass start when it is block 0.
        Written blocks are combined into whole words, queued and written in
        the clocks without a fetch. A straddling block closes the first
        fragment's word and starts a word of the second

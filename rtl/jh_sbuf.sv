@@ -200,6 +200,7 @@ module jh_sbuf
       .hard_store_i            (hard_store_i),
       .hard_slot_i             (hard_slot_i),
       .hard_first_i            (hard_first_i),
+      .read_start_i            (siso_start_i),
       .read_i                  (siso_read_i),
       .read_slot_i             (siso_slot_i),
       .read_position_i         (siso_read_position_i),

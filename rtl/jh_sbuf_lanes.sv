@@ -39,6 +39,11 @@ module jh_sbuf_lanes
     input logic [HARD_SHIFT_W-1:0] head_hard_shift_i,
     input logic                    seam_hard_ahead_i,
 
+    // Second fragment's first words fetched at the pass start, for a seam in block 0 or 1
+    input logic head_start_i,
+    input logic head_load_i,
+    input logic read_head_i,
+
     // Both banks of the read slot
     input logic [SAMPLE_RAM_W-1:0] sample_raw_i[2],
     input logic [  HARD_RAM_W-1:0] hard_raw_i  [2],
@@ -124,6 +129,8 @@ module jh_sbuf_lanes
   // Correct the words of both banks and keep them for the next block
   sample_decoded_t sample_fresh   [BANKS];
   sample_decoded_t sample_held_q  [BANKS];
+  sample_decoded_t head_q         [BANKS];
+  logic            head_valid_q;
   logic            ahead_done_q;
   logic            hard_ahead_done_q;
 
@@ -133,13 +140,24 @@ module jh_sbuf_lanes
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int unsigned bank = 0; bank < BANKS; bank++) sample_held_q[bank] <= '0;
+      for (int unsigned bank = 0; bank < BANKS; bank++) begin
+        sample_held_q[bank] <= '0;
+        head_q[bank]        <= '0;
+      end
+      head_valid_q      <= 1'b0;
       ahead_done_q      <= 1'b0;
       hard_ahead_done_q <= 1'b0;
     end else begin
       if (read_i) begin
         for (int unsigned bank = 0; bank < BANKS; bank++) sample_held_q[bank] <= sample_fresh[bank];
       end
+
+      // Keep the head words until the seam, and forget them at the next pass start
+      if (head_load_i) begin
+        for (int unsigned bank = 0; bank < BANKS; bank++) head_q[bank] <= sample_fresh[bank];
+      end
+      if (flush_i) head_valid_q <= 1'b0;
+      else if (head_start_i) head_valid_q <= head_load_i;
       ahead_done_q      <= read_i && read_ahead_i;
       hard_ahead_done_q <= read_i && read_hard_ahead_i;
     end
@@ -154,7 +172,7 @@ module jh_sbuf_lanes
   always_comb begin
     logic held_first;
     logic ahead_valid;
-    held_first = read_seam_i || read_ahead_i;
+    held_first = (read_seam_i && !read_head_i) || read_ahead_i;
     ahead_valid = read_in_order_i && ahead_done_q;
     pair_first[0] = held_first ? sample_held_q[read_odd_i] : sample_fresh[read_odd_i];
     first_valid[0] = !held_first || read_in_order_i;
@@ -163,8 +181,13 @@ module jh_sbuf_lanes
     for (int unsigned half = 0; half < 2; half++) begin
       logic parity;
       parity = head_odd_i ^ 1'(half);
-      pair_second[half] = (parity == read_odd_i) ? sample_fresh[parity] : sample_held_q[parity];
-      second_valid[half] = (parity == read_odd_i) || ahead_valid;
+      if (read_head_i) begin
+        pair_second[half]  = head_q[parity];
+        second_valid[half] = head_valid_q;
+      end else begin
+        pair_second[half]  = (parity == read_odd_i) ? sample_fresh[parity] : sample_held_q[parity];
+        second_valid[half] = (parity == read_odd_i) || ahead_valid;
+      end
     end
   end
 
@@ -202,7 +225,8 @@ module jh_sbuf_lanes
   assign seam_window = seam_hard_ahead_i ? hard_seam_q : hard_fresh;
   assign seam_failed = seam_hard_ahead_i ? hard_seam_failed_q : hard_fresh_failed;
   assign seam_corrected = seam_hard_ahead_i ? hard_seam_corrected_q : hard_fresh_corrected;
-  assign seam_valid = !seam_hard_ahead_i || (read_in_order_i && hard_ahead_done_q);
+  assign seam_valid = !seam_hard_ahead_i || (read_in_order_i && hard_ahead_done_q) ||
+      (read_head_i && head_valid_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -212,6 +236,10 @@ module jh_sbuf_lanes
       hard_seam_q           <= '0;
       hard_seam_failed_q    <= '0;
       hard_seam_corrected_q <= '0;
+    end else if (head_load_i) begin
+      hard_seam_q           <= hard_fresh;
+      hard_seam_failed_q    <= hard_fresh_failed;
+      hard_seam_corrected_q <= hard_fresh_corrected;
     end else if (read_i) begin
       // The blocks after the seam go on in the second fragment's words
       hard_window_q    <= read_hard_seam_i ? seam_window : hard_window;

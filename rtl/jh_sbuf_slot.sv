@@ -34,7 +34,8 @@ module jh_sbuf_slot
     input jh_slot_t            hard_slot_i,
     input logic                hard_first_i,
 
-    // SISO block reads by frame position
+    // SISO block reads by frame position, the slot already valid in the clock after the start
+    input  logic                                read_start_i,
     input  logic                                read_i,
     input  jh_slot_t                            read_slot_i,
     input  jh_index_t                           read_position_i,
@@ -356,6 +357,9 @@ module jh_sbuf_slot
   logic      [   LANE_W-1:0]  seam_phase;
   jh_index_t                  read_bank_word[BANKS];
   jh_index_t                  read_hard_bank_word[BANKS];
+  logic                       read_start_q;
+  logic                       head_fetch;
+  logic                       read_head;
   logic                       read_q;
   jh_slot_t                   read_slot_q;
   jh_index_t                  read_position_q;
@@ -371,6 +375,11 @@ module jh_sbuf_slot
     read_seam = read_i && straddle && read_position_i == seam_position;
     read_ahead = read_i && straddle && seam_position >= jh_index_t'(2 * S) &&
         read_position_i + jh_index_t'(S) == seam_position;
+
+    // A seam in block 0 or 1 has no block to fetch ahead in, so the second fragment's first
+    // words are fetched in the clock after the pass start, while the SISO is still setting up
+    head_fetch = read_start_q && straddle && seam_position < jh_index_t'(2 * S);
+    read_head = read_seam && seam_position < jh_index_t'(2 * S);
     read_in_order = read_q && read_slot_q == read_slot_i &&
         read_position_q + jh_index_t'(S) == read_position_i;
 
@@ -388,7 +397,10 @@ module jh_sbuf_slot
     head_hard_word = (layout_q[SLOT_INDEX_W'(read_slot_i)].second_base + (layout_q[SLOT_INDEX_W'(read_slot_i)].boundary & ~jh_index_t'(HARD_W - 1)))
         >> OFFSET_W;
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
-      if ((read_seam || read_ahead) && read_sample_word[0] == 1'(bank)) begin
+      if (head_fetch) begin
+        read_bank_word[bank] = (head_word[0] == 1'(bank)) ? head_word : head_word + 1'b1;
+      end else if (((read_seam && !read_head) || read_ahead) &&
+                   read_sample_word[0] == 1'(bank)) begin
         read_bank_word[bank] = (head_word[0] == 1'(bank)) ? head_word : head_word + 1'b1;
       end else begin
         read_bank_word[bank] = (read_sample_word[0] == 1'(bank)) ? read_sample_word :
@@ -404,7 +416,7 @@ module jh_sbuf_slot
     read_hard_ahead = read_i && straddle && seam_phase == '0 && seam_position != '0 &&
         read_position_i + jh_index_t'(S) == seam_position;
     read_hard_extra = (read_hard_seam && seam_phase != '0) || read_hard_ahead;
-    hard_word_read = read_hard_extra ? head_hard_word : read_hard_word;
+    hard_word_read = (read_hard_extra || head_fetch) ? head_hard_word : read_hard_word;
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
       read_hard_bank_word[bank] = (hard_word_read[0] == 1'(bank)) ? hard_word_read :
           hard_word_read + 1'b1;
@@ -445,7 +457,7 @@ module jh_sbuf_slot
       .second_start_i  (layout_q[SLOT_INDEX_W'(write_slot_i)].second_start),
       .last_block_i    (layout_q[SLOT_INDEX_W'(write_slot_i)].last_block),
       .split_i         (layout_q[SLOT_INDEX_W'(write_slot_i)].split),
-      .port_busy_i     (read_hard || read_hard_extra),
+      .port_busy_i     (read_hard || read_hard_extra || head_fetch),
       .drain_o         (drain),
       .drain_slot_o    (drain_slot),
       .drain_word_o    (drain_word),
@@ -533,7 +545,7 @@ module jh_sbuf_slot
     logic hard_here;
     assign fe_here = fe_store_i && fe_slot_i == jh_slot_t'(slot);
     assign hard_here = hard_store_i && hard_slot_i == jh_slot_t'(slot);
-    assign read_here = read_i && read_slot_i == jh_slot_t'(slot);
+    assign read_here = (read_i || head_fetch) && read_slot_i == jh_slot_t'(slot);
     assign drain_here = drain && drain_slot == jh_slot_t'(slot);
 
     for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
@@ -599,7 +611,8 @@ module jh_sbuf_slot
           .WIDTH(HARD_RAM_W)
       ) u_hard (
           .clk_i       (clk_i),
-          .enable_i    (hard_fe || hard_drain || (read_here && (read_hard || read_hard_extra))),
+          .enable_i    (hard_fe || hard_drain ||
+                        (read_here && (read_hard || read_hard_extra || head_fetch))),
           .write_i     (hard_fe || hard_drain),
           .address_i   (hard_address),
           .write_data_i(hard_data),
@@ -636,6 +649,9 @@ module jh_sbuf_slot
   jh_index_t                    head_stream_q;
   logic      [HARD_SHIFT_W-1:0] head_hard_shift_q;
   logic                         seam_hard_ahead_q;
+  logic                         head_start_q;
+  logic                         head_load_q;
+  logic                         read_head_q;
   logic      [SLOT_INDEX_W-1:0] read_slot_index;
 
   assign read_slot_index = SLOT_INDEX_W'(read_slot_q);
@@ -663,15 +679,23 @@ module jh_sbuf_slot
       head_stream_q     <= '0;
       head_hard_shift_q <= '0;
       seam_hard_ahead_q <= 1'b0;
+      read_start_q      <= 1'b0;
+      head_start_q      <= 1'b0;
+      head_load_q       <= 1'b0;
+      read_head_q       <= 1'b0;
     end else begin
+      read_start_q    <= read_start_i && !flush_i;
+      head_start_q    <= read_start_q;
+      head_load_q     <= head_fetch;
+      read_head_q     <= read_head;
       read_q          <= read_i && !flush_i;
       read_slot_q     <= read_slot_i;
       read_position_q <= read_position_i;
       read_odd_q      <= read_sample_word[0];
       read_shift_q    <= read_stream[LANE_W-1:0];
       read_hard_q     <= read_hard;
-      if (read_hard || read_hard_extra) begin
-        read_hard_odd_q <= read_hard_extra ? head_hard_word[0] : read_hard_word[0];
+      if (read_hard || read_hard_extra || head_fetch) begin
+        read_hard_odd_q <= (read_hard_extra || head_fetch) ? head_hard_word[0] : read_hard_word[0];
       end
       read_hard_shift_q <= HARD_SHIFT_W'(read_base[OFFSET_W-1:0]) +
           HARD_SHIFT_W'(32'(read_block_phase) * S);
@@ -722,6 +746,9 @@ module jh_sbuf_slot
       .head_stream_i    (head_stream_q),
       .head_hard_shift_i(head_hard_shift_q),
       .seam_hard_ahead_i(seam_hard_ahead_q),
+      .head_start_i     (head_start_q),
+      .head_load_i      (head_load_q),
+      .read_head_i      (read_head_q),
       .sample_raw_i     (sample_read[read_slot_index]),
       .hard_raw_i       (hard_read[read_slot_index]),
       .split_i          (layout_q[read_slot_index].split),
@@ -765,11 +792,13 @@ module jh_sbuf_slot
   `JH_ASSERT(ReadInside_A, clk_i, rst_ni, read_i |-> 32'(read_stream) + 2 * HARD_W <= CAPACITY)
   `JH_ASSERT(SeamInOrder_A, clk_i, rst_ni,
              (read_seam && read_position_i != '0) || read_ahead |-> read_in_order)
+  `JH_ASSERT(HeadBeforeReads_A, clk_i, rst_ni, !(head_fetch && read_i))
 
   // Split sectors
   `JH_COVER(SeamStraddle_C, clk_i, rst_ni, read_seam)
   `JH_COVER(SeamHardAhead_C, clk_i, rst_ni, read_hard_ahead)
   `JH_COVER(SeamInsideWord_C, clk_i, rst_ni, read_hard_seam && !read_seam)
+  `JH_COVER(SeamFromHead_C, clk_i, rst_ni, read_head)
   `JH_COVER(FragmentErased_C, clk_i, rst_ni, lane_erased && layout_q[read_slot_index].split)
   `JH_COVER(FragmentSecondary_C, clk_i, rst_ni,
             sync_take && second_window_q && sync_i.found_secondary && !sync_i.found_primary)

@@ -341,11 +341,6 @@ ALIGNED = {"block_inside_word": 32, "block_inside_word_secondary": 32, "word_ali
 SHORT = {"first_ends_before_boundary": 700, "first_ends_just_before_boundary": 5,
          "first_ends_early_without_mark": 3000}
 
-# A seam in the first block of a pass has no block before it to fetch the second fragment's
-# words, so some of its lanes read as erased
-TINY_SPLIT = ("the seam block is the first block of the pass, so the buffer cannot fetch both "
-              "fragments' words of that block through its two banks and erases some lanes")
-
 
 def run_split(build, name, split_bit, secondary_offset, kinds):
     sources = [str(simrun.ROOT / source) for source in SOURCES + ["dv/tb/sbuf/tb_sbuf_slot.sv"]]
@@ -369,11 +364,12 @@ def test_sbuf_split_sector(build, name):
     run_split(build, name, *SPLITS[name])
 
 
-@pytest.mark.xfail(reason=TINY_SPLIT, strict=False)
+@pytest.mark.parametrize("split_bit", [3, 30])
 @pytest.mark.parametrize("build", [0, 1])
-def test_sbuf_split_in_first_block(build):
-    """A split a few bits into the codeword puts the seam in block 0."""
-    run_split(build, "first_block", 3, 17_664, ("primary", "primary"))
+def test_sbuf_split_in_first_block(build, split_bit):
+    """A split a few bits into the codeword puts the seam in block 0 or 1, which takes the
+    second fragment's first words from the fetch at the pass start."""
+    run_split(build, f"first_block_{split_bit}", split_bit, 17_664, ("primary", "primary"))
 
 
 MERGE_READS = 5

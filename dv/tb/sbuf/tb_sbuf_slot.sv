@@ -22,6 +22,7 @@ module tb_sbuf_slot
   localparam int unsigned CONFIG_WORDS = 24;
   localparam int unsigned FRAGMENT_GAP = 12;
   localparam int unsigned HARD_BITS = 64;
+  localparam int unsigned SETUP_CLOCKS = 8;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -68,6 +69,7 @@ module tb_sbuf_slot
   logic asperity;
   logic hard_valid;
   logic [L-1:0] hard_bits;
+  logic siso_start;
   logic siso_read;
   jh_index_t siso_read_position;
   logic siso_read_valid;
@@ -129,7 +131,7 @@ module tb_sbuf_slot
       .hard_slot_i            (hard_slot),
       .info_store_i           (1'b0),
       .info_entry_i           ('0),
-      .siso_start_i           (1'b0),
+      .siso_start_i           (siso_start),
       .siso_first_i           (1'b0),
       .dec_start_i            (1'b0),
       .dec_first_i            (1'b0),
@@ -267,6 +269,7 @@ module tb_sbuf_slot
     asperity = 1'b0;
     hard_valid = 1'b0;
     hard_bits = '0;
+    siso_start = 1'b0;
     siso_read = 1'b0;
     siso_read_position = '0;
     siso_write = 1'b0;
@@ -421,13 +424,18 @@ module tb_sbuf_slot
     repeat (8) @(negedge clk);
   endtask
 
-  // One SISO pass, reads one block a clock and writes WRITE_LAG blocks behind
+  // One SISO pass, reads one block a clock and writes WRITE_LAG blocks behind. The pass starts
+  // with the command handshake and SETUP_CLOCKS clocks of set-up, as in jh_siso.
   task automatic siso_pass(input int blocks, input bit write_back, input int variant);
     int received;
     int bad;
     received = 0;
     bad = 0;
     mismatches = 0;
+    siso_start <= 1'b1;
+    @(negedge clk);
+    siso_start <= 1'b0;
+    repeat (SETUP_CLOCKS) @(negedge clk);
     for (int cycle = 0; cycle < blocks + int'(WRITE_LAG) + 4; cycle++) begin
       int back;
       siso_read <= cycle < blocks;
