@@ -90,8 +90,6 @@ module jh_sbuf_slot
   localparam int unsigned HARD_WORDS = CAPACITY / HARD_W;
   localparam int unsigned HARD_BANK_WORDS = HARD_WORDS / 2;
   localparam int unsigned HARD_ADDR_W = $clog2(HARD_BANK_WORDS);
-  localparam int unsigned HARD_SHIFT_W = $clog2(2 * HARD_W);
-  localparam int unsigned BLOCKS_PER_HARD = HARD_W / S;
   localparam int unsigned LANE_W = $clog2(S);
   localparam int unsigned OFFSET_W = $clog2(HARD_W);
   localparam int unsigned WORD_SHIFT = $clog2(S);
@@ -336,92 +334,21 @@ module jh_sbuf_slot
   assign write_mark_len_o = layout_q[SLOT_INDEX_W'(write_slot_i)].mark_len;
   assign write_secondary_offset_o = layout_q[SLOT_INDEX_W'(write_slot_i)].secondary_offset;
 
-  // Read addresses, the seam block and the block before it fetching the second fragment's
-  // first words into the bank that the held word leaves free
-  jh_index_t                  read_base;
-  jh_index_t                  read_stream;
-  jh_index_t                  read_sample_word;
-  jh_index_t                  read_hard_word;
-  logic      [   LANE_W-1:0]  read_block_phase;
-  logic                       read_hard;
-  logic                       read_second;
-  logic                       read_seam;
-  logic                       read_ahead;
-  logic                       read_hard_extra;
-  logic                       read_hard_seam;
-  logic                       read_hard_ahead;
-  logic                       read_in_order;
-  jh_index_t                  head_stream;
-  jh_index_t                  head_word;
-  jh_index_t                  head_hard_word;
-  logic      [   LANE_W-1:0]  seam_phase;
-  jh_index_t                  read_bank_word[BANKS];
-  jh_index_t                  read_hard_bank_word[BANKS];
-  logic                       read_start_q;
-  logic                       head_fetch;
-  logic                       read_head;
-  logic                       read_q;
-  jh_slot_t                   read_slot_q;
-  jh_index_t                  read_position_q;
+  // Reads of the SISO port
+  logic                        read_sample_fetch;
+  logic                        read_hard_fetch;
+  jh_index_t                   read_bank_word     [BANKS];
+  jh_index_t                   read_hard_bank_word[BANKS];
+  jh_slot_t                    read_ram_slot;
+  logic      [SLOT_INDEX_W-1:0] read_slot_index;
+  logic                        lane_corrected;
+  logic                        lane_failed;
+  logic                        lane_erased;
+  logic                        read_seam;
+  logic                        read_hard_seam;
+  logic                        read_hard_ahead;
 
-  always_comb begin
-    jh_index_t seam_position;
-    logic      straddle;
-    jh_index_t hard_word_read;
-    seam_position = layout_q[SLOT_INDEX_W'(read_slot_i)].boundary & ~jh_index_t'(S - 1);
-    straddle = layout_q[SLOT_INDEX_W'(read_slot_i)].split && layout_q[SLOT_INDEX_W'(read_slot_i)].boundary[LANE_W-1:0] != '0;
-    seam_phase = LANE_W'((seam_position >> WORD_SHIFT) & jh_index_t'(BLOCKS_PER_HARD - 1));
-    read_second = layout_q[SLOT_INDEX_W'(read_slot_i)].split && read_position_i >= layout_q[SLOT_INDEX_W'(read_slot_i)].boundary;
-    read_seam = read_i && straddle && read_position_i == seam_position;
-    read_ahead = read_i && straddle && seam_position >= jh_index_t'(2 * S) &&
-        read_position_i + jh_index_t'(S) == seam_position;
-
-    // A seam in block 0 or 1 has no block to fetch ahead in, so the second fragment's first
-    // words are fetched in the clock after the pass start, while the SISO is still setting up
-    head_fetch = read_start_q && straddle && seam_position < jh_index_t'(2 * S);
-    read_head = read_seam && seam_position < jh_index_t'(2 * S);
-    read_in_order = read_q && read_slot_q == read_slot_i &&
-        read_position_q + jh_index_t'(S) == read_position_i;
-
-    read_base = read_second ? layout_q[SLOT_INDEX_W'(read_slot_i)].second_base :
-        layout_q[SLOT_INDEX_W'(read_slot_i)].base;
-    read_stream = read_base + read_position_i;
-    read_sample_word = read_stream >> WORD_SHIFT;
-    read_hard_word = read_stream >> OFFSET_W;
-    read_block_phase = LANE_W'((read_position_i >> WORD_SHIFT) & jh_index_t'(BLOCKS_PER_HARD - 1));
-    read_hard = read_i && read_block_phase == '0;
-
-    // First words of the second fragment past the seam
-    head_stream = layout_q[SLOT_INDEX_W'(read_slot_i)].second_base + seam_position;
-    head_word = head_stream >> WORD_SHIFT;
-    head_hard_word = (layout_q[SLOT_INDEX_W'(read_slot_i)].second_base + (layout_q[SLOT_INDEX_W'(read_slot_i)].boundary & ~jh_index_t'(HARD_W - 1)))
-        >> OFFSET_W;
-    for (int unsigned bank = 0; bank < BANKS; bank++) begin
-      if (head_fetch) begin
-        read_bank_word[bank] = (head_word[0] == 1'(bank)) ? head_word : head_word + 1'b1;
-      end else if (((read_seam && !read_head) || read_ahead) &&
-                   read_sample_word[0] == 1'(bank)) begin
-        read_bank_word[bank] = (head_word[0] == 1'(bank)) ? head_word : head_word + 1'b1;
-      end else begin
-        read_bank_word[bank] = (read_sample_word[0] == 1'(bank)) ? read_sample_word :
-            read_sample_word + 1'b1;
-      end
-    end
-
-    // The seam's hard words come in its own clock, or the clock before when it opens a word.
-    // A boundary inside a hard word needs them also when it starts a block.
-    read_hard_seam = read_i && layout_q[SLOT_INDEX_W'(read_slot_i)].split &&
-        layout_q[SLOT_INDEX_W'(read_slot_i)].boundary[OFFSET_W-1:0] != '0 &&
-        read_position_i == seam_position;
-    read_hard_ahead = read_i && straddle && seam_phase == '0 && seam_position != '0 &&
-        read_position_i + jh_index_t'(S) == seam_position;
-    read_hard_extra = (read_hard_seam && seam_phase != '0) || read_hard_ahead;
-    hard_word_read = (read_hard_extra || head_fetch) ? head_hard_word : read_hard_word;
-    for (int unsigned bank = 0; bank < BANKS; bank++) begin
-      read_hard_bank_word[bank] = (hard_word_read[0] == 1'(bank)) ? hard_word_read :
-          hard_word_read + 1'b1;
-    end
-  end
+  assign read_slot_index = SLOT_INDEX_W'(read_ram_slot);
 
   // Past a sector's first pass every frame position reads the hard path written back
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -457,7 +384,7 @@ module jh_sbuf_slot
       .second_start_i  (layout_q[SLOT_INDEX_W'(write_slot_i)].second_start),
       .last_block_i    (layout_q[SLOT_INDEX_W'(write_slot_i)].last_block),
       .split_i         (layout_q[SLOT_INDEX_W'(write_slot_i)].split),
-      .port_busy_i     (read_hard || read_hard_extra || head_fetch),
+      .port_busy_i     (read_hard_fetch),
       .drain_o         (drain),
       .drain_slot_o    (drain_slot),
       .drain_word_o    (drain_word),
@@ -545,7 +472,7 @@ module jh_sbuf_slot
     logic hard_here;
     assign fe_here = fe_store_i && fe_slot_i == jh_slot_t'(slot);
     assign hard_here = hard_store_i && hard_slot_i == jh_slot_t'(slot);
-    assign read_here = (read_i || head_fetch) && read_slot_i == jh_slot_t'(slot);
+    assign read_here = read_sample_fetch && read_slot_i == jh_slot_t'(slot);
     assign drain_here = drain && drain_slot == jh_slot_t'(slot);
 
     for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
@@ -611,8 +538,7 @@ module jh_sbuf_slot
           .WIDTH(HARD_RAM_W)
       ) u_hard (
           .clk_i       (clk_i),
-          .enable_i    (hard_fe || hard_drain ||
-                        (read_here && (read_hard || read_hard_extra || head_fetch))),
+          .enable_i    (hard_fe || hard_drain || (read_hard_fetch && read_slot_i == jh_slot_t'(slot))),
           .write_i     (hard_fe || hard_drain),
           .address_i   (hard_address),
           .write_data_i(hard_data),
@@ -630,143 +556,47 @@ module jh_sbuf_slot
     end
   end
 
-  // Read stage one
-  logic                         read_odd_q;
-  logic      [      LANE_W-1:0] read_shift_q;
-  logic                         read_hard_q;
-  logic                         read_hard_odd_q;
-  logic      [HARD_SHIFT_W-1:0] read_hard_shift_q;
-  jh_index_t                    read_stream_q;
-  logic                         read_second_q;
-  logic                         read_seam_q;
-  logic                         read_ahead_q;
-  logic                         read_in_order_q;
-  logic                         read_hard_ahead_q;
-  logic                         read_hard_seam_q;
-  logic      [      LANE_W-1:0] seam_lanes_q;
-  logic      [      LANE_W-1:0] head_shift_q;
-  logic                         head_odd_q;
-  jh_index_t                    head_stream_q;
-  logic      [HARD_SHIFT_W-1:0] head_hard_shift_q;
-  logic                         seam_hard_ahead_q;
-  logic                         head_start_q;
-  logic                         head_load_q;
-  logic                         read_head_q;
-  logic      [SLOT_INDEX_W-1:0] read_slot_index;
-
-  assign read_slot_index = SLOT_INDEX_W'(read_slot_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_q            <= 1'b0;
-      read_slot_q       <= '0;
-      read_position_q   <= '0;
-      read_odd_q        <= 1'b0;
-      read_shift_q      <= '0;
-      read_hard_q       <= 1'b0;
-      read_hard_odd_q   <= 1'b0;
-      read_hard_shift_q <= '0;
-      read_stream_q     <= '0;
-      read_second_q     <= 1'b0;
-      read_seam_q       <= 1'b0;
-      read_ahead_q      <= 1'b0;
-      read_in_order_q   <= 1'b0;
-      read_hard_ahead_q <= 1'b0;
-      read_hard_seam_q  <= 1'b0;
-      seam_lanes_q      <= '0;
-      head_shift_q      <= '0;
-      head_odd_q        <= 1'b0;
-      head_stream_q     <= '0;
-      head_hard_shift_q <= '0;
-      seam_hard_ahead_q <= 1'b0;
-      read_start_q      <= 1'b0;
-      head_start_q      <= 1'b0;
-      head_load_q       <= 1'b0;
-      read_head_q       <= 1'b0;
-    end else begin
-      read_start_q    <= read_start_i && !flush_i;
-      head_start_q    <= read_start_q;
-      head_load_q     <= head_fetch;
-      read_head_q     <= read_head;
-      read_q          <= read_i && !flush_i;
-      read_slot_q     <= read_slot_i;
-      read_position_q <= read_position_i;
-      read_odd_q      <= read_sample_word[0];
-      read_shift_q    <= read_stream[LANE_W-1:0];
-      read_hard_q     <= read_hard;
-      if (read_hard || read_hard_extra || head_fetch) begin
-        read_hard_odd_q <= (read_hard_extra || head_fetch) ? head_hard_word[0] : read_hard_word[0];
-      end
-      read_hard_shift_q <= HARD_SHIFT_W'(read_base[OFFSET_W-1:0]) +
-          HARD_SHIFT_W'(32'(read_block_phase) * S);
-      read_stream_q <= read_stream;
-      read_second_q <= read_second;
-      read_seam_q <= read_seam;
-      read_ahead_q <= read_ahead;
-      read_in_order_q <= read_in_order;
-      read_hard_ahead_q <= read_hard_ahead;
-      read_hard_seam_q <= read_hard_seam;
-      seam_lanes_q <= layout_q[SLOT_INDEX_W'(read_slot_i)].boundary[LANE_W-1:0];
-      head_shift_q <= head_stream[LANE_W-1:0];
-      head_odd_q <= head_word[0];
-      head_stream_q <= layout_q[SLOT_INDEX_W'(read_slot_i)].second_base + read_position_i;
-      head_hard_shift_q <= HARD_SHIFT_W'(layout_q[SLOT_INDEX_W'(read_slot_i)].second_base[OFFSET_W-1:0]) +
-          HARD_SHIFT_W'(32'(read_block_phase) * S);
-      seam_hard_ahead_q <= seam_phase == '0;
-    end
-  end
-
-  // Lanes of the block
-  logic lane_corrected;
-  logic lane_failed;
-  logic lane_erased;
-
-  jh_sbuf_lanes #(
+  // Fetch, lanes and seam status of the SISO port
+  jh_sbuf_fetch #(
       .BUILD(BUILD)
-  ) u_lanes (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .flush_i          (flush_i),
-      .read_i           (read_q),
-      .read_odd_i       (read_odd_q),
-      .read_shift_i     (read_shift_q),
-      .read_hard_i      (read_hard_q),
-      .read_hard_odd_i  (read_hard_odd_q),
-      .read_hard_shift_i(read_hard_shift_q),
-      .read_stream_i    (read_stream_q),
-      .read_second_i    (read_second_q),
-      .read_seam_i      (read_seam_q),
-      .read_ahead_i     (read_ahead_q),
-      .read_in_order_i  (read_in_order_q),
-      .read_hard_ahead_i(read_hard_ahead_q),
-      .read_hard_seam_i (read_hard_seam_q),
-      .seam_lanes_i     (seam_lanes_q),
-      .head_shift_i     (head_shift_q),
-      .head_odd_i       (head_odd_q),
-      .head_stream_i    (head_stream_q),
-      .head_hard_shift_i(head_hard_shift_q),
-      .seam_hard_ahead_i(seam_hard_ahead_q),
-      .head_start_i     (head_start_q),
-      .head_load_i      (head_load_q),
-      .read_head_i      (read_head_q),
-      .sample_raw_i     (sample_read[read_slot_index]),
-      .hard_raw_i       (hard_read[read_slot_index]),
-      .split_i          (layout_q[read_slot_index].split),
-      .first_found_i    (layout_q[read_slot_index].first_found),
-      .second_found_i   (layout_q[read_slot_index].second_found),
-      .first_end_i      (layout_q[read_slot_index].first_end),
-      .second_start_i   (layout_q[read_slot_index].second_start),
-      .sample_end_i     (sample_end_q[read_slot_index]),
-      .hard_end_i       (hard_end_q[read_slot_index]),
-      .written_i        (written_q[read_slot_index]),
-      .read_valid_o     (read_valid_o),
-      .sample_o         (sample_o),
-      .count_o          (count_o),
-      .asperity_o       (asperity_o),
-      .hard_o           (hard_o),
-      .corrected_o      (lane_corrected),
-      .failed_o         (lane_failed),
-      .erased_o         (lane_erased)
+  ) u_fetch (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .flush_i           (flush_i),
+      .read_start_i      (read_start_i),
+      .read_i            (read_i),
+      .read_slot_i       (read_slot_i),
+      .read_position_i   (read_position_i),
+      .base_i            (layout_q[SLOT_INDEX_W'(read_slot_i)].base),
+      .second_base_i     (layout_q[SLOT_INDEX_W'(read_slot_i)].second_base),
+      .boundary_i        (layout_q[SLOT_INDEX_W'(read_slot_i)].boundary),
+      .split_i           (layout_q[SLOT_INDEX_W'(read_slot_i)].split),
+      .sample_fetch_o    (read_sample_fetch),
+      .hard_fetch_o      (read_hard_fetch),
+      .sample_word_o     (read_bank_word),
+      .hard_word_o       (read_hard_bank_word),
+      .ram_slot_o        (read_ram_slot),
+      .ram_split_i       (layout_q[read_slot_index].split),
+      .ram_first_found_i (layout_q[read_slot_index].first_found),
+      .ram_second_found_i(layout_q[read_slot_index].second_found),
+      .ram_first_end_i   (layout_q[read_slot_index].first_end),
+      .ram_second_start_i(layout_q[read_slot_index].second_start),
+      .ram_sample_end_i  (sample_end_q[read_slot_index]),
+      .ram_hard_end_i    (hard_end_q[read_slot_index]),
+      .ram_written_i     (written_q[read_slot_index]),
+      .sample_raw_i      (sample_read[read_slot_index]),
+      .hard_raw_i        (hard_read[read_slot_index]),
+      .read_valid_o      (read_valid_o),
+      .sample_o          (sample_o),
+      .count_o           (count_o),
+      .asperity_o        (asperity_o),
+      .hard_o            (hard_o),
+      .corrected_o       (lane_corrected),
+      .failed_o          (lane_failed),
+      .erased_o          (lane_erased),
+      .seam_o            (read_seam),
+      .hard_seam_o       (read_hard_seam),
+      .hard_ahead_o      (read_hard_ahead)
   );
 
   // SECDED events of the read and the merge
@@ -785,20 +615,10 @@ module jh_sbuf_slot
 
   /* verilator lint_off SYNCASYNCNET */
   // Assertions are disabled by the same asynchronous reset that clears the flops
-  `JH_ASSERT(ReadAligned_A, clk_i, rst_ni, read_i |-> read_position_i[LANE_W-1:0] == '0)
-  `JH_ASSERT(ReadInOrder_A, clk_i, rst_ni,
-             read_i && read_block_phase != '0 |-> $past(read_i) && $past(read_position_i)
-             + jh_index_t'(S) == read_position_i && $past(read_slot_i) == read_slot_i)
-  `JH_ASSERT(ReadInside_A, clk_i, rst_ni, read_i |-> 32'(read_stream) + 2 * HARD_W <= CAPACITY)
-  `JH_ASSERT(SeamInOrder_A, clk_i, rst_ni,
-             (read_seam && read_position_i != '0) || read_ahead |-> read_in_order)
-  `JH_ASSERT(HeadBeforeReads_A, clk_i, rst_ni, !(head_fetch && read_i))
-
   // Split sectors
   `JH_COVER(SeamStraddle_C, clk_i, rst_ni, read_seam)
   `JH_COVER(SeamHardAhead_C, clk_i, rst_ni, read_hard_ahead)
   `JH_COVER(SeamInsideWord_C, clk_i, rst_ni, read_hard_seam && !read_seam)
-  `JH_COVER(SeamFromHead_C, clk_i, rst_ni, read_head)
   `JH_COVER(FragmentErased_C, clk_i, rst_ni, lane_erased && layout_q[read_slot_index].split)
   `JH_COVER(FragmentSecondary_C, clk_i, rst_ni,
             sync_take && second_window_q && sync_i.found_secondary && !sync_i.found_primary)
