@@ -606,11 +606,11 @@ the first fragment's samples, and the first fragment's stream position of frame
 position B (its ``origin - mark_len + B``, or B when it has no origin yet). Its
 hard bits, which carry on without ``hard_first_i``, follow them to the same
 place. The second bound keeps room for the hard path of a first fragment whose
-samples end before B. Each fragment keeps its own origin, from the first sync of its own
-window whose ``missed`` bit is low. The frame is joined at the boundary B given
-in the detector document (``split_bit_i`` is the sector's ``split_bit``):
-frame positions below B come from the first fragment and the rest from the
-second. A fragment in which no mark was found is erased. Its positions read
+samples end before B. Each fragment keeps its own origin, from the first sync
+of its own window whose ``missed`` bit is low. The frame is joined at the
+boundary B given in the detector document (``split_bit_i`` is the sector's
+``split_bit``): frame positions below B come from the first fragment and the
+rest from the second. A fragment in which no mark was found is erased. Its positions read
 with sample, count and hard bit 0 on the sector's first pass.
 
 The SISO's hard path is written back at every frame position, an erased
@@ -778,10 +778,10 @@ the source slot.
        context c corrected an L_d or L_s word
 
 The scheduler sets the sector's ``memory_corrected`` flag for a slot report
-when the sector owns that slot and has not finished its passes, and for a context
-report when the sector is in the active pair with that context. The release
-carries the flag to the RS decoder, which also sets it for a corrected read of
-the decision entry.
+when the sector owns that slot and has not finished its passes, and for a
+context report when the sector is in the active pair with that context. The
+release carries the flag to the RS decoder, which also sets it for a corrected
+read of the decision entry.
 
 RAMs
 ~~~~
