@@ -335,7 +335,9 @@ module jh_sbuf_merge
       write_source_failed_q <= '0;
       corrected_q           <= 1'b0;
     end else begin
-      corrected_q <= (fetch_q && !fetch_prime_q && target_decoded.corrected) ||
+      // A held word past the held read's samples was never written, so its decode means nothing
+      corrected_q <= (fetch_q && !fetch_prime_q && target_decoded.corrected &&
+                      word_position(fetch_word_q) < position_t'(target_end_i)) ||
           (capture_q && capture_stored_q && source_decoded.corrected);
       if (fetch_q) begin
         previous_q <= ahead_fields_q[fetch_entry_q];

@@ -58,6 +58,7 @@ module tb_sbuf_merge
   logic merge_go;
   jh_slot_t combine_source;
   logic combine_done;
+  logic [slots(BUILD)-1:0] slot_corrected;
   logic [EVENTS-1:0] events;
 
   jh_sbuf #(
@@ -135,6 +136,8 @@ module tb_sbuf_merge
       .combine_source_i       (combine_source),
       .combine_target_i       (jh_slot_t'(TARGET)),
       .combine_done_o         (combine_done),
+      .slot_corrected_o       (slot_corrected),
+      .context_corrected_o    (),
       .events_o               (events)
   );
 
@@ -144,6 +147,15 @@ module tb_sbuf_merge
   int cycle = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  // Count correction reports by slot
+  int slot_reports[slots(BUILD)];
+
+  always @(posedge clk) begin
+    for (int slot = 0; slot < int'(slots(BUILD)); slot++) begin
+      if (rst_n && slot_corrected[slot]) slot_reports[slot]++;
+    end
+  end
 
   task automatic check(input bit condition, input string message);
     if (condition) begin
@@ -308,7 +320,24 @@ module tb_sbuf_merge
                   request_block, read != 0);
       @(negedge clk);
       while (combine_valid) @(negedge clk);
+
+      // Give the held slot one single error for the first merge to correct
+      if (read == 0) begin
+        int word;
+        word = (origin - int'(config_words[1])) / int'(S) + 10;
+        if (word % 2 == 0) dut.u_slot.g_slot[TARGET].g_bank[0].u_sample.flip_bit(word / 2, 3);
+        else dut.u_slot.g_slot[TARGET].g_bank[1].u_sample.flip_bit(word / 2, 3);
+        $display("[tb_sbuf_merge] single error in word %0d of the held slot", word);
+      end
     end
+
+    // Only the merges report the error, each against its source slot
+    for (int slot = 0; slot < int'(slots(BUILD)); slot++) begin
+      check((slot == 1) == (slot_reports[slot] > 0), $sformatf(
+            "slot %0d reported %0d corrections", slot, slot_reports[slot]));
+    end
+    $display("[tb_sbuf_merge] merge correction reported against source slot 1 (%0d clocks)",
+             slot_reports[1]);
 
     $display("[tb_sbuf_merge] SISO read of the held slot");
     dump_target(blocks);
