@@ -17,6 +17,7 @@ module tb_sbuf_asperity
   localparam int unsigned PSET = 2;
   localparam int unsigned WRITE_LAG = 19;
   localparam int unsigned CONFIG_WORDS = 16;
+  localparam string TB_NAME = "tb_sbuf_asperity";
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -39,178 +40,15 @@ module tb_sbuf_asperity
   logic [R*LS_W-1:0] want_ls[COLUMNS];
   logic [R-1:0] want_flag[COLUMNS];
 
-  // Port signals
-  logic fe_store;
-  logic sync_valid;
-  jh_sync_t sync;
-  jh_pset_t psets[PSETS];
-  logic window_start;
-  logic sample_valid;
-  jh_eq_t [L-1:0] sample;
-  logic asperity;
-  logic hard_valid;
-  logic [L-1:0] hard_bits;
-  logic siso_read;
-  jh_index_t siso_read_position;
-  logic siso_read_valid;
-  logic [S-1:0][SUM_W-1:0] siso_sample;
-  logic [S-1:0][READ_COUNT_W-1:0] siso_count;
-  logic [S-1:0] siso_asperity;
-  logic [S-1:0] siso_hard;
-  logic [S-1:0][LS_W-1:0] siso_prior;
-  logic siso_write;
-  jh_index_t siso_write_position;
-  logic [S-1:0] siso_write_hard;
-  logic [S-1:0][LS_W-1:0] siso_write_extrinsic;
-  logic dec_read;
-  jh_index_t dec_read_column;
-  logic dec_read_valid;
-  logic [R-1:0][LS_W-1:0] dec_extrinsic;
-  logic [R-1:0][LD_W-1:0] dec_message_sum;
-  logic [R-1:0] dec_asperity;
-  logic dec_write;
-  jh_index_t dec_write_column;
-  logic [R-1:0][LD_W-1:0] dec_write_message_sum;
-  logic [EVENTS-1:0] events;
-  logic rs_read_valid;
-  logic [2*DATA_W-1:0] rs_read_data;
-  logic [2*DATA_W-1:0] rs_read_erase;
-  logic rs_read_error;
-  logic rs_read_corrected;
-  logic combine_done;
-
-  jh_sbuf #(
-      .BUILD(BUILD)
-  ) dut (
-      .clk_i                  (clk),
-      .rst_ni                 (rst_n),
-      .flush_i                (1'b0),
-      .fe_store_i             (fe_store),
-      .fe_slot_i              (jh_slot_t'(SLOT)),
-      .fe_entry_i             ('0),
-      .rd_start_i             (1'b0),
-      .rd_fragment_i          (1'b0),
-      .split_bit_i            ('0),
-      .sync_valid_i           (sync_valid),
-      .sync_i                 (sync),
-      .psets_i                (psets),
-      .fe_pset_i              (jh_pset_id_t'(PSET)),
-      .window_start_i         (window_start),
-      .sample_valid_i         (sample_valid),
-      .sample_i               (sample),
-      .asperity_i             (asperity),
-      .hard_valid_i           (hard_valid),
-      .hard_bits_i            (hard_bits),
-      .hard_first_i           (window_start),
-      .info_valid_i           (1'b0),
-      .info_first_i           (1'b0),
-      .info_index_i           ('0),
-      .info_word_i            ('0),
-      .hard_store_i           (fe_store),
-      .hard_slot_i            (jh_slot_t'(SLOT)),
-      .info_store_i           (1'b0),
-      .info_entry_i           ('0),
-      .siso_start_i           (1'b0),
-      .siso_first_i           (1'b0),
-      .dec_start_i            (1'b0),
-      .dec_first_i            (1'b0),
-      .siso_read_i            (siso_read),
-      .siso_slot_i            (jh_slot_t'(SLOT)),
-      .siso_context_i         (jh_ctx_t'(CONTEXT)),
-      .siso_read_position_i   (siso_read_position),
-      .siso_read_valid_o      (siso_read_valid),
-      .siso_sample_o          (siso_sample),
-      .siso_count_o           (siso_count),
-      .siso_asperity_o        (siso_asperity),
-      .siso_hard_o            (siso_hard),
-      .siso_prior_o           (siso_prior),
-      .siso_write_i           (siso_write),
-      .siso_write_position_i  (siso_write_position),
-      .siso_write_hard_i      (siso_write_hard),
-      .siso_write_extrinsic_i (siso_write_extrinsic),
-      .dec_read_i             (dec_read),
-      .dec_context_i          (jh_ctx_t'(CONTEXT)),
-      .dec_read_column_i      (dec_read_column),
-      .dec_read_valid_o       (dec_read_valid),
-      .dec_extrinsic_o        (dec_extrinsic),
-      .dec_message_sum_o      (dec_message_sum),
-      .dec_asperity_o         (dec_asperity),
-      .dec_write_i            (dec_write),
-      .dec_write_column_i     (dec_write_column),
-      .dec_write_message_sum_i(dec_write_message_sum),
-      .dec_entry_write_i      (1'b0),
-      .dec_entry_i            ('0),
-      .dec_entry_index_i      ('0),
-      .dec_entry_word_i       ('0),
-      .rs_read_i              (1'b0),
-      .rs_entry_i             ('0),
-      .rs_read_index_i        ('0),
-      .rs_read_valid_o        (rs_read_valid),
-      .rs_read_data_o         (rs_read_data),
-      .rs_read_erase_o        (rs_read_erase),
-      .rs_read_error_o        (rs_read_error),
-      .rs_read_corrected_o    (rs_read_corrected),
-      .combine_valid_i        (1'b0),
-      .combine_source_i       ('0),
-      .combine_target_i       ('0),
-      .combine_done_o         (combine_done),
-      .events_o               (events)
-  );
-
-  int passed = 0;
-  int failed = 0;
-  int mismatches = 0;
-
-  task automatic check(input bit condition, input string message);
-    if (condition) begin
-      passed++;
-    end else begin
-      failed++;
-      $display("[tb_sbuf_asperity] FAIL %s", message);
-    end
-  endtask
-
-  // Report only the first few lane mismatches of a pass
-  function automatic bit compare(input logic [1023:0] got, input logic [1023:0] want,
-                                 input string what, input int block);
-    if (got !== want) begin
-      mismatches++;
-      if (mismatches <= 8) begin
-        $display("[tb_sbuf_asperity] %s of block %0d: got %h want %h", what, block, got, want);
-      end
-      return 1'b0;
-    end
-    return 1'b1;
-  endfunction
-
-  task automatic idle();
-    fe_store = 1'b0;
-    sync_valid = 1'b0;
-    sync = '0;
-    window_start = 1'b0;
-    sample_valid = 1'b0;
-    sample = '0;
-    asperity = 1'b0;
-    hard_valid = 1'b0;
-    hard_bits = '0;
-    siso_read = 1'b0;
-    siso_read_position = '0;
-    siso_write = 1'b0;
-    siso_write_position = '0;
-    siso_write_hard = '0;
-    siso_write_extrinsic = '0;
-    dec_read = 1'b0;
-    dec_read_column = '0;
-    dec_write = 1'b0;
-    dec_write_column = '0;
-    dec_write_message_sum = '0;
-  endtask
+  `include "sbuf/tb_sbuf_siso_port.svh"
 
   // Stream the sector through the front-end port, with a missed sync first
   task automatic stream_sector(input int blocks, input int sync_block, input int origin);
     fe_store <= 1'b1;
+    hard_store <= 1'b1;
     for (int block = 0; block < blocks; block++) begin
       window_start <= block == 0;
+      hard_first <= block == 0;
       sample_valid <= 1'b1;
       sample <= fe_sample[block];
       asperity <= fe_asperity[block];
@@ -226,27 +64,17 @@ module tb_sbuf_asperity
         sample_valid <= 1'b0;
         hard_valid   <= 1'b0;
         window_start <= 1'b0;
+        hard_first   <= 1'b0;
         sync_valid   <= 1'b0;
         @(negedge clk);
       end
     end
     window_start <= 1'b0;
+    hard_first   <= 1'b0;
     sample_valid <= 1'b0;
     hard_valid   <= 1'b0;
     sync_valid   <= 1'b0;
     @(negedge clk);
-  endtask
-
-  // Fill the context's L_d through the decoder port
-  task automatic fill_ld();
-    for (int column = 0; column < int'(COLUMNS); column++) begin
-      dec_write <= 1'b1;
-      dec_write_column <= jh_index_t'(column);
-      dec_write_message_sum <= ld_column[column];
-      @(negedge clk);
-    end
-    dec_write <= 1'b0;
-    repeat (8) @(negedge clk);
   endtask
 
   // One SISO pass, reads one block a clock and writes WRITE_LAG blocks behind
