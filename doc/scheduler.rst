@@ -760,7 +760,8 @@ two codes.
 A corrected single error is also reported against the slot or context that was
 read, so that the sector's status can show it. A SISO or decoder read reports
 with its answer, and a merge reports the errors of both of its slots against
-the source slot.
+the source slot. A held word that starts past the held read's last sample was
+never written, so the merge reports no correction for it.
 
 .. list-table:: Correction reports
    :header-rows: 1
