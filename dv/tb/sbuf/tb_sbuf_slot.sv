@@ -21,6 +21,9 @@ module tb_sbuf_slot
   localparam int unsigned WRITE_LAG = 19;
   localparam int unsigned CONFIG_WORDS = 24;
   localparam int unsigned FRAGMENT_GAP = 12;
+  localparam int unsigned HARD_BITS = 64;
+  localparam int unsigned SETUP_CLOCKS = 8;
+  localparam string TB_NAME = "tb_sbuf_slot";
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -49,191 +52,53 @@ module tb_sbuf_slot
   logic [R*LS_W-1:0] want_ls[COLUMNS];
   logic [R*LS_W-1:0] want_ls_flip[COLUMNS];
 
-  // Port signals
-  logic fe_store;
-  jh_slot_t fe_slot;
-  logic rd_start;
-  logic rd_fragment;
-  jh_index_t split_bit;
-  logic hard_store;
-  jh_slot_t hard_slot;
-  logic hard_first;
-  logic sync_valid;
-  jh_sync_t sync;
-  jh_pset_t psets[PSETS];
-  logic window_start;
-  logic sample_valid;
-  jh_eq_t [L-1:0] sample;
-  logic asperity;
-  logic hard_valid;
-  logic [L-1:0] hard_bits;
-  logic siso_read;
-  jh_index_t siso_read_position;
-  logic siso_read_valid;
-  logic [S-1:0][SUM_W-1:0] siso_sample;
-  logic [S-1:0][READ_COUNT_W-1:0] siso_count;
-  logic [S-1:0] siso_asperity;
-  logic [S-1:0] siso_hard;
-  logic [S-1:0][LS_W-1:0] siso_prior;
-  logic siso_write;
-  jh_index_t siso_write_position;
-  logic [S-1:0] siso_write_hard;
-  logic [S-1:0][LS_W-1:0] siso_write_extrinsic;
-  logic dec_read;
-  jh_index_t dec_read_column;
-  logic dec_read_valid;
-  logic [R-1:0][LS_W-1:0] dec_extrinsic;
-  logic [R-1:0][LD_W-1:0] dec_message_sum;
-  logic dec_write;
-  jh_index_t dec_write_column;
-  logic [R-1:0][LD_W-1:0] dec_write_message_sum;
-  logic [EVENTS-1:0] events;
-  logic rs_read_valid;
-  logic [2*DATA_W-1:0] rs_read_data;
-  logic [2*DATA_W-1:0] rs_read_erase;
-  logic rs_read_error;
-  logic rs_read_corrected;
-  logic combine_done;
+  `include "sbuf/tb_sbuf_siso_port.svh"
 
-  jh_sbuf #(
-      .BUILD(BUILD)
-  ) dut (
-      .clk_i                  (clk),
-      .rst_ni                 (rst_n),
-      .flush_i                (1'b0),
-      .fe_store_i             (fe_store),
-      .fe_slot_i              (fe_slot),
-      .fe_entry_i             ('0),
-      .rd_start_i             (rd_start),
-      .rd_fragment_i          (rd_fragment),
-      .split_bit_i            (split_bit),
-      .sync_valid_i           (sync_valid),
-      .sync_i                 (sync),
-      .psets_i                (psets),
-      .fe_pset_i              (jh_pset_id_t'(PSET)),
-      .window_start_i         (window_start),
-      .sample_valid_i         (sample_valid),
-      .sample_i               (sample),
-      .asperity_i             (asperity),
-      .hard_valid_i           (hard_valid),
-      .hard_first_i           (hard_first),
-      .hard_bits_i            (hard_bits),
-      .info_valid_i           (1'b0),
-      .info_first_i           (1'b0),
-      .info_index_i           ('0),
-      .info_word_i            ('0),
-      .hard_store_i           (hard_store),
-      .hard_slot_i            (hard_slot),
-      .info_store_i           (1'b0),
-      .info_entry_i           ('0),
-      .siso_start_i           (1'b0),
-      .siso_first_i           (1'b0),
-      .dec_start_i            (1'b0),
-      .dec_first_i            (1'b0),
-      .siso_read_i            (siso_read),
-      .siso_slot_i            (jh_slot_t'(SLOT)),
-      .siso_context_i         (jh_ctx_t'(CONTEXT)),
-      .siso_read_position_i   (siso_read_position),
-      .siso_read_valid_o      (siso_read_valid),
-      .siso_sample_o          (siso_sample),
-      .siso_count_o           (siso_count),
-      .siso_asperity_o        (siso_asperity),
-      .siso_hard_o            (siso_hard),
-      .siso_prior_o           (siso_prior),
-      .siso_write_i           (siso_write),
-      .siso_write_position_i  (siso_write_position),
-      .siso_write_hard_i      (siso_write_hard),
-      .siso_write_extrinsic_i (siso_write_extrinsic),
-      .dec_read_i             (dec_read),
-      .dec_context_i          (jh_ctx_t'(CONTEXT)),
-      .dec_read_column_i      (dec_read_column),
-      .dec_read_valid_o       (dec_read_valid),
-      .dec_extrinsic_o        (dec_extrinsic),
-      .dec_message_sum_o      (dec_message_sum),
-      .dec_asperity_o         (),
-      .dec_write_i            (dec_write),
-      .dec_write_column_i     (dec_write_column),
-      .dec_write_message_sum_i(dec_write_message_sum),
-      .dec_entry_write_i      (1'b0),
-      .dec_entry_i            ('0),
-      .dec_entry_index_i      ('0),
-      .dec_entry_word_i       ('0),
-      .rs_read_i              (1'b0),
-      .rs_entry_i             ('0),
-      .rs_read_index_i        ('0),
-      .rs_read_valid_o        (rs_read_valid),
-      .rs_read_data_o         (rs_read_data),
-      .rs_read_erase_o        (rs_read_erase),
-      .rs_read_error_o        (rs_read_error),
-      .rs_read_corrected_o    (rs_read_corrected),
-      .combine_valid_i        (1'b0),
-      .combine_source_i       ('0),
-      .combine_target_i       ('0),
-      .combine_done_o         (combine_done),
-      .events_o               (events)
-  );
-
-  int passed = 0;
-  int failed = 0;
   int singles = 0;
   int doubles = 0;
-  int mismatches = 0;
 
   always @(posedge clk) begin
     if (rst_n && events[EV_SECDED_SINGLE]) singles++;
     if (rst_n && events[EV_SECDED_DOUBLE]) doubles++;
   end
 
-  task automatic check(input bit condition, input string message);
-    if (condition) begin
-      passed++;
-    end else begin
-      failed++;
-      $display("[tb_sbuf_slot] FAIL %s", message);
+  // Count correction reports by slot and by context
+  int slot_reports[slots(BUILD)];
+  int context_reports[CONTEXTS];
+
+  always @(posedge clk) begin
+    for (int slot = 0; slot < int'(slots(BUILD)); slot++) begin
+      if (rst_n && slot_corrected[slot]) slot_reports[slot]++;
     end
+    for (int context_index = 0; context_index < int'(CONTEXTS); context_index++) begin
+      if (rst_n && context_corrected[context_index]) context_reports[context_index]++;
+    end
+  end
+
+  // Check that only the named slot or context reported since the last snapshot
+  int slot_snapshot[slots(BUILD)];
+  int context_snapshot[CONTEXTS];
+
+  task automatic snapshot_reports();
+    slot_snapshot = slot_reports;
+    context_snapshot = context_reports;
   endtask
 
-  // Report only the first few lane mismatches of a pass
-  function automatic bit compare(input logic [1023:0] got, input logic [1023:0] want,
-                                 input string what, input int block);
-    if (got !== want) begin
-      mismatches++;
-      if (mismatches <= 8) begin
-        $display("[tb_sbuf_slot] %s of block %0d: got %h want %h", what, block, got, want);
-      end
-      return 1'b0;
+  task automatic check_reports(input int slot_want, input int context_want, input string what);
+    for (int slot = 0; slot < int'(slots(BUILD)); slot++) begin
+      int seen;
+      seen = slot_reports[slot] - slot_snapshot[slot];
+      check((slot == slot_want) == (seen > 0), $sformatf(
+            "%s: slot %0d reported %0d corrections", what, slot, seen));
     end
-    return 1'b1;
-  endfunction
-
-  task automatic idle();
-    fe_store = 1'b0;
-    fe_slot = jh_slot_t'(SLOT);
-    rd_start = 1'b0;
-    rd_fragment = 1'b0;
-    split_bit = '0;
-    hard_store = 1'b0;
-    hard_slot = jh_slot_t'(SLOT);
-    hard_first = 1'b0;
-    sync_valid = 1'b0;
-    sync = '0;
-    window_start = 1'b0;
-    sample_valid = 1'b0;
-    sample = '0;
-    asperity = 1'b0;
-    hard_valid = 1'b0;
-    hard_bits = '0;
-    siso_read = 1'b0;
-    siso_read_position = '0;
-    siso_write = 1'b0;
-    siso_write_position = '0;
-    siso_write_hard = '0;
-    siso_write_extrinsic = '0;
-    dec_read = 1'b0;
-    dec_read_column = '0;
-    dec_write = 1'b0;
-    dec_write_column = '0;
-    dec_write_message_sum = '0;
+    for (int context_index = 0; context_index < int'(CONTEXTS); context_index++) begin
+      int seen;
+      seen = context_reports[context_index] - context_snapshot[context_index];
+      check((context_index == context_want) == (seen > 0), $sformatf(
+            "%s: context %0d reported %0d corrections", what, context_index, seen));
+    end
+    $display("[tb_sbuf_slot] %s reported against slot %0d and context %0d", what, slot_want,
+             context_want);
   endtask
 
   // Stream the sector through the front-end port, with a missed sync first. The hard bits
@@ -365,25 +230,18 @@ module tb_sbuf_slot
     @(negedge clk);
   endtask
 
-  // Fill the context's L_d through the decoder port
-  task automatic fill_ld();
-    for (int column = 0; column < int'(COLUMNS); column++) begin
-      dec_write <= 1'b1;
-      dec_write_column <= jh_index_t'(column);
-      dec_write_message_sum <= ld_column[column];
-      @(negedge clk);
-    end
-    dec_write <= 1'b0;
-    repeat (8) @(negedge clk);
-  endtask
-
-  // One SISO pass, reads one block a clock and writes WRITE_LAG blocks behind
+  // One SISO pass, reads one block a clock and writes WRITE_LAG blocks behind. The pass starts
+  // with the command handshake and SETUP_CLOCKS clocks of set-up, as in jh_siso.
   task automatic siso_pass(input int blocks, input bit write_back, input int variant);
     int received;
     int bad;
     received = 0;
     bad = 0;
     mismatches = 0;
+    siso_start <= 1'b1;
+    @(negedge clk);
+    siso_start <= 1'b0;
+    repeat (SETUP_CLOCKS) @(negedge clk);
     for (int cycle = 0; cycle < blocks + int'(WRITE_LAG) + 4; cycle++) begin
       int back;
       siso_read <= cycle < blocks;
@@ -477,6 +335,7 @@ module tb_sbuf_slot
     int ls_single_column;
     int ls_double_column;
     int ls_double_code;
+    int hard_word;
 
     if (!$value$plusargs("cases=%s", cases)) $fatal(1, "no +cases= folder");
     $readmemh({cases, "/config.hex"}, config_words);
@@ -557,17 +416,49 @@ module tb_sbuf_slot
     $display("[tb_sbuf_slot] SECDED in the sample words");
     single_before = singles;
     double_before = doubles;
+    snapshot_reports();
     dut.u_slot.g_slot[SLOT].g_bank[0].u_sample.flip_bit(single_word / 2, 3);
     dut.u_slot.g_slot[SLOT].g_bank[0].u_sample.flip_bit(double_word / 2, double_code * 64 + 5);
     dut.u_slot.g_slot[SLOT].g_bank[0].u_sample.flip_bit(double_word / 2, double_code * 64 + 9);
     siso_pass(blocks, 1'b0, 2);
     check(singles > single_before, "sample single error counted");
     check(doubles > double_before, "sample double error counted");
+    check_reports(SLOT, -1, "sample word single error");
+
+    // Undo the sample errors, then one single error in a hard path word
+    $display("[tb_sbuf_slot] SECDED in a hard path word");
+    dut.u_slot.g_slot[SLOT].g_bank[0].u_sample.flip_bit(single_word / 2, 3);
+    dut.u_slot.g_slot[SLOT].g_bank[0].u_sample.flip_bit(double_word / 2, double_code * 64 + 5);
+    dut.u_slot.g_slot[SLOT].g_bank[0].u_sample.flip_bit(double_word / 2, double_code * 64 + 9);
+    single_before = singles;
+    double_before = doubles;
+    snapshot_reports();
+    hard_word = (origin - int'(config_words[1])) / int'(HARD_BITS) + 20;
+    if (hard_word % 2 == 0) dut.u_slot.g_slot[SLOT].g_bank[0].u_hard.flip_bit(hard_word / 2, 17);
+    else dut.u_slot.g_slot[SLOT].g_bank[1].u_hard.flip_bit(hard_word / 2, 17);
+    siso_pass(blocks, 1'b0, 1);
+    check(singles > single_before && doubles == double_before, $sformatf(
+          "hard path single error counted (%0d, %0d)", singles - single_before,
+          doubles - double_before));
+    check_reports(SLOT, -1, "hard path word single error");
+
+    // L_d words read as SISO priors
+    $display("[tb_sbuf_slot] SECDED in an L_d word read as a prior");
+    if (hard_word % 2 == 0) dut.u_slot.g_slot[SLOT].g_bank[0].u_hard.flip_bit(hard_word / 2, 17);
+    else dut.u_slot.g_slot[SLOT].g_bank[1].u_hard.flip_bit(hard_word / 2, 17);
+    single_before = singles;
+    snapshot_reports();
+    dut.u_llr.g_context[CONTEXT].g_bank[1].u_ld.flip_bit(3, 72 * 2 + 9);
+    siso_pass(blocks, 1'b0, 1);
+    check(singles > single_before, "L_d single error counted on the SISO pass");
+    check_reports(-1, CONTEXT, "L_d word single error");
+    dut.u_llr.g_context[CONTEXT].g_bank[1].u_ld.flip_bit(3, 72 * 2 + 9);
 
     // L_s words: one single error and one double error
     $display("[tb_sbuf_slot] SECDED in the L_s words");
     single_before = singles;
     double_before = doubles;
+    snapshot_reports();
     dut.u_llr.g_ls[CONTEXT].u_ls_info.flip_bit(ls_single_column, 100);
     dut.u_llr.g_ls[CONTEXT].u_ls_info.flip_bit(ls_double_column, ls_double_code * 72 + 1);
     dut.u_llr.g_ls[CONTEXT].u_ls_info.flip_bit(ls_double_column, ls_double_code * 72 + 2);
@@ -576,6 +467,7 @@ module tb_sbuf_slot
           "L_s single error counted once (%0d)", singles - single_before));
     check(doubles == double_before + 1, $sformatf(
           "L_s double error counted once (%0d)", doubles - double_before));
+    check_reports(-1, CONTEXT, "L_s word single error");
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "sample slot checks failed");
