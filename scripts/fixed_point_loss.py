@@ -49,7 +49,8 @@ class FloatLoop(jh_read.SectorLoop):
         self.ls = np.zeros(jh_write.CW_BITS)
         self.ls[self.index[self.codeword_frame]] = np.asarray(extrinsic)[self.codeword_frame]
         result = jh_decoder.decode_pass(self.code, self.context, self.ls, self.ld, iteration == 0,
-                                        float(self.pset["min_sum_offset"]), exact=False)
+                                        float(self.pset["min_sum_offset"]), exact=False,
+                                        parity=int(self.pset["rs_parity"]))
         self.ld = np.asarray(result["message_sum"], dtype=np.float64)
         syndrome = self.code.syndrome_blocks(result["hard"]).reshape(-1)
         checkpoint = {"iteration": iteration + 1, "hard": np.asarray(result["hard"], dtype=np.uint8),

@@ -8,6 +8,7 @@ MSG_MAX = 31
 SAT9 = 255
 SAT8 = 127
 UNSATISFIED_MAX = 2047
+KNOWN_FLOAT = 1.0e6
 
 
 def sat(values, limit):
@@ -41,13 +42,27 @@ def unsatisfied_count(code, bits):
     return int(code.syndrome_blocks(bits).sum())
 
 
-def decode_pass(code, context, extrinsic, message_sum, first, offset, exact=True):
+def known_bits(code, parity):
+    """Known flag and full-confidence posterior of every codeword bit, as (nb, z) arrays.
+
+    Pad bits of the info field are known, with value k mod 2. The float twin
+    has no saturation, so it takes KNOWN_FLOAT in place of 255.
+    """
+    first_pad = SYMBOL_BITS * (RS_K + min(int(parity) & ~1, RS_PARITY_MAX))
+    k = np.arange(code.n)
+    known = (k >= first_pad) & (k < code.k)
+    sign = np.where(k % 2 == 0, 1, -1)
+    return known.reshape(code.nb, code.z), sign.reshape(code.nb, code.z)
+
+
+def decode_pass(code, context, extrinsic, message_sum, first, offset, exact=True, parity=None):
     """Run one layered iteration.
 
     extrinsic (L_s) and message_sum (L_d) are per codeword bit. Returns a
     dict with the new L_d, the posterior, the hard decisions, the unsatisfied
     count and the convergence flag. With exact=False the float twin runs with
-    no saturation and a real-valued offset.
+    no saturation and a real-valued offset. parity is the parameter set's
+    rs_parity, which places the known pad bits; None leaves every bit unknown.
     """
     z = code.z
     if exact:
@@ -60,6 +75,11 @@ def decode_pass(code, context, extrinsic, message_sum, first, offset, exact=True
         context.clear()
         ld = np.zeros_like(ld)
     posterior = np.zeros_like(ls)
+    if parity is None:
+        known, known_sign = np.zeros(ls.shape, dtype=bool), np.ones(ls.shape, dtype=np.int64)
+    else:
+        known, known_sign = known_bits(code, parity)
+    full = SAT9 if exact else KNOWN_FLOAT
     touched = np.zeros(code.nb, dtype=bool)
     new_ld = np.array(ld, copy=True)
     last_touch = {}
@@ -71,7 +91,7 @@ def decode_pass(code, context, extrinsic, message_sum, first, offset, exact=True
         # First touch forms the posterior
         for j, col, _ in entries:
             if not touched[col]:
-                posterior[col] = ls[col] + ld[col]
+                posterior[col] = np.where(known[col], full * known_sign[col], ls[col] + ld[col])
                 touched[col] = True
         index = np.array([j for j, _, _ in entries])
         x = np.stack([np.roll(posterior[col], -sh) for _, col, sh in entries])
@@ -126,13 +146,14 @@ def quantize_llr(values, scale):
     return np.clip(rounded, LS_MIN, LS_MAX).astype(np.int64)
 
 
-def decode(code, extrinsic, offset, max_passes, exact=True):
+def decode(code, extrinsic, offset, max_passes, exact=True, parity=None):
     """Repeat passes on a fixed L_s until convergence; returns (result, passes)."""
     context = Context(code, np.int64 if exact else np.float64)
     message_sum = np.zeros(code.n, dtype=np.int64 if exact else np.float64)
     result = None
     for count in range(1, max_passes + 1):
-        result = decode_pass(code, context, extrinsic, message_sum, count == 1, offset, exact)
+        result = decode_pass(code, context, extrinsic, message_sum, count == 1, offset, exact,
+                             parity)
         message_sum = result["message_sum"]
         if exact:
             message_sum = np.clip(message_sum, LD_READ_MIN, LD_READ_MAX)

@@ -556,7 +556,8 @@ class SectorLoop:
         self.ls = np.zeros(jh_write.CW_BITS, dtype=np.int64)
         self.ls[self.index[self.codeword_frame]] = np.asarray(extrinsic)[self.codeword_frame]
         result = jh_decoder.decode_pass(self.code, self.context, self.ls, self.ld,
-                                        iteration == 0, int(self.pset["min_sum_offset"]))
+                                        iteration == 0, int(self.pset["min_sum_offset"]),
+                                        parity=int(self.pset["rs_parity"]))
         self.ld = np.asarray(result["message_sum"], dtype=np.int64)
         syndrome = self.code.syndrome_blocks(result["hard"]).reshape(-1)
         erasures = jh_decoder.erasure_map(self.code, syndrome, self.pset, self.bit_asperity)

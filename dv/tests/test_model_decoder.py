@@ -18,7 +18,7 @@ def proof_code():
     return jh_ldpc_code.tables("proof")
 
 
-def scalar_pass(code, messages, ls, ld, first, offset):
+def scalar_pass(code, messages, ls, ld, first, offset, first_pad=None):
     """Row-by-row reading of the pass arithmetic with Python integers."""
     z = code.z
     if first:
@@ -41,7 +41,11 @@ def scalar_pass(code, messages, ls, ld, first, offset):
         for j, col, _ in entries:
             if firsts[col] == (layer, j):
                 for bit in range(z):
-                    post[col * z + bit] = ls[col * z + bit] + ld[col * z + bit]
+                    k = col * z + bit
+                    if first_pad is not None and first_pad <= k < code.k:
+                        post[k] = 255 if k % 2 == 0 else -255
+                    else:
+                        post[k] = ls[k] + ld[k]
         updates = {}
         for r in range(z):
             qs = []
@@ -104,6 +108,65 @@ def test_pass_matches_scalar_reading_main_code(main_code):
     scalar_ld2, hard2 = scalar_pass(code, messages, ls2.tolist(), scalar_ld, False, 1)
     assert second["message_sum"].tolist() == scalar_ld2
     assert second["hard"].tolist() == hard2
+
+
+def test_known_bits_match_scalar_reading(main_code):
+    code = main_code
+    rng = np.random.default_rng(12)
+    context = jh_decoder.Context(code)
+    messages = {}
+    ld = np.zeros(code.n, dtype=np.int64)
+    scalar_ld = [0] * code.n
+    first_pad = 12 * (jh_decoder.RS_K + 16)
+    for count in range(3):
+        ls = rng.integers(-32, 32, code.n)
+        result = jh_decoder.decode_pass(code, context, ls, ld, count == 0, 1, parity=17)
+        scalar_ld, hard = scalar_pass(code, messages, ls.tolist(), scalar_ld, count == 0, 1,
+                                      first_pad)
+        assert result["message_sum"].tolist() == scalar_ld
+        assert result["hard"].tolist() == hard
+        ld = result["message_sum"]
+    print("rs_parity 17 reads as 16: three passes agree with the scalar reading")
+
+
+@pytest.mark.parametrize("parity", [0, 16, 40, 64, 127])
+def test_pad_bits_hold_against_adversarial_inputs(main_code, parity):
+    code = main_code
+    rng = np.random.default_rng(parity)
+    first_pad = 12 * (jh_decoder.RS_K + min(parity & ~1, 64))
+    pad = np.arange(first_pad, code.k)
+    value = pad % 2
+    context = jh_decoder.Context(code)
+    ld = np.zeros(code.n, dtype=np.int64)
+    for count in range(8):
+        # Push every pad bit hard toward the wrong value
+        ls = rng.integers(-32, 32, code.n)
+        ls[pad] = np.where(value == 0, -32, 31)
+        if count:
+            ld[pad] = np.where(value == 0, -128, 127)
+        result = jh_decoder.decode_pass(code, context, ls, ld, count == 0, 0, parity=parity)
+        assert np.array_equal(result["hard"][pad], value), f"pass {count + 1}"
+        assert np.all(np.abs(result["posterior"][pad]) >= 224)
+        assert np.array_equal(result["message_sum"][pad], np.where(value == 0, 127, -127))
+        ld = np.array(result["message_sum"])
+    print(f"rs_parity {parity}: {pad.size} pad bits held over 8 adversarial passes")
+
+    # Check the float twin too
+    context = jh_decoder.Context(code, np.float64)
+    ls = rng.normal(0, 20, code.n)
+    ls[pad] = np.where(value == 0, -1.0e4, 1.0e4)
+    result = jh_decoder.decode_pass(code, context, ls, np.zeros(code.n), True, 0.5, exact=False,
+                                    parity=parity)
+    assert np.array_equal(result["hard"][pad], value)
+
+
+def test_no_known_bits_without_parity_set(main_code):
+    code = main_code
+    ls = np.full(code.n, -5, dtype=np.int64)
+    result = jh_decoder.decode_pass(code, jh_decoder.Context(code), ls,
+                                    np.zeros(code.n, dtype=np.int64), True, 0)
+    first_pad = 12 * (jh_decoder.RS_K + 64)
+    assert result["hard"][first_pad:code.k].all()
 
 
 def test_message_sum_is_exact_sum_of_messages(main_code):
