@@ -351,6 +351,15 @@ go to the entry and the syndrome. L_s does not travel with the posterior. It
 is kept in its own store from the column's first touch until its last, where
 L_d = P - L_s is formed.
 
+The known bits are replaced where the column is formed. When a pass is
+loaded, its pad start 12 (2,747 + p) is split into a block column and a lane,
+and the lanes from that lane upward are decoded once into a thermometer
+register. A column's known mask is then registered one clock ahead of its
+first touch from its index alone. Info columns above the pad column are known
+in every lane, the pad column takes the thermometer, and every other column
+has no known lane. The known value of a lane is the parity of its index,
+because every block column starts on an even codeword bit.
+
 .. list-table::
    :header-rows: 1
 

@@ -339,21 +339,26 @@ module jh_ldpc_core
   logic         [Z-1:0][LS_W-1:0] form_extrinsic;
 
   jh_ldpc_form #(
-      .LANES(Z),
-      .ROWS (ROWS)
+      .LANES  (Z),
+      .ROWS   (ROWS),
+      .COLUMNS(NB),
+      .KB     (code_kb(PROOF))
   ) u_form (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .read_i       (read_o),
-      .read_half_i  (issue_half),
-      .read_valid_i (read_valid_i),
-      .extrinsic_i  (extrinsic_i),
-      .message_sum_i(message_sum_i),
-      .post_i       (post_read_data),
-      .first_touch_i(stage_q[ST_FORM].info.first),
-      .first_pass_i (first_pass),
-      .form_o       (form_q),
-      .extrinsic_o  (form_extrinsic)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .load_i        (pass_load),
+      .parity_i      (pass_parity),
+      .read_i        (read_o),
+      .read_half_i   (issue_half),
+      .read_valid_i  (read_valid_i),
+      .extrinsic_i   (extrinsic_i),
+      .message_sum_i (message_sum_i),
+      .post_i        (post_read_data),
+      .column_ahead_i(stage_q[ST_FORM-1].info.column),
+      .first_touch_i (stage_q[ST_FORM].info.first),
+      .first_pass_i  (first_pass),
+      .form_o        (form_q),
+      .extrinsic_o   (form_extrinsic)
   );
 
   // Keep L_s from the first touch for the last one, beside the datapath

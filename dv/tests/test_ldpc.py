@@ -18,6 +18,9 @@ BUILDS = {"large": (0, 660), "small": (1, 1320)}
 MAX_PASSES = 7
 MAP_GROUPS = 11
 ASPERITY_FLAG = 0x80
+# Mean channel LLR of the noisy pad sectors, and the pass budget they get (MAX_ITER)
+PAD_SECTOR_MEAN = 14
+PAD_SECTOR_PASSES = 12
 
 # Offset, stall_iterations, rs_parity, erase_policy and erase_cap of each parameter set
 PSETS = [
@@ -55,6 +58,7 @@ class Scenario:
         self.entry_groups = []
         self.labels = []
         self.levels = {}
+        self.overrides = []
 
     def image(self, values, asperity=None):
         self.images.append(np.asarray(values, dtype=np.int64))
@@ -62,15 +66,34 @@ class Scenario:
         self.asperity.append(np.asarray(flags, dtype=bool))
         return len(self.images) - 1
 
+    def override(self, context, indices, values):
+        """Force L_d of some bits in the buffer before the next command."""
+        command = len(self.commands)
+        if context in self.contexts:
+            model, message_sum = self.contexts[context]
+            message_sum = np.array(message_sum)
+            message_sum[indices] = values
+            self.contexts[context] = (model, message_sum)
+        for index, value in zip(indices, values):
+            self.overrides.append((command << 24) | ((int(value) & 0xFF) << 16) | int(index))
+
     def run(self, label, context, image, pset, entry, first, final=False):
         code = self.code
         if first:
             self.contexts[context] = (jh_decoder.Context(code), np.zeros(code.n, dtype=np.int64))
         model, message_sum = self.contexts[context]
+        parity = PSETS[pset][2]
         result = jh_decoder.decode_pass(code, model, self.images[image], message_sum, first,
-                                        PSETS[pset][0])
+                                        PSETS[pset][0], parity=parity)
         self.contexts[context] = (model, result["message_sum"])
-        assert np.array_equal(result["message_sum"], message_sums(code, model)), label
+
+        # Known bits hold their value, every other L_d is the sum of its messages
+        known, _ = jh_decoder.known_bits(code, parity)
+        known = known.reshape(-1)
+        pad = np.flatnonzero(known)
+        assert np.array_equal(result["hard"][pad], pad % 2), label
+        assert np.array_equal(result["message_sum"][~known],
+                              message_sums(code, model)[~known]), label
 
         # Stall count of the context and the erasure map of the pass
         syndrome = code.syndrome_blocks(result["hard"])
@@ -128,6 +151,7 @@ class Scenario:
             lines(np.concatenate([c["sums"] for c in self.commands]), 2))
         (folder / "entry.hex").write_text(lines(self.entry_groups, 64))
         (folder / "psets.hex").write_text(lines(psets, 8))
+        (folder / "overrides.hex").write_text(lines(self.overrides, 8))
         return len(self.commands)
 
 
@@ -171,13 +195,76 @@ def noisy_llrs(rng, codeword, flips, low, high):
     return values
 
 
+def pad_bits(code, pset):
+    """Codeword bits of the info field's pad under one parameter set."""
+    parity = min(PSETS[pset][2] & ~1, jh_decoder.RS_PARITY_MAX)
+    return np.arange(jh_decoder.SYMBOL_BITS * (jh_decoder.RS_K + parity), code.k)
+
+
+def padded_word(rng, code, pset):
+    """A codeword whose pad bits hold their known values, which is also right for every
+    parameter set with more parity."""
+    info = rng.integers(0, 2, code.k)
+    pad = pad_bits(code, pset)
+    info[pad] = pad % 2
+    word = code.encode(info)
+    assert code.check(word)
+    return word
+
+
+def channel_llrs(rng, word, mean):
+    """Consistent Gaussian LLRs of the codeword in the L_s range."""
+    sign = np.where(word == 0, 1, -1)
+    values = sign * mean + rng.normal(0, np.sqrt(2 * mean), word.size)
+    return np.clip(np.rint(values), jh_decoder.LS_MIN, jh_decoder.LS_MAX).astype(np.int64)
+
+
+def build_known_scenario(code):
+    """Pad bits pushed hard the wrong way under every parameter set, then a noisy sector."""
+    rng = np.random.default_rng(20261221)
+    scenario = Scenario(code)
+
+    # Give each pad bit the wrong sign at full scale in both L_s and L_d
+    for pset in range(len(PSETS)):
+        pad = pad_bits(code, pset)
+        word = padded_word(rng, code, pset)
+        values = noisy_llrs(rng, word, 300, 4, 20)
+        values[pad] = np.where(pad % 2 == 0, jh_decoder.LS_MIN, jh_decoder.LS_MAX)
+        image = scenario.image(values)
+        context = pset % 2
+        for number in range(1, 4):
+            scenario.override(context, pad, np.where(pad % 2 == 0, jh_decoder.LD_READ_MIN,
+                                                     jh_decoder.LD_READ_MAX))
+            scenario.run(f"pad {pset} pass {number}", context, image, pset, pset, number == 1)
+
+    # A noisy sector with rs_parity 17 whose pad reads L_s = 0, as the SISO writes it
+    pset = 1
+    word = padded_word(rng, code, pset)
+    values = channel_llrs(rng, word, PAD_SECTOR_MEAN)
+    values[pad_bits(code, pset)] = 0
+    image = scenario.image(values)
+    passes = 0
+    for number in range(1, PAD_SECTOR_PASSES + 1):
+        result = scenario.run(f"noisy pad pass {number}", 0, image, pset, 4, number == 1,
+                              number == PAD_SECTOR_PASSES)
+        passes = number
+        if result["converged"]:
+            assert np.array_equal(result["hard"], word)
+            break
+    assert result["converged"], "the noisy pad sector did not converge in the model"
+    unknown, _ = jh_decoder.decode(code, values, PSETS[pset][0], passes)
+    assert not unknown["converged"], "the noisy pad sector converges without known bits"
+    print(f"[ldpc] noisy rs_parity 17 sector: converges in {passes} passes with known bits, "
+          f"{unknown['unsatisfied']} checks unsatisfied after {passes} without", flush=True)
+    return scenario
+
+
 def build_scenario(code, alone=False):
     """Interleave sectors on both contexts the way the scheduler does."""
     rng = np.random.default_rng(20261220)
     scenario = Scenario(code)
-    weak_word = code.encode(rng.integers(0, 2, code.k))
-    strong_word = code.encode(rng.integers(0, 2, code.k))
-    assert code.check(weak_word) and code.check(strong_word)
+    weak_word = padded_word(rng, code, 0)
+    strong_word = padded_word(rng, code, 0)
 
     weak = noisy_llrs(rng, weak_word, 350, 10, 28)
     strong = np.where(strong_word == 0, 31, -32)
@@ -235,7 +322,7 @@ def build_scenario(code, alone=False):
     assert weak_done, "the weak sector did not converge in the model"
 
     # A sector whose strong wrong bits pin the unsatisfied set, so it stalls
-    stuck_word = code.encode(rng.integers(0, 2, code.k))
+    stuck_word = padded_word(rng, code, 1)
     stuck = np.where(stuck_word == 0, 31, -31)
     wrong = rng.choice(code.n, 1000, replace=False)
     stuck[wrong] = -stuck[wrong]
@@ -277,8 +364,8 @@ def run_build(name, scenario, label):
     binary = simrun.build(f"ldpc_{name}", "tb_ldpc", rtl_sources(),
                           parameters={"BUILD_SEL": select, "PASS_BUDGET": budget})
     observed = folder / "observed.txt"
-    simrun.run(binary, [f"+cases={folder}", f"+commands={count}", f"+out={observed}"],
-               timeout=600)
+    simrun.run(binary, [f"+cases={folder}", f"+commands={count}", f"+out={observed}",
+                        f"+overrides={len(scenario.overrides)}"], timeout=600)
     return dict(zip(scenario.labels, observed.read_text().splitlines()))
 
 
@@ -313,6 +400,58 @@ def test_decoder_passes(code, name):
           f"clocks, with the info bits and the map {done[0]} to {done[-1]} clocks "
           f"(DEC_CLOCKS {limit})", flush=True)
     assert done[-1] < limit
+
+
+@pytest.mark.parametrize("name", ["large", "small"])
+def test_known_bits(code, name):
+    print(f"[ldpc] {name} build: pad bits against wrong L_s and L_d under every parameter set",
+          flush=True)
+    observed = run_build(name, build_known_scenario(code), "known")
+    for label, line in observed.items():
+        print(f"[ldpc] {label}: {strip_timing(line)}", flush=True)
+    assert "converged 1" in list(observed.values())[-1], "the noisy pad sector did not converge"
+
+
+def test_pad_convergence(code):
+    """A seeded set of noisy rs_parity 16 sectors, decoded with and without known bits."""
+    sectors = 10
+    parity = 16
+    rng = np.random.default_rng(16)
+    pad = np.arange(jh_decoder.SYMBOL_BITS * (jh_decoder.RS_K + parity), code.k)
+    counts = {"without": [0, 0], "with": [0, 0]}
+    for sector in range(sectors):
+        info = rng.integers(0, 2, code.k)
+        info[pad] = pad % 2
+        word = code.encode(info)
+        values = channel_llrs(rng, word, PAD_SECTOR_MEAN)
+        values[pad] = 0
+        for key, known in (("without", None), ("with", parity)):
+            context = jh_decoder.Context(code)
+            message_sum = np.zeros(code.n, dtype=np.int64)
+            count, stored, stalled = 0, None, False
+            for number in range(PAD_SECTOR_PASSES):
+                result = jh_decoder.decode_pass(code, context, values, message_sum, number == 0,
+                                                PSETS[1][0], parity=known)
+                message_sum = result["message_sum"]
+                syndrome = code.syndrome_blocks(result["hard"])
+                count = jh_decoder.stall_update(count, stored, syndrome, number == 0)
+                stored = syndrome
+                if result["converged"]:
+                    break
+                if jh_decoder.stall(count, False, PSETS[1][1]):
+                    stalled = True
+                    break
+            converged = bool(result["converged"]) and np.array_equal(result["hard"], word)
+            counts[key][0] += converged
+            counts[key][1] += stalled
+            print(f"[ldpc] sector {sector} {key} known bits: "
+                  f"{'converged' if converged else 'stalled' if stalled else 'out of passes'} "
+                  f"after {number + 1} passes, {result['unsatisfied']} unsatisfied", flush=True)
+    for key, (converged, stalled) in counts.items():
+        print(f"[ldpc] {key} known bits: {converged} of {sectors} converge, {stalled} stall",
+              flush=True)
+    assert counts["with"][0] == sectors
+    assert counts["without"][0] == 0
 
 
 def test_message_store_posted_write():

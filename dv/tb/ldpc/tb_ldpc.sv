@@ -16,6 +16,7 @@ module tb_ldpc;
   localparam int unsigned ENTRY_GROUPS = KB + 11;
   localparam int unsigned MAX_COMMANDS = 32;
   localparam int unsigned MAX_IMAGES = 16;
+  localparam int unsigned MAX_OVERRIDES = 16384;
   localparam int unsigned WATCHDOG = 400000;
   localparam int unsigned ASPERITY_BIT = 7;
 
@@ -82,7 +83,9 @@ module tb_ldpc;
   logic        [           7:0] expected_sums     [        MAX_COMMANDS * BITS];
   logic        [GROUP_BITS-1:0] expected_groups   [MAX_COMMANDS * ENTRY_GROUPS];
   logic        [          31:0] pset_words        [                      PSETS];
+  logic        [          31:0] overrides         [              MAX_OVERRIDES];
   int unsigned                  command_count;
+  int unsigned                  override_count;
   int                           out_file;
 
   // Buffer model of the decoder port
@@ -200,6 +203,13 @@ module tb_ldpc;
       extrinsic_mem[active_context][index] = images[image*BITS+index];
       if (word[1]) begin
         sum_mem[active_context][index] = 8'($urandom);
+      end
+    end
+
+    // Force the listed L_d values of this command into the buffer
+    for (int unsigned index = 0; index < override_count; index++) begin
+      if (int'(overrides[index][31:24]) == number) begin
+        sum_mem[active_context][overrides[index][15:0]] = overrides[index][23:16];
       end
     end
     column_writes = 0;
@@ -344,6 +354,17 @@ module tb_ldpc;
     $readmemh({folder, "/psets.hex"}, pset_words);
     if (!$value$plusargs("commands=%d", command_count)) begin
       command_count = 0;
+    end
+    if (!$value$plusargs("overrides=%d", override_count)) begin
+      override_count = 0;
+    end
+    if (override_count > MAX_OVERRIDES) begin
+      $display("FAIL: %0d overrides, at most %0d", override_count, MAX_OVERRIDES);
+      $display("0 passed, 1 failed");
+      $fatal(1, "overrides");
+    end
+    if (override_count != 0) begin
+      $readmemh({folder, "/overrides.hex"}, overrides);
     end
     out_file = $fopen(out_name, "w");
 
