@@ -440,8 +440,17 @@ columns, two layers). Its harness keeps its own copy of every decision the
 core stores, recomputes the syndrome from the code table, and asserts at every
 ``done_o`` that ``converged`` is set only when that syndrome is zero. It also
 asserts that every info group written to the entry equals the copied
-decisions of its column. The bounded proof
-runs to depth 46, which holds a complete pass from reset (the cover of ``done_o`` is reached at step 43).
-The stored check messages start from arbitrary values and the buffer answers
-with arbitrary values, so this one pass stands for any pass. The same two
-properties run as concurrent assertions in Verilator on 400 random passes.
+decisions of its column.
+
+Both properties are proved without a bound, by k-induction at depth 48. The
+induction closes with two invariants of the core, which are proved with them:
+the issue and replay edge pointers stay below the edge count, and an idle
+core holds nothing in flight (no busy column, no valid pipeline stage, no
+replay, no pending syndrome fold, count or map, and a zero drain count). For
+this task the decision bits of the core are cut free, so they may take any
+value in any clock. The cut only adds behaviour, so the proof holds for every
+datapath value, and it drops the arithmetic from the model. The cover task
+runs the uncut core and reaches ``done_o`` with ``converged`` at step 43.
+
+The same properties and invariants run as concurrent assertions in Verilator
+on 400 random passes.

@@ -11,7 +11,7 @@ import simrun
 FOLDER = simrun.ROOT / "formal" / "ldpc_dec"
 
 
-@pytest.mark.parametrize("task", ["bmc", "cover"])
+@pytest.mark.parametrize("task", ["prove", "cover"])
 def test_decoder_convergence_proof(task):
     assert shutil.which("sby"), "sby is not installed"
     work = simrun.BUILD / "formal" / f"ldpc_dec_{task}"
@@ -25,6 +25,8 @@ def test_decoder_convergence_proof(task):
     print(output[-2000:], flush=True)
     assert result.returncode == 0, f"sby {task} returned {result.returncode}"
     assert "DONE (PASS" in output, f"sby {task} did not pass"
+    if task == "prove":
+        assert "successful proof by k-induction" in output, "the induction did not close"
 
 
 def test_decoder_convergence_assertions():

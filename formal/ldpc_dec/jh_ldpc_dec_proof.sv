@@ -27,6 +27,9 @@ module jh_ldpc_dec_proof
   `include "jh_assert.svh"
 
   localparam int unsigned COL_W = $clog2(NB);
+  localparam int unsigned EDGES = jh_ldpc_table_pkg::edge_count(1'b1);
+  localparam int unsigned READ_STAGES = 7;
+  localparam int unsigned UPDATE_STAGES = 5;
 
   typedef logic [Z-1:0] block_t;
 
@@ -142,6 +145,25 @@ module jh_ldpc_dec_proof
         entry_word == GROUP_BITS'(released_q[entry_index[COL_W-1:0]]);
   end
 
+  // Gather the core state that the induction needs. An idle core holds
+  // nothing in flight, and the edge pointers stay inside the schedule.
+  logic edges_in_range;
+  logic idle_empty;
+
+  always_comb begin
+    edges_in_range = int'(u_core.u_pass.issue_edge_q) < EDGES && int'(u_core.update_edge_q) < EDGES;
+    idle_empty = u_core.u_pass.busy_q == '0 && !u_core.update_active_q &&
+        !u_core.u_result.u_synd.valid_q && !u_core.u_result.u_synd.counting_q &&
+        !u_core.u_result.u_synd.chunk_valid_q && !u_core.u_pass.map_pending_q &&
+        u_core.u_pass.drain_q == '0;
+    for (int unsigned stage = 0; stage < READ_STAGES; stage++) begin
+      idle_empty &= !u_core.stage_q[stage].valid;
+    end
+    for (int unsigned stage = 0; stage < UPDATE_STAGES; stage++) begin
+      idle_empty &= !u_core.update_q[stage].valid;
+    end
+  end
+
 `ifdef FORMAL
   // Hold reset in the first clock
   logic started_q = 1'b0;
@@ -157,6 +179,8 @@ module jh_ldpc_dec_proof
     if (started_q && rst_ni) begin
       assert (!(done_o && result.converged) || syndrome == '0);
       assert (!entry_write || entry_released);
+      assert (edges_in_range);
+      assert (!cmd_ready || idle_empty);
     end
     if (started_q && rst_ni) begin
       cover (done_o && result.converged);
@@ -167,5 +191,7 @@ module jh_ldpc_dec_proof
 
   `JH_ASSERT(proof_converged_zero, clk_i, rst_ni, !(done_o && result.converged) || syndrome == '0)
   `JH_ASSERT(proof_entry_released, clk_i, rst_ni, !entry_write || entry_released)
+  `JH_ASSERT(proof_edges_in_range, clk_i, rst_ni, edges_in_range)
+  `JH_ASSERT(proof_idle_empty, clk_i, rst_ni, !cmd_ready || idle_empty)
 
 endmodule

@@ -1,10 +1,10 @@
 [tasks]
-bmc
+prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 46
+prove: mode prove
+prove: depth 48
 cover: mode cover
 cover: depth 46
 
@@ -14,6 +14,8 @@ smtbmc yices
 [script]
 read_slang -D FORMAL -D SYNTHESIS -I . jh_pkg.sv jh_code_main_pkg.sv jh_code_proof_pkg.sv jh_ldpc_table_pkg.sv jh_ram_sp.sv jh_ram_1r1w.sv jh_ldpc_rotate.sv jh_ldpc_cnu.sv jh_ldpc_msg.sv jh_ldpc_form.sv jh_ldpc_layer.sv jh_ldpc_check.sv jh_ldpc_finish.sv jh_ldpc_synd.sv jh_ldpc_stall.sv jh_ldpc_erase.sv jh_ldpc_pass.sv jh_ldpc_entry.sv jh_ldpc_result.sv jh_ldpc_core.sv jh_ldpc_dec_proof.sv --top jh_ldpc_dec_proof
 prep -top jh_ldpc_dec_proof
+prove: flatten
+prove: cutpoint w:u_core.decision_q
 memory_map
 opt -fast
 setundef -undriven -anyseq
