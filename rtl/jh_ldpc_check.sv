@@ -47,13 +47,15 @@ module jh_ldpc_check
 
   // Clamp to a symmetric signed range
   function automatic logic [POST_W-1:0] clamp_post(logic signed [POST_W+1:0] value);
+    logic [POST_W-1:0] clamped;
     if (value > $signed((POST_W + 2)'(POST_MAX))) begin
-      return POST_W'(POST_MAX);
+      clamped = POST_W'(POST_MAX);
+    end else if (value < -$signed((POST_W + 2)'(POST_MAX))) begin
+      clamped = POST_W'(-POST_MAX);
+    end else begin
+      clamped = value[POST_W-1:0];
     end
-    if (value < -$signed((POST_W + 2)'(POST_MAX))) begin
-      return POST_W'(-POST_MAX);
-    end
-    return value[POST_W-1:0];
+    return clamped;
   endfunction
 
   // Subtract the old message

@@ -32,13 +32,15 @@ module jh_ldpc_finish
   localparam int unsigned LD_MAX = (1 << (LD_W - 1)) - 1;
 
   function automatic logic [LD_W-1:0] clamp_sum(logic signed [POST_W+1:0] value);
+    logic [LD_W-1:0] clamped;
     if (value > $signed((POST_W + 2)'(LD_MAX))) begin
-      return LD_W'(LD_MAX);
+      clamped = LD_W'(LD_MAX);
+    end else if (value < -$signed((POST_W + 2)'(LD_MAX))) begin
+      clamped = LD_W'(-LD_MAX);
+    end else begin
+      clamped = value[LD_W-1:0];
     end
-    if (value < -$signed((POST_W + 2)'(LD_MAX))) begin
-      return LD_W'(-LD_MAX);
-    end
-    return value[LD_W-1:0];
+    return clamped;
   endfunction
 
   // Take L_d = P - L_s and the hard decisions

@@ -35,13 +35,15 @@ module jh_ldpc_layer
   localparam int unsigned POST_MAX = (1 << (POST_W - 1)) - 1;
 
   function automatic logic [POST_W-1:0] clamp_post(logic signed [POST_W+1:0] value);
+    logic [POST_W-1:0] clamped;
     if (value > $signed((POST_W + 2)'(POST_MAX))) begin
-      return POST_W'(POST_MAX);
+      clamped = POST_W'(POST_MAX);
+    end else if (value < -$signed((POST_W + 2)'(POST_MAX))) begin
+      clamped = POST_W'(-POST_MAX);
+    end else begin
+      clamped = value[POST_W-1:0];
     end
-    if (value < -$signed((POST_W + 2)'(POST_MAX))) begin
-      return POST_W'(-POST_MAX);
-    end
-    return value[POST_W-1:0];
+    return clamped;
   endfunction
 
   // Slots in edge order, so a layer's replay reads the words that the next

@@ -21,6 +21,8 @@ ASPERITY_FLAG = 0x80
 # Mean channel LLR of the noisy pad sectors, and the pass budget they get (MAX_ITER)
 PAD_SECTOR_MEAN = 14
 PAD_SECTOR_PASSES = 12
+# Passes of a stuck sector, one more than it takes its unchanged count to reach 15
+STUCK_PASSES = 17
 
 # Offset, stall_iterations, rs_parity, erase_policy and erase_cap of each parameter set
 PSETS = [
@@ -220,7 +222,8 @@ def channel_llrs(rng, word, mean):
 
 
 def build_known_scenario(code):
-    """Pad bits pushed hard the wrong way under every parameter set, then a noisy sector."""
+    """Pad bits pushed hard the wrong way under every parameter set, a noisy sector, and a
+    stuck one."""
     rng = np.random.default_rng(20261221)
     scenario = Scenario(code)
 
@@ -256,6 +259,18 @@ def build_known_scenario(code):
     assert not unknown["converged"], "the noisy pad sector converges without known bits"
     print(f"[ldpc] noisy rs_parity 17 sector: converges in {passes} passes with known bits, "
           f"{unknown['unsatisfied']} checks unsatisfied after {passes} without", flush=True)
+
+    # Hold a stuck sector past the point where its count saturates at 15
+    word = padded_word(rng, code, pset)
+    stuck = np.where(word == 0, 31, -31)
+    wrong = rng.choice(code.n, 1000, replace=False)
+    stuck[wrong] = -stuck[wrong]
+    image = scenario.image(stuck)
+    stalls = []
+    for number in range(1, STUCK_PASSES + 1):
+        result = scenario.run(f"stuck {number}", 1, image, pset, 5, number == 1)
+        stalls.append(result["stalled"])
+    assert stalls == [False, False] + [True] * (STUCK_PASSES - 2), f"stuck sector stalls {stalls}"
     return scenario
 
 
@@ -404,12 +419,13 @@ def test_decoder_passes(code, name):
 
 @pytest.mark.parametrize("name", ["large", "small"])
 def test_known_bits(code, name):
-    print(f"[ldpc] {name} build: pad bits against wrong L_s and L_d under every parameter set",
+    print(f"[ldpc] {name} build: pad bits against wrong L_s and L_d, a noisy and a stuck sector",
           flush=True)
     observed = run_build(name, build_known_scenario(code), "known")
     for label, line in observed.items():
         print(f"[ldpc] {label}: {strip_timing(line)}", flush=True)
-    assert "converged 1" in list(observed.values())[-1], "the noisy pad sector did not converge"
+    noisy = [line for label, line in observed.items() if label.startswith("noisy pad")]
+    assert "converged 1" in noisy[-1], "the noisy pad sector did not converge"
 
 
 def test_pad_convergence(code):

@@ -14,7 +14,7 @@ module tb_ldpc;
   localparam int unsigned BITS = Z * NB;
   localparam int unsigned KB = jh_code_main_pkg::KB;
   localparam int unsigned ENTRY_GROUPS = KB + 11;
-  localparam int unsigned MAX_COMMANDS = 32;
+  localparam int unsigned MAX_COMMANDS = 48;
   localparam int unsigned MAX_IMAGES = 16;
   localparam int unsigned MAX_OVERRIDES = 16384;
   localparam int unsigned WATCHDOG = 400000;
