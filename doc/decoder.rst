@@ -446,8 +446,8 @@ Both properties are proved without a bound, by k-induction at depth 48. The
 induction closes with two invariants of the core, which are proved with them:
 the issue and replay edge pointers stay below the edge count, and an idle
 core holds nothing in flight (no busy column, no valid pipeline stage, no
-replay, no pending syndrome fold, count or map, and a zero drain count). For
-this task the decision bits of the core are cut free, so they may take any
+replay, no pending syndrome fold, count or map, and a zero drain count). In
+the prove task the decision bits of the core are cut free, so they may take any
 value in any clock. The cut only adds behaviour, so the proof holds for every
 datapath value, and it drops the arithmetic from the model. The cover task
 runs the uncut core and reaches ``done_o`` with ``converged`` at step 43.
