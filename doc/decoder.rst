@@ -351,6 +351,15 @@ go to the entry and the syndrome. L_s does not travel with the posterior. It
 is kept in its own store from the column's first touch until its last, where
 L_d = P - L_s is formed.
 
+The known bits are replaced where the column is formed. When a pass is
+loaded, its pad start 12 (2,747 + p) is split into a block column and a lane,
+and the lanes from that lane upward are decoded once into a thermometer
+register. A column's known mask is then registered one clock ahead of its
+first touch from its index alone. Info columns above the pad column are known
+in every lane, the pad column takes the thermometer, and every other column
+has no known lane. The known value of a lane is the parity of its index,
+because every block column starts on an even codeword bit.
+
 .. list-table::
    :header-rows: 1
 
@@ -431,8 +440,17 @@ columns, two layers). Its harness keeps its own copy of every decision the
 core stores, recomputes the syndrome from the code table, and asserts at every
 ``done_o`` that ``converged`` is set only when that syndrome is zero. It also
 asserts that every info group written to the entry equals the copied
-decisions of its column. The bounded proof
-runs to depth 46, which holds a complete pass from reset (the cover of ``done_o`` is reached at step 43).
-The stored check messages start from arbitrary values and the buffer answers
-with arbitrary values, so this one pass stands for any pass. The same two
-properties run as concurrent assertions in Verilator on 400 random passes.
+decisions of its column.
+
+Both properties are proved without a bound, by k-induction at depth 48. The
+induction closes with two invariants of the core, which are proved with them:
+the issue and replay edge pointers stay below the edge count, and an idle
+core holds nothing in flight (no busy column, no valid pipeline stage, no
+replay, no pending syndrome fold, count or map, and a zero drain count). In
+the prove task the decision bits of the core are cut free, so they may take any
+value in any clock. The cut only adds behaviour, so the proof holds for every
+datapath value, and it drops the arithmetic from the model. The cover task
+runs the uncut core and reaches ``done_o`` with ``converged`` at step 43.
+
+The same properties and invariants run as concurrent assertions in Verilator
+on 400 random passes.
