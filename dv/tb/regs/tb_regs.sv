@@ -264,22 +264,27 @@ module tb_regs
     endcase
   endfunction
 
-  // Compare a set's outputs with its documented words
-  task automatic check_set_fields(input int set, input logic [31:0] words[SET_WORDS],
-                                  input string what);
+  // Compare the fields of one set value with its documented words
+  task automatic check_value_fields(input jh_pset_t value, input int set,
+                                    input logic [31:0] words[SET_WORDS], input string what);
     int mismatches;
     logic [31:0] expected;
     mismatches = 0;
     for (int index = 0; index < FIELD_COUNT; index++) begin
       expected = (words[field_word[index]] >> field_low[index]) &
           ((32'h1 << field_width[index]) - 1);
-      if (field_of(psets[set], index) !== expected) begin
+      if (field_of(value, index) !== expected) begin
         mismatches++;
-        $display("  set %0d field %0d: got %0h, expected %0h", set, index, field_of(
-                 psets[set], index), expected);
+        $display("  set %0d field %0d: got %0h, expected %0h", set, index, field_of(value, index),
+                 expected);
       end
     end
     check(mismatches == 0, $sformatf("%s: set %0d fields", what, set));
+  endtask
+
+  task automatic check_set_fields(input int set, input logic [31:0] words[SET_WORDS],
+                                  input string what);
+    check_value_fields(psets[set], set, words, what);
   endtask
 
   // APB transfers
@@ -357,6 +362,13 @@ module tb_regs
     for (int set = 0; set < PSETS; set++) begin
       check_set_fields(set, set_reset, "reset outputs");
     end
+
+    // Call each set's reset function at run time too. Its only other use is a constant
+    // that Verilator folds while elaborating, which leaves the function's lines uncounted.
+    check_value_fields(dut.g_pset[0].u_pset.reset_value(), 0, set_reset, "reset function");
+    check_value_fields(dut.g_pset[1].u_pset.reset_value(), 1, set_reset, "reset function");
+    check_value_fields(dut.g_pset[2].u_pset.reset_value(), 2, set_reset, "reset function");
+    check_value_fields(dut.g_pset[3].u_pset.reset_value(), 3, set_reset, "reset function");
     check(ctrl === '0, "control outputs reset");
     check(irq === 1'b0, "irq reset");
     $display("[test] reset values of %0d registers checked", reg_offset.size());
