@@ -4,6 +4,7 @@ import os
 import random
 import re
 
+import numpy as np
 import pytest
 import reedsolo
 
@@ -28,7 +29,7 @@ BEATS = 512
 LATENCY_LIMIT = 950
 BUILDS = {"large": 0, "small": 1}
 
-SC_OK, SC_FAILED, SC_OVERRUN, SC_FLUSHED, SC_MEM_ERROR = 0, 1, 2, 5, 6
+SC_OK, SC_FAILED, SC_OVERRUN, SC_SYNC_MISSED, SC_ABORTED, SC_FLUSHED, SC_MEM_ERROR = range(7)
 CAUSE_NONE, CAUSE_RS, CAUSE_CRC, CAUSE_LBA = 0, 1, 2, 3
 EXIT_CLEAN, EXIT_CONVERGED, EXIT_STALLED, EXIT_STOPPED = 0, 1, 2, 3
 
@@ -282,8 +283,12 @@ class Sector:
     def __init__(self, rng, tag, parity, pset=0, errors=0, erased_errors=0,
                  clean_flags=0, exit_reason=EXIT_CLEAN, erase_cap=0, stored=True,
                  code=SC_OK, lba=None, written_lba=None, error_index=-1, mode=0,
-                 after_flush=0):
+                 after_flush=0, error_values=None, secondary_sync=0, budget_hit=0,
+                 corrected_index=-1):
         self.tag = tag
+        self.secondary_sync = secondary_sync
+        self.budget_hit = budget_hit
+        self.corrected_index = corrected_index
         self.pset = pset
         self.entry = tag % 8
         self.stored = stored
@@ -317,6 +322,9 @@ class Sector:
         received = list(codeword)
         for position in positions[:errors]:
             received[position] ^= rng.randrange(1, 4096)
+        for position, value in (error_values or {}).items():
+            received[position] ^= value
+        self.received = received
         flags = set(positions[:erased_errors]) | set(positions[errors:])
         flag_count = len(flags)
 
@@ -332,7 +340,7 @@ class Sector:
             assert output[:RS_K] == check[:RS_K], "the reference decoder and reedsolo disagree"
         if use_erasures and 2 * (errors - erased_errors) + flag_count <= parity:
             assert rs_ok and output[:RS_K] == codeword[:RS_K]
-        if 2 * errors <= parity:
+        if 2 * (errors + len(error_values or {})) <= parity:
             assert rs_ok and output[:RS_K] == codeword[:RS_K]
         data_bits = host_data_from_codeword(output)
         crc_ok = crc32_bits(data_bits[:DATA_BITS], self.lba) == bits_to_int(data_bits[DATA_BITS:DATA_BITS + 32])
@@ -363,7 +371,8 @@ class Sector:
         head = (f"{self.tag} {self.lba:012x} {self.pset} {self.entry} {int(self.stored)} "
                 f"{self.code} {self.exit_reason} {self.iterations} {self.error_index} "
                 f"{self.mode} {self.after_flush} {self.expect_code} {self.expect_cause} "
-                f"{self.rs_errors} {self.rs_erasures} {self.success}")
+                f"{self.rs_errors} {self.rs_erasures} {self.success} {self.secondary_sync} "
+                f"{self.budget_hit} {self.corrected_index}")
         words = " ".join(f"{word:032x}" for word in self.words)
         beats = " ".join(f"{beat:016x}" for beat in self.beats)
         return [head, words, beats]
@@ -390,7 +399,7 @@ def binary(request):
 
 
 def run_case(binary, name, sectors, psets, ready=100, status_ready=100, gap=0,
-             flush_sector=-1, flush_beat=-1):
+             flush_sector=-1, flush_beat=-1, status_hold=0):
     folder = simrun.BUILD / "rsdec_cases"
     folder.mkdir(parents=True, exist_ok=True)
     path = folder / f"{name}_{binary.parent.parent.name}.txt"
@@ -400,7 +409,7 @@ def run_case(binary, name, sectors, psets, ready=100, status_ready=100, gap=0,
         lines += sector.lines()
     path.write_text("\n".join(lines) + "\n")
     print(f"[case] {name}: {len(sectors)} sectors", flush=True)
-    output = simrun.run(binary, [f"+case={path}"], timeout=300)
+    output = simrun.run(binary, [f"+case={path}", f"+status_hold={status_hold}"], timeout=300)
     latencies = {int(k): int(v) for k, v in re.findall(r"^latency (\d+) (\d+)", output, re.M)}
     gaps = {int(k): int(v) for k, v in re.findall(r"^gap (\d+) (\d+)", output, re.M)}
     return latencies, gaps
@@ -505,6 +514,69 @@ def test_search_failure(binary):
         print(f"[case] sector {sector.tag}: attempts {sector.attempts}, "
               f"expected code {sector.expect_code} cause {sector.expect_cause}")
     run_case(binary, "search_failure", sectors, PSETS, gap=0)
+
+
+def locator_failure_pattern(rng, parity):
+    """Error values at 2t positions whose syndromes are all zero but the last.
+
+    The last syndrome alone gives Berlekamp-Massey a locator of length 2t, so 2L > 2t and the
+    decode fails before the search.
+    """
+    field = gf_field()
+    n = RS_K + parity
+    positions = rng.sample(range(n), parity)
+    locators = field([jh_rs.power(n - 1 - p) for p in positions])
+    powers = field([[int(x ** j) for x in locators] for j in range(1, parity + 1)])
+    target = field([0] * (parity - 1) + [1])
+    values = np.linalg.solve(powers, target)
+    pattern = {p: int(v) for p, v in zip(positions, values) if int(v)}
+    return pattern
+
+
+def test_locator_failure(binary):
+    """Uncorrectable patterns that fail in Berlekamp-Massey leave as read with CAUSE_RS."""
+    rng = random.Random(23)
+    sectors = []
+    for tag, (parity, pset) in enumerate([(16, 0), (32, 1)]):
+        pattern = locator_failure_pattern(rng, parity)
+        sector = Sector(rng, tag, parity, pset=pset, error_values=pattern)
+        synd = jh_rs.syndromes(sector.received, parity)
+        print(f"[case] sector {tag}: {len(pattern)} symbol errors at 2t = {parity}, last "
+              f"syndrome {synd[-1]:#05x}, attempts {sector.attempts}", flush=True)
+        assert not any(synd[:-1]) and synd[-1], "the pattern's syndromes are not 0 ... 0, x"
+        assert sector.attempts == [(0, False, False, 0)], "the reference passed the locator step"
+        assert rs_decode(sector.received, parity, []) is None, "reedsolo decoded the pattern"
+        assert (sector.expect_code, sector.expect_cause) == (SC_FAILED, CAUSE_RS)
+        sectors.append(sector)
+    sectors.append(Sector(rng, 2, 16, pset=0, errors=5))
+    run_case(binary, "locator_failure", sectors, PSETS, gap=0)
+
+
+def test_release_flags_and_unstored(binary):
+    """Secondary-sync, budget and memory flags pass through, aborted and missed sectors send zeros."""
+    rng = random.Random(24)
+    sectors = [
+        Sector(rng, 0, 16, pset=0, errors=3, secondary_sync=1),
+        Sector(rng, 1, 16, pset=0, stored=False, code=SC_ABORTED),
+        Sector(rng, 2, 32, pset=1, errors=6, secondary_sync=1, budget_hit=1,
+               exit_reason=EXIT_STOPPED, corrected_index=100),
+        Sector(rng, 3, 16, pset=0, stored=False, code=SC_SYNC_MISSED),
+        Sector(rng, 4, 16, pset=0, stored=False, code=SC_ABORTED),
+        Sector(rng, 5, 16, pset=0, corrected_index=7),
+    ]
+    for sector in sectors:
+        print(f"[case] sector {sector.tag}: stored {int(sector.stored)}, expected code "
+              f"{sector.expect_code}, secondary_sync {sector.secondary_sync}, corrected word "
+              f"{sector.corrected_index}", flush=True)
+    run_case(binary, "release_flags", sectors, PSETS, ready=60, status_ready=60, gap=0)
+
+
+def test_status_held(binary):
+    """Records queue behind a status stream held low until they fill its room, then drain in order."""
+    rng = random.Random(25)
+    sectors = [Sector(rng, tag, 16, pset=0, errors=rng.randrange(0, 9)) for tag in range(6)]
+    run_case(binary, "status_held", sectors, PSETS, ready=100, status_ready=50, gap=0,
+             status_hold=4000)
 
 
 def test_erasure_fallback(binary):

@@ -26,6 +26,7 @@ module tb_rsdec #(
   logic [2*DATA_W-1:0] rs_read_data;
   logic [2*DATA_W-1:0] rs_read_erase;
   logic rs_read_error;
+  logic rs_read_corrected;
   logic entry_free_valid;
   jh_entry_t entry_free;
   logic rs_success;
@@ -58,7 +59,7 @@ module tb_rsdec #(
       .rs_read_data_i     (rs_read_data),
       .rs_read_erase_i    (rs_read_erase),
       .rs_read_error_i    (rs_read_error),
-      .rs_read_corrected_i(1'b0),
+      .rs_read_corrected_i(rs_read_corrected),
       .entry_free_valid_o (entry_free_valid),
       .entry_free_o       (entry_free),
       .rs_success_o       (rs_success),
@@ -82,6 +83,7 @@ module tb_rsdec #(
   int release_gap;
   int flush_sector;
   int flush_beat;
+  int status_hold_clocks;
   logic [2*DATA_W-1:0] entry_words[MAX_SECTORS][ENTRY_WORDS];
   logic [DATA_W-1:0] expect_beats[MAX_SECTORS][BEATS];
   jh_release_t sectors[MAX_SECTORS];
@@ -93,6 +95,7 @@ module tb_rsdec #(
   int expect_errors[MAX_SECTORS];
   int expect_erasures[MAX_SECTORS];
   int expect_success[MAX_SECTORS];
+  int corrected_index[MAX_SECTORS];
   int entry_owner[MAX_ENTRIES];
 
   int passed;
@@ -118,6 +121,8 @@ module tb_rsdec #(
     int count;
     int value;
     logic [LBA_W-1:0] lba;
+    int secondary_sync;
+    int budget_hit;
     fd = $fopen(path, "r");
     if (fd == 0) begin
       $fatal(1, "cannot open case file %s", path);
@@ -172,6 +177,9 @@ module tb_rsdec #(
           expect_erasures[k],
           expect_success[k]
       );
+      count = $fscanf(fd, "%d %d %d", secondary_sync, budget_hit, corrected_index[k]);
+      sectors[k].secondary_sync = secondary_sync[0];
+      sectors[k].budget_hit = budget_hit[0];
       for (int i = 0; i < ENTRY_WORDS; i++) begin
         count = $fscanf(fd, "%h", entry_words[k][i]);
       end
@@ -229,6 +237,7 @@ module tb_rsdec #(
     rs_read_data = noise;
     rs_read_erase = ~noise;
     rs_read_error = 1'b0;
+    rs_read_corrected = 1'b0;
     if (pipe_valid[1] && owner >= 0 && index < ENTRY_WORDS) begin
       if (index < DATA_INDEXES) begin
         rs_read_data = entry_words[owner][index];
@@ -236,6 +245,7 @@ module tb_rsdec #(
         rs_read_erase = entry_words[owner][index];
       end
       rs_read_error = (index == error_index[owner]);
+      rs_read_corrected = (index == corrected_index[owner]);
     end
   end
 
@@ -311,9 +321,18 @@ module tb_rsdec #(
 
   // Status stream monitor
   int status_sector;
+  logic status_waiting = 1'b0;
+  logic [STATUS_W-1:0] status_waiting_data;
   always @(posedge clk) begin
     jh_status_t status;
     int k;
+
+    // Check that a record offered without ready stays on the bus unchanged
+    if (rst_n && status_waiting) begin
+      check(st_tvalid && st_tdata == status_waiting_data, "status record held while not ready");
+    end
+    status_waiting <= rst_n && st_tvalid && !st_tready;
+    status_waiting_data <= st_tdata;
     if (rst_n && st_tvalid && st_tready) begin
       status = jh_status_t'(st_tdata[STATUS_BITS-1:0]);
       k = status_sector;
@@ -327,6 +346,12 @@ module tb_rsdec #(
               status.iterations == sectors[k].iterations &&
               status.unsatisfied == sectors[k].unsatisfied && status.reads == sectors[k].reads,
             $sformatf("status copy fields of sector %0d", k));
+        check(
+            status.secondary_sync == sectors[k].secondary_sync &&
+              status.budget_hit == sectors[k].budget_hit && status.asperity == sectors[k].asperity,
+            $sformatf(
+            "status flags of sector %0d: secondary_sync %0d budget_hit %0d asperity %0d", k,
+            status.secondary_sync, status.budget_hit, status.asperity));
         check(int'(status.code) == expect_code[k] && int'(status.cause) == expect_cause[k],
               $sformatf(
               "status code of sector %0d: got %0d/%0d expected %0d/%0d",
@@ -337,6 +362,8 @@ module tb_rsdec #(
               expect_cause[k]
               ));
         if (mode[k] == 0) begin
+          check(status.memory_corrected == (sectors[k].stored && corrected_index[k] >= 0), $sformatf(
+                "memory_corrected %0d of sector %0d", status.memory_corrected, k));
           check(
               int'(status.rs_errors) == expect_errors[k] &&
                 int'(status.rs_erasures) == expect_erasures[k],
@@ -354,7 +381,7 @@ module tb_rsdec #(
         status_sector = next_output(k + 1);
       end
     end
-    st_tready <= ($urandom_range(99) < st_ready_percent);
+    st_tready <= cycle >= longint'(status_hold_clocks) && ($urandom_range(99) < st_ready_percent);
   end
 
   // Completions to sequencing
@@ -448,6 +475,7 @@ module tb_rsdec #(
       freed[k]           = 1'b0;
       released[k]        = 1'b0;
     end
+    if (!$value$plusargs("status_hold=%d", status_hold_clocks)) status_hold_clocks = 0;
     if (!$value$plusargs("case=%s", path)) begin
       $fatal(1, "no +case= file given");
     end
