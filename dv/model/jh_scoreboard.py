@@ -75,6 +75,22 @@ def predict_case(case):
     return predict([read["result"]["status"] for read in case["reads"]])
 
 
+def raced_reads(board):
+    """Record events that the testbench cleared one clock after each raced read's transfer."""
+    prefix = "races.read."
+    return {int(key[len(prefix):]): value for key, value in board.values.items()
+            if key.startswith(prefix)}
+
+
+def predict_raced(case, raced):
+    """Record events pending after the reads, where a race clears its own read's events."""
+    events = 0
+    for index, read in enumerate(case["reads"]):
+        events |= record_events(read["result"]["status"])
+        events &= ~raced.get(index, 0)
+    return events
+
+
 class Board:
     """Checks and values that the testbench wrote to scoreboard.txt, by group."""
 

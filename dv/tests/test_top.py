@@ -172,11 +172,9 @@ def test_top_interrupts(build, scenario):
     """IRQ_STATUS from every source, masking by IRQ_ENABLE, W1C, and an event beside its clear."""
     result, board = scoreboard(build, scenario)
     print(board.report("interrupts"))
-    # The race clears the last record's events, whichever record raised them
-    _, events = jh_scoreboard.predict_case(result["case"])
+    # Each race clears its record's events, whichever record raised them
+    events = jh_scoreboard.predict_raced(result["case"], jh_scoreboard.raced_reads(board))
     raced = board.values.get("races.record_bits")
-    if raced is not None:
-        events &= ~raced
     seen = board.values.get("reads.IRQ_STATUS")
     assert board.count("interrupts") > 0, "the testbench checked no interrupt"
     assert seen is not None, "IRQ_STATUS was not read after the reads"

@@ -926,8 +926,8 @@
     apb_in_use = 1'b0;
   endtask
 
-  // Read STAT_READS in the clock after each record transfers, so EV_READ_DONE is known to be no
-  // later than its record
+  // Clear each record's events in the clock after its transfer, so that an event raised a clock
+  // late is caught. The saturation run reads STAT_READS there instead for every other record.
   task automatic record_timing(input int records);
     jh_status_t record;
     logic [31:0] data;
@@ -936,8 +936,8 @@
       wait_record_offered(offered);
       score_check("interrupts", offered, $sformatf("status record %0d of the reads offered", k + 2));
       if (!offered) break;
-      if (k == records - 1) begin
-        record_clear_race();
+      if (k == records - 1 || !saturate_mode || k % 2 == 0) begin
+        record_clear_race(read_count - records + k, k == records - 1);
         continue;
       end
       transfer_with_access(1'b0, REG_STAT_BASE + 12'(4 * STAT_READS_INDEX), 1, record, data);
@@ -1077,9 +1077,9 @@
     return bits;
   endfunction
 
-  // The last record's events are raised no later than its transfer clock, so a W1C of them one
-  // clock later must leave every one of them clear
-  task automatic record_clear_race();
+  // A record's events are raised no later than its transfer clock, so a W1C of them one clock
+  // later must leave every one of them clear
+  task automatic record_clear_race(input int read, input bit last);
     jh_status_t record;
     logic [31:0] data;
     logic [31:0] unused;
@@ -1108,9 +1108,10 @@
     apb_in_use = 1'b0;
     apb_read(REG_IRQ_STATUS, data);
     score_check("races", (data[EVENTS-1:0] & bits) == '0, $sformatf(
-                "events 0x%04h of the last record (tag %0d) cleared by a W1C one clock after its transfer in cycle %0d, IRQ_STATUS 0x%08h",
-                bits, record.tag, record_transfer_cycle, data));
-    score_value("races.record_bits", longint'(bits));
+                "events 0x%04h of read %0d (tag %0d) cleared by a W1C one clock after its transfer in cycle %0d, IRQ_STATUS 0x%08h",
+                bits, read, record.tag, record_transfer_cycle, data));
+    score_value($sformatf("races.read.%0d", read), longint'(bits));
+    if (last) score_value("races.record_bits", longint'(bits));
 
     // Clear what the race left, so the prediction and the register agree again
     apb_access(1'b1, REG_IRQ_STATUS, 32'(bits), 4'hF, unused, error);
