@@ -291,17 +291,44 @@ def test_top_saturation(build, scenario):
     assert "STAT_READS" in held, "no counter was stepped past all-ones"
 
 
-@pytest.mark.parametrize("build", [pytest.param(build, marks=pytest.mark.xdist_group(f"{build}-base"))
-                                   for build in BUILDS])
-def test_top_secded(build):
-    """Single and double errors in a sample slot, an LLR context and two decision entries."""
+# Mixed places single and double errors in a sample slot, an LLR context and two decision
+# entries. Every other placement puts one single error in one word kind of a read that iterates.
+SECDED_PLACEMENTS = ["mixed", "slot", "hard", "context", "entry"]
+SECDED_XFAIL = {
+    "slot": "memory_corrected is not yet set by a sample slot word, which the sector buffer change "
+            "on branch sbuf brings",
+    "context": "memory_corrected is not yet set by an LLR context word, which the sector buffer "
+               "change on branch sbuf brings",
+    "hard": "memory_corrected is not set by a hard path word, though the word is read and "
+            "corrected (STAT_SECDED_SINGLE rises by 3 in the large build)",
+}
+SECDED_XFAIL.update({("small", placement): "no read of the small base scenario iterates, so no "
+                     f"sector reads a {placement} word" for placement in ("slot", "hard", "context")})
+
+
+def secded_cases():
+    params = []
+    for build in BUILDS:
+        for placement in SECDED_PLACEMENTS:
+            marks = [pytest.mark.xdist_group(f"{build}-base")]
+            reason = SECDED_XFAIL.get((build, placement), SECDED_XFAIL.get(placement))
+            if reason:
+                marks.append(pytest.mark.xfail(reason=reason, strict=False))
+            params.append(pytest.param(build, placement, marks=marks, id=f"{build}-{placement}"))
+    return params
+
+
+@pytest.mark.parametrize("build,placement", secded_cases())
+def test_top_secded(build, placement):
+    """SECDED errors placed in the buffer RAMs: flags, codes, counters and interrupts."""
     result = run(build, "base")
-    folder = simrun.BUILD / "top" / build / "base_secded"
+    folder = simrun.BUILD / "top" / build / f"base_secded_{placement}"
     shutil.rmtree(folder, ignore_errors=True)
     shutil.copytree(result["folder"], folder)
     command = [str(binary(build)), "+verilator+seed+1", "+verilator+rand+reset+2",
-               f"+case={folder}", "+secded", ERROR_LIMIT] + simrun.coverage_file(binary(build))
-    print(f"[top] SECDED run in {folder}", flush=True)
+               f"+case={folder}", "+secded", f"+secded_place={placement}",
+               ERROR_LIMIT] + simrun.coverage_file(binary(build))
+    print(f"[top] SECDED run with the {placement} placement in {folder}", flush=True)
     output = subprocess.run(command, capture_output=True, text=True, timeout=SECDED_TIMEOUT,
                             cwd=str(simrun.ROOT))
     text = output.stdout + output.stderr
@@ -309,6 +336,7 @@ def test_top_secded(build):
     board = jh_scoreboard.Board(folder)
     print(board.report("secded"))
     print(board.report("statistics"))
+    print(board.report("interrupts"))
 
     # The same run without placed errors gives the counts that the errors must raise
     plain = jh_scoreboard.Board(result["folder"])
@@ -319,5 +347,16 @@ def test_top_secded(build):
     assert board.count("secded") > 0, "the testbench checked no SECDED outcome"
     assert not board.failures("secded"), board.report("secded")
     assert not board.failures("statistics"), board.report("statistics")
-    sites = board.values.get("secded.sites", 3)
-    assert extra["single"] >= sites and extra["double"] >= sites, extra
+    assert not board.failures("interrupts"), board.report("interrupts")
+    if placement == "mixed":
+        sites = board.values.get("secded.sites", 3)
+        assert extra["single"] >= sites and extra["double"] >= sites, extra
+    else:
+        assert extra["single"] >= 1 and extra["double"] == 0, extra
+
+    # Every other check of the run, the reads without placed errors among them
+    results = simrun.RESULT_LINE.findall(text)
+    assert results, "the SECDED run printed no 'N passed, N failed' line"
+    passed, failed = (int(value) for value in results[-1])
+    print(f"[top] SECDED run: {passed} checks passed, {failed} failed")
+    assert failed == 0 and output.returncode == 0, f"{failed} checks of the run failed"

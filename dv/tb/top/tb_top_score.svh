@@ -733,6 +733,17 @@
     end
   endtask
 
+  task automatic flip_hard(input int slot, input int address, input int bit_index);
+    case (slot)
+      0: u_dut.u_sbuf.u_slot.g_slot[0].g_bank[0].u_hard.flip_bit(address, bit_index);
+      1: u_dut.u_sbuf.u_slot.g_slot[1].g_bank[0].u_hard.flip_bit(address, bit_index);
+      2: u_dut.u_sbuf.u_slot.g_slot[2].g_bank[0].u_hard.flip_bit(address, bit_index);
+      3: u_dut.u_sbuf.u_slot.g_slot[3].g_bank[0].u_hard.flip_bit(address, bit_index);
+      4: u_dut.u_sbuf.u_slot.g_slot[4].g_bank[0].u_hard.flip_bit(address, bit_index);
+      default: u_dut.u_sbuf.u_slot.g_slot[5].g_bank[0].u_hard.flip_bit(address, bit_index);
+    endcase
+  endtask
+
   task automatic flip_extrinsic(input int context_index, input int column, input int bit_index);
     if (context_index == 0) u_dut.u_sbuf.u_llr.g_ls[0].u_ls_info.flip_bit(column, bit_index);
     else u_dut.u_sbuf.u_llr.g_ls[1].u_ls_info.flip_bit(column, bit_index);
@@ -831,7 +842,69 @@
              event_pulses[EV_SECDED_SINGLE], event_pulses[EV_SECDED_DOUBLE]);
   endtask
 
+  // One single error in one word kind of the loop read, chosen by +secded_place
+  string secded_place = "mixed";
+
+  initial begin
+    if (!$value$plusargs("secded_place=%s", secded_place)) secded_place = "mixed";
+  end
+
+  // Wait for the first SISO pass of a slot to be commanded, before it reads any word
+  task automatic wait_first_pass(input int slot, output int context_index);
+    do begin
+      @(posedge clk_i);
+    end while (!(u_dut.u_isched.siso_cmd_valid_o && u_dut.u_isched.siso_cmd_ready_i &&
+             int'(u_dut.u_isched.siso_cmd_o.slot) == slot &&
+             u_dut.u_isched.siso_cmd_o.iteration == '0));
+    context_index = int'(u_dut.u_isched.siso_cmd_o.llr_context);
+    @(negedge clk_i);
+  endtask
+
+  task automatic secded_single_placement();
+    int slot;
+    int entry;
+    int context_index;
+    int read;
+    secded_choose();
+    secded_clean_read = -1;
+    read = secded_loop_read;
+    $display("[secded] single error in a %s word of read %0d", secded_place, read);
+    score_check("secded", read >= 0 && (secded_single_iterates || secded_place == "entry"),
+                $sformatf("the scenario has a read that %s for the %s word",
+                          secded_place == "entry" ? "decodes" : "iterates", secded_place));
+    if (read < 0 || !(secded_single_iterates || secded_place == "entry")) return;
+    stored_at(read, slot, entry);
+    while (arrivals_seen < read + 1) @(negedge clk_i);
+    case (secded_place)
+      "slot": begin
+        wait_first_pass(slot, context_index);
+        flip_sample(slot, 100, 3);
+      end
+      "hard": begin
+        wait_first_pass(slot, context_index);
+        flip_hard(slot, 50, 7);
+      end
+      "context": begin
+        wait_first_pass(slot, context_index);
+        while (!u_dut.u_isched.siso_done_i) @(posedge clk_i);
+        @(negedge clk_i);
+        flip_extrinsic(context_index, 3, 100);
+      end
+      "entry": begin
+        while (releases_seen < read + 1) @(negedge clk_i);
+        flip_entry(entry, 1, 100, 5);
+      end
+      default: score_check("secded", 1'b0, $sformatf("unknown placement %s", secded_place));
+    endcase
+    $display("[secded] cycle %0d: single error in the %s word of slot %0d, entry %0d (%0d events so far)",
+             cycle, secded_place, slot, entry, event_pulses[EV_SECDED_SINGLE]);
+  endtask
+
   task automatic secded_injections();
+    if (secded_place != "mixed") begin
+      secded_single_placement();
+      return;
+    end
     secded_choose();
     $display("[secded] loop read %0d, clean read %0d", secded_loop_read, secded_clean_read);
     score_check("secded", secded_loop_read >= 0 && secded_clean_read >= 0,
@@ -848,6 +921,21 @@
 
   // Outcome of a read that took errors: corrected and flagged, or failed with SC_MEM_ERROR
   task automatic secded_compare(input int read, input jh_status_t seen, input string name);
+    jh_status_t want;
+    if (secded_place != "mixed") begin
+      want = read_status[read];
+      want.memory_corrected = 1'b1;
+      score_check("secded", seen.memory_corrected, $sformatf(
+                  "%s: memory_corrected %0d after a single error in its %s word", name,
+                  seen.memory_corrected, secded_place));
+      score_check("secded", seen == want, $sformatf(
+                  "%s: status record as the model's with memory_corrected set (code %0d, rs_errors %0d, iterations %0d)",
+                  name, seen.code, seen.rs_errors, seen.iterations));
+      compare_status(seen, want, name);
+      compare_packet(read_tag[read], read, 1'b0, BEATS, name, "");
+      expect_fmt(read_tag[read], OP_READ, jh_code_e'(read_code[read]), name);
+      return;
+    end
     if (read == secded_loop_read) begin
       score_check("secded", seen.code == SC_OK && seen.memory_corrected, $sformatf(
                   "%s: code %0d memory_corrected %0d after single errors in its %s", name, seen.code,
@@ -869,8 +957,25 @@
   task automatic secded_counts();
     logic [31:0] single;
     logic [31:0] double;
+    logic [31:0] status;
     apb_read(REG_STAT_BASE + 12'(4 * STAT_SINGLE_INDEX), single);
     apb_read(REG_STAT_BASE + 12'(4 * STAT_DOUBLE_INDEX), double);
+
+    // A single error alone: one event clock per read of the word, and no double error
+    if (secded_place != "mixed") begin
+      apb_read(REG_IRQ_STATUS, status);
+      score_check("secded", single >= 1 && (secded_place != "entry" || single == 1), $sformatf(
+                  "STAT_SECDED_SINGLE %0d after a single error in a %s word (the RS decoder reads an entry word once)",
+                  single, secded_place));
+      score_check("secded", double == 0, $sformatf(
+                  "STAT_SECDED_DOUBLE %0d with no double error placed", double));
+      score_check("secded", status[EV_SECDED_SINGLE] && !status[EV_SECDED_DOUBLE], $sformatf(
+                  "IRQ_STATUS 0x%08h has EV_SECDED_SINGLE alone of the SECDED events", status));
+      score_value("secded.sites", 1);
+      score_value("secded.single", longint'(single));
+      score_value("secded.double", longint'(double));
+      return;
+    end
     score_check("secded", single >= (secded_single_iterates ? 3 : 1), $sformatf(
                 "STAT_SECDED_SINGLE %0d, at least one clock for each single error", single));
     score_check("secded", double >= (secded_single_iterates ? 3 : 1), $sformatf(
