@@ -31,6 +31,27 @@ test under ``dv/tests/``, and a scenario name stands for the runs of
 A test that fails stays in the suite, marked xfail with its reason. The README
 lists those cases among its known issues.
 
+Gate-level runs
+---------------
+
+``make gate UNIT=<unit>`` runs a unit's netlist from ``make synth-unit`` in
+Icarus with the ASAP7 cell models, starting from X. It runs outside CI, and
+only the units below have a gate-level testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Unit
+     - Testbench
+     - Last result
+   * - ``jh_regs``
+     - ``dv/tb/gate/tb_regs_gate.sv``
+     - passes
+   * - ``jh_isched``
+     - ``dv/tb/gate/tb_isched_gate.sv``
+     - passes, 21 checks over 4,371 clocks
+
 Coverage
 --------
 
@@ -72,7 +93,7 @@ Features
      - none
    * - Front-end loops and the LMS FIR, bit-exact with the model
      - ``test_fe.py::test_fe_converges_bit_exact``,
-       ``test_fe_model_xcheck.py``
+       ``test_fe_model_xcheck.py::test_fe_converge``, ``test_fe_extremes``
      - none
    * - Loop hold and restart
      - ``test_fe.py::test_fe_hold_freezes_loops``,
@@ -81,7 +102,14 @@ Features
    * - Timing loop acquisition, tracking and mark search with tolerance
      - ``test_tr.py::test_tr_acquire_and_track``,
        ``test_tr_negative_phase_and_tolerance``, ``test_tr_zero_in_phase_sum``,
-       ``test_fe_model_xcheck.py::test_tr_primary``
+       ``test_fe_model_xcheck.py::test_tr_primary`` (xfail)
+     - none
+   * - Timing loop reset to Phi = F = M = 0 at every read start, fragment
+       start and flush, and stopped with Phi parked at 0 when the gate falls
+     - ``test_tr.py::test_tr_lost_read_leaves_no_trace``,
+       ``test_tr_short_gate_parks_phase``, ``test_tr_split_restarts_loop``
+       (xfail in the large build), ``test_tr_split_at_secondary``,
+       ``lock_loss`` scenario
      - none
    * - Viterbi detector, early decisions, windows that drain across the next
        read start, syndrome on the fly
@@ -99,9 +127,18 @@ Features
    * - LDPC decoder pass, stall detection and erasure map
      - ``test_ldpc.py::test_decoder_passes``,
        ``test_message_store_posted_write``, ``test_erase_policy.py``,
-       ``test_ldpc_formal.py`` (convergence only on a zero syndrome, depth 46)
+       ``test_ldpc_formal.py`` (convergence only on a zero syndrome, unbounded
+       by k-induction of depth 48 with two invariants)
      - ``jh_ldpc.c_early_stop``, ``jh_ldpc.c_stall``,
        ``jh_ldpc.c_stop_unconverged``
+   * - Known pad bits set to +255 or -255 at the decoder's first touch
+     - ``test_ldpc.py::test_known_bits`` (adversarial L_s and L_d on every
+       pad bit with ``rs_parity`` 40, 17, 100 and 0), ``test_pad_convergence``
+       (10 noisy sectors with ``rs_parity`` 16, decoded with and without the
+       known bits), ``test_model_decoder.py::test_known_bits_match_scalar_reading``,
+       ``test_pad_bits_hold_against_adversarial_inputs``,
+       ``test_no_known_bits_without_parity_set``, ``pad_parity`` scenario
+     - none
    * - Sector buffer round trips, first pass without L_d, SISO and decoder
        ports
      - ``test_sbuf.py::test_sbuf_round_trips_and_secded``,
@@ -124,7 +161,7 @@ Features
        held
      - ``test_rsdec.py::test_clean``, ``test_max_errors``, ``test_latency``,
        ``test_errors_and_erasures``, ``test_back_to_back``,
-       ``test_back_pressure``, ``test_model_rs.py``
+       ``test_back_pressure``, ``test_status_held``, ``test_model_rs.py``
      - ``jh_rsdec_decode.decode_erasures_corrected``,
        ``jh_rsdec_decode.decode_alongside_stream``,
        ``jh_rsdec_stream.rd_erasures_ok``, ``jh_rsdec_stream.rd_data_held``,
@@ -185,17 +222,21 @@ These are the five corner cases of the requirements.
        tests of ``test_tr.py``, ``test_vit.py::test_split_sector``,
        ``test_split_fragment_missed``,
        ``test_isched.py::test_split_fragment_results``,
-       ``test_sbuf.py::test_sbuf_split_sector``,
-       ``test_sbuf_split_in_first_block`` (xfail), ``split`` scenario
+       ``test_sbuf.py::test_sbuf_split_sector`` (three of its cases end the
+       first fragment 5, 700 and 3,000 positions before B),
+       ``test_sbuf_split_in_first_block`` (split bits 3 and 30), ``split``
+       scenario
      - ``jh_wenc.split_first_fragment_c``, ``jh_fe.fe_second_fragment_c``,
-       ``jh_vit.c_split_second_window``, ``jh_sbuf_slot.SeamStraddle_C``,
+       ``jh_vit.c_split_second_window``, ``jh_sbuf_fetch.SeamFromHead_C``,
+       ``jh_sbuf_slot.SeamStraddle_C``,
        ``jh_sbuf_slot.SeamInsideWord_C``, ``jh_sbuf_slot.SeamHardAhead_C``,
        ``jh_sbuf_slot.FragmentErased_C``,
        ``jh_isched_arrive.SplitOneFragmentMissed_C``
    * - A primary mark missed and recovered through the secondary
      - ``test_tr.py::test_tr_secondary_recovery``,
        ``test_tr_split_secondary_in_second``,
-       ``test_tr_split_secondary_in_first``,
+       ``test_tr_split_secondary_in_first``, ``test_tr_split_at_secondary``,
+       ``test_rsdec.py::test_release_flags_and_unstored``,
        ``test_sbuf.py::test_sbuf_merge_secondary_origin``, ``secondary``
        scenario
      - ``jh_sbuf_slot.FragmentSecondary_C``,
@@ -257,16 +298,20 @@ The rows follow the Errors table of the specification.
        ``jh_rsdec_decode.decode_retry_corrected``
    * - RS uncorrectable, or CRC mismatch (a wrong LBA included)
      - ``test_rsdec.py::test_too_many_errors``, ``test_search_failure``,
-       ``test_no_parity_and_checks``,
+       ``test_locator_failure``, ``test_no_parity_and_checks``,
        ``test_model_read.py::test_crc_cause_tells_an_lba_mismatch_from_data_errors``,
        ``recovery`` scenario (wrong LBA)
      - ``jh_rsdec_decode.decode_locator_failed``,
        ``jh_rsdec_decode.decode_search_failed``,
        ``jh_rsdec_stream.rd_rs_failed``, ``jh_rsdec_stream.rd_crc_mismatch``,
        ``jh_rsdec_stream.rd_wrong_lba``
-   * - SECDED single error
-     - ``test_sbuf.py::test_sbuf_round_trips_and_secded``,
-       ``test_top.py::test_top_secded``
+   * - SECDED single error, with ``memory_corrected`` set for a corrected
+       decision-entry, sample-slot or LLR-context word
+     - ``test_sbuf.py::test_sbuf_round_trips_and_secded`` and the
+       ``test_sbuf_merge_*`` tests (each word kind and the merge),
+       ``test_isched.py::test_one_sector_of_twelve`` (the release flag),
+       ``test_top.py::test_top_secded`` (mixed, entry, slot, hard and context
+       placements, the last three xfail)
      - ``jh_sbuf_llr.DecoderReadCorrected_C``,
        ``jh_sbuf_llr.PriorCorrected_C``, ``jh_sbuf_entry.EntryCorrected_C``,
        ``jh_rsdec_stream.rd_memory_corrected``
@@ -281,12 +326,15 @@ The rows follow the Errors table of the specification.
        ``jh_rsdec_stream.rd_memory_error``
    * - Read gate falls before the last codeword bit
      - ``test_recov.py::test_recov`` (read gate abort),
+       ``test_recov_gate_abort`` (120 gate lengths and data offsets a build),
+       ``test_rsdec.py::test_release_flags_and_unstored``,
        ``test_vit.py::test_restart_and_short_stream``,
        ``test_isched.py::test_sync_missed_and_aborted``,
        ``test_gate_without_window``,
-       ``test_gate_without_window_first_fragment``, ``read_abort`` and
-       ``short_gate`` scenarios
-     - ``jh_rsdec_stream.rd_aborted``,
+       ``test_gate_without_window_first_fragment``, ``read_abort``,
+       ``short_gate`` and ``late_gate`` scenarios
+     - ``jh_recov_abort.abort_judged_at_sync``,
+       ``jh_recov_abort.abort_judged_at_fall``, ``jh_rsdec_stream.rd_aborted``,
        ``jh_isched_arrive.GateWithoutWindow_C``
    * - No slot or entry free at a read gate rise
      - ``test_isched.py::test_overrun_when_no_slot``,
@@ -348,6 +396,7 @@ Resets
        ``jh_wenc.flush_gate_high_c``
    * - Soft reset with sectors in the loop and a slot held
      - ``test_isched.py::test_flush_mid_traffic``, ``test_held_flush``,
+       ``test_fe.py::test_fe_flush_in_flight``,
        ``test_siso.py::test_mixed_sector`` (a soft reset and a hardware reset
        in mid-pass), ``combine_cycle`` scenario
      - ``jh_siso.pass_flushed``, ``jh_ldpc.c_flush_in_pass``,
@@ -376,9 +425,11 @@ Register access rules
    * - Byte strobes on every shadow word, ``pprot_i`` ignored
      - ``test_regs.py::test_regs``, ``test_access_against_events``
      - ``jh_regs.apb_partial_strobe``
-   * - An event and a W1C of its ``IRQ_STATUS`` bit in one clock
+   * - An event and a W1C of its ``IRQ_STATUS`` bit in one clock, and a W1C
+       of a status record's own events in the clock after its transfer
      - ``test_regs.py::test_regs``, ``test_access_against_events``,
-       ``test_top.py::test_top_races``, ``test_top_interrupts``
+       ``test_top.py::test_top_races``, ``test_top_interrupts`` (every status
+       record after the first of a run, except a flushed one)
      - ``jh_regs.irq_set_in_clear``
    * - A flush range report and a W1C of ``FLUSH_RANGE.VALID`` in one clock
      - ``test_regs.py::test_regs`` (flush range capture and W1C)
@@ -400,10 +451,24 @@ Register access rules
 Open cases
 ----------
 
-This case has a test that still fails, marked xfail:
+These cases have a test that still fails, marked xfail:
 
-* a split whose seam falls in the first two blocks of a SISO pass
-  (``test_sbuf.py::test_sbuf_split_in_first_block``).
+* the second fragment of a split read in the large build with a 255-bit split
+  preamble at 300 ppm, which ends its preamble about 13.5 PI steps off against
+  a bound of 10 (``test_tr.py::test_tr_split_restarts_loop``),
+* the timing cross-checks of ``test_fe_model_xcheck.py`` (``test_tr_primary``,
+  ``test_tr_secondary_other_loop``, ``test_tr_missed``,
+  ``test_tr_read_ends_first`` and ``test_tr_split``), because the read model
+  does not yet reset the loop at every read and fragment start or park Phi at
+  the gate fall,
+* the slot, hard and context placements of ``test_top.py::test_top_secded``,
+  which are still marked xfail although the buffer now reports slot and
+  context corrections (in the small build no read of the base scenario
+  iterates, so those placements read no such word).
+
+The ``late_gate``, ``pad_parity`` and ``lock_loss`` scenarios are marked xfail
+in ``test_top.py`` and have not been run against the RTL that holds their
+rules.
 
 These cases have no test:
 
@@ -411,10 +476,9 @@ These cases have no test:
   sectors, whose long run is not written,
 * the fixed-point loss target, which ``make fixed-point-loss`` measures
   outside CI and which no test checks,
-* an RS decode that fails in the Berlekamp-Massey step
-  (``jh_rsdec_decode.decode_locator_failed``), because every failing decode
-  of ``test_rsdec.py`` ends in the Chien search,
 * ``CTRL.READ_ENABLE`` cleared while a read sector is in flight,
 * a descriptor transfer in the clock of a gate rise of its op,
+* a W1C of the events of the first status record of a run, or of a flushed
+  record, in the clock after its transfer,
 * the gate-level run of the whole synthesized design, because only the
-  register netlist runs from X under ``make gate``.
+  ``jh_regs`` and ``jh_isched`` netlists run under ``make gate``.
