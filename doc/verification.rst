@@ -307,8 +307,8 @@ The rows follow the Errors table of the specification.
        ``jh_rsdec_stream.rd_wrong_lba``
    * - SECDED single error, with ``memory_corrected`` set for a corrected
        decision-entry, sample-slot or LLR-context word
-     - ``test_sbuf.py::test_sbuf_round_trips_and_secded`` and the
-       ``test_sbuf_merge_*`` tests (each word kind and the merge),
+     - ``test_sbuf.py::test_sbuf_round_trips_and_secded`` (each word kind)
+       and the ``test_sbuf_merge_*`` tests (slot words during a merge),
        ``test_isched.py::test_one_sector_of_twelve`` (the release flag),
        ``test_top.py::test_top_secded`` (mixed, entry, slot, hard and context
        placements, the last three xfail)
@@ -326,7 +326,8 @@ The rows follow the Errors table of the specification.
        ``jh_rsdec_stream.rd_memory_error``
    * - Read gate falls before the last codeword bit
      - ``test_recov.py::test_recov`` (read gate abort),
-       ``test_recov_gate_abort`` (120 gate lengths and data offsets a build),
+       ``test_recov_gate_abort`` (120 cases a build, whole and split sectors
+       placed early, on time and late),
        ``test_rsdec.py::test_release_flags_and_unstored``,
        ``test_vit.py::test_restart_and_short_stream``,
        ``test_isched.py::test_sync_missed_and_aborted``,
