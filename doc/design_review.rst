@@ -5,18 +5,25 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each row below is a fault they showed with a
 concrete case, the fix now in the design, and the test or run that covers it.
 Rows DR-16 to DR-20 come from a second pass over the fixed plan. Test names
-are pytest tests under ``dv/tests``. Where a test is not written yet, the row
-names the planned test.
+are pytest tests under ``dv/tests``.
+
+The Result column gives the state of each row's tests. "Passes in CI" means
+that every test named runs under ``make test`` or ``make formal`` with no
+xfail mark. Top-level scenarios other than ``base`` run only under
+``make test-top-long``, outside CI, and their result is the last run listed in
+the README. The RTL has changed under several of those scenarios since their
+last run, and the whole list has not been run on one head.
 
 .. list-table::
    :header-rows: 1
-   :widths: 7 33 9 29 22
+   :widths: 6 27 8 23 20 16
 
    * - ID
      - Failing case
      - Severity
      - Fix
      - Covered by
+     - Result
    * - DR-01
      - Small build, iteration needs 4, 1 repeating. The third gate takes the
        last slot and the oldest sector is stopped after 3 of its 4 iterations,
@@ -29,6 +36,7 @@ names the planned test.
        and 6,3,1), and the top-level ``slot_fill`` scenario of
        ``make test-top-long`` (the oldest sector at its limit as the last
        slot fills, both builds).
+     - Passes in CI. ``slot_fill`` last run passed in both builds
    * - DR-02
      - One sector needing 12 iterations among neighbours at about 3.5 needs
        five to six slots. In the small build 1, 1, 12, 1, .. fills six
@@ -41,6 +49,7 @@ names the planned test.
      - ``test_isched.py::test_one_sector_of_twelve`` (both builds) and
        ``test_model_scenarios.py::test_bursty_load``, and the top-level
        ``bursty`` scenario of ``make test-top-long`` (both builds).
+     - Passes in CI. ``bursty`` last run passed in both builds
    * - DR-03
      - A column holds three check messages of +18. A stored L_d saturated at
        +31 and a new L_s of -20 give Q = -7 where the true value is +16.
@@ -49,6 +58,7 @@ names the planned test.
        SISO reads a saturated copy.
      - ``test_model_decoder.py::test_dr03_column_keeps_full_sum`` and
        ``test_ldpc.py::test_decoder_passes``
+     - Passes in CI
    * - DR-04
      - With a channel term of -4 and a prior of +6, the SISO output +2 is a
        posterior. The decoder adds L_d again and feeds each check its own
@@ -58,6 +68,7 @@ names the planned test.
        sign of the LLR.
      - ``test_siso.py::test_mixed_sector`` (a region where the prior opposes
        the channel, both builds) and ``test_siso_model_xcheck.py``
+     - Passes in CI
    * - DR-05
      - The first codeword bit after the secondary mark carries the mark's ISI,
        but a slot holding codeword bits only gives the SISO a wrong expected
@@ -71,6 +82,7 @@ names the planned test.
        ``mark_edges`` scenario of ``make test-top-long`` with
        ``test_model_scenarios.py::test_mark_edges`` (written bits flipped
        beside both marks, on a clean and a noisy channel)
+     - Passes in CI. ``mark_edges`` last run passed in both builds
    * - DR-06
      - The plan counted 456 excluded mask candidates per superblock. A data
        word excludes at most one candidate, so the bound is 228.
@@ -78,6 +90,7 @@ names the planned test.
      - 256 candidates behind a fixed 8-bit prefix.
      - ``test_model_write.py::test_mask_superblock_excluding_228_candidates``
        and ``test_wenc.py::test_superblock_excludes_228_candidates``
+     - Passes in CI
    * - DR-07
      - Read 1 of a sector fails, its slot is freed when it leaves the loop,
        the next sector overwrites it, and the combining retry adds read 2 to
@@ -94,6 +107,8 @@ names the planned test.
        ``combine_cycle`` (every free slot taken by other sectors while one is
        held, ``STATUS.HELD`` after the reads and after a soft reset) scenarios
        of ``test_top.py``
+     - Passes in CI. ``combine`` and ``combine_cycle`` last run passed in both
+       builds
    * - DR-08
      - A combining retry that is aborted at bit 20,000, misses its primary
        mark or meets an asperity adds partial or unplaced samples into the
@@ -112,6 +127,8 @@ names the planned test.
        retries, the fourth read) and ``combine_pset`` (another FIR start
        decoded alone, another set with the same target joined) scenarios of
        ``make test-top-long``, which pass in both builds
+     - Passes in CI. ``combine_retry`` and ``combine_pset`` last run passed in
+       both builds
    * - DR-09
      - Soft reset while the host holds TREADY low at beat 200 of a sector.
        TVALID falls without a handshake, the packet has no TLAST, and the
@@ -124,6 +141,7 @@ names the planned test.
        ``test_regs.py::test_regs`` (flush range, access after reset), and
        the soft reset at beat 200 under back-pressure in the base scenario
        of ``test_top.py::test_top``
+     - Passes in CI
    * - DR-10
      - A write underruns, its packet arrives late and is written at the next
        gate with the next sector's LBA seeding the CRC, and every later
@@ -133,6 +151,7 @@ names the planned test.
        exactly one packet, and a mismatch is a write error.
      - ``test_wenc.py::test_underrun_and_late_packet``,
        ``test_wenc.py::test_bad_packet``
+     - Passes in CI
    * - DR-11
      - One unsatisfied check touches about 66 symbols, so every failure gives
        more erasures than 2t. A 1,000-bit asperity erases 84 symbols and fails
@@ -147,6 +166,8 @@ names the planned test.
        ``erase_policy`` value and its cap), and the ``asperity`` scenario of
        ``make test-top-long`` (a burst in the middle of a sector, both
        builds)
+     - Passes in CI. ``recovery`` and ``asperity`` last run passed in both
+       builds
    * - DR-12
      - A split at bit 10,000 drops the gate inside the codeword, which reads
        as an abort, and the second fragment takes a new slot and the next
@@ -156,9 +177,11 @@ names the planned test.
      - A gate fall at the descriptor's split continues the same sector. A
        missed mark is placed back only within its fragment, and a fragment
        with no mark found is erased.
-     - ``test_fe.py::test_fe_split_keeps_loops`` and
-       ``test_tr.py::test_tr_split_*`` (a missed mark placed back only within
-       its fragment), ``test_sbuf.py::test_sbuf_split_sector`` (eleven
+     - ``test_fe.py::test_fe_split_keeps_loops``,
+       ``test_tr.py::test_tr_split_missed_first``,
+       ``test_tr_split_secondary_in_first``,
+       ``test_tr_split_secondary_in_second`` and ``test_tr_split_at_secondary``
+       (a missed mark placed back only within its fragment), ``test_sbuf.py::test_sbuf_split_sector`` (eleven
        placements of the second fragment against a model of the rule, both
        builds), ``test_isched.py::test_split_fragment_results`` (sync missed
        only when both fragments miss), ``test_recov.py::test_recov`` (the gate
@@ -168,8 +191,10 @@ names the planned test.
        ``make test-top-long`` (splits at bits 300, 10,000, 17,632, 17,664,
        17,674, 25,000 and 35,000, a primary missed in either fragment and
        placed by its secondary, a fragment with no mark at either end, both
-       fragments missed, errors beside the marks). A split in the first two
-       blocks of a SISO pass is a known issue
+       fragments missed, errors beside the marks), and
+       ``test_sbuf.py::test_sbuf_split_in_first_block`` (a seam in block 0 or
+       1 of a SISO pass)
+     - Passes in CI. ``split`` last run passed in both builds
    * - DR-13
      - A clean sector behind a 3-iteration sector waits for it and leaves
        2,554 clocks after its last sample.
@@ -179,6 +204,7 @@ names the planned test.
        Berlekamp-Massey with the current stream.
      - ``test_rsdec.py::test_back_to_back`` and ``test_rsdec.py::test_latency``,
        and the ``latency`` scenario of ``make test-top-long``
+     - Passes in CI. ``latency`` last run passed in both builds
    * - DR-14
      - A whole-block proof at 8-bit circulants cannot hold a 4 KiB sector,
        and a progress proof through Viterbi, 12 iterations and RS is over
@@ -188,7 +214,12 @@ names the planned test.
        decoder core, and ownership, order and progress on the scheduler with
        bounded stand-ins, each with its depth.
      - ``make formal`` (``formal/ldpc_enc``, ``formal/ldpc_dec``,
-       ``formal/isched``)
+       ``formal/isched``) and the scheduler's bounded progress run
+       ``sby isched.sby progress``
+     - Passes in CI for the zero syndrome, convergence (unbounded, k-induction
+       of depth 48) and the scheduler's ownership and order (unbounded). The
+       release bound of 66 clocks is open, because the progress run reached
+       depth 23 of the 68 it needs
    * - DR-15
      - Whether a forced stop cuts a sector at 5 iterations or lets it finish
        depends on a race of about 1,000 clocks, so variable pass lengths make
@@ -197,6 +228,7 @@ names the planned test.
      - Pass lengths are padded to their maximum and the scheduler decides only
        at phase boundaries.
      - ``test_isched.py::test_forced_stop_exact`` (both builds)
+     - Passes in CI
    * - DR-16
      - After a soft reset the formatter's next write gate pairs with a
        descriptor queued before the reset, because gates carry no identity,
@@ -209,6 +241,7 @@ names the planned test.
      - ``test_recov.py::test_recov`` (gate errors, flush range, gates ignored
        until rearm, tags restart) and ``test_regs.py::test_regs`` (arming and
        rearm rules)
+     - Passes in CI
    * - DR-17
      - A soft reset during a write packet leaves the rest of that packet on
        the stream, and the write path takes it as the next descriptor's
@@ -218,6 +251,7 @@ names the planned test.
        to discarded descriptors through a soft reset, and discards them
        without consuming a new descriptor.
      - ``test_wenc.py::test_flush_mid_packet``
+     - Passes in CI
    * - DR-18
      - When entries are the shortage, a forced stop at the last iteration end
        before the next gate frees the entry too late, because the final
@@ -231,6 +265,7 @@ names the planned test.
        and the ``overrun`` scenario of ``make test-top-long`` (read back-pressure
        fills every entry, and two sectors leave as ``SC_OVERRUN`` in order
        with ``STAT_OVERRUNS`` and ``EV_OVERRUN``, both builds)
+     - Passes in CI. ``overrun`` last run passed in both builds
    * - DR-19
      - A flagged bit whose three checks each returned +8 has L_d = +24. If the
        SISO gives it an LLR of 0, it writes L_s = -24, the decoder forms
@@ -241,6 +276,7 @@ names the planned test.
        decision from the sign of L_d.
      - ``test_siso.py::test_mixed_sector`` (asperity burst) and
        ``test_model_siso.py::test_asperity_and_known_bits``
+     - Passes in CI
    * - DR-20
      - Four combined reads with independent noise leave a residual with
        twice the deviation of one read, but an event's energy term stays at
@@ -253,3 +289,4 @@ names the planned test.
      - ``test_siso.py::test_mixed_sector`` (read counts 2 and 3 and missing
        reads), and the top-level ``combine`` scenario of
        ``make test-top-long`` (two and three reads, large build)
+     - Passes in CI. ``combine`` last run passed in both builds
