@@ -31,27 +31,6 @@ test under ``dv/tests/``, and a scenario name stands for the runs of
 A test that fails stays in the suite, marked xfail with its reason. The README
 lists those cases among its known issues.
 
-Gate-level runs
----------------
-
-``make gate UNIT=<unit>`` runs a unit's netlist from ``make synth-unit`` in
-Icarus with the ASAP7 cell models, starting from X. It runs outside CI, and
-only the units below have a gate-level testbench.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 40 40
-
-   * - Unit
-     - Testbench
-     - Last result
-   * - ``jh_regs``
-     - ``dv/tb/gate/tb_regs_gate.sv``
-     - passes
-   * - ``jh_isched``
-     - ``dv/tb/gate/tb_isched_gate.sv``
-     - passes, 21 checks over 4,371 clocks
-
 Coverage
 --------
 
@@ -448,6 +427,27 @@ Register access rules
        ``test_top_statistics``
      - ``jh_regs.counter_saturated``,
        ``jh_regs.counter_clear_beside_increment``
+
+Gate-level runs
+---------------
+
+``make gate UNIT=<unit>`` runs a unit's netlist from ``make synth-unit`` in
+Icarus with the ASAP7 cell models, starting from X. It runs outside CI, and
+only the units below have a gate-level testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Unit
+     - Testbench
+     - Last result
+   * - ``jh_regs``
+     - ``dv/tb/gate/tb_regs_gate.sv``
+     - passes
+   * - ``jh_isched``
+     - ``dv/tb/gate/tb_isched_gate.sv``
+     - passes, 21 checks over 4,371 clocks
 
 Open cases
 ----------
