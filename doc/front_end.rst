@@ -218,8 +218,8 @@ high, starting from 0 at the first. Its samples sit at gate positions
 b L .. b L + L - 1, counted in bits from the rise of the read gate.
 
 The PI code is the top 7 bits of a 15-bit phase register Phi, so
-``pi_code_o`` = Phi >>> 8 and the code wraps. Phi is reset to 0 by
-``rst_ni`` only and keeps its value from one read to the next.
+``pi_code_o`` = Phi >>> 8 and the code wraps. Phi is 0 after ``rst_ni`` and
+between reads, as given under loop start and stop.
 
 Zero-phase start
 ~~~~~~~~~~~~~~~~
@@ -306,9 +306,9 @@ Loop filter and plant model
 
 A block that enters the detector in clock t gives its error e in clock t + 3.
 The loop state is the phase Phi, the frequency F (16 bits signed, in 1/256 PI
-step a clock, 0 at ``rd_start_i``), and the plant model: an accumulator M of
-the proportional corrections (24 bits, wrapping, in 1/256 PI step, 0 at
-``rd_start_i``) and a delay line of its past values (0 at ``rd_start_i``).
+step a clock), and the plant model: an accumulator M of the proportional
+corrections (24 bits, wrapping, in 1/256 PI step) and a delay line of its past
+values.
 
 The plant model replicates the latency and integration of the real loop, in
 which a PI code change reaches the error D clocks later:
@@ -342,10 +342,48 @@ with J signed as computed. Errors of blocks sampled before the jump then see it
 in S and do not correct it a second time, which matters when tracking starts
 before the jump (a short preamble). With a preamble long enough for
 acquisition, the first error comes D clocks after the jump, so the term has
-left S by then and changes nothing. The loop runs
-from the first error of the read to the first clock after the window start
-with ``eq_valid_i`` low. Errors still in the pipeline then are dropped, and
-Phi stays where it is until the next read.
+left S by then and changes nothing. The loop runs from the first error of the
+read until it stops.
+
+Loop start and stop
+~~~~~~~~~~~~~~~~~~~
+
+Every read and every fragment of a split read starts the timing loop from the
+same state, so a read on which the loop loses lock cannot shift or slow down
+the reads after it. At the end of a clock with ``rd_start_i``,
+``rd_fragment_i`` or ``flush_i``, ``jh_tr`` loads the following state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Value loaded
+   * - Phi, F and M
+     - 0
+   * - Delay line of M
+     - 0 in every stage
+   * - Block number, window, zero-phase sums and CORDIC steps
+     - 0, the zero-phase start runs again on the new preamble
+   * - Mode, previous samples of the error detector, errors in the pipeline
+     - Cleared, the loop waits for the first error of the new read
+   * - Decision history, mark search and sync result
+     - Cleared
+
+No gain is loaded. Each loop update reads its shifts from ``pset_i`` in its
+own clock, ``timing_kp_acq`` and ``timing_ki_acq`` for an acquisition error and
+``timing_kp_track`` and ``timing_ki_track`` for a tracking error.
+
+The loop stops at the end of the first clock after block 0 of the read in
+which ``eq_valid_i`` is low. This holds whether or not the search window has
+opened, so a gate that falls before its window opens stops the loop as well.
+At the end of that clock Phi loads 0, and errors and a zero-phase jump that are
+still in the pipeline are dropped. ``pi_code_o`` then stays 0 until the next
+start. The code is 0 from ``FE_LATENCY`` + 2 clocks after the last gated clock
+on, so a read gate that rises at least 9 clocks after the previous one fell
+samples its preamble at code 0 from its first block. With the ADC model of the
+interface specification, which takes the phase back into one bit period at
+every rise of the read gate, such a read sees its samples exactly as it would
+after reset.
 
 Loop hold
 ~~~~~~~~~
@@ -379,11 +417,11 @@ Loop gains
 
 With the detector gain near 1, the loop has a proportional gain of
 2^-kp and an integral gain of 2^-ki a clock. A damping factor near 1 needs
-ki between 2 kp + 1 and 2 kp + 3. The testbench locks with ``timing_kp_acq`` = 2,
-``timing_ki_acq`` = 7, ``timing_kp_track`` = 4 and ``timing_ki_track`` = 9.
-The reset values (4, 8, 6 and 10) give a loop that is too slow to follow a
-frequency offset of a few hundred ppm, so you should program the tested
-values or a similar set.
+ki between 2 kp + 1 and 2 kp + 3. The reset values of the parameter set
+(``timing_kp_acq`` = 2, ``timing_ki_acq`` = 7, ``timing_kp_track`` = 4 and
+``timing_ki_track`` = 9) meet this and follow a frequency offset of 400 ppm in
+the unit tests. Slower gains, such as 4, 8, 6 and 10, cannot follow an offset
+of a few hundred ppm.
 
 Search window
 ~~~~~~~~~~~~~
@@ -445,9 +483,9 @@ Split sectors
 -------------
 
 A split sector is read in two gate pulses around a servo wedge. The second
-fragment continues the same sector, so the front-end loops and the timing
-frequency carry over, while phase, sync search and the sample histories start
-again on the fragment's own preamble. The second fragment holds
+fragment continues the same sector, so the front-end loops carry over, while
+the timing loop, sync search and the sample histories start again on the
+fragment's own preamble. The second fragment holds
 ``split_preamble_bits`` bits of 2T preamble, the primary mark and written
 codeword bits ``split_bit`` onwards. The secondary mark is in the first
 fragment when ``secondary_offset`` < ``split_bit`` and in the second otherwise.
@@ -478,10 +516,8 @@ block 0.
      - B, G and W[0..15]
      - FIR history, decision history, P and C
    * - ``jh_tr``
-     - Phi and F
-     - Block number, search window, zero-phase sums, mode and previous
-       samples of the error detector, plant model (M and its delay line),
-       decision history, mark search and the sync result
+     - Nothing
+     - Every state of the loop start table, Phi and F included
 
 Front end
 ~~~~~~~~~
@@ -503,19 +539,19 @@ of ``preamble_bits``. The zero-phase start measures gate positions
 ``ZPS_FIRST`` to ``ZPS_LAST`` of the fragment and adds its jump to Phi. The
 acquisition blocks are those with b >= b_J + ``plant_delay`` + 4 and
 b L + L + 4 <= ``split_preamble_bits``, with the acquisition gains, and
-tracking follows from the first block with early decisions. F keeps the value
-it had when the first fragment's loop stopped.
+tracking follows from the first block with early decisions.
 
-The loop runs from the clock after the fragment start, so Phi = Phi + F in
-every clock from then on, and each error adds its update as in the first
-fragment. Between the end of the first fragment and the fragment start, Phi
-does not move. The loop stops at the end of the second fragment as it does at
-the end of a read.
+The loop starts from Phi = 0 and F = 0 as at a read start and runs from the
+first error of the fragment. The first fragment's loop has stopped, with
+Phi = 0, well before the fragment start, because the gate stays low for at
+least 32 clocks. A fragment on which the loop loses lock therefore leaves
+nothing behind for the other one. The loop stops at the end of the second
+fragment as it does at the end of a read.
 
 Note that with the reset ``split_preamble_bits`` of 64, the zero-phase jump
 lands in the data after tracking has started, and no block is in acquisition.
-The kept F holds the phase until the jump, the jump term in M keeps the
-tracking errors from undoing it, and tracking does the rest. With the largest
+Phi stays 0 until the first tracking error, the jump term in M keeps the
+tracking errors from undoing the jump, and tracking does the rest. With the largest
 split preamble of 255 bits, 7 blocks (large build) or 32 blocks (small build)
 are in acquisition.
 
@@ -541,10 +577,18 @@ with these changes:
      - Searched only when ``secondary_offset`` >= ``split_bit``, with
        N2 = N0 + n + ``secondary_offset`` - ``split_bit``, and a hit at s
        gives origin s - (``secondary_offset`` - ``split_bit``)
-     - Stream position of written codeword bit ``split_bit``
+     - First stream position after the primary mark, as given below
 
-A primary hit gives origin s + n in both fragments. In a fragment without a
-secondary region, the missed result is given two clocks after the early
+A primary hit gives origin s + n in both fragments. The origin is the first
+stream position after the fragment's primary mark. Written bit j of the
+fragment is at origin + j - f, where f is 0 in the first fragment and
+``split_bit`` in the second, plus n when the fragment holds the secondary mark
+and j >= ``secondary_offset``. When ``secondary_offset`` equals ``split_bit``,
+the secondary mark follows the second primary mark directly, so the origin of
+the second fragment is the first bit of its secondary mark and written bit
+``split_bit`` is at origin + n, whichever mark is found.
+
+In a fragment without a secondary region, the missed result is given two clocks after the early
 decisions that contain the first position with s > N0 + ``search_window`` / 2,
 or three clocks after the last early decision of a fragment that ends first.
 A fragment whose gate falls before its search window opens gives its missed

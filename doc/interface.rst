@@ -413,8 +413,8 @@ fragment finds a mark.
 
 The read gate must stay low for at least 32 clocks between the two
 fragments. The second fragment's preamble is used for a new zero-phase start
-and acquisition, while the timing loop's frequency and the equalizer loops
-carry over from the first fragment.
+and acquisition, and its timing loop starts from the same state as a read. The
+equalizer loops carry over from the first fragment.
 
 Descriptors and gates
 ---------------------
@@ -1541,11 +1541,19 @@ Clock n = 0 is the first clock after the block's reset ends. The PI code that
 the block drives in clock n takes effect in clock n + 4 (PI_LATENCY = 4). With
 c_n the value of ``pi_code_o`` in clock n and c_n = 0 for n < 0, the effective
 code is e_n = c_(n-4). The model unwraps it into the phase p_n in units of
-T/128:
+T/128, and starts again at every rise of the read gate:
 
 * p_(-1) = 0 and e_(-1) = 0,
-* p_n = p_(n-1) + d_n, where d_n = ((e_n - e_(n-1) + 64) mod 128) - 64 is
-  the signed 7-bit difference.
+* in a clock n in which ``rd_gate_i`` is high and was low in clock n - 1,
+  p_n = ((e_n + 64) mod 128) - 64, the signed 7-bit value of e_n,
+* in every other clock, p_n = p_(n-1) + d_n, where
+  d_n = ((e_n - e_(n-1) + 64) mod 128) - 64 is the signed 7-bit difference.
+
+The formatter places every read gate against the disc, so whole bit periods
+that the phase gained or lost in an earlier gate must not move a later gate
+against its data. Within a gate the phase is continuous. The block drives code
+0 at the rise of a gate that comes at least 9 clocks after the previous gate
+fell, so such a gate starts at p = 0.
 
 Sample k of clock n (k = 0 .. L-1) is taken at x = (n L + k) 128 + p_n, in
 units of T/128. A larger code samples later. Because OS/128 = 1/2, the point
