@@ -109,9 +109,13 @@ exceptions:
 
 Every other sector in flight and every queued descriptor is discarded. Their
 tags are reported in ``FLUSH_RANGE`` and the block is disarmed (see
-Descriptor FIFO and gate pairing). When the read stream has closed its packet, or in the
-cycle after the pulse if no packet was in progress, the block raises event
-``EV_FLUSHED``. ``STATUS.FLUSHING`` is 1 from the pulse until that event.
+Descriptor FIFO and gate pairing). The block raises event ``EV_FLUSHED``
+for exactly one clock. When a packet was in progress, that is the clock in
+which the closed packet's TLAST beat transfers (``m_rd_tvalid_o``,
+``m_rd_tready_i`` and ``m_rd_tlast_o`` high), which is also the clock in which
+its ``SC_FLUSHED`` record is queued. When no packet was in progress, it is the
+cycle after the pulse. ``STATUS.FLUSHING`` is 1 from the pulse until that
+event.
 ``nrz_enable_o`` falls in the cycle after the pulse, even while the write gate
 is still high, and the 2T pattern does not continue. The NRZ output stays idle
 until the next write sector, which starts at a later gate rise, so a gate that
@@ -562,8 +566,8 @@ must pair records and packets by order, not by time.
      - Completion code (``jh_code_e``)
    * - ``cause``
      - 37:36
-     - For ``SC_FAILED``: 1 RS uncorrectable, 2 CRC mismatch (3 is
-       reserved), otherwise 0
+     - For ``SC_FAILED``: 1 RS uncorrectable, 2 CRC mismatch, 3 CRC
+       mismatch of the LBA kind (see the RS decoder document), otherwise 0
    * - ``exit_reason``
      - 35:34
      - 0 clean (no iteration), 1 converged, 2 stalled, 3 stopped early
@@ -589,18 +593,28 @@ must pair records and packets by order, not by time.
      - Decoder passes run (0 for a clean sector)
    * - ``rs_errors``
      - 23:18
-     - Symbols whose value the RS decoder changed (errors and erasures),
-       saturating at 63
+     - Errors that the RS decode located outside its erasures
    * - ``rs_erasures``
      - 17:11
-     - Erasures given to the RS decoder
+     - Erasures that the RS decode used
    * - ``unsatisfied``
      - 10:0
      - Unsatisfied checks at loop exit, saturating at 2,047
 
 ``exit_reason`` is 0 and ``iterations`` is 0 for a sector that did not enter
-the loop. The LBA enters the sector only through the CRC preset, so a read of
-the wrong sector fails the CRC check and is reported with ``cause`` = 2.
+the loop. The RS decoder document gives ``cause``, ``rs_errors`` and
+``rs_erasures`` for every case. The LBA enters the sector only through the CRC
+preset, so a read of the wrong sector fails the CRC check. It is reported with
+``cause`` = 3 when the written and expected LBAs differ in bits 15 to 0 only,
+and with ``cause`` = 2 when they differ in any of bits 47 to 16.
+
+``secondary_sync`` and ``asperity`` are reported for every stored sector,
+whatever its code, so an ``SC_ABORTED`` or ``SC_SYNC_MISSED`` sector carries
+them too. ``secondary_sync`` is 1 when the sync result of at least one
+fragment was ``found_secondary``, which in a split sector can be either
+fragment. ``asperity`` is 1 when the asperity detector flagged at least one
+equalized block of either fragment. A sector that was not stored
+(``SC_OVERRUN``) reports both as 0.
 
 .. list-table:: Completion codes (``jh_code_e``)
    :header-rows: 1
@@ -1467,14 +1481,22 @@ Errors
        from its sync result (the stream position of its first codeword bit),
        E = origin + the fragment's codeword bits - 1, plus ``mark_len`` when
        the secondary mark lies before its last codeword bit, is the stream
-       position of its last codeword bit. The gate falls early when it is
+       position of its last codeword bit. A whole sector has 35,328 codeword
+       bits and holds the secondary mark when ``secondary_offset`` < 35,328.
+       A second fragment has 35,328 - ``split_bit`` bits and holds it when
+       ``split_bit`` <= ``secondary_offset`` < 35,328. The gate falls early when it is
        high for fewer than ceil((b_W L + E + 1) / L) clocks, counting the
        clock of its rise, where b_W L is the gate position of stream
        position 0 (the search window's first block, as in the front-end
        document). Data placed late inside the search window therefore moves
-       the limit with it. A sector in which no mark was found is
-       ``SC_SYNC_MISSED`` whatever its gate length, also when the gate falls
-       before its search window opens, and it leaves in order with no pass
+       the limit with it. Only the gate of the last fragment is judged (the
+       whole sector, or the second fragment of a split sector), with that
+       fragment's own sync result, preamble and codeword bits. The judgement
+       is made in the clock after the later of the gate fall and that sync
+       result. A fragment whose own search found no mark is not judged, and
+       a sector in which no mark was found is ``SC_SYNC_MISSED`` whatever its
+       gate length, also when the gate falls before its search window opens,
+       and it leaves in order with no pass
      - ``SC_ABORTED``
    * - No slot or entry free at a read gate rise
      - The sector is not stored

@@ -150,7 +150,7 @@ sector's slot or LLR context words.
    * - Uncorrectable SECDED error on any entry read
      - SC_MEM_ERROR
      - CAUSE_NONE
-     - as decoded
+     - as for the other rows, from the entry as read
    * - Sector not stored
      - code of the release
      - CAUSE_NONE
@@ -160,8 +160,15 @@ sector's slot or LLR context words.
      - CAUSE_NONE
      - as queued
 
-A sector whose syndromes are all zero reports zero errors and zero erasures.
-With 2t = 0 the RS step corrects nothing and only the CRC decides.
+Here L is the final locator length and f the number of erasures that the
+decode which succeeded started from, so ``rs_errors`` = L - f counts the
+errors located outside the erasures, and an erased symbol that was right still
+counts in ``rs_erasures``. A decode that fell back to errors-only reports
+f = 0. A sector whose syndromes are all zero reports zero errors and zero
+erasures. With 2t = 0 the RS step corrects nothing and only the CRC decides.
+For an ``SC_MEM_ERROR`` sector the two counts come from the same rules applied
+to the entry as it was read, including the uncorrectable word, so a checker
+must not compare them with a reference.
 
 The CRC is linear, so when the data is right the difference between the stored
 and the computed CRC is A^32768 (P_w ^ P_e), where A is the CRC step over one
@@ -175,6 +182,18 @@ probability 2^-16.
 
 Unstored sectors and handshakes
 -------------------------------
+
+A release is taken in a clock in which ``release_valid_i`` and
+``release_ready_o`` are both high. ``release_ready_o`` is high when the read
+step holds no sector, no flushed packet is being closed, ``flush_i`` is low,
+and, for a stored release, one of the three codeword banks is free. The read
+step is empty from the clock after it hands its sector to the locate step,
+which takes it only once the locate step is empty. A bank is free from the
+clock after the stream fetches the last line of the bank's sector. Back-pressure
+on ``m_rd_tready_i`` therefore stops the takes only through the banks and the
+steps, so with the stream held the decoder goes on taking stored releases
+until all three banks are busy. An unstored release needs no bank and is taken
+whenever the read step is empty.
 
 A release with ``stored`` low reads nothing and sends 512 zero beats and its
 status record with the release's code. ``entry_free_valid_o`` pulses once for

@@ -171,14 +171,15 @@ and a report in the clock of the sector's own arrival counts for it.
    * - ``aborted_i``
      - the abort flag
 
-At the top level ``aborted_i`` comes from ``jh_recov``, one clock after a read
-gate falls other than at a split. It is raised when the gate was high for fewer
-than ``ceil(B / L)`` clocks, counting the clock of the rise, where B is the
-number of bits from the fragment's first bit to its last codeword bit:
-``preamble_bits`` (``split_preamble_bits`` for a second fragment), the primary
-mark, the fragment's codeword bits, and the secondary mark when it lies before
-the last codeword bit. For a whole sector with the reset values B is 35,680
-bits, so the gate must stay high for 4,460 clocks in the large build.
+At the top level ``aborted_i`` comes from ``jh_recov`` as a one-clock pulse,
+in the clock after the later of two events: the fall of the sector's last gate
+(other than at a split) and the sync result of its last fragment. It is raised
+when that gate fell before the codeword's last bit as its sync result places
+it, by the rule of the Errors table in the interface specification, and never
+for a fragment whose own search found no mark. For a whole sector at its
+nominal origin with the reset values, the gate must stay high for 4,460 clocks
+in the large build. The pulse comes before the sector's arrival pulse, because
+the sync result leads the final decisions.
 
 At ``arrival_valid_i`` of a stored sector the first matching rule applies:
 
@@ -814,6 +815,13 @@ of the merge does not depend on the phase of the stream. No other owner may
 touch the source or the held slot during the merge, which the buffer asserts.
 
 The end of the merge is exact, in clocks as the buffer samples its inputs.
+At the top level these clocks relate to the retry's own signals by three fixed
+offsets. R is the clock after the retry's sync result (``sync_valid_i`` of its
+last fragment), because ``jh_recov`` registers the request. A block is written
+to the slot in the clock in which the front end gives it (``eq_valid_o`` with
+``window_active_o``), so w_n has no offset. E is the clock after the retry's
+arrival pulse (``arrival_valid_i``), because the scheduler's
+``fe_store_o`` is a register that falls then.
 Let R be the first clock of ``combine_valid_i``, b_t and b_s the frame
 origins of the held slot and the source (origin minus ``mark_len``), and
 ``last_block`` that of the held slot. The frame covers held words
