@@ -134,6 +134,20 @@ def gate_clocks_needed(pset, lanes, first=0, stop=jh_write.CW_BITS, second_fragm
     return -(-bits // lanes)
 
 
+def window_block(pset, lanes):
+    """b_W, the block of a fragment that holds stream position 0."""
+    return max(int(pset["preamble_bits"]) - int(pset["search_window"]) // 2, 0) // lanes
+
+
+def gate_clocks_placed(pset, lanes, last_position):
+    """Shortest read gate that covers the last codeword bit where the sync result placed it.
+
+    pset is the fragment's own framing, and last_position the stream position E of its last
+    codeword bit. Data placed late inside the search window moves the limit with it.
+    """
+    return -(-(window_block(pset, lanes) * lanes + int(last_position) + 1) // lanes)
+
+
 class Adc:
     """Testbench ADC model, one clock at a time from clock 0 with all earlier codes 0."""
 
@@ -1079,12 +1093,13 @@ def model_reads(wave, reads, lanes, gain=1, shift=8):
         if read.get("split"):
             detection = SplitDetection([front, next(fronts)], code, read["split"])
             front = JoinedFront(detection.fronts)
-            needed = gate_clocks_needed(read["pset"], lanes, read["split"], second_fragment=True)
+            second = detection.parts[1]
+            needed = gate_clocks_placed(second.front.pset, lanes, second.positions[-1])
             aborted = detection.kind != "missed" and read["gate2"] < needed
         else:
             detection = Detection(front, code)
-            aborted = (detection.kind != "missed"
-                       and read["gate"] < gate_clocks_needed(read["pset"], lanes))
+            needed = gate_clocks_placed(read["pset"], lanes, detection.positions[-1])
+            aborted = detection.kind != "missed" and read["gate"] < needed
         front.index = len(sectors)
         asperity = any(f.asperity for f in getattr(detection, "fronts", [front]))
         sector = {

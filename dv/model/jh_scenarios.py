@@ -163,6 +163,39 @@ def scenario(name, lanes, period, first, read_set):
             rise += split_span(options["split"], lanes) + period
         reads.append(("random", read_set, rise, 0x860 + len(splits), None))
         return {"writes": False, "soft_reset_read": False, "ready": (100, 100), "reads": reads}
+    if name == "pad_parity":
+        # Noisy sectors with short and full RS parity in turn, all at one SNR
+        reads = []
+        for k in range(PAD_PAIRS):
+            for j, pset_id in enumerate(PAD_SETS):
+                number = 2 * k + j
+                reads.append(("random", pset_id, first + number * period, 0x920 + number,
+                              PAD_SNR))
+        return {"writes": False, "soft_reset_read": False, "ready": (100, 100),
+                "psets": {pset_id: tuned_pset(rs_parity=parity)
+                          for pset_id, parity in PAD_SETS.items()},
+                "reads": reads}
+    if name == "late_gate":
+        # Data placed late by half a search window, its gate falling short of it and just long
+        # enough
+        pset = tuned_pset()
+        late = late_bits(pset)
+        nominal = jh_read.gate_clocks_needed(pset, lanes)
+        placed = jh_read.gate_clocks_placed(pset, lanes, late_last_position(pset, lanes))
+        margin = {"late_bits": late, "gate": (nominal + placed) // 2}
+        enough = {"late_bits": late, "gate": placed}
+        return {"writes": False, "soft_reset_read": False, "ready": (100, 100),
+                "reads": [("random", read_set, first, 0x930, None),
+                          ("random", read_set, first + period, 0x931, None, margin),
+                          ("random", read_set, first + 2 * period, 0x932, None, enough),
+                          ("random", read_set, first + 3 * period, 0x933, None)]}
+    if name == "lock_loss":
+        # A read that loses timing lock, and a clean read at once after it
+        return {"writes": False, "soft_reset_read": False, "ready": (100, 100),
+                "reads": [("random", read_set, first, 0x940, None),
+                          ("random", read_set, first + period, 0x941, LOCK_LOSS_SNR),
+                          ("random", read_set, first + period + full, 0x942, None),
+                          ("random", read_set, first + 2 * period + full, 0x943, None)]}
     if name in RECOVERY_NAMES:
         return recovery_scenario(name, lanes, period, first, read_set)
     if name == "slot_fill":
@@ -353,7 +386,35 @@ def split_edge_bits(split_bit):
     return list(range(split_bit - SPLIT_EDGE_BITS, split_bit + SPLIT_EDGE_BITS))
 
 
-NAMES += ["short_gate", "mark_edges"]
+NAMES += ["short_gate", "mark_edges", "pad_parity", "late_gate", "lock_loss"]
+
+# Sets of the pad-bit pair by rs_parity. Parity 16 leaves 636 known pad bits and parity 64
+# leaves 60.
+PAD_SETS = {1: 16, 3: 64}
+PAD_SNR = 17.0
+PAD_PAIRS = 3
+
+def late_bits(pset):
+    """Half a search window, less the FIR's main-tap delay rounded up to whole 2T periods.
+
+    The stream carries the data that many bits later again, and the primary mark must still
+    start inside its search region.
+    """
+    main_tap = int(np.argmax(np.abs(pset["fir_init"])))
+    return (int(pset["search_window"]) // 2 - main_tap) // 4 * 4
+
+
+def late_last_position(pset, lanes):
+    """Stream position of the last codeword bit of a sector placed late_bits late."""
+    window = jh_read.window_block(pset, lanes) * lanes
+    main_tap = int(np.argmax(np.abs(pset["fir_init"])))
+    mark_len = int(pset["mark_len"])
+    origin = int(pset["preamble_bits"]) - window + mark_len + main_tap + late_bits(pset)
+    return origin + jh_write.CW_BITS - 1 + mark_len
+
+
+# SNR at which the timing loop loses lock
+LOCK_LOSS_SNR = 15.5
 
 
 def mark_edge_bits(pset):
@@ -398,6 +459,10 @@ def shape_nrz(options, encoded, nrz, pset, seed):
         nrz = jh_write.frame(written, pset)
     if options.get("damage_primary"):
         nrz = damage_mark(nrz, int(pset["preamble_bits"]), pset, options["damage_primary"])
+
+    # Place the data late with a longer preamble, in whole 2T periods to keep its phase
+    if options.get("late_bits"):
+        nrz = np.concatenate([jh_write.two_t_pattern(int(options["late_bits"])), nrz])
     return nrz
 
 

@@ -244,3 +244,34 @@ def test_unsatisfied_count_matches_matrix(main_code):
     assert expected > 0
     assert result["unsatisfied"] == min(expected, 2047)
     assert not result["converged"]
+
+
+# Noisy sectors at the edge of the waterfall, where the pad bits tell
+PAD_SIGMA = 0.415
+PAD_SECTORS = 20
+
+
+def converges_with_parity(code, parity, seed):
+    """Write a sector with its own rs_parity, add noise of seed and decode it with its pad bits."""
+    pset = jh_write.pset_defaults()
+    pset["rs_parity"] = parity
+    rng = np.random.default_rng(seed)
+    data = rng.integers(0, 256, 4096, dtype=np.uint8).tobytes()
+    sector = jh_write.encode_sector(data, 77, pset)
+    noise = np.random.default_rng(1_000_000 + seed).normal(0, PAD_SIGMA, code.n)
+    llr = 2 * (1.0 - 2.0 * sector["codeword"] + noise) / PAD_SIGMA**2
+    result, passes = jh_decoder.decode(code, jh_decoder.quantize_llr(llr, 2.0), 1, 12,
+                                       parity=parity)
+    return bool(result["converged"]) and np.array_equal(result["hard"], sector["codeword"]), passes
+
+
+def test_short_parity_converges_at_least_as_often(main_code):
+    counts = {}
+    for parity in (16, 64):
+        outcomes = [converges_with_parity(main_code, parity, seed) for seed in range(PAD_SECTORS)]
+        counts[parity] = sum(good for good, _ in outcomes)
+        passes = np.mean([count for _, count in outcomes])
+        print(f"rs_parity {parity}: {counts[parity]} of {PAD_SECTORS} sectors converged at sigma "
+              f"{PAD_SIGMA}, {passes:.2f} passes on average", flush=True)
+    assert 0 < counts[64] < PAD_SECTORS, "sigma is off the waterfall, so the test shows nothing"
+    assert counts[16] >= counts[64]

@@ -58,6 +58,53 @@ def test_gate_length_rule():
     assert jh_read.gate_clocks_needed(pset, 8, 20000, second_fragment=True) == -(-15408 // 8)
 
 
+@pytest.mark.parametrize("lanes", [8, 4])
+def test_gate_limit_moves_with_placement(lanes):
+    pset = jh_pset.defaults()
+    nominal = jh_read.gate_clocks_needed(pset, lanes)
+
+    # Last codeword bit where a nominal sync result places it, then half a window late
+    window = jh_read.window_block(pset, lanes) * lanes
+    mark_len = int(pset["mark_len"])
+    last = int(pset["preamble_bits"]) - window + 2 * mark_len + jh_write.CW_BITS - 1
+    late = int(pset["search_window"]) // 2
+    assert jh_read.gate_clocks_placed(pset, lanes, last) == nominal
+    assert jh_read.gate_clocks_placed(pset, lanes, last + late) == nominal + late // lanes
+
+
+@pytest.mark.parametrize("lanes", [8, 4])
+def test_late_gate(lanes):
+    result = case("late_gate", lanes)
+    report(result)
+    reads = result["reads"]
+    pset = reads[1]["pset"]
+    late = jh_scenarios.late_bits(pset)
+    detections = [read["result"]["sector"]["detection"] for read in reads]
+    origins = [detection.origin for detection in detections]
+    limits = [jh_read.gate_clocks_placed(pset, lanes, detection.positions[-1])
+              for detection in detections]
+    print(f"[scenario] data {late} bits late, origins {origins}, gates "
+          f"{[read['gate'] for read in reads]}, limits {limits}")
+    assert origins[1] == origins[2] == origins[0] + late
+    assert jh_read.gate_clocks_needed(pset, lanes) < reads[1]["gate"] < limits[1]
+    assert reads[2]["gate"] == limits[2]
+    aborted = reads[1]["result"]["status"]
+    assert aborted["code"] == jh_read.SC_ABORTED
+    assert reads[1]["result"]["data"] == bytes(jh_write.DATA_BYTES)
+    assert all(decoded(reads[k]) for k in (0, 2, 3))
+
+
+def test_pad_parity():
+    result = case("pad_parity", 8)
+    report(result)
+    reads = result["reads"]
+    parities = [int(read["pset"]["rs_parity"]) for read in reads]
+    iterated = [read["result"]["status"]["iterations"] for read in reads]
+    print(f"[scenario] rs_parity {parities}, iterations {iterated}")
+    assert sorted(set(parities)) == [16, 64]
+    assert all(count > 0 for count in iterated), "a clean sector never reaches the decoder"
+
+
 def test_read_abort():
     result = case("read_abort", 8)
     report(result)
@@ -346,3 +393,15 @@ def test_mark_edges():
     assert all(decoded(read) for read in reads)
     assert all(read["result"]["status"]["iterations"] >= 1 for read in reads[:2])
     assert reads[0]["result"]["status"]["exit_reason"] == 1
+
+
+def test_lock_loss():
+    result = case("lock_loss", 8)
+    report(result)
+    reads = result["reads"]
+    for read in reads:
+        detection = read["result"]["sector"]["detection"]
+        print(f"[scenario] tag {read['tag']} snr {read['snr_db']}: sync {detection.kind} origin "
+              f"{detection.origin}, clean {detection.clean}, unsatisfied {detection.unsatisfied}")
+    assert not decoded(reads[1]), "the noisy read kept its data, so the loop did not lose lock"
+    assert all(decoded(reads[k]) for k in (0, 2, 3))

@@ -16,7 +16,7 @@ BUILDS = {"large": (0, 8), "small": (1, 4)}
 ALL_SCENARIOS = ["base", "noisy", "fullrate", "backpressure", "recovery", "overload", "latency",
                  "short_gate", "mark_edges",
                  "read_abort", "write_abort", "secondary", "bursty", "slot_fill", "asperity",
-                 "split", "combine", "zones", "overrun"]
+                 "split", "combine", "zones", "overrun", "pad_parity", "late_gate", "lock_loss"]
 ALL_SCENARIOS += [name for name in jh_model.jh_scenarios.RECOVERY_NAMES if name not in ALL_SCENARIOS]
 # make test runs the base scenario, and make test-top-long every scenario
 SELECTED = os.environ.get("JH_TOP_SCENARIOS", "base")
