@@ -314,8 +314,8 @@ def build_case(folder, lanes, name="base", seed=1):
 def check_adc_log(folder, wave, lanes, gain=1, shift=8):
     """Recompute the testbench ADC samples from its logged PI codes.
 
-    The log holds one line per clock from clock 0: the clock, the PI code
-    and L samples. The waveform starts at the clock in adc_base.txt, so
+    The log holds one line per clock from clock 0: the clock, the PI code,
+    1 where the phase restarted at a gate rise, and L samples. The waveform starts at the clock in adc_base.txt, so
     earlier points are zero. Returns (clocks checked, mismatches).
     """
     base = int(Path(folder, "adc_base.txt").read_text().split()[0])
@@ -325,8 +325,8 @@ def check_adc_log(folder, wave, lanes, gain=1, shift=8):
     codes = rows[:, 1]
     offset = base * lanes * jh_adc.OS
     padded = np.concatenate([np.zeros(offset, dtype=np.int64), np.asarray(wave, dtype=np.int64)])
-    expected = jh_adc.samples(padded, codes, lanes, gain, shift)
-    seen = rows[:, 2:2 + lanes]
+    expected = jh_adc.samples(padded, codes, lanes, gain, shift, restarts=rows[:, 2])
+    seen = rows[:, 3:3 + lanes]
     assert np.array_equal(rows[:, 0], np.arange(rows.shape[0]))
     return rows.shape[0], int((expected != seen).any(axis=1).sum())
 

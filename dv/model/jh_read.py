@@ -149,10 +149,14 @@ def gate_clocks_placed(pset, lanes, last_position):
 
 
 class Adc:
-    """Testbench ADC model, one clock at a time from clock 0 with all earlier codes 0."""
+    """Testbench ADC model, one clock at a time from clock 0 with all earlier codes 0.
 
-    def __init__(self, wave, lanes, gain=1, shift=8):
+    rises holds the clocks in which a read gate rises, where the phase starts again.
+    """
+
+    def __init__(self, wave, lanes, gain=1, shift=8, rises=()):
         self.points = np.asarray(wave, dtype=np.int64).tolist()
+        self.rises = set(rises)
         self.lanes = lanes
         self.gain = gain
         self.shift = shift
@@ -169,6 +173,8 @@ class Adc:
         effective = self.codes[n - PI_LATENCY] if n >= PI_LATENCY else 0
         self.phase += ((effective - self.effective + 64) % 128) - 64
         self.effective = effective
+        if n in self.rises:
+            self.phase = ((effective + 64) % 128) - 64
         out = []
         for k in range(self.lanes):
             x = (n * self.lanes + k) * PI_STEPS + self.phase
@@ -283,7 +289,7 @@ def run_front(wave, reads, lanes, gain=1, shift=8, tail_clocks=200):
     fronts = [ReadFront(index, read, lanes) for index, read in enumerate(reads)]
     for before, after in zip(fronts, fronts[1:]):
         assert before.gate_end < after.read["rise"], "read gates overlap"
-    adc = Adc(wave, lanes, gain, shift)
+    adc = Adc(wave, lanes, gain, shift, rises=[read["rise"] for read in reads])
     latency = jh_frontend.EARLY_LATENCY[lanes]
     fe = jh_frontend.FrontEnd(reads[0]["pset"], lanes)
     tr = jh_frontend.TimingRecovery(reads[0]["pset"], lanes)

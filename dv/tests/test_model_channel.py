@@ -4,6 +4,7 @@ import numpy as np
 import pytest
 
 import jh_adc
+import jh_read
 import jh_channel
 import jh_viterbi
 
@@ -121,3 +122,40 @@ def test_detector_reads_a_clean_adc_stream():
     errors = int((final[10:3990] != bits[10:3990]).sum())
     print(f"fitted target {taps}, {errors} errors")
     assert errors == 0
+
+
+def test_adc_phase_restarts_at_gate_rise():
+    # Gain a whole bit period, then raise a gate with the effective code at 8
+    codes = np.array([40, 80, 120, 32, 72, 8, 8, 8, 8, 8, 8, 8])
+    plain = jh_adc.phases(codes)
+    restarts = np.zeros(codes.size, dtype=bool)
+    restarts[10] = True
+    again = jh_adc.phases(codes, restarts)
+    print(f"phases without a restart {plain.tolist()}, with one in clock 10 {again.tolist()}")
+    assert plain[9] == 136
+    assert again[:10].tolist() == plain[:10].tolist()
+    assert again[10:].tolist() == [8, 8]
+
+    # Take a code past 63 as negative
+    codes = np.array([0, 0, 0, 0, 100, 100])
+    restarts = np.array([False, False, False, False, True, False])
+    assert jh_adc.phases(codes, restarts).tolist() == [0, 0, 0, 0, 0, 0]
+    restarts = np.array([False] * 5 + [True])
+    codes = np.array([100, 100, 100, 100, 100, 100])
+    assert jh_adc.phases(codes, restarts)[5] == -28
+
+
+def test_clocked_adc_restarts_as_the_vector_model():
+    lanes = 8
+    rng = np.random.default_rng(4)
+    wave = rng.integers(-32768, 32768, 120 * lanes * 64).astype(np.int16)
+    codes = np.cumsum(rng.integers(-60, 61, 100)) % 128
+    rises = [17, 55, 56]
+    restarts = np.isin(np.arange(codes.size), rises)
+    adc = jh_read.Adc(wave, lanes, rises=rises)
+    clocked = []
+    for n, code in enumerate(codes):
+        clocked.append(adc.clock(n))
+        adc.codes.append(int(code))
+    assert np.array_equal(np.array(clocked), jh_adc.samples(wave, codes, lanes, restarts=restarts))
+    assert not np.array_equal(np.array(clocked), jh_adc.samples(wave, codes, lanes))

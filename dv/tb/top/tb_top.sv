@@ -319,6 +319,8 @@ module tb_top
   longint adc_clock;
   longint adc_phase;
   int adc_prev_effective;
+  longint adc_rise_clock = -1;
+  bit adc_restarted;
   logic [PI_W-1:0] code_history[PI_LATENCY];
   int adc_log;
   bit adc_logging;
@@ -369,7 +371,7 @@ module tb_top
         clock_now = longint'(edges) - 2;
         if (clock_now >= 1) begin
           if (adc_logging) begin
-            $fwrite(adc_log, "%0d %0d", clock_now - 1, pi_code_o);
+            $fwrite(adc_log, "%0d %0d %0d", clock_now - 1, pi_code_o, adc_restarted);
             // Log the samples the block saw in that clock
             for (int k = 0; k < L; k++) begin
               automatic logic signed [ADC_W-1:0] seen = adc_sample_i[k];
@@ -389,6 +391,10 @@ module tb_top
         delta = ((effective - adc_prev_effective + 64) % 128 + 128) % 128 - 64;
         adc_phase = adc_phase + longint'(delta);
         adc_prev_effective = effective;
+
+        // Restart the phase at a gate rise, known ahead because the gate is driven mid-clock
+        adc_restarted = clock_now == adc_rise_clock;
+        if (adc_restarted) adc_phase = longint'(((effective + 64) % 128 + 128) % 128 - 64);
         for (int k = 0; k < L; k++) begin
           lanes_out[k] = adc_code((clock_now * L + longint'(k)) * 128 + adc_phase);
         end
@@ -1191,6 +1197,13 @@ module tb_top
     check_interrupts("writes");
   endtask
 
+  // Raise the read gate in the clock that the ADC model restarted its phase in
+  task automatic raise_read_gate();
+    check(adc_clock == adc_rise_clock, $sformatf("ADC phase restart in clock %0d, gate in %0d",
+                                                 adc_rise_clock, adc_clock));
+    rd_gate_i = 1'b1;
+  endtask
+
   // Gate every read at its clock from the waveform base
   int gates_risen = 0;
 
@@ -1198,9 +1211,10 @@ module tb_top
     longint gate_clock;
     for (int k = 0; k < read_count; k++) begin
       gate_clock = wave_base_clock + read_rise[k];
+      adc_rise_clock = gate_clock;
       while (adc_clock < gate_clock - 1) @(negedge clk_i);
       @(negedge clk_i);
-      rd_gate_i = 1'b1;
+      raise_read_gate();
       gates_risen++;
       gate_read = k;
       repeat (read_gate[k]) @(negedge clk_i);
@@ -1223,9 +1237,10 @@ module tb_top
     servo_gate_i = 1'b0;
 
     // Read the second fragment with no descriptor of its own
+    adc_rise_clock = gate_clock;
     while (adc_clock < gate_clock - 1) @(negedge clk_i);
     @(negedge clk_i);
-    rd_gate_i = 1'b1;
+    raise_read_gate();
     repeat (read_gate2[k]) @(negedge clk_i);
     rd_gate_i = 1'b0;
   endtask
@@ -1403,7 +1418,9 @@ module tb_top
     idle(L == 8 ? 4600 : 9200);
     read_ready_percent = 100;
     @(negedge clk_i);
-    rd_gate_i = 1'b1;
+    adc_rise_clock = adc_clock + 1;
+    @(negedge clk_i);
+    raise_read_gate();
     repeat (read_gate[read_count-1]) @(negedge clk_i);
     rd_gate_i = 1'b0;
 
