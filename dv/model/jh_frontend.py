@@ -283,6 +283,7 @@ class TimingRecovery:
         self.plant = 0
         self.plant_past = {}
         self.running = False
+        self.stopped = False
         self.ended = False
         self.window_open = False
         self.tracking = False
@@ -323,17 +324,11 @@ class TimingRecovery:
         pi_code = self.phi >> PHASE_CODE_SHIFT
         self.clock_number += 1
         self.holds.discard(n)
-        if rd_start:
+        # Read and fragment starts load the same loop state
+        if rd_start or fragment:
             self.sector = True
             self._clear()
-            return pi_code, False, False, None
-
-        # Second fragment: keep Phi and F, and coast from the next clock
-        if fragment:
-            freq = self.freq
-            self._clear()
-            self.freq = freq
-            self.running = True
+            self.phi = 0
             return pi_code, False, False, None
         flagged = bool(asperity and eq_valid)
         if flagged:
@@ -342,7 +337,8 @@ class TimingRecovery:
         in_sector = self.sector and eq_valid and not self.ended
         window_start = in_sector and not self.window_open and self.block == self.window_block
         window_active = in_sector and (self.window_open or window_start)
-        stopping = self.sector and (self.ended or (self.window_open and not eq_valid))
+        stop_now = self.sector and not self.stopped and self.block > 0 and not eq_valid
+        stopping = self.stopped or stop_now
         if window_active:
             self.samples[n + self.latency] = (list(eq), flagged)
 
@@ -413,13 +409,18 @@ class TimingRecovery:
             self.running = True
         elif self.running and not stopping:
             self.phi = (self.phi + self.freq) % (1 << PHASE_BITS)
-        if stopping:
-            self.running = False
-            self.errors.clear()
         # The jump enters the plant model too, so errors of blocks sampled before it keep it
-        if jump:
+        if jump and not stopping:
             self.phi = (self.phi + 256 * jump) % (1 << PHASE_BITS)
             self.plant = (self.plant + 256 * jump) % (1 << PLANT_BITS)
+
+        # Stop once the gate has fallen, with Phi at 0 until the next start
+        if stop_now:
+            self.stopped = True
+            self.running = False
+            self.errors.clear()
+            self.jump_at = None
+            self.phi = 0
 
         # Sector clock
         if in_sector:

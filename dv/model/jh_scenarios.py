@@ -170,7 +170,7 @@ def scenario(name, lanes, period, first, read_set):
             for j, pset_id in enumerate(PAD_SETS):
                 number = 2 * k + j
                 reads.append(("random", pset_id, first + number * period, 0x920 + number,
-                              PAD_SNR))
+                              PAD_SNR, flips(PAD_FLIPS)))
         return {"writes": False, "soft_reset_read": False, "ready": (100, 100),
                 "psets": {pset_id: tuned_pset(rs_parity=parity)
                           for pset_id, parity in PAD_SETS.items()},
@@ -391,8 +391,11 @@ NAMES += ["short_gate", "mark_edges", "pad_parity", "late_gate", "lock_loss"]
 # Sets of the pad-bit pair by rs_parity. Parity 16 leaves 636 known pad bits and parity 64
 # leaves 60.
 PAD_SETS = {1: 16, 3: 64}
-PAD_SNR = 17.0
+PAD_SNR = 18.0
 PAD_PAIRS = 3
+
+# Written bit flips that keep every sector of the pair from leaving clean
+PAD_FLIPS = 10
 
 def late_bits(pset):
     """Half a search window, less the FIR's main-tap delay rounded up to whole 2T periods.

@@ -15,6 +15,9 @@ import simrun
 
 EXIT_STOPPED = 3
 
+# Parity checks of the main code, half of which fail on random decisions
+CHECKS = 1536
+
 # Waveform points that the top-level testbench holds
 WAVE_POINTS = 1 << 25
 
@@ -403,5 +406,16 @@ def test_lock_loss():
         detection = read["result"]["sector"]["detection"]
         print(f"[scenario] tag {read['tag']} snr {read['snr_db']}: sync {detection.kind} origin "
               f"{detection.origin}, clean {detection.clean}, unsatisfied {detection.unsatisfied}")
-    assert not decoded(reads[1]), "the noisy read kept its data, so the loop did not lose lock"
+    lost = reads[1]["result"]["sector"]["detection"]
+    assert lost.unsatisfied is None or 2 * lost.unsatisfied > CHECKS, "the loop kept its lock"
+    assert not decoded(reads[1])
     assert all(decoded(reads[k]) for k in (0, 2, 3))
+    assert reads[2]["result"]["sector"]["detection"].clean
+
+    # Check that the clean read sees exactly what it would see with no read before it
+    _, fronts = jh_read.run_front(result["wave"], [reads[2]], 8)
+    alone = fronts[0]
+    after = reads[2]["result"]["sector"]["front"]
+    print(f"[scenario] clean read: {len(after.blocks)} window blocks after the lost read, "
+          f"{len(alone.blocks)} alone")
+    assert alone.blocks == after.blocks and alone.eq == after.eq
