@@ -1099,9 +1099,10 @@ def model_reads(wave, reads, lanes, gain=1, shift=8):
         if read.get("split"):
             detection = SplitDetection([front, next(fronts)], code, read["split"])
             front = JoinedFront(detection.fronts)
+            # Judge only the second fragment, and only when its own search found a mark
             second = detection.parts[1]
             needed = gate_clocks_placed(second.front.pset, lanes, second.positions[-1])
-            aborted = detection.kind != "missed" and read["gate2"] < needed
+            aborted = second.kind != "missed" and read["gate2"] < needed
         else:
             detection = Detection(front, code)
             needed = gate_clocks_placed(read["pset"], lanes, detection.positions[-1])
@@ -1147,7 +1148,7 @@ def model_reads(wave, reads, lanes, gain=1, shift=8):
             "tag": sector["tag"], "lba": sector["lba"], "pset": sector["pset_id"],
             "code": sector["code"], "cause": CAUSE_NONE, "exit_reason": sector["exit_reason"],
             "budget_hit": sector["budget_hit"],
-            "secondary_sync": int(sector["secondary"] and sector["stored"]),
+            "secondary_sync": int(sector["secondary"] and "slot" in sector),
             "asperity": int(sector["asperity"] and "slot" in sector),
             "memory_corrected": 0, "reads": sector.get("reads", 0),
             "iterations": sector["iterations"], "rs_errors": 0, "rs_erasures": 0,

@@ -172,6 +172,5 @@ def decode(codeword, parity, erasures=()):
         word[position] ^= mul(_poly_eval(omega, x_inv), inv(denominator))
     if any(syndromes(word, parity)):
         return None
-    erased = set(erasures)
-    errors = sum(1 for p in positions if p not in erased and word[p] != int(codeword[p]))
-    return word, errors, len(erasures)
+    # Count the roots outside the erasures, L - f, whatever the erased symbols held
+    return word, degree - f, len(erasures)

@@ -82,3 +82,19 @@ def test_matches_galois_decoder():
     ours, ours_found, _ = jh_rs.decode(received, parity)
     assert [int(v) for v in theirs] == ours
     assert int(found) == ours_found == 20
+
+
+def test_counts_located_errors_and_every_erasure():
+    rng = np.random.default_rng(77)
+    message = [int(v) for v in rng.integers(0, 4096, jh_rs.K)]
+    codeword = jh_rs.encode(message, 40)
+
+    # Erase five symbols that are right and add three errors elsewhere
+    received = list(codeword)
+    positions = [int(p) for p in rng.choice(len(received), 8, replace=False)]
+    for p in positions[5:]:
+        received[p] ^= 0x5A5
+    corrected, errors, erasures = jh_rs.decode(received, 40, positions[:5])
+    print(f"{errors} errors located outside 5 right erasures, {erasures} erasures")
+    assert corrected == codeword
+    assert (errors, erasures) == (3, 5)
