@@ -1573,7 +1573,7 @@ T/128, and starts again at every rise of the read gate:
 
 The formatter places every read gate against the disc, so whole bit periods
 that the phase gained or lost in an earlier gate must not move a later gate
-against its data. Within a gate the phase is continuous. The block drives code
+against its data. Within a gate the phase is continuous. The effective code is
 0 at the rise of a gate that comes at least 9 clocks after the previous gate
 fell, so such a gate starts at p = 0.
 
