@@ -417,6 +417,7 @@ class TimingRecovery:
         # Stop once the gate has fallen, with Phi at 0 until the next start
         if stop_now:
             self.stopped = True
+            self.ended = True
             self.running = False
             self.errors.clear()
             self.jump_at = None
@@ -427,6 +428,4 @@ class TimingRecovery:
             self.block += 1
         if window_start:
             self.window_open = True
-        if self.window_open and not eq_valid:
-            self.ended = True
         return pi_code, window_start, window_active, sync
