@@ -418,13 +418,16 @@ def compare_release(trace, case, findings):
 
 
 def adc_samples(folder, lanes):
-    """ADC samples per clock from the testbench log, counted from the waveform base."""
+    """ADC samples per clock from the testbench log, counted from the waveform base.
+
+    A log line holds the clock, the PI code, the phase restart flag and the samples.
+    """
     base = int((Path(folder) / "adc_base.txt").read_text().split()[0])
     samples = {}
     for line in (Path(folder) / "adc.log").read_text().splitlines():
         fields = line.split()
         if fields:
-            samples[int(fields[0]) - base] = [int(v) for v in fields[2:2 + lanes]]
+            samples[int(fields[0]) - base] = [int(v) for v in fields[3:3 + lanes]]
     return samples
 
 
