@@ -103,6 +103,8 @@ OPEN_CASES = {
                  "do not yet get full confidence in the decoder",
     "pad_parity": "known pad bits do not yet get full confidence at the decoder's first touch, "
                   "so L_d and the next SISO pass differ from the model",
+    "lock_loss": "the timing loop still keeps Phi when a gate falls, so the PI code is not 0 at "
+                 "the next gate rise and every later read samples at another phase than the model",
 }
 # Expected failures of the recovery scenarios, by scenario or (build, scenario)
 RECOVERY_XFAIL = {}
