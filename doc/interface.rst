@@ -608,9 +608,9 @@ preset, so a read of the wrong sector fails the CRC check. It is reported with
 ``cause`` = 3 when the written and expected LBAs differ in bits 15 to 0 only,
 and with ``cause`` = 2 when they differ in any of bits 47 to 16.
 
-``secondary_sync`` and ``asperity`` are reported for every stored sector,
-whatever its code, so an ``SC_ABORTED`` or ``SC_SYNC_MISSED`` sector carries
-them too. ``secondary_sync`` is 1 when the sync result of at least one
+``secondary_sync`` and ``asperity`` are reported for every sector that was
+given a slot at its gate rise, whatever its code, so an ``SC_ABORTED`` or
+``SC_SYNC_MISSED`` sector carries them too. ``secondary_sync`` is 1 when the sync result of at least one
 fragment was ``found_secondary``, which in a split sector can be either
 fragment. ``asperity`` is 1 when the asperity detector flagged at least one
 equalized block of either fragment. A sector that was not stored
@@ -1493,8 +1493,11 @@ Errors
        whole sector, or the second fragment of a split sector), with that
        fragment's own sync result, preamble and codeword bits. The judgement
        is made in the clock after the later of the gate fall and that sync
-       result. A fragment whose own search found no mark is not judged, and
-       a sector in which no mark was found is ``SC_SYNC_MISSED`` whatever its
+       result, and a read start before that clock drops the judgement. A
+       fragment whose own search found no mark is not judged, so its erased
+       bits go to the loop, except that a second fragment whose gate falls
+       before its search window opens ends its sector as ``SC_ABORTED``. A
+       sector in which no mark was found is ``SC_SYNC_MISSED`` whatever its
        gate length, also when the gate falls before its search window opens,
        and it leaves in order with no pass
      - ``SC_ABORTED``
