@@ -1090,23 +1090,37 @@ def model_reads(wave, reads, lanes, gain=1, shift=8):
         else:
             windows.append(read)
     codes, fronts = run_front(wave, windows, lanes, gain, shift)
-    fronts = iter(fronts)
+    starts = [front.start for front in fronts[1:]] + [None]
+    fronts = iter(zip(fronts, starts))
     sectors = []
     for read in reads:
-        front = next(fronts)
+        front, next_start = next(fronts)
 
         # Check the gate length only once a mark is found, as a missed mark ranks above an abort
         if read.get("split"):
-            detection = SplitDetection([front, next(fronts)], code, read["split"])
+            second_front, next_start = next(fronts)
+            detection = SplitDetection([front, second_front], code, read["split"])
             front = JoinedFront(detection.fronts)
-            # Judge only the second fragment, and only when its own search found a mark
+
+            # Judge only the second fragment, and only when its own search found a mark. A second
+            # gate that falls before its window opens aborts a sector with a mark in the first.
             second = detection.parts[1]
             needed = gate_clocks_placed(second.front.pset, lanes, second.positions[-1])
-            aborted = second.kind != "missed" and read["gate2"] < needed
+            if second.front.window_clock is None:
+                aborted = detection.kind != "missed"
+            else:
+                aborted = second.kind != "missed" and read["gate2"] < needed
+            last = second.front
         else:
             detection = Detection(front, code)
             needed = gate_clocks_placed(read["pset"], lanes, detection.positions[-1])
             aborted = detection.kind != "missed" and read["gate"] < needed
+            last = front
+
+        # A read start before the clock of the judgement drops it
+        if aborted and next_start is not None and last.sync_clock is not None:
+            if next_start < max(last.gate_end, last.sync_clock) + 1:
+                aborted = False
         front.index = len(sectors)
         asperity = any(f.asperity for f in getattr(detection, "fronts", [front]))
         sector = {
