@@ -99,10 +99,12 @@ def test_adc_model(build):
 # Scenarios that fail every check of their run, not only the testbench's own
 OPEN_CASES = {
     "late_gate": "the gate abort is still judged against the nominal codeword end, so the gate "
-                 "that falls in the late sector's margin is not SC_ABORTED, and known pad bits "
-                 "do not yet get full confidence in the decoder",
+                 "that falls in the late sector's margin is not SC_ABORTED, known pad bits "
+                 "do not yet get full confidence in the decoder, and the timing loop keeps Phi "
+                 "from one read to the next",
     "pad_parity": "known pad bits do not yet get full confidence at the decoder's first touch, "
-                  "so L_d and the next SISO pass differ from the model",
+                  "so L_d and the next SISO pass differ from the model, and the timing loop "
+                  "keeps Phi from one read to the next",
     "lock_loss": "the timing loop still keeps Phi when a gate falls, so the PI code is not 0 at "
                  "the next gate rise and every later read samples at another phase than the model",
 }
