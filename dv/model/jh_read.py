@@ -134,11 +134,29 @@ def gate_clocks_needed(pset, lanes, first=0, stop=jh_write.CW_BITS, second_fragm
     return -(-bits // lanes)
 
 
-class Adc:
-    """Testbench ADC model, one clock at a time from clock 0 with all earlier codes 0."""
+def window_block(pset, lanes):
+    """b_W, the block of a fragment that holds stream position 0."""
+    return max(int(pset["preamble_bits"]) - int(pset["search_window"]) // 2, 0) // lanes
 
-    def __init__(self, wave, lanes, gain=1, shift=8):
+
+def gate_clocks_placed(pset, lanes, last_position):
+    """Shortest read gate that covers the last codeword bit where the sync result placed it.
+
+    pset is the fragment's own framing, and last_position the stream position E of its last
+    codeword bit. Data placed late inside the search window moves the limit with it.
+    """
+    return -(-(window_block(pset, lanes) * lanes + int(last_position) + 1) // lanes)
+
+
+class Adc:
+    """Testbench ADC model, one clock at a time from clock 0 with all earlier codes 0.
+
+    rises holds the clocks in which a read gate rises, where the phase starts again.
+    """
+
+    def __init__(self, wave, lanes, gain=1, shift=8, rises=()):
         self.points = np.asarray(wave, dtype=np.int64).tolist()
+        self.rises = set(rises)
         self.lanes = lanes
         self.gain = gain
         self.shift = shift
@@ -155,6 +173,8 @@ class Adc:
         effective = self.codes[n - PI_LATENCY] if n >= PI_LATENCY else 0
         self.phase += ((effective - self.effective + 64) % 128) - 64
         self.effective = effective
+        if n in self.rises:
+            self.phase = ((effective + 64) % 128) - 64
         out = []
         for k in range(self.lanes):
             x = (n * self.lanes + k) * PI_STEPS + self.phase
@@ -269,7 +289,7 @@ def run_front(wave, reads, lanes, gain=1, shift=8, tail_clocks=200):
     fronts = [ReadFront(index, read, lanes) for index, read in enumerate(reads)]
     for before, after in zip(fronts, fronts[1:]):
         assert before.gate_end < after.read["rise"], "read gates overlap"
-    adc = Adc(wave, lanes, gain, shift)
+    adc = Adc(wave, lanes, gain, shift, rises=[read["rise"] for read in reads])
     latency = jh_frontend.EARLY_LATENCY[lanes]
     fe = jh_frontend.FrontEnd(reads[0]["pset"], lanes)
     tr = jh_frontend.TimingRecovery(reads[0]["pset"], lanes)
@@ -1070,21 +1090,37 @@ def model_reads(wave, reads, lanes, gain=1, shift=8):
         else:
             windows.append(read)
     codes, fronts = run_front(wave, windows, lanes, gain, shift)
-    fronts = iter(fronts)
+    starts = [front.start for front in fronts[1:]] + [None]
+    fronts = iter(zip(fronts, starts))
     sectors = []
     for read in reads:
-        front = next(fronts)
+        front, next_start = next(fronts)
 
         # Check the gate length only once a mark is found, as a missed mark ranks above an abort
         if read.get("split"):
-            detection = SplitDetection([front, next(fronts)], code, read["split"])
+            second_front, next_start = next(fronts)
+            detection = SplitDetection([front, second_front], code, read["split"])
             front = JoinedFront(detection.fronts)
-            needed = gate_clocks_needed(read["pset"], lanes, read["split"], second_fragment=True)
-            aborted = detection.kind != "missed" and read["gate2"] < needed
+
+            # Judge only the second fragment, and only when its own search found a mark. A second
+            # gate that falls before its window opens aborts a sector with a mark in the first.
+            second = detection.parts[1]
+            needed = gate_clocks_placed(second.front.pset, lanes, second.positions[-1])
+            if second.front.window_clock is None:
+                aborted = detection.kind != "missed"
+            else:
+                aborted = second.kind != "missed" and read["gate2"] < needed
+            last = second.front
         else:
             detection = Detection(front, code)
-            aborted = (detection.kind != "missed"
-                       and read["gate"] < gate_clocks_needed(read["pset"], lanes))
+            needed = gate_clocks_placed(read["pset"], lanes, detection.positions[-1])
+            aborted = detection.kind != "missed" and read["gate"] < needed
+            last = front
+
+        # A read start before the clock of the judgement drops it
+        if aborted and next_start is not None and last.sync_clock is not None:
+            if next_start < max(last.gate_end, last.sync_clock) + 1:
+                aborted = False
         front.index = len(sectors)
         asperity = any(f.asperity for f in getattr(detection, "fronts", [front]))
         sector = {
@@ -1126,7 +1162,7 @@ def model_reads(wave, reads, lanes, gain=1, shift=8):
             "tag": sector["tag"], "lba": sector["lba"], "pset": sector["pset_id"],
             "code": sector["code"], "cause": CAUSE_NONE, "exit_reason": sector["exit_reason"],
             "budget_hit": sector["budget_hit"],
-            "secondary_sync": int(sector["secondary"] and sector["stored"]),
+            "secondary_sync": int(sector["secondary"] and "slot" in sector),
             "asperity": int(sector["asperity"] and "slot" in sector),
             "memory_corrected": 0, "reads": sector.get("reads", 0),
             "iterations": sector["iterations"], "rs_errors": 0, "rs_erasures": 0,

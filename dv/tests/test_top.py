@@ -16,7 +16,7 @@ BUILDS = {"large": (0, 8), "small": (1, 4)}
 ALL_SCENARIOS = ["base", "noisy", "fullrate", "backpressure", "recovery", "overload", "latency",
                  "short_gate", "mark_edges",
                  "read_abort", "write_abort", "secondary", "bursty", "slot_fill", "asperity",
-                 "split", "combine", "zones", "overrun"]
+                 "split", "combine", "zones", "overrun", "pad_parity", "late_gate", "lock_loss"]
 ALL_SCENARIOS += [name for name in jh_model.jh_scenarios.RECOVERY_NAMES if name not in ALL_SCENARIOS]
 # make test runs the base scenario, and make test-top-long every scenario
 SELECTED = os.environ.get("JH_TOP_SCENARIOS", "base")
@@ -97,7 +97,17 @@ def test_adc_model(build):
 
 
 # Scenarios that fail every check of their run, not only the testbench's own
-OPEN_CASES = {}
+OPEN_CASES = {
+    "late_gate": "the gate abort is still judged against the nominal codeword end, so the gate "
+                 "that falls in the late sector's margin is not SC_ABORTED, known pad bits "
+                 "do not yet get full confidence in the decoder, and the timing loop keeps Phi "
+                 "from one read to the next",
+    "pad_parity": "known pad bits do not yet get full confidence at the decoder's first touch, "
+                  "so L_d and the next SISO pass differ from the model, and the timing loop "
+                  "keeps Phi from one read to the next",
+    "lock_loss": "the timing loop still keeps Phi when a gate falls, so the PI code is not 0 at "
+                 "the next gate rise and every later read samples at another phase than the model",
+}
 # Expected failures of the recovery scenarios, by scenario or (build, scenario)
 RECOVERY_XFAIL = {}
 RECOVERY_TRACE_XFAIL = {}
