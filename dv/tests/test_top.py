@@ -40,46 +40,83 @@ def rtl_sources():
 
 
 def binary(build):
-    """Build the top-level testbench once per build."""
+    """Build the top-level testbench once per build, and keep a failed build's error too."""
     if build not in _binaries:
         build_id, _ = BUILDS[build]
         sources = rtl_sources() + [str(simrun.ROOT / "dv" / "tb" / "top" / "tb_top.sv")]
-        _binaries[build] = simrun.build(f"tb_top_{build}", "tb_top", sources,
-                                        parameters={"BUILD_ID": build_id})
+        try:
+            _binaries[build] = simrun.build(f"tb_top_{build}", "tb_top", sources,
+                                            parameters={"BUILD_ID": build_id})
+        except Exception as error:
+            _binaries[build] = error
+    if isinstance(_binaries[build], Exception):
+        raise _binaries[build]
     return _binaries[build]
 
 
 def run(build, scenario):
-    """Write the scenario and its model results, run the testbench once, compare its trace."""
+    """Write the scenario and its model results, run the testbench once, compare its trace.
+
+    Every outcome is kept, a failed model, build, run or trace comparison too, so that each
+    scenario is simulated once a build whichever of its tests fail.
+    """
     key = (build, scenario)
     if key not in _runs:
-        _, lanes = BUILDS[build]
-        folder = simrun.BUILD / "top" / build / scenario
-        print(f"[top] writing the {build} {scenario} scenario to {folder}", flush=True)
+        _runs[key] = simulate(build, scenario)
+    result = _runs[key]
+    if result["setup_error"] is not None:
+        raise result["setup_error"]
+    return result
+
+
+def simulate(build, scenario):
+    _, lanes = BUILDS[build]
+    folder = simrun.BUILD / "top" / build / scenario
+    result = {"case": None, "folder": folder, "error": None, "findings": None,
+              "trace_error": None, "setup_error": None}
+
+    # Write the case and the model's results
+    print(f"[top] writing the {build} {scenario} scenario to {folder}", flush=True)
+    try:
         case = jh_model.build_case(folder, lanes, scenario, seed=1)
-        for index, read in enumerate(case["reads"]):
-            status = read["result"]["status"]
-            notes = read["result"]["sector"]["notes"]
-            print(f"[top] read {index}: tag {status['tag']} code {status['code']} exit "
-                  f"{status['exit_reason']} iterations {status['iterations']} unsatisfied "
-                  f"{status['unsatisfied']} rs_errors {status['rs_errors']}"
-                  + (f", timing notes {notes}" if notes else ""), flush=True)
-        result = {"case": case, "folder": folder, "error": None, "findings": None}
-        # Keep running past a failed design assertion so that the trace covers every read
+    except Exception as error:
+        result["setup_error"] = error
+        return result
+    result["case"] = case
+    for index, read in enumerate(case["reads"]):
+        status = read["result"]["status"]
+        notes = read["result"]["sector"]["notes"]
+        print(f"[top] read {index}: tag {status['tag']} code {status['code']} exit "
+              f"{status['exit_reason']} iterations {status['iterations']} unsatisfied "
+              f"{status['unsatisfied']} rs_errors {status['rs_errors']}"
+              + (f", timing notes {notes}" if notes else ""), flush=True)
+
+    # Keep running past a failed design assertion so that the trace covers every read
+    try:
+        output = simrun.run(binary(build), [f"+case={folder}", ERROR_LIMIT], timeout=RUN_TIMEOUT)
+        result["output"] = output
+        if ASSERTION_FAILED in output:
+            raise AssertionError(f"{output.count(ASSERTION_FAILED)} design assertions failed")
+    except (AssertionError, subprocess.TimeoutExpired) as error:
+        result["error"] = error
+
+    # Compare the trace, and replay each unit on the DUT's inputs where it differs
+    if (folder / "dut_trace.txt").exists():
         try:
-            output = simrun.run(binary(build), [f"+case={folder}", ERROR_LIMIT], timeout=RUN_TIMEOUT)
-            result["output"] = output
-            if ASSERTION_FAILED in output:
-                raise AssertionError(f"{output.count(ASSERTION_FAILED)} design assertions failed")
-        except (AssertionError, subprocess.TimeoutExpired) as error:
-            result["error"] = error
-        if (folder / "dut_trace.txt").exists():
             result["findings"] = jh_trace.compare(folder, case)
-            print(result["findings"].report(), flush=True)
-            if result["findings"].items:
+        except Exception as error:
+            print(f"[top] trace comparison of {build} {scenario} stopped: {error!r}", flush=True)
+            result["trace_error"] = error
+            return result
+        print(result["findings"].report(), flush=True)
+
+        # The replay only explains findings, which already fail the trace test
+        if result["findings"].items:
+            try:
                 print(jh_trace.replay(folder, case).report(), flush=True)
-        _runs[key] = result
-    return _runs[key]
+            except Exception as error:
+                print(f"[top] replay of {build} {scenario} stopped: {error!r}", flush=True)
+    return result
 
 
 def timing_notes(case):
@@ -133,6 +170,8 @@ def test_top(build, scenario):
 def test_top_trace(build, scenario):
     """Probe trace against the model: PI codes, samples, sync, decisions, passes, releases."""
     result = run(build, scenario)
+    if result["trace_error"] is not None:
+        raise result["trace_error"]
     findings = result["findings"]
     assert findings is not None, "the run left no trace"
     assert not findings.items, findings.report()
