@@ -40,6 +40,19 @@ LAST = [
 
 def pytest_collection_modifyitems(session, config, items):
     """Sort the files by FIRST and LAST, keeping the order of tests inside each file."""
+    # Deselect top-level tests that JH_TOP_SCENARIOS leaves without a case. pytest would
+    # otherwise collect each as one skipped test with an empty parameter set.
+    unselected = [item for item in items if item.path.name == "test_top.py"
+                  and empty_parameter_set(item)]
+    if unselected:
+        config.hook.pytest_deselected(items=unselected)
+        items[:] = [item for item in items if item not in unselected]
+
     rank = {name: index for index, name in enumerate(FIRST)}
     rank.update({name: len(FIRST) + 1 + index for index, name in enumerate(LAST)})
     items.sort(key=lambda item: rank.get(item.path.name, len(FIRST)))
+
+
+def empty_parameter_set(item):
+    return any(mark.name == "skip" and "got empty parameter set" in str(mark.kwargs.get("reason", ""))
+               for mark in item.iter_markers())
