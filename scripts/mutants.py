@@ -27,6 +27,8 @@ import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
+sys.path.insert(0, str(ROOT / "dv" / "tests"))
+import conftest  # noqa: E402
 TABLE = ROOT / "dv" / "mutants.tsv"
 BUILD = Path(os.environ.get("JH_BUILD", ROOT / "build"))
 TIMEOUT = 3600
@@ -232,6 +234,9 @@ def run_one(row):
     # built unoptimised, because a killed mutant usually stops in its first runs.
     environment = {**os.environ, "JH_BUILD": str(folder / "build"),
                    "JH_SHARED_BUILD": str(BUILD), "JH_SIM_CXX": "quick"}
+
+    # Share the main build's numba cache, which the galois models fill on first use
+    environment.setdefault("NUMBA_CACHE_DIR", str(BUILD / "numba"))
     tests = row["test"].split()
     command = [sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider"] + tests
     try:
@@ -269,6 +274,12 @@ def run(args):
     if not rows:
         print("[mutants] no enabled rows")
         return 1
+
+    # Start the rows of the slowest test files first, so that no core runs a long row alone
+    # at the end
+    rank = {name: index for index, name in enumerate(conftest.FIRST)}
+    rows.sort(key=lambda row: min(rank.get(Path(test).name, len(rank))
+                                  for test in row["test"].split()))
 
     # One row a core, because a row spends most of its time in single-threaded steps
     cores = len(os.sched_getaffinity(0))
