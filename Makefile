@@ -43,8 +43,12 @@ $(SLANG_LINT): lint-slang-%:
 	@slang -q -Irtl $(RTL_FILES) --top jh_rdc -G jh_rdc.BUILD=jh_pkg::$*
 	@echo "[lint] slang $* clean"
 
-# Yosys reads the whole design and checks its structure, one build a job. The large build
-# peaks near 8 GB and the small near 5 GB, so run them together only where memory allows.
+# Yosys keeps the hierarchy and checks every module on its own, then the combinational
+# paths between the ports of all modules together (see syn/elab_check.ys). slang rejects an
+# instance input left open, which the per-module checks cannot see.
+ELAB_READ := read_slang -D SYNTHESIS --no-proc --keep-hierarchy --unroll-limit=1000000 \
+  -Werror=unconnected-input-port -Werror=empty-input-connection -Irtl $(RTL_FILES) --top jh_rdc
+
 elab: $(ELAB_TARGETS)
 	@echo "[elab] clean"
 
@@ -53,7 +57,7 @@ $(ELAB_TARGETS): elab-%:
 	@echo "[elab] yosys read_slang $*"
 	@start=$$SECONDS; \
 	  yosys -q -l $(BUILD)/elab/yosys_$*.log \
-	    -p "read_slang -D SYNTHESIS --no-proc --unroll-limit=1000000 -Irtl $(RTL_FILES) --top jh_rdc -G jh_rdc.BUILD=jh_pkg::$*; script syn/elab_check.ys" && \
+	    -p "$(ELAB_READ) -G jh_rdc.BUILD=jh_pkg::$*; script syn/elab_check.ys" && \
 	  echo "[elab] $* clean in $$((SECONDS - start)) s"
 
 # Self-checking unit and top-level tests, one file a worker, slowest files first (see dv/tests/conftest.py)

@@ -1,7 +1,9 @@
 # Structural checks after elaboration
 hierarchy -check -top jh_rdc
-# The explicit proc steps leave out proc_prune, which takes many minutes on the
-# flattened RS decoder and changes nothing that the checks below look at
+
+# Lower the processes of every module once
+# The explicit proc steps leave out proc_prune, which takes minutes on the RS decoder and
+# changes nothing that the checks below look at
 proc_clean
 proc_rmdead
 proc_init
@@ -12,5 +14,28 @@ proc_dff
 proc_memwr
 proc_clean
 opt_clean
+
+# Check each module on its own
+# Module cells keep their port directions, so a net that two instances drive, or an instance
+# input that nothing drives, is found in the parent.
 select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr
+check -assert
+
+# Cut every flop and memory write, so only combinational logic is left
+delete t:$*dff* t:$*dlatch* t:$sr t:$ff t:$anyinit t:$mem_v2 t:$memwr* t:$meminit* t:$memrd* r:CLK_ENABLE=1 %i
+
+# Keep the logic between the ports of each module
+# A cell stays when it lies in the cone of an input and in the cone of an output. A module
+# instance counts as connecting all its inputs to all its outputs here, so nothing on a true
+# path is dropped.
+select -set from_inputs i:* %co*
+select -set to_outputs o:* %ci*
+delete t:* @from_inputs @to_outputs %i %d
+opt_clean
+
+# Find loops that cross instance boundaries in the flattened remainder
+# The cut flop outputs are left undriven, so tie them to free values before the check.
+hierarchy -top jh_rdc
+flatten
+setundef -undriven -anyseq
 check -assert
