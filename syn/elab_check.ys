@@ -24,13 +24,9 @@ check -assert
 # Cut every flop and memory write, so only combinational logic is left
 delete t:$*dff* t:$*dlatch* t:$sr t:$ff t:$anyinit t:$mem_v2 t:$memwr* t:$meminit* t:$memrd* r:CLK_ENABLE=1 %i
 
-# Keep the logic between the ports of each module
-# A cell stays when it lies in the cone of an input and in the cone of an output. A module
-# instance counts as connecting all its inputs to all its outputs here, so nothing on a true
-# path is dropped.
-select -set from_inputs i:* %co*
-select -set to_outputs o:* %ci*
-delete t:* @from_inputs @to_outputs %i %d
+# Keep only the logic that reaches an output
+# Cone selections cost minutes on the whole design, and the logic fed by cut flops that
+# opt_clean leaves is small, so it stays in the remainder.
 opt_clean
 
 # Find loops that cross instance boundaries in the flattened remainder
