@@ -63,7 +63,9 @@ SPLIT_EDGE_BITS = 3
 
 # Combining groups as (LBA, SNR of each read). The reads use COMBINE_SET, whose short budget lets
 # a retry rise COMBINE_SPACING periods later, after the failed read's formatter result.
-COMBINE_GROUPS = [(0x881, [17.5, 17.5]), (0x884, [16.5, 16.5, 16.5])]
+# The second group runs at 16 dB because the known pad bits let two combined reads at 16.5 dB
+# recover it, and the group must need its third read.
+COMBINE_GROUPS = [(0x881, [17.5, 17.5]), (0x884, [16.0, 16.0, 16.0])]
 COMBINE_SPACING = 3
 GROUP_GAP_PERIODS = 2
 COMBINE_RECOVERED = [2, 3]
