@@ -25,11 +25,13 @@ MARK_EDGE_BITS = 3
 # Written bit flips of each read of bursty as groups of (count, seed), and the outer iterations
 # that the model needs for each on a noise-free channel (0 is a clean sector). The builds sample
 # the sectors differently, so each build has its own flips for the sector that needs 12.
+# With the pad bits known the heavy sector's need jumps by several passes from one flip to the
+# next, so a second group of one flip brings it to 12.
 BURST_COMMON = [((1, 1),), ((1, 1),), None, ((1, 1),), ((1, 1),), ((10, 1),), ((14, 2),),
                 ((10, 1),), ((1, 1),), ((0, 0),), ((4, 1),), ((1, 1),)]
-BURST_HEAVY = {8: ((23, 5),), 4: ((23, 9),)}
-BURST_NEEDS = {8: [1, 1, 12, 1, 2, 3, 3, 3, 1, 0, 2, 1],
-               4: [1, 1, 12, 1, 1, 3, 3, 3, 1, 0, 2, 1]}
+BURST_HEAVY = {8: ((38, 1), (1, 19)), 4: ((39, 1), (1, 23))}
+BURST_NEEDS = {8: [1, 1, 12, 1, 1, 2, 2, 2, 1, 0, 1, 1],
+               4: [1, 1, 12, 1, 1, 2, 2, 2, 1, 0, 2, 1]}
 
 
 def burst_flips(lanes):
