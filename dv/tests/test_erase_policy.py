@@ -20,7 +20,8 @@ def policy_scenario(code):
     """A weak sector with asperity bursts, given a first pass on every set in turn."""
     rng = np.random.default_rng(20261221)
     scenario = test_ldpc.Scenario(code)
-    word = code.encode(rng.integers(0, 2, code.k))
+    # Give the pad bits their known values, because the decoder pins them at full confidence
+    word = test_ldpc.padded_word(rng, code, 0)
     weak = test_ldpc.noisy_llrs(rng, word, 120, 10, 28)
     flags = np.zeros(code.n, dtype=bool)
     for first, length in ((3000, 400), (30001, 1000), (34000, 500)):

@@ -22,15 +22,15 @@ The specification is `doc/interface.rst`. The arithmetic of each datapath unit i
 | --- | --- |
 | jh_wenc | CRC-32 seeded from the LBA, mask modulation code (rate 0.9954), RS encoder with 2t from 0 to 64, QC-LDPC encoder by rotated accumulation and a parity-inverse multiply-accumulate, parity-pair placement, framing with two sync marks, split sectors, two codeword buffers, underrun and write-error handling, a descriptor taken in the first cycle after reset, the write output idle from the cycle after a soft reset |
 | jh_fe | baseline and gain loops, 16-tap FIR with LMS adaptation to the programmable target on early decisions, thermal-asperity detection with programmable threshold, run and tail, loop hold during a burst, the second fragment of a split read with the loops kept |
-| jh_tr | zero-phase start, acquisition and tracking PI loop with a plant model that cancels the loop delay, coasting on the frequency register under asperity flags, sync-mark search with error tolerance and secondary-mark recovery, one sync result per fragment of a split read |
+| jh_tr | zero-phase start, acquisition and tracking PI loop with a plant model that cancels the loop delay, restarted from zero phase and frequency at every read and fragment start and parked at the gate fall so that a read that loses lock leaves nothing for the next one, coasting on the frequency register under asperity flags, sync-mark search with error tolerance and secondary-mark recovery, one sync result per fragment of a split read |
 | jh_vit | 16-state radix-4 Viterbi with the matched-filter metric and whitening integers a and b, block-parallel engines over overlapped windows, early decisions released exactly `EARLY_LATENCY` clocks after their block, a window that drains across the next read start, the two fragments of a split read joined into one codeword and syndrome, flags on the first hard block and first info word of each sector, info gathering and the LDPC syndrome on the fly |
-| jh_sbuf | six sample slots, two LLR contexts, eight decision entries banked by word parity behind a 256-bit decoder port, SECDED on every RAM word, no L_d read on a sector's first pass, asperity flags carried to the decoder, decisions written to the sector they belong to while the next one fills, read counts up to four per bit, each fragment of a split read stored at its written-bit index and a fragment with no mark read as erased, the pipelined merge of a combining retry into the held slot that catches up with the stream and ends at a stated clock, SISO and decoder ports |
+| jh_sbuf | six sample slots, two LLR contexts, eight decision entries banked by word parity behind a 256-bit decoder port, SECDED on every RAM word with each corrected slot or context word reported against the sector that reads it, no L_d read on a sector's first pass, asperity flags carried to the decoder, decisions written to the sector they belong to while the next one fills, read counts up to four per bit, each fragment of a split read stored at its written-bit index (a seam in the first two blocks of a pass fetched at the pass start) and a fragment with no mark read as erased, the pipelined merge of a combining retry into the held slot that catches up with the stream and ends at a stated clock, SISO and decoder ports |
 | jh_isched | sector table in tag order with each sector's sync result, abort and asperity, single ownership of slots, contexts and entries (held and merge owners included), decision targets that follow the detector output, ping-pong of the active pair with fixed pass lengths, dynamic budget, extended mode, deadline-based forced stop, overrun, the completion of a gate whose search window never opened, in-order release |
 | jh_siso | error-event SISO with eight events at 32 (16) positions a clock, context bias, prior cost, L_s = LLR - L_d, known mark and pad bits, erased asperity bits, read-count weighting |
-| jh_ldpc | layered offset min-sum at one circulant a clock, compressed check messages for two contexts, exact L_d sums, one posterior copy behind a one-read one-write wrapper, info bits written at each column's last touch, stall detection on the whole unsatisfied set, the ranked and capped erasure map with asperity symbols, convergence only on a zero syndrome of the released decisions |
+| jh_ldpc | layered offset min-sum at one circulant a clock, known pad bits entered at full confidence at every first touch, compressed check messages for two contexts, exact L_d sums, one posterior copy behind a one-read one-write wrapper, info bits written at each column's last touch, stall detection on the whole unsatisfied set, the ranked and capped erasure map with asperity symbols, convergence only on a zero syndrome of the released decisions |
 | jh_rsdec | syndromes at 128 bits a clock, inversionless Berlekamp-Massey with erasures and errors-only fallback, Chien search and Forney values alongside the read stream, gap-free back-to-back sectors, mask decoder, CRC and LBA check, read stream and status records with `memory_corrected`, packet close on a soft reset |
 | jh_regs | APB4 registers, four shadowed parameter sets committed only when no sector uses them, statistics and interrupts raised from the status records and formatter results, C header `sw/jh_rdc_regs.h` |
-| jh_recov | descriptor FIFO, sequence tags, gate pairing per op with the paired descriptor handed to the datapath at the gate rise, gate-length abort detection, arming and re-arming, flush range report, re-read combining control (join rule, merge command, read count up to four, `held` in the formatter result), formatter status |
+| jh_recov | descriptor FIFO, sequence tags, gate pairing per op with the paired descriptor handed to the datapath at the gate rise, a read gate judged against the codeword that its sync result places, arming and re-arming, flush range report, re-read combining control (join rule, merge command, read count up to four, `held` in the formatter result), formatter status |
 
 ## Layout
 
@@ -53,18 +53,19 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with y
 | Command | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on both builds, with the waivers of `rtl/lint.vlt`, and a check that every mutant row still finds its line |
-| `make elab` | Yosys reads the whole design and rejects latches, combinational loops, undriven and multiply driven nets |
+| `make elab` | Yosys reads the design with its hierarchy kept and checks every module for latches, combinational loops, undriven and multiply driven nets, then checks the combinational paths between module ports in one flattened remainder; slang rejects an instance input left open |
 | `make test` | every unit test, the model cross-checks and the base top-level scenario in both builds, with the register scoreboard (pytest, in parallel) |
 | `make formal` | the SymbiYosys proofs, each with the Verilator run of the same properties as concurrent SVA |
 | `make test COVERAGE=1`, then `make coverage` | the same tests with Verilator line, branch and user coverage, then the RTL line and branch figures per unit against the 90 % target and the hits of every `JH_COVER` cover point, those of the test plan included. A cover point never hit makes the step miss its target, and a cover point of the test plan missing from the data stops it |
 | `make test-top-long` | every top-level scenario against the read model, outside CI (`TOP_JOBS` workers, 2 by default) |
 | `make recovery-rate` | the model-only recovery-rate run: the SNR at which one first read in ten fails, and how many of those four-read combining with erasure RS recovers (outside CI) |
 | `make fixed-point-loss` | the model-only fixed-point loss run: the loop and its floating-point twin read the same sectors at a few SNRs, and the SNRs at which each fails one sector in a hundred are compared (outside CI, `FIXED_POINT_ARGS` sets the sectors and SNRs) |
-| `make gate` | the synthesized `jh_regs` netlist in Icarus with the ASAP7 cell models, started from X: every output known in and after reset, then APB reads, writes, an interrupt and the error responses checked against the register map (outside CI, after `make synth-unit UNIT=jh_regs`) |
+| `make gate UNIT=<unit>` | the `jh_regs` (default) or `jh_isched` netlist in Icarus with the ASAP7 cell models, started from X, taking the routed netlist of `make pnr` when there is one and the synthesized one otherwise: every control output known in and after reset, then a directed test of the unit's own function (APB accesses, an interrupt and the error responses for the registers, five sectors through the loop and in-order release for the scheduler) with expected values from the specification (outside CI) |
+| `make macros` | the RAM macros of every unit as the wrappers map them for ASAP7, from the slang elaboration, with the bits stored against the macro bits; it fails while the block is over 400 macros or under 60 % fill (outside CI) |
 | `make mutants` | the enabled rows of the mutant table (deliberate test bugs), each applied to a copy and run against its test |
 | `python3 scripts/mutants.py prove ID` | eqy on the module of a surviving row against its mutated copy |
 | `make synth-unit UNIT=<unit>`, `make synth` | hierarchical synthesis and post-synthesis timing of one unit, or of the whole design, on ASAP7 through the OpenROAD flow (outside CI, `FLOW_HOME` names the flow) |
-| `make pnr UNIT=<unit>` | floorplan, placement, clock tree, routing and post-route timing of one unit (outside CI) |
+| `make pnr UNIT=<unit>` | floorplan, placement, clock tree, routing and post-route timing of one unit, then a report of DRC, open nets, cells, macros, die, utilization, and setup slack, hold slack and power at both corners, which fails when a section is missing (outside CI) |
 
 The test command is `make lint elab test formal`. CI runs `bash .ci/run`, which installs the Python packages and runs the same targets with `COVERAGE=1`, then `make coverage` and the enabled mutants, and prints the time of each step.
 
