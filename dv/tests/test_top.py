@@ -134,17 +134,7 @@ def test_adc_model(build):
 
 
 # Scenarios that fail every check of their run, not only the testbench's own
-OPEN_CASES = {
-    "late_gate": "the gate abort is still judged against the nominal codeword end, so the gate "
-                 "that falls in the late sector's margin is not SC_ABORTED, known pad bits "
-                 "do not yet get full confidence in the decoder, and the timing loop keeps Phi "
-                 "from one read to the next",
-    "pad_parity": "known pad bits do not yet get full confidence at the decoder's first touch, "
-                  "so L_d and the next SISO pass differ from the model, and the timing loop "
-                  "keeps Phi from one read to the next",
-    "lock_loss": "the timing loop still keeps Phi when a gate falls, so the PI code is not 0 at "
-                 "the next gate rise and every later read samples at another phase than the model",
-}
+OPEN_CASES = {}
 # Expected failures of the recovery scenarios, by scenario or (build, scenario)
 RECOVERY_XFAIL = {}
 RECOVERY_TRACE_XFAIL = {}
@@ -343,14 +333,7 @@ def test_top_saturation(build, scenario):
 # Mixed places single and double errors in a sample slot, an LLR context and two decision
 # entries. Every other placement puts one single error in one word kind of a read that iterates.
 SECDED_PLACEMENTS = ["mixed", "slot", "hard", "context", "entry"]
-SECDED_XFAIL = {
-    "slot": "memory_corrected is not yet set by a sample slot word, which the sector buffer change "
-            "on branch sbuf brings",
-    "context": "memory_corrected is not yet set by an LLR context word, which the sector buffer "
-               "change on branch sbuf brings",
-    "hard": "memory_corrected is not set by a hard path word, though the word is read and "
-            "corrected (STAT_SECDED_SINGLE rises by 3 in the large build)",
-}
+SECDED_XFAIL = {}
 SECDED_XFAIL.update({("small", placement): "no read of the small base scenario iterates, so no "
                      f"sector reads a {placement} word" for placement in ("slot", "hard", "context")})
 
