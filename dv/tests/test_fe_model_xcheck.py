@@ -120,11 +120,6 @@ TR_GATE = 20
 KIND = {"primary": 1, "secondary": 2, "missed": 3}
 _tr_binaries = {}
 
-# The timing model still keeps Phi after a read and Phi and F across the wedge
-MODEL_KEEPS_PHASE = ("jh_frontend.TimingRecovery keeps Phi when the loop stops, and Phi and F at "
-                     "a fragment start, where doc/front_end.rst parks Phi at 0 and starts every "
-                     "fragment from Phi = F = 0")
-
 
 def tr_binary(build):
     """Build the timing testbench once per build."""
@@ -268,7 +263,6 @@ def tr_pset(**fields):
     return pset
 
 
-@pytest.mark.xfail(reason=MODEL_KEEPS_PHASE, strict=False)
 @pytest.mark.parametrize("build", ["large", "small"])
 def test_tr_primary(build):
     """Phase step and frequency offset, primary mark with one error."""
@@ -277,7 +271,6 @@ def test_tr_primary(build):
     assert (kind, origin) == ("primary", nominal)
 
 
-@pytest.mark.xfail(reason=MODEL_KEEPS_PHASE, strict=False)
 @pytest.mark.parametrize("build", ["large", "small"])
 def test_tr_secondary_other_loop(build):
     """Other target, plant delay, gains and mark length; the primary is lost, the secondary found."""
@@ -290,7 +283,6 @@ def test_tr_secondary_other_loop(build):
     assert (kind, origin) == ("secondary", nominal)
 
 
-@pytest.mark.xfail(reason=MODEL_KEEPS_PHASE, strict=False)
 @pytest.mark.parametrize("build", ["large", "small"])
 def test_tr_missed(build):
     """Both marks beyond the tolerance give one missed result."""
@@ -299,7 +291,6 @@ def test_tr_missed(build):
     assert kind == "missed"
 
 
-@pytest.mark.xfail(reason=MODEL_KEEPS_PHASE, strict=False)
 @pytest.mark.parametrize("build", ["large", "small"])
 def test_tr_read_ends_first(build):
     """A read that ends before the secondary region gives missed after its last decision."""
@@ -339,7 +330,6 @@ def split_bits(pset, lanes, rng, split_bit, data_bits):
 SPLIT_WEDGE = 40
 
 
-@pytest.mark.xfail(reason=MODEL_KEEPS_PHASE, strict=False)
 @pytest.mark.parametrize("build", ["large", "small"])
 @pytest.mark.parametrize("split_bit", [1000, 2000])
 def test_tr_split(build, split_bit):
