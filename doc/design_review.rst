@@ -12,7 +12,8 @@ that every test named runs under ``make test`` or ``make formal`` with no
 xfail mark. Top-level scenarios other than ``base`` run only under
 ``make test-top-long``, outside CI, and their result is the last run listed in
 the README. The RTL has changed under several of those scenarios since their
-last run, and the whole list has not been run on one head.
+last run, and the whole list has not been run on one head. The ``bursty`` and
+``combine`` scenarios were retuned for the known pad bits after their last run.
 
 .. list-table::
    :header-rows: 1

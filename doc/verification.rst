@@ -81,7 +81,7 @@ Features
    * - Timing loop acquisition, tracking and mark search with tolerance
      - ``test_tr.py::test_tr_acquire_and_track``,
        ``test_tr_negative_phase_and_tolerance``, ``test_tr_zero_in_phase_sum``,
-       ``test_fe_model_xcheck.py::test_tr_primary`` (xfail)
+       ``test_fe_model_xcheck.py::test_tr_primary``
      - none
    * - Timing loop reset to Phi = F = M = 0 at every read start, fragment
        start and flush, and stopped with Phi parked at 0 when the gate falls
@@ -290,7 +290,7 @@ The rows follow the Errors table of the specification.
        and the ``test_sbuf_merge_*`` tests (slot words during a merge),
        ``test_isched.py::test_one_sector_of_twelve`` (the release flag),
        ``test_top.py::test_top_secded`` (mixed, entry, slot, hard and context
-       placements, the last three xfail)
+       placements, the last three in the large build only)
      - ``jh_sbuf_llr.DecoderReadCorrected_C``,
        ``jh_sbuf_llr.PriorCorrected_C``, ``jh_sbuf_entry.EntryCorrected_C``,
        ``jh_rsdec_stream.rd_memory_corrected``
@@ -457,19 +457,9 @@ These cases have a test that still fails, marked xfail:
 * the second fragment of a split read in the large build with a 255-bit split
   preamble at 300 ppm, which ends its preamble about 13.5 PI steps off against
   a bound of 10 (``test_tr.py::test_tr_split_restarts_loop``),
-* the timing cross-checks of ``test_fe_model_xcheck.py`` (``test_tr_primary``,
-  ``test_tr_secondary_other_loop``, ``test_tr_missed``,
-  ``test_tr_read_ends_first`` and ``test_tr_split``), because the read model
-  does not yet reset the loop at every read and fragment start or park Phi at
-  the gate fall,
-* the slot, hard and context placements of ``test_top.py::test_top_secded``,
-  which are still marked xfail although the buffer now reports slot and
-  context corrections (in the small build no read of the base scenario
-  iterates, so those placements read no such word).
-
-The ``late_gate``, ``pad_parity`` and ``lock_loss`` scenarios are marked xfail
-in ``test_top.py`` and have not been run against the RTL that holds their
-rules.
+* the slot, hard and context placements of ``test_top.py::test_top_secded`` in
+  the small build, where no read of the base scenario iterates, so those
+  placements read no such word.
 
 These cases have no test:
 
