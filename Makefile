@@ -134,12 +134,13 @@ synth-unit:
 # Layout of one unit with the stock flow, from the same config and SDC. A unit over
 # 40,000 cells needs more memory and time than this machine gives a layout.
 PNR_LOGS = $(SYNTH_WORK)/logs/asap7/$(UNIT)/base
+PNR_RESULTS = $(SYNTH_WORK)/results/asap7/$(UNIT)/base
 pnr:
 	@test -d "$(FLOW_HOME)" || { echo "[pnr] FLOW_HOME does not name the OpenROAD flow"; exit 1; }
 	@test "$(UNIT)" != jh_rdc || { echo "[pnr] name a unit with UNIT=<unit>"; exit 1; }
 	@mkdir -p $(SYNTH_WORK)
 	@echo "[pnr] $(UNIT) in $(SYNTH_WORK): floorplan, place, CTS, route and final report"
-	cd $(SYNTH_WORK) && $(FLOW_MAKE) $(PNR_LOGS)/6_report.log
+	cd $(SYNTH_WORK) && $(FLOW_MAKE) $(PNR_LOGS)/6_report.log $(PNR_RESULTS)/6_final.sdc
 	@echo "[pnr] post-route timing of $(UNIT)"
 	cd $(SYNTH_WORK) && set -o pipefail && $(FLOW_MAKE) RUN_SCRIPT=$(CURDIR)/syn/pnr_timing.tcl \
 	  RUN_LOG_NAME_STEM=6_2_pnr_timing run

@@ -92,9 +92,11 @@ Every figure below was printed by the test named beside it, which `make test` ru
 | Mean squared error after an asperity tail, with the hold (without) | 58.3 (13,400) | 125.8 (2,969) | `test_fe.py::test_fe_asperity_flags_and_hold` |
 | Erasures in the map per policy (off, checks, asperity, both), one failing sector | 0, 3, 40, 62 | 0, 3, 40, 62 | `test_erase_policy.py` |
 | Decoder memory | 961,024 bits (plan about 710 kbit) | | sum of the RAM sizes in `doc/decoder.rst` |
-| Recovery rate: first reads failing at 17.88 dB, and of those recovered by combining with erasure RS (target 90 %), with the reset `erase_cap` of 24 | 10 of 72 (13.9 %), every one held, then 10 of 10 recovered with two reads | | `make recovery-rate` (model only, seed 1, 731 s) |
-| Throughput: reads `GATE_CLOCKS` apart, twelve sectors whose needs average at most 3.5 outer iterations in every window of three, one of them 12 | no overrun, every sector once and in order, equal to the model | same | `bursty` scenario of `make test-top-long` |
-| Latency, last sample of a clean sector to its last data beat (limit 1,500) | 872 clocks | 869 clocks | `latency` scenario of `make test-top-long` |
+| Decoder, noisy sectors with `rs_parity` 16 (ten seeded sectors, mean channel LLR 14, up to 12 passes) | 10 of 10 converge in 4 or 5 passes with the known pad bits pinned, 0 of 10 without (all stall) | | `test_ldpc.py::test_pad_convergence` (model) |
+| Decoder model, `rs_parity` 16 against 64 at the same noise (20 sectors, sigma 0.415) | 14 of 20 against 11 of 20 converge | | `test_model_decoder.py -k short_parity` |
+| Recovery rate: first reads failing at 17.88 dB, and of those recovered by combining with erasure RS (target 90 %), with the reset `erase_cap` of 24 | 10 of 72 (13.9 %), every one held, then 10 of 10 recovered with two reads | | `make recovery-rate` (model only, seed 1, 731 s), on a head before the known pad bits and the timing-loop restart |
+| Throughput: reads `GATE_CLOCKS` apart, twelve sectors whose needs average at most 3.5 outer iterations in every window of three, one of them 12 | no overrun, every sector once and in order, equal to the model | same | `bursty` scenario of `make test-top-long`, last run before the scenario was retuned for the known pad bits |
+| Latency, last sample of a clean sector to its last data beat (limit 1,500) | 872 clocks | 869 clocks | `latency` scenario of `make test-top-long`, on an earlier head |
 | RTL coverage, Verilator line and branch points, both builds together (target 90 %), and the test plan's cover points | 97.0 % of 7,154 lines, 96.7 % of 8,522 branches, 100 of 105 cover points hit | | `make test COVERAGE=1` with `make formal COVERAGE=1`, then `make coverage` (lowest units: jh_ldpc 88.3 % and 88.3 %, jh_regs 89.3 % and 90.8 %) |
 
 Front-end and timing figures for asperity runs and split reads are in `doc/front_end.rst`.
@@ -115,6 +117,9 @@ The scenarios of `make test-top-long` and their last results. Each run covered `
 | split | split reads at bits 300 to 35,000, a primary missed in either fragment and placed by its secondary, a fragment with no mark at either end, both fragments missed, errors beside the marks | pass in both builds |
 | combine, combine_retry, combine_pressure, combine_cycle, combine_pset, extended, erasure, erasure_cap | two, three and four reads, aborted, secondary-placed and asperity retries, back-pressure during a merge, every free slot cycled while one is held and a soft reset with the slot held, retries with another FIR start or set, extended mode alone and with another sector, every erasure policy and a cap | pass in both builds, the merge end equal to the model's rule |
 | zones | set commits while sectors that hold the set are in the loop, at the RS decoder and queued, every field a unit reads | pass in both builds |
+| late_gate | data placed late by half a search window, one gate falling inside the placed codeword (`SC_ABORTED`) and one just long enough (decodes) | SMALL_LATE |
+| pad_parity | noisy reads under `rs_parity` 16 and 64 | SMALL_PAD |
+| lock_loss | a read at 15.5 dB on which the timing loop loses lock, then at once a clean read that must decode clean | SMALL_LOCK |
 
 Post-synthesis timing on ASAP7 at the slow corner and a 3,125 ps clock, from `make synth-unit UNIT=<unit>` (synthesis and static timing only, no placement, so no net is buffered). Every unit was synthesized on its own with the one config and SDC of `syn/`, because the whole design has not finished synthesis on this machine (see the known issues). The rows marked hierarchical and jh_ldpc were run hierarchically, the others flat before synthesis was made hierarchical.
 
@@ -129,10 +134,17 @@ Post-synthesis timing on ASAP7 at the slow corner and a 3,125 ps clock, from `ma
 | jh_siso | 478,685 | +1,153.6 ps |
 | jh_rsdec | 223,061 | +985.7 ps |
 | jh_ldpc | 140,524 um2 of standard cells (the hierarchical report gives area, not a flat cell count), 293 macros | -3,290.0 ps (2 h 25 min), see the known issues |
+| jh_vit_engine, one of the eight window engines of jh_vit | 75,344 (9,005.3 um2, no macro) | +1,116.4 ps, hold +50.6 ps (fast corner +1,184.9 ps and +20.0 ps), on the block-addressed metric buffer |
 
-`make pnr UNIT=jh_isched` (12,639 cells after synthesis) reached detailed routing, where its first pass stood at 60 % with 1,808 violations when the run ended. `make pnr UNIT=jh_regs` reached the same point after 18 minutes of detailed routing, with 2,462 violations at 60 % and 6.2 GB of memory, and was stopped to free the machine. A second `jh_regs` run with a core utilization of 10 %, to spread its 2,000 port pins, left no setup or hold violation after clock-tree synthesis (1,571 hold buffers) and global routing, but its detailed routing stood at 50 % with 1,354 violations after 21 minutes and 12.2 GB, and was stopped so that it would not starve the CI run. No routed figure is given.
+Layout with `make pnr UNIT=<unit>` on the stock flow with the one config and SDC, at both corners. The `jh_isched` run was made on a head before the per-sector SECDED report added two input ports and one marking loop to the scheduler, and has not been repeated since.
 
-The formal proofs and their depths: the LDPC encoder core gives a zero syndrome for every encoded word (abc pdr, unbounded), the decoder core claims convergence only on a zero syndrome (bounded, depth 46), and the scheduler's ownership (the held slot and the decision targets included), release order, status and iteration properties hold without a bound (k-induction of depth 2 with ten invariants proven in the same run). The scheduler's release bound of 66 clocks is not proven: its bounded run (`sby isched.sby progress`, outside CI) reached depth 23 of the 68 it needs, and the random simulation of the same harness gives a longest wait of 38 to 39 clocks over four seeds. Each property also runs as concurrent SVA in Verilator.
+| Unit | Die | Core utilization | Cells | Macros | Setup slack, slow and fast corner | Hold slack, slow and fast corner | Router DRC, open nets | Power, slow and fast corner |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| jh_isched | 5,792.3 um2 | 38.8 % (2,125.1 um2 of cells) | 17,775 | 0 | +908.0 ps, +1,100.2 ps | +39.2 ps, +21.7 ps | 0, 0 of 19,640 | 1.270 mW, 2.000 mW |
+
+Detailed routing of `jh_isched` took four iterations (4,852, 530, 302 and 0 violations). `make gate UNIT=jh_isched` passes on its routed netlist (21 checks over 4,371 clocks, started from X), and so does `make gate` on the synthesized `jh_regs` netlist. No other unit has been routed.
+
+The formal proofs and their depths: the LDPC encoder core gives a zero syndrome for every encoded word (abc pdr, unbounded), the decoder core claims convergence only on a zero syndrome (unbounded, k-induction of depth 48 with two invariants of the core proven in the same run, the decision bits cut free so that the proof holds for any datapath values), and the scheduler's ownership (the held slot and the decision targets included), release order, status and iteration properties hold without a bound (k-induction of depth 2 with ten invariants proven in the same run). The scheduler's release bound of 66 clocks is not proven: its bounded run (`sby isched.sby progress`, outside CI) reached depth 23 of the 68 it needs, and the random simulation of the same harness gives a longest wait of 38 to 39 clocks over four seeds. Each property also runs as concurrent SVA in Verilator.
 
 ## Known issues
 
@@ -140,27 +152,27 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 
 | Item | Reason |
 | --- | --- |
-| Split sectors on read | The buffer places each fragment at its written-bit index, but a split that falls in the first two blocks of a SISO pass (`split_bit` below 40 in the large build and 8 in the small one with a 24-bit mark) leaves some lanes of the straddling block erased, because there is no earlier block to fetch the second fragment's word from (`test_sbuf.py::test_sbuf_split_in_first_block`, xfail). If the first fragment's samples end before frame position B, the written-back hard path of those positions is dropped and they read 0 |
 | Combining split sectors | A split read is never combined: its `combine` bit is ignored, so it is decoded alone and never held, because the merge follows one frame origin for each slot (`test_recov.py`). A split sector that fails is recovered only by plain re-reads |
-| Gate-abort rule | A read gate is judged against the nominal sector length from its rise. A sector whose data arrives up to half a search window late and whose gate falls in that margin is not flagged and decodes as `SC_FAILED` |
-| Per-record events | The register scoreboard sees some per-record events of the units' internal event vector in the clock after their record's transfer (`internal event ... pulsed after its record's transfer`). `jh_regs` raises those events from the status record itself, and every `IRQ_STATUS` and counter value read at the ports matches the model, but the scoreboard checks `IRQ_STATUS` only when it reads it, not in the clock of the transfer |
-| SECDED outside the entries | `memory_corrected` is set for a corrected decision-entry word only. Whether a corrected slot or context word counts as the sector's data is not stated in the specification |
-| Decoder memory | 961 kbit against about 710 kbit in the plan. The L_s store (212 kbit) could go if the buffer gave a second L_s read at each column's last touch. Mapped to the ASAP7 register files, the decoder took 293 macros of 1,721,536 bits (64,249 um2, 110,405 um2 with halo), because the 192 `fakeregfile_128x64` macros are partly filled. The check-message records now sit in eight groups of 12 macros, one more than before |
-| Pad bits and low SNR | Known pad bits reach the decoder with L_s = 0, so with `rs_parity` = 16 about 450 checks never resolve and such sectors stall (RS still recovers them). At 15 to 16.5 dB the timing loop loses lock and the slip carries into the next reads |
-| Specification points | The wrong-LBA cause, the meaning of `rs_errors` (also for an `SC_MEM_ERROR` sector), the timing-loop reset gains, the clock of `EV_FLUSHED` after a packet close, whether `secondary_sync` and `asperity` are reported for aborted and split sectors, when the timing loop stops for a gate whose window never opened, the clock at which the RS decoder takes a release while the read stream is held, and three offsets at the top level that the read model assumes for a merge (1 clock from the sync result to the merge request, 0 from the front-end output to the slot, 1 from the arrival pulse to the end of the store) differ between documents or are not stated. The front-end document names the second fragment's origin as written bit `split_bit`, where its formulas give the secondary mark's first bit when `secondary_offset` equals `split_bit` |
-| Fixed-point loss | `make fixed-point-loss` is written (3,000 sectors at each of five SNRs from 17.7 to 18.1 dB, the loop and its floating-point twin on the same slot contents), and the full run, about 29 hours on two jobs, was not made. A reduced run of 40 sectors at each of 17.7, 17.8, 17.9 and 18.0 dB (`FIXED_POINT_ARGS="--sectors 40 --snr 17.7 17.8 17.9 18.0"`, 1,108 s on two jobs) gave failure rates of 37.5, 22.5, 10.0 and 5.0 % in fixed point against 27.5, 12.5, 7.5 and 0 % in floating point, so fixed point reaches 10 % failure about 0.06 dB after floating point. These points do not reach the 1 % failure rate of the target, so the target is not measured |
-| 5,000-sector overload | The long run that counts sectors reported good with wrong data over 5,000 overloaded sectors is not written. A top-level scenario is limited to about 14 sectors (see testbench length), and the model alone reads about one sector in 10 to 20 seconds |
+| Gate judgement at the next read | A read's gate is judged in the clock after the later of its gate fall and its sync result. A read start that comes before that clock drops the judgement, so a short read whose next gate rises before its sync result is never reported as aborted. The specification states this, but gives no minimum gap between a short read and the next gate, and the read model's rule for it has no test |
+| Second fragment after a long split preamble | Every fragment starts its timing loop from zero frequency, so a second fragment with the largest split preamble (255 bits) at 300 ppm ends its preamble 13.5 PI steps off in the large build, against the 10 steps that `test_tr.py::test_tr_split_restarts_loop` allows (strict xfail, large build). Tracking recovers afterwards (12.4 steps worst, 6.5 rms). With the reset split preamble of 64 bits the tracking error stays under the 20-step check but its rms is 9.8 steps |
+| Event clocks | The register scoreboard clears every status record's events with a W1C in the clock after its transfer and checks them there, except the first record and the `SC_FLUSHED` record. The specification states no earliest clock for the per-record events, and no clock for `EV_WRITE_DONE`, `EV_UNDERRUN` and `EV_WRITE_ERROR` against `fmt_status_valid_o`, `EV_GATE_ERROR` against the gate rise or the `EV_SECDED_*` events |
+| SECDED in the small build | The base scenario of the small build has no read that iterates, so `test_top_secded` cannot place a slot, hard path or context error there (xfail with that reason). The buffer's unit tests check every word kind in both builds |
+| Decoder memory | 961 kbit against about 710 kbit in the plan. The L_s store (212 kbit) could go if the buffer gave a second L_s read at each column's last touch |
+| RAM macros | `make macros` counts 414 macros at 49.1 % fill in the large build and 366 at 58.3 % in the small one, against at most 400 at 60 %. The buffer's L_d banks (9 macros of 66 x 2,304 bits each, 25.8 % full, and 36 macros for 3-word parity banks, 4.7 % full), its hard path banks (17.6 %) and the decoder's eight record groups (13 %) waste most. Reading the 2,304-bit L_d word over nine 256-bit beats, merging the parity L_d bank into its sibling and collecting three hard words per macro line would give 342 macros at 62.5 % (large) and 326 at 68.5 % (small), by the same count; none of these is built. `jh_sbuf_merge.sv` also reads `write_source_q[shift_q + lane]` per lane where one shared shifter would do |
+| Fixed-point loss | `make fixed-point-loss` is written (3,000 sectors at each of five SNRs from 17.7 to 18.1 dB, the loop and its floating-point twin on the same slot contents), and the full run, about 29 hours on two jobs, was not made. A reduced run of 40 sectors at each of 17.7, 17.8, 17.9 and 18.0 dB, on a head before the known pad bits and the timing-loop restart, gave failure rates of 37.5, 22.5, 10.0 and 5.0 % in fixed point against 27.5, 12.5, 7.5 and 0 % in floating point. These points do not reach the 1 % failure rate of the target, so the target is not measured |
+| Recovery rate, throughput, latency | The recovery-rate figure (10 failed first reads) and the top-level `bursty`, `latency` and recovery results come from earlier heads. The `bursty` and `combine` scenarios were retuned for the known pad bits (the heavy sector again needs 12 outer iterations and the combined sector three reads, in the model) and have not been run at the top level since. In the retuned `bursty` scenario the other sectors need at most 2 iterations, so it loads the throughput target less than before. None of the four targets has a figure over the run lengths the requirements ask for |
+| 5,000-sector overload | The long run that counts sectors reported good with wrong data over 5,000 overloaded sectors is not written. A top-level scenario is limited to about 14 sectors (see testbench length), and the model alone reads about one sector in 10 to 40 seconds |
 | Testbench length | The waveform buffer of `tb_top` (2^25 points) limits a scenario to about 65,000 clocks in the large build |
 | Viterbi whitening | The lag-5 and lag-6 terms are left out to stay at 16 states |
-| Whole-design synthesis | `make synth` passes the flow's canonicalize step (8 min 38 s, 2.09 GB), but the flattened whole did not finish: it was stopped after 21.5 minutes in the first `OPT_EXPR` after flatten. Synthesis is now hierarchical, and the whole design has not been run that way |
-| Timing of units | `jh_ldpc` synthesized hierarchically in 2 h 25 min with a worst setup slack of -3,290 ps. Every violating path ended on one net, the read address of the check-message record RAM, which fanned out unbuffered to 190 register-file macros (6.1 ns on one AO21x1). The RTL now registers that access in eight copies, one for each group of 12 macros, and `make synth-unit UNIT=jh_ldpc_msg` gives the message store alone +951.4 ps of setup slack at the slow corner, with the eight copies kept. The whole decoder has not been synthesized again. Post-synthesis hold slack is -10.0 ps at the macro pins of the message store and was -1.4 ps on the erasure levels RAM, before any hold buffering. `jh_vit` ran out of memory at 6.73 GB in TECHMAP when flat, mainly from the lane-indexed buffer write in `jh_vit_engine.sv`. Its hierarchical run, the second attempt, was killed by the machine's out-of-memory handler after 44 minutes at 6.17 GB, in the `OPT` pass after `TECHMAP`, while other builds held the rest of the 23 GB, so no `jh_vit` figure is given. `jh_sbuf` took 3 h 18 min flat; its hierarchical run had not finished. `jh_isched`, `jh_sbuf`, `jh_vit`, `jh_siso` and `jh_recov` changed since their runs |
-| RAM macros per unit | Macro figures exist for `jh_ldpc` only (above). An earlier flat `jh_sbuf` run mapped 1,194 macros (720 fakeregfile_128x64, 280 fakeregfile_32x46, 180 fakeram7_64x25 and 14 fakeram7_256x256) |
-| Layout | `make pnr` is written but has not completed on any unit after two attempts: `jh_isched` and `jh_regs` (at 40 % and at 10 % core utilization) stopped in detailed routing with 1,354 to 2,462 violations. The gate-level run covers the `jh_regs` netlist alone (`make gate`, which passes); the whole block has no netlist, so the top-level test of the synthesized design is not run |
-| Module size | `jh_sbuf_slot.sv` (765 lines) is past the split size after the split placement, and `jh_isched.sv` (648), `jh_wenc.sv` (656), `jh_rsdec_stream.sv` (639), `jh_sbuf_llr.sv` (632) and `jh_ldpc_erase.sv` (630) are near it with their comments |
-| Proof depth | The scheduler's release bound (66 clocks) is checked by bounded model checking to depth 23 of 68 only, outside CI, and by random simulation. The formal harness reads the scheduler's internal registers by name |
-| LDPC code | The parity inverse has 50 circulant terms against a floor of 18, and the in-row proximity cycles that in-order filling creates are not reduced. A second search was tried and not taken: its best parity part had 48 terms, and its shifts lowered the proximity 4-cycles from 3,272,542 to 3,271,986 but raised the 6-cycles from 116,736 to 122,880 and the cross-row proximity cycles from 1,053 to 1,315. No base with an 18-term inverse kept every inverse entry a single circulant without a 4-cycle. The in-row cycles come from in-order filling and cannot be removed by shifts, only by interleaving the written order inside each group |
-| Mutants | Of the 30 rows in `dv/mutants.tsv` (16 in control logic), 27 are killed and run in CI, and M016 and M027 are waived as equivalent. M025 survives. The default it changes is overwritten on every path that reads it, and `mutants.py prove M025` (eqy, sat strategy) proved every partition it reached but had not finished the `info_column_d` partition after 30 minutes, so the row is not claimed equivalent. `mutants.py check --follow` takes the nearest line with the old text, which can be the wrong one where a line repeats (`if (!rst_ni) begin`), so a followed row must be checked by eye |
-| CI time | The last `.ci/run` on a clean clone with an empty HOME ran on eight cores while other work shared the machine: lint about 100 s, elab 769 s (one job, as only 13 GB were free), test with coverage 1,613 s, which stopped the run on one model test that the lower reset erasure cap broke. That test was fixed, and its file passes. Formal (195 s), coverage (5 s) and the mutants (489 s, 27 of 27 killed) were then run with the same commands on the same tree. The steps add up to about 3,200 s against the aim of half an hour, and on two cores CI will take about three to four times as long |
-| Testbench repetition | `dv/tb/sbuf/tb_sbuf_asperity.sv` repeats about 110 lines of the set-up of `tb_sbuf_slot.sv`, and `tb_sbuf_merge.sv` and `dv/tb/regs/tb_regs_trace.sv` repeat smaller blocks of the other buffer and register testbenches instead of sharing them |
-| Cover points | `make test` never reaches `jh_rsdec_stream.rd_aborted` and `rd_secondary_sync` (their scenarios run under `make test-top-long`), and no test reaches `jh_rsdec_decode.decode_locator_failed`, `jh_rsdec_stream.rd_status_held` or `jh_fe.fe_flush_in_flight_c`, so `make coverage` reports 100 of 105 cover points hit and misses its target. `doc/verification.rst` lists every case with no test |
-| Top-level reruns | In `test_top.py`, a scenario whose trace has findings is simulated again by every test function of that scenario, six times a build, because its run is not cached when the trace replay raises. The replay diagnostic of `jh_trace.py` also reports front-end sample differences of a few codes "on the DUT's ADC samples" where the main comparison of PI codes and samples matches |
+| Whole-design synthesis | `make synth` passes the flow's canonicalize step, but the whole design has not finished synthesis on this machine, flat or hierarchical |
+| Timing of units | `jh_vit` has no figure. After its metric buffer and gather were made block-addressed, its hierarchical run was killed by the out-of-memory handler at 6.05 GB after 26.5 minutes while the machine was full, the third attempt. Its eight window engines and the early-decision stage take most of it, and `jh_vit_engine` alone meets timing (above). `jh_ldpc` synthesized with a worst setup slack of -3,290 ps on one unbuffered record-RAM address net; the access is now registered in eight copies and the message store alone has +951.4 ps, but the whole decoder has not been run again, and the record groups now map to `fakeram7_64x256` macros whose timing has not been run. `jh_isched`, `jh_sbuf`, `jh_siso`, `jh_recov`, `jh_fe` and `jh_tr` changed since their runs |
+| Layout | Only `jh_isched` is routed, on an earlier head (above). `jh_regs` stopped twice in detailed routing (at 40 % and 10 % utilization, with its 2,000 port pins crowding the die edge), and `jh_tr` and `jh_recov` have not been run. The large units are not routed, and no replicated leaf of them has been taken through the flow. `tb_isched_gate.sv` drives the scheduler's ports as they were in the routed netlist and does not yet drive the two SECDED report inputs added since, so it must follow them before it runs on a new netlist |
+| Module size | `jh_isched.sv` (about 650 lines), `jh_wenc.sv` (656), `jh_rsdec_stream.sv` (639), `jh_sbuf_llr.sv` (632), `jh_ldpc_erase.sv` (630) and `jh_sbuf_slot.sv` (627) are near or just past the split size with their comments |
+| Proof depth | The scheduler's release bound (66 clocks) is checked by bounded model checking to depth 23 of 68 only, outside CI, and by random simulation. The formal harnesses of the scheduler and the decoder read internal registers by name, and the decoder's hard-codes the proof core's pipeline depths |
+| LDPC code | The parity inverse has 50 circulant terms against a floor of 18, and the in-row proximity cycles that in-order filling creates are not reduced. A second search was tried and not taken: its best parity part had 48 terms, and its shifts lowered the proximity 4-cycles from 3,272,542 to 3,271,986 but raised the 6-cycles from 116,736 to 122,880 and the cross-row proximity cycles from 1,053 to 1,315. The in-row cycles come from in-order filling and cannot be removed by shifts, only by interleaving the written order inside each group |
+| Mutants | MUTANT_ROW |
+| Elaboration check | Yosys with slang reports no latch for an `always_comb` block with a missing default (only an `always @*` or `always_latch` block), and ties a variable with no driver to x instead of reporting it, so `make elab` misses both. Verilator's `-Wall` lint reports the first |
+| CI time | CI_ROW |
+| Testbench structure | The bus-functional models (APB master, stream source and sink, formatter, ADC) are not yet files of their own; they live in `tb_top.sv` and are repeated in part by the unit testbenches. `tb_sbuf_merge.sv` repeats parts of `tb_sbuf.sv`, `tb_recov_gate.sv` parts of the set-up of `tb_recov.sv`, and `tb_regs_trace.sv` parts of the other register testbenches. The gate-level testbenches repeat the port lists of the unit testbenches, because Icarus does not read the packages they use |
+| Cover points | COVER_ROW |
+| Trace replay | The replay diagnostic of `jh_trace.py` reports front-end sample differences of a few codes "on the DUT's ADC samples" where the main comparison of PI codes and samples matches |
