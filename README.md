@@ -97,7 +97,7 @@ Every figure below was printed by the test named beside it, which `make test` ru
 | Recovery rate: first reads failing at 17.88 dB, and of those recovered by combining with erasure RS (target 90 %), with the reset `erase_cap` of 24 | 10 of 72 (13.9 %), every one held, then 10 of 10 recovered with two reads | | `make recovery-rate` (model only, seed 1, 731 s), on a head before the known pad bits and the timing-loop restart |
 | Throughput: reads `GATE_CLOCKS` apart, twelve sectors whose needs average at most 3.5 outer iterations in every window of three, one of them 12 | no overrun, every sector once and in order, equal to the model | same | `bursty` scenario of `make test-top-long`, last run before the scenario was retuned for the known pad bits |
 | Latency, last sample of a clean sector to its last data beat (limit 1,500) | 872 clocks | 869 clocks | `latency` scenario of `make test-top-long`, on an earlier head |
-| RTL coverage, Verilator line and branch points, both builds together (target 90 %), and the test plan's cover points | 97.0 % of 7,154 lines, 96.7 % of 8,522 branches, 100 of 105 cover points hit | | `make test COVERAGE=1` with `make formal COVERAGE=1`, then `make coverage` (lowest units: jh_ldpc 88.3 % and 88.3 %, jh_regs 89.3 % and 90.8 %) |
+| RTL coverage, Verilator line and branch points, both builds together (target 90 %), and the test plan's cover points | 99.2 % of 7,106 lines, 99.0 % of 8,483 branches, 108 of 108 cover points hit | | `make test COVERAGE=1` with `make formal COVERAGE=1`, then `make coverage` (lowest unit: jh_vit 97.3 % and 97.1 %) |
 
 Front-end and timing figures for asperity runs and split reads are in `doc/front_end.rst`.
 
@@ -117,9 +117,9 @@ The scenarios of `make test-top-long` and their last results. Each run covered `
 | split | split reads at bits 300 to 35,000, a primary missed in either fragment and placed by its secondary, a fragment with no mark at either end, both fragments missed, errors beside the marks | pass in both builds |
 | combine, combine_retry, combine_pressure, combine_cycle, combine_pset, extended, erasure, erasure_cap | two, three and four reads, aborted, secondary-placed and asperity retries, back-pressure during a merge, every free slot cycled while one is held and a soft reset with the slot held, retries with another FIR start or set, extended mode alone and with another sector, every erasure policy and a cap | pass in both builds, the merge end equal to the model's rule |
 | zones | set commits while sectors that hold the set are in the loop, at the RS decoder and queued, every field a unit reads | pass in both builds |
-| late_gate | data placed late by half a search window, one gate falling inside the placed codeword (`SC_ABORTED`) and one just long enough (decodes) | SMALL_LATE |
-| pad_parity | noisy reads under `rs_parity` 16 and 64 | SMALL_PAD |
-| lock_loss | a read at 15.5 dB on which the timing loop loses lock, then at once a clean read that must decode clean | SMALL_LOCK |
+| late_gate | data placed late by half a search window, one gate falling inside the placed codeword (`SC_ABORTED`) and one just long enough (decodes) | pass in both builds, on the present RTL |
+| pad_parity | noisy reads under `rs_parity` 16 and 64 | pass in both builds, on the present RTL |
+| lock_loss | a read at 15.5 dB on which the timing loop loses lock, then at once a clean read that must decode clean | pass in both builds, on the present RTL, the clean read decoding as it does alone |
 
 Post-synthesis timing on ASAP7 at the slow corner and a 3,125 ps clock, from `make synth-unit UNIT=<unit>` (synthesis and static timing only, no placement, so no net is buffered). Every unit was synthesized on its own with the one config and SDC of `syn/`, because the whole design has not finished synthesis on this machine (see the known issues). The rows marked hierarchical and jh_ldpc were run hierarchically, the others flat before synthesis was made hierarchical.
 
@@ -170,9 +170,8 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Module size | `jh_isched.sv` (about 650 lines), `jh_wenc.sv` (656), `jh_rsdec_stream.sv` (639), `jh_sbuf_llr.sv` (632), `jh_ldpc_erase.sv` (630) and `jh_sbuf_slot.sv` (627) are near or just past the split size with their comments |
 | Proof depth | The scheduler's release bound (66 clocks) is checked by bounded model checking to depth 23 of 68 only, outside CI, and by random simulation. The formal harnesses of the scheduler and the decoder read internal registers by name, and the decoder's hard-codes the proof core's pipeline depths |
 | LDPC code | The parity inverse has 50 circulant terms against a floor of 18, and the in-row proximity cycles that in-order filling creates are not reduced. A second search was tried and not taken: its best parity part had 48 terms, and its shifts lowered the proximity 4-cycles from 3,272,542 to 3,271,986 but raised the 6-cycles from 116,736 to 122,880 and the cross-row proximity cycles from 1,053 to 1,315. The in-row cycles come from in-order filling and cannot be removed by shifts, only by interleaving the written order inside each group |
-| Mutants | MUTANT_ROW |
+| Mutants | Of the 31 rows in `dv/mutants.tsv`, 29 are enabled and all 29 were killed in the last run (`make mutants`, 960 s), and M016 and M027 are waived as equivalent. M025 left the table when the Viterbi gather was restructured and its line was gone. `mutants.py check --follow` takes the nearest line with the old text, which can be the wrong one where a line repeats (`if (!rst_ni) begin`), so a followed row must be checked by eye |
 | Elaboration check | Yosys with slang reports no latch for an `always_comb` block with a missing default (only an `always @*` or `always_latch` block), and ties a variable with no driver to x instead of reporting it, so `make elab` misses both. Verilator's `-Wall` lint reports the first |
-| CI time | CI_ROW |
+| CI time | The last `.ci/run` on a clean clone with an empty HOME took 5,041 s on eight cores while a layout and other top-level runs shared the machine: lint 231 s, elab 1,072 s, test with coverage 2,647 s, formal 117 s, coverage 7 s and mutants 960 s. Its test step failed five model tests (the bursty and combine scenarios and the erasure-policy sector, which the known pad bits had moved); the commits after that run retuned them, and each passes on the final head, run alone. The commits after that run changed only tests, expected-failure marks, documents and the `make pnr` recipe. The test step's longest chain is `test_top.py` on one worker (`test_adc_model` 889 s and 541 s, and five SECDED placement runs a build). On two cores the whole run is estimated at 6,100 to 6,300 s, over the aim of 5,400 s, and it has not been measured there |
 | Testbench structure | The bus-functional models (APB master, stream source and sink, formatter, ADC) are not yet files of their own; they live in `tb_top.sv` and are repeated in part by the unit testbenches. `tb_sbuf_merge.sv` repeats parts of `tb_sbuf.sv`, `tb_recov_gate.sv` parts of the set-up of `tb_recov.sv`, and `tb_regs_trace.sv` parts of the other register testbenches. The gate-level testbenches repeat the port lists of the unit testbenches, because Icarus does not read the packages they use |
-| Cover points | COVER_ROW |
 | Trace replay | The replay diagnostic of `jh_trace.py` reports front-end sample differences of a few codes "on the DUT's ADC samples" where the main comparison of PI codes and samples matches |
