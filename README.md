@@ -103,7 +103,7 @@ Front-end and timing figures for asperity runs and split reads are in `doc/front
 
 At the top level, `test_top.py` writes each scenario with the closed-loop read model (`dv/model/jh_read.py`), runs it through `tb_top` and compares every read against the model. The testbench checks the data beats, every status-record field, the formatter results, the decisions and the latency. `jh_trace.py` then compares the probe trace: PI codes, equalized samples, sync results, decisions, pass boundaries, soft values and releases. A register scoreboard (`tb_top_score.svh`, `dv/model/jh_scoreboard.py`) predicts every statistics counter and interrupt bit from the records and results seen, drives clears and W1C writes beside the events they race, checks each parameter-set commit against the sectors that hold its set, places SECDED errors in the buffer RAMs, and preloads every statistics counter two below all-ones from the testbench (`+saturate`) to check that it holds there. `make test` runs the base scenario in both builds: a noise-free sector that needs one outer iteration, a clean sector, a sync-missed empty gate, soft and hardware resets in mid-traffic and accesses in the first cycle after each reset, then its SECDED and saturation runs.
 
-The scenarios of `make test-top-long` and their last results. Each run covered `test_top`, the trace and the statistics, interrupt, race and commit checks of its scenario. The RTL changed under several rows after their run (module splits with behaviour unchanged, the split placement, the scheduler's gate completion, the merge pace), and the whole list has not been run on one head. `test_zone_fields_matter` (six minutes a build, model only) runs with the `zones` scenario alone, so under `make test` pytest reports it as skipped.
+The scenarios of `make test-top-long` and their last results. Each run covered `test_top`, the trace and the statistics, interrupt, race and commit checks of its scenario. The RTL changed under several rows after their run (module splits with behaviour unchanged, the split placement, the scheduler's gate completion, the merge pace, and since then the known pad bits, the timing-loop restart, the placed gate rule and the SECDED report of slot and context words; only late_gate, pad_parity and lock_loss ran on the present RTL), and the whole list has not been run on one head. `test_zone_fields_matter` (six minutes a build, model only) runs with the `zones` scenario alone and is not collected under `make test`.
 
 | Scenario | What it holds | Result |
 | --- | --- | --- |
