@@ -350,6 +350,147 @@ module jh_isched_formal
     end
   end
 
+  // Release bound bookkeeping
+  localparam int unsigned LOOP_PHASES = 2 + 2 * PROOF_ITERATIONS;
+  localparam int unsigned EARLY_MAX = 2 * (ARRIVE_MAX + 1) + PASS_MAX + 2;
+  localparam int unsigned LOOP_MAX = LOOP_PHASES * PHASE_MAX;
+
+  jh_row_t head_sector;
+  logic head_early;
+  logic head_loop;
+  logic head_done;
+  logic head_first;
+  logic head_second;
+  logic second_running;
+  logic head_running;
+  logic [7:0] early_q;
+  logic [7:0] loop_q;
+  logic [7:0] done_q;
+  logic [3:0] ends_q;
+  logic [3:0] phase_time_q;
+  logic [3:0] phases_left;
+
+  assign head_sector = dut.rows_q[dut.head_q];
+  assign head_early = (outstanding_q != '0) &&
+      (head_sector.state inside {ROW_ARRIVING, ROW_MERGING});
+  assign head_loop = (outstanding_q != '0) &&
+      (head_sector.state inside {ROW_WAITING, ROW_ACTIVE});
+  assign head_done = (outstanding_q != '0) && (head_sector.state == ROW_DONE);
+  assign head_first = dut.active[0] && dut.active_row[0] == dut.head_q;
+  assign head_second = dut.active[1] && dut.active_row[1] == dut.head_q;
+  assign second_running = (dut.u_loop.siso_run_q && dut.u_loop.siso_position_q) ||
+      (dut.u_loop.dec_run_q && dut.u_loop.dec_position_q);
+  assign head_running = dut.u_loop.loop_state_q != LOOP_OPEN && second_running;
+
+  // Phases the head sector may still need, counting the one under way
+  always_comb begin
+    jh_row_t first_sector;
+    logic [3:0] passes_left;
+    first_sector = dut.rows_q[dut.active_row[0]];
+    passes_left = 4'(2 * PROOF_ITERATIONS) - 4'(2 * head_sector.iterations) -
+        4'(head_sector.next_dec);
+    if (head_first) begin
+      phases_left = passes_left;
+    end else if (head_second && dut.u_loop.loop_state_q == LOOP_OPEN) begin
+      phases_left = passes_left + 4'(head_sector.next_dec == first_sector.next_dec);
+    end else if (head_second) begin
+      phases_left = passes_left + 4'(!head_running);
+    end else begin
+      phases_left = 4'(LOOP_PHASES - 1) + 4'(dut.u_loop.loop_state_q != LOOP_OPEN);
+    end
+  end
+
+  // Split the clocks since the last release by the state of the head sector
+  always_ff @(posedge clk_i) begin
+    if (!rst_n || flush_i) begin
+      early_q <= '0;
+      loop_q <= '0;
+      done_q <= '0;
+      ends_q <= '0;
+      phase_time_q <= '0;
+    end else begin
+      if (outstanding_q == '0 || (release_valid && release_ready)) begin
+        early_q <= '0;
+        loop_q <= '0;
+        done_q <= '0;
+        ends_q <= '0;
+      end else begin
+        early_q <= early_q + 8'(head_early);
+        loop_q <= loop_q + 8'(head_loop);
+        done_q <= done_q + 8'(head_done);
+        ends_q <= ends_q + 4'(head_loop && dut.u_loop.loop_state_q == LOOP_CLOSE);
+      end
+      phase_time_q <= (dut.u_loop.loop_state_d == LOOP_OPEN) ? '0 : phase_time_q + 1'b1;
+    end
+  end
+
+  logic phase_ok;
+  logic bound_ok;
+
+  // Phase length against the timer and the stand-ins
+  always_comb begin
+    phase_ok = (dut.u_loop.loop_state_q == LOOP_OPEN) == (phase_time_q == '0);
+    if (dut.u_loop.loop_state_q == LOOP_RUN) begin
+      if (phase_time_q > 4'(PHASE_MAX - 2)) phase_ok = 1'b0;
+      if (dut.u_loop.timer_q != '0 && 32'(phase_time_q) + 32'(dut.u_loop.timer_q) !=
+          (dut.u_loop.siso_run_q ? SISO_CLOCKS : dec_clocks(BUILD))) begin
+        phase_ok = 1'b0;
+      end
+    end
+    if (phase_time_q > 4'(PHASE_MAX - 1)) phase_ok = 1'b0;
+    if (siso_cmd_valid && 32'(phase_time_q) != 32'(siso_wait_q) + 1) phase_ok = 1'b0;
+    if (siso_busy_q && 32'(phase_time_q) > 32'(siso_time_q) + MAX_WAIT + 2) phase_ok = 1'b0;
+    if (dec_cmd_valid && 32'(phase_time_q) != 32'(dec_wait_q) + 1) phase_ok = 1'b0;
+    if (dec_busy_q && 32'(phase_time_q) > 32'(dec_time_q) + MAX_WAIT + 2) phase_ok = 1'b0;
+
+    // The older sector of the pair runs in every phase, the younger one waits at most once
+    if (dut.u_loop.loop_state_q != LOOP_OPEN && dut.active[0] &&
+        !((dut.u_loop.siso_run_q && !dut.u_loop.siso_position_q) ||
+          (dut.u_loop.dec_run_q && !dut.u_loop.dec_position_q))) begin
+      phase_ok = 1'b0;
+    end
+    if (dut.u_loop.loop_state_q != LOOP_OPEN && dut.active[1] && !second_running &&
+        dut.rows_q[dut.active_row[1]].next_dec != dut.rows_q[dut.active_row[0]].next_dec) begin
+      phase_ok = 1'b0;
+    end
+  end
+
+  // Clocks since the last release against the progress of the head sector
+  always_comb begin
+    bound_ok = (stuck_q == early_q + loop_q + done_q) && (early_q <= 8'(EARLY_MAX)) &&
+        (loop_q <= 8'(LOOP_MAX)) && (done_q <= 8'(MAX_WAIT));
+    if (outstanding_q == '0 && (early_q != '0 || loop_q != '0 || done_q != '0)) bound_ok = 1'b0;
+    if (!head_done && (done_q != '0 || release_wait_q != '0)) bound_ok = 1'b0;
+    if (head_done && done_q != 8'(release_wait_q)) bound_ok = 1'b0;
+    if (head_early) begin
+      if (loop_q != '0 || ends_q != '0) bound_ok = 1'b0;
+      if (dut.active != '0) bound_ok = 1'b0;
+    end
+    if (head_early && head_sector.state == ROW_ARRIVING) begin
+      if (dut.u_arrive.arrival_row_q[0] == dut.head_q &&
+          early_q > 8'(arrival_age_q) + 8'(ARRIVE_MAX + 1)) begin
+        bound_ok = 1'b0;
+      end
+      if (dut.u_arrive.arrival_row_q[0] != dut.head_q && early_q > 8'(arrival_age_q)) begin
+        bound_ok = 1'b0;
+      end
+      for (int unsigned index = 0; index < ROWS; index++) begin
+        if (dut.row_live[index] && !(dut.rows_q[index].state inside {ROW_ARRIVING, ROW_DONE})) begin
+          bound_ok = 1'b0;
+        end
+      end
+    end
+    if (head_early && head_sector.state == ROW_MERGING &&
+        early_q > 8'(2 * (ARRIVE_MAX + 1)) + 8'(merge_time_q)) begin
+      bound_ok = 1'b0;
+    end
+    if (head_loop) begin
+      if (32'(loop_q) > PHASE_MAX * 32'(ends_q) + 32'(phase_time_q)) bound_ok = 1'b0;
+      if (32'(ends_q) + 32'(phases_left) > LOOP_PHASES) bound_ok = 1'b0;
+      if (head_sector.state == ROW_WAITING && dut.active[1]) bound_ok = 1'b0;
+    end
+  end
+
   // Invariants that make the properties inductive
   localparam int unsigned SLOTS = slots(BUILD);
   localparam int unsigned ENTRIES = entries(BUILD);
@@ -564,6 +705,10 @@ module jh_isched_formal
       invariant_frees : assert (frees_ok);
       invariant_held : assert (held_ok);
       invariant_merge : assert (merge_ok);
+`ifdef PROGRESS
+      invariant_phase : assert (phase_ok);
+      invariant_bound : assert (bound_ok);
+`endif
     end
     if (rst_n && !flush_i) begin
       release_order : assert (!release_valid || release_sector.tag == release_tag_q);
