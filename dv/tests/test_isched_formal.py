@@ -51,3 +51,10 @@ def test_unbounded_proof():
     assert "Status returned by engine for induction: pass" in log, "induction not closed"
     assert "successful proof by k-induction" in log, "no k-induction proof"
     assert "DONE (PASS, rc=0)" in log, "sby prove did not pass"
+
+    # Check that the release bound and its invariants were in the proven model
+    model = (simrun.BUILD / "formal" / "prove" / "model" / "design_smt2.smt2").read_text()
+    for name in ("progress_bound", "invariant_phase", "invariant_bound", "release_order",
+                 "ownership_exact"):
+        print(f"[formal] {name} in the model: {name in model}", flush=True)
+        assert name in model, f"{name} missing from the proven model"

@@ -1,23 +1,15 @@
 [tasks]
 prove
-bound
-progress
 
 [options]
 prove: mode prove
 prove: depth 2
-bound: mode prove
-bound: depth 2
-progress: mode bmc
-progress: depth 70
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-prove: read_slang -D SYNTHESIS -D FORMAL -I. jh_pkg.sv jh_isched_pkg.sv jh_isched_loop.sv jh_isched_check.sv jh_isched_pool.sv jh_isched_held.sv jh_isched_arrive.sv jh_isched.sv jh_isched_formal.sv --top jh_isched_formal
-bound: read_slang -D SYNTHESIS -D FORMAL -D PROGRESS -I. jh_pkg.sv jh_isched_pkg.sv jh_isched_loop.sv jh_isched_check.sv jh_isched_pool.sv jh_isched_held.sv jh_isched_arrive.sv jh_isched.sv jh_isched_formal.sv --top jh_isched_formal
-progress: read_slang -D SYNTHESIS -D FORMAL -D PROGRESS -I. jh_pkg.sv jh_isched_pkg.sv jh_isched_loop.sv jh_isched_check.sv jh_isched_pool.sv jh_isched_held.sv jh_isched_arrive.sv jh_isched.sv jh_isched_formal.sv --top jh_isched_formal
+read_slang -D SYNTHESIS -D FORMAL -I. jh_pkg.sv jh_isched_pkg.sv jh_isched_loop.sv jh_isched_check.sv jh_isched_pool.sv jh_isched_held.sv jh_isched_arrive.sv jh_isched.sv jh_isched_formal.sv --top jh_isched_formal
 prep -top jh_isched_formal
 async2sync
 dffunmap

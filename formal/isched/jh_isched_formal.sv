@@ -350,9 +350,10 @@ module jh_isched_formal
     end
   end
 
-  // Release bound bookkeeping
+  // Release bound split by the state of the head sector
   localparam int unsigned LOOP_PHASES = 2 + 2 * PROOF_ITERATIONS;
-  localparam int unsigned EARLY_MAX = 2 * (ARRIVE_MAX + 1) + PASS_MAX + 2;
+  localparam int unsigned ARRIVE_SPAN = 2 * (ARRIVE_MAX + 1);
+  localparam int unsigned EARLY_MAX = ARRIVE_SPAN + PASS_MAX + 2;
   localparam int unsigned LOOP_MAX = LOOP_PHASES * PHASE_MAX;
 
   jh_row_t head_sector;
@@ -382,7 +383,8 @@ module jh_isched_formal
       (dut.u_loop.dec_run_q && dut.u_loop.dec_position_q);
   assign head_running = dut.u_loop.loop_state_q != LOOP_OPEN && second_running;
 
-  // Phases the head sector may still need, counting the one under way
+  // Count the phases the head sector may still need, the one under way included.
+  // In the second place of the pair it can sit out one phase, never two in a row.
   always_comb begin
     jh_row_t first_sector;
     logic [3:0] passes_left;
@@ -400,7 +402,7 @@ module jh_isched_formal
     end
   end
 
-  // Split the clocks since the last release by the state of the head sector
+  // Count the clocks since the last release by the state of the head sector
   always_ff @(posedge clk_i) begin
     if (!rst_n || flush_i) begin
       early_q <= '0;
@@ -427,7 +429,7 @@ module jh_isched_formal
   logic phase_ok;
   logic bound_ok;
 
-  // Phase length against the timer and the stand-ins
+  // Bound the phase length by the timer and the stand-ins
   always_comb begin
     phase_ok = (dut.u_loop.loop_state_q == LOOP_OPEN) == (phase_time_q == '0);
     if (dut.u_loop.loop_state_q == LOOP_RUN) begin
@@ -443,7 +445,7 @@ module jh_isched_formal
     if (dec_cmd_valid && 32'(phase_time_q) != 32'(dec_wait_q) + 1) phase_ok = 1'b0;
     if (dec_busy_q && 32'(phase_time_q) > 32'(dec_time_q) + MAX_WAIT + 2) phase_ok = 1'b0;
 
-    // The older sector of the pair runs in every phase, the younger one waits at most once
+    // Run the first place of the pair in every phase and the second whenever it can
     if (dut.u_loop.loop_state_q != LOOP_OPEN && dut.active[0] &&
         !((dut.u_loop.siso_run_q && !dut.u_loop.siso_position_q) ||
           (dut.u_loop.dec_run_q && !dut.u_loop.dec_position_q))) begin
@@ -455,17 +457,22 @@ module jh_isched_formal
     end
   end
 
-  // Clocks since the last release against the progress of the head sector
+  // Bound the wait by the progress of the head sector
   always_comb begin
     bound_ok = (stuck_q == early_q + loop_q + done_q) && (early_q <= 8'(EARLY_MAX)) &&
         (loop_q <= 8'(LOOP_MAX)) && (done_q <= 8'(MAX_WAIT));
     if (outstanding_q == '0 && (early_q != '0 || loop_q != '0 || done_q != '0)) bound_ok = 1'b0;
     if (!head_done && (done_q != '0 || release_wait_q != '0)) bound_ok = 1'b0;
     if (head_done && done_q != 8'(release_wait_q)) bound_ok = 1'b0;
+
+    // Keep the pair empty while the head sector arrives or merges, because every younger
+    // sector arrives after it
     if (head_early) begin
       if (loop_q != '0 || ends_q != '0) bound_ok = 1'b0;
       if (dut.active != '0) bound_ok = 1'b0;
     end
+
+    // Allow for the arrival of a released overrun sector ahead of it
     if (head_early && head_sector.state == ROW_ARRIVING) begin
       if (dut.u_arrive.arrival_row_q[0] == dut.head_q &&
           early_q > 8'(arrival_age_q) + 8'(ARRIVE_MAX + 1)) begin
@@ -481,9 +488,11 @@ module jh_isched_formal
       end
     end
     if (head_early && head_sector.state == ROW_MERGING &&
-        early_q > 8'(2 * (ARRIVE_MAX + 1)) + 8'(merge_time_q)) begin
+        early_q > 8'(ARRIVE_SPAN) + 8'(merge_time_q)) begin
       bound_ok = 1'b0;
     end
+
+    // Join the head sector at the next open phase, as the pair is never full while it waits
     if (head_loop) begin
       if (32'(loop_q) > PHASE_MAX * 32'(ends_q) + 32'(phase_time_q)) bound_ok = 1'b0;
       if (32'(ends_q) + 32'(phases_left) > LOOP_PHASES) bound_ok = 1'b0;
@@ -705,10 +714,8 @@ module jh_isched_formal
       invariant_frees : assert (frees_ok);
       invariant_held : assert (held_ok);
       invariant_merge : assert (merge_ok);
-`ifdef PROGRESS
       invariant_phase : assert (phase_ok);
       invariant_bound : assert (bound_ok);
-`endif
     end
     if (rst_n && !flush_i) begin
       release_order : assert (!release_valid || release_sector.tag == release_tag_q);
@@ -719,9 +726,7 @@ module jh_isched_formal
       release_exists : assert (outstanding_q != '0 || !release_valid);
       iteration_limit :
       assert (!release_valid || release_sector.iterations <= jh_iter_t'(PROOF_ITERATIONS));
-`ifdef PROGRESS
       progress_bound : assert (stuck_q < 8'(RELEASE_BOUND));
-`endif
     end
   end
 `endif
@@ -749,5 +754,7 @@ module jh_isched_formal
   `JH_ASSERT(InvariantFrees_A, clk_i, rst_n, frees_ok)
   `JH_ASSERT(InvariantHeld_A, clk_i, rst_n, held_ok)
   `JH_ASSERT(InvariantMerge_A, clk_i, rst_n, merge_ok)
+  `JH_ASSERT(InvariantPhase_A, clk_i, rst_n, phase_ok)
+  `JH_ASSERT(InvariantBound_A, clk_i, rst_n, bound_ok)
 
 endmodule
