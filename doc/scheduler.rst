@@ -543,24 +543,51 @@ first, and four passes) and 4 for the release handshake.
      - ``prove``
      - proven, unbounded
    * - Release bound (``progress_bound``)
-     - ``progress``
-     - open, bounded at 23 of the 68 cycles it needs
+     - ``prove``
+     - proven, unbounded
 
 The ``prove`` task of ``formal/isched/isched.sby`` is k-induction of depth 2
-(smtbmc with bitwuzla) and takes under a minute. It closes because the harness
-also asserts invariants that tie the sector table to the arrival queue and the
-closed gates behind it, the front-end store, the loop phase and pair, the
-stand-ins, the entries awaiting their free pulse, the held slot and the merge.
-They are proven in the same run.
+(smtbmc with bitwuzla) and takes about half a minute. It closes because the
+harness also asserts twelve invariants that tie the sector table to the
+arrival queue and the closed gates behind it, the front-end store, the loop
+phase and pair, the stand-ins, the entries awaiting their free pulse, the held
+slot and the merge, the phase length and the wait since the last release. They
+are proven in the same run, and none is assumed.
 When you add state to the scheduler, extend these invariants, or the induction
 will fail with a trace that starts in an unreachable state.
 
-A violation of the release bound needs that many clocks without a release, so
-a bounded proof shorter than 68 cycles cannot fail. The ``progress`` task is
-that proof (smtbmc with bitwuzla, depth 70), but it reached only depth 23 in 6
-minutes, and every further step took over a minute, so ``make formal`` does not
-run it. The bound is checked by the random run alone
-(``test_properties_in_simulation``), in which the longest wait was 38 clocks.
+The release bound is proven by splitting the clocks since the last release by
+the state of the oldest sector (``invariant_bound``):
+
+.. list-table:: Release bound split
+   :header-rows: 1
+
+   * - Oldest sector
+     - Counter
+     - Bound (clocks)
+     - Tied to
+   * - In arrival or merging
+     - ``early_q``
+     - 14
+     - ``arrival_age_q`` and ``merge_time_q``
+   * - Waiting or in the pair
+     - ``loop_q``
+     - 48
+     - phase ends (``ends_q``), ``phase_time_q`` and the phases still needed
+   * - Done
+     - ``done_q``
+     - 2
+     - ``release_wait_q``
+
+The loop part counts the phase ends while the oldest sector waits or is in the
+pair, which are at most 8 clocks apart (``invariant_phase``). The phases it
+may still need are its passes left in the first place of the pair, one more in
+the second place when it sits out the phase, and 5 or 6 while it waits, so the
+ends and the phases still needed never exceed 6. While the oldest sector
+arrives or merges, the pair is empty because every younger sector arrives
+after it, and while it waits the pair is never full. The three bounds add up
+to 64 clocks, two under the release bound. The random run
+(``test_properties_in_simulation``, seed 5) gives a longest wait of 37 clocks.
 
 Sector buffer
 -------------

@@ -129,7 +129,8 @@ Features
      - ``test_isched.py::test_small_patterns_no_forced_stop``,
        ``test_budget_and_stall``, ``test_clean_shortcut``,
        ``test_release_backpressure``, ``test_isched_formal.py`` (ownership,
-       order, status and iteration properties, unbounded)
+       order, status, iteration properties and the release within 66 clocks,
+       unbounded by k-induction of depth 2 with twelve invariants)
      - ``jh_isched_loop.PairBusy_C``
    * - Forced stop under slot and entry shortage
      - ``test_isched.py::test_forced_stop_exact``,
