@@ -587,7 +587,8 @@ ends and the phases still needed never exceed 6. While the oldest sector
 arrives or merges, the pair is empty because every younger sector arrives
 after it, and while it waits the pair is never full. The three bounds add up
 to 64 clocks, two under the release bound. The random run
-(``test_properties_in_simulation``, seed 5) gives a longest wait of 37 clocks.
+(``test_properties_in_simulation``) gives a longest wait of 37 clocks with its
+seed 5, and 37 to 38 clocks over seeds 1 to 8.
 
 Sector buffer
 -------------
