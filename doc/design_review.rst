@@ -215,12 +215,10 @@ last run, and the whole list has not been run on one head. The ``bursty`` and
        decoder core, and ownership, order and progress on the scheduler with
        bounded stand-ins, each with its depth.
      - ``make formal`` (``formal/ldpc_enc``, ``formal/ldpc_dec``,
-       ``formal/isched``) and the scheduler's bounded progress run
-       ``sby isched.sby progress``
+       ``formal/isched``)
      - Passes in CI for the zero syndrome, convergence (unbounded, k-induction
-       of depth 48) and the scheduler's ownership and order (unbounded). The
-       release bound of 66 clocks is open, because the progress run reached
-       depth 23 of the 68 it needs
+       of depth 48) and the scheduler's ownership, order and release bound of
+       66 clocks (unbounded, k-induction of depth 2)
    * - DR-15
      - Whether a forced stop cuts a sector at 5 iterations or lets it finish
        depends on a race of about 1,000 clocks, so variable pass lengths make
