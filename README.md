@@ -144,7 +144,7 @@ Layout with `make pnr UNIT=<unit>` on the stock flow with the one config and SDC
 
 Detailed routing of `jh_isched` took four iterations (4,852, 530, 302 and 0 violations). `make gate UNIT=jh_isched` passes on its routed netlist (21 checks over 4,371 clocks, started from X), and so does `make gate` on the synthesized `jh_regs` netlist. No other unit has been routed.
 
-The formal proofs and their depths: the LDPC encoder core gives a zero syndrome for every encoded word (abc pdr, unbounded), the decoder core claims convergence only on a zero syndrome (unbounded, k-induction of depth 48 with two invariants of the core proven in the same run, the decision bits cut free so that the proof holds for any datapath values), and the scheduler's ownership (the held slot and the decision targets included), release order, status and iteration properties hold without a bound (k-induction of depth 2 with ten invariants proven in the same run). The scheduler's release bound of 66 clocks is not proven: its bounded run (`sby isched.sby progress`, outside CI) reached depth 23 of the 68 it needs, and the random simulation of the same harness gives a longest wait of 38 to 39 clocks over four seeds. Each property also runs as concurrent SVA in Verilator.
+The formal proofs and their depths: the LDPC encoder core gives a zero syndrome for every encoded word (abc pdr, unbounded), the decoder core claims convergence only on a zero syndrome (unbounded, k-induction of depth 48 with two invariants of the core proven in the same run, the decision bits cut free so that the proof holds for any datapath values), and the scheduler's ownership (the held slot and the decision targets included), release order, status, iteration properties and release bound of 66 clocks hold without a bound (k-induction of depth 2 with twelve invariants proven in the same run, none assumed, about 35 s on one core in `make formal`). The random simulation of the same harness gives a longest wait of 37 to 38 clocks over seeds 1 to 8. Each property also runs as concurrent SVA in Verilator.
 
 ## Known issues
 
@@ -168,7 +168,7 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Timing of units | `jh_vit` has no figure. After its metric buffer and gather were made block-addressed, its hierarchical run was killed by the out-of-memory handler at 6.05 GB after 26.5 minutes while the machine was full, the third attempt. Its eight window engines and the early-decision stage take most of it, and `jh_vit_engine` alone meets timing (above). `jh_ldpc` synthesized with a worst setup slack of -3,290 ps on one unbuffered record-RAM address net; the access is now registered in eight copies and the message store alone has +951.4 ps, but the whole decoder has not been run again, and the record groups now map to `fakeram7_64x256` macros whose timing has not been run. `jh_isched`, `jh_sbuf`, `jh_siso`, `jh_recov`, `jh_fe` and `jh_tr` changed since their runs |
 | Layout | Only `jh_isched` is routed, on an earlier head (above). `jh_regs` stopped twice in detailed routing (at 40 % and 10 % utilization, with its 2,000 port pins crowding the die edge), and `jh_tr` and `jh_recov` have not been run. The large units are not routed, and no replicated leaf of them has been taken through the flow. `tb_isched_gate.sv` drives the scheduler's ports as they were in the routed netlist and does not yet drive the two SECDED report inputs added since, so it must follow them before it runs on a new netlist |
 | Module size | `jh_isched.sv` (about 650 lines), `jh_wenc.sv` (656), `jh_rsdec_stream.sv` (639), `jh_sbuf_llr.sv` (632), `jh_ldpc_erase.sv` (630) and `jh_sbuf_slot.sv` (627) are near or just past the split size with their comments |
-| Proof depth | The scheduler's release bound (66 clocks) is checked by bounded model checking to depth 23 of 68 only, outside CI, and by random simulation. The formal harnesses of the scheduler and the decoder read internal registers by name, and the decoder's hard-codes the proof core's pipeline depths |
+| Proof harnesses | The formal harnesses of the scheduler and the decoder read internal registers by name, and the decoder's hard-codes the proof core's pipeline depths. The scheduler's release-bound invariants are written for the proof build's budget of 2 iterations and its stand-in timing, so a change to the loop's phase timing or to the harness must update them |
 | LDPC code | The parity inverse has 50 circulant terms against a floor of 18, and the in-row proximity cycles that in-order filling creates are not reduced. A second search was tried and not taken: its best parity part had 48 terms, and its shifts lowered the proximity 4-cycles from 3,272,542 to 3,271,986 but raised the 6-cycles from 116,736 to 122,880 and the cross-row proximity cycles from 1,053 to 1,315. The in-row cycles come from in-order filling and cannot be removed by shifts, only by interleaving the written order inside each group |
 | Mutants | Of the 31 rows in `dv/mutants.tsv`, 29 are enabled and all 29 were killed in the last run (`make mutants`, 960 s), and M016 and M027 are waived as equivalent. M025 left the table when the Viterbi gather was restructured and its line was gone. `mutants.py check --follow` takes the nearest line with the old text, which can be the wrong one where a line repeats (`if (!rst_ni) begin`), so a followed row must be checked by eye |
 | Elaboration check | Yosys with slang reports no latch for an `always_comb` block with a missing default (only an `always @*` or `always_latch` block), and ties a variable with no driver to x instead of reporting it, so `make elab` misses both. Verilator's `-Wall` lint reports the first |
