@@ -40,6 +40,7 @@ module tb_isched_gate;
   localparam int DONE_DELAY = 40;
   localparam int RELEASE_WAIT = 2;
   localparam int DRAIN = 20;
+  localparam int CORRECT_DELAY = 100;
   localparam longint LBA_BASE = 48'h1234_5600_0000;
 
   // Netlist ports
@@ -78,7 +79,7 @@ module tb_isched_gate;
   logic [               12:0] dec_result;
   logic                       release_valid;
   logic                       release_ready;
-  logic [               87:0] release_word;
+  logic [               88:0] release_word;
   logic                       entry_free_valid;
   logic [                2:0] entry_free;
   logic                       rs_success;
@@ -88,6 +89,8 @@ module tb_isched_gate;
   logic                       combine_valid;
   logic                       combine_done;
   logic [         EVENTS-1:0] events;
+  logic [          SLOTS-1:0] slot_corrected;
+  logic [                1:0] context_corrected;
 
   // Command fields
   logic [                2:0] siso_slot;
@@ -102,6 +105,7 @@ module tb_isched_gate;
   logic                       dec_final;
 
   // Release fields
+  logic                       release_corrected;
   logic [                7:0] release_tag;
   logic [               47:0] release_lba;
   logic [                1:0] release_pset;
@@ -118,7 +122,7 @@ module tb_isched_gate;
 
   assign {siso_slot, siso_context, siso_pset, siso_iteration} = siso_cmd;
   assign {dec_context, dec_entry, dec_pset, dec_iteration, dec_first, dec_final} = dec_cmd;
-  assign {release_tag, release_lba, release_pset, release_entry, release_stored, release_code,
+  assign {release_corrected, release_tag, release_lba, release_pset, release_entry, release_stored, release_code,
           release_exit, release_budget_hit, release_iterations, release_unsatisfied,
           release_secondary, release_asperity, release_reads} = release_word;
 
@@ -167,6 +171,8 @@ module tb_isched_gate;
       .held_slot_o       (held_slot),
       .combine_valid_i   (combine_valid),
       .combine_done_i    (combine_done),
+      .slot_corrected_i  (slot_corrected),
+      .context_corrected_i(context_corrected),
       .events_o          (events)
   );
 
@@ -184,6 +190,7 @@ module tb_isched_gate;
   int          sector_pset        [      SECTORS];
   logic        sector_secondary   [      SECTORS];
   logic        sector_asperity    [      SECTORS];
+  logic        sector_corrected   [      SECTORS];
   logic        slot_busy          [        SLOTS];
   logic        entry_busy         [      ENTRIES];
   int          free_entry_at      [      ENTRIES];
@@ -206,7 +213,7 @@ module tb_isched_gate;
   int          release_head;
   int          release_last;
   int          release_wait;
-  logic [87:0] release_first_word;
+  logic [88:0] release_first_word;
 
   task automatic fail(input string message);
     errors++;
@@ -267,6 +274,9 @@ module tb_isched_gate;
     sector_secondary[1] = 1'b1;
     sector_asperity[1] = 1'b1;
     sector_asperity[3] = 1'b1;
+    for (int index = 0; index < SECTORS; index++) sector_corrected[index] = 1'b0;
+    sector_corrected[1] = 1'b1;
+    sector_corrected[3] = 1'b1;
     loop_sector = 1;
 
     // Space the phases P + 2 apart from two clocks after the arrival
@@ -320,6 +330,17 @@ module tb_isched_gate;
     dec_cmd_ready = dec_cmd_valid === 1'b1 && dec_wait >= COMMAND_WAIT;
     siso_done = (now == siso_done_at);
     dec_done = (now == dec_done_at);
+
+    // Report corrected words of the loop's context, of a clean sector's slot while it fills,
+    // and of a slot and a context that no sector owns
+    slot_corrected = '0;
+    context_corrected = '0;
+    if (now == phase_start[1] + CORRECT_DELAY) context_corrected[0] = 1'b1;
+    if (now == gate_at[3] + CORRECT_DELAY) slot_corrected[grant_slot[3]] = 1'b1;
+    if (now == gate_at[2] + CORRECT_DELAY) begin
+      slot_corrected[SLOTS-1] = 1'b1;
+      context_corrected[1] = 1'b1;
+    end
     if (now == dec_done_at) begin
       dec_result = {dec_passes >= LOOP_PASSES, 1'b0, 11'(unsatisfied_last)};
     end
@@ -478,6 +499,8 @@ module tb_isched_gate;
           release_secondary === sector_secondary[sector] &&
           release_asperity === sector_asperity[sector] && release_budget_hit === 1'b0 &&
           release_reads === 2'd0);
+    check($sformatf("tag %0d memory_corrected %b", sector, sector_corrected[sector]),
+          release_corrected === sector_corrected[sector]);
 
     // Return the entry of a stored sector after its drain
     if (release_stored === 1'b1) free_entry_at[grant_entry[sector]] = now + DRAIN;
