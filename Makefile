@@ -91,7 +91,8 @@ fixed-point-loss:
 coverage:
 	JH_BUILD=$(abspath $(BUILD)) $(PYTHON) scripts/coverage.py
 
-# Mutants reuse the testbenches of `make test`, so give them the same COVERAGE setting
+# Every mutant row, test or proof. Test rows reuse the testbenches of `make test`, so give
+# them the same COVERAGE setting
 mutants:
 	JH_BUILD=$(abspath $(BUILD)) JH_COVERAGE=$(COVERAGE) $(PYTHON) scripts/mutants.py run
 
