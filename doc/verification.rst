@@ -14,7 +14,8 @@ probe trace of PI codes, samples, sync results, passes and releases. The
 scheduler, the LDPC encoder and the decoder's convergence rule are also proved
 with SymbiYosys, and each proved property runs as concurrent SVA in the
 simulations. The mutant table ``dv/mutants.tsv`` checks that the tests catch
-one-line faults in the RTL.
+one-line faults in the RTL, and a fault that no test can catch is proved
+equivalent with Yosys.
 
 Running the tests
 -----------------
@@ -50,6 +51,154 @@ here as ``module.label``. The report fails as follows:
 * It exits with 1 (target missed) when a line or branch total is under 90 %
   or when a cover point of the RTL was never hit. A cover point of a module
   that no run built counts as never hit.
+
+Mutants
+-------
+
+Each row of ``dv/mutants.tsv`` is a one-line fault in the RTL. Rows are drawn
+at random from a unit's lines by ``scripts/mutants.py draw`` with a fixed
+operator list and seed, and a row is settled in one of two ways:
+
+* A test row is applied to a copy of the tree and its test file is run. The
+  row is killed when the test fails. A row that does not build, a test that
+  cannot run and a run over 3,600 s leave the row not settled.
+* A proof row (test column ``proof``) is proved equivalent to the original
+  RTL in both builds by the flow below.
+
+You run every row with ``make mutants``, which CI runs whenever a row is
+enabled. It prints one line of counts, for example
+``mutants: 33 rows, 30 killed, 3 proven equivalent, 0 waived, 0 not settled``,
+and it fails when any row is not settled. ``mutants.py run --id ID`` runs
+named rows and ``mutants.py prove`` runs the proofs alone. ``make lint`` runs
+``mutants.py check``, which fails when a row no longer finds its line, when
+the new text of a row is not its operator applied to the old text, or when
+more than two rows are waived.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Column
+     - Contents
+   * - ``id``
+     - row name, never given to another fault
+   * - ``unit``, ``file``, ``line``
+     - the unit, the RTL file and the line that holds the fault
+   * - ``kind``
+     - ``control`` or ``data``
+   * - ``operator``
+     - the operator of the fixed list, or a name of its own for a fault that
+       is given as exact text (M025)
+   * - ``old``, ``new``
+     - the line before and after the fault, without indentation
+   * - ``test``
+     - the pytest files that must fail, or ``proof``
+   * - ``enabled``
+     - ``yes`` (settled on every run), ``waived`` or ``no`` (not yet
+       settled)
+   * - ``note``
+     - the result and the row's history
+
+Equivalence proofs
+~~~~~~~~~~~~~~~~~~
+
+A proof row is proved on the module of its file, once per build. Yosys
+elaborates ``jh_rdc`` with ``read_slang --keep-hierarchy`` and the build's
+``BUILD`` parameter, so the module gets the parameters that its parents give
+it, and every module off the path from ``jh_rdc`` down to it is black-boxed.
+This is done for the original file and for the faulty copy. In each, the
+instances below the module are turned into ports (``expose -evert``), so the
+inputs of a submodule must match and its outputs are shared.
+``equiv_make`` then pairs the registers and named nets of the two sides by
+name, leaving out the net that the faulty line drives unless it is a port,
+because that net may differ where nothing reads it. ``equiv_simple -seq 2``,
+``equiv_induct -seq 2`` and ``equiv_status -assert`` must prove every pair,
+and every output is among them. Resets are made synchronous first, so the
+induction also covers reset, and because both sides reset to the same values
+the proof holds in every state reachable from reset. An unproven pair, a
+Yosys error or a step over 1,200 s leaves the row not settled. A proof took
+20 s to 2 minutes a build on one core of a loaded machine.
+
+The prover is checked on every run with a prover control. For each file that holds a proof row,
+the lowest-numbered enabled test row of that file, or of its unit when the
+file has none, goes through the same flow in the large build and must come
+out not proven. Today these are M032 for ``rtl/jh_vit_gather.sv`` and M007
+(``rtl/jh_rsdec_decode.sv``) for ``rtl/jh_rsdec.sv``. When a control is
+proved, no proof row counts as settled and ``make mutants`` fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - Row
+     - Fault
+     - Settled by
+   * - M016
+     - ``release_parity >= 2`` becomes ``>`` in the erasure limit of
+       ``rtl/jh_rsdec.sv``. Both give a limit of 0 at a parity of 2.
+     - proof in both builds, waived before
+   * - M025
+     - the column side taken when no info column completes becomes 1 in
+       ``rtl/jh_vit_gather.sv``. The side is read only when a column
+       completes.
+     - proof in both builds, argued equivalent and disabled before
+   * - M027
+     - ``<`` becomes ``<=`` in the erasure cap of ``rtl/jh_rsdec.sv``. On
+       equal values both sides of the minimum are the same.
+     - proof in both builds, waived before
+
+M005, M007, M015 and M026 survived the first run and are killed by tests
+written since. No row is waived today.
+
+Changes to the table
+~~~~~~~~~~~~~~~~~~~~
+
+A row keeps its fault when the RTL moves. When its line moves to another
+file or changes form, the row is pointed at the line that does the same job,
+with the same operator. When the job leaves the design the row leaves the
+table, and when the job stays in the design on another line the row comes
+back with its own id. These rows have changed since they were drawn:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Row
+     - Change
+   * - M018, M030
+     - moved from ``rtl/jh_isched.sv`` to ``rtl/jh_isched_loop.sv`` with the
+       scheduler's loop, text unchanged
+   * - M019
+     - moved from ``rtl/jh_sbuf_slot.sv`` to ``rtl/jh_sbuf_lanes.sv`` with
+       the read lanes, text unchanged
+   * - M024
+     - ``outstanding_d[next_tag_q] = 1'b1;`` in ``rtl/jh_recov.sv`` became
+       ``outstanding_d[push_tag_i] = 1'b1;`` in ``rtl/jh_recov_flush.sv``
+       when the flush range report moved there. ``push_tag_i`` is connected
+       to ``next_tag_q``, so the line still marks the pushed tag outstanding,
+       and the fault is still ``one_to_zero`` on it.
+   * - M026
+     - ``pending_q <= 1'b1;`` became ``pending_d = 1'b1;`` in
+       ``rtl/jh_ldpc_msg.sv`` when the pending flag got its own next-state
+       logic. The line still sets the flag for a held record write, and the
+       fault is still ``one_to_zero`` on it.
+   * - M011
+     - left the table killed when the Viterbi drain rework changed its line in
+       ``rtl/jh_vit_engine.sv``, and came back on that line. The first window
+       is now started by the engine that owns the stream
+       (``owner_now == ENGINE_W'(ENGINE)``) instead of engine 0
+       (``ENGINE == 0``), and the fault is still ``eq_to_ne`` on that term.
+   * - M020
+     - left the table killed when the alignment count of
+       ``rtl/jh_rsdec_syndrome.sv`` was removed, because the syndrome weights
+       now fold in the search frame
+   * - M025
+     - left the table when the gather was made block-addressed, and came
+       back on the line that now names the info column side
+       (``assign info_column_side = sort_info_base_q[GROUP_W];``). The
+       operator list cannot write the old fault there, so the row gives it as
+       exact text, ``info_column_done ? sort_info_base_q[GROUP_W] : 1'b1``,
+       and its operator is named ``default_side_to_one``.
 
 Features
 --------
