@@ -48,7 +48,7 @@ The specification is `doc/interface.rst`. The arithmetic of each datapath unit i
 
 ## Building and testing
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with yices, bitwuzla and abc, eqy, and Python 3.11 with NumPy, SciPy, reedsolo, galois, pytest and pytest-xdist.
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with yices, bitwuzla and abc, and Python 3.11 with NumPy, SciPy, reedsolo, galois, pytest and pytest-xdist.
 
 | Command | What it does |
 | --- | --- |
@@ -62,8 +62,8 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with y
 | `make fixed-point-loss` | the model-only fixed-point loss run: the loop and its floating-point twin read the same sectors at a few SNRs, and the SNRs at which each fails one sector in a hundred are compared (outside CI, `FIXED_POINT_ARGS` sets the sectors and SNRs) |
 | `make gate UNIT=<unit>` | the `jh_regs` (default) or `jh_isched` netlist in Icarus with the ASAP7 cell models, started from X, taking the routed netlist of `make pnr` when there is one and the synthesized one otherwise: every control output known in and after reset, then a directed test of the unit's own function (APB accesses, an interrupt and the error responses for the registers, five sectors through the loop and in-order release for the scheduler) with expected values from the specification (outside CI) |
 | `make macros` | the RAM macros of every unit as the wrappers map them for ASAP7, from the slang elaboration, with the bits stored against the macro bits; it fails while the block is over 400 macros or under 60 % fill (outside CI) |
-| `make mutants` | the enabled rows of the mutant table (deliberate test bugs), each applied to a copy and run against its test |
-| `python3 scripts/mutants.py prove ID` | eqy on the module of a surviving row against its mutated copy |
+| `make mutants` | every row of the mutant table (deliberate test bugs): each test row applied to a copy and run against its test, each proof row proved in both builds, then one line of counts (rows, killed, proven equivalent, waived, not settled); it fails when any row is not settled |
+| `python3 scripts/mutants.py prove [ID ...]` | the proof rows (every enabled one, or those named) proved equivalent in both builds by Yosys `equiv_simple` and `equiv_induct` on the module of the row's file, with its submodules turned into ports, and the prover controls, killed rows that must fail the same flow |
 | `make synth-unit UNIT=<unit>`, `make synth` | hierarchical synthesis and post-synthesis timing of one unit, or of the whole design, on ASAP7 through the OpenROAD flow (outside CI, `FLOW_HOME` names the flow) |
 | `make pnr UNIT=<unit>` | floorplan, placement, clock tree, routing and post-route timing of one unit, then a report of DRC, open nets, cells, macros, die, utilization, and setup slack, hold slack and power at both corners, which fails when a section is missing (outside CI) |
 
@@ -170,7 +170,7 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Module size | `jh_isched.sv` (about 650 lines), `jh_wenc.sv` (656), `jh_rsdec_stream.sv` (639), `jh_sbuf_llr.sv` (632), `jh_ldpc_erase.sv` (630) and `jh_sbuf_slot.sv` (627) are near or just past the split size with their comments |
 | Proof harnesses | The formal harnesses of the scheduler and the decoder read internal registers by name, and the decoder's hard-codes the proof core's pipeline depths. The scheduler's release-bound invariants are written for the proof build's budget of 2 iterations and its stand-in timing, so a change to the loop's phase timing or to the harness must update them |
 | LDPC code | The parity inverse has 50 circulant terms against a floor of 18, and the in-row proximity cycles that in-order filling creates are not reduced. A second search was tried and not taken: its best parity part had 48 terms, and its shifts lowered the proximity 4-cycles from 3,272,542 to 3,271,986 but raised the 6-cycles from 116,736 to 122,880 and the cross-row proximity cycles from 1,053 to 1,315. The in-row cycles come from in-order filling and cannot be removed by shifts, only by interleaving the written order inside each group |
-| Mutants | Of the 31 rows in `dv/mutants.tsv`, 29 are enabled and all 29 were killed in the last run (`make mutants`, 960 s), and M016 and M027 are waived as equivalent. M025 left the table when the Viterbi gather was restructured and its line was gone. `mutants.py check --follow` takes the nearest line with the old text, which can be the wrong one where a line repeats (`if (!rst_ni) begin`), so a followed row must be checked by eye |
+| Mutants | `dv/mutants.tsv` has 33 rows: 30 test rows and 3 proof rows (M016, M025, M027), and none is waived. The three proofs pass in both builds and the prover controls M032 and M007 are rejected (`mutants.py prove --workers 2`, 242 s on a loaded machine). M011 came back on its changed line and `test_vit.py` kills it (`mutants.py run --id M011`). The other 29 test rows were killed in the last full run (960 s); the whole table has not yet been run in one `make mutants` since the proof rows were added. The prover control runs in the large build only, and it is a killed row near the proof row rather than a wrong variant of the proof row's own line. `mutants.py check --follow` takes the nearest line with the old text, which can be the wrong one where a line repeats (`if (!rst_ni) begin`), so a followed row must be checked by eye |
 | Elaboration check | Yosys with slang reports no latch for an `always_comb` block with a missing default (only an `always @*` or `always_latch` block), and ties a variable with no driver to x instead of reporting it, so `make elab` misses both. Verilator's `-Wall` lint reports the first |
 | CI time | The last `.ci/run` on a clean clone with an empty HOME took 5,041 s on eight cores while a layout and other top-level runs shared the machine: lint 231 s, elab 1,072 s, test with coverage 2,647 s, formal 117 s, coverage 7 s and mutants 960 s. Its test step failed five model tests (the bursty and combine scenarios and the erasure-policy sector, which the known pad bits had moved); the commits after that run retuned them, and each passes on the final head, run alone. The commits after that run changed only tests, expected-failure marks, documents and the `make pnr` recipe. The test step's longest chain is `test_top.py` on one worker (`test_adc_model` 889 s and 541 s, and five SECDED placement runs a build). On two cores the whole run is estimated at 6,100 to 6,300 s, over the aim of 5,400 s, and it has not been measured there |
 | Testbench structure | The bus-functional models (APB master, stream source and sink, formatter, ADC) are not yet files of their own; they live in `tb_top.sv` and are repeated in part by the unit testbenches. `tb_sbuf_merge.sv` repeats parts of `tb_sbuf.sv`, `tb_recov_gate.sv` parts of the set-up of `tb_recov.sv`, and `tb_regs_trace.sv` parts of the other register testbenches. The gate-level testbenches repeat the port lists of the unit testbenches, because Icarus does not read the packages they use |
