@@ -130,7 +130,7 @@ Post-synthesis timing on ASAP7 at the slow corner and a 3,125 ps clock, from `ma
 | jh_wenc | 201,006 | +628.3 ps (run before its 64 x 64 RAMs were mapped to macros) |
 | jh_fe | 179,270 | +666.2 ps |
 | jh_tr | 29,097 | +501.8 ps |
-| jh_isched | 19,650 (hierarchical) | +1,107.6 ps |
+| jh_isched | 20,056 (hierarchical, 2,267.7 um2, on the present RTL) | +1,083.0 ps, hold +47.5 ps (fast corner +1,201.1 ps and +18.5 ps) |
 | jh_siso | 478,685 | +1,153.6 ps |
 | jh_rsdec | 223,061 | +985.7 ps |
 | jh_ldpc | 140,524 um2 of standard cells (the hierarchical report gives area, not a flat cell count), 293 macros | -3,290.0 ps (2 h 25 min), see the known issues |
@@ -142,7 +142,7 @@ Layout with `make pnr UNIT=<unit>` on the stock flow with the one config and SDC
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | jh_isched | 5,792.3 um2 | 38.8 % (2,125.1 um2 of cells) | 17,775 | 0 | +908.0 ps, +1,100.2 ps | +39.2 ps, +21.7 ps | 0, 0 of 19,640 | 1.270 mW, 2.000 mW |
 
-Detailed routing of `jh_isched` took four iterations (4,852, 530, 302 and 0 violations). `make gate UNIT=jh_isched` passes on its routed netlist (21 checks over 4,371 clocks, started from X), and so does `make gate` on the synthesized `jh_regs` netlist. No other unit has been routed.
+Detailed routing of `jh_isched` took four iterations (4,852, 530, 302 and 0 violations). `make gate UNIT=jh_isched` passed on that routed netlist (21 checks over 4,371 clocks, started from X). The gate-level test now also drives the two SECDED report inputs and checks each sector's `memory_corrected` flag on its release, and it passes on the synthesized netlist of the present RTL (26 checks over 4,371 clocks, `make synth-unit UNIT=jh_isched` then `make gate UNIT=jh_isched` with no routed netlist in `SYNTH_HOME`). `make gate` also passes on the synthesized `jh_regs` netlist. No other unit has been routed.
 
 The formal proofs and their depths: the LDPC encoder core gives a zero syndrome for every encoded word (abc pdr, unbounded), the decoder core claims convergence only on a zero syndrome (unbounded, k-induction of depth 48 with two invariants of the core proven in the same run, the decision bits cut free so that the proof holds for any datapath values), and the scheduler's ownership (the held slot and the decision targets included), release order, status, iteration properties and release bound of 66 clocks hold without a bound (k-induction of depth 2 with twelve invariants proven in the same run, none assumed, about 35 s on one core in `make formal`). The random simulation of the same harness gives a longest wait of 37 to 38 clocks over seeds 1 to 8. Each property also runs as concurrent SVA in Verilator.
 
@@ -166,7 +166,7 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Viterbi whitening | The lag-5 and lag-6 terms are left out to stay at 16 states |
 | Whole-design synthesis | `make synth` passes the flow's canonicalize step, but the whole design has not finished synthesis on this machine, flat or hierarchical |
 | Timing of units | `jh_vit` has no figure. After its metric buffer and gather were made block-addressed, its hierarchical run was killed by the out-of-memory handler at 6.05 GB after 26.5 minutes while the machine was full, the third attempt. Its eight window engines and the early-decision stage take most of it, and `jh_vit_engine` alone meets timing (above). `jh_ldpc` synthesized with a worst setup slack of -3,290 ps on one unbuffered record-RAM address net; the access is now registered in eight copies and the message store alone has +951.4 ps, but the whole decoder has not been run again, and the record groups now map to `fakeram7_64x256` macros whose timing has not been run. `jh_isched`, `jh_sbuf`, `jh_siso`, `jh_recov`, `jh_fe` and `jh_tr` changed since their runs |
-| Layout | Only `jh_isched` is routed, on an earlier head (above). `jh_regs` stopped twice in detailed routing (at 40 % and 10 % utilization, with its 2,000 port pins crowding the die edge), and `jh_tr` and `jh_recov` have not been run. The large units are not routed, and no replicated leaf of them has been taken through the flow. `tb_isched_gate.sv` drives the scheduler's ports as they were in the routed netlist and does not yet drive the two SECDED report inputs added since, so it must follow them before it runs on a new netlist |
+| Layout | Only `jh_isched` is routed, on an earlier head (above). `jh_regs` stopped twice in detailed routing (at 40 % and 10 % utilization, with its 2,000 port pins crowding the die edge), and `jh_tr` and `jh_recov` have not been run. The large units are not routed, and no replicated leaf of them has been taken through the flow. The routed `jh_isched` netlist predates the SECDED report inputs, so the present gate-level test no longer runs on it |
 | Module size | `jh_isched.sv` (about 650 lines), `jh_wenc.sv` (656), `jh_rsdec_stream.sv` (639), `jh_sbuf_llr.sv` (632), `jh_ldpc_erase.sv` (630) and `jh_sbuf_slot.sv` (627) are near or just past the split size with their comments |
 | Proof harnesses | The formal harnesses of the scheduler and the decoder read internal registers by name, and the decoder's hard-codes the proof core's pipeline depths. The scheduler's release-bound invariants are written for the proof build's budget of 2 iterations and its stand-in timing, so a change to the loop's phase timing or to the harness must update them |
 | LDPC code | The parity inverse has 50 circulant terms against a floor of 18, and the in-row proximity cycles that in-order filling creates are not reduced. A second search was tried and not taken: its best parity part had 48 terms, and its shifts lowered the proximity 4-cycles from 3,272,542 to 3,271,986 but raised the 6-cycles from 116,736 to 122,880 and the cross-row proximity cycles from 1,053 to 1,315. The in-row cycles come from in-order filling and cannot be removed by shifts, only by interleaving the written order inside each group |
