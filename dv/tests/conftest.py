@@ -1,7 +1,11 @@
 """Shared pytest set-up."""
 
+import resource
 import sys
+from collections import defaultdict
 from pathlib import Path
+
+import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
@@ -56,3 +60,51 @@ def pytest_collection_modifyitems(session, config, items):
 def empty_parameter_set(item):
     return any(mark.name == "skip" and "got empty parameter set" in str(mark.kwargs.get("reason", ""))
                for mark in item.iter_markers())
+
+
+# Processor time of each test phase, its builds and simulations included
+
+def processor_seconds():
+    total = 0.0
+    for who in (resource.RUSAGE_SELF, resource.RUSAGE_CHILDREN):
+        usage = resource.getrusage(who)
+        total += usage.ru_utime + usage.ru_stime
+    return total
+
+
+def timed_phase(item):
+    item.stash[PHASE_START] = processor_seconds()
+    yield
+
+
+PHASE_START = pytest.StashKey[float]()
+pytest_runtest_setup = pytest.hookimpl(hookwrapper=True)(timed_phase)
+pytest_runtest_call = pytest.hookimpl(hookwrapper=True)(timed_phase)
+pytest_runtest_teardown = pytest.hookimpl(hookwrapper=True)(timed_phase)
+
+
+@pytest.hookimpl(hookwrapper=True)
+def pytest_runtest_makereport(item, call):
+    outcome = yield
+    start = item.stash.get(PHASE_START, None)
+    if start is not None:
+        outcome.get_result().user_properties.append(("cpu", processor_seconds() - start))
+
+
+PROCESSOR_BY_FILE = defaultdict(float)
+
+
+def pytest_runtest_logreport(report):
+    for name, value in report.user_properties:
+        if name == "cpu":
+            PROCESSOR_BY_FILE[report.nodeid.split("::")[0]] += value
+
+
+def pytest_terminal_summary(terminalreporter):
+    """Print the processor time of each file, which sets the run time on few cores."""
+    if not PROCESSOR_BY_FILE:
+        return
+    total = sum(PROCESSOR_BY_FILE.values())
+    terminalreporter.write_line(f"[cpu] {total:.0f} s of processor time in the tests, by file:")
+    for name, value in sorted(PROCESSOR_BY_FILE.items(), key=lambda pair: -pair[1]):
+        terminalreporter.write_line(f"[cpu] {value:8.1f} s  {name}")
