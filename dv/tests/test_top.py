@@ -7,6 +7,7 @@ import subprocess
 import pytest
 
 import jh_model
+import jh_read
 import jh_scenarios
 import jh_scoreboard
 import jh_trace
@@ -334,8 +335,8 @@ def test_top_saturation(build, scenario):
 # entries. Every other placement puts one single error in one word kind of a read that iterates.
 SECDED_PLACEMENTS = ["mixed", "slot", "hard", "context", "entry"]
 SECDED_XFAIL = {}
-SECDED_XFAIL.update({("small", placement): "no read of the small base scenario iterates, so no "
-                     f"sector reads a {placement} word" for placement in ("slot", "hard", "context")})
+# These words are read only by a sector that iterates
+LOOP_PLACEMENTS = ["slot", "hard", "context"]
 
 
 def secded_cases():
@@ -350,10 +351,23 @@ def secded_cases():
     return params
 
 
+def iterating_reads(case):
+    """Reads that the model decodes after at least one iteration, as the testbench picks them."""
+    return [index for index, read in enumerate(case["reads"])
+            if read["result"]["status"]["iterations"] != 0
+            and read["result"]["status"]["code"] == jh_read.SC_OK]
+
+
 @pytest.mark.parametrize("build,placement", secded_cases())
 def test_top_secded(build, placement):
     """SECDED errors placed in the buffer RAMs: flags, codes, counters and interrupts."""
     result = run(build, "base")
+
+    # Skip the run where the testbench would find no read to place the error in, because it
+    # takes as long as the base run and checks nothing that the base run does not
+    if placement in LOOP_PLACEMENTS and not iterating_reads(result["case"]):
+        pytest.xfail(f"no read of the {build} base scenario iterates, so no sector reads a "
+                     f"{placement} word")
     folder = simrun.BUILD / "top" / build / f"base_secded_{placement}"
     shutil.rmtree(folder, ignore_errors=True)
     shutil.copytree(result["folder"], folder)
