@@ -21,8 +21,6 @@ ALL_SCENARIOS = ["base", "noisy", "fullrate", "backpressure", "recovery", "overl
 ALL_SCENARIOS += [name for name in jh_model.jh_scenarios.RECOVERY_NAMES if name not in ALL_SCENARIOS]
 # make test runs the base scenario, and make test-top-long every scenario
 SELECTED = os.environ.get("JH_TOP_SCENARIOS", "base")
-SCENARIOS = ALL_SCENARIOS if SELECTED == "all" else [name for name in SELECTED.split(",")
-                                                   if name in ALL_SCENARIOS]
 RUN_TIMEOUT = 3600
 ERROR_LIMIT = "+verilator+error+limit+1000"
 ASSERTION_FAILED = "Assertion failed"
@@ -53,6 +51,28 @@ def binary(build):
     if isinstance(_binaries[build], Exception):
         raise _binaries[build]
     return _binaries[build]
+
+
+def selected_cases(text):
+    """The (build, scenario) pairs that JH_TOP_SCENARIOS names, build by build.
+
+    An entry is a scenario for both builds, or a build and a scenario (large-fullrate) for one.
+    """
+    if text == "all":
+        return [(build, scenario) for build in BUILDS for scenario in ALL_SCENARIOS]
+    pairs = []
+    for entry in filter(None, (part.strip() for part in text.split(","))):
+        build, dash, scenario = entry.partition("-")
+        builds = [build] if dash and build in BUILDS else list(BUILDS)
+        if not (dash and build in BUILDS):
+            scenario = entry
+        if scenario not in ALL_SCENARIOS:
+            raise ValueError(f"JH_TOP_SCENARIOS names no known scenario in {entry!r}")
+        pairs += [(name, scenario) for name in builds if (name, scenario) not in pairs]
+    return sorted(pairs, key=lambda pair: list(BUILDS).index(pair[0]))
+
+
+SELECTED_CASES = selected_cases(SELECTED)
 
 
 def run(build, scenario):
@@ -148,13 +168,12 @@ def cases(reasons):
     """
     params = []
     reasons = {**OPEN_CASES, **reasons}
-    for build in BUILDS:
-        for scenario in SCENARIOS:
-            reason = reasons.get((build, scenario), reasons.get(scenario))
-            marks = [pytest.mark.xfail(reason=reason, strict=False)] if reason else []
-            # Keep every test of one case folder on one worker under make test-top-long
-            marks.append(pytest.mark.xdist_group(f"{build}-{scenario}"))
-            params.append(pytest.param(build, scenario, marks=marks, id=f"{build}-{scenario}"))
+    for build, scenario in SELECTED_CASES:
+        reason = reasons.get((build, scenario), reasons.get(scenario))
+        marks = [pytest.mark.xfail(reason=reason, strict=False)] if reason else []
+        # Keep every test of one case folder on one worker under make test-top-long
+        marks.append(pytest.mark.xdist_group(f"{build}-{scenario}"))
+        params.append(pytest.param(build, scenario, marks=marks, id=f"{build}-{scenario}"))
     return params
 
 
