@@ -7,6 +7,8 @@ COVERAGE ?= 0
 CORES := $(shell nproc)
 JOBS ?= $(CORES)
 TOP_JOBS ?= 2
+# Top-level scenarios of make test, each for both builds or as build-scenario for one
+TOP_SCENARIOS ?= base
 export TMPDIR ?= /tmp
 
 RTL_FILES := $(shell grep -v '^//' rtl/jh_rdc.f)
@@ -62,7 +64,8 @@ $(ELAB_TARGETS): elab-%:
 
 # Self-checking unit and top-level tests, one file a worker, slowest files first (see dv/tests/conftest.py)
 test:
-	JH_BUILD=$(abspath $(BUILD)) JH_COVERAGE=$(COVERAGE) $(PYTHON) -m pytest -q -rxXs -p no:cacheprovider \
+	JH_BUILD=$(abspath $(BUILD)) JH_COVERAGE=$(COVERAGE) JH_TOP_SCENARIOS=$(TOP_SCENARIOS) \
+	  $(PYTHON) -m pytest -q -rxXs -p no:cacheprovider \
 	  --durations=20 -n $(JOBS) --dist loadfile --no-loadscope-reorder --ignore-glob='*_formal.py' dv/tests
 
 # SymbiYosys proofs, each with the Verilator run of the same properties as concurrent SVA
