@@ -7,6 +7,7 @@ import subprocess
 import pytest
 
 import jh_model
+import jh_read
 import jh_scenarios
 import jh_scoreboard
 import jh_trace
@@ -20,8 +21,6 @@ ALL_SCENARIOS = ["base", "noisy", "fullrate", "backpressure", "recovery", "overl
 ALL_SCENARIOS += [name for name in jh_model.jh_scenarios.RECOVERY_NAMES if name not in ALL_SCENARIOS]
 # make test runs the base scenario, and make test-top-long every scenario
 SELECTED = os.environ.get("JH_TOP_SCENARIOS", "base")
-SCENARIOS = ALL_SCENARIOS if SELECTED == "all" else [name for name in SELECTED.split(",")
-                                                   if name in ALL_SCENARIOS]
 RUN_TIMEOUT = 3600
 ERROR_LIMIT = "+verilator+error+limit+1000"
 ASSERTION_FAILED = "Assertion failed"
@@ -52,6 +51,28 @@ def binary(build):
     if isinstance(_binaries[build], Exception):
         raise _binaries[build]
     return _binaries[build]
+
+
+def selected_cases(text):
+    """The (build, scenario) pairs that JH_TOP_SCENARIOS names, build by build.
+
+    An entry is a scenario for both builds, or a build and a scenario (large-fullrate) for one.
+    """
+    if text == "all":
+        return [(build, scenario) for build in BUILDS for scenario in ALL_SCENARIOS]
+    pairs = []
+    for entry in filter(None, (part.strip() for part in text.split(","))):
+        build, dash, scenario = entry.partition("-")
+        builds = [build] if dash and build in BUILDS else list(BUILDS)
+        if not (dash and build in BUILDS):
+            scenario = entry
+        if scenario not in ALL_SCENARIOS:
+            raise ValueError(f"JH_TOP_SCENARIOS names no known scenario in {entry!r}")
+        pairs += [(name, scenario) for name in builds if (name, scenario) not in pairs]
+    return sorted(pairs, key=lambda pair: list(BUILDS).index(pair[0]))
+
+
+SELECTED_CASES = selected_cases(SELECTED)
 
 
 def run(build, scenario):
@@ -147,13 +168,12 @@ def cases(reasons):
     """
     params = []
     reasons = {**OPEN_CASES, **reasons}
-    for build in BUILDS:
-        for scenario in SCENARIOS:
-            reason = reasons.get((build, scenario), reasons.get(scenario))
-            marks = [pytest.mark.xfail(reason=reason, strict=False)] if reason else []
-            # Keep every test of one case folder on one worker under make test-top-long
-            marks.append(pytest.mark.xdist_group(f"{build}-{scenario}"))
-            params.append(pytest.param(build, scenario, marks=marks, id=f"{build}-{scenario}"))
+    for build, scenario in SELECTED_CASES:
+        reason = reasons.get((build, scenario), reasons.get(scenario))
+        marks = [pytest.mark.xfail(reason=reason, strict=False)] if reason else []
+        # Keep every test of one case folder on one worker under make test-top-long
+        marks.append(pytest.mark.xdist_group(f"{build}-{scenario}"))
+        params.append(pytest.param(build, scenario, marks=marks, id=f"{build}-{scenario}"))
     return params
 
 
@@ -334,8 +354,8 @@ def test_top_saturation(build, scenario):
 # entries. Every other placement puts one single error in one word kind of a read that iterates.
 SECDED_PLACEMENTS = ["mixed", "slot", "hard", "context", "entry"]
 SECDED_XFAIL = {}
-SECDED_XFAIL.update({("small", placement): "no read of the small base scenario iterates, so no "
-                     f"sector reads a {placement} word" for placement in ("slot", "hard", "context")})
+# These words are read only by a sector that iterates
+LOOP_PLACEMENTS = ["slot", "hard", "context"]
 
 
 def secded_cases():
@@ -350,10 +370,23 @@ def secded_cases():
     return params
 
 
+def iterating_reads(case):
+    """Reads that the model decodes after at least one iteration, as the testbench picks them."""
+    return [index for index, read in enumerate(case["reads"])
+            if read["result"]["status"]["iterations"] != 0
+            and read["result"]["status"]["code"] == jh_read.SC_OK]
+
+
 @pytest.mark.parametrize("build,placement", secded_cases())
 def test_top_secded(build, placement):
     """SECDED errors placed in the buffer RAMs: flags, codes, counters and interrupts."""
     result = run(build, "base")
+
+    # Skip the run where the testbench would find no read to place the error in, because it
+    # takes as long as the base run and checks nothing that the base run does not
+    if placement in LOOP_PLACEMENTS and not iterating_reads(result["case"]):
+        pytest.xfail(f"no read of the {build} base scenario iterates, so no sector reads a "
+                     f"{placement} word")
     folder = simrun.BUILD / "top" / build / f"base_secded_{placement}"
     shutil.rmtree(folder, ignore_errors=True)
     shutil.copytree(result["folder"], folder)
