@@ -92,7 +92,9 @@ more than two rows are waived.
    * - ``old``, ``new``
      - the line before and after the fault, without indentation
    * - ``test``
-     - the pytest files that must fail, or ``proof``
+     - the pytest files or test functions that must fail (the function that
+       killed the row when it was first run, so that a row runs no longer than
+       it needs), or ``proof``
    * - ``enabled``
      - ``yes`` (settled on every run), ``waived`` or ``no`` (not yet
        settled)

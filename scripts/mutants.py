@@ -476,7 +476,7 @@ def run(args):
     # Start the rows of the slowest test files first, so that no core runs a long row alone
     # at the end, and the proofs last
     rank = {name: index for index, name in enumerate(conftest.FIRST)}
-    tests.sort(key=lambda row: min(rank.get(Path(test).name, len(rank))
+    tests.sort(key=lambda row: min(rank.get(Path(test.split("::")[0]).name, len(rank))
                                    for test in row["test"].split()))
 
     # One row a core, because a row spends most of its time in single-threaded steps
