@@ -76,16 +76,22 @@ test-top-long:
 	JH_BUILD=$(abspath $(BUILD)) JH_TOP_SCENARIOS=all \
 	  $(PYTHON) -m pytest -q -rxXs -s -n $(TOP_JOBS) --dist loadgroup dv/tests/test_top.py
 
-# Recovery rate of four-read combining in the read model alone, outside CI (about half an hour)
+# Recovery rate of four-read combining in the read model alone, outside CI. Each chunk is one seed,
+# and finished chunks go to the record file, so a run stopped early resumes on the same commit.
+MODEL_JOBS ?= 3
 .PHONY: recovery-rate
 recovery-rate:
-	NUMBA_CACHE_DIR=$(abspath $(BUILD))/numba $(PYTHON) scripts/recovery_rate.py
+	mkdir -p $(BUILD)
+	$(PYTHON) scripts/recovery_rate.py --jobs $(MODEL_JOBS) \
+	  --record $(abspath $(BUILD))/recovery_rate.jsonl $(RECOVERY_ARGS)
 
 # Fixed-point loss of the loop against its floating-point twin in the read model, outside CI
 # (3,000 sectors at each SNR take many hours; FIXED_POINT_ARGS can cut them)
 .PHONY: fixed-point-loss
 fixed-point-loss:
-	NUMBA_CACHE_DIR=$(abspath $(BUILD))/numba $(PYTHON) scripts/fixed_point_loss.py --jobs $(JOBS) $(FIXED_POINT_ARGS)
+	mkdir -p $(BUILD)
+	$(PYTHON) scripts/fixed_point_loss.py --jobs $(MODEL_JOBS) \
+	  --record $(abspath $(BUILD))/fixed_point_loss.jsonl $(FIXED_POINT_ARGS)
 
 # Line, branch and cover-point coverage of the RTL from the runs of `make test COVERAGE=1`
 coverage:

@@ -2,6 +2,9 @@
 """Recovery rate of re-read combining in the read model"""
 
 import argparse
+import json
+import multiprocessing
+import subprocess
 import sys
 import time
 from pathlib import Path
@@ -120,79 +123,182 @@ def combine(code, sector, snr_db, result, held):
     return None
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--search", type=int, default=20, help="sectors of the SNR staircase")
-    parser.add_argument("--failures", type=int, default=10, help="failed first reads to combine")
-    parser.add_argument("--sectors", type=int, default=120, help="most sectors read at the SNR")
-    parser.add_argument("--snr", type=float, default=None, help="skip the staircase")
-    args = parser.parse_args()
-    start = time.time()
+def head():
+    """Commit of the tree the run reads, marked when the model or this script has edits."""
+    try:
+        commit = subprocess.run(["git", "-C", str(ROOT), "rev-parse", "--short=12", "HEAD"],
+                                capture_output=True, text=True, check=True).stdout.strip()
+        dirty = subprocess.run(["git", "-C", str(ROOT), "status", "--porcelain", "--",
+                                "dv/model", "scripts/recovery_rate.py"],
+                               capture_output=True, text=True, check=True).stdout.strip()
+    except (OSError, subprocess.CalledProcessError):
+        return "unknown"
+    return commit + ("+edits" if dirty else "")
+
+
+code = None
+pset = None
+
+
+def setup():
+    global code, pset
     code = jh_ldpc_code.tables()
     pset = jh_model.tuned_pset()
-    print(f"[recovery] seed {args.seed}, large build, reset parameter set with the channel's FIR "
-          f"start (max_iterations {pset['max_iterations']}, rs_parity {pset['rs_parity']}, "
-          f"erase_policy {pset['erase_policy']}, erase_cap {pset['erase_cap']})", flush=True)
 
-    # Find the SNR at which one first read in ten fails
-    number = 0
-    snr_db = args.snr
-    if snr_db is None:
-        level = START_SNR
-        step = STEP_FIRST
-        levels = []
-        for _ in range(args.search):
-            sector = Sector(number, args.seed, pset)
-            number += 1
-            ok, result, _ = first_read(code, sector, level)
-            levels.append(level)
-            print(f"[recovery] staircase sector {sector.number} at {level:.2f} dB: "
-                  f"{'good' if ok else 'failed'} ({time.time() - start:.0f} s)", flush=True)
-            if ok:
-                level -= step / 9
-            else:
-                level += step
-                step = max(step * STEP_SHRINK, STEP_LAST)
-        settled = levels[len(levels) // 2:]
-        snr_db = round(float(np.mean(settled)), 2)
-        print(f"[recovery] staircase settles at {snr_db:.2f} dB", flush=True)
 
-    # Read fresh sectors at that SNR until enough first reads fail, and combine each failure
-    sectors = 0
-    failed = 0
-    recovered = []
-    freed = 0
-    while failed < args.failures and sectors < args.sectors:
-        sector = Sector(number, args.seed, pset)
-        number += 1
-        sectors += 1
+def read_chunk(job):
+    """Sectors 0 to count-1 of one seed at one SNR: the first read, then combining if it fails."""
+    seed, snr_db, count = job
+    start = time.time()
+    records = []
+    for number in range(count):
+        sector = Sector(number, seed, pset)
         ok, result, held = first_read(code, sector, snr_db)
-        print(f"[recovery] sector {sector.number}: first read {'good' if ok else 'failed'}, code "
-              f"{result['code']} cause {result['cause']} ({time.time() - start:.0f} s)", flush=True)
-        if ok:
-            continue
-        failed += 1
-        if held is None:
-            freed += 1
-        reads = combine(code, sector, snr_db, result, held)
-        recovered.append(reads)
-        print(f"[recovery] sector {sector.number}: "
-              + (f"recovered with {reads} reads" if reads else "not recovered"), flush=True)
+        print(f"[recovery] seed {seed} sector {number}: first read {'good' if ok else 'failed'}, "
+              f"code {result['code']} cause {result['cause']}", flush=True)
+        record = {"seed": seed, "number": number, "failed": not ok, "held": held is not None,
+                  "reads": None}
+        if not ok:
+            record["reads"] = combine(code, sector, snr_db, result, held)
+            print(f"[recovery] seed {seed} sector {number}: "
+                  + (f"recovered with {record['reads']} reads" if record["reads"]
+                     else "not recovered"), flush=True)
+        records.append(record)
+    return seed, records, time.time() - start
 
-    count = sum(1 for reads in recovered if reads)
-    rate = count / failed if failed else 0.0
-    print(f"[recovery] seed {args.seed}: at {snr_db:.2f} dB, {failed} of {sectors} first reads "
-          f"failed ({failed / sectors:.1%}, target {TARGET_FAILURE:.0%})", flush=True)
+
+def staircase(search, seed, start):
+    """SNR at which one first read in ten fails, by a staircase over fresh sectors of one seed."""
+    level = START_SNR
+    step = STEP_FIRST
+    levels = []
+    for number in range(search):
+        sector = Sector(number, seed, pset)
+        ok, _, _ = first_read(code, sector, level)
+        levels.append(level)
+        print(f"[recovery] staircase seed {seed} sector {number} at {level:.2f} dB: "
+              f"{'good' if ok else 'failed'} ({time.time() - start:.0f} s)", flush=True)
+        if ok:
+            level -= step / 9
+        else:
+            level += step
+            step = max(step * STEP_SHRINK, STEP_LAST)
+    settled = levels[len(levels) // 2:]
+    return round(float(np.mean(settled)), 2)
+
+
+def load_record(path, run_head, snr_db, chunk_sectors):
+    """Chunks of this head, SNR and chunk size already in the record file."""
+    chunks = {}
+    if path is None or not path.exists():
+        return chunks
+    for line in path.read_text().splitlines():
+        entry = json.loads(line)
+        if (entry["head"], entry["snr_db"], entry["chunk_sectors"]) == \
+                (run_head, snr_db, chunk_sectors):
+            chunks[entry["seed"]] = entry["records"]
+    return chunks
+
+
+def summarize(chunks, snr_db, seeds_text, elapsed):
+    records = [record for seed in sorted(chunks) for record in chunks[seed]]
+    sectors = len(records)
+    failed = [record for record in records if record["failed"]]
+    recovered = [record["reads"] for record in failed if record["reads"]]
+    freed = sum(1 for record in failed if not record["held"])
+    rate = len(recovered) / len(failed) if failed else 0.0
+    print(f"[recovery] seeds {seeds_text}: at {snr_db:.2f} dB, {len(failed)} of {sectors} first "
+          f"reads failed ({len(failed) / max(sectors, 1):.1%}, target {TARGET_FAILURE:.0%})",
+          flush=True)
     print(f"[recovery] {freed} of the failed first reads passed RS and failed the CRC, so their "
           f"slot was not held", flush=True)
     for reads in range(2, READS + 1):
         print(f"[recovery] recovered with {reads} reads: "
               f"{sum(1 for r in recovered if r == reads)}", flush=True)
-    print(f"[recovery] seed {args.seed}: {count} of {failed} failed sectors recovered by "
-          f"combining up to {READS} reads ({rate:.1%}, target at least {TARGET_RECOVERED:.0%}), "
-          f"{time.time() - start:.0f} s", flush=True)
-    return 0 if failed and rate >= TARGET_RECOVERED else 1
+    print(f"[recovery] seeds {seeds_text}: {len(recovered)} of {len(failed)} failed sectors "
+          f"recovered by combining up to {READS} reads ({rate:.1%}, target at least "
+          f"{TARGET_RECOVERED:.0%}), {elapsed:.0f} s", flush=True)
+    return len(failed), rate
+
+
+def seed_ranges(seeds):
+    """Text of a set of seeds as ranges, for example 1-12, 14."""
+    parts = []
+    for seed in sorted(seeds):
+        if parts and parts[-1][1] == seed - 1:
+            parts[-1][1] = seed
+        else:
+            parts.append([seed, seed])
+    return ", ".join(f"{a}" if a == b else f"{a}-{b}" for a, b in parts) or "none"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--seed", type=int, default=1, help="first seed, one seed a chunk")
+    parser.add_argument("--search", type=int, default=20, help="sectors of the SNR staircase")
+    parser.add_argument("--failures", type=int, default=100, help="failed first reads to combine")
+    parser.add_argument("--chunks", type=int, default=200, help="most chunks read at the SNR")
+    parser.add_argument("--chunk-sectors", type=int, default=10, help="sectors of each chunk")
+    parser.add_argument("--snr", type=float, default=None, help="skip the staircase")
+    parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--record", type=Path, default=None,
+                        help="file of finished chunks, read back to resume on the same head")
+    parser.add_argument("--summary", action="store_true",
+                        help="print the figures of the record file and read nothing")
+    args = parser.parse_args()
+    start = time.time()
+    run_head = head()
+    setup()
+    print(f"[recovery] head {run_head}, large build, reset parameter set with the channel's FIR "
+          f"start (max_iterations {pset['max_iterations']}, rs_parity {pset['rs_parity']}, "
+          f"erase_policy {pset['erase_policy']}, erase_cap {pset['erase_cap']})", flush=True)
+
+    # Find the SNR at which one first read in ten fails
+    snr_db = args.snr
+    if snr_db is None:
+        snr_db = staircase(args.search, args.seed, start)
+        print(f"[recovery] staircase settles at {snr_db:.2f} dB", flush=True)
+
+    # Take the chunks this head already read at this SNR
+    chunks = load_record(args.record, run_head, snr_db, args.chunk_sectors)
+    if args.summary:
+        if not chunks:
+            print(f"[recovery] no chunks of head {run_head} at {snr_db:.2f} dB in {args.record}",
+                  flush=True)
+            return 2
+        failed, rate = summarize(chunks, snr_db, seed_ranges(chunks), time.time() - start)
+        return 0 if failed >= args.failures and rate >= TARGET_RECOVERED else 1
+    if chunks:
+        print(f"[recovery] {len(chunks)} chunks of this head at {snr_db:.2f} dB from "
+              f"{args.record}, seeds {seed_ranges(chunks)}", flush=True)
+    seeds = range(args.seed, args.seed + args.chunks)
+    todo = [(seed, snr_db, args.chunk_sectors) for seed in seeds if seed not in chunks]
+    print(f"[recovery] at {snr_db:.2f} dB, chunks of {args.chunk_sectors} sectors from seed "
+          f"{args.seed}, {args.jobs} jobs, until {args.failures} first reads fail", flush=True)
+
+    # Read whole chunks in parallel until enough first reads have failed
+    def failures():
+        return sum(record["failed"] for records in chunks.values() for record in records)
+
+    if failures() < args.failures and todo:
+        with multiprocessing.Pool(args.jobs, initializer=setup) as pool:
+            for seed, records, seconds in pool.imap_unordered(read_chunk, todo):
+                chunks[seed] = records
+                if args.record is not None:
+                    with args.record.open("a") as out:
+                        out.write(json.dumps({"head": run_head, "snr_db": snr_db,
+                                              "chunk_sectors": args.chunk_sectors, "seed": seed,
+                                              "records": records}) + "\n")
+                sectors = sum(len(r) for r in chunks.values())
+                print(f"[recovery] chunk seed {seed} done in {seconds:.0f} s: {len(chunks)} "
+                      f"chunks, {failures()} of {sectors} first reads failed "
+                      f"({time.time() - start:.0f} s)", flush=True)
+                if failures() >= args.failures:
+                    pool.terminate()
+                    break
+
+    failed, rate = summarize(chunks, snr_db, seed_ranges(chunks), time.time() - start)
+    return 0 if failed >= args.failures and rate >= TARGET_RECOVERED else 1
 
 
 if __name__ == "__main__":
