@@ -124,12 +124,13 @@ def combine(code, sector, snr_db, result, held):
 
 
 def head():
-    """Commit of the tree the run reads, marked when the model or this script has edits."""
+    """Commit of the tree the run reads, marked when the model or the two run scripts have edits."""
     try:
         commit = subprocess.run(["git", "-C", str(ROOT), "rev-parse", "--short=12", "HEAD"],
                                 capture_output=True, text=True, check=True).stdout.strip()
         dirty = subprocess.run(["git", "-C", str(ROOT), "status", "--porcelain", "--",
-                                "dv/model", "scripts/recovery_rate.py"],
+                                "dv/model", "scripts/recovery_rate.py",
+                                "scripts/fixed_point_loss.py"],
                                capture_output=True, text=True, check=True).stdout.strip()
     except (OSError, subprocess.CalledProcessError):
         return "unknown"

@@ -44,14 +44,21 @@ def _render(x, t50, jitter, width, ppm, phase):
     out = np.cumsum(delta)[:total]
     span = HALF_WIDTH * OS
     offsets = np.arange(-span, span + 1)
+    centres = np.ceil(times).astype(np.int64)
     for chunk in range(0, index.size, 4096):
         sl = slice(chunk, chunk + 4096)
-        points = np.ceil(times[sl]).astype(np.int64)[:, None] + offsets[None, :]
+        points = centres[sl, None] + offsets[None, :]
         dt = points - times[sl, None]
         far = np.where(dt >= 0, 1.0, -1.0)
         corr = amplitude[sl, None] * (transition(dt, widths[sl, None]) - far)
-        valid = (points >= 0) & (points < total)
-        np.add.at(out, points[valid], corr[valid])
+
+        # Add one transition at a time, which sums every point in the same order as an
+        # unbuffered np.add.at over the rows and so keeps the rounding of every sample
+        for row, centre in enumerate(centres[sl]):
+            low = max(centre - span, 0)
+            high = min(centre + span + 1, total)
+            if high > low:
+                out[low:high] += corr[row, low - centre + span:high - centre + span]
     return out
 
 

@@ -1,5 +1,7 @@
 """Read front end and timing recovery models, clock by clock and integer-exact."""
 
+from operator import mul
+
 FE_LATENCY = 4
 EARLY_LATENCY = {8: 23, 4: 20}
 ZPS_FIRST = 16
@@ -50,9 +52,9 @@ def signed(value, width):
 
 def ideal_samples(target, history, bits):
     """yi[k] over a block of decisions, with the four decisions before it in history."""
-    window = list(history) + list(bits)
-    return [sum(target[i] * symbol(window[TARGET_TAPS - 1 + k - i]) for i in range(TARGET_TAPS))
-            for k in range(len(bits))]
+    symbols = [2 * bit - 1 for bit in history] + [2 * bit - 1 for bit in bits]
+    reverse = target[TARGET_TAPS - 1::-1]
+    return [sum(map(mul, reverse, symbols[k:k + TARGET_TAPS])) for k in range(len(bits))]
 
 
 class FrontEnd:
@@ -103,7 +105,8 @@ class FrontEnd:
         if n in self.baseline_out:
             z = self.baseline_out.pop(n)
             gain_over = abs(sum(z)) > lanes * int(self.pset["ta_threshold"])
-            self.gain_out[n + 1] = ([sat((v * (self.gain >> 6)) >> 6, -128, 127) for v in z],
+            scale = self.gain >> 6
+            self.gain_out[n + 1] = ([max(-128, min(127, (v * scale) >> 6)) for v in z],
                                     gain_over)
 
         # FIR step, tap 0 on the newest sample
@@ -111,12 +114,11 @@ class FrontEnd:
         if n in self.gain_out:
             x, fir_over = self.gain_out.pop(n)
             window = self.history + x
-            coefficients = [w >> TAP_FRACTION for w in self.taps]
+            reverse = [w >> TAP_FRACTION for w in self.taps[::-1]]
             y = []
             for k in range(lanes):
-                newest = FIR_TAPS - 1 + k
-                f = sum(coefficients[i] * window[newest - i] for i in range(FIR_TAPS))
-                y.append(sat(f >> 7, -128, 127))
+                f = sum(map(mul, reverse, window[k:k + FIR_TAPS]))
+                y.append(max(-128, min(127, f >> 7)))
             self.history = window[-(FIR_TAPS - 1):]
             self.final[n + 1] = (window, y, fir_over)
 
@@ -148,16 +150,11 @@ class FrontEnd:
             window, y = self.delay_line.pop(n)
             ideal = ideal_samples(self.target, self.decisions, early_bits)
             self.decisions = (self.decisions + list(early_bits))[-(TARGET_TAPS - 1):]
-            terms = [0] * FIR_TAPS
-            gain_term = 0
-            base_term = 0
-            for k in range(lanes):
-                e = y[k] - ideal[k]
-                newest = FIR_TAPS - 1 + k
-                for i in range(FIR_TAPS):
-                    terms[i] += e * window[newest - i]
-                gain_term += e * sgn(ideal[k])
-                base_term += e
+            errors = [y[k] - ideal[k] for k in range(lanes)]
+            terms = [sum(map(mul, errors, window[FIR_TAPS - 1 - i:FIR_TAPS - 1 - i + lanes]))
+                     for i in range(FIR_TAPS)]
+            gain_term = sum(e if v >= 0 else -e for e, v in zip(errors, ideal))
+            base_term = sum(errors)
             self.updates[n + UPDATE_DELAY] = (terms, gain_term, base_term)
         for stale in [t for t in self.delay_line if t <= n]:
             del self.delay_line[stale]
@@ -167,8 +164,9 @@ class FrontEnd:
             terms, gain_term, base_term = self.updates.pop(n)
             if not hold:
                 p = self.pset
-                self.taps = [sat(self.taps[i] - (terms[i] >> p["lms_shift"]), TAP_MIN, TAP_MAX)
-                             for i in range(FIR_TAPS)]
+                shift = p["lms_shift"]
+                self.taps = [max(TAP_MIN, min(TAP_MAX, tap - (term >> shift)))
+                             for tap, term in zip(self.taps, terms)]
                 self.gain = sat(self.gain - ((gain_term * GAIN_STEP) >> p["gain_shift"]), 0,
                                 GAIN_MAX)
                 self.base = sat(self.base + ((base_term * BASE_STEP) >> p["baseline_shift"]),
@@ -305,10 +303,9 @@ class TimingRecovery:
     def _error(self, mode, samples, ideals):
         """Mueller-Muller error of one block, paired with the last block of the same mode."""
         before_y, before_ideal = self.last.get(mode, (0, 0))
-        total = 0
-        for k in range(self.lanes):
-            total += before_y * ideals[k] - samples[k] * before_ideal
-            before_y, before_ideal = samples[k], ideals[k]
+        ys = [before_y] + list(samples)
+        yis = [before_ideal] + list(ideals)
+        total = sum(map(mul, ys, yis[1:])) - sum(map(mul, ys[1:], yis))
         self.last[mode] = (samples[-1], ideals[-1])
         return (GAIN_STEP * total) >> self.shift
 
@@ -343,7 +340,7 @@ class TimingRecovery:
             self.samples[n + self.latency] = (list(eq), flagged)
 
         # Zero-phase start sums over the front of the preamble
-        if in_sector:
+        if in_sector and self.block * self.lanes <= ZPS_LAST:
             for k in range(self.lanes):
                 position = self.block * self.lanes + k
                 if ZPS_FIRST <= position <= ZPS_LAST:

@@ -175,17 +175,26 @@ class Adc:
         self.effective = effective
         if n in self.rises:
             self.phase = ((effective + 64) % 128) - 64
-        out = []
-        for k in range(self.lanes):
-            x = (n * self.lanes + k) * PI_STEPS + self.phase
-            index = x >> 1
-            if x & 1:
-                twice = self._point(index) + self._point(index + 1)
+        first = (n * self.lanes * PI_STEPS + self.phase) >> 1
+        stride = PI_STEPS // 2
+        stop = first + stride * self.lanes
+        odd = self.phase & 1
+        if 0 <= first and stop - stride + odd < len(self.points):
+            twice = self.points[first:stop:stride]
+            if odd:
+                twice = [a + b for a, b in zip(twice, self.points[first + 1:stop + 1:stride])]
             else:
-                twice = 2 * self._point(index)
-            code = (twice * self.gain + (1 << self.shift)) >> (self.shift + 1)
-            out.append(max(ADC_MIN, min(ADC_MAX, code)))
-        return out
+                twice = [2 * a for a in twice]
+        else:
+            index = range(first, stop, stride)
+            if odd:
+                twice = [self._point(i) + self._point(i + 1) for i in index]
+            else:
+                twice = [2 * self._point(i) for i in index]
+        rounding = 1 << self.shift
+        shift = self.shift + 1
+        gain = self.gain
+        return [max(ADC_MIN, min(ADC_MAX, (value * gain + rounding) >> shift)) for value in twice]
 
 
 class EarlyDetector:

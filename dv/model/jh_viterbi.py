@@ -1,5 +1,7 @@
 """16-state matched-filter Viterbi detector with radix-4 windows."""
 
+import functools
+
 import numpy as np
 
 STATES = 16
@@ -42,6 +44,11 @@ def metric_inputs(samples, target, a, b):
 
 def _state_tables(corr):
     """Q[s] per state and the radix-4 predecessor structure."""
+    return _state_tables_of(tuple(int(c) for c in corr))
+
+
+@functools.lru_cache(maxsize=64)
+def _state_tables_of(corr):
     def x(bit):
         return 2 * bit - 1
     q = np.zeros(STATES, dtype=np.int64)
@@ -71,15 +78,18 @@ def run_windows(metric, corr, starts, stops):
     windows = starts.size
     metrics = np.zeros((windows, STATES), dtype=np.int64)
     choices = np.zeros((length // 2, windows, STATES), dtype=np.int64)
+    q_pred = q[pred][None]
+    q_mid = q[mid][None]
+    sign = xp[None, :, None]
+    sign_next = xp1[None, :, None]
+    positions = starts[:, None] + np.arange(length, dtype=np.int64)[None, :]
+    inputs = metric[positions]
     for step in range(length // 2):
-        p = starts + 2 * step
-        mp = metric[p][:, None, None]
-        mp1 = metric[p + 1][:, None, None]
-        cand = (metrics[:, pred] + xp[None, :, None] * (mp - q[pred][None])
-                + xp1[None, :, None] * (mp1 - q[mid][None]))
-        best = cand.argmax(axis=2)
-        choices[step] = best
-        metrics = np.take_along_axis(cand, best[:, :, None], axis=2)[:, :, 0]
+        mp = inputs[:, 2 * step, None, None]
+        mp1 = inputs[:, 2 * step + 1, None, None]
+        cand = metrics[:, pred] + sign * (mp - q_pred) + sign_next * (mp1 - q_mid)
+        choices[step] = cand.argmax(axis=2)
+        metrics = cand.max(axis=2)
     state = metrics.argmax(axis=1)
     bits = np.zeros((windows, length), dtype=np.uint8)
     rows = np.arange(windows)
