@@ -2,6 +2,7 @@
 """Fixed-point loss of the iterative loop against its floating-point twin, in the read model"""
 
 import argparse
+import json
 import sys
 import time
 from multiprocessing import Pool
@@ -19,7 +20,7 @@ import jh_model  # noqa: E402
 import jh_read  # noqa: E402
 import jh_siso  # noqa: E402
 import jh_write  # noqa: E402
-from recovery_rate import Sector, good, iterate  # noqa: E402
+from recovery_rate import Sector, good, head, iterate, seed_ranges  # noqa: E402
 
 TARGET_FAILURE = 0.01
 TARGET_LOSS_DB = 0.3
@@ -71,19 +72,45 @@ def setup():
     pset = jh_model.tuned_pset()
 
 
-def read_sector(job):
+def read_sector(number, seed, snr_db):
     """One sector at one SNR: a shared front end, then both loops on the same slot contents."""
-    number, seed, snr_db = job
     sector = Sector(number, seed, pset)
     detection = sector.detect(code, snr_db, 0)
     if detection.kind == "missed":
-        return snr_db, number, False, False, 0, 0
+        return False, False, 0, 0
     if detection.clean:
         ok = good(sector, jh_read.rs_finish(detection.info, sector.lba, pset))
-        return snr_db, number, ok, ok, 0, 0
+        return ok, ok, 0, 0
     fixed_ok, fixed_count = run_loop(jh_read.SectorLoop(detection, code, 8), sector)
     float_ok, float_count = run_loop(FloatLoop(detection, code, 8), sector)
-    return snr_db, number, fixed_ok, float_ok, fixed_count, float_count
+    return fixed_ok, float_ok, fixed_count, float_count
+
+
+def read_chunk(job):
+    """Sectors 0 to count-1 of one seed at one SNR."""
+    snr_db, seed, count = job
+    start = time.time()
+    records = []
+    for number in range(count):
+        fixed_ok, float_ok, fixed_count, float_count = read_sector(number, seed, snr_db)
+        records.append([bool(fixed_ok), bool(float_ok), int(fixed_count), int(float_count)])
+        if not (fixed_ok and float_ok):
+            print(f"[fixed-point] {snr_db:.2f} dB seed {seed} sector {number}: fixed "
+                  f"{'good' if fixed_ok else 'failed'} ({fixed_count} iterations), float "
+                  f"{'good' if float_ok else 'failed'} ({float_count})", flush=True)
+    return snr_db, seed, records, time.time() - start
+
+
+def load_record(path, run_head, chunk_sectors):
+    """Chunks of this head and chunk size already in the record file, by SNR and seed."""
+    chunks = {}
+    if path is None or not path.exists():
+        return chunks
+    for line in path.read_text().splitlines():
+        entry = json.loads(line)
+        if (entry["head"], entry["chunk_sectors"]) == (run_head, chunk_sectors):
+            chunks[(entry["snr_db"], entry["seed"])] = entry["records"]
+    return chunks
 
 
 def crossing(points, rates):
@@ -100,41 +127,64 @@ def crossing(points, rates):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--seed", type=int, default=1, help="first seed, one seed a chunk")
     parser.add_argument("--sectors", type=int, default=3000, help="sectors at each SNR")
+    parser.add_argument("--chunk-sectors", type=int, default=100, help="sectors of each chunk")
     parser.add_argument("--snr", type=float, nargs="+", default=SNR_POINTS)
-    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--record", type=Path, default=None,
+                        help="file of finished chunks, read back to resume on the same head")
     args = parser.parse_args()
     start = time.time()
+    run_head = head()
     points = sorted(args.snr)
-    print(f"[fixed-point] seed {args.seed}, large build, {args.sectors} sectors at each of "
-          f"{', '.join(f'{p:.2f}' for p in points)} dB, {args.jobs} jobs", flush=True)
+    per_snr = -(-args.sectors // args.chunk_sectors)
+    seeds = range(args.seed, args.seed + per_snr)
+    print(f"[fixed-point] head {run_head}, large build, {per_snr * args.chunk_sectors} sectors at "
+          f"each of {', '.join(f'{p:.2f}' for p in points)} dB, seeds {seed_ranges(seeds)} of "
+          f"{args.chunk_sectors} sectors, {args.jobs} jobs", flush=True)
 
-    # Read every sector once per SNR, the same noise for both loops
-    jobs = [(number, args.seed, snr) for snr in points for number in range(args.sectors)]
+    # Take the chunks this head already read, then read the rest in parallel
+    chunks = load_record(args.record, run_head, args.chunk_sectors)
+    todo = [(snr, seed, args.chunk_sectors) for seed in seeds for snr in points
+            if (snr, seed) not in chunks]
+    if len(todo) < len(points) * per_snr:
+        print(f"[fixed-point] {len(points) * per_snr - len(todo)} chunks of this head from "
+              f"{args.record}", flush=True)
+    if todo:
+        with Pool(args.jobs, initializer=setup) as pool:
+            for snr, seed, records, seconds in pool.imap_unordered(read_chunk, todo):
+                chunks[(snr, seed)] = records
+                if args.record is not None:
+                    with args.record.open("a") as out:
+                        out.write(json.dumps({"head": run_head, "snr_db": snr,
+                                              "chunk_sectors": args.chunk_sectors, "seed": seed,
+                                              "records": records}) + "\n")
+                done = sum(1 for key in chunks if key[0] in points and key[1] in seeds)
+                print(f"[fixed-point] chunk {snr:.2f} dB seed {seed} done in {seconds:.0f} s: "
+                      f"{done} of {len(points) * per_snr} chunks ({time.time() - start:.0f} s)",
+                      flush=True)
+
+    # Count the failures of each loop at each SNR
     failures = {snr: [0, 0] for snr in points}
     only = {snr: [0, 0] for snr in points}
-    done = 0
-    with Pool(args.jobs, initializer=setup) as pool:
-        for snr, number, fixed_ok, float_ok, fixed_count, float_count in \
-                pool.imap_unordered(read_sector, jobs):
-            done += 1
-            failures[snr][0] += not fixed_ok
-            failures[snr][1] += not float_ok
-            only[snr][0] += float_ok and not fixed_ok
-            only[snr][1] += fixed_ok and not float_ok
-            if not (fixed_ok and float_ok) or done % 50 == 0:
-                print(f"[fixed-point] {done} of {len(jobs)}: sector {number} at {snr:.2f} dB, fixed "
-                      f"{'good' if fixed_ok else 'failed'} ({fixed_count} iterations), float "
-                      f"{'good' if float_ok else 'failed'} ({float_count}), "
-                      f"{time.time() - start:.0f} s", flush=True)
+    sectors = {snr: 0 for snr in points}
+    for snr in points:
+        for seed in seeds:
+            for fixed_ok, float_ok, _, _ in chunks[(snr, seed)]:
+                sectors[snr] += 1
+                failures[snr][0] += not fixed_ok
+                failures[snr][1] += not float_ok
+                only[snr][0] += float_ok and not fixed_ok
+                only[snr][1] += fixed_ok and not float_ok
 
     # Compare the SNR of one failure in a hundred
-    fixed_rates = [failures[snr][0] / args.sectors for snr in points]
-    float_rates = [failures[snr][1] / args.sectors for snr in points]
+    fixed_rates = [failures[snr][0] / sectors[snr] for snr in points]
+    float_rates = [failures[snr][1] / sectors[snr] for snr in points]
     for snr, fixed_rate, float_rate in zip(points, fixed_rates, float_rates):
-        print(f"[fixed-point] {snr:.2f} dB: fixed fails {fixed_rate:.2%}, float {float_rate:.2%}, "
-              f"fixed alone fails {only[snr][0]}, float alone {only[snr][1]}", flush=True)
+        print(f"[fixed-point] {snr:.2f} dB, {sectors[snr]} sectors: fixed fails {fixed_rate:.2%}, "
+              f"float {float_rate:.2%}, fixed alone fails {only[snr][0]}, float alone "
+              f"{only[snr][1]}", flush=True)
     fixed_snr = crossing(points, fixed_rates)
     float_snr = crossing(points, float_rates)
     if fixed_snr is None or float_snr is None:
