@@ -25,12 +25,7 @@ READS = 4
 TARGET_FAILURE = 0.1
 TARGET_RECOVERED = 0.9
 
-# A failed read moves the SNR up by the step and a good one down by a ninth of it, so the
-# staircase settles where one read in ten fails. The step shrinks after each failure.
-STEP_FIRST = 0.8
-STEP_LAST = 0.3
-STEP_SHRINK = 0.75
-START_SNR = 18.0
+SCAN_POINTS = (17.2, 17.4, 17.6)
 
 
 class Sector:
@@ -168,24 +163,37 @@ def read_chunk(job):
     return seed, records, time.time() - start
 
 
-def staircase(search, seed, start):
-    """SNR at which one first read in ten fails, by a staircase over fresh sectors of one seed."""
-    level = START_SNR
-    step = STEP_FIRST
-    levels = []
-    for number in range(search):
-        sector = Sector(number, seed, pset)
-        ok, _, _ = first_read(code, sector, level)
-        levels.append(level)
-        print(f"[recovery] staircase seed {seed} sector {number} at {level:.2f} dB: "
-              f"{'good' if ok else 'failed'} ({time.time() - start:.0f} s)", flush=True)
-        if ok:
-            level -= step / 9
-        else:
-            level += step
-            step = max(step * STEP_SHRINK, STEP_LAST)
-    settled = levels[len(levels) // 2:]
-    return round(float(np.mean(settled)), 2)
+def first_reads(job):
+    """First reads alone of sectors 0 to count-1 of one seed at one SNR; returns the failures."""
+    seed, snr_db, count = job
+    failed = sum(not first_read(code, Sector(number, seed, pset), snr_db)[0]
+                 for number in range(count))
+    print(f"[recovery] scan {snr_db:.2f} dB seed {seed}: {failed} of {count} first reads failed",
+          flush=True)
+    return snr_db, failed, count
+
+
+def scan(points, seed, chunks, chunk_sectors, jobs, start):
+    """SNR at which one first read in ten fails, interpolated on the log of the failure rate."""
+    work = [(seed + chunk, snr, chunk_sectors) for chunk in range(chunks) for snr in points]
+    failed = {snr: 0 for snr in points}
+    read = {snr: 0 for snr in points}
+    with multiprocessing.Pool(jobs, initializer=setup) as pool:
+        for snr, count, sectors in pool.imap_unordered(first_reads, work):
+            failed[snr] += count
+            read[snr] += sectors
+    rates = [failed[snr] / read[snr] for snr in points]
+    for snr, rate in zip(points, rates):
+        print(f"[recovery] scan {snr:.2f} dB: {failed[snr]} of {read[snr]} first reads failed "
+              f"({rate:.1%}), {time.time() - start:.0f} s", flush=True)
+    for k in range(len(points) - 1):
+        high, low = rates[k], rates[k + 1]
+        if high >= TARGET_FAILURE > low:
+            if low == 0:
+                return points[k + 1]
+            fraction = (np.log(high) - np.log(TARGET_FAILURE)) / (np.log(high) - np.log(low))
+            return round(points[k] + fraction * (points[k + 1] - points[k]), 2)
+    return None
 
 
 def load_record(path, run_head, snr_db, chunk_sectors):
@@ -236,11 +244,13 @@ def seed_ranges(seeds):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--seed", type=int, default=1, help="first seed, one seed a chunk")
-    parser.add_argument("--search", type=int, default=20, help="sectors of the SNR staircase")
+    parser.add_argument("--scan", type=float, nargs="+", default=SCAN_POINTS,
+                        help="SNR points searched for one failed first read in ten")
+    parser.add_argument("--scan-chunks", type=int, default=2, help="chunks at each scan point")
     parser.add_argument("--failures", type=int, default=100, help="failed first reads to combine")
     parser.add_argument("--chunks", type=int, default=200, help="most chunks read at the SNR")
     parser.add_argument("--chunk-sectors", type=int, default=10, help="sectors of each chunk")
-    parser.add_argument("--snr", type=float, default=None, help="skip the staircase")
+    parser.add_argument("--snr", type=float, default=None, help="skip the scan")
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--record", type=Path, default=None,
                         help="file of finished chunks, read back to resume on the same head")
@@ -250,15 +260,26 @@ def main():
     start = time.time()
     run_head = head()
     setup()
+    points = sorted(args.scan)
     print(f"[recovery] head {run_head}, large build, reset parameter set with the channel's FIR "
           f"start (max_iterations {pset['max_iterations']}, rs_parity {pset['rs_parity']}, "
           f"erase_policy {pset['erase_policy']}, erase_cap {pset['erase_cap']})", flush=True)
 
     # Find the SNR at which one first read in ten fails
     snr_db = args.snr
+    if snr_db is None and args.summary:
+        print("[recovery] --summary needs the --snr of the run", flush=True)
+        return 2
     if snr_db is None:
-        snr_db = staircase(args.search, args.seed, start)
-        print(f"[recovery] staircase settles at {snr_db:.2f} dB", flush=True)
+        scan_seed = args.seed + args.chunks
+        print(f"[recovery] scan of {', '.join(f'{p:.2f}' for p in points)} dB, seeds "
+              f"{seed_ranges(range(scan_seed, scan_seed + args.scan_chunks))}", flush=True)
+        snr_db = scan(points, scan_seed, args.scan_chunks, args.chunk_sectors, args.jobs, start)
+        if snr_db is None:
+            print(f"[recovery] the scan points do not bracket a {TARGET_FAILURE:.0%} failure rate",
+                  flush=True)
+            return 2
+        print(f"[recovery] one first read in ten fails at {snr_db:.2f} dB", flush=True)
 
     # Take the chunks this head already read at this SNR
     chunks = load_record(args.record, run_head, snr_db, args.chunk_sectors)
