@@ -31,11 +31,12 @@ SCAN_POINTS = (17.2, 17.4, 17.6)
 class Sector:
     """One written sector and the reads of it."""
 
-    def __init__(self, number, seed, pset):
+    def __init__(self, number, seed, pset, lanes=LANES):
         rng = np.random.default_rng(seed * 100003 + number)
         self.number = number
         self.seed = seed
         self.pset = pset
+        self.lanes = lanes
         self.lba = 0x10000 + number
         self.data = rng.integers(0, 256, jh_write.DATA_BYTES, dtype=np.uint8).tobytes()
         self.nrz = jh_write.encode_sector(self.data, self.lba, pset)["nrz"]
@@ -43,13 +44,14 @@ class Sector:
     def detect(self, code, snr_db, read):
         """Front end, timing loop and Viterbi of one read of the sector with fresh noise."""
         rise = jh_model.READ_FIRST_GATE
-        gate = -(-self.nrz.size // LANES) + jh_model.GATE_EXTRA_CLOCKS
+        gate = -(-self.nrz.size // self.lanes) + jh_model.GATE_EXTRA_CLOCKS
         entry = {"tag": 0, "lba": self.lba, "pset": self.pset, "pset_id": 2, "rise": rise,
                  "gate": gate, "written": self.data, "snr_db": snr_db}
-        total = (rise + gate + 300) * LANES
+        total = (rise + gate + 300) * self.lanes
         noise_seed = self.seed * 1000003 + self.number * 8 + read
-        wave = jh_model.read_waveform([entry], [(rise * LANES, self.nrz)], total, LANES, noise_seed)
-        _, fronts = jh_read.run_front(wave, [entry], LANES)
+        wave = jh_model.read_waveform([entry], [(rise * self.lanes, self.nrz)], total, self.lanes,
+                                      noise_seed)
+        _, fronts = jh_read.run_front(wave, [entry], self.lanes)
         return jh_read.Detection(fronts[0], code)
 
 
@@ -64,7 +66,7 @@ def decode(code, sector, detection, held):
         return {"code": jh_read.SC_SYNC_MISSED, "cause": 0}, held
     if detection.clean:
         return jh_read.rs_finish(detection.info, sector.lba, pset), None
-    loop = jh_read.SectorLoop(detection, code, LANES)
+    loop = jh_read.SectorLoop(detection, code, sector.lanes)
     if held is not None:
         loop.frame_from(*jh_read.merge_frame(held, loop.own))
     result = iterate(code, sector, loop)
@@ -134,10 +136,12 @@ def head():
 
 code = None
 pset = None
+lanes = LANES
 
 
-def setup():
-    global code, pset
+def setup(build_lanes=LANES):
+    global code, pset, lanes
+    lanes = build_lanes
     code = jh_ldpc_code.tables()
     pset = jh_model.tuned_pset()
 
@@ -148,7 +152,7 @@ def read_chunk(job):
     start = time.time()
     records = []
     for number in range(count):
-        sector = Sector(number, seed, pset)
+        sector = Sector(number, seed, pset, lanes)
         ok, result, held = first_read(code, sector, snr_db)
         print(f"[recovery] seed {seed} sector {number}: first read {'good' if ok else 'failed'}, "
               f"code {result['code']} cause {result['cause']}", flush=True)
@@ -166,7 +170,7 @@ def read_chunk(job):
 def first_reads(job):
     """First reads alone of sectors 0 to count-1 of one seed at one SNR; returns the failures."""
     seed, snr_db, count = job
-    failed = sum(not first_read(code, Sector(number, seed, pset), snr_db)[0]
+    failed = sum(not first_read(code, Sector(number, seed, pset, lanes), snr_db)[0]
                  for number in range(count))
     print(f"[recovery] scan {snr_db:.2f} dB seed {seed}: {failed} of {count} first reads failed",
           flush=True)
@@ -178,7 +182,7 @@ def scan(points, seed, chunks, chunk_sectors, jobs, start):
     work = [(seed + chunk, snr, chunk_sectors) for chunk in range(chunks) for snr in points]
     failed = {snr: 0 for snr in points}
     read = {snr: 0 for snr in points}
-    with multiprocessing.Pool(jobs, initializer=setup) as pool:
+    with multiprocessing.Pool(jobs, initializer=setup, initargs=(lanes,)) as pool:
         for snr, count, sectors in pool.imap_unordered(first_reads, work):
             failed[snr] += count
             read[snr] += sectors
@@ -203,8 +207,8 @@ def load_record(path, run_head, snr_db, chunk_sectors):
         return chunks
     for line in path.read_text().splitlines():
         entry = json.loads(line)
-        if (entry["head"], entry["snr_db"], entry["chunk_sectors"]) == \
-                (run_head, snr_db, chunk_sectors):
+        if (entry["head"], entry.get("lanes", LANES), entry["snr_db"], entry["chunk_sectors"]) == \
+                (run_head, lanes, snr_db, chunk_sectors):
             chunks[entry["seed"]] = entry["records"]
     return chunks
 
@@ -252,6 +256,8 @@ def main():
     parser.add_argument("--chunk-sectors", type=int, default=10, help="sectors of each chunk")
     parser.add_argument("--snr", type=float, default=None, help="skip the scan")
     parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--lanes", type=int, choices=(8, 4), default=LANES,
+                        help="lanes a clock, 8 for the large build and 4 for the small")
     parser.add_argument("--record", type=Path, default=None,
                         help="file of finished chunks, read back to resume on the same head")
     parser.add_argument("--summary", action="store_true",
@@ -259,9 +265,10 @@ def main():
     args = parser.parse_args()
     start = time.time()
     run_head = head()
-    setup()
+    setup(args.lanes)
     points = sorted(args.scan)
-    print(f"[recovery] head {run_head}, large build, reset parameter set with the channel's FIR "
+    build = "large" if lanes == 8 else "small"
+    print(f"[recovery] head {run_head}, {build} build, reset parameter set with the channel's FIR "
           f"start (max_iterations {pset['max_iterations']}, rs_parity {pset['rs_parity']}, "
           f"erase_policy {pset['erase_policy']}, erase_cap {pset['erase_cap']})", flush=True)
 
@@ -303,13 +310,14 @@ def main():
         return sum(record["failed"] for records in chunks.values() for record in records)
 
     if failures() < args.failures and todo:
-        with multiprocessing.Pool(args.jobs, initializer=setup) as pool:
+        with multiprocessing.Pool(args.jobs, initializer=setup, initargs=(lanes,)) as pool:
             for seed, records, seconds in pool.imap_unordered(read_chunk, todo):
                 chunks[seed] = records
                 if args.record is not None:
                     with args.record.open("a") as out:
                         out.write(json.dumps({"head": run_head, "snr_db": snr_db,
-                                              "chunk_sectors": args.chunk_sectors, "seed": seed,
+                                              "lanes": lanes, "chunk_sectors": args.chunk_sectors,
+                                              "seed": seed,
                                               "records": records}) + "\n")
                 sectors = sum(len(r) for r in chunks.values())
                 print(f"[recovery] chunk seed {seed} done in {seconds:.0f} s: {len(chunks)} "

@@ -50,7 +50,9 @@ def parse_package(text):
 
 def rotate(block, shift):
     """Apply the circulant P^shift to a Z-bit vector: y[r] = x[(r + shift) mod Z]."""
-    return np.roll(block, -int(shift), axis=-1)
+    block = np.asarray(block)
+    shift = int(shift) % block.shape[-1]
+    return np.concatenate((block[..., shift:], block[..., :shift]), axis=-1)
 
 
 class Code:

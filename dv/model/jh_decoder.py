@@ -55,6 +55,12 @@ def known_bits(code, parity):
     return known.reshape(code.nb, code.z), sign.reshape(code.nb, code.z)
 
 
+def _roll(values, shift):
+    """np.roll of one block, without its axis handling."""
+    shift = int(shift) % values.shape[-1]
+    return np.concatenate((values[-shift:], values[:-shift])) if shift else values.copy()
+
+
 def decode_pass(code, context, extrinsic, message_sum, first, offset, exact=True, parity=None):
     """Run one layered iteration.
 
@@ -94,7 +100,7 @@ def decode_pass(code, context, extrinsic, message_sum, first, offset, exact=True
                 posterior[col] = np.where(known[col], full * known_sign[col], ls[col] + ld[col])
                 touched[col] = True
         index = np.array([j for j, _, _ in entries])
-        x = np.stack([np.roll(posterior[col], -sh) for _, col, sh in entries])
+        x = np.stack([_roll(posterior[col], -sh) for _, col, sh in entries])
         old = context.messages[layer, index]
         q = x - old
         if exact:
@@ -122,7 +128,7 @@ def decode_pass(code, context, extrinsic, message_sum, first, offset, exact=True
             updated = sat(updated, SAT9)
         context.messages[layer, index] = new
         for row, (_, col, sh) in enumerate(entries):
-            posterior[col] = np.roll(updated[row], sh)
+            posterior[col] = _roll(updated[row], sh)
         # Last touch writes L_d
         for j, col, _ in entries:
             if last_touch[col] == (layer, j):
@@ -204,7 +210,7 @@ def check_counts(code, syndrome):
         for col, shift in code.edges[layer]:
             if col < code.kb:
                 # Bit z of the column sits in row (z - shift) mod Z
-                counts[col] += np.roll(syndrome[layer], shift)
+                counts[col] += _roll(syndrome[layer], shift)
     return counts.reshape(-1)
 
 

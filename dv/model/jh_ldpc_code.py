@@ -16,7 +16,9 @@ PACKAGES = {
 
 def rotate(block, shift):
     """(P^s x)[r] = x[(r + s) mod Z]."""
-    return np.roll(block, -int(shift), axis=-1)
+    block = np.asarray(block)
+    shift = int(shift) % block.shape[-1]
+    return np.concatenate((block[..., shift:], block[..., :shift]), axis=-1)
 
 
 class Code:

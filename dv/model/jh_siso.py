@@ -1,5 +1,6 @@
 """SISO detector pass model, integer-exact and floating-point."""
 
+import functools
 from pathlib import Path
 
 import numpy as np
@@ -77,9 +78,15 @@ def blocks(pset, lanes):
 
 def layout(pset, size):
     """Known flag, known value and tail flag of frame positions 0 .. size-1."""
-    ml = pset["mark_len"]
-    so = pset["secondary_offset"]
-    first_pad = RS_SYMBOL_BITS * (RS_MESSAGE_SYMBOLS + pset["rs_parity"])
+    key = tuple(int(pset[name]) for name in ("mark_len", "secondary_offset", "rs_parity",
+                                              "mark_primary", "mark_secondary"))
+    return tuple(array.copy() for array in _layout(key, int(size)))
+
+
+@functools.lru_cache(maxsize=32)
+def _layout(key, size):
+    ml, so, parity, mark_primary, mark_secondary = key
+    first_pad = RS_SYMBOL_BITS * (RS_MESSAGE_SYMBOLS + parity)
     info = placement()
     known = np.zeros(size, dtype=bool)
     value = np.zeros(size, dtype=np.int64)
@@ -87,7 +94,7 @@ def layout(pset, size):
     for q in range(size):
         if q < ml:
             known[q] = True
-            value[q] = (pset["mark_primary"] >> (ml - 1 - q)) & 1
+            value[q] = (mark_primary >> (ml - 1 - q)) & 1
         elif q < ml + so:
             k = info[q - ml]
             if k >= first_pad:
@@ -95,7 +102,7 @@ def layout(pset, size):
                 value[q] = k % 2
         elif q < 2 * ml + so:
             known[q] = True
-            value[q] = (pset["mark_secondary"] >> (2 * ml + so - 1 - q)) & 1
+            value[q] = (mark_secondary >> (2 * ml + so - 1 - q)) & 1
         elif q < 2 * ml + CODEWORD_BITS:
             k = info[q - 2 * ml]
             if k >= first_pad:
