@@ -41,10 +41,6 @@ def sgn(value):
     return 1 if value >= 0 else -1
 
 
-def symbol(bit):
-    return 2 * bit - 1
-
-
 def signed(value, width):
     value &= (1 << width) - 1
     return value - (1 << width) if value >> (width - 1) else value
