@@ -24,7 +24,7 @@ from recovery_rate import Sector, good, head, iterate, seed_ranges  # noqa: E402
 
 TARGET_FAILURE = 0.01
 TARGET_LOSS_DB = 0.3
-SNR_POINTS = (17.7, 17.8, 17.9, 18.0, 18.1)
+SNR_POINTS = (17.3, 17.4, 17.5, 17.6, 17.7)
 
 code = None
 pset = None

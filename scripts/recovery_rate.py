@@ -25,7 +25,7 @@ READS = 4
 TARGET_FAILURE = 0.1
 TARGET_RECOVERED = 0.9
 
-SCAN_POINTS = (17.2, 17.4, 17.6)
+SCAN_POINTS = (17.2, 17.3, 17.4, 17.5)
 
 
 class Sector:
@@ -111,8 +111,10 @@ def combine(code, sector, snr_db, result, held):
         merged = held is not None
         result, held = decode(code, sector, sector.detect(code, snr_db, read), held)
         recovered = good(sector, result)
-        print(f"[recovery]   read {read + 1}: {'merged' if merged else 'alone'}, code "
-              f"{result['code']} cause {result['cause']}, rs_erasures "
+        print(f"[recovery] seed {sector.seed} sector {sector.number} read {read + 1}: "
+              f"{'merged' if merged else 'alone'}, code "
+              f"{result['code']} cause {result['cause']}, iterations {result.get('iterations', 0)}, "
+              f"erasures offered {result.get('erasures_offered', 0)} and used "
               f"{result.get('rs_erasures', 0)}, slot {'held' if held is not None else 'free'}",
               flush=True)
         if recovered:
@@ -250,7 +252,7 @@ def main():
     parser.add_argument("--seed", type=int, default=1, help="first seed, one seed a chunk")
     parser.add_argument("--scan", type=float, nargs="+", default=SCAN_POINTS,
                         help="SNR points searched for one failed first read in ten")
-    parser.add_argument("--scan-chunks", type=int, default=2, help="chunks at each scan point")
+    parser.add_argument("--scan-chunks", type=int, default=4, help="chunks at each scan point")
     parser.add_argument("--failures", type=int, default=100, help="failed first reads to combine")
     parser.add_argument("--chunks", type=int, default=200, help="most chunks read at the SNR")
     parser.add_argument("--chunk-sectors", type=int, default=10, help="sectors of each chunk")
