@@ -2,6 +2,9 @@
 """Recovery rate of re-read combining in the read model"""
 
 import argparse
+import json
+import multiprocessing
+import subprocess
 import sys
 import time
 from pathlib import Path
@@ -22,22 +25,18 @@ READS = 4
 TARGET_FAILURE = 0.1
 TARGET_RECOVERED = 0.9
 
-# A failed read moves the SNR up by the step and a good one down by a ninth of it, so the
-# staircase settles where one read in ten fails. The step shrinks after each failure.
-STEP_FIRST = 0.8
-STEP_LAST = 0.3
-STEP_SHRINK = 0.75
-START_SNR = 18.0
+SCAN_POINTS = (17.2, 17.3, 17.4, 17.5)
 
 
 class Sector:
     """One written sector and the reads of it."""
 
-    def __init__(self, number, seed, pset):
+    def __init__(self, number, seed, pset, lanes=LANES):
         rng = np.random.default_rng(seed * 100003 + number)
         self.number = number
         self.seed = seed
         self.pset = pset
+        self.lanes = lanes
         self.lba = 0x10000 + number
         self.data = rng.integers(0, 256, jh_write.DATA_BYTES, dtype=np.uint8).tobytes()
         self.nrz = jh_write.encode_sector(self.data, self.lba, pset)["nrz"]
@@ -45,13 +44,14 @@ class Sector:
     def detect(self, code, snr_db, read):
         """Front end, timing loop and Viterbi of one read of the sector with fresh noise."""
         rise = jh_model.READ_FIRST_GATE
-        gate = -(-self.nrz.size // LANES) + jh_model.GATE_EXTRA_CLOCKS
+        gate = -(-self.nrz.size // self.lanes) + jh_model.GATE_EXTRA_CLOCKS
         entry = {"tag": 0, "lba": self.lba, "pset": self.pset, "pset_id": 2, "rise": rise,
                  "gate": gate, "written": self.data, "snr_db": snr_db}
-        total = (rise + gate + 300) * LANES
+        total = (rise + gate + 300) * self.lanes
         noise_seed = self.seed * 1000003 + self.number * 8 + read
-        wave = jh_model.read_waveform([entry], [(rise * LANES, self.nrz)], total, LANES, noise_seed)
-        _, fronts = jh_read.run_front(wave, [entry], LANES)
+        wave = jh_model.read_waveform([entry], [(rise * self.lanes, self.nrz)], total, self.lanes,
+                                      noise_seed)
+        _, fronts = jh_read.run_front(wave, [entry], self.lanes)
         return jh_read.Detection(fronts[0], code)
 
 
@@ -66,7 +66,7 @@ def decode(code, sector, detection, held):
         return {"code": jh_read.SC_SYNC_MISSED, "cause": 0}, held
     if detection.clean:
         return jh_read.rs_finish(detection.info, sector.lba, pset), None
-    loop = jh_read.SectorLoop(detection, code, LANES)
+    loop = jh_read.SectorLoop(detection, code, sector.lanes)
     if held is not None:
         loop.frame_from(*jh_read.merge_frame(held, loop.own))
     result = iterate(code, sector, loop)
@@ -111,8 +111,10 @@ def combine(code, sector, snr_db, result, held):
         merged = held is not None
         result, held = decode(code, sector, sector.detect(code, snr_db, read), held)
         recovered = good(sector, result)
-        print(f"[recovery]   read {read + 1}: {'merged' if merged else 'alone'}, code "
-              f"{result['code']} cause {result['cause']}, rs_erasures "
+        print(f"[recovery] seed {sector.seed} sector {sector.number} read {read + 1}: "
+              f"{'merged' if merged else 'alone'}, code "
+              f"{result['code']} cause {result['cause']}, iterations {result.get('iterations', 0)}, "
+              f"erasures offered {result.get('erasures_offered', 0)} and used "
               f"{result.get('rs_erasures', 0)}, slot {'held' if held is not None else 'free'}",
               flush=True)
         if recovered:
@@ -120,79 +122,215 @@ def combine(code, sector, snr_db, result, held):
     return None
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--search", type=int, default=20, help="sectors of the SNR staircase")
-    parser.add_argument("--failures", type=int, default=10, help="failed first reads to combine")
-    parser.add_argument("--sectors", type=int, default=120, help="most sectors read at the SNR")
-    parser.add_argument("--snr", type=float, default=None, help="skip the staircase")
-    args = parser.parse_args()
-    start = time.time()
+def head():
+    """Commit of the tree the run reads, marked when the model or the two run scripts have edits."""
+    try:
+        commit = subprocess.run(["git", "-C", str(ROOT), "rev-parse", "--short=12", "HEAD"],
+                                capture_output=True, text=True, check=True).stdout.strip()
+        dirty = subprocess.run(["git", "-C", str(ROOT), "status", "--porcelain", "--",
+                                "dv/model", "scripts/recovery_rate.py",
+                                "scripts/fixed_point_loss.py"],
+                               capture_output=True, text=True, check=True).stdout.strip()
+    except (OSError, subprocess.CalledProcessError):
+        return "unknown"
+    return commit + ("+edits" if dirty else "")
+
+
+code = None
+pset = None
+lanes = LANES
+
+
+def setup(build_lanes=LANES):
+    global code, pset, lanes
+    lanes = build_lanes
     code = jh_ldpc_code.tables()
     pset = jh_model.tuned_pset()
-    print(f"[recovery] seed {args.seed}, large build, reset parameter set with the channel's FIR "
-          f"start (max_iterations {pset['max_iterations']}, rs_parity {pset['rs_parity']}, "
-          f"erase_policy {pset['erase_policy']}, erase_cap {pset['erase_cap']})", flush=True)
 
-    # Find the SNR at which one first read in ten fails
-    number = 0
-    snr_db = args.snr
-    if snr_db is None:
-        level = START_SNR
-        step = STEP_FIRST
-        levels = []
-        for _ in range(args.search):
-            sector = Sector(number, args.seed, pset)
-            number += 1
-            ok, result, _ = first_read(code, sector, level)
-            levels.append(level)
-            print(f"[recovery] staircase sector {sector.number} at {level:.2f} dB: "
-                  f"{'good' if ok else 'failed'} ({time.time() - start:.0f} s)", flush=True)
-            if ok:
-                level -= step / 9
-            else:
-                level += step
-                step = max(step * STEP_SHRINK, STEP_LAST)
-        settled = levels[len(levels) // 2:]
-        snr_db = round(float(np.mean(settled)), 2)
-        print(f"[recovery] staircase settles at {snr_db:.2f} dB", flush=True)
 
-    # Read fresh sectors at that SNR until enough first reads fail, and combine each failure
-    sectors = 0
-    failed = 0
-    recovered = []
-    freed = 0
-    while failed < args.failures and sectors < args.sectors:
-        sector = Sector(number, args.seed, pset)
-        number += 1
-        sectors += 1
+def read_chunk(job):
+    """Sectors 0 to count-1 of one seed at one SNR: the first read, then combining if it fails."""
+    seed, snr_db, count = job
+    start = time.time()
+    records = []
+    for number in range(count):
+        sector = Sector(number, seed, pset, lanes)
         ok, result, held = first_read(code, sector, snr_db)
-        print(f"[recovery] sector {sector.number}: first read {'good' if ok else 'failed'}, code "
-              f"{result['code']} cause {result['cause']} ({time.time() - start:.0f} s)", flush=True)
-        if ok:
-            continue
-        failed += 1
-        if held is None:
-            freed += 1
-        reads = combine(code, sector, snr_db, result, held)
-        recovered.append(reads)
-        print(f"[recovery] sector {sector.number}: "
-              + (f"recovered with {reads} reads" if reads else "not recovered"), flush=True)
+        print(f"[recovery] seed {seed} sector {number}: first read {'good' if ok else 'failed'}, "
+              f"code {result['code']} cause {result['cause']}", flush=True)
+        record = {"seed": seed, "number": number, "failed": not ok, "held": held is not None,
+                  "reads": None}
+        if not ok:
+            record["reads"] = combine(code, sector, snr_db, result, held)
+            print(f"[recovery] seed {seed} sector {number}: "
+                  + (f"recovered with {record['reads']} reads" if record["reads"]
+                     else "not recovered"), flush=True)
+        records.append(record)
+    return seed, records, time.time() - start
 
-    count = sum(1 for reads in recovered if reads)
-    rate = count / failed if failed else 0.0
-    print(f"[recovery] seed {args.seed}: at {snr_db:.2f} dB, {failed} of {sectors} first reads "
-          f"failed ({failed / sectors:.1%}, target {TARGET_FAILURE:.0%})", flush=True)
+
+def first_reads(job):
+    """First reads alone of sectors 0 to count-1 of one seed at one SNR; returns the failures."""
+    seed, snr_db, count = job
+    failed = sum(not first_read(code, Sector(number, seed, pset, lanes), snr_db)[0]
+                 for number in range(count))
+    print(f"[recovery] scan {snr_db:.2f} dB seed {seed}: {failed} of {count} first reads failed",
+          flush=True)
+    return snr_db, failed, count
+
+
+def scan(points, seed, chunks, chunk_sectors, jobs, start):
+    """SNR at which one first read in ten fails, interpolated on the log of the failure rate."""
+    work = [(seed + chunk, snr, chunk_sectors) for chunk in range(chunks) for snr in points]
+    failed = {snr: 0 for snr in points}
+    read = {snr: 0 for snr in points}
+    with multiprocessing.Pool(jobs, initializer=setup, initargs=(lanes,)) as pool:
+        for snr, count, sectors in pool.imap_unordered(first_reads, work):
+            failed[snr] += count
+            read[snr] += sectors
+    rates = [failed[snr] / read[snr] for snr in points]
+    for snr, rate in zip(points, rates):
+        print(f"[recovery] scan {snr:.2f} dB: {failed[snr]} of {read[snr]} first reads failed "
+              f"({rate:.1%}), {time.time() - start:.0f} s", flush=True)
+    for k in range(len(points) - 1):
+        high, low = rates[k], rates[k + 1]
+        if high >= TARGET_FAILURE > low:
+            if low == 0:
+                return points[k + 1]
+            fraction = (np.log(high) - np.log(TARGET_FAILURE)) / (np.log(high) - np.log(low))
+            return round(points[k] + fraction * (points[k + 1] - points[k]), 2)
+    return None
+
+
+def load_record(path, run_head, snr_db, chunk_sectors):
+    """Chunks of this head, SNR and chunk size already in the record file."""
+    chunks = {}
+    if path is None or not path.exists():
+        return chunks
+    for line in path.read_text().splitlines():
+        entry = json.loads(line)
+        if (entry["head"], entry.get("lanes", LANES), entry["snr_db"], entry["chunk_sectors"]) == \
+                (run_head, lanes, snr_db, chunk_sectors):
+            chunks[entry["seed"]] = entry["records"]
+    return chunks
+
+
+def summarize(chunks, snr_db, seeds_text, elapsed):
+    records = [record for seed in sorted(chunks) for record in chunks[seed]]
+    sectors = len(records)
+    failed = [record for record in records if record["failed"]]
+    recovered = [record["reads"] for record in failed if record["reads"]]
+    freed = sum(1 for record in failed if not record["held"])
+    rate = len(recovered) / len(failed) if failed else 0.0
+    print(f"[recovery] seeds {seeds_text}: at {snr_db:.2f} dB, {len(failed)} of {sectors} first "
+          f"reads failed ({len(failed) / max(sectors, 1):.1%}, target {TARGET_FAILURE:.0%})",
+          flush=True)
     print(f"[recovery] {freed} of the failed first reads passed RS and failed the CRC, so their "
           f"slot was not held", flush=True)
     for reads in range(2, READS + 1):
         print(f"[recovery] recovered with {reads} reads: "
               f"{sum(1 for r in recovered if r == reads)}", flush=True)
-    print(f"[recovery] seed {args.seed}: {count} of {failed} failed sectors recovered by "
-          f"combining up to {READS} reads ({rate:.1%}, target at least {TARGET_RECOVERED:.0%}), "
-          f"{time.time() - start:.0f} s", flush=True)
-    return 0 if failed and rate >= TARGET_RECOVERED else 1
+    print(f"[recovery] seeds {seeds_text}: {len(recovered)} of {len(failed)} failed sectors "
+          f"recovered by combining up to {READS} reads ({rate:.1%}, target at least "
+          f"{TARGET_RECOVERED:.0%}), {elapsed:.0f} s", flush=True)
+    return len(failed), rate
+
+
+def seed_ranges(seeds):
+    """Text of a set of seeds as ranges, for example 1-12, 14."""
+    parts = []
+    for seed in sorted(seeds):
+        if parts and parts[-1][1] == seed - 1:
+            parts[-1][1] = seed
+        else:
+            parts.append([seed, seed])
+    return ", ".join(f"{a}" if a == b else f"{a}-{b}" for a, b in parts) or "none"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--seed", type=int, default=1, help="first seed, one seed a chunk")
+    parser.add_argument("--scan", type=float, nargs="+", default=SCAN_POINTS,
+                        help="SNR points searched for one failed first read in ten")
+    parser.add_argument("--scan-chunks", type=int, default=4, help="chunks at each scan point")
+    parser.add_argument("--failures", type=int, default=100, help="failed first reads to combine")
+    parser.add_argument("--chunks", type=int, default=200, help="most chunks read at the SNR")
+    parser.add_argument("--chunk-sectors", type=int, default=10, help="sectors of each chunk")
+    parser.add_argument("--snr", type=float, default=None, help="skip the scan")
+    parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--lanes", type=int, choices=(8, 4), default=LANES,
+                        help="lanes a clock, 8 for the large build and 4 for the small")
+    parser.add_argument("--record", type=Path, default=None,
+                        help="file of finished chunks, read back to resume on the same head")
+    parser.add_argument("--summary", action="store_true",
+                        help="print the figures of the record file and read nothing")
+    args = parser.parse_args()
+    start = time.time()
+    run_head = head()
+    setup(args.lanes)
+    points = sorted(args.scan)
+    build = "large" if lanes == 8 else "small"
+    print(f"[recovery] head {run_head}, {build} build, reset parameter set with the channel's FIR "
+          f"start (max_iterations {pset['max_iterations']}, rs_parity {pset['rs_parity']}, "
+          f"erase_policy {pset['erase_policy']}, erase_cap {pset['erase_cap']})", flush=True)
+
+    # Find the SNR at which one first read in ten fails
+    snr_db = args.snr
+    if snr_db is None and args.summary:
+        print("[recovery] --summary needs the --snr of the run", flush=True)
+        return 2
+    if snr_db is None:
+        scan_seed = args.seed + args.chunks
+        print(f"[recovery] scan of {', '.join(f'{p:.2f}' for p in points)} dB, seeds "
+              f"{seed_ranges(range(scan_seed, scan_seed + args.scan_chunks))}", flush=True)
+        snr_db = scan(points, scan_seed, args.scan_chunks, args.chunk_sectors, args.jobs, start)
+        if snr_db is None:
+            print(f"[recovery] the scan points do not bracket a {TARGET_FAILURE:.0%} failure rate",
+                  flush=True)
+            return 2
+        print(f"[recovery] one first read in ten fails at {snr_db:.2f} dB", flush=True)
+
+    # Take the chunks this head already read at this SNR
+    chunks = load_record(args.record, run_head, snr_db, args.chunk_sectors)
+    if args.summary:
+        if not chunks:
+            print(f"[recovery] no chunks of head {run_head} at {snr_db:.2f} dB in {args.record}",
+                  flush=True)
+            return 2
+        failed, rate = summarize(chunks, snr_db, seed_ranges(chunks), time.time() - start)
+        return 0 if failed >= args.failures and rate >= TARGET_RECOVERED else 1
+    if chunks:
+        print(f"[recovery] {len(chunks)} chunks of this head at {snr_db:.2f} dB from "
+              f"{args.record}, seeds {seed_ranges(chunks)}", flush=True)
+    seeds = range(args.seed, args.seed + args.chunks)
+    todo = [(seed, snr_db, args.chunk_sectors) for seed in seeds if seed not in chunks]
+    print(f"[recovery] at {snr_db:.2f} dB, chunks of {args.chunk_sectors} sectors from seed "
+          f"{args.seed}, {args.jobs} jobs, until {args.failures} first reads fail", flush=True)
+
+    # Read whole chunks in parallel until enough first reads have failed
+    def failures():
+        return sum(record["failed"] for records in chunks.values() for record in records)
+
+    if failures() < args.failures and todo:
+        with multiprocessing.Pool(args.jobs, initializer=setup, initargs=(lanes,)) as pool:
+            for seed, records, seconds in pool.imap_unordered(read_chunk, todo):
+                chunks[seed] = records
+                if args.record is not None:
+                    with args.record.open("a") as out:
+                        out.write(json.dumps({"head": run_head, "snr_db": snr_db,
+                                              "lanes": lanes, "chunk_sectors": args.chunk_sectors,
+                                              "seed": seed,
+                                              "records": records}) + "\n")
+                sectors = sum(len(r) for r in chunks.values())
+                print(f"[recovery] chunk seed {seed} done in {seconds:.0f} s: {len(chunks)} "
+                      f"chunks, {failures()} of {sectors} first reads failed "
+                      f"({time.time() - start:.0f} s)", flush=True)
+                if failures() >= args.failures:
+                    pool.terminate()
+                    break
+
+    failed, rate = summarize(chunks, snr_db, seed_ranges(chunks), time.time() - start)
+    return 0 if failed >= args.failures and rate >= TARGET_RECOVERED else 1
 
 
 if __name__ == "__main__":
