@@ -58,8 +58,8 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with y
 | `make formal` | the SymbiYosys proofs, each with the Verilator run of the same properties as concurrent SVA |
 | `make test COVERAGE=1`, then `make coverage` | the same tests with Verilator line, branch and user coverage, then the RTL line and branch figures per unit against the 90 % target and the hits of every `JH_COVER` cover point, those of the test plan included. A cover point never hit makes the step miss its target, and a cover point of the test plan missing from the data stops it |
 | `make test-top-long` | every top-level scenario against the read model, outside CI (`TOP_JOBS` workers, 2 by default) |
-| `make recovery-rate` | the model-only recovery-rate run: the SNR at which one first read in ten fails, and how many of those four-read combining with erasure RS recovers (outside CI) |
-| `make fixed-point-loss` | the model-only fixed-point loss run: the loop and its floating-point twin read the same sectors at a few SNRs, and the SNRs at which each fails one sector in a hundred are compared (outside CI, `FIXED_POINT_ARGS` sets the sectors and SNRs) |
+| `make recovery-rate` | the model-only recovery-rate run: a scan of 17.2 to 17.5 dB for the SNR at which one first read in ten fails, then chunks of 10 sectors on `MODEL_JOBS` (3) jobs until 100 first reads fail, each retried with combining up to four reads and erasure RS. Finished chunks go to `build/recovery_rate.jsonl` and resume on the same commit, and `RECOVERY_ARGS` passes `--snr` and `--lanes` (outside CI) |
+| `make fixed-point-loss` | the model-only fixed-point loss run: the loop and its floating-point twin read the same sectors at a few SNRs (17.3 to 17.7 dB by default) in seeded chunks on `MODEL_JOBS` jobs, with a record file `build/fixed_point_loss.jsonl`, and the SNRs at which each fails one sector in a hundred are compared (outside CI, `FIXED_POINT_ARGS` sets the sectors and SNRs) |
 | `make gate UNIT=<unit>` | the `jh_regs` (default) or `jh_isched` netlist in Icarus with the ASAP7 cell models, started from X, taking the routed netlist of `make pnr` when there is one and the synthesized one otherwise: every control output known in and after reset, then a directed test of the unit's own function (APB accesses, an interrupt and the error responses for the registers, five sectors through the loop and in-order release for the scheduler) with expected values from the specification (outside CI) |
 | `make macros` | the RAM macros of every unit as the wrappers map them for ASAP7, from the slang elaboration, with the bits stored against the macro bits; it fails while the block is over 400 macros or under 60 % fill (outside CI) |
 | `make mutants` | every row of the mutant table (deliberate test bugs): each test row applied to a copy and run against its test, each proof row proved in both builds, then one line of counts (rows, killed, proven equivalent, waived, not settled); it fails when any row is not settled |
@@ -94,7 +94,7 @@ Every figure below was printed by the test named beside it, which `make test` ru
 | Decoder memory | 961,024 bits (plan about 710 kbit) | | sum of the RAM sizes in `doc/decoder.rst` |
 | Decoder, noisy sectors with `rs_parity` 16 (ten seeded sectors, mean channel LLR 14, up to 12 passes) | 10 of 10 converge in 4 or 5 passes with the known pad bits pinned, 0 of 10 without (all stall) | | `test_ldpc.py::test_pad_convergence` (model) |
 | Decoder model, `rs_parity` 16 against 64 at the same noise (20 sectors, sigma 0.415) | 14 of 20 against 11 of 20 converge | | `test_model_decoder.py -k short_parity` |
-| Recovery rate: first reads failing at 17.88 dB, and of those recovered by combining with erasure RS (target 90 %), with the reset `erase_cap` of 24 | 10 of 72 (13.9 %), every one held, then 10 of 10 recovered with two reads | | `make recovery-rate` (model only, seed 1, 731 s), on a head before the known pad bits and the timing-loop restart |
+| Recovery rate: first reads failing at 17.33 dB, and of those recovered by combining up to four reads with erasure RS (target 90 %), with the reset `erase_cap` of 24 | 100 of 520 (19.2 %), every one held, then 97 of 100 recovered (97.0 %), every one with two reads | not run (its front end decides differently, so the large-build run does not serve it) | `make recovery-rate RECOVERY_ARGS="--snr 17.33"` (model only, head 827b0c7, seeds 1 to 51 and 53, chunks of 10 sectors, 3 jobs, 2,571 s). 17.33 dB fails about one first read in five, not one in ten. The three sectors not recovered failed RS on all four reads |
 | Throughput: reads `GATE_CLOCKS` apart, twelve sectors whose needs average at most 3.5 outer iterations in every window of three, one of them 12 | no overrun, every sector once and in order, equal to the model | same | `bursty` scenario of `make test-top-long`, last run before the scenario was retuned for the known pad bits |
 | Latency, last sample of a clean sector to its last data beat (limit 1,500) | 872 clocks | 869 clocks | `latency` scenario of `make test-top-long`, on an earlier head |
 | RTL coverage, Verilator line and branch points, both builds together (target 90 %), and the test plan's cover points | 99.2 % of 7,106 lines, 99.0 % of 8,483 branches, 108 of 108 cover points hit | | `make test COVERAGE=1` with `make formal COVERAGE=1`, then `make coverage` (lowest unit: jh_vit 97.3 % and 97.1 %) |
@@ -159,8 +159,8 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | SECDED in the small build | The base scenario of the small build has no read that iterates, so `test_top_secded` cannot place a slot, hard path or context error there (xfail with that reason). The buffer's unit tests check every word kind in both builds |
 | Decoder memory | 961 kbit against about 710 kbit in the plan. The L_s store (212 kbit) could go if the buffer gave a second L_s read at each column's last touch |
 | RAM macros | `make macros` counts 414 macros at 49.1 % fill in the large build and 366 at 58.3 % in the small one, against at most 400 at 60 %. The buffer's L_d banks (9 macros of 66 x 2,304 bits each, 25.8 % full, and 36 macros for 3-word parity banks, 4.7 % full), its hard path banks (17.6 %) and the decoder's eight record groups (13 %) waste most. Reading the 2,304-bit L_d word over nine 256-bit beats, merging the parity L_d bank into its sibling and collecting three hard words per macro line would give 342 macros at 62.5 % (large) and 326 at 68.5 % (small), by the same count; none of these is built. `jh_sbuf_merge.sv` also reads `write_source_q[shift_q + lane]` per lane where one shared shifter would do |
-| Fixed-point loss | `make fixed-point-loss` is written (3,000 sectors at each of five SNRs from 17.7 to 18.1 dB, the loop and its floating-point twin on the same slot contents), and the full run, about 29 hours on two jobs, was not made. A reduced run of 40 sectors at each of 17.7, 17.8, 17.9 and 18.0 dB, on a head before the known pad bits and the timing-loop restart, gave failure rates of 37.5, 22.5, 10.0 and 5.0 % in fixed point against 27.5, 12.5, 7.5 and 0 % in floating point. These points do not reach the 1 % failure rate of the target, so the target is not measured |
-| Recovery rate, throughput, latency | The recovery-rate figure (10 failed first reads) and the top-level `bursty`, `latency` and recovery results come from earlier heads. The `bursty` and `combine` scenarios were retuned for the known pad bits (the heavy sector again needs 12 outer iterations and the combined sector three reads, in the model) and have not been run at the top level since. In the retuned `bursty` scenario the other sectors need at most 2 iterations, so it loads the throughput target less than before. None of the four targets has a figure over the run lengths the requirements ask for |
+| Fixed-point loss | The full run (3,000 sectors at each of 17.3 to 17.7 dB) was not made. A reduced run of 20 sectors at each of 17.2, 17.4 and 17.6 dB (`make fixed-point-loss MODEL_JOBS=1 FIXED_POINT_ARGS="--sectors 20 --chunk-sectors 10 --snr 17.2 17.4 17.6"`, head 827b0c7, seeds 1 and 2) gave failure rates of 60, 10 and 0 % in fixed point against 55, 5 and 0 % in floating point. These points do not resolve the 1 % failure rate of the target, so the target is not measured |
+| Recovery rate, throughput, latency | The recovery-rate figure was read at 17.33 dB, where one first read in five fails, because the scan of the present head found no failures at 17.88 dB and 17.4 dB gave 5 %; a run at the one-in-ten point needs about 1,000 first reads. The small build has no recovery-rate figure. The read model takes about 5 s of processor time a sector (1.6 s waveform, 1.9 s front end, 1.1 s loop at 17.4 dB), and it does not yet read many sectors at once along an array axis |
 | 5,000-sector overload | The long run that counts sectors reported good with wrong data over 5,000 overloaded sectors is not written. A top-level scenario is limited to about 14 sectors (see testbench length), and the model alone reads about one sector in 10 to 40 seconds |
 | Testbench length | The waveform buffer of `tb_top` (2^25 points) limits a scenario to about 65,000 clocks in the large build |
 | Viterbi whitening | The lag-5 and lag-6 terms are left out to stay at 16 states |
