@@ -17,10 +17,10 @@ module tb_top
   localparam int unsigned L = lanes(BUILD);
   localparam int unsigned PSET_WORDS = 18;
   localparam int unsigned MAX_WRITES = 8;
-  localparam int unsigned MAX_READS = 16;
+  localparam int unsigned MAX_READS = 256;
+  localparam int unsigned EXPECT_SLOTS = 16;
   localparam int unsigned MAX_PULSES = 10240;
   localparam int unsigned MAX_FRAG_BITS = 40000;
-  localparam int unsigned WAVE_MAX = 1 << 25;
   localparam int unsigned OS = 64;
   localparam int unsigned PI_LATENCY = 4;
   localparam int unsigned T_WRITE = 2;
@@ -222,15 +222,40 @@ module tb_top
   int expect_stat_reads;
   int expect_stat_failed;
   int expect_stat_iterations;
-  int wave_points;
+  longint wave_points;
 
   logic [DATA_W-1:0] beats[MAX_WRITES][BEATS];
-  logic [DATA_W-1:0] read_beats[MAX_READS][BEATS];
   logic [DATA_W-1:0] beat_buffer[BEATS];
-  logic [L-1:0] hard_expect[MAX_READS][MAX_PULSES];
-  logic [L-1:0] early_expect[MAX_READS][MAX_PULSES];
   logic [L-1:0] pulse_buffer[MAX_PULSES];
   logic nrz_expect[MAX_FRAG_BITS];
+
+  // Expected read results, one read a slot, loaded when the read is first checked
+  int expect_read[EXPECT_SLOTS];
+  logic [DATA_W-1:0] read_beats[EXPECT_SLOTS][BEATS];
+  logic [L-1:0] hard_expect[EXPECT_SLOTS][MAX_PULSES];
+  logic [L-1:0] early_expect[EXPECT_SLOTS][MAX_PULSES];
+
+  initial for (int slot = 0; slot < EXPECT_SLOTS; slot++) expect_read[slot] = -1;
+
+  function automatic int expect_slot(input int k);
+    automatic int slot = k % EXPECT_SLOTS;
+    string path;
+    if (expect_read[slot] == k) return slot;
+    path = $sformatf("%s/r%0d_beats.hex", case_dir, k);
+    $readmemh(path, beat_buffer);
+    for (int b = 0; b < BEATS; b++) read_beats[slot][b] = beat_buffer[b];
+
+    // Skip the files of a gate that fell before its search window opened
+    path = $sformatf("%s/r%0d_hard.hex", case_dir, k);
+    if (read_pulses[k] > 0) $readmemh(path, pulse_buffer, 0, read_pulses[k] - 1);
+    for (int i = 0; i < read_pulses[k]; i++) hard_expect[slot][i] = pulse_buffer[i];
+    path = $sformatf("%s/r%0d_early.hex", case_dir, k);
+    for (int i = 0; i < MAX_PULSES; i++) pulse_buffer[i] = 'x;
+    if (read_pulses[k] > 0) $readmemh(path, pulse_buffer);
+    for (int i = 0; i < MAX_PULSES; i++) early_expect[slot][i] = pulse_buffer[i];
+    expect_read[slot] = k;
+    return slot;
+  endfunction
 
   task automatic load_case();
     int fd;
@@ -283,17 +308,6 @@ module tb_top
                       read_gate2[k]);
       read_latency[k] = latency_flag != 0;
       if (read_pulses[k] > MAX_PULSES) $fatal(1, "read %0d has %0d decision pulses", k, read_pulses[k]);
-      path = $sformatf("%s/r%0d_beats.hex", case_dir, k);
-      $readmemh(path, beat_buffer);
-      for (int b = 0; b < BEATS; b++) read_beats[k][b] = beat_buffer[b];
-      path = $sformatf("%s/r%0d_hard.hex", case_dir, k);
-      // Skip the files of a gate that fell before its search window opened
-      if (read_pulses[k] > 0) $readmemh(path, pulse_buffer, 0, read_pulses[k] - 1);
-      for (int i = 0; i < read_pulses[k]; i++) hard_expect[k][i] = pulse_buffer[i];
-      path = $sformatf("%s/r%0d_early.hex", case_dir, k);
-      for (int i = 0; i < MAX_PULSES; i++) pulse_buffer[i] = 'x;
-      if (read_pulses[k] > 0) $readmemh(path, pulse_buffer);
-      for (int i = 0; i < MAX_PULSES; i++) early_expect[k][i] = pulse_buffer[i];
     end
     count = $fscanf(fd, "%d %d %d", expect_stat_reads, expect_stat_failed, expect_stat_iterations);
     count = $fscanf(fd, "%d", wave_points);
@@ -311,100 +325,29 @@ module tb_top
   endtask
 
   // ADC model
-  logic [15:0] wave[WAVE_MAX];
   longint wave_base_points;
-  int adc_gain;
-  int adc_shift;
   int edges_since_reset;
   longint adc_clock;
-  longint adc_phase;
-  int adc_prev_effective;
   longint adc_rise_clock = -1;
-  bit adc_restarted;
-  logic [PI_W-1:0] code_history[PI_LATENCY];
   int adc_log;
   bit adc_logging;
 
-  task automatic load_wave();
-    int fd;
-    int count;
-    fd = $fopen({case_dir, "/wave.bin"}, "rb");
-    if (fd == 0) $fatal(1, "cannot open %s/wave.bin", case_dir);
-    if (wave_points > WAVE_MAX) $fatal(1, "waveform too long");
-    count = $fread(wave, fd);
-    $fclose(fd);
-    if (count != 2 * wave_points) $fatal(1, "waveform read %0d bytes", count);
-  endtask
-
-  function automatic longint wave_point(longint index);
-    longint local_index;
-    local_index = index - wave_base_points;
-    if (local_index < 0 || local_index >= longint'(wave_points)) return 0;
-    return longint'($signed(wave[local_index[24:0]]));
-  endfunction
-
-  function automatic jh_adc_t adc_code(longint x);
-    longint index;
-    longint twice;
-    longint value;
-    index = x >>> 1;
-    twice = x[0] ? wave_point(index) + wave_point(index + 1) : 2 * wave_point(index);
-    value = (twice * longint'(adc_gain) + (longint'(1) <<< adc_shift)) >>> (adc_shift + 1);
-    if (value > 31) value = 31;
-    if (value < -32) value = -32;
-    return jh_adc_t'(value);
-  endfunction
-
-  // Sample each clock at the phase the block commanded PI_LATENCY clocks earlier
-  always @(posedge clk_i) begin
-    if (!rst_ni) begin
-      edges_since_reset <= 0;
-      adc_sample_i <= '0;
-    end else begin
-      automatic int edges = edges_since_reset + 1;
-      automatic longint clock_now;
-      automatic int effective;
-      automatic int delta;
-      automatic jh_adc_t [L-1:0] lanes_out;
-      edges_since_reset <= edges;
-      if (edges >= 2) begin
-        clock_now = longint'(edges) - 2;
-        if (clock_now >= 1) begin
-          if (adc_logging) begin
-            $fwrite(adc_log, "%0d %0d %0d", clock_now - 1, pi_code_o, adc_restarted);
-            // Log the samples the block saw in that clock
-            for (int k = 0; k < L; k++) begin
-              automatic logic signed [ADC_W-1:0] seen = adc_sample_i[k];
-              automatic int value = int'(seen);
-              $fwrite(adc_log, " %0d", value);
-            end
-            $fwrite(adc_log, "\n");
-          end
-          for (int j = PI_LATENCY - 1; j > 0; j--) code_history[j] = code_history[j-1];
-          code_history[0] = pi_code_o;
-        end else begin
-          for (int j = 0; j < PI_LATENCY; j++) code_history[j] = '0;
-          adc_phase = 0;
-          adc_prev_effective = 0;
-        end
-        effective = (clock_now >= longint'(PI_LATENCY)) ? int'(code_history[PI_LATENCY-1]) : 0;
-        delta = ((effective - adc_prev_effective + 64) % 128 + 128) % 128 - 64;
-        adc_phase = adc_phase + longint'(delta);
-        adc_prev_effective = effective;
-
-        // Restart the phase at a gate rise, known ahead because the gate is driven mid-clock
-        adc_restarted = clock_now == adc_rise_clock;
-        if (adc_restarted) adc_phase = longint'(((effective + 64) % 128 + 128) % 128 - 64);
-        for (int k = 0; k < L; k++) begin
-          lanes_out[k] = adc_code((clock_now * L + longint'(k)) * 128 + adc_phase);
-        end
-        adc_clock = clock_now;
-        adc_sample_i <= lanes_out;
-      end else begin
-        adc_sample_i <= '0;
-      end
-    end
-  end
+  tb_adc_model #(
+      .L         (L),
+      .OS        (OS),
+      .PI_LATENCY(PI_LATENCY)
+  ) u_adc (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .pi_code_i         (pi_code_o),
+      .wave_base_points_i(wave_base_points),
+      .rise_clock_i      (adc_rise_clock),
+      .logging_i         (adc_logging),
+      .log_fd_i          (adc_log),
+      .adc_sample_o      (adc_sample_i),
+      .clock_o           (adc_clock),
+      .edges_o           (edges_since_reset)
+  );
 
   // APB4 master, one access at a time across the test's processes
   bit apb_in_use = 1'b0;
@@ -845,7 +788,7 @@ module tb_top
       end
       if (u_dut.u_vit.early_valid_o && window_read >= 0 && window_read < int'(read_count)) begin
         automatic int index = early_seen[window_read];
-        if (u_dut.u_vit.early_bits_o !== early_expect[window_read][index]) begin
+        if (u_dut.u_vit.early_bits_o !== early_expect[expect_slot(window_read)][index]) begin
           early_bad[window_read]++;
           if (early_first_bad[window_read] < 0) early_first_bad[window_read] = index;
         end
@@ -860,7 +803,7 @@ module tb_top
       end
       if (u_dut.u_vit.hard_valid_o && hard_read < int'(read_count)) begin
         automatic int index = hard_seen[hard_read];
-        if (u_dut.u_vit.hard_bits_o !== hard_expect[hard_read][index]) begin
+        if (u_dut.u_vit.hard_bits_o !== hard_expect[expect_slot(hard_read)][index]) begin
           hard_bad[hard_read]++;
           if (hard_first_bad[hard_read] < 0) hard_first_bad[hard_read] = index;
         end
@@ -970,6 +913,7 @@ module tb_top
     int errors;
     int mismatches;
     int first_bad;
+    int slot;
     if (packet_tag.size() == 0) begin
       check(1'b0, $sformatf("%s: packet present", name));
       return;
@@ -980,9 +924,10 @@ module tb_top
     check(errors == 0, $sformatf("%s: TUSER constant and TLAST only on beat 511", name));
     mismatches = 0;
     first_bad  = -1;
+    slot = zero_data ? 0 : expect_slot(read_index);
     for (int b = 0; b < BEATS; b++) begin
       logic [DATA_W-1:0] want;
-      want = (zero_data || b >= zero_from) ? '0 : read_beats[read_index][b];
+      want = (zero_data || b >= zero_from) ? '0 : read_beats[slot][b];
       if (data[b] !== want) begin
         mismatches++;
         if (first_bad < 0) first_bad = b;
@@ -1554,11 +1499,8 @@ module tb_top
     adc_logging = 1'b0;
     // Keep the waveform away until the read phase places it
     wave_base_points = 64'sh4000_0000_0000_0000;
-    adc_clock = 0;
-    if (!$value$plusargs("adc_gain=%d", adc_gain)) adc_gain = 1;
-    if (!$value$plusargs("adc_shift=%d", adc_shift)) adc_shift = 8;
     load_case();
-    load_wave();
+    u_adc.open_wave({case_dir, "/wave.bin"}, wave_points);
     secded_mode = $test$plusargs("secded");
     traffic_commit = run_writes && !secded_mode;
     saturate_mode = $test$plusargs("saturate");
@@ -1607,6 +1549,7 @@ module tb_top
 
     phase_scoreboard();
     score_close();
+    u_adc.close_wave();
     $display("[tb] done at cycle %0d", cycle);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "%0d checks failed", failed);
