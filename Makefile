@@ -76,6 +76,23 @@ test-top-long:
 	JH_BUILD=$(abspath $(BUILD)) JH_TOP_SCENARIOS=all \
 	  $(PYTHON) -m pytest -q -rxXs -s -n $(TOP_JOBS) --dist loadgroup dv/tests/test_top.py
 
+# Throughput run outside CI: random bursty chunks at full rate, two at a time and one build
+# after the other, then the totals over the chunks that passed on the present commit. A chunk
+# keeps its model case while dv/model is unchanged, so a rerun only simulates.
+THROUGHPUT_CHUNKS ?= 10
+THROUGHPUT_FIRST ?= 0
+THROUGHPUT_JOBS ?= 2
+.PHONY: throughput
+throughput:
+	@for build in large small; do \
+	  echo "[throughput] $$build build, chunks $(THROUGHPUT_FIRST) to $$(($(THROUGHPUT_FIRST) + $(THROUGHPUT_CHUNKS) - 1))"; \
+	  JH_BUILD=$(abspath $(BUILD)) JH_THROUGHPUT_CHUNKS=$(THROUGHPUT_CHUNKS) JH_THROUGHPUT_FIRST=$(THROUGHPUT_FIRST) \
+	    $(PYTHON) -m pytest -q -rxXs -s -p no:cacheprovider -n $(THROUGHPUT_JOBS) dv/tests/test_top.py \
+	    -k "test_throughput and $$build and not total" || exit 1; \
+	done
+	JH_BUILD=$(abspath $(BUILD)) JH_THROUGHPUT_CHUNKS=$(THROUGHPUT_CHUNKS) \
+	  $(PYTHON) -m pytest -q -rxXs -s -p no:cacheprovider dv/tests/test_top.py -k test_throughput_total
+
 # Recovery rate of four-read combining in the read model alone, outside CI (about half an hour)
 .PHONY: recovery-rate
 recovery-rate:

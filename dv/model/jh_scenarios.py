@@ -72,8 +72,24 @@ COMBINE_SPACING = 3
 GROUP_GAP_PERIODS = 2
 COMBINE_RECOVERED = [2, 3]
 
+# Throughput chunks at full rate, each seeded by its number. Sector 2 is the heavy sector of
+# bursty, which needs 12 because a scenario without writes draws the same data for its third
+# read. Every other sector draws a flip count from STREAM_FLIPS with a seed of its own, and a
+# draw that could break the load condition by the largest need seen for its count is redrawn
+# from the lightest counts. A chunk is shorter than 32 sectors, so it holds one heavy sector.
+STREAM_PREFIX = "throughput_"
+STREAM_CHUNK_LIMIT = 256
+STREAM_SECTORS = 21
+STREAM_HEAVY = 2
+STREAM_FLIPS = {0: 0, 1: 1, 4: 2, 10: 3, 14: 3, 20: 4, 26: 5}
+STREAM_LIGHT = [0, 1, 4]
+STREAM_WINDOW = 10
+STREAM_BESIDE_HEAVY = 7
+STREAM_LBA = 0xA000
+
 NAMES = ["read_abort", "write_abort", "secondary", "bursty", "slot_fill", "asperity", "split",
          "combine", "zones", "overrun"]
+NAMES += [f"{STREAM_PREFIX}{chunk}" for chunk in range(STREAM_CHUNK_LIMIT)]
 
 
 def flips(*groups):
@@ -207,6 +223,8 @@ def scenario(name, lanes, period, first, read_set):
                 "reads": slot_fill_reads(lanes, first, read_set)}
     if name == "overrun":
         return overrun_scenario(lanes, first, read_set)
+    if name.startswith(STREAM_PREFIX):
+        return stream_scenario(int(name[len(STREAM_PREFIX):]), lanes, first, read_set)
     raise ValueError(f"unknown scenario {name}")
 
 
@@ -227,6 +245,47 @@ def overrun_scenario(lanes, first, read_set):
              for k, rise in enumerate(rises)]
     return {"writes": False, "soft_reset_read": False, "ready": (100, 100), "reads": reads,
             "read_hold": hold}
+
+
+def stream_scenario(chunk, lanes, first, read_set):
+    """A random bursty chunk at full rate around the heavy sector of bursty."""
+    full = jh_read.GATE_CLOCKS[lanes]
+    rng = np.random.default_rng(chunk)
+    bounds = []
+    reads = []
+    for k in range(STREAM_SECTORS):
+        if k == STREAM_HEAVY:
+            bounds.append(12)
+            reads.append(("random", read_set, first + k * full, 0x830 + STREAM_HEAVY, None,
+                          flips(*BURST_HEAVY[lanes])))
+            continue
+
+        # Redraw from the light counts while a window through this sector is over its limit
+        counts = list(STREAM_FLIPS)
+        while True:
+            count = counts[int(rng.integers(0, len(counts)))]
+            if stream_fits(bounds + [STREAM_FLIPS[count]]):
+                break
+            counts = STREAM_LIGHT
+        bounds.append(STREAM_FLIPS[count])
+        group = (count, int(rng.integers(1, 1 << 16)))
+        reads.append(("random", read_set, first + k * full, STREAM_LBA + chunk * STREAM_SECTORS + k,
+                      None, flips(group) if count else {}))
+    return {"writes": False, "soft_reset_read": False, "ready": (100, 100), "reads": reads,
+            "heavy": STREAM_HEAVY}
+
+
+def stream_fits(bounds):
+    """Whether the windows that end at the newest sector stay within the load condition."""
+    for start in range(max(len(bounds) - 3, 0), len(bounds)):
+        window = bounds[start:start + 3]
+        if start <= STREAM_HEAVY < start + 3:
+            limit = STREAM_BESIDE_HEAVY + 12
+        else:
+            limit = STREAM_WINDOW
+        if sum(window) > limit:
+            return False
+    return True
 
 
 def write_read_hold(folder, settings):

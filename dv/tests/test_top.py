@@ -1,5 +1,7 @@
 """Top-level testbench runs: writes, reads against the closed-loop read model, resets."""
 
+import hashlib
+import json
 import os
 import shutil
 import subprocess
@@ -18,10 +20,13 @@ ALL_SCENARIOS = ["base", "noisy", "fullrate", "backpressure", "recovery", "overl
                  "read_abort", "write_abort", "secondary", "bursty", "slot_fill", "asperity",
                  "split", "combine", "zones", "overrun", "pad_parity", "late_gate", "lock_loss"]
 ALL_SCENARIOS += [name for name in jh_model.jh_scenarios.RECOVERY_NAMES if name not in ALL_SCENARIOS]
+# Throughput chunks run under make throughput and are left out of "all"
+STREAM_NAMES = [name for name in jh_model.jh_scenarios.NAMES
+                if name.startswith(jh_model.jh_scenarios.STREAM_PREFIX)]
 # make test runs the base scenario, and make test-top-long every scenario
 SELECTED = os.environ.get("JH_TOP_SCENARIOS", "base")
 SCENARIOS = ALL_SCENARIOS if SELECTED == "all" else [name for name in SELECTED.split(",")
-                                                   if name in ALL_SCENARIOS]
+                                                   if name in ALL_SCENARIOS + STREAM_NAMES]
 RUN_TIMEOUT = 3600
 ERROR_LIMIT = "+verilator+error+limit+1000"
 ASSERTION_FAILED = "Assertion failed"
@@ -393,3 +398,132 @@ def test_top_secded(build, placement):
     passed, failed = (int(value) for value in results[-1])
     print(f"[top] SECDED run: {passed} checks passed, {failed} failed")
     assert failed == 0 and output.returncode == 0, f"{failed} checks of the run failed"
+
+
+# Throughput: random bursty chunks at full rate, each its own scenario, totalled over one head
+
+THROUGHPUT_CHUNKS = int(os.environ.get("JH_THROUGHPUT_CHUNKS", "0"))
+THROUGHPUT_FIRST = int(os.environ.get("JH_THROUGHPUT_FIRST", "0"))
+THROUGHPUT_SECTORS = 200
+EXIT_STOPPED = 3
+
+
+def head():
+    """The commit under test, marked when the worktree differs from it."""
+    def git(*args):
+        return subprocess.run(["git", *args], capture_output=True, text=True, check=True,
+                              cwd=str(simrun.ROOT)).stdout.strip()
+    commit = git("rev-parse", "HEAD")
+    dirty = git("status", "--porcelain", "--untracked-files=no", "--", "rtl", "dv")
+    return commit + ("-dirty" if dirty else "")
+
+
+def model_stamp(name, lanes):
+    digest = hashlib.sha256(f"{name} {lanes} 1".encode())
+    for path in sorted((simrun.ROOT / "dv" / "model").glob("*.py")):
+        digest.update(path.read_bytes())
+    return digest.hexdigest()
+
+
+def stream_case(build, name):
+    """The chunk's case folder and the model's needs and statuses, rewritten when the model changes.
+
+    The model takes longer than the testbench on a chunk, so its case is kept while the model
+    sources are unchanged.
+    """
+    _, lanes = BUILDS[build]
+    folder = simrun.BUILD / "top" / build / name
+    stamp = model_stamp(name, lanes)
+    summary = folder / "model.json"
+    if (folder / "model_stamp.txt").exists() and (folder / "model_stamp.txt").read_text() == stamp:
+        print(f"[throughput] {build} {name}: model case kept in {folder}", flush=True)
+        return folder, json.loads(summary.read_text())
+
+    # Write the case and keep what the checks need
+    (folder / "model_stamp.txt").unlink(missing_ok=True)
+    print(f"[throughput] {build} {name}: writing the model case to {folder}", flush=True)
+    case = jh_model.build_case(folder, lanes, name, seed=1)
+    reads = []
+    for read in case["reads"]:
+        status = read["result"]["status"]
+        reads.append({"tag": status["tag"], "code": status["code"],
+                      "iterations": status["iterations"], "exit_reason": status["exit_reason"],
+                      "need": jh_model.jh_scenarios.needed_iterations(read["result"])})
+    model = {"reads": reads, "heavy": case["settings"]["heavy"]}
+    summary.write_text(json.dumps(model))
+    (folder / "model_stamp.txt").write_text(stamp)
+    return folder, model
+
+
+def stream_cases():
+    chunks = range(THROUGHPUT_FIRST, THROUGHPUT_FIRST + THROUGHPUT_CHUNKS)
+    return [pytest.param(build, f"{jh_model.jh_scenarios.STREAM_PREFIX}{chunk}",
+                         id=f"{build}-{jh_model.jh_scenarios.STREAM_PREFIX}{chunk}")
+            for build in BUILDS for chunk in chunks]
+
+
+@pytest.mark.parametrize("build,name", stream_cases())
+def test_throughput(build, name):
+    """A bursty chunk within the load condition: no overrun, each sector once and in order."""
+    folder, model = stream_case(build, name)
+    reads = model["reads"]
+    needs = [read["need"] for read in reads]
+    print(f"[throughput] {build} {name}: needs {needs}, heavy sector {model['heavy']}", flush=True)
+    (folder / "result.json").unlink(missing_ok=True)
+
+    # The chunk must meet the load condition, or no overrun is promised
+    assert jh_model.jh_scenarios.load_condition(needs), f"needs {needs} break the load condition"
+    for index, read in enumerate(reads):
+        assert read["code"] == jh_model.jh_read.SC_OK, f"model read {index} ends with code {read['code']}"
+        assert read["iterations"] == read["need"], f"model read {index} stops short of its need"
+        assert read["exit_reason"] != EXIT_STOPPED, f"model read {index} is stopped"
+
+    # Run the testbench, whose checks compare every packet, status record and decision
+    commit = head()
+    output = simrun.run(binary(build), [f"+case={folder}", ERROR_LIMIT], timeout=RUN_TIMEOUT)
+    assert ASSERTION_FAILED not in output, f"{output.count(ASSERTION_FAILED)} design assertions failed"
+    passed, failed = (int(value) for value in simrun.RESULT_LINE.findall(output)[-1])
+
+    # Check the order on the read stream from the trace, apart from the testbench
+    tusers = [int(line.split()[2]) for line in (folder / "dut_trace.txt").read_text().splitlines()
+              if line.startswith("B ")]
+    tags = [read["tag"] for read in reads]
+    print(f"[throughput] {build} {name}: read stream TUSER {tusers}", flush=True)
+    assert tusers == tags, f"read stream tags {tusers}, expected {tags}"
+
+    # Overruns as the block counts them
+    board = jh_scoreboard.Board(folder)
+    overruns = board.values.get("reads.STAT_OVERRUNS")
+    assert overruns is not None, "the testbench did not read STAT_OVERRUNS after the reads"
+    assert overruns == 0, f"{overruns} sectors overran"
+    result = {"head": commit, "build": build, "name": name, "sectors": len(reads),
+              "overruns": overruns, "in_order": len(tusers), "checks": passed, "failed": failed,
+              "needs": needs}
+    (folder / "result.json").write_text(json.dumps(result))
+    print(f"[throughput] {build} {name}: {len(reads)} sectors, {overruns} overruns, "
+          f"{len(tusers)} in order, {passed} checks passed on {commit}", flush=True)
+
+
+def total_cases():
+    return [pytest.param(build, id=build) for build in BUILDS] if THROUGHPUT_CHUNKS else []
+
+
+@pytest.mark.parametrize("build", total_cases())
+def test_throughput_total(build):
+    """Chunks of the present head together reach the throughput run's sector count."""
+    commit = head()
+    chunks = []
+    for path in sorted((simrun.BUILD / "top" / build).glob("throughput_*/result.json")):
+        result = json.loads(path.read_text())
+        if result["head"] == commit:
+            chunks.append(result)
+            print(f"[throughput] {build} {result['name']}: {result['sectors']} sectors, "
+                  f"{result['overruns']} overruns, {result['in_order']} in order", flush=True)
+    sectors = sum(chunk["sectors"] for chunk in chunks)
+    overruns = sum(chunk["overruns"] for chunk in chunks)
+    in_order = sum(chunk["in_order"] for chunk in chunks)
+    print(f"[throughput] {build} on {commit}: {len(chunks)} chunks, {sectors} sectors, "
+          f"{overruns} overruns, {in_order} in order", flush=True)
+    assert overruns == 0
+    assert in_order == sectors
+    assert sectors >= THROUGHPUT_SECTORS, f"only {sectors} sectors ran on {commit}"
