@@ -31,6 +31,88 @@ test under ``dv/tests/``, and a scenario name stands for the runs of
 A test that fails stays in the suite, marked xfail with its reason. The README
 lists those cases among its known issues.
 
+Testbench length
+----------------
+
+The ADC model of ``tb_top`` (``dv/tb/top/tb_adc_model.sv``) reads the
+scenario waveform ``wave.bin`` from the case folder as the simulation
+advances. It keeps a window of 2^22 points in a ring and refills it in blocks
+of 2^18 points with ``$fseek`` and ``$fread`` whenever the sampled point passes
+the newest one held. A retry or a second fragment is a later span of the
+waveform, so the sampled point only moves back by the phase restart at a gate
+rise, which is far less than the window. A point that has already left the
+window stops the run with an error. The expected results of each read (its
+data beats and its Viterbi decisions) are loaded into one of 16 slots when the
+read is first checked.
+
+The length of a scenario is therefore limited only by the read count, which
+is at most 256 because the read tag has 8 bits. At full rate that is about
+1.15 million clocks in the large build. The model takes 10 to 20 s of one
+core for a sector.
+
+Throughput run
+~~~~~~~~~~~~~~
+
+``make throughput`` runs the throughput target over random bursty streams
+outside CI. Each chunk is a scenario of its own (``throughput_<n>`` in
+``dv/model/jh_scenarios.py``, seeded by ``n``) with 21 sectors at full rate on
+a noise-free channel. Sector 2 is the heavy sector of the ``bursty`` scenario,
+which needs 12 iterations in both builds. Every other sector flips a random
+count of written bits at random places, and a count that could take a window
+of three sectors past the load condition is redrawn from the lightest counts.
+The bound of each count is the largest need that the model showed for it over
+a few seeds. The table also gives the needs seen over the ten large chunks
+``throughput_0`` to ``throughput_9``. The sector data is the same in every
+chunk, because the model draws it from one seed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Written bits flipped
+     - Bound used
+     - Needs seen
+   * - 0
+     - 0
+     - 0 or 1
+   * - 1
+     - 1
+     - 1
+   * - 4
+     - 2
+     - 1 or 2
+   * - 10
+     - 3
+     - 1 or 2
+   * - 14
+     - 3
+     - 1 to 3
+   * - 20
+     - 4
+     - 2 or 3
+   * - 26
+     - 5
+     - 2 to 4
+   * - 39 (the heavy sector)
+     - 12
+     - 12
+
+The bounds are not a guarantee, and a sector with no flips can need one
+iteration. The chunk therefore checks the needs that the model measures
+against the load condition before the testbench runs, and a chunk that breaks
+it fails. In the ten large chunks no window of three light sectors needs more
+than 7 iterations, so the streams load the block well below the average of
+3.5 that the load condition allows, except next to the heavy sector.
+
+A chunk passes when the model ends every read with ``SC_OK`` at its needed
+iteration count, the testbench passes every check, ``STAT_OVERRUNS`` reads 0
+and the TUSER tags on the read stream are the read tags in order, once each.
+Each passing chunk writes ``result.json`` with the commit it ran on. The
+target then totals, for each build, the chunks of the present commit, which
+must reach 200 sectors with no overrun. ``THROUGHPUT_CHUNKS`` (10) and
+``THROUGHPUT_FIRST`` (0) pick the chunks, and two run at a time. A chunk keeps
+its model case while ``dv/model`` is unchanged, so a rerun only simulates.
+
 Coverage
 --------
 
