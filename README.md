@@ -95,8 +95,8 @@ Every figure below was printed by the test named beside it, which `make test` ru
 | Decoder, noisy sectors with `rs_parity` 16 (ten seeded sectors, mean channel LLR 14, up to 12 passes) | 10 of 10 converge in 4 or 5 passes with the known pad bits pinned, 0 of 10 without (all stall) | | `test_ldpc.py::test_pad_convergence` (model) |
 | Decoder model, `rs_parity` 16 against 64 at the same noise (20 sectors, sigma 0.415) | 14 of 20 against 11 of 20 converge | | `test_model_decoder.py -k short_parity` |
 | Recovery rate: first reads failing at 17.33 dB, and of those recovered by combining up to four reads with erasure RS (target 90 %), with the reset `erase_cap` of 24 | 100 of 520 (19.2 %), every one held, then 97 of 100 recovered (97.0 %), every one with two reads | not run (its front end decides differently, so the large-build run does not serve it) | `make recovery-rate RECOVERY_ARGS="--snr 17.33"` (model only, head 827b0c7, seeds 1 to 51 and 53, chunks of 10 sectors, 3 jobs, 2,571 s). 17.33 dB fails about one first read in five, not one in ten. The three sectors not recovered failed RS on all four reads |
-| Throughput: reads `GATE_CLOCKS` apart, twelve sectors whose needs average at most 3.5 outer iterations in every window of three, one of them 12 | no overrun, every sector once and in order, equal to the model | same | `bursty` scenario of `make test-top-long`, last run before the scenario was retuned for the known pad bits |
-| Latency, last sample of a clean sector to its last data beat (limit 1,500) | 872 clocks | 869 clocks | `latency` scenario of `make test-top-long`, on an earlier head |
+| Throughput: random bursty streams at full rate, 10 chunks of 21 sectors, each chunk with one sector that needs 12 outer iterations and every window of three within 3.5 on average | 210 sectors, no overrun, 210 of 210 released once and in order, equal to the model | same | `make throughput` (seeds 0 to 9, head 5a3688e) |
+| Latency, last sample of a clean sector to its last data beat (limit 1,500) | 872 clocks | 869 clocks | `latency` scenario of `make test-top-long` (`JH_TOP_SCENARIOS=latency`, head 5a3688e) |
 | RTL coverage, Verilator line and branch points, both builds together (target 90 %), and the test plan's cover points | 99.2 % of 7,106 lines, 99.0 % of 8,483 branches, 108 of 108 cover points hit | | `make test COVERAGE=1` with `make formal COVERAGE=1`, then `make coverage` (lowest unit: jh_vit 97.3 % and 97.1 %) |
 
 Front-end and timing figures for asperity runs and split reads are in `doc/front_end.rst`.
@@ -160,9 +160,9 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Decoder memory | 961 kbit against about 710 kbit in the plan. The L_s store (212 kbit) could go if the buffer gave a second L_s read at each column's last touch |
 | RAM macros | `make macros` counts 414 macros at 49.1 % fill in the large build and 366 at 58.3 % in the small one, against at most 400 at 60 %. The buffer's L_d banks (9 macros of 66 x 2,304 bits each, 25.8 % full, and 36 macros for 3-word parity banks, 4.7 % full), its hard path banks (17.6 %) and the decoder's eight record groups (13 %) waste most. Reading the 2,304-bit L_d word over nine 256-bit beats, merging the parity L_d bank into its sibling and collecting three hard words per macro line would give 342 macros at 62.5 % (large) and 326 at 68.5 % (small), by the same count; none of these is built. `jh_sbuf_merge.sv` also reads `write_source_q[shift_q + lane]` per lane where one shared shifter would do |
 | Fixed-point loss | The full run (3,000 sectors at each of 17.3 to 17.7 dB) was not made. A reduced run of 20 sectors at each of 17.2, 17.4 and 17.6 dB (`make fixed-point-loss MODEL_JOBS=1 FIXED_POINT_ARGS="--sectors 20 --chunk-sectors 10 --snr 17.2 17.4 17.6"`, head 827b0c7, seeds 1 and 2) gave failure rates of 60, 10 and 0 % in fixed point against 55, 5 and 0 % in floating point. These points do not resolve the 1 % failure rate of the target, so the target is not measured |
-| Recovery rate, throughput, latency | The recovery-rate figure was read at 17.33 dB, where one first read in five fails, because the scan of the present head found no failures at 17.88 dB and 17.4 dB gave 5 %; a run at the one-in-ten point needs about 1,000 first reads. The small build has no recovery-rate figure. The read model takes about 5 s of processor time a sector (1.6 s waveform, 1.9 s front end, 1.1 s loop at 17.4 dB), and it does not yet read many sectors at once along an array axis |
-| 5,000-sector overload | The long run that counts sectors reported good with wrong data over 5,000 overloaded sectors is not written. A top-level scenario is limited to about 14 sectors (see testbench length), and the model alone reads about one sector in 10 to 40 seconds |
-| Testbench length | The waveform buffer of `tb_top` (2^25 points) limits a scenario to about 65,000 clocks in the large build |
+| Recovery rate and throughput | The recovery-rate figure was read at 17.33 dB, where one first read in five fails, because the scan of the present head found no failures at 17.88 dB and 17.4 dB gave 5 %; a run at the one-in-ten point needs about 1,000 first reads. The small build has no recovery-rate figure. The read model takes about 5 s of processor time a sector (1.6 s waveform, 1.9 s front end, 1.1 s loop at 17.4 dB), and it does not yet read many sectors at once along an array axis. The throughput chunks load the block less than the rule allows: apart from the windows beside the heavy sector, no window of three needs more than 7 outer iterations (2.3 on average against 3.5). Every chunk carries the same sector data (the case is built from one data seed), and a sector with no flips is bounded at 0 iterations where the model needs 1, which the check of measured needs covers. The throughput chunks were run on head 5a3688e, before the buffer's RAM layout change |
+| 5,000-sector overload | The long run that counts sectors reported good with wrong data over 5,000 overloaded sectors is not written. It would be built from the throughput chunks with a data seed per chunk and flip counts that break the load rule, and it needs a comparison against the written data, because the testbench compares against the model. At about 21 sectors per 7 processor-minutes that is about 28 processor-hours a build |
+| Testbench length | The ADC model (`dv/tb/top/tb_adc_model.sv`) streams `wave.bin` through a 2^22-point ring and the expected results are loaded one read at a time, so a scenario is limited to 256 reads (the 8-bit tag), about 1.15 M clocks at full rate in the large build, and `wave.bin` must stay under 2 GB for the seek offset. `test_model_scenarios.py` still checks the former 2^25-point waveform limit |
 | Viterbi whitening | The lag-5 and lag-6 terms are left out to stay at 16 states |
 | Whole-design synthesis | `make synth` passes the flow's canonicalize step, but the whole design has not finished synthesis on this machine, flat or hierarchical |
 | Timing of units | `jh_vit` has no figure. After its metric buffer and gather were made block-addressed, its hierarchical run was killed by the out-of-memory handler at 6.05 GB after 26.5 minutes while the machine was full, the third attempt. Its eight window engines and the early-decision stage take most of it, and `jh_vit_engine` alone meets timing (above). `jh_ldpc` synthesized with a worst setup slack of -3,290 ps on one unbuffered record-RAM address net; the access is now registered in eight copies and the message store alone has +951.4 ps, but the whole decoder has not been run again, and the record groups now map to `fakeram7_64x256` macros whose timing has not been run. `jh_isched`, `jh_sbuf`, `jh_siso`, `jh_recov`, `jh_fe` and `jh_tr` changed since their runs |
