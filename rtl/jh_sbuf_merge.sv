@@ -350,6 +350,22 @@ module jh_sbuf_merge
     end
   end
 
+  // Align the source pair on the held word
+  // One logarithmic shifter serves every lane, in place of a 2S-way select per lane.
+  field_t [2*S-1:0] source_shifted;
+  logic   [2*S-1:0] source_failed_shifted;
+
+  always_comb begin
+    source_shifted = write_source_q;
+    source_failed_shifted = write_source_failed_q;
+    for (int unsigned stage = 0; stage < LANE_W; stage++) begin
+      if (shift_q[stage]) begin
+        source_shifted = source_shifted >> (FIELD_W * (1 << stage));
+        source_failed_shifted = source_failed_shifted >> (1 << stage);
+      end
+    end
+  end
+
   // Add each placed and unflagged source sample to its target position
   field_t [S-1:0] merged;
 
@@ -362,12 +378,12 @@ module jh_sbuf_merge
       logic      placed;
       logic      usable;
       target = write_target_q[lane];
-      source = write_source_q[32'(shift_q)+lane];
+      source = source_shifted[lane];
       position = jh_index_t'(write_word_q) * jh_index_t'(S) + jh_index_t'(lane);
       frame = position - target_base_i;
       placed = position >= target_base_i && frame < target_last_block_i + jh_index_t'(S) &&
           position < target_end_i && position + delta_q < source_end_i;
-      usable = placed && !write_source_failed_q[32'(shift_q)+lane] &&
+      usable = placed && !source_failed_shifted[lane] &&
           !write_target_failed_q[lane] && !source[FIELD_ASPERITY] &&
           source[FIELD_COUNT+:READ_COUNT_W] != '0;
       merged[lane] = target;
