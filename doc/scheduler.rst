@@ -688,9 +688,10 @@ offsets of the code package.
        columns
      - a SISO read fetches up to two info and two parity columns at once
    * - L_s
-     - one column, an info RAM and a parity RAM per context
+     - one column, one RAM per context with the info columns first
      - written blocks fill an info column and a parity column in codeword
-       order, and each is written when its last row arrives
+       order, and each is written when its last row arrives. When both
+       complete in the same clock, the parity column is written a clock later
 
 The L_s combining relies on the codeword order of the written bits. Info bits
 arrive in increasing info index, and parity pair j carries parity bits 2j and
@@ -804,8 +805,8 @@ RAMs
      - per context, two banks of 66 x 2,304 and two of 3 x 2,304
      - per context, two banks of 132 x 1,152 and two of 6 x 1,152
    * - LLR context L_s
-     - per context, 132 x 1,728 and 6 x 1,728
-     - per context, 264 x 864 and 12 x 864
+     - per context, 138 x 1,728
+     - per context, 276 x 864
    * - Decision entry
      - per entry, 256 x 144 and 64 x 144
      - per entry, 256 x 144 and 64 x 144

@@ -64,8 +64,7 @@ module jh_sbuf_llr
   localparam int unsigned LS_DATA_W = R * LS_W;
   localparam int unsigned LS_CODES = LS_DATA_W / SECDED_DATA_W;
   localparam int unsigned LS_RAM_W = LS_CODES * (SECDED_DATA_W + SECDED_CHECK_W);
-  localparam int unsigned INFO_ADDR_W = $clog2(INFO_COLUMNS);
-  localparam int unsigned PARITY_ADDR_W = $clog2(PARITY_COLUMNS);
+  localparam int unsigned LS_ADDR_W = $clog2(COLUMNS);
   localparam int unsigned LD_PER_CODE = SECDED_DATA_W / LD_W;
   localparam int unsigned LS_MAX = (1 << (LS_W - 1)) - 1;
   localparam logic signed [LD_W-1:0] PRIOR_MAX = LD_W'(LS_MAX);
@@ -262,7 +261,6 @@ module jh_sbuf_llr
   logic    read_first_q;
   jh_ctx_t read_context_q;
   bank_t   read_bank_q;
-  logic    read_parity_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -270,13 +268,11 @@ module jh_sbuf_llr
       read_first_q   <= 1'b0;
       read_context_q <= '0;
       read_bank_q    <= '0;
-      read_parity_q  <= 1'b0;
     end else begin
       read_q         <= dec_read_i && !flush_i;
       read_first_q   <= dec_first_q;
       read_context_q <= dec_context_i;
       read_bank_q    <= column_bank(dec_read_column_i);
-      read_parity_q  <= dec_read_column_i >= jh_index_t'(INFO_COLUMNS);
     end
   end
 
@@ -431,53 +427,85 @@ module jh_sbuf_llr
 
   logic [LS_RAM_W-1:0] info_encoded;
   logic [LS_RAM_W-1:0] parity_encoded;
-  logic [LS_RAM_W-1:0] ls_info_read[CONTEXTS];
-  logic [LS_RAM_W-1:0] ls_parity_read[CONTEXTS];
+  logic [LS_RAM_W-1:0] ls_read[CONTEXTS];
 
   assign info_encoded   = ls_encode(info_column_data);
   assign parity_encoded = ls_encode(parity_column_data);
 
+  // Hold back a column that completes beside another
+  // Info and parity columns share one RAM per context. Each completes at most once every R / S
+  // clocks, so a column held back one clock always finds the RAM free.
+  logic                          held_q;
+  jh_ctx_t                       held_context_q;
+  logic    [LS_ADDR_W-1:0]       held_column_q;
+  logic    [ LS_RAM_W-1:0]       held_data_q;
+  logic                          ls_write;
+  jh_ctx_t                       ls_write_context;
+  logic    [LS_ADDR_W-1:0]       ls_write_column;
+  logic    [ LS_RAM_W-1:0]       ls_write_data;
+  logic                          hold_info;
+  logic                          hold_parity;
+
+  always_comb begin
+    ls_write = held_q || info_complete || parity_complete;
+    ls_write_context = siso_write_context_i;
+    ls_write_column = LS_ADDR_W'(info_column);
+    ls_write_data = info_encoded;
+    if (held_q) begin
+      ls_write_context = held_context_q;
+      ls_write_column = held_column_q;
+      ls_write_data = held_data_q;
+    end else if (!info_complete) begin
+      ls_write_column = LS_ADDR_W'(parity_column);
+      ls_write_data = parity_encoded;
+    end
+    hold_info = held_q && info_complete;
+    hold_parity = (held_q || info_complete) && parity_complete;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q         <= 1'b0;
+      held_context_q <= '0;
+      held_column_q  <= '0;
+      held_data_q    <= '0;
+    end else if (flush_i) begin
+      held_q <= 1'b0;
+    end else begin
+      held_q <= hold_info || hold_parity;
+      if (hold_info || hold_parity) held_context_q <= siso_write_context_i;
+      if (hold_info) begin
+        held_column_q <= LS_ADDR_W'(info_column);
+        held_data_q   <= info_encoded;
+      end else if (hold_parity) begin
+        held_column_q <= LS_ADDR_W'(parity_column);
+        held_data_q   <= parity_encoded;
+      end
+    end
+  end
+
+  // L_s RAM per context, info columns first
   for (genvar context_index = 0; context_index < CONTEXTS; context_index++) begin : g_ls
-    logic info_write;
-    logic parity_write;
-    logic info_read;
-    logic parity_read;
-    assign info_write = info_complete && siso_write_context_i == jh_ctx_t'(context_index);
-    assign parity_write = parity_complete && siso_write_context_i == jh_ctx_t'(context_index);
-    assign info_read = dec_read_i && dec_context_i == jh_ctx_t'(context_index) &&
-        dec_read_column_i < jh_index_t'(INFO_COLUMNS);
-    assign parity_read = dec_read_i && dec_context_i == jh_ctx_t'(context_index) &&
-        dec_read_column_i >= jh_index_t'(INFO_COLUMNS);
+    logic writing;
+    logic reading;
+    assign writing = ls_write && ls_write_context == jh_ctx_t'(context_index);
+    assign reading = dec_read_i && dec_context_i == jh_ctx_t'(context_index);
 
     jh_ram_sp #(
-        .WORDS(INFO_COLUMNS),
+        .WORDS(COLUMNS),
         .WIDTH(LS_RAM_W)
-    ) u_ls_info (
+    ) u_ls (
         .clk_i(clk_i),
-        .enable_i(info_write || info_read),
-        .write_i(info_write),
-        .address_i(info_write ? INFO_ADDR_W'(info_column) : INFO_ADDR_W'(dec_read_column_i)),
-        .write_data_i(info_encoded),
-        .read_data_o(ls_info_read[context_index])
-    );
-
-    jh_ram_sp #(
-        .WORDS(PARITY_COLUMNS),
-        .WIDTH(LS_RAM_W)
-    ) u_ls_parity (
-        .clk_i(clk_i),
-        .enable_i(parity_write || parity_read),
-        .write_i(parity_write),
-        .address_i(parity_write ? PARITY_ADDR_W'(parity_column - jh_index_t'(INFO_COLUMNS)) :
-                                  PARITY_ADDR_W'(dec_read_column_i - jh_index_t'(INFO_COLUMNS))),
-        .write_data_i(parity_encoded),
-        .read_data_o(ls_parity_read[context_index])
+        .enable_i(writing || reading),
+        .write_i(writing),
+        .address_i(writing ? ls_write_column : LS_ADDR_W'(dec_read_column_i)),
+        .write_data_i(ls_write_data),
+        .read_data_o(ls_read[context_index])
     );
 
     /* verilator lint_off SYNCASYNCNET */
     // Assertions are disabled by the same asynchronous reset that clears the flops
-    `JH_ASSERT(ExtrinsicOneOwner_A, clk_i, rst_ni,
-               !((info_write || parity_write) && (info_read || parity_read)))
+    `JH_ASSERT(ExtrinsicOneOwner_A, clk_i, rst_ni, !(writing && reading))
     /* verilator lint_on SYNCASYNCNET */
   end
 
@@ -496,7 +524,7 @@ module jh_sbuf_llr
   logic       [LS_DATA_W-1:0] ls_flat;
 
   assign ld_word = ld_read[read_context_q][read_bank_q];
-  assign ls_word = read_parity_q ? ls_parity_read[read_context_q] : ls_info_read[read_context_q];
+  assign ls_word = ls_read[read_context_q];
 
   for (genvar word = 0; word < LD_WORDS; word++) begin : g_decode
     jh_secded_result_t result;
@@ -620,6 +648,7 @@ module jh_sbuf_llr
   // Assertions are disabled by the same asynchronous reset that clears the flops
   `JH_ASSERT(ExtrinsicNotAsperityCode_A, clk_i, rst_ni,
              siso_write_i |-> (siso_write_codeword_i & reserved_value) == '0)
+  `JH_ASSERT(ExtrinsicHoldOne_A, clk_i, rst_ni, !(hold_info && hold_parity))
   `JH_ASSERT(QueueNoOverflow_A, clk_i, rst_ni,
              !(dec_write_i && !bypass && !drain && queue_count_q == QUEUE_W'(QUEUE)))
   `JH_ASSERT(ReadColumnRange_A, clk_i, rst_ni,
@@ -632,6 +661,7 @@ module jh_sbuf_llr
   `JH_COVER(DecoderReadErased_C, clk_i, rst_ni, read_q && any_uncorrectable)
   `JH_COVER(PriorCorrected_C, clk_i, rst_ni, siso_read_q && siso_lane_corrected != '0)
   `JH_COVER(PriorErased_C, clk_i, rst_ni, siso_read_q && siso_lane_failed != '0)
+  `JH_COVER(ExtrinsicHeld_C, clk_i, rst_ni, hold_info || hold_parity)
   `JH_COVER(AsperityToDecoder_C, clk_i, rst_ni, read_q && ls_asperity != '0)
   /* verilator lint_on SYNCASYNCNET */
 

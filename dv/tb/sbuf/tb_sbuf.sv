@@ -419,7 +419,7 @@ module tb_sbuf
 
     // An L_s error is still corrected and counted on a first pass
     $display("[tb_sbuf] first pass with an L_s single error");
-    dut.u_llr.g_ls[1].u_ls_info.flip_bit(2, 100);
+    dut.u_llr.g_ls[1].u_ls.flip_bit(2, 100);
     dec_first_pass(1);
     check(singles == 1 && doubles == 0, $sformatf(
           "one single event on the first pass (%0d, %0d)", singles, doubles));
@@ -668,13 +668,9 @@ module tb_sbuf
 
   // Zero data with zero check bits is a valid SECDED word
   task automatic clear_extrinsic();
-    for (int column = 0; column < int'(INFO_BITS / R); column++) begin
-      dut.u_llr.g_ls[0].u_ls_info.memory[column] = '0;
-      dut.u_llr.g_ls[1].u_ls_info.memory[column] = '0;
-    end
-    for (int column = 0; column < int'(PARITY_BITS / R); column++) begin
-      dut.u_llr.g_ls[0].u_ls_parity.memory[column] = '0;
-      dut.u_llr.g_ls[1].u_ls_parity.memory[column] = '0;
+    for (int column = 0; column < int'((INFO_BITS + PARITY_BITS) / R); column++) begin
+      dut.u_llr.g_ls[0].u_ls.memory[column] = '0;
+      dut.u_llr.g_ls[1].u_ls.memory[column] = '0;
     end
   endtask
 

@@ -459,9 +459,9 @@ module tb_sbuf_slot
     single_before = singles;
     double_before = doubles;
     snapshot_reports();
-    dut.u_llr.g_ls[CONTEXT].u_ls_info.flip_bit(ls_single_column, 100);
-    dut.u_llr.g_ls[CONTEXT].u_ls_info.flip_bit(ls_double_column, ls_double_code * 72 + 1);
-    dut.u_llr.g_ls[CONTEXT].u_ls_info.flip_bit(ls_double_column, ls_double_code * 72 + 2);
+    dut.u_llr.g_ls[CONTEXT].u_ls.flip_bit(ls_single_column, 100);
+    dut.u_llr.g_ls[CONTEXT].u_ls.flip_bit(ls_double_column, ls_double_code * 72 + 1);
+    dut.u_llr.g_ls[CONTEXT].u_ls.flip_bit(ls_double_column, ls_double_code * 72 + 2);
     decoder_pass(1'b1);
     check(singles == single_before + 1, $sformatf(
           "L_s single error counted once (%0d)", singles - single_before));

@@ -745,8 +745,8 @@
   endtask
 
   task automatic flip_extrinsic(input int context_index, input int column, input int bit_index);
-    if (context_index == 0) u_dut.u_sbuf.u_llr.g_ls[0].u_ls_info.flip_bit(column, bit_index);
-    else u_dut.u_sbuf.u_llr.g_ls[1].u_ls_info.flip_bit(column, bit_index);
+    if (context_index == 0) u_dut.u_sbuf.u_llr.g_ls[0].u_ls.flip_bit(column, bit_index);
+    else u_dut.u_sbuf.u_llr.g_ls[1].u_ls.flip_bit(column, bit_index);
   endtask
 
   // Slot and entry that the buffer stores a read into, from its first store after the gate
