@@ -674,15 +674,20 @@ offsets of the code package.
        the second fragment's other word. A straddling block 0 or 1 takes both
        words of the second fragment from the fetch at the pass start
    * - Hard path
-     - 64 positions, two banks by word parity
+     - 64 positions, two banks by word parity, words w and w + 2 of a bank
+       in one RAM line
      - a read of a block whose index is a multiple of 64 / S fetches the
        two words that hold the next 64 / S blocks, and the later blocks come
        from that copy. The second fragment's words of a straddling block are
        fetched in its own clock, or in the clock before when it starts a word,
        or at the pass start when it is block 0.
        Written blocks are combined into whole words, queued and written in
-       the clocks without a fetch. A straddling block closes the first
-       fragment's word and starts a word of the second
+       the clocks without a fetch. A line is always written whole, so the
+       first word of a line is held until its partner is written with it,
+       and the last word of a pass closes the open line of both banks. The
+       front end keeps the first word of each line for the same reason. A
+       straddling block closes the first fragment's word and starts a word
+       of the second
    * - L_d
      - one column, banks for even and odd info columns and even and odd parity
        columns
@@ -799,8 +804,8 @@ RAMs
      - per slot, two banks of 640 x 504
      - per slot, two banks of 1,280 x 256
    * - Sample slot hard path
-     - per slot, two banks of 320 x 72
-     - per slot, two banks of 320 x 72
+     - per slot, two banks of 160 x 144
+     - per slot, two banks of 160 x 144
    * - LLR context L_d
      - per context, two banks of 66 x 2,304 and two of 3 x 2,304
      - per context, two banks of 132 x 1,152 and two of 6 x 1,152

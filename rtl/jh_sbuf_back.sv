@@ -27,10 +27,12 @@ module jh_sbuf_back
 
     // Whole words to the hard RAM of the slot, taken when the port is free
     input  logic              port_busy_i,
+    output logic              pending_o,
     output logic              drain_o,
     output jh_slot_t          drain_slot_o,
     output jh_index_t         drain_word_o,
-    output logic [HARD_W-1:0] drain_data_o
+    output logic [HARD_W-1:0] drain_data_o,
+    output logic              drain_last_o
 );
 
   `include "jh_assert.svh"
@@ -63,8 +65,10 @@ module jh_sbuf_back
   logic        [ QUEUE_W:0]   queue_count_q;
   logic        [QUEUE_W-1:0]  queue_head_q;
   hard_write_t                queue_q       [QUEUE];
+  logic        [  QUEUE-1:0]  queue_last_q;
   logic        [ PUSH_W-1:0]  push_count;
   hard_write_t                push          [PUSHES];
+  logic        [ PUSHES-1:0]  push_last;
   hard_word_t                 back_acc_next;
   jh_index_t                  back_word_next;
 
@@ -157,8 +161,9 @@ module jh_sbuf_back
       end
     end
 
-    // Pack the kept words
+    // Pack the kept words, marking the last word of the pass
     push_count = '0;
+    push_last = '0;
     for (int unsigned index = 0; index < PUSHES; index++) push[index] = '0;
     if (write_i) begin
       for (int unsigned index = 0; index < PUSHES; index++) begin
@@ -167,13 +172,15 @@ module jh_sbuf_back
           push_count = push_count + 1'b1;
         end
       end
+      if (last && push_count != '0) push_last[push_count[PUSH_W-2:0]-1'b1] = 1'b1;
     end else begin
       back_acc_next  = back_acc_q;
       back_word_next = back_word_q;
     end
   end
 
-  assign drain_o = queue_count_q != '0 && !port_busy_i;
+  assign pending_o = queue_count_q != '0;
+  assign drain_o   = pending_o && !port_busy_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -181,6 +188,7 @@ module jh_sbuf_back
       back_word_q <= '0;
       queue_count_q <= '0;
       queue_head_q <= '0;
+      queue_last_q <= '0;
       for (int unsigned index = 0; index < QUEUE; index++) queue_q[index] <= '0;
     end else if (flush_i) begin
       queue_count_q <= '0;
@@ -191,6 +199,8 @@ module jh_sbuf_back
       for (int unsigned index = 0; index < PUSHES; index++) begin
         if (index < 32'(push_count)) begin
           queue_q[QUEUE_W'(queue_head_q+QUEUE_W'(queue_count_q)+QUEUE_W'(index))] <= push[index];
+          queue_last_q[QUEUE_W'(queue_head_q+QUEUE_W'(queue_count_q)+QUEUE_W'(index))] <=
+              push_last[index];
         end
       end
       if (drain_o) queue_head_q <= queue_head_q + 1'b1;
@@ -201,11 +211,14 @@ module jh_sbuf_back
   assign drain_slot_o = queue_q[queue_head_q].slot;
   assign drain_word_o = queue_q[queue_head_q].word;
   assign drain_data_o = queue_q[queue_head_q].data;
+  assign drain_last_o = queue_last_q[queue_head_q];
 
   /* verilator lint_off SYNCASYNCNET */
   // Assertions are disabled by the same asynchronous reset that clears the flops
   `JH_ASSERT(QueueNoOverflow_A, clk_i, rst_ni,
              32'(queue_count_q) + 32'(push_count) <= QUEUE + 32'(drain_o))
+  `JH_ASSERT(PassEndPushed_A, clk_i, rst_ni,
+             write_i && write_position_i == last_block_i |-> push_count != '0)
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

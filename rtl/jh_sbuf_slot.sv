@@ -89,7 +89,9 @@ module jh_sbuf_slot
   localparam int unsigned HARD_RAM_W = HARD_W + SECDED_CHECK_W;
   localparam int unsigned HARD_WORDS = CAPACITY / HARD_W;
   localparam int unsigned HARD_BANK_WORDS = HARD_WORDS / 2;
-  localparam int unsigned HARD_ADDR_W = $clog2(HARD_BANK_WORDS);
+  localparam int unsigned HARD_LINES = HARD_BANK_WORDS / 2;
+  localparam int unsigned HARD_LINE_W = 2 * HARD_RAM_W;
+  localparam int unsigned LINE_ADDR_W = $clog2(HARD_LINES);
   localparam int unsigned LANE_W = $clog2(S);
   localparam int unsigned OFFSET_W = $clog2(HARD_W);
   localparam int unsigned WORD_SHIFT = $clog2(S);
@@ -102,6 +104,7 @@ module jh_sbuf_slot
   typedef logic [FIELD_W-1:0] field_t;
   typedef logic [SAMPLE_DATA_W-1:0] sample_word_t;
   typedef logic [HARD_W-1:0] hard_word_t;
+  typedef logic [LINE_ADDR_W-1:0] line_t;
 
   typedef struct packed {
     jh_index_t             base;
@@ -117,6 +120,11 @@ module jh_sbuf_slot
     jh_index_t             last_block;
   } layout_t;
 
+
+  // Hard line of two protected words, the lower word first
+  function automatic logic [HARD_LINE_W-1:0] hard_line(hard_word_t upper, hard_word_t lower);
+    return {secded_check(upper), upper, secded_check(lower), lower};
+  endfunction
 
   // Encode a sample word, the last code shortened
   function automatic logic [SAMPLE_RAM_W-1:0] sample_encode(sample_word_t data);
@@ -256,6 +264,38 @@ module jh_sbuf_slot
     end
   end
 
+  // Keep the front end's first word of each line for the second
+  // A hard line holds words w and w + 2 of a bank, and the macro has no write mask, so the
+  // second word is written with a copy of the first. Any other first word reads as zero.
+  jh_slot_t                     fe_partner_slot_q[BANKS];
+  line_t                        fe_partner_line_q[BANKS];
+  hard_word_t                   fe_partner_q     [BANKS];
+  logic     [HARD_LINE_W-1:0]   fe_line;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned bank = 0; bank < BANKS; bank++) begin
+        fe_partner_slot_q[bank] <= '0;
+        fe_partner_line_q[bank] <= '0;
+        fe_partner_q[bank]      <= '0;
+      end
+    end else if (hard_write && !hard_word[1]) begin
+      fe_partner_slot_q[hard_word[0]] <= hard_slot_i;
+      fe_partner_line_q[hard_word[0]] <= line_t'(hard_word >> 2);
+      fe_partner_q[hard_word[0]]      <= hard_merged;
+    end
+  end
+
+  always_comb begin
+    hard_word_t partner;
+    partner = '0;
+    if (fe_partner_slot_q[hard_word[0]] == hard_slot_i &&
+        fe_partner_line_q[hard_word[0]] == line_t'(hard_word >> 2)) begin
+      partner = fe_partner_q[hard_word[0]];
+    end
+    fe_line = hard_word[1] ? hard_line(hard_merged, partner) : hard_line('0, hard_merged);
+  end
+
   // Framing of the stored read
   logic                  sync_taken_q;
   logic                  sync_take;
@@ -363,10 +403,13 @@ module jh_sbuf_slot
   end
 
   // Hard path write-back
+  logic       drain_pending;
   logic       drain;
   jh_slot_t   drain_slot;
   jh_index_t  drain_word;
   hard_word_t drain_data;
+  logic       drain_last;
+  logic       back_stall;
 
   jh_sbuf_back #(
       .BUILD(BUILD)
@@ -384,12 +427,110 @@ module jh_sbuf_slot
       .second_start_i  (layout_q[SLOT_INDEX_W'(write_slot_i)].second_start),
       .last_block_i    (layout_q[SLOT_INDEX_W'(write_slot_i)].last_block),
       .split_i         (layout_q[SLOT_INDEX_W'(write_slot_i)].split),
-      .port_busy_i     (read_hard_fetch),
+      .port_busy_i     (read_hard_fetch || back_stall),
+      .pending_o       (drain_pending),
       .drain_o         (drain),
       .drain_slot_o    (drain_slot),
       .drain_word_o    (drain_word),
-      .drain_data_o    (drain_data)
+      .drain_data_o    (drain_data),
+      .drain_last_o    (drain_last)
   );
+
+  // Pair the written-back words into lines
+  // A first word waits for its partner, two words later in the pass, because writing it alone
+  // would clear a partner that the pass may not have read yet. A first word left open by a skip
+  // is closed with a zero partner before the next word of its bank, and the last word of the
+  // pass closes both banks.
+  logic       [BANKS-1:0] held_valid_q;
+  jh_slot_t               held_slot_q [BANKS];
+  line_t                  held_line_q [BANKS];
+  hard_word_t             held_data_q [BANKS];
+  logic       [BANKS-1:0] held_take;
+  logic       [BANKS-1:0] held_clear;
+  logic       [BANKS-1:0] back_write;
+  jh_slot_t               back_slot   [BANKS];
+  line_t                  back_line   [BANKS];
+  logic [HARD_LINE_W-1:0] back_data   [BANKS];
+
+  always_comb begin
+    logic  active;
+    logic  head_bank;
+    logic  head_second;
+    line_t head_line;
+    active = drain_pending && !read_hard_fetch;
+    head_bank = drain_word[0];
+    head_second = drain_word[1];
+    head_line = line_t'(drain_word >> 2);
+    back_stall = 1'b0;
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      logic match;
+      logic stale;
+      match = held_valid_q[bank] && held_slot_q[bank] == drain_slot &&
+          held_line_q[bank] == head_line;
+      stale = held_valid_q[bank] && !match;
+      held_take[bank] = 1'b0;
+      held_clear[bank] = 1'b0;
+      back_write[bank] = 1'b0;
+      back_slot[bank] = held_slot_q[bank];
+      back_line[bank] = held_line_q[bank];
+      back_data[bank] = hard_line('0, held_data_q[bank]);
+      if (active && head_bank == 1'(bank)) begin
+        if (stale && (head_second || drain_last)) begin
+          // Close the open line first, and take the head in the next clock
+          back_stall = 1'b1;
+          back_write[bank] = 1'b1;
+          held_clear[bank] = 1'b1;
+        end else if (head_second || drain_last) begin
+          back_write[bank] = 1'b1;
+          back_slot[bank] = drain_slot;
+          back_line[bank] = head_line;
+          back_data[bank] = head_second ?
+              hard_line(drain_data, match ? held_data_q[bank] : '0) : hard_line('0, drain_data);
+          held_clear[bank] = 1'b1;
+        end else begin
+          back_write[bank] = stale;
+          held_take[bank] = 1'b1;
+        end
+      end
+    end
+
+    // Close the other bank's open line with the last word of the pass
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      if (active && !back_stall && drain_last && head_bank != 1'(bank) && held_valid_q[bank]) begin
+        back_write[bank] = 1'b1;
+        held_clear[bank] = 1'b1;
+      end
+    end
+  end
+
+  /* verilator lint_off SYNCASYNCNET */
+  // Assertions are disabled by the same asynchronous reset that clears the flops
+  `JH_ASSERT(HardTakeOnDrain_A, clk_i, rst_ni, held_take != '0 |-> drain)
+  /* verilator lint_on SYNCASYNCNET */
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_valid_q <= '0;
+      for (int unsigned bank = 0; bank < BANKS; bank++) begin
+        held_slot_q[bank] <= '0;
+        held_line_q[bank] <= '0;
+        held_data_q[bank] <= '0;
+      end
+    end else if (flush_i) begin
+      held_valid_q <= '0;
+    end else begin
+      for (int unsigned bank = 0; bank < BANKS; bank++) begin
+        if (held_take[bank]) begin
+          held_valid_q[bank] <= 1'b1;
+          held_slot_q[bank]  <= drain_slot;
+          held_line_q[bank]  <= line_t'(drain_word >> 2);
+          held_data_q[bank]  <= drain_data;
+        end else if (held_clear[bank]) begin
+          held_valid_q[bank] <= 1'b0;
+        end
+      end
+    end
+  end
 
   // Slot RAMs, two banks by word parity
   logic     [ SAMPLE_RAM_W-1:0] sample_read                [SLOTS] [BANKS];
@@ -458,32 +599,29 @@ module jh_sbuf_slot
   );
   logic [HARD_RAM_W-1:0] hard_read[SLOTS][BANKS];
   logic [SAMPLE_RAM_W-1:0] sample_encoded;
-  logic [HARD_RAM_W-1:0] hard_encoded;
-  logic [HARD_RAM_W-1:0] drain_encoded;
 
   assign sample_encoded = sample_encode(sample_merged);
-  assign hard_encoded   = {secded_check(hard_merged), hard_merged};
-  assign drain_encoded  = {secded_check(drain_data), drain_data};
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
     logic fe_here;
     logic read_here;
-    logic drain_here;
     logic hard_here;
     assign fe_here = fe_store_i && fe_slot_i == jh_slot_t'(slot);
     assign hard_here = hard_store_i && hard_slot_i == jh_slot_t'(slot);
     assign read_here = read_sample_fetch && read_slot_i == jh_slot_t'(slot);
-    assign drain_here = drain && drain_slot == jh_slot_t'(slot);
 
     for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
       logic                     sample_fe;
       logic                     merge_read_here;
       logic                     merge_write_here;
       logic                     hard_fe;
-      logic                     hard_drain;
+      logic                     hard_back;
+      logic                     hard_reading;
+      logic                     hard_upper_q;
       logic [SAMPLE_ADDR_W-1:0] sample_address;
-      logic [  HARD_ADDR_W-1:0] hard_address;
-      logic [   HARD_RAM_W-1:0] hard_data;
+      line_t                    hard_address;
+      logic [  HARD_LINE_W-1:0] hard_data;
+      logic [  HARD_LINE_W-1:0] hard_line_read;
 
       assign sample_fe = fe_here && sample_write && sample_word[0] == 1'(bank);
       assign merge_read_here = merge_busy &&
@@ -494,7 +632,9 @@ module jh_sbuf_slot
       assign merge_write_here = merge_busy && merge_target_write &&
           merge_target == jh_slot_t'(slot) && merge_target_write_bank == 1'(bank);
       assign hard_fe = hard_here && hard_write && hard_word[0] == 1'(bank);
-      assign hard_drain = drain_here && drain_word[0] == 1'(bank);
+      assign hard_back = back_write[bank] && back_slot[bank] == jh_slot_t'(slot);
+      assign hard_reading = read_hard_fetch && read_slot_i == jh_slot_t'(slot) && !hard_fe &&
+          !hard_back;
 
       // The odd word of a read may be one past the even one
       always_comb begin
@@ -510,14 +650,14 @@ module jh_sbuf_slot
           sample_address = SAMPLE_ADDR_W'(read_bank_word[bank] >> 1);
         end
         if (hard_fe) begin
-          hard_address = HARD_ADDR_W'(hard_word >> 1);
-          hard_data = hard_encoded;
-        end else if (hard_drain) begin
-          hard_address = HARD_ADDR_W'(drain_word >> 1);
-          hard_data = drain_encoded;
+          hard_address = line_t'(hard_word >> 2);
+          hard_data = fe_line;
+        end else if (hard_back) begin
+          hard_address = back_line[bank];
+          hard_data = back_data[bank];
         end else begin
-          hard_address = HARD_ADDR_W'(read_hard_bank_word[bank] >> 1);
-          hard_data = hard_encoded;
+          hard_address = line_t'(read_hard_bank_word[bank] >> 2);
+          hard_data = fe_line;
         end
       end
 
@@ -534,16 +674,25 @@ module jh_sbuf_slot
       );
 
       jh_ram_sp #(
-          .WORDS(HARD_BANK_WORDS),
-          .WIDTH(HARD_RAM_W)
+          .WORDS(HARD_LINES),
+          .WIDTH(HARD_LINE_W)
       ) u_hard (
           .clk_i       (clk_i),
-          .enable_i    (hard_fe || hard_drain || (read_hard_fetch && read_slot_i == jh_slot_t'(slot))),
-          .write_i     (hard_fe || hard_drain),
+          .enable_i    (hard_fe || hard_back || hard_reading),
+          .write_i     (hard_fe || hard_back),
           .address_i   (hard_address),
           .write_data_i(hard_data),
-          .read_data_o (hard_read[slot][bank])
+          .read_data_o (hard_line_read)
       );
+
+      // Select the word of the line last read
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) hard_upper_q <= 1'b0;
+        else if (hard_reading) hard_upper_q <= read_hard_bank_word[bank][1];
+      end
+
+      assign hard_read[slot][bank] = hard_upper_q ? hard_line_read[HARD_LINE_W-1:HARD_RAM_W] :
+          hard_line_read[HARD_RAM_W-1:0];
 
       /* verilator lint_off SYNCASYNCNET */
       // Assertions are disabled by the same asynchronous reset that clears the flops
@@ -551,7 +700,11 @@ module jh_sbuf_slot
       `JH_ASSERT(MergeOnePort_A, clk_i, rst_ni,
                  !((sample_fe || read_here) && (merge_read_here || merge_write_here)) &&
                  !(merge_read_here && merge_write_here))
-      `JH_ASSERT(HardOneOwner_A, clk_i, rst_ni, !(hard_fe && (hard_drain || read_here)))
+      `JH_ASSERT(HardOneOwner_A, clk_i, rst_ni, !(hard_fe && (hard_back || read_here)))
+      `JH_ASSERT(HardReadNotWritten_A, clk_i, rst_ni,
+                 !(read_hard_fetch && read_slot_i == jh_slot_t'(slot) && (hard_fe || hard_back)))
+      `JH_ASSERT(HardHeldApart_A, clk_i, rst_ni,
+                 !(hard_fe && held_valid_q[bank] && held_slot_q[bank] == jh_slot_t'(slot)))
       /* verilator lint_on SYNCASYNCNET */
     end
   end

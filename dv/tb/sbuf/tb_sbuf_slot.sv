@@ -101,6 +101,14 @@ module tb_sbuf_slot
              context_want);
   endtask
 
+  // Flip a bit of a hard path word, banked by word parity with words w and w + 2 in a line
+  task automatic flip_hard_word(input int word, input int bit_index);
+    int bit_in_line;
+    bit_in_line = ((word / 2) % 2) * (int'(HARD_BITS) + 8) + bit_index;
+    if (word % 2 == 0) dut.u_slot.g_slot[SLOT].g_bank[0].u_hard.flip_bit(word / 4, bit_in_line);
+    else dut.u_slot.g_slot[SLOT].g_bank[1].u_hard.flip_bit(word / 4, bit_in_line);
+  endtask
+
   // Stream the sector through the front-end port, with a missed sync first. The hard bits
   // lag the samples by HARD_LAG blocks, so the next sector's window opens in another slot
   // while this sector's last hard blocks still drain into its own.
@@ -434,8 +442,7 @@ module tb_sbuf_slot
     double_before = doubles;
     snapshot_reports();
     hard_word = (origin - int'(config_words[1])) / int'(HARD_BITS) + 20;
-    if (hard_word % 2 == 0) dut.u_slot.g_slot[SLOT].g_bank[0].u_hard.flip_bit(hard_word / 2, 17);
-    else dut.u_slot.g_slot[SLOT].g_bank[1].u_hard.flip_bit(hard_word / 2, 17);
+    flip_hard_word(hard_word, 17);
     siso_pass(blocks, 1'b0, 1);
     check(singles > single_before && doubles == double_before, $sformatf(
           "hard path single error counted (%0d, %0d)", singles - single_before,
@@ -444,8 +451,7 @@ module tb_sbuf_slot
 
     // L_d words read as SISO priors
     $display("[tb_sbuf_slot] SECDED in an L_d word read as a prior");
-    if (hard_word % 2 == 0) dut.u_slot.g_slot[SLOT].g_bank[0].u_hard.flip_bit(hard_word / 2, 17);
-    else dut.u_slot.g_slot[SLOT].g_bank[1].u_hard.flip_bit(hard_word / 2, 17);
+    flip_hard_word(hard_word, 17);
     single_before = singles;
     snapshot_reports();
     dut.u_llr.g_context[CONTEXT].g_bank[1].u_ld.flip_bit(3, 72 * 2 + 9);

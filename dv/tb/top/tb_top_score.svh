@@ -882,7 +882,7 @@
       end
       "hard": begin
         wait_first_pass(slot, context_index);
-        flip_hard(slot, 50, 7);
+        flip_hard(slot, 25, 7);
       end
       "context": begin
         wait_first_pass(slot, context_index);
