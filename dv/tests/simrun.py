@@ -52,6 +52,15 @@ TOP_LEVELS = {
 }
 
 
+# Bus-functional models that several testbenches share, one module a file
+BFM = ROOT / "dv" / "tb" / "bfm"
+
+
+def bfm_sources(*names):
+    """Return the files of the named bus-functional models, for a testbench's source list."""
+    return [str(BFM / f"{name}.sv") for name in names]
+
+
 def read_filelist(name):
     """Return the sources named by an rtl/ or dv/ .f file, relative to the root."""
     path = ROOT / name

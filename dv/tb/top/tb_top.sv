@@ -409,35 +409,27 @@ module tb_top
   // APB4 master, one access at a time across the test's processes
   bit apb_in_use = 1'b0;
 
+  tb_apb_master u_apb (
+      .clk_i  (clk_i),
+      .psel   (psel_i),
+      .penable(penable_i),
+      .pwrite (pwrite_i),
+      .paddr  (paddr_i),
+      .pwdata (pwdata_i),
+      .pstrb  (pstrb_i),
+      .pprot  (pprot_i),
+      .in_use (apb_in_use),
+      .pready (pready_o),
+      .prdata (prdata_o),
+      .pslverr(pslverr_o)
+  );
+
   task automatic apb_access(input bit write, input logic [11:0] address, input logic [31:0] data,
                             input logic [3:0] strobe, output logic [31:0] rdata,
                             output logic error);
-    int waited;
-    @(negedge clk_i);
-    while (apb_in_use) @(negedge clk_i);
-    apb_in_use = 1'b1;
-    psel_i = 1'b1;
-    penable_i = 1'b0;
-    pwrite_i = write;
-    paddr_i = address;
-    pwdata_i = write ? data : '0;
-    pstrb_i = write ? strobe : '0;
-    pprot_i = 3'b000;
-    @(negedge clk_i);
-    penable_i = 1'b1;
-    waited = 0;
-    do begin
-      @(posedge clk_i);
-      waited++;
-    end while (!pready_o && waited < 1000);
-    check(pready_o, $sformatf("APB access to 0x%03h completes", address));
-    rdata = prdata_o;
-    error = pslverr_o;
-    @(negedge clk_i);
-    psel_i = 1'b0;
-    penable_i = 1'b0;
-    pwrite_i = 1'b0;
-    apb_in_use = 1'b0;
+    bit ready;
+    u_apb.access(write, address, data, strobe, rdata, error, ready);
+    check(ready, $sformatf("APB access to 0x%03h completes", address));
   endtask
 
   task automatic apb_write(input logic [11:0] address, input logic [31:0] data);
@@ -501,23 +493,22 @@ module tb_top
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  longint unsigned last_desc_cycle;
+  tb_formatter u_formatter (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cycle_i         (cycle),
+      .desc_valid      (desc_valid_i),
+      .desc            (desc_i),
+      .desc_ready      (desc_ready_o),
+      .rd_gate         (rd_gate_i),
+      .wr_gate         (wr_gate_i),
+      .servo_gate      (servo_gate_i),
+      .fmt_status_valid(fmt_status_valid_o),
+      .fmt_status      (fmt_status_o)
+  );
 
   task automatic push_desc(input jh_desc_t desc, output bit accepted);
-    int waited;
-    @(negedge clk_i);
-    desc_valid_i = 1'b1;
-    desc_i = desc;
-    waited = 0;
-    do begin
-      @(posedge clk_i);
-      waited++;
-    end while (!desc_ready_o && waited < 2000);
-    accepted = desc_ready_o;
-    last_desc_cycle = cycle;
-    @(negedge clk_i);
-    desc_valid_i = 1'b0;
-    desc_i = '0;
+    u_formatter.push_desc(desc, accepted);
   endtask
 
   task automatic push_write_desc(input int k);
@@ -545,34 +536,27 @@ module tb_top
   endfunction
 
   // Write stream source with random idle beats
-  int write_gap_percent = 25;
+  tb_axis_source #(
+      .DATA_W(DATA_W),
+      .USER_W(LBA_TAG_W)
+  ) u_write_source (
+      .clk_i (clk_i),
+      .tvalid(s_wr_tvalid_i),
+      .tdata (s_wr_tdata_i),
+      .tlast (s_wr_tlast_i),
+      .tuser (s_wr_tuser_i),
+      .tready(s_wr_tready_o)
+  );
 
   task automatic send_packet(input int k, input logic [LBA_TAG_W-1:0] tuser, input int first_beat,
                              input int last_beat);
-    int waited;
+    bit accepted;
     for (int b = first_beat; b <= last_beat; b++) begin
-      @(negedge clk_i);
-      while ($urandom_range(
-          0, 99
-      ) < write_gap_percent) begin
-        s_wr_tvalid_i = 1'b0;
-        @(negedge clk_i);
-      end
-      s_wr_tvalid_i = 1'b1;
-      s_wr_tdata_i = beats[k][b];
-      s_wr_tlast_i = (b == BEATS - 1);
-      s_wr_tuser_i = tuser;
-      waited = 0;
-      do begin
-        @(posedge clk_i);
-        waited++;
-      end while (!s_wr_tready_o && waited < 20000);
-      if (!s_wr_tready_o)
+      u_write_source.send_beat(beats[k][b], b == BEATS - 1, tuser, accepted);
+      if (!accepted)
         abort_test($sformatf("write stream never accepts beat %0d of sector %0d", b, k));
     end
-    @(negedge clk_i);
-    s_wr_tvalid_i = 1'b0;
-    s_wr_tlast_i  = 1'b0;
+    u_write_source.finish();
   endtask
 
   // NRZ capture
@@ -653,17 +637,7 @@ module tb_top
     end
   endtask
 
-  // Formatter result monitor
-  jh_fmt_status_t fmt_queue[$];
-  longint unsigned fmt_cycle_queue[$];
-
-  always @(posedge clk_i) begin
-    if (rst_ni && fmt_status_valid_o) begin
-      fmt_queue.push_back(fmt_status_o);
-      fmt_cycle_queue.push_back(cycle);
-    end
-  end
-
+  // Formatter results
   task automatic expect_fmt(input jh_tag_t tag, input jh_op_e op, input jh_code_e code,
                             input string name);
     expect_fmt_held(tag, op, code, 1'b0, name);
@@ -671,18 +645,12 @@ module tb_top
 
   task automatic expect_fmt_held(input jh_tag_t tag, input jh_op_e op, input jh_code_e code,
                                  input bit held, input string name);
-    int waited;
-    waited = 0;
-    while (fmt_queue.size() == 0 && waited < 20000) begin
-      @(posedge clk_i);
-      waited++;
-    end
-    if (fmt_queue.size() == 0) begin
+    bit found;
+    jh_fmt_status_t seen;
+    u_formatter.wait_result(20000, found, seen);
+    if (!found) begin
       check(1'b0, $sformatf("%s: formatter result arrives", name));
     end else begin
-      jh_fmt_status_t seen;
-      seen = fmt_queue.pop_front();
-      void'(fmt_cycle_queue.pop_front());
       check(seen.tag == tag && seen.op == op && seen.code == code && seen.held == held, $sformatf(
             "%s: formatter result tag %0d op %0d code %0d held %0d, expected %0d %0d %0d %0d",
             name,
@@ -705,15 +673,19 @@ module tb_top
   logic [DATA_W-1:0] packet_data[$][BEATS];
   jh_tag_t packet_tag[$];
   int packet_errors[$];
-  logic [DATA_W-1:0] current_packet[BEATS];
-  int current_beats = 0;
-  int current_errors = 0;
-  jh_tag_t current_tag;
-  int stream_violations = 0;
-  logic held_valid = 1'b0;
-  logic [DATA_W-1:0] held_data;
-  logic held_last;
-  jh_tag_t held_user;
+
+  tb_axis_sink u_read_sink (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .tvalid       (m_rd_tvalid_o),
+      .tready       (m_rd_tready_i),
+      .tdata        (m_rd_tdata_o),
+      .tlast        (m_rd_tlast_o),
+      .tuser        (m_rd_tuser_o),
+      .packet_data  (packet_data),
+      .packet_tag   (packet_tag),
+      .packet_errors(packet_errors)
+  );
 
   // Status stream holds for the counter clear race
   bit status_hold = 1'b0;
@@ -724,41 +696,6 @@ module tb_top
     #1;
     m_rd_tready_i <= !read_hold && ($urandom_range(0, 99) < read_ready_percent);
     m_st_tready_i <= status_force || (!status_hold && ($urandom_range(0, 99) < status_ready_percent));
-  end
-
-  always @(posedge clk_i) begin
-    if (!rst_ni) begin
-      held_valid <= 1'b0;
-      current_beats <= 0;
-      current_errors <= 0;
-    end else begin
-      // AXI-S stability while the beat waits
-      if (held_valid && (!m_rd_tvalid_o || m_rd_tdata_o != held_data || m_rd_tlast_o != held_last
-                         || m_rd_tuser_o != held_user)) begin
-        stream_violations <= stream_violations + 1;
-      end
-      held_valid <= m_rd_tvalid_o && !m_rd_tready_i;
-      held_data  <= m_rd_tdata_o;
-      held_last  <= m_rd_tlast_o;
-      held_user  <= m_rd_tuser_o;
-      if (m_rd_tvalid_o && m_rd_tready_i) begin
-        automatic int errors = current_errors;
-        if (current_beats == 0) current_tag = m_rd_tuser_o;
-        else if (m_rd_tuser_o != current_tag) errors++;
-        if (m_rd_tlast_o != (current_beats == BEATS - 1)) errors++;
-        current_packet[current_beats] = m_rd_tdata_o;
-        if (m_rd_tlast_o || current_beats == BEATS - 1) begin
-          packet_data.push_back(current_packet);
-          packet_tag.push_back(current_tag);
-          packet_errors.push_back(errors);
-          current_beats  <= 0;
-          current_errors <= 0;
-        end else begin
-          current_beats  <= current_beats + 1;
-          current_errors <= errors;
-        end
-      end
-    end
   end
 
   // Status stream sink
@@ -1002,22 +939,9 @@ module tb_top
 
   // Reset helpers
   task automatic drive_idle();
-    psel_i = 1'b0;
-    penable_i = 1'b0;
-    pwrite_i = 1'b0;
-    paddr_i = '0;
-    pwdata_i = '0;
-    pstrb_i = '0;
-    pprot_i = '0;
-    desc_valid_i = 1'b0;
-    desc_i = '0;
-    s_wr_tvalid_i = 1'b0;
-    s_wr_tdata_i = '0;
-    s_wr_tlast_i = 1'b0;
-    s_wr_tuser_i = '0;
-    rd_gate_i = 1'b0;
-    wr_gate_i = 1'b0;
-    servo_gate_i = 1'b0;
+    u_apb.drive_idle();
+    u_formatter.drive_idle();
+    u_write_source.drive_idle();
   endtask
 
   // Hold reset and check that no port offers or accepts a transfer
@@ -1038,8 +962,7 @@ module tb_top
     rst_ni = 1'b1;
     // The block leaves reset on the second rising edge, the next negedge is in its first cycle
     @(negedge clk_i);
-    fmt_queue.delete();
-    fmt_cycle_queue.delete();
+    u_formatter.clear();
   endtask
 
   // APB read and descriptor push together in the first cycle after a reset
@@ -1057,10 +980,10 @@ module tb_top
         data == expected, $sformatf(
         "%s: first-cycle read of 0x%03h gave 0x%08h, expected 0x%08h", name, address, data, expected
         ));
-    check(accepted && last_desc_cycle == start, $sformatf(
+    check(accepted && u_formatter.last_desc_cycle == start, $sformatf(
           "%s: descriptor taken in the first cycle (cycle %0d, first %0d)",
           name,
-          last_desc_cycle,
+          u_formatter.last_desc_cycle,
           start
           ));
   endtask
@@ -1081,12 +1004,9 @@ module tb_top
       hardware_reset(5);
       apb_write(REG_CTRL, CTRL_READ_ENABLE | CTRL_WRITE_ENABLE);
     end
-    packet_data.delete();
-    packet_tag.delete();
-    packet_errors.delete();
+    u_read_sink.clear();
     status_queue.delete();
-    fmt_queue.delete();
-    fmt_cycle_queue.delete();
+    u_formatter.clear();
   endtask
 
   // Full write of one sector from the scenario
@@ -1188,7 +1108,7 @@ module tb_top
     idle(T_READY + 16);
     write_gate_pulse(4, 0, write_gate[4][0], 1'b1);
     expect_fmt(8'd4, OP_WRITE, SC_WRITE_ERROR, "tag mismatch write 4");
-    check(fmt_queue.size() == 0, "one formatter result per write descriptor");
+    check(u_formatter.results() == 0, "one formatter result per write descriptor");
     check(nrz_idle_violations == 0, $sformatf(
           "nrz_o is 0 while disabled (%0d violations)", nrz_idle_violations));
     apb_expect(REG_IRQ_STATUS, 32'h0000_00E0, 32'h0000_00E0,
@@ -1379,8 +1299,8 @@ module tb_top
     status_offer_cycle.delete();
     read_fmt_cycle.delete();
     read_tlast_cycle.delete();
-    check(stream_violations == 0, $sformatf(
-          "read stream held steady (%0d violations)", stream_violations));
+    check(u_read_sink.stream_violations == 0, $sformatf(
+          "read stream held steady (%0d violations)", u_read_sink.stream_violations));
     if (!secded_mode) check_held_slot(expect_held_after_reads, "after the reads");
     recovery_descs = 1'b0;
     check(status_upper_nonzero == 0, "status record upper bits zero");
@@ -1426,13 +1346,13 @@ module tb_top
 
     // Stop the host at beat 200
     waited = 0;
-    while (!(current_beats == 200 && m_rd_tvalid_o) && waited < 60000) begin
-      read_hold = (current_beats >= 200);
+    while (!(u_read_sink.current_beats == 200 && m_rd_tvalid_o) && waited < 60000) begin
+      read_hold = (u_read_sink.current_beats >= 200);
       @(negedge clk_i);
       waited++;
     end
     read_hold = 1'b1;
-    check(current_beats == 200 && m_rd_tvalid_o, "read packet held at beat 200");
+    check(u_read_sink.current_beats == 200 && m_rd_tvalid_o, "read packet held at beat 200");
     idle(5);
     soft_reset();
 
@@ -1464,7 +1384,7 @@ module tb_top
     check_statistics("soft reset read");
     check_interrupts("soft reset read");
     apb_write(REG_FLUSH_RANGE, FLUSH_VALID);
-    fmt_queue.delete();
+    u_formatter.clear();
     read_ready_percent = 70;
     rearm();
   endtask
@@ -1508,7 +1428,7 @@ module tb_top
                  enable_fall_cycle, first_after);
       end
     end
-    check(fmt_queue.size() == 0, "flushed write has no formatter result");
+    check(u_formatter.results() == 0, "flushed write has no formatter result");
     apb_write(REG_FLUSH_RANGE, FLUSH_VALID);
     rearm();
   endtask
