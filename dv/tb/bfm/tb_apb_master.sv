@@ -1,6 +1,6 @@
 // APB4 master model
 
-// The bus is passed by reference, so a testbench can still drive its own directed cycles
+// Take the bus by reference, because a testbench can also drive directed cycles on it
 module tb_apb_master
   import jh_pkg::*;
 #(

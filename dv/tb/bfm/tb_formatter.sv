@@ -47,16 +47,6 @@ module tb_formatter
     desc = '0;
   endtask
 
-  // Hold one gate for a number of clocks
-  task automatic gate_pulse(input bit write, input int clocks);
-    @(negedge clk_i);
-    if (write) wr_gate = 1'b1;
-    else rd_gate = 1'b1;
-    repeat (clocks) @(negedge clk_i);
-    wr_gate = 1'b0;
-    rd_gate = 1'b0;
-  endtask
-
   // Collect the status results
   always @(posedge clk_i) begin
     if (rst_ni && fmt_status_valid) begin
