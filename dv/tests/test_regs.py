@@ -323,6 +323,7 @@ def test_regs(build):
     write_table(table, BUILDS[build])
     sources = [str(root / "rtl" / name) for name in (
         "jh_pkg.sv", "jh_sync.sv", "jh_rst_sync.sv", "jh_regs_pset.sv", "jh_regs.sv")]
+    sources += simrun.bfm_sources("tb_apb_master")
     sources.append(str(root / "dv" / "tb" / "regs" / "tb_regs.sv"))
     binary = simrun.build(f"regs_{build}", "tb_regs", sources,
                           parameters={"BUILD_ID": BUILDS[build]})
@@ -337,6 +338,7 @@ def test_pset_commit_traffic():
         "jh_pkg.sv", "jh_isched_pkg.sv", "jh_sync.sv", "jh_rst_sync.sv", "jh_regs_pset.sv",
         "jh_regs.sv", "jh_recov.sv", "jh_isched_loop.sv", "jh_isched_check.sv",
         "jh_isched_pool.sv", "jh_isched_held.sv", "jh_isched_arrive.sv", "jh_isched.sv")]
+    sources += simrun.bfm_sources("tb_apb_master")
     sources.append(str(root / "dv" / "tb" / "regs" / "tb_pset_traffic.sv"))
     binary = simrun.build("pset_traffic", "tb_pset_traffic", sources)
     output = simrun.run(binary, timeout=600)

@@ -41,10 +41,12 @@ module tb_pset_traffic
   logic [APB_ADDR_W-1:0] paddr;
   logic [APB_DATA_W-1:0] pwdata;
   logic [3:0] pstrb;
+  logic [2:0] pprot;
   logic pready;
   logic [APB_DATA_W-1:0] prdata;
   logic pslverr;
   logic irq;
+  bit apb_in_use = 1'b0;
 
   // Between the units
   jh_ctrl_t ctrl;
@@ -126,7 +128,7 @@ module tb_pset_traffic
       .paddr_i            (paddr),
       .pwdata_i           (pwdata),
       .pstrb_i            (pstrb),
-      .pprot_i            (3'b000),
+      .pprot_i            (pprot),
       .pready_o           (pready),
       .prdata_o           (prdata),
       .pslverr_o          (pslverr),
@@ -143,6 +145,23 @@ module tb_pset_traffic
       .fmt_status_valid_i (fmt_status_valid),
       .fmt_status_i       (fmt_status),
       .irq_o              (irq)
+  );
+
+  tb_apb_master #(
+      .READY_LIMIT(WATCHDOG)
+  ) u_apb (
+      .clk_i  (clk),
+      .psel   (psel),
+      .penable(penable),
+      .pwrite (pwrite),
+      .paddr  (paddr),
+      .pwdata (pwdata),
+      .pstrb  (pstrb),
+      .pprot  (pprot),
+      .in_use (apb_in_use),
+      .pready (pready),
+      .prdata (prdata),
+      .pslverr(pslverr)
   );
 
   jh_recov #(
@@ -401,26 +420,10 @@ module tb_pset_traffic
   // APB transfers
   task automatic apb_access(input logic write, input logic [11:0] address, input logic [31:0] data,
                             output logic [31:0] read_data);
-    @(negedge clk);
-    psel    = 1'b1;
-    penable = 1'b0;
-    pwrite  = write;
-    paddr   = address;
-    pwdata  = data;
-    pstrb   = write ? 4'hF : 4'h0;
-    @(negedge clk);
-    penable = 1'b1;
-    #(SAMPLE);
-    while (pready !== 1'b1) begin
-      @(negedge clk);
-      #(SAMPLE);
-    end
-    read_data = prdata;
-    @(negedge clk);
-    psel    = 1'b0;
-    penable = 1'b0;
-    pwrite  = 1'b0;
-    pstrb   = 4'h0;
+    logic error;
+    bit ready;
+    u_apb.access(write, address, data, 4'hF, read_data, error, ready);
+    if (!ready) check(1'b0, $sformatf("access %03h completes", address));
   endtask
 
   task automatic apb_write(input logic [11:0] address, input logic [31:0] data);
@@ -687,12 +690,7 @@ module tb_pset_traffic
     sectors_watched = 0;
     set_changes = 0;
     start_mismatches = 0;
-    psel = 1'b0;
-    penable = 1'b0;
-    pwrite = 1'b0;
-    paddr = '0;
-    pwdata = '0;
-    pstrb = '0;
+    u_apb.drive_idle();
     rd_gate = 1'b0;
     wr_gate = 1'b0;
     desc_valid = 1'b0;

@@ -49,32 +49,10 @@ module tb_regs
   localparam logic [EVENTS-1:0] UNIT_EVENTS = EVENTS'((1 << EV_FLUSHED) |
       (1 << EV_SECDED_SINGLE) | (1 << EV_SECDED_DOUBLE) | (1 << EV_GATE_ERROR));
 
-  logic                             clk;
-  logic                             rst_n_raw;
-  logic                             rst_n;
-  logic                             psel;
-  logic                             penable;
-  logic                             pwrite;
-  logic            [APB_ADDR_W-1:0] paddr;
-  logic            [APB_DATA_W-1:0] pwdata;
-  logic            [           3:0] pstrb;
-  logic            [           2:0] pprot;
-  logic                             pready;
-  logic            [APB_DATA_W-1:0] prdata;
-  logic                             pslverr;
-  jh_ctrl_t                         ctrl;
-  jh_pset_t                         psets             [      PSETS];
-  logic            [     PSETS-1:0] pset_busy;
-  logic            [    EVENTS-1:0] events;
-  logic                             flush_range_valid;
-  jh_tag_t                          flush_first;
-  jh_tag_t                          flush_last;
-  logic                             irq;
-  logic                             held_valid;
-  logic                             status_valid;
-  jh_status_t                       status;
-  logic                             fmt_status_valid;
-  jh_fmt_status_t                   fmt_status;
+  logic rst_n_raw;
+  bit   apb_in_use = 1'b0;
+
+  `include "regs/tb_regs_dut.svh"
 
   // Expected map from the table file
   int unsigned                      reg_offset        [          $];
@@ -103,40 +81,22 @@ module tb_regs
       .rst_no(rst_n)
   );
 
-  jh_regs #(
-      .BUILD(jh_build_e'(BUILD_ID))
-  ) dut (
-      .clk_i              (clk),
-      .rst_ni             (rst_n),
-      .psel_i             (psel),
-      .penable_i          (penable),
-      .pwrite_i           (pwrite),
-      .paddr_i            (paddr),
-      .pwdata_i           (pwdata),
-      .pstrb_i            (pstrb),
-      .pprot_i            (pprot),
-      .pready_o           (pready),
-      .prdata_o           (prdata),
-      .pslverr_o          (pslverr),
-      .ctrl_o             (ctrl),
-      .psets_o            (psets),
-      .pset_busy_i        (pset_busy),
-      .events_i           (events),
-      .flush_range_valid_i(flush_range_valid),
-      .flush_first_i      (flush_first),
-      .flush_last_i       (flush_last),
-      .irq_o              (irq),
-      .held_valid_i       (held_valid),
-      .status_valid_i     (status_valid),
-      .status_i           (status),
-      .fmt_status_valid_i (fmt_status_valid),
-      .fmt_status_i       (fmt_status)
+  tb_apb_master #(
+      .READY_LIMIT(WATCHDOG)
+  ) u_apb (
+      .clk_i  (clk),
+      .psel   (psel),
+      .penable(penable),
+      .pwrite (pwrite),
+      .paddr  (paddr),
+      .pwdata (pwdata),
+      .pstrb  (pstrb),
+      .pprot  (pprot),
+      .in_use (apb_in_use),
+      .pready (pready),
+      .prdata (prdata),
+      .pslverr(pslverr)
   );
-
-  initial begin
-    clk = 1'b0;
-    forever #(PERIOD / 2) clk = ~clk;
-  end
 
   // Count cycles and command pulses
   always @(posedge clk) begin
@@ -291,27 +251,9 @@ module tb_regs
   task automatic apb_access(input logic write, input logic [11:0] address, input logic [31:0] data,
                             input logic [3:0] strobe, output logic [31:0] read_data,
                             output logic error);
-    @(negedge clk);
-    psel    = 1'b1;
-    penable = 1'b0;
-    pwrite  = write;
-    paddr   = address;
-    pwdata  = data;
-    pstrb   = write ? strobe : 4'h0;
-    @(negedge clk);
-    penable = 1'b1;
-    #(SAMPLE);
-    while (pready !== 1'b1) begin
-      @(negedge clk);
-      #(SAMPLE);
-    end
-    read_data = prdata;
-    error     = pslverr;
-    @(negedge clk);
-    psel    = 1'b0;
-    penable = 1'b0;
-    pwrite  = 1'b0;
-    pstrb   = 4'h0;
+    bit ready;
+    u_apb.access(write, address, data, strobe, read_data, error, ready);
+    if (!ready) check(1'b0, $sformatf("access %03h completes", address));
   endtask
 
   task automatic apb_write(input logic [11:0] address, input logic [31:0] data,
@@ -1072,23 +1014,7 @@ module tb_regs
     rearm_pulses      = 0;
     release_pulses    = 0;
     rst_n_raw         = 1'b1;
-    psel              = 1'b0;
-    penable           = 1'b0;
-    pwrite            = 1'b0;
-    paddr             = '0;
-    pwdata            = '0;
-    pstrb             = '0;
-    pprot             = '0;
-    pset_busy         = '0;
-    events            = '0;
-    flush_range_valid = 1'b0;
-    flush_first       = '0;
-    flush_last        = '0;
-    held_valid        = 1'b0;
-    status_valid      = 1'b0;
-    status            = '0;
-    fmt_status_valid  = 1'b0;
-    fmt_status        = '0;
+    quiet();
     if (!$value$plusargs("table=%s", path)) begin
       $display("FAIL no +table= given");
       $display("%0d passed, %0d failed", passed, failed + 1);
