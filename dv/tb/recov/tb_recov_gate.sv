@@ -7,120 +7,29 @@ module tb_recov_gate #(
 
   localparam int unsigned GAP_CLOCKS = 40;
   localparam int unsigned TAIL_CLOCKS = 6;
+  localparam int WATCHDOG = 2000000;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  always #5 clk = ~clk;
+  `include "recov/tb_recov_dut.svh"
 
-  jh_ctrl_t          ctrl;
-  jh_pset_t          psets             [PSETS];
-  logic [PSETS-1:0]  pset_busy;
-  logic              rd_gate;
-  logic              desc_valid;
-  logic              desc_ready;
-  jh_desc_t          desc;
-  logic              fmt_status_valid;
-  jh_fmt_status_t    fmt_status;
-  logic              wdesc_valid;
-  jh_write_sector_t  wdesc;
-  logic              wr_start;
-  jh_tag_t           wr_tag;
-  logic              wr_gate_out;
-  logic              rd_start;
-  logic              rd_fragment;
-  logic              rd_gate_out;
-  jh_read_sector_t   rd_sector;
-  jh_pset_t          rd_pset;
-  logic              rd_aborted;
-  logic              sync_valid;
-  logic              sync_missed;
-  jh_index_t         sync_origin;
-  logic              status_done;
-  logic              combine_valid;
-  jh_slot_t          combine_source;
-  jh_slot_t          combine_target;
-  logic              flush_range_valid;
-  jh_tag_t           flush_first;
-  jh_tag_t           flush_last;
-  logic [EVENTS-1:0] events;
-
-  jh_recov #(
-      .BUILD(BUILD)
-  ) dut (
-      .clk_i              (clk),
-      .rst_ni             (rst_n),
-      .flush_i            (1'b0),
-      .ctrl_i             (ctrl),
-      .psets_i            (psets),
-      .pset_busy_o        (pset_busy),
-      .rd_gate_i          (rd_gate),
-      .wr_gate_i          (1'b0),
-      .servo_gate_i       (1'b0),
-      .desc_valid_i       (desc_valid),
-      .desc_ready_o       (desc_ready),
-      .desc_i             (desc),
-      .fmt_status_valid_o (fmt_status_valid),
-      .fmt_status_o       (fmt_status),
-      .wdesc_valid_o      (wdesc_valid),
-      .wdesc_ready_i      (1'b1),
-      .wdesc_o            (wdesc),
-      .wr_start_o         (wr_start),
-      .wr_tag_o           (wr_tag),
-      .wr_gate_o          (wr_gate_out),
-      .wr_done_valid_i    (1'b0),
-      .wr_done_i          ('0),
-      .rd_start_o         (rd_start),
-      .rd_fragment_o      (rd_fragment),
-      .rd_gate_o          (rd_gate_out),
-      .rd_sector_o        (rd_sector),
-      .rd_pset_o          (rd_pset),
-      .rd_aborted_o       (rd_aborted),
-      .fe_store_i         (1'b0),
-      .fe_slot_i          ('0),
-      .sync_valid_i       (sync_valid),
-      .sync_missed_i      (sync_missed),
-      .sync_origin_i      (sync_origin),
-      .rd_tvalid_i        (1'b0),
-      .rd_tready_i        (1'b0),
-      .rd_tlast_i         (1'b0),
-      .rd_tuser_i         ('0),
-      .done_valid_i       (1'b0),
-      .done_i             ('0),
-      .status_done_i      (status_done),
-      .held_valid_i       (1'b0),
-      .held_slot_i        ('0),
-      .combine_valid_o    (combine_valid),
-      .combine_source_o   (combine_source),
-      .combine_target_o   (combine_target),
-      .combine_done_i     (1'b0),
-      .flush_range_valid_o(flush_range_valid),
-      .flush_first_o      (flush_first),
-      .flush_last_o       (flush_last),
-      .events_o           (events)
-  );
-
-  int passed = 0;
-  int failed = 0;
-  int cycle = 0;
-
-  // Tally one check
-  task automatic check(input bit condition, input string what);
-    if (condition) begin
-      passed++;
-    end else begin
-      failed++;
-      $display("FAIL at cycle %0d: %s", cycle, what);
-    end
-  endtask
-
-  always @(posedge clk) begin
-    cycle++;
-    if (cycle > 2000000) begin
-      $display("FAIL: watchdog at cycle %0d", cycle);
-      $display("%0d passed, %0d failed", passed, failed + 1);
-      $fatal(1, "watchdog");
-    end
-  end
+  // Ports this test leaves idle
+  assign ctrl_dut = ctrl;
+  assign flush = 1'b0;
+  assign wr_gate = 1'b0;
+  assign servo_gate = 1'b0;
+  assign wdesc_ready = 1'b1;
+  assign wr_done_valid = 1'b0;
+  assign wr_done = '0;
+  assign fe_store = 1'b0;
+  assign fe_slot = '0;
+  assign rd_tvalid = 1'b0;
+  assign rd_tready = 1'b0;
+  assign rd_tlast = 1'b0;
+  assign rd_tuser = '0;
+  assign done_valid = 1'b0;
+  assign done = '0;
+  assign held_valid = 1'b0;
+  assign held_slot = '0;
+  assign combine_done = 1'b0;
 
   // One case of the stimulus file
   typedef struct {
