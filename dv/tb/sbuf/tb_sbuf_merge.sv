@@ -16,133 +16,39 @@ module tb_sbuf_merge
   localparam int unsigned PSET = 1;
   localparam int unsigned CONFIG_WORDS = 4 + 4 * READS;
   localparam int unsigned WRITE_LAG = 19;
-
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  always #5 clk = ~clk;
+  localparam int unsigned SLOT = TARGET;
+  localparam int unsigned CONTEXT = 0;
+  localparam int unsigned WATCHDOG_CLOCKS = 400_000;
+  localparam string TB_NAME = "tb_sbuf_merge";
 
   // Stimulus written by the pytest, one stream per read
   logic [31:0] config_words[CONFIG_WORDS];
   logic [L*EQ_W-1:0] fe_sample[READS*MAX_STREAM];
   logic fe_asperity[READS*MAX_STREAM];
 
-  // Port signals
-  logic fe_store;
-  jh_slot_t fe_slot;
-  logic sync_valid;
-  jh_sync_t sync;
-  jh_pset_t psets[PSETS];
-  logic window_start;
-  logic sample_valid;
-  jh_eq_t [L-1:0] sample;
-  logic asperity;
-  logic siso_read;
-  jh_index_t siso_read_position;
-  logic siso_write;
-  jh_index_t siso_write_position;
-  logic siso_read_valid;
-  logic [S-1:0][SUM_W-1:0] siso_sample;
-  logic [S-1:0][READ_COUNT_W-1:0] siso_count;
-  logic [S-1:0] siso_asperity;
-  logic [S-1:0] siso_hard;
-  logic [S-1:0][LS_W-1:0] siso_prior;
-  logic dec_read_valid;
-  logic [R-1:0][LS_W-1:0] dec_extrinsic;
-  logic [R-1:0][LD_W-1:0] dec_message_sum;
-  logic rs_read_valid;
-  logic [2*DATA_W-1:0] rs_read_data;
-  logic [2*DATA_W-1:0] rs_read_erase;
-  logic rs_read_error;
-  logic rs_read_corrected;
-  logic combine_valid;
+  `include "sbuf/tb_sbuf_dut.svh"
+
+  // Ports this test ties off or takes from the front-end stream
   logic merge_go;
-  jh_slot_t combine_source;
-  logic combine_done;
-  logic [slots(BUILD)-1:0] slot_corrected;
-  logic [EVENTS-1:0] events;
 
-  jh_sbuf #(
-      .BUILD(BUILD)
-  ) dut (
-      .clk_i                  (clk),
-      .rst_ni                 (rst_n),
-      .flush_i                (1'b0),
-      .fe_store_i             (fe_store),
-      .fe_slot_i              (fe_slot),
-      .fe_entry_i             ('0),
-      .rd_start_i             (1'b0),
-      .rd_fragment_i          (1'b0),
-      .split_bit_i            ('0),
-      .sync_valid_i           (sync_valid),
-      .sync_i                 (sync),
-      .psets_i                (psets),
-      .fe_pset_i              (jh_pset_id_t'(PSET)),
-      .window_start_i         (window_start),
-      .sample_valid_i         (sample_valid),
-      .sample_i               (sample),
-      .asperity_i             (asperity),
-      .hard_valid_i           (sample_valid),
-      .hard_bits_i            ('0),
-      .hard_first_i           (window_start),
-      .info_valid_i           (1'b0),
-      .info_first_i           (1'b0),
-      .info_index_i           ('0),
-      .info_word_i            ('0),
-      .hard_store_i           (fe_store),
-      .hard_slot_i            (fe_slot),
-      .info_store_i           (1'b0),
-      .info_entry_i           ('0),
-      .siso_start_i           (1'b0),
-      .siso_first_i           (1'b0),
-      .dec_start_i            (1'b0),
-      .dec_first_i            (1'b0),
-      .siso_read_i            (siso_read),
-      .siso_slot_i            (jh_slot_t'(TARGET)),
-      .siso_context_i         ('0),
-      .siso_read_position_i   (siso_read_position),
-      .siso_read_valid_o      (siso_read_valid),
-      .siso_sample_o          (siso_sample),
-      .siso_count_o           (siso_count),
-      .siso_asperity_o        (siso_asperity),
-      .siso_hard_o            (siso_hard),
-      .siso_prior_o           (siso_prior),
-      .siso_write_i           (siso_write),
-      .siso_write_position_i  (siso_write_position),
-      .siso_write_hard_i      ('0),
-      .siso_write_extrinsic_i ('0),
-      .dec_read_i             (1'b0),
-      .dec_context_i          ('0),
-      .dec_read_column_i      ('0),
-      .dec_read_valid_o       (dec_read_valid),
-      .dec_extrinsic_o        (dec_extrinsic),
-      .dec_message_sum_o      (dec_message_sum),
-      .dec_asperity_o         (),
-      .dec_write_i            (1'b0),
-      .dec_write_column_i     ('0),
-      .dec_write_message_sum_i('0),
-      .dec_entry_write_i      (1'b0),
-      .dec_entry_i            ('0),
-      .dec_entry_index_i      ('0),
-      .dec_entry_word_i       ('0),
-      .rs_read_i              (1'b0),
-      .rs_entry_i             ('0),
-      .rs_read_index_i        ('0),
-      .rs_read_valid_o        (rs_read_valid),
-      .rs_read_data_o         (rs_read_data),
-      .rs_read_erase_o        (rs_read_erase),
-      .rs_read_error_o        (rs_read_error),
-      .rs_read_corrected_o    (rs_read_corrected),
-      .combine_valid_i        (combine_valid),
-      .combine_source_i       (combine_source),
-      .combine_target_i       (jh_slot_t'(TARGET)),
-      .combine_done_o         (combine_done),
-      .slot_corrected_o       (slot_corrected),
-      .context_corrected_o    (),
-      .events_o               (events)
-  );
+  assign rd_start = 1'b0;
+  assign rd_fragment = 1'b0;
+  assign split_bit = '0;
+  assign hard_valid = sample_valid;
+  assign hard_first = window_start;
+  assign hard_bits = '0;
+  assign hard_store = fe_store;
+  assign hard_slot = fe_slot;
+  assign siso_start = 1'b0;
+  assign siso_write_hard = '0;
+  assign siso_write_extrinsic = '0;
+  assign dec_read = 1'b0;
+  assign dec_read_column = '0;
+  assign dec_write = 1'b0;
+  assign dec_write_column = '0;
+  assign dec_write_message_sum = '0;
+  assign combine_target = jh_slot_t'(TARGET);
 
-  int passed = 0;
-  int failed = 0;
   int out_file;
   int cycle = 0;
 
@@ -156,15 +62,6 @@ module tb_sbuf_merge
       if (rst_n && slot_corrected[slot]) slot_reports[slot]++;
     end
   end
-
-  task automatic check(input bit condition, input string message);
-    if (condition) begin
-      passed++;
-    end else begin
-      failed++;
-      $display("[tb_sbuf_merge] FAIL %s", message);
-    end
-  endtask
 
   // Raise the request on the stimulus, drop it in the clock after the done pulse
   always @(posedge clk) begin
@@ -300,9 +197,7 @@ module tb_sbuf_merge
     psets[PSET].secondary_offset = jh_index_t'(config_words[3]);
     $display("[tb_sbuf_merge] build %0d, %0d reads, mark %0d, %0d SISO blocks", BUILD, reads,
              config_words[1], blocks);
-    repeat (3) @(negedge clk);
-    rst_n <= 1'b1;
-    @(negedge clk);
+    release_reset();
 
     // The held read, then each retry merged into it while it streams
     for (int read = 0; read < reads; read++) begin
@@ -346,14 +241,6 @@ module tb_sbuf_merge
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "merge checks failed");
     $finish;
-  end
-
-  // Watchdog
-  initial begin
-    #(64'd10 * 64'd400_000);
-    $display("watchdog expired");
-    $display("%0d passed, %0d failed", passed, failed + 1);
-    $fatal(1, "watchdog");
   end
 
 endmodule

@@ -1,147 +1,56 @@
 // SISO port testbench set-up
 
-  // Port signals
-  logic fe_store;
-  jh_slot_t fe_slot;
-  logic rd_start;
-  logic rd_fragment;
-  jh_index_t split_bit;
-  logic hard_store;
-  jh_slot_t hard_slot;
-  logic hard_first;
-  logic sync_valid;
-  jh_sync_t sync;
-  jh_pset_t psets[PSETS];
-  logic window_start;
-  logic sample_valid;
-  jh_eq_t [L-1:0] sample;
-  logic asperity;
-  logic hard_valid;
-  logic [L-1:0] hard_bits;
-  logic siso_start;
-  logic siso_read;
-  jh_index_t siso_read_position;
-  logic siso_read_valid;
-  logic [S-1:0][SUM_W-1:0] siso_sample;
-  logic [S-1:0][READ_COUNT_W-1:0] siso_count;
-  logic [S-1:0] siso_asperity;
-  logic [S-1:0] siso_hard;
-  logic [S-1:0][LS_W-1:0] siso_prior;
-  logic siso_write;
-  jh_index_t siso_write_position;
-  logic [S-1:0] siso_write_hard;
-  logic [S-1:0][LS_W-1:0] siso_write_extrinsic;
-  logic dec_read;
-  jh_index_t dec_read_column;
-  logic dec_read_valid;
-  logic [R-1:0][LS_W-1:0] dec_extrinsic;
-  logic [R-1:0][LD_W-1:0] dec_message_sum;
-  logic [R-1:0] dec_asperity;
-  logic dec_write;
-  jh_index_t dec_write_column;
-  logic [R-1:0][LD_W-1:0] dec_write_message_sum;
-  logic [EVENTS-1:0] events;
-  logic rs_read_valid;
-  logic [2*DATA_W-1:0] rs_read_data;
-  logic [2*DATA_W-1:0] rs_read_erase;
-  logic rs_read_error;
-  logic rs_read_corrected;
-  logic combine_done;
-  logic [slots(BUILD)-1:0] slot_corrected;
-  logic [CONTEXTS-1:0] context_corrected;
+  `include "sbuf/tb_sbuf_dut.svh"
 
-  jh_sbuf #(
-      .BUILD(BUILD)
-  ) dut (
-      .clk_i                  (clk),
-      .rst_ni                 (rst_n),
-      .flush_i                (1'b0),
-      .fe_store_i             (fe_store),
-      .fe_slot_i              (fe_slot),
-      .fe_entry_i             ('0),
-      .rd_start_i             (rd_start),
-      .rd_fragment_i          (rd_fragment),
-      .split_bit_i            (split_bit),
-      .sync_valid_i           (sync_valid),
-      .sync_i                 (sync),
-      .psets_i                (psets),
-      .fe_pset_i              (jh_pset_id_t'(PSET)),
-      .window_start_i         (window_start),
-      .sample_valid_i         (sample_valid),
-      .sample_i               (sample),
-      .asperity_i             (asperity),
-      .hard_valid_i           (hard_valid),
-      .hard_first_i           (hard_first),
-      .hard_bits_i            (hard_bits),
-      .info_valid_i           (1'b0),
-      .info_first_i           (1'b0),
-      .info_index_i           ('0),
-      .info_word_i            ('0),
-      .hard_store_i           (hard_store),
-      .hard_slot_i            (hard_slot),
-      .info_store_i           (1'b0),
-      .info_entry_i           ('0),
-      .siso_start_i           (siso_start),
-      .siso_first_i           (1'b0),
-      .dec_start_i            (1'b0),
-      .dec_first_i            (1'b0),
-      .siso_read_i            (siso_read),
-      .siso_slot_i            (jh_slot_t'(SLOT)),
-      .siso_context_i         (jh_ctx_t'(CONTEXT)),
-      .siso_read_position_i   (siso_read_position),
-      .siso_read_valid_o      (siso_read_valid),
-      .siso_sample_o          (siso_sample),
-      .siso_count_o           (siso_count),
-      .siso_asperity_o        (siso_asperity),
-      .siso_hard_o            (siso_hard),
-      .siso_prior_o           (siso_prior),
-      .siso_write_i           (siso_write),
-      .siso_write_position_i  (siso_write_position),
-      .siso_write_hard_i      (siso_write_hard),
-      .siso_write_extrinsic_i (siso_write_extrinsic),
-      .dec_read_i             (dec_read),
-      .dec_context_i          (jh_ctx_t'(CONTEXT)),
-      .dec_read_column_i      (dec_read_column),
-      .dec_read_valid_o       (dec_read_valid),
-      .dec_extrinsic_o        (dec_extrinsic),
-      .dec_message_sum_o      (dec_message_sum),
-      .dec_asperity_o         (dec_asperity),
-      .dec_write_i            (dec_write),
-      .dec_write_column_i     (dec_write_column),
-      .dec_write_message_sum_i(dec_write_message_sum),
-      .dec_entry_write_i      (1'b0),
-      .dec_entry_i            ('0),
-      .dec_entry_index_i      ('0),
-      .dec_entry_word_i       ('0),
-      .rs_read_i              (1'b0),
-      .rs_entry_i             ('0),
-      .rs_read_index_i        ('0),
-      .rs_read_valid_o        (rs_read_valid),
-      .rs_read_data_o         (rs_read_data),
-      .rs_read_erase_o        (rs_read_erase),
-      .rs_read_error_o        (rs_read_error),
-      .rs_read_corrected_o    (rs_read_corrected),
-      .combine_valid_i        (1'b0),
-      .combine_source_i       ('0),
-      .combine_target_i       ('0),
-      .combine_done_o         (combine_done),
-      .slot_corrected_o       (slot_corrected),
-      .context_corrected_o    (context_corrected),
-      .events_o               (events)
-  );
+  // Merge port left idle
+  assign combine_valid  = 1'b0;
+  assign combine_source = '0;
+  assign combine_target = '0;
 
-  int passed = 0;
-  int failed = 0;
-  int mismatches = 0;
+  // Stimulus and expected values written by the pytest
+  logic [31:0] config_words[CONFIG_WORDS];
+  logic [L*EQ_W-1:0] fe_sample[MAX_STREAM];
+  logic fe_asperity[MAX_STREAM];
+  logic [L-1:0] fe_hard[MAX_STREAM];
+  logic [R*LD_W-1:0] ld_column[COLUMNS];
+  logic [S-1:0] write_hard[MAX_BLOCKS];
+  logic [S*LS_W-1:0] write_ls[MAX_BLOCKS];
+  logic [S*SUM_W-1:0] want_sample[MAX_BLOCKS];
+  logic [S*READ_COUNT_W-1:0] want_count[MAX_BLOCKS];
+  logic [S-1:0] want_asperity[MAX_BLOCKS];
+  logic [S-1:0] want_hard[MAX_BLOCKS];
+  logic [S*LS_W-1:0] want_prior[MAX_BLOCKS];
+  logic [S-1:0] want_hard_back[MAX_BLOCKS];
+  logic [R*LS_W-1:0] want_ls[COLUMNS];
 
-  task automatic check(input bit condition, input string message);
-    if (condition) begin
-      passed++;
-    end else begin
-      failed++;
-      $display("[%s] FAIL %s", TB_NAME, message);
-    end
+  task automatic load_stimulus(input string cases);
+    $readmemh({cases, "/config.hex"}, config_words);
+    $readmemh({cases, "/fe_sample.hex"}, fe_sample);
+    $readmemh({cases, "/fe_asperity.hex"}, fe_asperity);
+    $readmemh({cases, "/fe_hard.hex"}, fe_hard);
+    $readmemh({cases, "/ld.hex"}, ld_column);
+    $readmemh({cases, "/write_hard.hex"}, write_hard);
+    $readmemh({cases, "/write_ls.hex"}, write_ls);
+    $readmemh({cases, "/want_sample.hex"}, want_sample);
+    $readmemh({cases, "/want_count.hex"}, want_count);
+    $readmemh({cases, "/want_asperity.hex"}, want_asperity);
+    $readmemh({cases, "/want_hard.hex"}, want_hard);
+    $readmemh({cases, "/want_prior.hex"}, want_prior);
+    $readmemh({cases, "/want_hard_back.hex"}, want_hard_back);
+    $readmemh({cases, "/want_ls.hex"}, want_ls);
   endtask
+
+  // Idle ports and the sync fields of the set under test
+  task automatic configure_sets();
+    idle();
+    for (int index = 0; index < int'(PSETS); index++) psets[index] = '0;
+    psets[PSET].mark_len = MARK_LEN_W'(config_words[1]);
+    psets[PSET].secondary_offset = jh_index_t'(config_words[2]);
+    psets[PSET].mark_primary = 24'hA5C3F0;
+    psets[PSET].mark_secondary = 24'h3C5A0F;
+  endtask
+
+  int mismatches = 0;
 
   // Report only the first few lane mismatches of a pass
   function automatic bit compare(input logic [1023:0] got, input logic [1023:0] want,

@@ -23,33 +23,16 @@ module tb_sbuf_slot
   localparam int unsigned FRAGMENT_GAP = 12;
   localparam int unsigned HARD_BITS = 64;
   localparam int unsigned SETUP_CLOCKS = 8;
+  localparam int unsigned WATCHDOG_CLOCKS = 200_000;
   localparam string TB_NAME = "tb_sbuf_slot";
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  always #5 clk = ~clk;
-
   // Stimulus and expected values written by the pytest
-  logic [31:0] config_words[CONFIG_WORDS];
-  logic [L*EQ_W-1:0] fe_sample[MAX_STREAM];
-  logic fe_asperity[MAX_STREAM];
-  logic [L-1:0] fe_hard[MAX_STREAM];
   logic [L*EQ_W-1:0] fe_sample_second[MAX_STREAM];
   logic fe_asperity_second[MAX_STREAM];
   logic [L-1:0] fe_hard_second[MAX_STREAM];
-  logic [R*LD_W-1:0] ld_column[COLUMNS];
-  logic [S-1:0] write_hard[MAX_BLOCKS];
-  logic [S*LS_W-1:0] write_ls[MAX_BLOCKS];
-  logic [S*SUM_W-1:0] want_sample[MAX_BLOCKS];
-  logic [S*READ_COUNT_W-1:0] want_count[MAX_BLOCKS];
-  logic [S-1:0] want_asperity[MAX_BLOCKS];
-  logic [S-1:0] want_hard[MAX_BLOCKS];
-  logic [S*LS_W-1:0] want_prior[MAX_BLOCKS];
-  logic [S-1:0] want_hard_back[MAX_BLOCKS];
   logic [S*SUM_W-1:0] want_sample_flip[MAX_BLOCKS];
   logic [S*READ_COUNT_W-1:0] want_count_flip[MAX_BLOCKS];
   logic [S-1:0] want_asperity_flip[MAX_BLOCKS];
-  logic [R*LS_W-1:0] want_ls[COLUMNS];
   logic [R*LS_W-1:0] want_ls_flip[COLUMNS];
 
   `include "sbuf/tb_sbuf_siso_port.svh"
@@ -338,26 +321,13 @@ module tb_sbuf_slot
     int hard_word;
 
     if (!$value$plusargs("cases=%s", cases)) $fatal(1, "no +cases= folder");
-    $readmemh({cases, "/config.hex"}, config_words);
-    $readmemh({cases, "/fe_sample.hex"}, fe_sample);
-    $readmemh({cases, "/fe_asperity.hex"}, fe_asperity);
-    $readmemh({cases, "/fe_hard.hex"}, fe_hard);
+    load_stimulus(cases);
     $readmemh({cases, "/fe_sample_second.hex"}, fe_sample_second);
     $readmemh({cases, "/fe_asperity_second.hex"}, fe_asperity_second);
     $readmemh({cases, "/fe_hard_second.hex"}, fe_hard_second);
-    $readmemh({cases, "/ld.hex"}, ld_column);
-    $readmemh({cases, "/write_hard.hex"}, write_hard);
-    $readmemh({cases, "/write_ls.hex"}, write_ls);
-    $readmemh({cases, "/want_sample.hex"}, want_sample);
-    $readmemh({cases, "/want_count.hex"}, want_count);
-    $readmemh({cases, "/want_asperity.hex"}, want_asperity);
-    $readmemh({cases, "/want_hard.hex"}, want_hard);
-    $readmemh({cases, "/want_prior.hex"}, want_prior);
-    $readmemh({cases, "/want_hard_back.hex"}, want_hard_back);
     $readmemh({cases, "/want_sample_flip.hex"}, want_sample_flip);
     $readmemh({cases, "/want_count_flip.hex"}, want_count_flip);
     $readmemh({cases, "/want_asperity_flip.hex"}, want_asperity_flip);
-    $readmemh({cases, "/want_ls.hex"}, want_ls);
     $readmemh({cases, "/want_ls_flip.hex"}, want_ls_flip);
 
     origin = int'(config_words[0]);
@@ -370,17 +340,10 @@ module tb_sbuf_slot
     ls_double_column = int'(config_words[10]);
     ls_double_code = int'(config_words[11]);
 
-    idle();
-    for (int index = 0; index < int'(PSETS); index++) psets[index] = '0;
-    psets[PSET].mark_len = MARK_LEN_W'(config_words[1]);
-    psets[PSET].secondary_offset = jh_index_t'(config_words[2]);
-    psets[PSET].mark_primary = 24'hA5C3F0;
-    psets[PSET].mark_secondary = 24'h3C5A0F;
+    configure_sets();
     $display("[tb_sbuf_slot] build %0d, origin %0d, mark %0d, secondary offset %0d, %0d blocks",
              BUILD, origin, config_words[1], config_words[2], blocks);
-    repeat (3) @(negedge clk);
-    rst_n <= 1'b1;
-    @(negedge clk);
+    release_reset();
 
     // Store the sector and the decoder's L_d
     split_bit = jh_index_t'(config_words[13]);
@@ -472,14 +435,6 @@ module tb_sbuf_slot
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "sample slot checks failed");
     $finish;
-  end
-
-  // Watchdog
-  initial begin
-    #(64'd10 * 64'd200_000);
-    $display("watchdog expired");
-    $display("%0d passed, %0d failed", passed, failed + 1);
-    $fatal(1, "watchdog");
   end
 
 endmodule
