@@ -16,6 +16,54 @@ with SymbiYosys, and each proved property runs as concurrent SVA in the
 simulations. The mutant table ``dv/mutants.tsv`` checks that the tests catch
 one-line faults in the RTL.
 
+Testbench structure
+-------------------
+
+The bus-functional models are modules of their own under ``dv/tb/bfm/``, one
+model a file. A testbench places a model next to the DUT, connects the bus
+variables to its ``ref`` ports and calls its tasks hierarchically (for example
+``u_apb.access``). The variables stay in the testbench, so a test can still
+drive a directed cycle on the same bus, as ``tb_top_score.svh`` does for its
+back-to-back APB accesses. You add a model to a testbench with
+``simrun.bfm_sources()`` in its source list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Model
+     - Function
+     - Used by
+   * - ``tb_apb_master``
+     - APB4 transfers, one at a time across processes (``in_use``)
+     - ``tb_top``, ``tb_regs``, ``tb_pset_traffic``
+   * - ``tb_axis_source``
+     - Write stream beats after random idle clocks (``gap_percent``)
+     - ``tb_top``
+   * - ``tb_axis_sink``
+     - Read stream packets, tag and TLAST errors, payload held while stalled
+     - ``tb_top``
+   * - ``tb_formatter``
+     - Descriptors, idle gates and the queue of formatter results
+     - ``tb_top``
+
+Every model drives on the falling edge and samples on the rising edge. A task
+reports a handshake that ran out of time (``ready``, ``accepted`` or
+``found``) and leaves the check to the testbench. The ready patterns of the
+read and status streams stay in ``tb_top``, because both draw from one random
+sequence in a fixed order. ``tb_recov``, ``tb_recov_gate`` and
+``tb_pset_traffic`` keep their own descriptor tasks, because they offer
+descriptors from the rising edge, back to back or with a random LBA drawn in
+the offering clock, which the formatter model cannot reproduce.
+
+Set-up that a unit family shares is kept in an include file:
+``regs/tb_regs_dut.svh`` (``tb_regs`` and ``tb_regs_trace``),
+``recov/tb_recov_dut.svh`` (``tb_recov`` and ``tb_recov_gate``) and
+``sbuf/tb_sbuf_dut.svh`` (``tb_sbuf_merge``, and ``tb_sbuf_slot`` and
+``tb_sbuf_asperity`` through ``sbuf/tb_sbuf_siso_port.svh``). Each holds the
+DUT, its port signals and, where the family has them in common, the check
+task, the reset and the watchdog.
+
 Running the tests
 -----------------
 
