@@ -20,6 +20,10 @@ module tb_apb_master
     input logic                  pslverr
 );
 
+  // Keep this module inlined. Verilator copies a ref port of a module it does not inline,
+  // and the copy drops what the testbench writes to the same variable.
+  /*verilator inline_module*/
+
   task automatic drive_idle();
     psel = 1'b0;
     penable = 1'b0;

@@ -17,6 +17,10 @@ module tb_axis_sink
     ref   int                packet_errors[$]
 );
 
+  // Keep this module inlined. Verilator copies a ref port of a module it does not inline,
+  // and the copy drops what the testbench writes to the same variable.
+  /*verilator inline_module*/
+
   logic [DATA_W-1:0] current_packet[BEATS];
   int current_beats = 0;
   int current_errors = 0;

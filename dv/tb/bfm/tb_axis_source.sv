@@ -13,6 +13,10 @@ module tb_axis_source #(
     input logic              tready
 );
 
+  // Keep this module inlined. Verilator copies a ref port of a module it does not inline,
+  // and the copy drops what the testbench writes to the same variable.
+  /*verilator inline_module*/
+
   // Chance of an idle clock ahead of each beat, in percent
   int gap_percent = 25;
 

@@ -18,6 +18,10 @@ module tb_formatter
     input jh_fmt_status_t  fmt_status
 );
 
+  // Keep this module inlined. Verilator copies a ref port of a module it does not inline,
+  // and the copy drops what the testbench writes to the same variable.
+  /*verilator inline_module*/
+
   longint unsigned last_desc_cycle;
   jh_fmt_status_t result_queue[$];
 
