@@ -40,18 +40,18 @@ back-to-back APB accesses. You add a model to a testbench with
    * - ``tb_axis_source``
      - Write stream beats after random idle clocks (``gap_percent``)
      - ``tb_top``
-   * - ``tb_axis_sink``
-     - Read stream packets, tag and TLAST errors, payload held while stalled
-     - ``tb_top``
    * - ``tb_formatter``
      - Descriptors, idle gates and the queue of formatter results
      - ``tb_top``
 
 Every model drives on the falling edge and samples on the rising edge. A task
 reports a handshake that ran out of time (``ready``, ``accepted`` or
-``found``) and leaves the check to the testbench. The ready patterns of the
-read and status streams stay in ``tb_top``, because both draw from one random
-sequence in a fixed order. ``tb_recov``, ``tb_recov_gate`` and
+``found``) and leaves the check to the testbench.
+
+The read and status stream sinks stay in ``tb_top``. Both ready patterns draw
+from one random sequence in a fixed order, and ``tb_top_score.svh`` pops the
+packet queues by name. Verilator copies a queue passed through a ``ref`` port,
+so a sink model would lose those pops. ``tb_recov``, ``tb_recov_gate`` and
 ``tb_pset_traffic`` keep their own descriptor tasks, because they offer
 descriptors from the rising edge, back to back or with a random LBA drawn in
 the offering clock, which the formatter model cannot reproduce.

@@ -44,7 +44,7 @@ def binary(build):
     if build not in _binaries:
         build_id, _ = BUILDS[build]
         sources = rtl_sources() + simrun.bfm_sources(
-            "tb_apb_master", "tb_axis_source", "tb_axis_sink", "tb_formatter")
+            "tb_apb_master", "tb_axis_source", "tb_formatter")
         sources.append(str(simrun.ROOT / "dv" / "tb" / "top" / "tb_top.sv"))
         try:
             _binaries[build] = simrun.build(f"tb_top_{build}", "tb_top", sources,

@@ -673,19 +673,15 @@ module tb_top
   logic [DATA_W-1:0] packet_data[$][BEATS];
   jh_tag_t packet_tag[$];
   int packet_errors[$];
-
-  tb_axis_sink u_read_sink (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .tvalid       (m_rd_tvalid_o),
-      .tready       (m_rd_tready_i),
-      .tdata        (m_rd_tdata_o),
-      .tlast        (m_rd_tlast_o),
-      .tuser        (m_rd_tuser_o),
-      .packet_data  (packet_data),
-      .packet_tag   (packet_tag),
-      .packet_errors(packet_errors)
-  );
+  logic [DATA_W-1:0] current_packet[BEATS];
+  int current_beats = 0;
+  int current_errors = 0;
+  jh_tag_t current_tag;
+  int stream_violations = 0;
+  logic held_valid = 1'b0;
+  logic [DATA_W-1:0] held_data;
+  logic held_last;
+  jh_tag_t held_user;
 
   // Status stream holds for the counter clear race
   bit status_hold = 1'b0;
@@ -696,6 +692,41 @@ module tb_top
     #1;
     m_rd_tready_i <= !read_hold && ($urandom_range(0, 99) < read_ready_percent);
     m_st_tready_i <= status_force || (!status_hold && ($urandom_range(0, 99) < status_ready_percent));
+  end
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      held_valid <= 1'b0;
+      current_beats <= 0;
+      current_errors <= 0;
+    end else begin
+      // AXI-S stability while the beat waits
+      if (held_valid && (!m_rd_tvalid_o || m_rd_tdata_o != held_data || m_rd_tlast_o != held_last
+                         || m_rd_tuser_o != held_user)) begin
+        stream_violations <= stream_violations + 1;
+      end
+      held_valid <= m_rd_tvalid_o && !m_rd_tready_i;
+      held_data  <= m_rd_tdata_o;
+      held_last  <= m_rd_tlast_o;
+      held_user  <= m_rd_tuser_o;
+      if (m_rd_tvalid_o && m_rd_tready_i) begin
+        automatic int errors = current_errors;
+        if (current_beats == 0) current_tag = m_rd_tuser_o;
+        else if (m_rd_tuser_o != current_tag) errors++;
+        if (m_rd_tlast_o != (current_beats == BEATS - 1)) errors++;
+        current_packet[current_beats] = m_rd_tdata_o;
+        if (m_rd_tlast_o || current_beats == BEATS - 1) begin
+          packet_data.push_back(current_packet);
+          packet_tag.push_back(current_tag);
+          packet_errors.push_back(errors);
+          current_beats  <= 0;
+          current_errors <= 0;
+        end else begin
+          current_beats  <= current_beats + 1;
+          current_errors <= errors;
+        end
+      end
+    end
   end
 
   // Status stream sink
@@ -1004,7 +1035,9 @@ module tb_top
       hardware_reset(5);
       apb_write(REG_CTRL, CTRL_READ_ENABLE | CTRL_WRITE_ENABLE);
     end
-    u_read_sink.clear();
+    packet_data.delete();
+    packet_tag.delete();
+    packet_errors.delete();
     status_queue.delete();
     u_formatter.clear();
   endtask
@@ -1299,8 +1332,8 @@ module tb_top
     status_offer_cycle.delete();
     read_fmt_cycle.delete();
     read_tlast_cycle.delete();
-    check(u_read_sink.stream_violations == 0, $sformatf(
-          "read stream held steady (%0d violations)", u_read_sink.stream_violations));
+    check(stream_violations == 0, $sformatf(
+          "read stream held steady (%0d violations)", stream_violations));
     if (!secded_mode) check_held_slot(expect_held_after_reads, "after the reads");
     recovery_descs = 1'b0;
     check(status_upper_nonzero == 0, "status record upper bits zero");
@@ -1346,13 +1379,13 @@ module tb_top
 
     // Stop the host at beat 200
     waited = 0;
-    while (!(u_read_sink.current_beats == 200 && m_rd_tvalid_o) && waited < 60000) begin
-      read_hold = (u_read_sink.current_beats >= 200);
+    while (!(current_beats == 200 && m_rd_tvalid_o) && waited < 60000) begin
+      read_hold = (current_beats >= 200);
       @(negedge clk_i);
       waited++;
     end
     read_hold = 1'b1;
-    check(u_read_sink.current_beats == 200 && m_rd_tvalid_o, "read packet held at beat 200");
+    check(current_beats == 200 && m_rd_tvalid_o, "read packet held at beat 200");
     idle(5);
     soft_reset();
 
