@@ -48,7 +48,9 @@ def binary(build):
     if build not in _binaries:
         build_id, _ = BUILDS[build]
         bench = simrun.ROOT / "dv" / "tb" / "top"
-        sources = rtl_sources() + [str(bench / "tb_adc_model.sv"), str(bench / "tb_top.sv")]
+        sources = rtl_sources() + simrun.bfm_sources(
+            "tb_apb_master", "tb_axis_source", "tb_formatter")
+        sources += [str(bench / "tb_adc_model.sv"), str(bench / "tb_top.sv")]
         try:
             _binaries[build] = simrun.build(f"tb_top_{build}", "tb_top", sources,
                                             parameters={"BUILD_ID": build_id})
