@@ -158,7 +158,7 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Event clocks | The register scoreboard clears every status record's events with a W1C in the clock after its transfer and checks them there, except the first record and the `SC_FLUSHED` record. The specification states no earliest clock for the per-record events, and no clock for `EV_WRITE_DONE`, `EV_UNDERRUN` and `EV_WRITE_ERROR` against `fmt_status_valid_o`, `EV_GATE_ERROR` against the gate rise or the `EV_SECDED_*` events |
 | SECDED in the small build | The base scenario of the small build has no read that iterates, so `test_top_secded` cannot place a slot, hard path or context error there (xfail with that reason). The buffer's unit tests check every word kind in both builds |
 | Decoder memory | 961 kbit against about 710 kbit in the plan. The L_s store (212 kbit) could go if the buffer gave a second L_s read at each column's last touch |
-| RAM macros | `make macros` counts 414 macros at 49.1 % fill in the large build and 366 at 58.3 % in the small one, against at most 400 at 60 %. The buffer's L_d banks (9 macros of 66 x 2,304 bits each, 25.8 % full, and 36 macros for 3-word parity banks, 4.7 % full), its hard path banks (17.6 %) and the decoder's eight record groups (13 %) waste most. Reading the 2,304-bit L_d word over nine 256-bit beats, merging the parity L_d bank into its sibling and collecting three hard words per macro line would give 342 macros at 62.5 % (large) and 326 at 68.5 % (small), by the same count; none of these is built. `jh_sbuf_merge.sv` also reads `write_source_q[shift_q + lane]` per lane where one shared shifter would do |
+| RAM macros | `make macros` counts 388 macros at 53.0 % fill in the large build and 346 at 63.3 % in the small one, against at most 400 at 60 %, after each context's L_s info and parity columns were put in one RAM and the hard path stored as lines of two words. The small build meets both, and the large build misses the fill. By unit (large build): `jh_ldpc` 187 macros at 46.2 % (961,024 bits), `jh_sbuf` 186 at 53.6 % (5,589,504 bits), `jh_wenc` 13 at 100 %, `jh_rsdec` 2 at 77.3 %. In the large build the buffer's L_d banks waste most (9 macros of 66 x 2,304 bits each, 25.8 % full, and 9 for each 3-word parity bank, 4.7 % full), followed by the decoder's eight record groups (13 %). Reading the L_d word over nine 256-bit beats, in banks that also hold the parity columns, would give 328 macros at 63.9 % (large) and 318 at 68.7 % (small) by the same count. It is not built, because the decoder reads 69 L_d columns in consecutive clocks (layer 0) with a fixed 2-clock answer, which a bank of three 256-bit macros cannot serve, so the decoder's L_d read timing must change first. The script gives no macro area. None of the buffer changes has been through synthesis |
 | Fixed-point loss | The full run (3,000 sectors at each of 17.3 to 17.7 dB) was not made. A reduced run of 20 sectors at each of 17.2, 17.4 and 17.6 dB (`make fixed-point-loss MODEL_JOBS=1 FIXED_POINT_ARGS="--sectors 20 --chunk-sectors 10 --snr 17.2 17.4 17.6"`, head 827b0c7, seeds 1 and 2) gave failure rates of 60, 10 and 0 % in fixed point against 55, 5 and 0 % in floating point. These points do not resolve the 1 % failure rate of the target, so the target is not measured |
 | Recovery rate and throughput | The recovery-rate figure was read at 17.33 dB, where one first read in five fails, because the scan of the present head found no failures at 17.88 dB and 17.4 dB gave 5 %; a run at the one-in-ten point needs about 1,000 first reads. The small build has no recovery-rate figure. The read model takes about 5 s of processor time a sector (1.6 s waveform, 1.9 s front end, 1.1 s loop at 17.4 dB), and it does not yet read many sectors at once along an array axis. The throughput chunks load the block less than the rule allows: apart from the windows beside the heavy sector, no window of three needs more than 7 outer iterations (2.3 on average against 3.5). Every chunk carries the same sector data (the case is built from one data seed), and a sector with no flips is bounded at 0 iterations where the model needs 1, which the check of measured needs covers. The throughput chunks were run on head 5a3688e, before the buffer's RAM layout change |
 | 5,000-sector overload | The long run that counts sectors reported good with wrong data over 5,000 overloaded sectors is not written. It would be built from the throughput chunks with a data seed per chunk and flip counts that break the load rule, and it needs a comparison against the written data, because the testbench compares against the model. At about 21 sectors per 7 processor-minutes that is about 28 processor-hours a build |
@@ -166,12 +166,12 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Viterbi whitening | The lag-5 and lag-6 terms are left out to stay at 16 states |
 | Whole-design synthesis | `make synth` passes the flow's canonicalize step, but the whole design has not finished synthesis on this machine, flat or hierarchical |
 | Timing of units | `jh_vit` has no figure. After its metric buffer and gather were made block-addressed, its hierarchical run was killed by the out-of-memory handler at 6.05 GB after 26.5 minutes while the machine was full, the third attempt. Its eight window engines and the early-decision stage take most of it, and `jh_vit_engine` alone meets timing (above). `jh_ldpc` synthesized with a worst setup slack of -3,290 ps on one unbuffered record-RAM address net; the access is now registered in eight copies and the message store alone has +951.4 ps, but the whole decoder has not been run again, and the record groups now map to `fakeram7_64x256` macros whose timing has not been run. `jh_isched`, `jh_sbuf`, `jh_siso`, `jh_recov`, `jh_fe` and `jh_tr` changed since their runs |
-| Layout | Only `jh_isched` is routed, on an earlier head (above). `jh_regs` stopped twice in detailed routing (at 40 % and 10 % utilization, with its 2,000 port pins crowding the die edge), and `jh_tr` and `jh_recov` have not been run. The large units are not routed, and no replicated leaf of them has been taken through the flow. The routed `jh_isched` netlist predates the SECDED report inputs, so the present gate-level test no longer runs on it |
+| Layout | Only `jh_isched` is routed, on an earlier head (above). `make pnr` of `jh_regs` and `jh_tr` on the present head passed floorplan, placement, clock tree and global routing, and both were stopped in the first iteration of detailed routing (at 70 % and 60 %, with 2,548 and 2,143 violations, 6.1 GB and 7.8 GB) to give the memory to CI; the flow resumes them from their global-route results. `jh_recov` was still in global routing. The large units are not routed, and no replicated leaf of them has been taken through the flow |
 | Module size | `jh_isched.sv` (about 650 lines), `jh_wenc.sv` (656), `jh_rsdec_stream.sv` (639), `jh_sbuf_llr.sv` (632), `jh_ldpc_erase.sv` (630) and `jh_sbuf_slot.sv` (627) are near or just past the split size with their comments |
 | Proof harnesses | The formal harnesses of the scheduler and the decoder read internal registers by name, and the decoder's hard-codes the proof core's pipeline depths. The scheduler's release-bound invariants are written for the proof build's budget of 2 iterations and its stand-in timing, so a change to the loop's phase timing or to the harness must update them |
 | LDPC code | The parity inverse has 50 circulant terms against a floor of 18, and the in-row proximity cycles that in-order filling creates are not reduced. A second search was tried and not taken: its best parity part had 48 terms, and its shifts lowered the proximity 4-cycles from 3,272,542 to 3,271,986 but raised the 6-cycles from 116,736 to 122,880 and the cross-row proximity cycles from 1,053 to 1,315. The in-row cycles come from in-order filling and cannot be removed by shifts, only by interleaving the written order inside each group |
 | Mutants | `dv/mutants.tsv` has 33 rows: 30 test rows and 3 proof rows (M016, M025, M027), and none is waived. The three proofs pass in both builds and the prover controls M032 and M007 are rejected (`mutants.py prove --workers 2`, 242 s on a loaded machine). M011 came back on its changed line and `test_vit.py` kills it (`mutants.py run --id M011`). The other 29 test rows were killed in the last full run (960 s); the whole table has not yet been run in one `make mutants` since the proof rows were added. The prover control runs in the large build only, and it is a killed row near the proof row rather than a wrong variant of the proof row's own line. `mutants.py check --follow` takes the nearest line with the old text, which can be the wrong one where a line repeats (`if (!rst_ni) begin`), so a followed row must be checked by eye |
 | Elaboration check | Yosys with slang reports no latch for an `always_comb` block with a missing default (only an `always @*` or `always_latch` block), and ties a variable with no driver to x instead of reporting it, so `make elab` misses both. Verilator's `-Wall` lint reports the first |
-| CI time | The last `.ci/run` on a clean clone with an empty HOME took 5,041 s on eight cores while a layout and other top-level runs shared the machine: lint 231 s, elab 1,072 s, test with coverage 2,647 s, formal 117 s, coverage 7 s and mutants 960 s. Its test step failed five model tests (the bursty and combine scenarios and the erasure-policy sector, which the known pad bits had moved); the commits after that run retuned them, and each passes on the final head, run alone. The commits after that run changed only tests, expected-failure marks, documents and the `make pnr` recipe. The test step's longest chain is `test_top.py` on one worker (`test_adc_model` 889 s and 541 s, and five SECDED placement runs a build). On two cores the whole run is estimated at 6,100 to 6,300 s, over the aim of 5,400 s, and it has not been measured there |
-| Testbench structure | The bus-functional models (APB master, stream source and sink, formatter, ADC) are not yet files of their own; they live in `tb_top.sv` and are repeated in part by the unit testbenches. `tb_sbuf_merge.sv` repeats parts of `tb_sbuf.sv`, `tb_recov_gate.sv` parts of the set-up of `tb_recov.sv`, and `tb_regs_trace.sv` parts of the other register testbenches. The gate-level testbenches repeat the port lists of the unit testbenches, because Icarus does not read the packages they use |
+| CI time | CI's time on two cores has not been measured on a quiet machine. From processor times measured at a load of 30 to 38, it is estimated at about 5,800 to 6,200 s before the mutant rows were narrowed to the test function that kills each (M026 went from 744 s to 9 s), against the aim of 5,400 s. The SECDED slot, hard and context runs of the small build are no longer simulated, because the model shows that no read there iterates, and the elaboration check merges identical cells first. Sharing one run among the four single-error SECDED placements would save about 220 s on two cores, and rewriting the gather of `jh_ldpc_form` (512 full-width selects) about 100 s of elaboration a build. The `fullrate`, `combine` and `split` scenarios of the large build pass with CI's coverage build (112, 139 and 141 s of processor time) and are not in CI |
+| Testbench structure | The APB master, the write stream source and the formatter model are modules of their own under `dv/tb/bfm/`, the ADC model is `dv/tb/top/tb_adc_model.sv`, and the unit families share their set-up through `tb_regs_dut.svh`, `tb_recov_dut.svh` and `tb_sbuf_dut.svh`. The read and status stream sinks stay in `tb_top.sv`, because Verilator 5.052 copies a queue passed through a `ref` port and `tb_top_score.svh` pops the packet queues by name. `tb_recov.sv`, `tb_recov_gate.sv` and `tb_pset_traffic.sv` keep their own rising-edge descriptor tasks, and `tb_sbuf.sv` keeps its own `jh_sbuf` instance. The gate-level testbenches repeat the port lists of the unit testbenches, because Icarus does not read the packages they use. Run with `-n 2` and no `--dist loadfile`, the scoreboard tests of one build can read a scoreboard that another worker is still writing |
 | Trace replay | The replay diagnostic of `jh_trace.py` reports front-end sample differences of a few codes "on the DUT's ADC samples" where the main comparison of PI codes and samples matches |
