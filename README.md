@@ -97,7 +97,7 @@ Every figure below was printed by the test named beside it, which `make test` ru
 | Recovery rate: first reads failing at 17.33 dB, and of those recovered by combining up to four reads with erasure RS (target 90 %), with the reset `erase_cap` of 24 | 100 of 520 (19.2 %), every one held, then 97 of 100 recovered (97.0 %), every one with two reads | not run (its front end decides differently, so the large-build run does not serve it) | `make recovery-rate RECOVERY_ARGS="--snr 17.33"` (model only, head 827b0c7, seeds 1 to 51 and 53, chunks of 10 sectors, 3 jobs, 2,571 s). 17.33 dB fails about one first read in five, not one in ten. The three sectors not recovered failed RS on all four reads |
 | Throughput: random bursty streams at full rate, 10 chunks of 21 sectors, each chunk with one sector that needs 12 outer iterations and every window of three within 3.5 on average | 210 sectors, no overrun, 210 of 210 released once and in order, equal to the model | same | `make throughput` (seeds 0 to 9, head 5a3688e) |
 | Latency, last sample of a clean sector to its last data beat (limit 1,500) | 872 clocks | 869 clocks | `latency` scenario of `make test-top-long` (`JH_TOP_SCENARIOS=latency`, head 5a3688e) |
-| RTL coverage, Verilator line and branch points, both builds together (target 90 %), and the test plan's cover points | 99.2 % of 7,106 lines, 99.0 % of 8,483 branches, 108 of 108 cover points hit | | `make test COVERAGE=1` with `make formal COVERAGE=1`, then `make coverage` (lowest unit: jh_vit 97.3 % and 97.1 %) |
+| RTL coverage, Verilator line and branch points, both builds together (target 90 %), and the test plan's cover points | 99.1 % of 7,228 lines, 98.9 % of 8,628 branches, 109 of 109 cover points hit (108 of them named in the test plan) | | `make test COVERAGE=1` with `make formal COVERAGE=1`, then `make coverage`, in `.ci/run` on head 8609ca5 (lowest unit: jh_vit 97.3 % and 97.1 %) |
 
 Front-end and timing figures for asperity runs and split reads are in `doc/front_end.rst`.
 
@@ -170,7 +170,7 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Module size | `jh_sbuf_slot.sv` (780 lines with its comments, after the hard path's write collection was added) is past the split size and must be split again. `jh_sbuf_llr.sv` (668), `jh_isched.sv` (666), `jh_wenc.sv` (656), `jh_rsdec_stream.sv` (639) and `jh_ldpc_erase.sv` (630) are near or just past it |
 | Proof harnesses | The formal harnesses of the scheduler and the decoder read internal registers by name, and the decoder's hard-codes the proof core's pipeline depths. The scheduler's release-bound invariants are written for the proof build's budget of 2 iterations and its stand-in timing, so a change to the loop's phase timing or to the harness must update them |
 | LDPC code | The parity inverse has 50 circulant terms against a floor of 18, and the in-row proximity cycles that in-order filling creates are not reduced. A second search was tried and not taken: its best parity part had 48 terms, and its shifts lowered the proximity 4-cycles from 3,272,542 to 3,271,986 but raised the 6-cycles from 116,736 to 122,880 and the cross-row proximity cycles from 1,053 to 1,315. The in-row cycles come from in-order filling and cannot be removed by shifts, only by interleaving the written order inside each group |
-| Mutants | `dv/mutants.tsv` has 33 rows: 30 test rows and 3 proof rows (M016, M025, M027), and none is waived. The three proofs pass in both builds and the prover controls M032 and M007 are rejected (`mutants.py prove --workers 2`, 242 s on a loaded machine). M011 came back on its changed line and `test_vit.py` kills it (`mutants.py run --id M011`). The other 29 test rows were killed in the last full run (960 s); the whole table has not yet been run in one `make mutants` since the proof rows were added. The prover control runs in the large build only, and it is a killed row near the proof row rather than a wrong variant of the proof row's own line. `mutants.py check --follow` takes the nearest line with the old text, which can be the wrong one where a line repeats (`if (!rst_ni) begin`), so a followed row must be checked by eye |
+| Mutants | `dv/mutants.tsv` has 33 rows: 30 test rows and 3 proof rows (M016, M025, M027), and none is waived. The whole table ran in `.ci/run` on head 8609ca5 in 319 s on six cores: `mutants: 33 rows, 30 killed, 3 proven equivalent, 0 waived, 0 not settled`, with the prover controls M032 and M007 rejected. The prover control runs in the large build only, and it is a killed row near the proof row rather than a wrong variant of the proof row's own line. `mutants.py check --follow` takes the nearest line with the old text, which can be the wrong one where a line repeats (`if (!rst_ni) begin`), so a followed row must be checked by eye |
 | Elaboration check | Yosys with slang reports no latch for an `always_comb` block with a missing default (only an `always @*` or `always_latch` block), and ties a variable with no driver to x instead of reporting it, so `make elab` misses both. Verilator's `-Wall` lint reports the first |
 | CI time | CI's time on two cores has not been measured on a quiet machine. From processor times measured at a load of 30 to 38, it is estimated at about 5,800 to 6,200 s before the mutant rows were narrowed to the test function that kills each (M026 went from 744 s to 9 s), against the aim of 5,400 s. The SECDED slot, hard and context runs of the small build are no longer simulated, because the model shows that no read there iterates, and the elaboration check merges identical cells first. Sharing one run among the four single-error SECDED placements would save about 220 s on two cores, and rewriting the gather of `jh_ldpc_form` (512 full-width selects) about 100 s of elaboration a build. The `fullrate`, `combine` and `split` scenarios of the large build pass with CI's coverage build (112, 139 and 141 s of processor time) and are not in CI |
 | Testbench structure | The APB master, the write stream source and the formatter model are modules of their own under `dv/tb/bfm/`, the ADC model is `dv/tb/top/tb_adc_model.sv`, and the unit families share their set-up through `tb_regs_dut.svh`, `tb_recov_dut.svh` and `tb_sbuf_dut.svh`. The read and status stream sinks stay in `tb_top.sv`, because Verilator 5.052 copies a queue passed through a `ref` port and `tb_top_score.svh` pops the packet queues by name. `tb_recov.sv`, `tb_recov_gate.sv` and `tb_pset_traffic.sv` keep their own rising-edge descriptor tasks, and `tb_sbuf.sv` keeps its own `jh_sbuf` instance. The gate-level testbenches repeat the port lists of the unit testbenches, because Icarus does not read the packages they use. Run with `-n 2` and no `--dist loadfile`, the scoreboard tests of one build can read a scoreboard that another worker is still writing |
