@@ -72,6 +72,8 @@ You run the unit tests, the model cross-checks and the ``base`` top-level
 scenario in both builds with ``make test``. ``make test-top-long`` runs every
 top-level scenario, and ``JH_TOP_SCENARIOS`` picks some of them for
 ``dv/tests/test_top.py`` (for example ``JH_TOP_SCENARIOS=secondary,asperity``).
+A name with a build in front of it (``large-fullrate``) runs in that build
+alone, and a name that is not a scenario stops the collection.
 The scenarios are defined in ``dv/model/jh_model.py`` and
 ``dv/model/jh_scenarios.py``. A test named below as ``file::test`` is a pytest
 test under ``dv/tests/``, and a scenario name stands for the runs of
