@@ -771,3 +771,11 @@ def test_tr_lost_read_leaves_no_trace(build):
     sample = end_preamble * lanes
     settled = wedge_bit + (sample + phase[end_preamble] / 128 - wedge_bit + 0.2) / (1 + frequency)
     assert round(sample - settled) == 0, "the second read settled on other bit cells"
+
+
+def test_tr_gate_sequence_on_rtl():
+    """The directed sequence of the gate-level test on the RTL of the large build, so that a
+    netlist failure of make gate can be told apart from a wrong expected value."""
+    sources = [str(simrun.ROOT / name) for name in
+               ("rtl/jh_pkg.sv", "rtl/jh_tr_sync.sv", "rtl/jh_tr.sv", "dv/tb/gate/tb_tr_gate.sv")]
+    simrun.run(simrun.build("tr_gate_rtl", "tb_tr_gate", sources))
