@@ -758,27 +758,30 @@ only the units below have a gate-level testbench.
      - passes, 21 checks over 4,371 clocks
    * - ``jh_tr``
      - ``dv/tb/gate/tb_tr_gate.sv``
-     - passes on the synthesized netlist of the large build, 24 checks over
-       524 clocks
+     - passes on the synthesized netlist of the large build, 32 checks over
+       734 clocks
 
-The timing-recovery testbench runs four reads of the large build. The first
+The timing-recovery testbench runs five reads of the large build. The first
 has a 256-bit preamble, so it acquires and then tracks, and its primary mark
 carries as many bit errors as ``mark_tolerance`` allows. The second has a
-128-bit preamble and a primary mark with one error too many, and its
-secondary mark gives the origin. The third holds no mark and is flushed after
-its missed result with the gate still high, and the fourth read gate falls
-before its search window opens. Asperity flags are placed in acquisition, in
+128-bit preamble and a primary mark with one error too many, and its secondary
+mark gives the origin. The third holds no mark and is flushed after its missed
+result with the gate still high, and the gate of the fourth read falls before
+its search window opens. The fifth read is a split sector cut at written bit
+100 with a 100-bit split preamble. Its first fragment has no secondary region
+and misses its primary mark, and the second finds its secondary mark with the
+origin shifted by ``split_bit``. Asperity flags are placed in acquisition, in
 tracking and shortly before a read start and a flush that drop them. The
-testbench works out ``pi_code_o``, ``hold_o``, the window outputs and the
-sync result of every clock from the rules of ``front_end.rst`` and compares
-them with the netlist, so you see a wrong PI code in the clock where it first
+testbench works out ``pi_code_o``, ``hold_o``, the window outputs and the sync
+result of every clock from the rules of ``front_end.rst`` and compares them
+with the netlist, so you see a wrong PI code in the clock where it first
 appears. ``events_o`` must stay 0, because timing recovery raises no event.
 
 ``test_tr.py::test_tr_gate_sequence_on_rtl`` runs the same testbench on the
 RTL in Verilator under ``make test``, so a netlist failure can be told apart
 from a wrong expected value. Verilator has no X, so that run skips the check
 that the outputs are unknown before the first reset and says so, and it
-passes 23 checks.
+passes 31 checks.
 
 Open cases
 ----------
@@ -804,5 +807,5 @@ These cases have no test:
   record, in the clock after its transfer,
 * the gate-level run of the whole synthesized design, because only the
   ``jh_regs``, ``jh_isched`` and ``jh_tr`` netlists run under ``make gate``,
-* split reads, ``rd_fragment_i`` and the small build at gate level, because
-  ``tb_tr_gate.sv`` runs whole reads of the large build only.
+* timing recovery in the small build at gate level, because
+  ``tb_tr_gate.sv`` has the port widths and latencies of the large build.

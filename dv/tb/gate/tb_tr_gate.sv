@@ -33,6 +33,7 @@ module tb_tr_gate;
   localparam int MARK_LEN_LSB = 352;
   localparam int SECONDARY_LSB = 357;
   localparam int PRIMARY_LSB = 381;
+  localparam int SPLIT_PREAMBLE_LSB = 413;
   localparam int PREAMBLE_LSB = 421;
 
   // Parameter set of every read
@@ -42,6 +43,8 @@ module tb_tr_gate;
   localparam logic [23:0] MARK_SECONDARY = 24'h00F748;
   localparam int TOLERANCE = 2;
   localparam int OFFSET = 300;
+  localparam int SPLIT_PREAMBLE = 100;
+  localparam int SPLIT_BIT = 100;
   localparam int PLANT_DELAY = 4;
   localparam int KP_ACQ = 2;
   localparam int KI_ACQ = 7;
@@ -49,7 +52,7 @@ module tb_tr_gate;
   localparam int KI_TRACK = 9;
 
   // Read plan
-  localparam int READS = 4;
+  localparam int READS = 6;
   localparam int CLOCKS = 2048;
   localparam int STREAM_MAX = 2048;
   localparam int FIRST_START = 20;
@@ -123,6 +126,10 @@ module tb_tr_gate;
   int read_flag_first[READS];
   int read_flag_last[READS];
   int read_single_flag[READS];
+  logic read_fragment[READS];
+  logic read_split[READS];
+  logic read_has_secondary[READS];
+  int read_offset[READS];
   int expect_kind[READS];
   int expect_origin[READS];
   int expect_sync_at[READS];
@@ -130,6 +137,7 @@ module tb_tr_gate;
 
   // Stimulus, one entry a clock
   logic clock_start[CLOCKS];
+  logic clock_fragment[CLOCKS];
   logic clock_flush[CLOCKS];
   logic clock_gate[CLOCKS];
   logic clock_valid[CLOCKS];
@@ -355,7 +363,8 @@ module tb_tr_gate;
 
     // Gate, blocks and asperity flags
     for (int c = start; c < first + read_blocks[index]; c++) clock_read[c] = index;
-    clock_start[start] = 1'b1;
+    if (read_fragment[index]) clock_fragment[start] = 1'b1;
+    else clock_start[start] = 1'b1;
     for (int c = start; c < start + read_blocks[index]; c++) clock_gate[c] = 1'b1;
     for (int b = 0; b < read_blocks[index]; b++) begin
       clock_valid[first+b] = 1'b1;
@@ -397,10 +406,11 @@ module tb_tr_gate;
     if (first + read_blocks[index] > last_clock) last_clock = first + read_blocks[index];
   endtask
 
-  // Lay out the four reads
+  // Lay out the reads and fragments
   task automatic plan();
     for (int c = 0; c < CLOCKS; c++) begin
       clock_start[c] = 1'b0;
+      clock_fragment[c] = 1'b0;
       clock_flush[c] = 1'b0;
       clock_gate[c] = 1'b0;
       clock_valid[c] = 1'b0;
@@ -465,9 +475,43 @@ module tb_tr_gate;
     read_flag_last[3] = NONE;
     read_single_flag[3] = NONE;
 
+    // Reads 4 and 5: fragments of a split sector with the secondary mark in the second
+    read_blocks[4] = 40;
+    read_preamble[4] = 128;
+    read_i_level[4] = 35;
+    read_q_level[4] = 5;
+    read_primary[4] = nominal(128);
+    read_primary_errors[4] = TOLERANCE + 1;
+    read_secondary[4] = NONE;
+    read_flush_block[4] = NONE;
+    read_flag_first[4] = NONE;
+    read_flag_last[4] = NONE;
+    read_single_flag[4] = 30;
+    read_blocks[5] = 60;
+    read_preamble[5] = SPLIT_PREAMBLE;
+    read_i_level[5] = -25;
+    read_q_level[5] = 30;
+    read_primary[5] = nominal(SPLIT_PREAMBLE);
+    read_primary_errors[5] = TOLERANCE + 1;
+    read_secondary[5] = nominal(SPLIT_PREAMBLE) + MARK_LEN + OFFSET - SPLIT_BIT + 2;
+    read_flush_block[5] = NONE;
+    read_flag_first[5] = NONE;
+    read_flag_last[5] = NONE;
+    read_single_flag[5] = 50;
+
+    // Framing of each read
+    for (int index = 0; index < READS; index++) begin
+      read_fragment[index] = (index == 5);
+      read_split[index] = (index >= 4);
+      read_has_secondary[index] = (index != 4);
+      read_offset[index] = (index == 5) ? OFFSET - SPLIT_BIT : OFFSET;
+    end
+
     read_start[1] = read_start[0] + FE_LATENCY + read_blocks[0] + READ_GAP;
     read_start[2] = read_start[1] + FE_LATENCY + read_blocks[1];
     read_start[3] = read_start[2] + FE_LATENCY + read_blocks[2] + READ_GAP;
+    read_start[4] = read_start[3] + FE_LATENCY + read_blocks[3] + READ_GAP;
+    read_start[5] = read_start[4] + FE_LATENCY + read_blocks[4] + READ_GAP;
 
     // Plan later reads first, so that a start drops the decisions of the read before it
     for (int index = READS - 1; index >= 0; index--) plan_read(index);
@@ -492,10 +536,20 @@ module tb_tr_gate;
     expect_kind[3] = MISSED;
     expect_origin[3] = 0;
     expect_sync_at[3] = read_start[3] + FE_LATENCY + read_blocks[3] - 1 + 3;
+    expect_kind[4] = MISSED;
+    expect_origin[4] = 0;
+    expect_sync_at[4] = read_start[4] + FE_LATENCY + window_block(128) +
+        (nominal(128) + WINDOW / 2 + 1 + MARK_LEN - 1) / L + EARLY_LATENCY + 2;
+    expect_kind[5] = SECONDARY;
+    expect_origin[5] = read_secondary[5] - (OFFSET - SPLIT_BIT);
+    expect_sync_at[5] = read_start[5] + FE_LATENCY + window_block(SPLIT_PREAMBLE) +
+        (read_secondary[5] + MARK_LEN - 1) / L + EARLY_LATENCY + 2;
   endtask
 
   // Load the loop start state
-  task automatic model_restart(input logic start);
+  // A fragment start keeps the delay line, the hold pulses and the errors in flight, which the
+  // gate gap has emptied.
+  task automatic model_restart(input logic start, input logic clear);
     model_sector = !clock_flush[now] && (start || model_sector);
     model_ended = 1'b0;
     model_window_open = 1'b0;
@@ -515,13 +569,15 @@ module tb_tr_gate;
     previous_y = 0;
     previous_ideal = 0;
     decision_history = '0;
-    for (int c = now + 1; c < CLOCKS; c++) error_due[c] = 1'b0;
-    line_cleared = now;
-    for (int c = now + 1; c <= now + HOLD_DELAY && c < CLOCKS; c++) hold_due[c] = 1'b0;
+    if (clear) begin
+      for (int c = now + 1; c < CLOCKS; c++) error_due[c] = 1'b0;
+      line_cleared = now;
+      for (int c = now + 1; c <= now + HOLD_DELAY && c < CLOCKS; c++) hold_due[c] = 1'b0;
+    end
     searching = ~clock_flush[now];
     received = 0;
     if (sync_at > now) sync_at = NONE;
-    if (clock_start[now]) current = clock_read[now];
+    if (clock_start[now] || clock_fragment[now]) current = clock_read[now];
   endtask
 
   // Compare the outputs of this clock with the model
@@ -580,7 +636,7 @@ module tb_tr_gate;
 
     if (!searching) return;
     n0 = nominal(read_preamble[current]);
-    n2 = n0 + MARK_LEN + OFFSET;
+    n2 = n0 + MARK_LEN + read_offset[current];
     if (clock_early[now]) begin
       found = 1'b0;
       past  = 1'b0;
@@ -592,13 +648,14 @@ module tb_tr_gate;
             mark_errors(q, MARK_PRIMARY) <= TOLERANCE) begin
           found = 1'b1;
           sync_expected = {3'b100, 16'(start_position + MARK_LEN)};
-        end else if (start_position >= 0 && start_position >= n2 - WINDOW / 2 &&
+        end else if (read_has_secondary[current] && start_position >= 0 &&
+                     start_position >= n2 - WINDOW / 2 &&
                      start_position <= n2 + WINDOW / 2 &&
                      mark_errors(q, MARK_SECONDARY) <= TOLERANCE) begin
           found = 1'b1;
-          sync_expected = {3'b010, 16'(start_position - OFFSET)};
+          sync_expected = {3'b010, 16'(start_position - read_offset[current])};
         end
-        if (start_position > n2 + WINDOW / 2) past = 1'b1;
+        if (start_position > (read_has_secondary[current] ? n2 : n0) + WINDOW / 2) past = 1'b1;
       end
       received++;
       if (!found && past) begin
@@ -620,6 +677,7 @@ module tb_tr_gate;
   task automatic model_step();
     logic in_sector;
     logic stopping;
+    logic clear;
     logic restart;
     logic tail_valid;
     logic tail_flag;
@@ -644,7 +702,8 @@ module tb_tr_gate;
     int before_y;
     int before_ideal;
 
-    restart = clock_start[now] | clock_flush[now];
+    clear = clock_start[now] | clock_flush[now];
+    restart = clear | clock_fragment[now];
     preamble = read_preamble[current < 0 ? 0 : current];
     in_sector = model_sector & clock_valid[now] & ~model_ended;
     stopping = model_ended | (model_block != 0 && !clock_valid[now]);
@@ -756,7 +815,7 @@ module tb_tr_gate;
     if (model_block != 0 && !clock_valid[now]) model_ended = 1'b1;
     if (in_sector) model_block++;
 
-    if (restart) model_restart(clock_start[now]);
+    if (restart) model_restart(clock_start[now], clear);
     plant_history[now+1] = plant;
   endtask
 
@@ -770,9 +829,16 @@ module tb_tr_gate;
     asperity = clock_asperity[now];
     early_valid = clock_early[now];
     early_bits = clock_bits[now];
-    rd_sector = '0;
-    if (clock_read[now] >= 0) rd_sector[76:69] = 8'(clock_read[now] + 1);
-    if (clock_start[now]) pset[PREAMBLE_LSB+:12] = 12'(read_preamble[clock_read[now]]);
+    rd_fragment = clock_fragment[now];
+
+    // Hold the sector and the parameter set from each read start, as the datapath does
+    if (clock_start[now]) begin
+      rd_sector = '0;
+      rd_sector[76:69] = 8'(clock_read[now] + 1);
+      rd_sector[16] = read_split[clock_read[now]];
+      if (read_split[clock_read[now]]) rd_sector[15:0] = 16'(SPLIT_BIT);
+      pset[PREAMBLE_LSB+:12] = 12'(read_preamble[clock_read[now]]);
+    end
   endtask
 
   initial begin
@@ -789,13 +855,12 @@ module tb_tr_gate;
       syncs[index] = 0;
     end
     plan();
-    $display("[gate] %0d reads over %0d clocks, sync results expected at cycles %0d %0d %0d %0d",
-             READS, last_clock, expect_sync_at[0], expect_sync_at[1], expect_sync_at[2],
-             expect_sync_at[3]);
+    $display("[gate] %0d reads and fragments over %0d clocks", READS, last_clock);
 
     // Program the parameter set of every read
     pset = '0;
     pset[PREAMBLE_LSB+:12] = 12'd128;
+    pset[SPLIT_PREAMBLE_LSB+:8] = 8'(SPLIT_PREAMBLE);
     pset[PRIMARY_LSB+:24] = MARK_PRIMARY;
     pset[SECONDARY_LSB+:24] = MARK_SECONDARY;
     pset[MARK_LEN_LSB+:5] = 5'(MARK_LEN);
@@ -813,7 +878,7 @@ module tb_tr_gate;
     now = 0;
     current = NONE;
     rst_n = 1'b1;
-    rd_fragment = 1'b0;
+    rd_sector = '0;
     drive();
     repeat (2) @(posedge clk);
     #0.1;
@@ -874,6 +939,7 @@ module tb_tr_gate;
     // Drive each clock at the falling edge, then check it and step the model
     for (now = 1; now <= last_clock; now++) begin
       if (clock_start[now]) $display("[gate] cycle %0d start of read %0d", now, clock_read[now]);
+      if (clock_fragment[now]) $display("[gate] cycle %0d second fragment", now);
       if (clock_flush[now]) $display("[gate] cycle %0d flush", now);
       drive();
       #1;
@@ -905,6 +971,10 @@ module tb_tr_gate;
     check("read 1 hold for its first flag, the second lost at the next start", holds_seen[1] == 1);
     check("read 2 hold for its first flag, the second lost at the flush", holds_seen[2] == 1);
     check("read 3 no window start and no hold", window_starts[3] == 0 && holds_seen[3] == 0);
+    check("split sector, hold of the first fragment before the second starts",
+          holds_seen[4] == 1 && holds_seen[5] == 1);
+    check($sformatf("second fragment restarted from zero phase, jump of %0d PI steps",
+                    read_jump[5]), jump_seen[5] == (read_jump[5] & 7'h7F));
     check("pi_code 0 after the last read", pi_code === '0);
     check("outputs known at the end", outputs_known());
 

@@ -60,7 +60,7 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with y
 | `make test-top-long` | every top-level scenario against the read model, outside CI (`TOP_JOBS` workers, 2 by default) |
 | `make recovery-rate` | the model-only recovery-rate run: a scan of 17.2 to 17.5 dB for the SNR at which one first read in ten fails, then chunks of 10 sectors on `MODEL_JOBS` (3) jobs until 100 first reads fail, each retried with combining up to four reads and erasure RS. Finished chunks go to `build/recovery_rate.jsonl` and resume on the same commit, and `RECOVERY_ARGS` passes `--snr` and `--lanes` (outside CI) |
 | `make fixed-point-loss` | the model-only fixed-point loss run: the loop and its floating-point twin read the same sectors at a few SNRs (17.3 to 17.7 dB by default) in seeded chunks on `MODEL_JOBS` jobs, with a record file `build/fixed_point_loss.jsonl`, and the SNRs at which each fails one sector in a hundred are compared (outside CI, `FIXED_POINT_ARGS` sets the sectors and SNRs) |
-| `make gate UNIT=<unit>` | the `jh_regs` (default), `jh_isched` or `jh_tr` netlist in Icarus with the ASAP7 cell models, started from X, taking the routed netlist of `make pnr` when there is one and the synthesized one otherwise: every control output known in and after reset, then a directed test of the unit's own function (APB accesses, an interrupt and the error responses for the registers, five sectors through the loop and in-order release for the scheduler, four reads of the large build for timing recovery, each compared in every clock with a model of `doc/front_end.rst` in the testbench) with expected values from the specification (outside CI). `test_tr.py::test_tr_gate_sequence_on_rtl` runs the `jh_tr` sequence on the RTL in `make test` |
+| `make gate UNIT=<unit>` | the `jh_regs` (default), `jh_isched` or `jh_tr` netlist in Icarus with the ASAP7 cell models, started from X, taking the routed netlist of `make pnr` when there is one and the synthesized one otherwise: every control output known in and after reset, then a directed test of the unit's own function (APB accesses, an interrupt and the error responses for the registers, five sectors through the loop and in-order release for the scheduler, four reads and a split sector of the large build for timing recovery, compared in every clock with a model of `doc/front_end.rst` in the testbench) with expected values from the specification (outside CI). `test_tr.py::test_tr_gate_sequence_on_rtl` runs the `jh_tr` sequence on the RTL in `make test` |
 | `make macros` | the RAM macros of every unit as the wrappers map them for ASAP7, from the slang elaboration, with the bits stored against the macro bits; it fails while the block is over 400 macros or under 60 % fill (outside CI) |
 | `make mutants` | every row of the mutant table (deliberate test bugs): each test row applied to a copy and run against its test, each proof row proved in both builds, then one line of counts (rows, killed, proven equivalent, waived, not settled); it fails when any row is not settled |
 | `python3 scripts/mutants.py prove [ID ...]` | the proof rows (every enabled one, or those named) proved equivalent in both builds by Yosys `equiv_simple` and `equiv_induct` on the module of the row's file, with its submodules turned into ports, and the prover controls, killed rows that must fail the same flow |
@@ -142,7 +142,7 @@ Layout with `make pnr UNIT=<unit>` on the stock flow with the one config and SDC
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | jh_isched | 5,792.3 um2 | 38.8 % (2,125.1 um2 of cells) | 17,775 | 0 | +908.0 ps, +1,100.2 ps | +39.2 ps, +21.7 ps | 0, 0 of 19,640 | 1.270 mW, 2.000 mW |
 
-Detailed routing of `jh_isched` took four iterations (4,852, 530, 302 and 0 violations). `make gate UNIT=jh_isched` passed on that routed netlist (21 checks over 4,371 clocks, started from X). The gate-level test now also drives the two SECDED report inputs and checks each sector's `memory_corrected` flag on its release, and it passes on the synthesized netlist of the present RTL (26 checks over 4,371 clocks, `make synth-unit UNIT=jh_isched` then `make gate UNIT=jh_isched` with no routed netlist in `SYNTH_HOME`). `make gate` also passes on the synthesized `jh_regs` netlist. `make gate UNIT=jh_tr` passes on the synthesized netlist of the large build (24 checks over 524 clocks, started from X). No other unit has been routed.
+Detailed routing of `jh_isched` took four iterations (4,852, 530, 302 and 0 violations). `make gate UNIT=jh_isched` passed on that routed netlist (21 checks over 4,371 clocks, started from X). The gate-level test now also drives the two SECDED report inputs and checks each sector's `memory_corrected` flag on its release, and it passes on the synthesized netlist of the present RTL (26 checks over 4,371 clocks, `make synth-unit UNIT=jh_isched` then `make gate UNIT=jh_isched` with no routed netlist in `SYNTH_HOME`). `make gate` also passes on the synthesized `jh_regs` netlist. `make gate UNIT=jh_tr` passes on the synthesized netlist of the large build (32 checks over 734 clocks, started from X). No other unit has been routed.
 
 The formal proofs and their depths: the LDPC encoder core gives a zero syndrome for every encoded word (abc pdr, unbounded), the decoder core claims convergence only on a zero syndrome (unbounded, k-induction of depth 48 with two invariants of the core proven in the same run, the decision bits cut free so that the proof holds for any datapath values), and the scheduler's ownership (the held slot and the decision targets included), release order, status, iteration properties and release bound of 66 clocks hold without a bound (k-induction of depth 2 with twelve invariants proven in the same run, none assumed, about 35 s on one core in `make formal`). The random simulation of the same harness gives a longest wait of 37 to 38 clocks over seeds 1 to 8. Each property also runs as concurrent SVA in Verilator.
 
