@@ -513,8 +513,11 @@ the clock of the second rise of the read gate. ``jh_tr`` takes it from
 ``rd_fragment_i``. ``jh_fe`` has no fragment input and takes it from a rise of
 ``rd_gate_i`` in a clock without ``rd_start_i``, which at the top level only
 the second fragment gives. Both units act at the end of that clock, as for
-``rd_start_i``, so a block that arrives in the same clock is the fragment's
-block 0.
+``rd_start_i``. A block that arrives at ``jh_fe`` in the same clock is the
+fragment's block 0. ``jh_tr`` counts its blocks from the clock after the start,
+because its blocks come ``FE_LATENCY`` clocks later, and a block that reaches it
+in the start clock itself is not counted. The 32-clock gap between the
+fragments keeps every block of the first fragment out of that clock.
 
 .. list-table::
    :header-rows: 1
