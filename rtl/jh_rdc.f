@@ -51,6 +51,7 @@ rtl/jh_sbuf_merge.sv
 rtl/jh_sbuf_back.sv
 rtl/jh_sbuf_lanes.sv
 rtl/jh_sbuf_fetch.sv
+rtl/jh_sbuf_pair.sv
 rtl/jh_sbuf_slot.sv
 rtl/jh_sbuf_llr.sv
 rtl/jh_sbuf.sv

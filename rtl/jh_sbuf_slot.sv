@@ -402,18 +402,17 @@ module jh_sbuf_slot
     end
   end
 
-  // Hard path write-back
-  logic       drain_pending;
-  logic       drain;
-  jh_slot_t   drain_slot;
-  jh_index_t  drain_word;
-  hard_word_t drain_data;
-  logic       drain_last;
-  logic       back_stall;
+  // Hard path write-back by lines
+  logic     [      BANKS-1:0] back_write;
+  jh_slot_t                   back_slot   [BANKS];
+  line_t                      back_line   [BANKS];
+  logic     [HARD_LINE_W-1:0] back_data   [BANKS];
+  logic     [      BANKS-1:0] held_valid;
+  jh_slot_t                   held_slot   [BANKS];
 
-  jh_sbuf_back #(
+  jh_sbuf_pair #(
       .BUILD(BUILD)
-  ) u_back (
+  ) u_pair (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .flush_i         (flush_i),
@@ -427,110 +426,14 @@ module jh_sbuf_slot
       .second_start_i  (layout_q[SLOT_INDEX_W'(write_slot_i)].second_start),
       .last_block_i    (layout_q[SLOT_INDEX_W'(write_slot_i)].last_block),
       .split_i         (layout_q[SLOT_INDEX_W'(write_slot_i)].split),
-      .port_busy_i     (read_hard_fetch || back_stall),
-      .pending_o       (drain_pending),
-      .drain_o         (drain),
-      .drain_slot_o    (drain_slot),
-      .drain_word_o    (drain_word),
-      .drain_data_o    (drain_data),
-      .drain_last_o    (drain_last)
+      .hard_fetch_i    (read_hard_fetch),
+      .line_write_o    (back_write),
+      .line_slot_o     (back_slot),
+      .line_address_o  (back_line),
+      .line_data_o     (back_data),
+      .held_valid_o    (held_valid),
+      .held_slot_o     (held_slot)
   );
-
-  // Pair the written-back words into lines
-  // A first word waits for its partner, two words later in the pass, because writing it alone
-  // would clear a partner that the pass may not have read yet. A first word left open by a skip
-  // is closed with a zero partner before the next word of its bank, and the last word of the
-  // pass closes both banks.
-  logic       [BANKS-1:0] held_valid_q;
-  jh_slot_t               held_slot_q [BANKS];
-  line_t                  held_line_q [BANKS];
-  hard_word_t             held_data_q [BANKS];
-  logic       [BANKS-1:0] held_take;
-  logic       [BANKS-1:0] held_clear;
-  logic       [BANKS-1:0] back_write;
-  jh_slot_t               back_slot   [BANKS];
-  line_t                  back_line   [BANKS];
-  logic [HARD_LINE_W-1:0] back_data   [BANKS];
-
-  always_comb begin
-    logic  active;
-    logic  head_bank;
-    logic  head_second;
-    line_t head_line;
-    active = drain_pending && !read_hard_fetch;
-    head_bank = drain_word[0];
-    head_second = drain_word[1];
-    head_line = line_t'(drain_word >> 2);
-    back_stall = 1'b0;
-    for (int unsigned bank = 0; bank < BANKS; bank++) begin
-      logic match;
-      logic stale;
-      match = held_valid_q[bank] && held_slot_q[bank] == drain_slot &&
-          held_line_q[bank] == head_line;
-      stale = held_valid_q[bank] && !match;
-      held_take[bank] = 1'b0;
-      held_clear[bank] = 1'b0;
-      back_write[bank] = 1'b0;
-      back_slot[bank] = held_slot_q[bank];
-      back_line[bank] = held_line_q[bank];
-      back_data[bank] = hard_line('0, held_data_q[bank]);
-      if (active && head_bank == 1'(bank)) begin
-        if (stale && (head_second || drain_last)) begin
-          // Close the open line first, and take the head in the next clock
-          back_stall = 1'b1;
-          back_write[bank] = 1'b1;
-          held_clear[bank] = 1'b1;
-        end else if (head_second || drain_last) begin
-          back_write[bank] = 1'b1;
-          back_slot[bank] = drain_slot;
-          back_line[bank] = head_line;
-          back_data[bank] = head_second ?
-              hard_line(drain_data, match ? held_data_q[bank] : '0) : hard_line('0, drain_data);
-          held_clear[bank] = 1'b1;
-        end else begin
-          back_write[bank] = stale;
-          held_take[bank] = 1'b1;
-        end
-      end
-    end
-
-    // Close the other bank's open line with the last word of the pass
-    for (int unsigned bank = 0; bank < BANKS; bank++) begin
-      if (active && !back_stall && drain_last && head_bank != 1'(bank) && held_valid_q[bank]) begin
-        back_write[bank] = 1'b1;
-        held_clear[bank] = 1'b1;
-      end
-    end
-  end
-
-  /* verilator lint_off SYNCASYNCNET */
-  // Assertions are disabled by the same asynchronous reset that clears the flops
-  `JH_ASSERT(HardTakeOnDrain_A, clk_i, rst_ni, held_take != '0 |-> drain)
-  /* verilator lint_on SYNCASYNCNET */
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      held_valid_q <= '0;
-      for (int unsigned bank = 0; bank < BANKS; bank++) begin
-        held_slot_q[bank] <= '0;
-        held_line_q[bank] <= '0;
-        held_data_q[bank] <= '0;
-      end
-    end else if (flush_i) begin
-      held_valid_q <= '0;
-    end else begin
-      for (int unsigned bank = 0; bank < BANKS; bank++) begin
-        if (held_take[bank]) begin
-          held_valid_q[bank] <= 1'b1;
-          held_slot_q[bank]  <= drain_slot;
-          held_line_q[bank]  <= line_t'(drain_word >> 2);
-          held_data_q[bank]  <= drain_data;
-        end else if (held_clear[bank]) begin
-          held_valid_q[bank] <= 1'b0;
-        end
-      end
-    end
-  end
 
   // Slot RAMs, two banks by word parity
   logic     [ SAMPLE_RAM_W-1:0] sample_read                [SLOTS] [BANKS];
@@ -704,7 +607,7 @@ module jh_sbuf_slot
       `JH_ASSERT(HardReadNotWritten_A, clk_i, rst_ni,
                  !(read_hard_fetch && read_slot_i == jh_slot_t'(slot) && (hard_fe || hard_back)))
       `JH_ASSERT(HardHeldApart_A, clk_i, rst_ni,
-                 !(hard_fe && held_valid_q[bank] && held_slot_q[bank] == jh_slot_t'(slot)))
+                 !(hard_fe && held_valid[bank] && held_slot[bank] == jh_slot_t'(slot)))
       /* verilator lint_on SYNCASYNCNET */
     end
   end

@@ -9,7 +9,7 @@ from jh_code import Code
 SOURCES = ["rtl/jh_pkg.sv", "rtl/jh_code_main_pkg.sv", "rtl/jh_ram_sp.sv",
            "rtl/jh_sbuf_entry.sv", "rtl/jh_sbuf_place.sv", "rtl/jh_sbuf_merge.sv",
            "rtl/jh_sbuf_back.sv", "rtl/jh_sbuf_lanes.sv", "rtl/jh_sbuf_fetch.sv",
-           "rtl/jh_sbuf_slot.sv", "rtl/jh_sbuf_llr.sv", "rtl/jh_sbuf.sv"]
+           "rtl/jh_sbuf_pair.sv", "rtl/jh_sbuf_slot.sv", "rtl/jh_sbuf_llr.sv", "rtl/jh_sbuf.sv"]
 
 CW_BITS = 35328
 INFO_BITS = 33792

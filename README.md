@@ -167,7 +167,7 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Whole-design synthesis | `make synth` passes the flow's canonicalize step, but the whole design has not finished synthesis on this machine, flat or hierarchical |
 | Timing of units | `jh_vit` has no figure. After its metric buffer and gather were made block-addressed, its hierarchical run was killed by the out-of-memory handler at 6.05 GB after 26.5 minutes while the machine was full, the third attempt. Its eight window engines and the early-decision stage take most of it, and `jh_vit_engine` alone meets timing (above). `jh_ldpc` synthesized with a worst setup slack of -3,290 ps on one unbuffered record-RAM address net; the access is now registered in eight copies and the message store alone has +951.4 ps, but the whole decoder has not been run again, and the record groups now map to `fakeram7_64x256` macros whose timing has not been run. `jh_isched`, `jh_sbuf`, `jh_siso`, `jh_recov`, `jh_fe` and `jh_tr` changed since their runs |
 | Layout | Only `jh_isched` is routed, on an earlier head (above). `make pnr` of `jh_regs` and `jh_tr` on the present head passed floorplan, placement, clock tree and global routing, and both were stopped in the first iteration of detailed routing (at 70 % and 60 %, with 2,548 and 2,143 violations, 6.1 GB and 7.8 GB) to give the memory to CI; the flow resumes them from their global-route results. `jh_recov` was still in global routing. The large units are not routed, and no replicated leaf of them has been taken through the flow |
-| Module size | `jh_sbuf_slot.sv` (780 lines with its comments, after the hard path's write collection was added) is past the split size and must be split again. `jh_sbuf_llr.sv` (668), `jh_isched.sv` (666), `jh_wenc.sv` (656), `jh_rsdec_stream.sv` (639) and `jh_ldpc_erase.sv` (630) are near or just past it |
+| Module size | `jh_sbuf_slot.sv` is still past the split size at 683 lines with its comments, after the hard path's write-back and line pairing were moved to `jh_sbuf_pair.sv` (190 lines). The front end's write side (sample and hard writes and the framing of the stored read, about 220 lines) is the next boundary, but its ports would carry the layout of every slot. `jh_sbuf_llr.sv` (668), `jh_isched.sv` (666), `jh_wenc.sv` (656), `jh_rsdec_stream.sv` (639) and `jh_ldpc_erase.sv` (630) are near or just past it |
 | Proof harnesses | The formal harnesses of the scheduler and the decoder read internal registers by name, and the decoder's hard-codes the proof core's pipeline depths. The scheduler's release-bound invariants are written for the proof build's budget of 2 iterations and its stand-in timing, so a change to the loop's phase timing or to the harness must update them |
 | LDPC code | The parity inverse has 50 circulant terms against a floor of 18, and the in-row proximity cycles that in-order filling creates are not reduced. A second search was tried and not taken: its best parity part had 48 terms, and its shifts lowered the proximity 4-cycles from 3,272,542 to 3,271,986 but raised the 6-cycles from 116,736 to 122,880 and the cross-row proximity cycles from 1,053 to 1,315. The in-row cycles come from in-order filling and cannot be removed by shifts, only by interleaving the written order inside each group |
 | Mutants | `dv/mutants.tsv` has 33 rows: 30 test rows and 3 proof rows (M016, M025, M027), and none is waived. The whole table ran in `.ci/run` on head 8609ca5 in 319 s on six cores: `mutants: 33 rows, 30 killed, 3 proven equivalent, 0 waived, 0 not settled`, with the prover controls M032 and M007 rejected. The prover control runs in the large build only, and it is a killed row near the proof row rather than a wrong variant of the proof row's own line. `mutants.py check --follow` takes the nearest line with the old text, which can be the wrong one where a line repeats (`if (!rst_ni) begin`), so a followed row must be checked by eye |
