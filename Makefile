@@ -96,6 +96,26 @@ throughput:
 	JH_BUILD=$(abspath $(BUILD)) JH_THROUGHPUT_CHUNKS=$(THROUGHPUT_CHUNKS) \
 	  $(PYTHON) -m pytest -q -rxXs -s -p no:cacheprovider dv/tests/test_top.py -k test_throughput_total
 
+# Overload run outside CI: noisy chunks at full rate beyond the load condition, two at a time
+# and one build after the other, then the totals over the chunks of the present commit. A failed
+# chunk keeps its result for the totals, so both builds run before the target fails.
+OVERLOAD_CHUNKS ?= 10
+OVERLOAD_FIRST ?= 0
+OVERLOAD_JOBS ?= 2
+.PHONY: overload
+overload:
+	@status=0; \
+	for build in large small; do \
+	  echo "[overload] $$build build, chunks $(OVERLOAD_FIRST) to $$(($(OVERLOAD_FIRST) + $(OVERLOAD_CHUNKS) - 1))"; \
+	  JH_BUILD=$(abspath $(BUILD)) JH_OVERLOAD_CHUNKS=$(OVERLOAD_CHUNKS) JH_OVERLOAD_FIRST=$(OVERLOAD_FIRST) \
+	    $(PYTHON) -m pytest -q -rxXs -s -p no:cacheprovider -n $(OVERLOAD_JOBS) dv/tests/test_top.py \
+	    -k "test_overload and $$build and not total" || status=1; \
+	done; \
+	JH_BUILD=$(abspath $(BUILD)) JH_OVERLOAD_CHUNKS=$(OVERLOAD_CHUNKS) \
+	  $(PYTHON) -m pytest -q -rxXs -s -p no:cacheprovider dv/tests/test_top.py -k test_overload_total \
+	  || status=1; \
+	exit $$status
+
 # Recovery rate of four-read combining in the read model alone, outside CI. Each chunk is one seed,
 # and finished chunks go to the record file, so a run stopped early resumes on the same commit.
 MODEL_JOBS ?= 3

@@ -207,6 +207,9 @@ def build_case(folder, lanes, name="base", seed=1):
     psets = scenario_psets()
     psets.update(settings.get("psets", {}))
     writes = write_scenario(lanes, rng, psets) if settings["writes"] else []
+
+    # A scenario with a data seed of its own draws its read data apart from the case seed
+    data_rng = np.random.default_rng(settings["data_seed"]) if "data_seed" in settings else rng
     jh_scenarios.shape_writes(settings, writes, lanes)
     for index, w in enumerate(writes):
         write_beats(folder / f"w{index}_beats.hex", w["data"])
@@ -229,7 +232,7 @@ def build_case(folder, lanes, name="base", seed=1):
                 write = writes[int(source.split()[1])]
                 lba, data, nrz = write["lba"], write["data"], write["encoded"]["nrz"]
             else:
-                data = rng.integers(0, 256, jh_write.DATA_BYTES, dtype=np.uint8).tobytes()
+                data = data_rng.integers(0, 256, jh_write.DATA_BYTES, dtype=np.uint8).tobytes()
                 written_lba = lba ^ WRONG_LBA_BITS if source == "wrong lba" else lba
                 encoded = jh_write.encode_sector(data, written_lba, pset)
                 nrz = encoded["nrz"]
@@ -253,7 +256,7 @@ def build_case(folder, lanes, name="base", seed=1):
         jh_scenarios.shape_read(reads, options, segments, lanes)
     last = max(r["rise"] + r["gate"] for r in reads)
     total_bits = (last + 300) * lanes
-    wave = read_waveform(reads, segments, total_bits, lanes, seed)
+    wave = read_waveform(reads, segments, total_bits, lanes, settings.get("noise_seed", seed))
     wave.astype(">i2").tofile(folder / "wave.bin")
 
     # Expected read results from the closed-loop model

@@ -87,9 +87,23 @@ STREAM_WINDOW = 10
 STREAM_BESIDE_HEAVY = 7
 STREAM_LBA = 0xA000
 
+# Overload chunks at full rate, each with data and noise seeds of its own and one SNR drawn
+# from OVERLOAD_SNR, about the first-read failure point of the recovery-rate scan. Near that
+# point most sectors iterate far past 3.5 without flips, and the flips drawn from OVERLOAD_FLIPS
+# add sectors that fail or reach RS with many errors. The seeds start at OVERLOAD_SEED so that
+# no chunk shares the data of seed 1.
+OVERLOAD_PREFIX = "overload_chunk_"
+OVERLOAD_CHUNK_LIMIT = 512
+OVERLOAD_SECTORS = 21
+OVERLOAD_SNR = (17.3, 17.7)
+OVERLOAD_FLIPS = [0, 0, 0, 4, 10, 20]
+OVERLOAD_LBA = 0xC000
+OVERLOAD_SEED = 1 << 20
+
 NAMES = ["read_abort", "write_abort", "secondary", "bursty", "slot_fill", "asperity", "split",
          "combine", "zones", "overrun"]
 NAMES += [f"{STREAM_PREFIX}{chunk}" for chunk in range(STREAM_CHUNK_LIMIT)]
+NAMES += [f"{OVERLOAD_PREFIX}{chunk}" for chunk in range(OVERLOAD_CHUNK_LIMIT)]
 
 
 def flips(*groups):
@@ -223,6 +237,8 @@ def scenario(name, lanes, period, first, read_set):
                 "reads": slot_fill_reads(lanes, first, read_set)}
     if name == "overrun":
         return overrun_scenario(lanes, first, read_set)
+    if name.startswith(OVERLOAD_PREFIX):
+        return overload_scenario(int(name[len(OVERLOAD_PREFIX):]), lanes, first, read_set)
     if name.startswith(STREAM_PREFIX):
         return stream_scenario(int(name[len(STREAM_PREFIX):]), lanes, first, read_set)
     raise ValueError(f"unknown scenario {name}")
@@ -273,6 +289,23 @@ def stream_scenario(chunk, lanes, first, read_set):
                       None, flips(group) if count else {}))
     return {"writes": False, "soft_reset_read": False, "ready": (100, 100), "reads": reads,
             "heavy": STREAM_HEAVY}
+
+
+def overload_scenario(chunk, lanes, first, read_set):
+    """A noisy chunk at full rate beyond the load condition."""
+    full = jh_read.GATE_CLOCKS[lanes]
+    seed = OVERLOAD_SEED + chunk
+    rng = np.random.default_rng(seed)
+    snr_db = round(float(rng.uniform(*OVERLOAD_SNR)), 3)
+    reads = []
+    for k in range(OVERLOAD_SECTORS):
+        count = OVERLOAD_FLIPS[int(rng.integers(0, len(OVERLOAD_FLIPS)))]
+        group = (count, int(rng.integers(1, 1 << 16)))
+        reads.append(("random", read_set, first + k * full,
+                      OVERLOAD_LBA + chunk * OVERLOAD_SECTORS + k, snr_db,
+                      flips(group) if count else {}))
+    return {"writes": False, "soft_reset_read": False, "ready": (100, 100), "reads": reads,
+            "data_seed": seed, "noise_seed": seed, "snr_db": snr_db}
 
 
 def stream_fits(bounds):

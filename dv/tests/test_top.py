@@ -562,3 +562,250 @@ def test_throughput_total(build):
     assert overruns == 0
     assert in_order == sectors
     assert sectors >= THROUGHPUT_SECTORS, f"only {sectors} sectors ran on {commit}"
+
+
+# Overload: noisy chunks beyond the load condition, each sector's delivered data checked against
+# the data that was written
+
+OVERLOAD_CHUNKS = int(os.environ.get("JH_OVERLOAD_CHUNKS", "0"))
+OVERLOAD_FIRST = int(os.environ.get("JH_OVERLOAD_FIRST", "0"))
+OVERLOAD_SECTORS = 5000
+# A sector that needs more than the budget of 12 shows as None
+OVERLOAD_NEED_LIMIT = 12
+LOAD_WINDOW = 10.5
+
+
+def wrong_bytes(delivered, written):
+    return sum(1 for seen, want in zip(delivered, written) if seen != want) + abs(
+        len(delivered) - len(written))
+
+
+def overload_case(build, name):
+    """The chunk's case folder and what its checks need, kept while the model is unchanged.
+
+    The written data of every read are kept beside the model's results, so that the delivered
+    data are compared against what was written and not against the model's decode.
+    """
+    _, lanes = BUILDS[build]
+    folder = simrun.BUILD / "top" / build / name
+    stamp = model_stamp(name, lanes)
+    summary = folder / "model.json"
+    if (folder / "model_stamp.txt").exists() and (folder / "model_stamp.txt").read_text() == stamp:
+        print(f"[overload] {build} {name}: model case kept in {folder}", flush=True)
+        return folder, json.loads(summary.read_text())
+
+    # Write the case and keep what the checks need
+    (folder / "model_stamp.txt").unlink(missing_ok=True)
+    print(f"[overload] {build} {name}: writing the model case to {folder}", flush=True)
+    case = jh_model.build_case(folder, lanes, name, seed=1)
+    reads = []
+    for read in case["reads"]:
+        status = read["result"]["status"]
+        reads.append({"tag": status["tag"], "lba": read["lba"], "code": status["code"],
+                      "iterations": status["iterations"], "exit_reason": status["exit_reason"],
+                      "budget_hit": status["budget_hit"],
+                      "need": jh_scenarios.needed_iterations(read["result"], OVERLOAD_NEED_LIMIT),
+                      "notes": len(read["result"]["sector"]["notes"]),
+                      "written": read["written"].hex(), "data": bytes(read["result"]["data"]).hex()})
+    model = {"reads": reads, "snr_db": case["settings"]["snr_db"]}
+    summary.write_text(json.dumps(model))
+    (folder / "model_stamp.txt").write_text(stamp)
+    return folder, model
+
+
+def read_beats_file(path):
+    """Bytes of a beat file, one little-endian 64-bit word a line."""
+    words = [int(line, 16) for line in path.read_text().split()]
+    return b"".join(word.to_bytes(8, "little") for word in words)
+
+
+def windows_over(needs):
+    """Windows of three whose needs exceed the load condition, a need over the limit counted 12."""
+    bounded = [12 if need is None else need for need in needs]
+    return sum(1 for k in range(len(bounded) - 2) if sum(bounded[k:k + 3]) > LOAD_WINDOW)
+
+
+def overload_cases():
+    chunks = range(OVERLOAD_FIRST, OVERLOAD_FIRST + OVERLOAD_CHUNKS)
+    prefix = jh_scenarios.OVERLOAD_PREFIX
+    return [pytest.param(build, f"{prefix}{chunk}", id=f"{build}-{prefix}{chunk}")
+            for build in BUILDS for chunk in chunks]
+
+
+@pytest.mark.parametrize("build,name", overload_cases())
+def test_overload(build, name):
+    """An overloaded noisy chunk: the testbench agrees with the model, no good status on wrong data."""
+    folder, model = overload_case(build, name)
+    chunk = int(name[len(jh_scenarios.OVERLOAD_PREFIX):])
+    reads = model["reads"]
+    needs = [read["need"] for read in reads]
+    over = windows_over(needs)
+    print(f"[overload] {build} {name}: {model['snr_db']} dB, needs {needs}, {over} of "
+          f"{len(needs) - 2} windows over the load condition", flush=True)
+    (folder / "result.json").unlink(missing_ok=True)
+
+    # Clear the outputs of an earlier run, so that a run that stops early leaves none behind
+    for stale in ["dut_trace.txt", "scoreboard.txt"] + [p.name for p in folder.glob("r*_dut_beats.hex")]:
+        (folder / stale).unlink(missing_ok=True)
+
+    # Run the testbench and keep its result whether or not its checks pass
+    commit = head()
+    command = [str(binary(build)), "+verilator+seed+1", "+verilator+rand+reset+2",
+               f"+case={folder}", ERROR_LIMIT]
+    print(f"[overload] {build} {name}: running the testbench", flush=True)
+    try:
+        output = subprocess.run(command, capture_output=True, text=True, timeout=RUN_TIMEOUT,
+                                cwd=str(simrun.ROOT))
+        text = output.stdout + output.stderr
+        returncode = output.returncode
+    except subprocess.TimeoutExpired:
+        text, returncode = "", None
+    counts = simrun.RESULT_LINE.findall(text)
+    passed, failed = (int(value) for value in counts[-1]) if counts else (0, None)
+    assertions = text.count(ASSERTION_FAILED)
+    failures = [line for line in text.splitlines() if "FAIL" in line]
+    for line in failures[:20]:
+        print(f"[overload] {line}", flush=True)
+
+    # Packets and status records as delivered, from the trace and the testbench's packet files
+    trace = folder / "dut_trace.txt"
+    lines = trace.read_text().splitlines() if trace.exists() else []
+    tusers = [int(line.split()[2]) for line in lines if line.startswith("B ")]
+    statuses = [jh_read.unpack_status(int(line.split()[2], 16)) for line in lines
+                if line.startswith("T ")]
+    by_tag = {read["tag"]: index for index, read in enumerate(reads)}
+
+    # Every delivered packet against the written data, and against the model's code and data
+    rtl_wrong = []
+    disagreements = []
+    seen = set()
+    for position, tuser in enumerate(tusers):
+        index = by_tag.get(tuser)
+        status = statuses[position] if position < len(statuses) else None
+        beats = folder / f"r{position}_dut_beats.hex"
+        if index is None or status is None or not beats.exists():
+            disagreements.append(f"packet {position} (TUSER {tuser}) has no read, status or data")
+            continue
+        seen.add(index)
+        read = reads[index]
+        delivered = read_beats_file(beats)
+        written = bytes.fromhex(read["written"])
+        if status["tag"] != tuser:
+            disagreements.append(f"packet {position}: TUSER {tuser}, status tag {status['tag']}")
+        if status["code"] != read["code"]:
+            disagreements.append(f"read {index}: RTL code {status['code']}, model {read['code']}")
+        if delivered != bytes.fromhex(read["data"]):
+            disagreements.append(f"read {index}: {wrong_bytes(delivered, bytes.fromhex(read['data']))} "
+                                 f"bytes differ from the model's data")
+        if status["code"] == jh_read.SC_OK and delivered != written:
+            rtl_wrong.append({"lba": read["lba"], "chunk": chunk, "read": index,
+                              "wrong_bytes": wrong_bytes(delivered, written)})
+    missing = [index for index in range(len(reads)) if index not in seen]
+    if missing:
+        disagreements.append(f"reads {missing} delivered no packet")
+
+    # The model's decisions for the same sectors, counted the same way
+    model_wrong = []
+    for index, read in enumerate(reads):
+        written = bytes.fromhex(read["written"])
+        data = bytes.fromhex(read["data"])
+        if read["code"] == jh_read.SC_OK and data != written:
+            model_wrong.append({"lba": read["lba"], "chunk": chunk, "read": index,
+                                "wrong_bytes": wrong_bytes(data, written)})
+
+    # Overruns and stops as the block counts them
+    overruns = None
+    if (folder / "scoreboard.txt").exists():
+        overruns = jh_scoreboard.Board(folder).values.get("reads.STAT_OVERRUNS")
+    result = {
+        "head": commit, "build": build, "name": name, "chunk": chunk, "snr_db": model["snr_db"],
+        "checks": passed, "failed": failed, "assertions": assertions, "returncode": returncode,
+        "model_sectors": len(reads), "rtl_sectors": len(tusers),
+        "model_ok": sum(1 for read in reads if read["code"] == jh_read.SC_OK),
+        "rtl_ok": sum(1 for status in statuses if status["code"] == jh_read.SC_OK),
+        "model_wrong": model_wrong, "rtl_wrong": rtl_wrong, "disagreements": disagreements,
+        "model_overruns": sum(1 for read in reads if read["code"] == jh_read.SC_OVERRUN),
+        "rtl_overruns": sum(1 for status in statuses if status["code"] == jh_read.SC_OVERRUN),
+        "stat_overruns": overruns,
+        "model_budget": sum(read["budget_hit"] for read in reads),
+        "rtl_budget": sum(status["budget_hit"] for status in statuses),
+        "model_forced": sum(1 for read in reads
+                            if read["exit_reason"] == EXIT_STOPPED and not read["budget_hit"]),
+        "rtl_forced": sum(1 for status in statuses
+                          if status["exit_reason"] == EXIT_STOPPED and not status["budget_hit"]),
+        "timing_notes": sum(read["notes"] for read in reads),
+        "needs": needs, "windows_over": over,
+    }
+    (folder / "result.json").write_text(json.dumps(result))
+    print(f"[overload] {build} {name} on {commit}: RTL {result['rtl_sectors']} sectors, "
+          f"{result['rtl_ok']} SC_OK, {len(rtl_wrong)} good with wrong data; model "
+          f"{result['model_sectors']} sectors, {result['model_ok']} SC_OK, {len(model_wrong)} good "
+          f"with wrong data; overruns {result['rtl_overruns']} (STAT_OVERRUNS {overruns}), "
+          f"budget stops {result['rtl_budget']}, forced stops {result['rtl_forced']}, "
+          f"{passed} checks passed, {failed} failed", flush=True)
+    for entry in rtl_wrong:
+        print(f"[overload] RTL good with wrong data: {entry}", flush=True)
+    for entry in model_wrong:
+        print(f"[overload] model good with wrong data: {entry}", flush=True)
+    for line in disagreements:
+        print(f"[overload] RTL and model differ: {line}", flush=True)
+
+    assert returncode is not None, f"the testbench gave no result in {RUN_TIMEOUT} s"
+    assert counts, "the testbench printed no 'N passed, N failed' line"
+    assert assertions == 0, f"{assertions} design assertions failed"
+    assert failed == 0 and passed > 0 and returncode == 0, f"{failed} testbench checks failed"
+    assert overruns is not None, "the testbench did not read STAT_OVERRUNS after the reads"
+    assert not disagreements, "; ".join(disagreements)
+    assert not rtl_wrong, f"{len(rtl_wrong)} sectors reported good with wrong data"
+    assert over > 0, "no window of the chunk breaks the load condition"
+
+
+def overload_totals():
+    return [pytest.param(build, id=build) for build in BUILDS] if OVERLOAD_CHUNKS else []
+
+
+@pytest.mark.parametrize("build", overload_totals())
+def test_overload_total(build):
+    """Chunks of the present head reach 5,000 sectors, none good with wrong data, RTL equal to the model."""
+    commit = head()
+    chunks = []
+    for path in sorted((simrun.BUILD / "top" / build).glob(
+            f"{jh_scenarios.OVERLOAD_PREFIX}*/result.json")):
+        result = json.loads(path.read_text())
+        if result["head"] == commit:
+            chunks.append(result)
+    chunks.sort(key=lambda result: result["chunk"])
+
+    def total(key):
+        return sum(chunk[key] for chunk in chunks)
+
+    rtl_wrong = [entry for chunk in chunks for entry in chunk["rtl_wrong"]]
+    model_wrong = [entry for chunk in chunks for entry in chunk["model_wrong"]]
+    differing = [chunk["name"] for chunk in chunks if chunk["disagreements"]]
+    failing = [chunk["name"] for chunk in chunks if chunk["failed"] != 0 or chunk["assertions"]
+               or chunk["returncode"] != 0]
+    sectors = total("rtl_sectors")
+    print(f"[overload] {build} on {commit}: {len(chunks)} chunks "
+          f"({', '.join(str(chunk['chunk']) for chunk in chunks)})", flush=True)
+    print(f"[overload] {build} RTL: {sectors} sectors read, {total('rtl_ok')} SC_OK, "
+          f"{len(rtl_wrong)} reported good with wrong data, {total('rtl_overruns')} overruns, "
+          f"{total('rtl_budget')} budget stops, {total('rtl_forced')} forced stops", flush=True)
+    print(f"[overload] {build} model: {total('model_sectors')} sectors read, {total('model_ok')} "
+          f"SC_OK, {len(model_wrong)} reported good with wrong data, {total('model_overruns')} "
+          f"overruns, {total('model_budget')} budget stops, {total('model_forced')} forced stops",
+          flush=True)
+    print(f"[overload] {build}: {total('windows_over')} windows of three over the load condition, "
+          f"{total('timing_notes')} timing notes", flush=True)
+    for entry in rtl_wrong:
+        print(f"[overload] {build} RTL good with wrong data: LBA 0x{entry['lba']:x}, chunk "
+              f"{entry['chunk']}, read {entry['read']}, {entry['wrong_bytes']} wrong bytes", flush=True)
+    for entry in model_wrong:
+        print(f"[overload] {build} model good with wrong data: LBA 0x{entry['lba']:x}, chunk "
+              f"{entry['chunk']}, read {entry['read']}, {entry['wrong_bytes']} wrong bytes", flush=True)
+    print(f"[overload] {build}: chunks where the RTL and the model differ: {differing or 'none'}, "
+          f"chunks with failed testbench checks: {failing or 'none'}", flush=True)
+    assert chunks, f"no overload chunk ran on {commit}"
+    assert not rtl_wrong, f"{len(rtl_wrong)} sectors reported good with wrong data by the RTL"
+    assert not differing and not failing, f"RTL and model differ in {differing + failing}"
+    assert sectors >= OVERLOAD_SECTORS, (
+        f"only {sectors} sectors ran on {commit}, under the {OVERLOAD_SECTORS} of the overload run")
