@@ -6,6 +6,7 @@ import os
 import shutil
 import subprocess
 
+import numpy as np
 import pytest
 
 import jh_model
@@ -625,6 +626,90 @@ def windows_over(needs):
     return sum(1 for k in range(len(bounded) - 2) if sum(bounded[k:k + 3]) > LOAD_WINDOW)
 
 
+def delivered_check(folder, reads, chunk):
+    """Status records of the delivered packets, the good ones with wrong data, and the model differences.
+
+    Packets come in delivery order from the testbench's packet files, their tags from the trace's
+    B lines and their status records from its T lines. A packet with SC_OK is compared with the
+    data written for its tag, and every packet with the model's code and data for it.
+    """
+    trace = folder / "dut_trace.txt"
+    lines = trace.read_text().splitlines() if trace.exists() else []
+    tusers = [int(line.split()[2]) for line in lines if line.startswith("B ")]
+    statuses = [jh_read.unpack_status(int(line.split()[2], 16)) for line in lines
+                if line.startswith("T ")]
+    by_tag = {read["tag"]: index for index, read in enumerate(reads)}
+    rtl_wrong = []
+    disagreements = []
+    seen = set()
+    if len(statuses) != len(tusers):
+        disagreements.append(f"{len(tusers)} packets and {len(statuses)} status records")
+    for position, tuser in enumerate(tusers):
+        index = by_tag.get(tuser)
+        status = statuses[position] if position < len(statuses) else None
+        beats = folder / f"r{position}_dut_beats.hex"
+        if index is None or status is None or not beats.exists():
+            disagreements.append(f"packet {position} (TUSER {tuser}) has no read, status or data")
+            continue
+        seen.add(index)
+        read = reads[index]
+        delivered = read_beats_file(beats)
+        written = bytes.fromhex(read["written"])
+        model_data = bytes.fromhex(read["data"])
+        if status["tag"] != tuser:
+            disagreements.append(f"packet {position}: TUSER {tuser}, status tag {status['tag']}")
+        if status["code"] != read["code"]:
+            disagreements.append(f"read {index}: RTL code {status['code']}, model {read['code']}")
+        if delivered != model_data:
+            disagreements.append(f"read {index}: {wrong_bytes(delivered, model_data)} bytes differ "
+                                 f"from the model's data")
+        if status["code"] == jh_read.SC_OK and delivered != written:
+            rtl_wrong.append({"lba": read["lba"], "chunk": chunk, "read": index,
+                              "wrong_bytes": wrong_bytes(delivered, written)})
+    missing = [index for index in range(len(reads)) if index not in seen]
+    if missing:
+        disagreements.append(f"reads {missing} delivered no packet")
+    return statuses, rtl_wrong, disagreements
+
+
+def test_overload_check_finds_wrong_data(tmp_path):
+    """The overload check flags a good status on wrong data, and ignores it on a failed sector."""
+    rng = np.random.default_rng(5)
+    written = [rng.integers(0, 256, 4096, dtype=np.uint8).tobytes() for _ in range(4)]
+    wrong = bytearray(written[1])
+    wrong[100] ^= 0x10
+    wrong[2000] ^= 0x01
+    failed = bytearray(written[2])
+    failed[7] ^= 0xFF
+    delivered = [written[0], bytes(wrong), bytes(failed), written[3]]
+    codes = [jh_read.SC_OK, jh_read.SC_OK, jh_read.SC_FAILED, jh_read.SC_OK]
+    model_codes = [jh_read.SC_OK, jh_read.SC_OK, jh_read.SC_FAILED, jh_read.SC_FAILED]
+
+    # Write the trace and packet files as the testbench writes them
+    reads = []
+    lines = []
+    for index, (data, code) in enumerate(zip(delivered, codes)):
+        status = {name: 0 for name, _ in jh_read.STATUS_FIELDS}
+        status.update(tag=index, lba=0xC000 + index, code=code)
+        lines += [f"B {100 * index} {index}", f"T {100 * index + 1} {jh_read.pack_status(status):x}"]
+        words = np.frombuffer(data, dtype="<u8")
+        (tmp_path / f"r{index}_dut_beats.hex").write_text("".join(f"{int(w):016x}\n" for w in words))
+        reads.append({"tag": index, "lba": 0xC000 + index, "code": model_codes[index],
+                      "written": written[index].hex(), "data": data.hex()})
+    (tmp_path / "dut_trace.txt").write_text("\n".join(lines) + "\n")
+
+    statuses, rtl_wrong, disagreements = delivered_check(tmp_path, reads, 7)
+    print(f"[overload] check on made-up packets: {rtl_wrong}, {disagreements}")
+    assert len(statuses) == 4
+    assert rtl_wrong == [{"lba": 0xC001, "chunk": 7, "read": 1, "wrong_bytes": 2}]
+    assert disagreements == ["read 3: RTL code 0, model 1"]
+
+    # A packet that is missing is a difference from the model
+    (tmp_path / "r3_dut_beats.hex").unlink()
+    _, _, disagreements = delivered_check(tmp_path, reads, 7)
+    assert any("no read, status or data" in line for line in disagreements), disagreements
+
+
 def overload_cases():
     chunks = range(OVERLOAD_FIRST, OVERLOAD_FIRST + OVERLOAD_CHUNKS)
     prefix = jh_scenarios.OVERLOAD_PREFIX
@@ -667,42 +752,7 @@ def test_overload(build, name):
     for line in failures[:20]:
         print(f"[overload] {line}", flush=True)
 
-    # Packets and status records as delivered, from the trace and the testbench's packet files
-    trace = folder / "dut_trace.txt"
-    lines = trace.read_text().splitlines() if trace.exists() else []
-    tusers = [int(line.split()[2]) for line in lines if line.startswith("B ")]
-    statuses = [jh_read.unpack_status(int(line.split()[2], 16)) for line in lines
-                if line.startswith("T ")]
-    by_tag = {read["tag"]: index for index, read in enumerate(reads)}
-
-    # Every delivered packet against the written data, and against the model's code and data
-    rtl_wrong = []
-    disagreements = []
-    seen = set()
-    for position, tuser in enumerate(tusers):
-        index = by_tag.get(tuser)
-        status = statuses[position] if position < len(statuses) else None
-        beats = folder / f"r{position}_dut_beats.hex"
-        if index is None or status is None or not beats.exists():
-            disagreements.append(f"packet {position} (TUSER {tuser}) has no read, status or data")
-            continue
-        seen.add(index)
-        read = reads[index]
-        delivered = read_beats_file(beats)
-        written = bytes.fromhex(read["written"])
-        if status["tag"] != tuser:
-            disagreements.append(f"packet {position}: TUSER {tuser}, status tag {status['tag']}")
-        if status["code"] != read["code"]:
-            disagreements.append(f"read {index}: RTL code {status['code']}, model {read['code']}")
-        if delivered != bytes.fromhex(read["data"]):
-            disagreements.append(f"read {index}: {wrong_bytes(delivered, bytes.fromhex(read['data']))} "
-                                 f"bytes differ from the model's data")
-        if status["code"] == jh_read.SC_OK and delivered != written:
-            rtl_wrong.append({"lba": read["lba"], "chunk": chunk, "read": index,
-                              "wrong_bytes": wrong_bytes(delivered, written)})
-    missing = [index for index in range(len(reads)) if index not in seen]
-    if missing:
-        disagreements.append(f"reads {missing} delivered no packet")
+    statuses, rtl_wrong, disagreements = delivered_check(folder, reads, chunk)
 
     # The model's decisions for the same sectors, counted the same way
     model_wrong = []
@@ -720,7 +770,7 @@ def test_overload(build, name):
     result = {
         "head": commit, "build": build, "name": name, "chunk": chunk, "snr_db": model["snr_db"],
         "checks": passed, "failed": failed, "assertions": assertions, "returncode": returncode,
-        "model_sectors": len(reads), "rtl_sectors": len(tusers),
+        "model_sectors": len(reads), "rtl_sectors": len(statuses),
         "model_ok": sum(1 for read in reads if read["code"] == jh_read.SC_OK),
         "rtl_ok": sum(1 for status in statuses if status["code"] == jh_read.SC_OK),
         "model_wrong": model_wrong, "rtl_wrong": rtl_wrong, "disagreements": disagreements,
