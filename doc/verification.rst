@@ -187,6 +187,107 @@ the model ended every read ``SC_OK`` at its needed count.
      - 0
      - 210
 
+Overload run
+~~~~~~~~~~~~
+
+``make overload`` runs noisy streams at full rate beyond the load condition
+outside CI, and checks that the block never reports a sector good when its
+data differ from the data written. Each chunk is a scenario of its own
+(``overload_chunk_<n>`` in ``dv/model/jh_scenarios.py``) with 21 sectors at
+full rate. The chunk's seed (2^20 + n) draws one SNR for all its sectors,
+uniform in 17.3 to 17.7 dB, and a count of flipped written bits for each
+sector from 0, 0, 0, 4, 10 and 20. The same seed draws the sector data and the
+channel noise, so no two chunks carry the same data. ``jh_model.build_case``
+takes the two seeds from the scenario's ``data_seed`` and ``noise_seed``
+settings, and every other scenario still draws both from the case seed. The
+``latency`` and ``throughput_0`` cases of the large build were written with
+the model before and after this change and are identical file by file.
+
+The SNR alone takes the chunks past the load condition. In the run below the
+model needed at least 3 outer iterations for every sector and more than the
+budget of 12 for 38 of the 189 large-build sectors, so every window of three
+needed more than 10.5. The scheduler therefore halves budgets and stops older
+sectors early, and many sectors end ``SC_FAILED``. Overruns, budget stops and
+forced stops (``exit_reason`` 3 with ``budget_hit`` 0) are counted and are not
+failures.
+
+A chunk runs the testbench and keeps its result whether its checks pass or
+not. It then reads the delivered packets from the testbench's packet files
+(``r<k>_dut_beats.hex``, in delivery order), their tags from the ``B`` lines
+of ``dut_trace.txt`` and their status records from its ``T`` lines. Every
+packet with ``SC_OK`` is compared with the user data written for its tag,
+which the chunk keeps in ``model.json`` next to the model's results, and a
+difference is a sector reported good with wrong data. The model's own codes
+and data are counted in the same way. ``test_overload_check_finds_wrong_data``
+feeds the same check made-up packets, so you can see it fail without a
+simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Check
+     - A chunk fails when
+   * - Testbench
+     - any of its checks or a design assertion fails, or it gives no result
+   * - RTL against the model
+     - a packet's code or data differ from the model's, or a read delivers no
+       packet
+   * - Good status on wrong data
+     - a packet with ``SC_OK`` differs from the written data
+   * - Load
+     - no window of three needs more than 10.5 outer iterations in the model
+       (a need over the budget of 12 counts as 12)
+
+The total test of each build adds up the chunks of the present commit. It
+lists every sector reported good with wrong data by the RTL and by the model
+(LBA, chunk, read and wrong bytes), and it fails when the RTL reports one, when
+a chunk failed or differs from the model, or when fewer than 5,000 sectors
+ran. ``OVERLOAD_CHUNKS`` (10), ``OVERLOAD_FIRST`` (0) and ``OVERLOAD_JOBS``
+(2) pick the chunks and the jobs. A chunk keeps its model case while
+``dv/model`` is unchanged, so a rerun only simulates. A chunk took 3 to 11
+minutes with two jobs on the shared machine, about half of it in the model.
+
+Chunks 0 to 8 of each build ran on commit 35266d6 (17.32 to 17.70 dB) with
+the target's test commands, the last two chunks and the totals through
+``make overload OVERLOAD_FIRST=7 OVERLOAD_CHUNKS=2``. Every chunk passed, and
+the RTL and the model gave the same code and data for every sector. The total
+test fails in both builds on the sector count alone (189 against 5,000).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 10 14 14 18 10 11 11
+
+   * - Build
+     - Chunks
+     - Sectors, RTL and model
+     - ``SC_OK``, RTL and model
+     - Good with wrong data, RTL and model
+     - Overruns
+     - Budget stops
+     - Forced stops
+   * - Large
+     - 9
+     - 189, 189
+     - 86, 86
+     - 0, 0
+     - 0
+     - 17
+     - 113
+   * - Small
+     - 9
+     - 189, 189
+     - 50, 50
+     - 0, 0
+     - 0
+     - 26
+     - 123
+
+No overrun occurred, because the forced stops freed a slot before every gate,
+so this mix does not reach the overrun path. The model left 21 (large) and 13
+(small) timing notes, each marking a decision close to a timing boundary, and
+the RTL matched the model on those reads too.
+
 Coverage
 --------
 
@@ -768,10 +869,11 @@ These cases have a test that still fails, marked xfail:
   the small build, where no read of the base scenario iterates, so those
   placements read no such word.
 
+The total test of ``make overload`` fails on its sector count, because 189
+sectors of each build have run on one commit against the 5,000 it needs.
+
 These cases have no test:
 
-* the count of sectors reported good with wrong data over 5,000 overloaded
-  sectors, whose long run is not written,
 * the fixed-point loss target, which ``make fixed-point-loss`` measures
   outside CI and which no test checks,
 * ``CTRL.READ_ENABLE`` cleared while a read sector is in flight,
