@@ -9,7 +9,9 @@ are pytest tests under ``dv/tests``.
 
 The Result column gives the state of each row's tests. "Passes in CI" means
 that every test named runs under ``make test`` or ``make formal`` with no
-xfail mark. Top-level scenarios other than ``base`` run only under
+xfail mark. ``make test`` runs the ``base`` scenario in both builds and the
+``fullrate``, ``combine`` and ``split`` scenarios in the large build. Every
+other top-level scenario, and those three in the small build, run only under
 ``make test-top-long``, outside CI, and their result is the last run listed in
 the README. The RTL has changed under several of those scenarios since their
 last run, and the whole list has not been run on one head. The ``bursty`` and
@@ -108,8 +110,8 @@ last run, and the whole list has not been run on one head. The ``bursty`` and
        ``combine_cycle`` (every free slot taken by other sectors while one is
        held, ``STATUS.HELD`` after the reads and after a soft reset) scenarios
        of ``test_top.py``
-     - Passes in CI. ``combine`` and ``combine_cycle`` last run passed in both
-       builds
+     - Passes in CI, ``combine`` in the large build among them.
+       ``combine_cycle`` and the small build's ``combine`` last run passed
    * - DR-08
      - A combining retry that is aborted at bit 20,000, misses its primary
        mark or meets an asperity adds partial or unplaced samples into the
@@ -188,14 +190,15 @@ last run, and the whole list has not been run on one head. The ``bursty`` and
        only when both fragments miss), ``test_recov.py::test_recov`` (the gate
        fall at the split is no abort, and a split read is never combined),
        ``test_model_scenarios.py::test_split_placement`` (every fragment's
-       frame against the written sector), and the ``split`` scenario of
-       ``make test-top-long`` (splits at bits 300, 10,000, 17,632, 17,664,
+       frame against the written sector), and the ``split`` scenario
+       (splits at bits 300, 10,000, 17,632, 17,664,
        17,674, 25,000 and 35,000, a primary missed in either fragment and
        placed by its secondary, a fragment with no mark at either end, both
        fragments missed, errors beside the marks), and
        ``test_sbuf.py::test_sbuf_split_in_first_block`` (a seam in block 0 or
        1 of a SISO pass)
-     - Passes in CI. ``split`` last run passed in both builds
+     - Passes in CI, ``split`` in the large build among them. The small
+       build's ``split`` last run passed
    * - DR-13
      - A clean sector behind a 3-iteration sector waits for it and leaves
        2,554 clocks after its last sample.
@@ -287,5 +290,5 @@ last run, and the whole list has not been run on one head. The ``bursty`` and
        scaled.
      - ``test_siso.py::test_mixed_sector`` (read counts 2 and 3 and missing
        reads), and the top-level ``combine`` scenario of
-       ``make test-top-long`` (two and three reads, large build)
-     - Passes in CI. ``combine`` last run passed in both builds
+       ``make test`` (two and three reads, large build)
+     - Passes in CI

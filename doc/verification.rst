@@ -68,8 +68,10 @@ task, the reset and the watchdog.
 Running the tests
 -----------------
 
-You run the unit tests, the model cross-checks and the ``base`` top-level
-scenario in both builds with ``make test``. ``make test-top-long`` runs every
+You run the unit tests, the model cross-checks, the ``base`` top-level
+scenario in both builds and the ``fullrate``, ``combine`` and ``split``
+scenarios in the large build with ``make test`` (its ``TOP_SCENARIOS`` sets the
+list). ``make test-top-long`` runs every
 top-level scenario, and ``JH_TOP_SCENARIOS`` picks some of them for
 ``dv/tests/test_top.py`` (for example ``JH_TOP_SCENARIOS=secondary,asperity``).
 A name with a build in front of it (``large-fullrate``) runs in that build

@@ -54,7 +54,7 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with y
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on both builds, with the waivers of `rtl/lint.vlt`, and a check that every mutant row still finds its line |
 | `make elab` | Yosys reads the design with its hierarchy kept and checks every module for latches, combinational loops, undriven and multiply driven nets, then checks the combinational paths between module ports in one flattened remainder; slang rejects an instance input left open |
-| `make test` | every unit test, the model cross-checks and the base top-level scenario in both builds, with the register scoreboard (pytest, in parallel) |
+| `make test` | every unit test, the model cross-checks, the base top-level scenario in both builds and the `fullrate`, `combine` and `split` scenarios in the large build, with the register scoreboard (pytest, in parallel) |
 | `make formal` | the SymbiYosys proofs, each with the Verilator run of the same properties as concurrent SVA |
 | `make test COVERAGE=1`, then `make coverage` | the same tests with Verilator line, branch and user coverage, then the RTL line and branch figures per unit against the 90 % target and the hits of every `JH_COVER` cover point, those of the test plan included. A cover point never hit makes the step miss its target, and a cover point of the test plan missing from the data stops it |
 | `make test-top-long` | every top-level scenario against the read model, outside CI (`TOP_JOBS` workers, 2 by default) |
@@ -102,7 +102,7 @@ Every figure below was printed by the test named beside it, which `make test` ru
 
 Front-end and timing figures for asperity runs and split reads are in `doc/front_end.rst`.
 
-At the top level, `test_top.py` writes each scenario with the closed-loop read model (`dv/model/jh_read.py`), runs it through `tb_top` and compares every read against the model. The testbench checks the data beats, every status-record field, the formatter results, the decisions and the latency. `jh_trace.py` then compares the probe trace: PI codes, equalized samples, sync results, decisions, pass boundaries, soft values and releases. A register scoreboard (`tb_top_score.svh`, `dv/model/jh_scoreboard.py`) predicts every statistics counter and interrupt bit from the records and results seen, drives clears and W1C writes beside the events they race, checks each parameter-set commit against the sectors that hold its set, places SECDED errors in the buffer RAMs, and preloads every statistics counter two below all-ones from the testbench (`+saturate`) to check that it holds there. `make test` runs the base scenario in both builds: a noise-free sector that needs one outer iteration, a clean sector, a sync-missed empty gate, soft and hardware resets in mid-traffic and accesses in the first cycle after each reset, then its SECDED and saturation runs.
+At the top level, `test_top.py` writes each scenario with the closed-loop read model (`dv/model/jh_read.py`), runs it through `tb_top` and compares every read against the model. The testbench checks the data beats, every status-record field, the formatter results, the decisions and the latency. `jh_trace.py` then compares the probe trace: PI codes, equalized samples, sync results, decisions, pass boundaries, soft values and releases. A register scoreboard (`tb_top_score.svh`, `dv/model/jh_scoreboard.py`) predicts every statistics counter and interrupt bit from the records and results seen, drives clears and W1C writes beside the events they race, checks each parameter-set commit against the sectors that hold its set, places SECDED errors in the buffer RAMs, and preloads every statistics counter two below all-ones from the testbench (`+saturate`) to check that it holds there. `make test` runs the base scenario in both builds: a noise-free sector that needs one outer iteration, a clean sector, a sync-missed empty gate, soft and hardware resets in mid-traffic and accesses in the first cycle after each reset, then its SECDED and saturation runs. It also runs the `fullrate`, `combine` and `split` scenarios of the large build (`TOP_SCENARIOS` sets the list).
 
 The scenarios of `make test-top-long` and their last results. Each run covered `test_top`, the trace and the statistics, interrupt, race and commit checks of its scenario. The RTL changed under several rows after their run (module splits with behaviour unchanged, the split placement, the scheduler's gate completion, the merge pace, and since then the known pad bits, the timing-loop restart, the placed gate rule and the SECDED report of slot and context words; only late_gate, pad_parity and lock_loss ran on the present RTL), and the whole list has not been run on one head. `test_zone_fields_matter` (six minutes a build, model only) runs with the `zones` scenario alone and is not collected under `make test`.
 
