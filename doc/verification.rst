@@ -101,6 +101,24 @@ is at most 256 because the read tag has 8 bits. At full rate that is about
 1.15 million clocks in the large build. The model takes 10 to 20 s of one
 core for a sector.
 
+SECDED and saturation runs
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``test_top_secded`` and ``test_top_saturation`` run the case folder of their
+build's ``base`` run again with ``+secded`` (and ``+secded_place=``) or
+``+saturate``, and with ``+stop_after_reads``. Such a run makes the power-on
+reset, the register phase, the writes and the reads with their counter and
+interrupt checks, and then closes its scoreboard. It leaves out the soft reset
+during a read packet, the soft and hardware resets during writes and the
+directed register checks, because the base run makes them on the same traffic
+and no SECDED or saturation check depends on them. The test still requires a
+pass of every check that the shortened run makes, not only of its own group.
+
+Each placement keeps a run of its own, so that a read with ``memory_corrected``
+set names the word kind that set it. The write phase is kept, because the
+block numbers the read tags after the five write descriptors and the case
+gives every expected tag in that numbering.
+
 Throughput run
 ~~~~~~~~~~~~~~
 
@@ -196,7 +214,10 @@ under the build folder. ``scripts/coverage.py`` merges them, applies the
 exclusions of ``dv/coverage_exclusions.tsv`` (each with its reason) and prints
 the line and branch figures of every unit against the 90 % target. It then
 prints the hit count of every cover point of the RTL, summed over all runs
-and over every instance of its module.
+and over every instance of its module. The ``tb_top`` sources and the
+bus-functional models are placed between ``coverage_off`` and ``coverage_on``
+metacomments, because only the RTL is reported and every counted testbench
+statement slows the longest runs.
 
 A cover point is a ``JH_COVER`` property (``rtl/jh_assert.svh``) and is named
 here as ``module.label``. The report fails as follows:

@@ -28,6 +28,9 @@ STREAM_NAMES = [name for name in jh_model.jh_scenarios.NAMES
 SELECTED = os.environ.get("JH_TOP_SCENARIOS", "base")
 RUN_TIMEOUT = 3600
 ERROR_LIMIT = "+verilator+error+limit+1000"
+# The saturation and SECDED runs make every check they are judged by in the read phase, and the
+# base run already covers the reset phases, so those runs end after the reads
+READS_ONLY = "+stop_after_reads"
 ASSERTION_FAILED = "Assertion failed"
 
 _binaries = {}
@@ -335,7 +338,8 @@ def test_top_saturation(build, scenario):
     shutil.copytree(result["folder"], folder)
     plusargs = ["+saturate"] + (["+secded"] if scenario == "base" else [])
     command = [str(binary(build)), "+verilator+seed+1", "+verilator+rand+reset+2",
-               f"+case={folder}", ERROR_LIMIT] + plusargs + simrun.coverage_file(binary(build))
+               f"+case={folder}", ERROR_LIMIT, READS_ONLY] + plusargs
+    command += simrun.coverage_file(binary(build))
     print(f"[top] saturation run in {folder} with {' '.join(plusargs)}", flush=True)
     output = subprocess.run(command, capture_output=True, text=True, timeout=RUN_TIMEOUT,
                             cwd=str(simrun.ROOT))
@@ -356,6 +360,13 @@ def test_top_saturation(build, scenario):
     assert not board.failures("saturation"), board.report("saturation")
     assert not board.failures("statistics"), board.report("statistics")
     assert "STAT_READS" in held, "no counter was stepped past all-ones"
+
+    # Every other check of the run, the data and status of each read among them
+    results = simrun.RESULT_LINE.findall(text)
+    assert results, "the saturation run printed no 'N passed, N failed' line"
+    passed, failed = (int(value) for value in results[-1])
+    print(f"[top] saturation run: {passed} checks passed, {failed} failed")
+    assert failed == 0 and output.returncode == 0, f"{failed} checks of the run failed"
 
 
 # Mixed places single and double errors in a sample slot, an LLR context and two decision
@@ -391,7 +402,7 @@ def test_top_secded(build, placement):
     result = run(build, "base")
 
     # Skip the run where the testbench would find no read to place the error in, because it
-    # takes as long as the base run and checks nothing that the base run does not
+    # checks nothing that the base run does not
     if placement in LOOP_PLACEMENTS and not iterating_reads(result["case"]):
         pytest.xfail(f"no read of the {build} base scenario iterates, so no sector reads a "
                      f"{placement} word")
@@ -400,7 +411,7 @@ def test_top_secded(build, placement):
     shutil.copytree(result["folder"], folder)
     command = [str(binary(build)), "+verilator+seed+1", "+verilator+rand+reset+2",
                f"+case={folder}", "+secded", f"+secded_place={placement}",
-               ERROR_LIMIT] + simrun.coverage_file(binary(build))
+               ERROR_LIMIT, READS_ONLY] + simrun.coverage_file(binary(build))
     print(f"[top] SECDED run with the {placement} placement in {folder}", flush=True)
     output = subprocess.run(command, capture_output=True, text=True, timeout=SECDED_TIMEOUT,
                             cwd=str(simrun.ROOT))

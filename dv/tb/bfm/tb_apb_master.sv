@@ -1,5 +1,9 @@
 // APB4 master model
 
+// Leave the testbench out of line and branch coverage, which counts only the RTL and
+// costs simulation time on every testbench statement
+/* verilator coverage_off */
+
 // Take the bus by reference, because a testbench can also drive directed cycles on it
 module tb_apb_master
   import jh_pkg::*;
@@ -74,3 +78,4 @@ module tb_apb_master
   endtask
 
 endmodule
+/* verilator coverage_on */

@@ -1,5 +1,9 @@
 // AXI4-Stream source model
 
+// Leave the testbench out of line and branch coverage, which counts only the RTL and
+// costs simulation time on every testbench statement
+/* verilator coverage_off */
+
 module tb_axis_source #(
     parameter int unsigned DATA_W = 64,
     parameter int unsigned USER_W = 16,
@@ -57,3 +61,4 @@ module tb_axis_source #(
   endtask
 
 endmodule
+/* verilator coverage_on */

@@ -1,5 +1,9 @@
 // Formatter model
 
+// Leave the testbench out of line and branch coverage, which counts only the RTL and
+// costs simulation time on every testbench statement
+/* verilator coverage_off */
+
 module tb_formatter
   import jh_pkg::*;
 #(
@@ -81,3 +85,4 @@ module tb_formatter
   endtask
 
 endmodule
+/* verilator coverage_on */

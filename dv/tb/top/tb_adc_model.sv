@@ -1,5 +1,8 @@
 // Jinghu-RDC testbench ADC model
 
+// Leave the testbench out of line and branch coverage, which counts only the RTL and
+// costs simulation time on every testbench statement
+/* verilator coverage_off */
 
 // The model samples the reset on the clock and updates its state with blocking assignments
 /* verilator lint_off BLKSEQ */
@@ -166,3 +169,4 @@ module tb_adc_model
   end
 
 endmodule
+/* verilator coverage_on */

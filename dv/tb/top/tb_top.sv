@@ -1,5 +1,8 @@
 // Jinghu-RDC top-level testbench
 
+// Leave the testbench out of line and branch coverage, which counts only the RTL and
+// costs simulation time on every testbench statement
+/* verilator coverage_off */
 
 // Behavioural models below use blocking assignments inside clocked processes on purpose
 /* verilator lint_off BLKSEQ */
@@ -1163,6 +1166,9 @@ module tb_top
   bit zone_mode = 1'b0;
   bit saturate_mode = 1'b0;
 
+  // Runs whose checks all fall in the read phase end after it
+  bit stop_after_reads = 1'b0;
+
   // Host hold on the read stream, in clocks from the waveform base
   bit read_hold_mode = 1'b0;
   longint read_hold_first;
@@ -1457,6 +1463,7 @@ module tb_top
     secded_mode = $test$plusargs("secded");
     traffic_commit = run_writes && !secded_mode;
     saturate_mode = $test$plusargs("saturate");
+    stop_after_reads = $test$plusargs("stop_after_reads");
     zone_mode = load_zones();
     read_hold_mode = load_read_hold();
     score_open();
@@ -1484,7 +1491,8 @@ module tb_top
       phase_reads();
       adc_logging = 1'b0;
       $fclose(adc_log);
-      if (run_soft_reset_read) phase_soft_reset_read(read_tag[read_count-1] + 8'd1);
+      if (run_soft_reset_read && !stop_after_reads)
+        phase_soft_reset_read(read_tag[read_count-1] + 8'd1);
     end else begin
       $display("[tb] read phases left out");
       adc_logging = 1'b0;
@@ -1495,12 +1503,15 @@ module tb_top
       apb_write(REG_FLUSH_RANGE, FLUSH_VALID);
       rearm();
     end
-    if (run_writes) begin
-      phase_soft_reset_write();
-      phase_hardware_reset();
+    if (stop_after_reads) begin
+      $display("[tb] reset phases and directed register checks left out");
+    end else begin
+      if (run_writes) begin
+        phase_soft_reset_write();
+        phase_hardware_reset();
+      end
+      phase_scoreboard();
     end
-
-    phase_scoreboard();
     score_close();
     u_adc.close_wave();
     $display("[tb] done at cycle %0d", cycle);
@@ -1510,3 +1521,4 @@ module tb_top
   end
 
 endmodule
+/* verilator coverage_on */

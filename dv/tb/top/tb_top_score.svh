@@ -1,5 +1,7 @@
 // Top-level register scoreboard
 
+  /* verilator coverage_off */
+
   localparam int unsigned STAT_COUNT = 7;
   localparam logic [11:0] REG_STAT_BASE = 12'h020;
   localparam int unsigned EVENT_MASK = (1 << EVENTS) - 1;
