@@ -368,6 +368,7 @@ def test_top_saturation(build, scenario):
     passed, failed = (int(value) for value in results[-1])
     print(f"[top] saturation run: {passed} checks passed, {failed} failed")
     assert failed == 0 and output.returncode == 0, f"{failed} checks of the run failed"
+    assert ASSERTION_FAILED not in text, f"{text.count(ASSERTION_FAILED)} design assertions failed"
 
 
 # Mixed places single and double errors in a sample slot, an LLR context and two decision
@@ -445,6 +446,7 @@ def test_top_secded(build, placement):
     passed, failed = (int(value) for value in results[-1])
     print(f"[top] SECDED run: {passed} checks passed, {failed} failed")
     assert failed == 0 and output.returncode == 0, f"{failed} checks of the run failed"
+    assert ASSERTION_FAILED not in text, f"{text.count(ASSERTION_FAILED)} design assertions failed"
 
 
 # Throughput: random bursty chunks at full rate, each its own scenario, totalled over one head
