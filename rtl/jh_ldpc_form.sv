@@ -63,9 +63,11 @@ module jh_ldpc_form
 
   always_ff @(posedge clk_i) begin
     if (read_valid_i) begin
-      for (int unsigned row = 0; row < ROWS; row++) begin
-        extrinsic_q[int'(read_half_q[1])*ROWS+row] <= extrinsic_i[row];
-        sum_q[int'(read_half_q[1])*ROWS+row]       <= message_sum_i[row];
+      for (int unsigned half = 0; half < HALVES; half++) begin
+        if (read_half_q[1] == HALF_W'(half)) begin
+          extrinsic_q[half*ROWS+:ROWS] <= extrinsic_i;
+          sum_q[half*ROWS+:ROWS]       <= message_sum_i;
+        end
       end
     end
     post_q <= post_i;
