@@ -86,8 +86,11 @@ module jh_ldpc_finish
     column = more ? int'(column_q) : int'(write_column_i);
     write_o = (more || write_i) && !flush_i;
     write_column_o = jh_index_t'(column * HALVES + half);
-    for (int unsigned row = 0; row < ROWS; row++) begin
-      write_message_sum_o[row] = sum_q[half*ROWS+row];
+    write_message_sum_o = sum_q[0+:ROWS];
+    for (int unsigned index = 1; index < HALVES; index++) begin
+      if (half_q == HALF_W'(index)) begin
+        write_message_sum_o = sum_q[index*ROWS+:ROWS];
+      end
     end
   end
 
