@@ -306,13 +306,17 @@ module jh_ldpc_msg
   end
 
   // Expand the stored messages of one edge
+  record_t expand_record;
+
+  assign expand_record = old_record_q[expand_bank_i];
+
   always_ff @(posedge clk_i) begin
     for (int unsigned row = 0; row < LANES; row++) begin
       logic [MAG_W-1:0] magnitude;
       logic [POS_W-1:0] index;
       logic [MAG_W-1:0] min1;
       logic [MAG_W-1:0] min2;
-      {min1, min2, index} = old_record_q[expand_bank_i][row];
+      {min1, min2, index} = expand_record[row];
       magnitude = (index == expand_entry_i) ? min2 : min1;
       if (expand_zero_i) begin
         old_message_o[row] <= '0;
