@@ -15,8 +15,8 @@ proc_memwr
 proc_clean
 
 # Merge identical cells before the checks
-# A variable index inside a loop lowers to one full-width select for each iteration (256 in the
-# LDPC message store), which check would otherwise walk bit by bit. Merged cells read the same
+# A variable index inside a loop lowers to one full-width select for each iteration, which check
+# would otherwise walk bit by bit. Merged cells read the same
 # inputs and drive the same loads, so drivers and loops are unchanged.
 opt_merge
 opt_clean

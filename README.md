@@ -172,6 +172,6 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | LDPC code | The parity inverse has 50 circulant terms against a floor of 18, and the in-row proximity cycles that in-order filling creates are not reduced. A second search was tried and not taken: its best parity part had 48 terms, and its shifts lowered the proximity 4-cycles from 3,272,542 to 3,271,986 but raised the 6-cycles from 116,736 to 122,880 and the cross-row proximity cycles from 1,053 to 1,315. The in-row cycles come from in-order filling and cannot be removed by shifts, only by interleaving the written order inside each group |
 | Mutants | `dv/mutants.tsv` has 33 rows: 30 test rows and 3 proof rows (M016, M025, M027), and none is waived. The whole table ran in `.ci/run` on head 8609ca5 in 319 s on six cores: `mutants: 33 rows, 30 killed, 3 proven equivalent, 0 waived, 0 not settled`, with the prover controls M032 and M007 rejected. The prover control runs in the large build only, and it is a killed row near the proof row rather than a wrong variant of the proof row's own line. `mutants.py check --follow` takes the nearest line with the old text, which can be the wrong one where a line repeats (`if (!rst_ni) begin`), so a followed row must be checked by eye |
 | Elaboration check | Yosys with slang reports no latch for an `always_comb` block with a missing default (only an `always @*` or `always_latch` block), and ties a variable with no driver to x instead of reporting it, so `make elab` misses both. Verilator's `-Wall` lint reports the first |
-| CI time | CI's time on two cores has not been measured on a quiet machine. From processor times measured at a load of 30 to 38, it is estimated at about 5,800 to 6,200 s before the mutant rows were narrowed to the test function that kills each (M026 went from 744 s to 9 s), against the aim of 5,400 s. The SECDED slot, hard and context runs of the small build are no longer simulated, because the model shows that no read there iterates, and the elaboration check merges identical cells first. Sharing one run among the four single-error SECDED placements would save about 220 s on two cores, and rewriting the gather of `jh_ldpc_form` (512 full-width selects) about 100 s of elaboration a build. The `fullrate`, `combine` and `split` scenarios of the large build pass with CI's coverage build (112, 139 and 141 s of processor time) and are not in CI |
+| CI time | CI's time on two cores has not been measured on a quiet machine. From processor times measured at a load of 30 to 38, it is estimated at about 5,800 to 6,200 s before the mutant rows were narrowed to the test function that kills each (M026 went from 744 s to 9 s), against the aim of 5,400 s. The SECDED slot, hard and context runs of the small build are no longer simulated, because the model shows that no read there iterates, and the elaboration check merges identical cells first. Sharing one run among the four single-error SECDED placements would save about 220 s on two cores. The LDPC form, finish and message store units now select their halves and record banks with constant part-selects instead of a variable index inside a loop. With both builds elaborated together on two shared cores, this cut the processor time of `make elab` from 331 to 259 s for the large build and from 233 to 194 s for the small one, and the large build's peak memory from 2.4 to 1.8 GB. The `fullrate`, `combine` and `split` scenarios of the large build pass with CI's coverage build (112, 139 and 141 s of processor time) and are not in CI |
 | Testbench structure | The APB master, the write stream source and the formatter model are modules of their own under `dv/tb/bfm/`, the ADC model is `dv/tb/top/tb_adc_model.sv`, and the unit families share their set-up through `tb_regs_dut.svh`, `tb_recov_dut.svh` and `tb_sbuf_dut.svh`. The read and status stream sinks stay in `tb_top.sv`, because Verilator 5.052 copies a queue passed through a `ref` port and `tb_top_score.svh` pops the packet queues by name. `tb_recov.sv`, `tb_recov_gate.sv` and `tb_pset_traffic.sv` keep their own rising-edge descriptor tasks, and `tb_sbuf.sv` keeps its own `jh_sbuf` instance. The gate-level testbenches repeat the port lists of the unit testbenches, because Icarus does not read the packages they use. Run with `-n 2` and no `--dist loadfile`, the scoreboard tests of one build can read a scoreboard that another worker is still writing |
 | Trace replay | The replay diagnostic of `jh_trace.py` reports front-end sample differences of a few codes "on the DUT's ADC samples" where the main comparison of PI codes and samples matches |
