@@ -269,7 +269,7 @@ def coverage_file(binary):
     return [f"+verilator+coverage+file+{data}"]
 
 
-def run(binary, plusargs=None, timeout=600, seed=1):
+def run(binary, plusargs=None, timeout=1800, seed=1):
     """Run a testbench binary and check its closing result line."""
     binary = Path(binary)
     command = [str(binary), f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]

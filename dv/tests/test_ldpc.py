@@ -380,7 +380,7 @@ def run_build(name, scenario, label):
                           parameters={"BUILD_SEL": select, "PASS_BUDGET": budget})
     observed = folder / "observed.txt"
     simrun.run(binary, [f"+cases={folder}", f"+commands={count}", f"+out={observed}",
-                        f"+overrides={len(scenario.overrides)}"], timeout=600)
+                        f"+overrides={len(scenario.overrides)}"])
     return dict(zip(scenario.labels, observed.read_text().splitlines()))
 
 

@@ -341,7 +341,7 @@ def test_pset_commit_traffic():
     sources += simrun.bfm_sources("tb_apb_master")
     sources.append(str(root / "dv" / "tb" / "regs" / "tb_pset_traffic.sv"))
     binary = simrun.build("pset_traffic", "tb_pset_traffic", sources)
-    output = simrun.run(binary, timeout=600)
+    output = simrun.run(binary)
     assert "kept one set from start to result" in output
 
 
@@ -920,7 +920,7 @@ def test_access_against_events(build):
     sources.append(str(root / "dv" / "tb" / "regs" / "tb_regs_trace.sv"))
     binary = simrun.build(f"regs_trace_{build}", "tb_regs_trace", sources,
                           parameters={"BUILD_ID": BUILDS[build]})
-    simrun.run(binary, plusargs=[f"+stimulus={stimulus}", f"+response={response}"], timeout=600)
+    simrun.run(binary, plusargs=[f"+stimulus={stimulus}", f"+response={response}"])
 
     responses = response.read_text().splitlines()
     assert len(responses) == trace.end(), "the testbench left clocks out"

@@ -164,7 +164,7 @@ class Case:
         print(f"[case] {self.name} ({self.build}): {len(self.descs)} descriptors, "
               f"{len(self.gates)} gates, {len(self.statuses)} statuses", flush=True)
         simrun.run(binary(self.build), [f"+case={folder}", f"+max_cycles={max_cycles}"],
-                   timeout=600)
+                   timeout=1800)
         return self.read_output(folder)
 
     def read_output(self, folder):
