@@ -154,7 +154,7 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Item | Reason |
 | --- | --- |
 | Combining split sectors | A split read is never combined: its `combine` bit is ignored, so it is decoded alone and never held, because the merge follows one frame origin for each slot (`test_recov.py`). A split sector that fails is recovered only by plain re-reads |
-| Gate judgement at the next read | A read's gate is judged in the clock after the later of its gate fall and its sync result. A read start that comes before that clock drops the judgement, so a short read whose next gate rises before its sync result is never reported as aborted. The specification states this, but gives no minimum gap between a short read and the next gate, and the read model's rule for it has no test |
+| Gate judgement at the next read | A read's gate is judged in the clock after the later of its gate fall and its sync result. A read start that comes before that clock drops the judgement, so a short read whose next gate rises before its sync result is never reported as aborted. The specification states this, but gives no minimum gap between a short read and the next gate, and the read model's rule for it has no test. For the same reason `jh_tr` counts as blocks of the new read any blocks of the previous read that `jh_fe` still delivers after `rd_start_i`, which happens only when a gate rises within `FE_LATENCY` (4) clocks of the previous gate fall. The gate-level test of `jh_tr` showed this, and no top-level scenario has been checked for a gap that short |
 | Second fragment after a long split preamble | Every fragment starts its timing loop from zero frequency, so a second fragment with the largest split preamble (255 bits) at 300 ppm ends its preamble 13.5 PI steps off in the large build, against the 10 steps that `test_tr.py::test_tr_split_restarts_loop` allows (strict xfail, large build). Tracking recovers afterwards (12.4 steps worst, 6.5 rms). With the reset split preamble of 64 bits the tracking error stays under the 20-step check but its rms is 9.8 steps |
 | Event clocks | The register scoreboard clears every status record's events with a W1C in the clock after its transfer and checks them there, except the first record and the `SC_FLUSHED` record. The specification states no earliest clock for the per-record events, and no clock for `EV_WRITE_DONE`, `EV_UNDERRUN` and `EV_WRITE_ERROR` against `fmt_status_valid_o`, `EV_GATE_ERROR` against the gate rise or the `EV_SECDED_*` events |
 | SECDED in the small build | The base scenario of the small build has no read that iterates, so `test_top_secded` cannot place a slot, hard path or context error there (xfail with that reason). The buffer's unit tests check every word kind in both builds |
