@@ -126,11 +126,11 @@ Post-synthesis timing on ASAP7 at the slow corner and a 3,125 ps clock, from `ma
 
 | Unit | Cells | Worst setup slack |
 | --- | --- | --- |
-| jh_regs | 19,481 (hierarchical) | +657.5 ps, hold +31.8 ps |
+| jh_regs | 19,481 (hierarchical, on the present RTL) | +657.5 ps, hold +31.8 ps (fast corner +963.8 ps and +18.5 ps) |
 | jh_recov | 42,900 | +622.9 ps |
 | jh_wenc | 201,006 | +628.3 ps (run before its 64 x 64 RAMs were mapped to macros) |
 | jh_fe | 179,270 | +666.2 ps |
-| jh_tr | 29,097 | +501.8 ps |
+| jh_tr | 30,041 (hierarchical, 4,120.0 um2, on the present RTL) | +189.3 ps, hold +32.1 ps (fast corner +843.1 ps and +18.5 ps) |
 | jh_isched | 20,056 (hierarchical, 2,267.7 um2, on the present RTL) | +1,083.0 ps, hold +47.5 ps (fast corner +1,201.1 ps and +18.5 ps) |
 | jh_siso | 478,685 | +1,153.6 ps |
 | jh_rsdec | 223,061 | +985.7 ps |
@@ -141,9 +141,10 @@ Layout with `make pnr UNIT=<unit>` on the stock flow with the one config and SDC
 
 | Unit | Die | Core utilization | Cells | Macros | Setup slack, slow and fast corner | Hold slack, slow and fast corner | Router DRC, open nets | Power, slow and fast corner |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| jh_regs | 7,573.5 um2 | 43.8 % (3,156.7 um2 of cells) | 21,593 | 0 | +237.4 ps, +732.5 ps | +69.7 ps, +30.8 ps | 0, 0 of 25,267 | 2.490 mW, 3.940 mW |
 | jh_isched | 5,792.3 um2 | 38.8 % (2,125.1 um2 of cells) | 17,775 | 0 | +908.0 ps, +1,100.2 ps | +39.2 ps, +21.7 ps | 0, 0 of 19,640 | 1.270 mW, 2.000 mW |
 
-Detailed routing of `jh_isched` took four iterations (4,852, 530, 302 and 0 violations). `make gate UNIT=jh_isched` passed on that routed netlist (21 checks over 4,371 clocks, started from X). The gate-level test now also drives the two SECDED report inputs and checks each sector's `memory_corrected` flag on its release, and it passes on the synthesized netlist of the present RTL (26 checks over 4,371 clocks, `make synth-unit UNIT=jh_isched` then `make gate UNIT=jh_isched` with no routed netlist in `SYNTH_HOME`). `make gate` also passes on the synthesized `jh_regs` netlist. `make gate UNIT=jh_tr` passes on the synthesized netlist of the large build (32 checks over 734 clocks, started from X). No other unit has been routed.
+The `jh_regs` run was made on head f813d58, whose register RTL is the present one. Its detailed routing took seven iterations (6,482, 623, 345, 8, 1, 1 and 0 violations) in 2 h 3 min with a peak of 8.1 GB, and `make gate` passes on its routed netlist (15 checks, started from X). Detailed routing of `jh_isched` took four iterations (4,852, 530, 302 and 0 violations). `make gate UNIT=jh_isched` passed on that routed netlist (21 checks over 4,371 clocks, started from X). The gate-level test now also drives the two SECDED report inputs and checks each sector's `memory_corrected` flag on its release, and it passes on the synthesized netlist of the present RTL (26 checks over 4,371 clocks, `make synth-unit UNIT=jh_isched` then `make gate UNIT=jh_isched` with no routed netlist in `SYNTH_HOME`). `make gate UNIT=jh_tr` passes on the synthesized netlist of the large build (32 checks over 734 clocks, started from X). No other unit has been routed.
 
 The formal proofs and their depths: the LDPC encoder core gives a zero syndrome for every encoded word (abc pdr, unbounded), the decoder core claims convergence only on a zero syndrome (unbounded, k-induction of depth 48 with two invariants of the core proven in the same run, the decision bits cut free so that the proof holds for any datapath values), and the scheduler's ownership (the held slot and the decision targets included), release order, status, iteration properties and release bound of 66 clocks hold without a bound (k-induction of depth 2 with twelve invariants proven in the same run, none assumed, about 35 s on one core in `make formal`). The random simulation of the same harness gives a longest wait of 37 to 38 clocks over seeds 1 to 8. Each property also runs as concurrent SVA in Verilator.
 
@@ -166,7 +167,7 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Testbench length | The ADC model (`dv/tb/top/tb_adc_model.sv`) streams `wave.bin` through a 2^22-point ring and the expected results are loaded one read at a time, so a scenario is limited to 256 reads (the 8-bit tag), about 1.15 M clocks at full rate in the large build, and `wave.bin` must stay under 2 GB for the seek offset. `test_model_scenarios.py` still checks the former 2^25-point waveform limit |
 | Viterbi whitening | The lag-5 and lag-6 terms are left out to stay at 16 states |
 | Whole-design synthesis | `make synth` passes the flow's canonicalize step, but the whole design has not finished synthesis on this machine, flat or hierarchical |
-| Timing of units | `jh_vit` has no figure. After its metric buffer and gather were made block-addressed, its hierarchical run was killed by the out-of-memory handler at 6.05 GB after 26.5 minutes while the machine was full, the third attempt. Its eight window engines and the early-decision stage take most of it, and `jh_vit_engine` alone meets timing (above). `jh_ldpc` synthesized with a worst setup slack of -3,290 ps on one unbuffered record-RAM address net; the access is now registered in eight copies and the message store alone has +951.4 ps, but the whole decoder has not been run again, and the record groups now map to `fakeram7_64x256` macros whose timing has not been run. `jh_isched`, `jh_sbuf`, `jh_siso`, `jh_recov`, `jh_fe` and `jh_tr` changed since their runs |
+| Timing of units | `jh_vit` has no figure. After its metric buffer and gather were made block-addressed, its hierarchical run was killed by the out-of-memory handler at 6.05 GB after 26.5 minutes while the machine was full, the third attempt. Its eight window engines and the early-decision stage take most of it, and `jh_vit_engine` alone meets timing (above). `jh_ldpc` synthesized with a worst setup slack of -3,290 ps on one unbuffered record-RAM address net; the access is now registered in eight copies and the message store alone has +951.4 ps, but the whole decoder has not been run again, and the record groups now map to `fakeram7_64x256` macros whose timing has not been run. `jh_sbuf`, `jh_siso`, `jh_recov` and `jh_fe` changed since their runs |
 | Layout | Only `jh_isched` is routed, on an earlier head (above). `make pnr` of `jh_regs` and `jh_tr` on the present head passed floorplan, placement, clock tree and global routing, and both were stopped in the first iteration of detailed routing (at 70 % and 60 %, with 2,548 and 2,143 violations, 6.1 GB and 7.8 GB) to give the memory to CI; the flow resumes them from their global-route results. `jh_recov` was still in global routing. The large units are not routed, and no replicated leaf of them has been taken through the flow |
 | Module size | `jh_sbuf_slot.sv` is still past the split size at 683 lines with its comments, after the hard path's write-back and line pairing were moved to `jh_sbuf_pair.sv` (190 lines). The front end's write side (sample and hard writes and the framing of the stored read, about 220 lines) is the next boundary, but its ports would carry the layout of every slot. `jh_sbuf_llr.sv` (668), `jh_isched.sv` (666), `jh_wenc.sv` (656), `jh_rsdec_stream.sv` (639) and `jh_ldpc_erase.sv` (630) are near or just past it |
 | Proof harnesses | The formal harnesses of the scheduler and the decoder read internal registers by name, and the decoder's hard-codes the proof core's pipeline depths. The scheduler's release-bound invariants are written for the proof build's budget of 2 iterations and its stand-in timing, so a change to the loop's phase timing or to the harness must update them |
