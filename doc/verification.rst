@@ -217,8 +217,8 @@ data differ from the data written. Each chunk is a scenario of its own
 full rate. The chunk's seed (2^20 + n) draws one SNR for all its sectors,
 uniform in 17.3 to 17.7 dB, and a count of flipped written bits for each
 sector from 0, 0, 0, 4, 10 and 20. The same seed draws the sector data and the
-channel noise, so no two chunks carry the same data. ``jh_model.build_case``
-takes the two seeds from the scenario's ``data_seed`` and ``noise_seed``
+channel noise, so no two chunks carry the same data. ``build_case`` in
+``dv/model/jh_model.py`` takes the two seeds from the scenario's ``data_seed`` and ``noise_seed``
 settings, and every other scenario still draws both from the case seed. The
 ``latency`` and ``throughput_0`` cases of the large build were written with
 the model before and after this change and are identical file by file.
