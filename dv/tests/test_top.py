@@ -474,34 +474,42 @@ def model_stamp(name, lanes):
     return digest.hexdigest()
 
 
-def stream_case(build, name):
-    """The chunk's case folder and the model's needs and statuses, rewritten when the model changes.
+def kept_case(build, name, run_name, summarize):
+    """The chunk's case folder and the summary its checks read, rewritten when the model changes.
 
     The model takes longer than the testbench on a chunk, so its case is kept while the model
-    sources are unchanged.
+    sources are unchanged. summarize turns the written case into the kept summary.
     """
     _, lanes = BUILDS[build]
     folder = simrun.BUILD / "top" / build / name
     stamp = model_stamp(name, lanes)
     summary = folder / "model.json"
     if (folder / "model_stamp.txt").exists() and (folder / "model_stamp.txt").read_text() == stamp:
-        print(f"[throughput] {build} {name}: model case kept in {folder}", flush=True)
+        print(f"[{run_name}] {build} {name}: model case kept in {folder}", flush=True)
         return folder, json.loads(summary.read_text())
 
     # Write the case and keep what the checks need
     (folder / "model_stamp.txt").unlink(missing_ok=True)
-    print(f"[throughput] {build} {name}: writing the model case to {folder}", flush=True)
-    case = jh_model.build_case(folder, lanes, name, seed=1)
+    print(f"[{run_name}] {build} {name}: writing the model case to {folder}", flush=True)
+    model = summarize(jh_model.build_case(folder, lanes, name, seed=1))
+    summary.write_text(json.dumps(model))
+    (folder / "model_stamp.txt").write_text(stamp)
+    return folder, model
+
+
+def stream_summary(case):
     reads = []
     for read in case["reads"]:
         status = read["result"]["status"]
         reads.append({"tag": status["tag"], "code": status["code"],
                       "iterations": status["iterations"], "exit_reason": status["exit_reason"],
                       "need": jh_model.jh_scenarios.needed_iterations(read["result"])})
-    model = {"reads": reads, "heavy": case["settings"]["heavy"]}
-    summary.write_text(json.dumps(model))
-    (folder / "model_stamp.txt").write_text(stamp)
-    return folder, model
+    return {"reads": reads, "heavy": case["settings"]["heavy"]}
+
+
+def stream_case(build, name):
+    """A throughput chunk's case folder and the model's needs and statuses."""
+    return kept_case(build, name, "throughput", stream_summary)
 
 
 def stream_cases():
@@ -594,24 +602,9 @@ def wrong_bytes(delivered, written):
         len(delivered) - len(written))
 
 
-def overload_case(build, name):
-    """The chunk's case folder and what its checks need, kept while the model is unchanged.
-
-    The written data of every read are kept beside the model's results, so that the delivered
-    data are compared against what was written and not against the model's decode.
-    """
-    _, lanes = BUILDS[build]
-    folder = simrun.BUILD / "top" / build / name
-    stamp = model_stamp(name, lanes)
-    summary = folder / "model.json"
-    if (folder / "model_stamp.txt").exists() and (folder / "model_stamp.txt").read_text() == stamp:
-        print(f"[overload] {build} {name}: model case kept in {folder}", flush=True)
-        return folder, json.loads(summary.read_text())
-
-    # Write the case and keep what the checks need
-    (folder / "model_stamp.txt").unlink(missing_ok=True)
-    print(f"[overload] {build} {name}: writing the model case to {folder}", flush=True)
-    case = jh_model.build_case(folder, lanes, name, seed=1)
+def overload_summary(case):
+    """The model's results with the written data of every read, so that the delivered data are
+    compared against what was written and not against the model's decode."""
     reads = []
     for read in case["reads"]:
         status = read["result"]["status"]
@@ -621,10 +614,12 @@ def overload_case(build, name):
                       "need": jh_scenarios.needed_iterations(read["result"], OVERLOAD_NEED_LIMIT),
                       "notes": len(read["result"]["sector"]["notes"]),
                       "written": read["written"].hex(), "data": bytes(read["result"]["data"]).hex()})
-    model = {"reads": reads, "snr_db": case["settings"]["snr_db"]}
-    summary.write_text(json.dumps(model))
-    (folder / "model_stamp.txt").write_text(stamp)
-    return folder, model
+    return {"reads": reads, "snr_db": case["settings"]["snr_db"]}
+
+
+def overload_case(build, name):
+    """An overload chunk's case folder and what its checks need."""
+    return kept_case(build, name, "overload", overload_summary)
 
 
 def read_beats_file(path):
