@@ -98,7 +98,7 @@ Every figure below was printed by the test named beside it, which `make test` ru
 | Recovery rate: first reads failing, and of those recovered by combining up to four reads with erasure RS (target 90 %), with the reset `erase_cap` of 24 | at 17.33 dB, 100 of 520 (19.2 %), every one held, then 97 of 100 recovered (97.0 %), every one with two reads | at 17.60 dB, 100 of 790 (12.7 %), every one held, then 72 of 100 recovered (72.0 %, target missed), every one with two reads | `make recovery-rate RECOVERY_ARGS="--snr 17.33"` for the large build (model only, head 827b0c7, seeds 1 to 51 and 53, chunks of 10 sectors, 3 jobs, 2,571 s). 17.33 dB fails about one first read in five, not one in ten. The three sectors not recovered failed RS on all four reads. `make recovery-rate RECOVERY_ARGS="--lanes 4 --snr 17.6" MODEL_JOBS=2` for the small build (model only, head a8ff900, seeds 1 to 79, 2,116 s), after a scan that gave 27.5 % at 17.5 dB and 5.0 % at 17.7 dB. The 28 sectors not recovered failed RS on all four reads |
 | Throughput: random bursty streams at full rate, 10 chunks of 21 sectors, each chunk with one sector that needs 12 outer iterations and every window of three within 3.5 on average | 210 sectors, no overrun, 210 of 210 released once and in order, equal to the model | same | `make throughput` (seeds 0 to 9, head 5a3688e) |
 | Latency, last sample of a clean sector to its last data beat (limit 1,500) | 872 clocks | 869 clocks | `latency` scenario of `make test-top-long` (`JH_TOP_SCENARIOS=latency`, head 5a3688e) |
-| CI, `.ci/run` on two cores (`taskset -c 0,1`) from a clean clone with an empty HOME, other work on the other six cores (aim 5,400 s, limit 7,200 s) | 4,312 s: install 2 s, lint 61, elab 277, test 3,012 (5,784 s of processor time), formal 80, coverage 5 and mutants 875 | | `taskset -c 0,1 bash .ci/run`, head a8ff900. The coverage step stopped on a test-plan name that was not a cover point, fixed in the test plan alone, and was run again on the same data. The mutants step was then run alone in the same clone. Head f813d58, before the cuts of the SECDED and saturation runs, the testbench coverage and the decoder's elaboration, and before the three large-build scenarios joined, took 4,835 s (elab 360, test 3,238, mutants 1,051) |
+| CI, `.ci/run` on two cores (`taskset -c 0,1`) from a clean clone with an empty HOME, other work on the other six cores (aim 5,400 s, limit 7,200 s) | 4,312 s: install 2 s, lint 61, elab 277, test 3,012 (5,784 s of processor time), formal 80, coverage 5 and mutants 875 | | `taskset -c 0,1` on a copy of `.ci/run` that goes on past a failed step, head a8ff900. The coverage step stopped on a test-plan name that was not a cover point, fixed in the test plan alone, and was run again on the same data. The mutants step was then run alone in the same clone. Head f813d58, before the cuts of the SECDED and saturation runs, the testbench coverage and the decoder's elaboration, and before the three large-build scenarios joined, took 4,835 s (elab 360, test 3,238, mutants 1,051) |
 | RTL coverage, Verilator line and branch points, both builds together (target 90 %), and the test plan's cover points | 99.2 % of 7,233 lines, 99.0 % of 8,635 branches, 109 of 109 cover points hit (108 of them named in the test plan) | | `make test COVERAGE=1` with `make formal COVERAGE=1`, then `make coverage`, in the two-core `.ci/run` on head a8ff900 (lowest unit: jh_vit 97.3 % and 97.1 %) |
 
 Front-end and timing figures for asperity runs and split reads are in `doc/front_end.rst`.
