@@ -138,15 +138,15 @@ Post-synthesis timing on ASAP7 at the slow corner and a 3,125 ps clock, from `ma
 | jh_ldpc | 140,524 um2 of standard cells (the hierarchical report gives area, not a flat cell count), 293 macros | -3,290.0 ps (2 h 25 min), see the known issues |
 | jh_vit_engine, one of the eight window engines of jh_vit | 75,344 (9,005.3 um2, no macro) | +1,116.4 ps, hold +50.6 ps (fast corner +1,184.9 ps and +20.0 ps), on the block-addressed metric buffer |
 
-Layout with `make pnr UNIT=<unit>` on the stock flow with the one config and SDC, at both corners. The `jh_isched` run was made on a head before the per-sector SECDED report added two input ports and one marking loop to the scheduler, and has not been repeated since.
+Layout with `make pnr UNIT=<unit>` on the stock flow with the one config and SDC, at both corners. Every unit in the table was routed on its present RTL.
 
 | Unit | Die | Core utilization | Cells | Macros | Setup slack, slow and fast corner | Hold slack, slow and fast corner | Router DRC, open nets | Power, slow and fast corner |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | jh_regs | 7,573.5 um2 | 43.8 % (3,156.7 um2 of cells) | 21,593 | 0 | +237.4 ps, +732.5 ps | +69.7 ps, +30.8 ps | 0, 0 of 25,267 | 2.490 mW, 3.940 mW |
 | jh_tr | 10,710.0 um2 | 41.5 % (4,257.0 um2 of cells) | 30,674 | 0 | +253.0 ps, +790.4 ps | +54.7 ps, +20.9 ps | 0, 0 of 33,843 | 3.370 mW, 5.430 mW |
-| jh_isched | 5,792.3 um2 | 38.8 % (2,125.1 um2 of cells) | 17,775 | 0 | +908.0 ps, +1,100.2 ps | +39.2 ps, +21.7 ps | 0, 0 of 19,640 | 1.270 mW, 2.000 mW |
+| jh_isched | 5,948.4 um2 | 39.1 % (2,192.6 um2 of cells) | 18,331 | 0 | +889.4 ps, +1,089.5 ps | +53.8 ps, +26.1 ps | 0, 0 of 20,212 | 1.340 mW, 2.100 mW |
 
-The `jh_regs` and `jh_tr` runs were made on head f813d58, whose register and timing-recovery RTL is the present one, with both routers sharing two cores. Detailed routing of `jh_regs` took seven iterations (6,482, 623, 345, 8, 1, 1 and 0 violations) in 2 h 3 min with a peak of 8.1 GB, and that of `jh_tr` four iterations (6,752, 529, 287 and 0) in 1 h 52 min with a peak of 9.9 GB. `make gate` passes on both routed netlists: 15 checks for `jh_regs` and 32 checks over 734 clocks for `jh_tr` (large build), each started from X. Detailed routing of `jh_isched` took four iterations (4,852, 530, 302 and 0 violations). `make gate UNIT=jh_isched` passed on that routed netlist (21 checks over 4,371 clocks, started from X). The gate-level test now also drives the two SECDED report inputs and checks each sector's `memory_corrected` flag on its release, and it passes on the synthesized netlist of the present RTL (26 checks over 4,371 clocks, `make synth-unit UNIT=jh_isched` then `make gate UNIT=jh_isched` with no routed netlist in `SYNTH_HOME`). No other unit has been routed.
+The `jh_regs` and `jh_tr` runs were made on head f813d58, whose register and timing-recovery RTL is the present one, with both routers sharing two cores. Detailed routing of `jh_regs` took seven iterations (6,482, 623, 345, 8, 1, 1 and 0 violations) in 2 h 3 min with a peak of 8.1 GB, and that of `jh_tr` four iterations (6,752, 529, 287 and 0) in 1 h 52 min with a peak of 9.9 GB. `make gate` passes on both routed netlists: 15 checks for `jh_regs` and 32 checks over 734 clocks for `jh_tr` (large build), each started from X. The `jh_isched` run was made on head 296a21c, on four cores. Its detailed routing took five iterations (4,771, 598, 388, 13 and 0 violations) in 25 min with a peak of 6.9 GB, and `make gate UNIT=jh_isched` passes on its routed netlist (26 checks over 4,371 clocks, started from X), the two SECDED report inputs and each sector's `memory_corrected` flag included. No other unit has been routed.
 
 The formal proofs and their depths: the LDPC encoder core gives a zero syndrome for every encoded word (abc pdr, unbounded), the decoder core claims convergence only on a zero syndrome (unbounded, k-induction of depth 48 with two invariants of the core proven in the same run, the decision bits cut free so that the proof holds for any datapath values), and the scheduler's ownership (the held slot and the decision targets included), release order, status, iteration properties and release bound of 66 clocks hold without a bound (k-induction of depth 2 with twelve invariants proven in the same run, none assumed, about 35 s on one core in `make formal`). The random simulation of the same harness gives a longest wait of 37 to 38 clocks over seeds 1 to 8. Each property also runs as concurrent SVA in Verilator.
 
@@ -170,7 +170,7 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Viterbi whitening | The lag-5 and lag-6 terms are left out to stay at 16 states |
 | Whole-design synthesis | `make synth` passes the flow's canonicalize step, but the whole design has not finished synthesis on this machine, flat or hierarchical |
 | Timing of units | `jh_vit` has no figure. After its metric buffer and gather were made block-addressed, its hierarchical run was killed by the out-of-memory handler at 6.05 GB after 26.5 minutes while the machine was full, the third attempt. Its eight window engines and the early-decision stage take most of it, and `jh_vit_engine` alone meets timing (above). `jh_ldpc` synthesized with a worst setup slack of -3,290 ps on one unbuffered record-RAM address net; the access is now registered in eight copies and the message store alone has +951.4 ps, but the whole decoder has not been run again, and the record groups now map to `fakeram7_64x256` macros whose timing has not been run. `jh_sbuf`, `jh_siso`, `jh_recov` and `jh_fe` changed since their runs |
-| Layout | `jh_regs` and `jh_tr` are routed on the present RTL with no DRC and setup and hold met at both corners (above). `jh_isched` is routed only on an earlier head, before its two SECDED report inputs were added, and its layout on the present head was started too late to finish here. The second `jh_recov` layout was stopped in placement to keep memory for CI, as the first was stopped in global routing, so it has no routed figure. Each detailed router needs 8 to 10 GB, so two routers and CI fill this machine. The large units (`jh_siso`, `jh_ldpc`, `jh_sbuf`, `jh_vit`, `jh_rsdec`, `jh_fe`, `jh_wenc`) are not routed, and no replicated leaf of them (a Viterbi engine, the decoder's check-node and rotator slice) has been taken through the flow as a hard block |
+| Layout | `jh_regs`, `jh_tr` and `jh_isched` are routed on the present RTL with no DRC and setup and hold met at both corners (above). The second `jh_recov` layout was stopped in placement to keep memory for CI, as the first was stopped in global routing, so it has no routed figure. Each detailed router needs 8 to 10 GB, so two routers and CI fill this machine. The large units (`jh_siso`, `jh_ldpc`, `jh_sbuf`, `jh_vit`, `jh_rsdec`, `jh_fe`, `jh_wenc`) are not routed, and no replicated leaf of them (a Viterbi engine, the decoder's check-node and rotator slice) has been taken through the flow as a hard block |
 | Module size | `jh_sbuf_slot.sv` is still past the split size at 683 lines with its comments, after the hard path's write-back and line pairing were moved to `jh_sbuf_pair.sv` (190 lines). The front end's write side (sample and hard writes and the framing of the stored read, about 220 lines) is the next boundary, but its ports would carry the layout of every slot. `jh_sbuf_llr.sv` (668), `jh_isched.sv` (666), `jh_wenc.sv` (656), `jh_rsdec_stream.sv` (639) and `jh_ldpc_erase.sv` (630) are near or just past it |
 | Proof harnesses | The formal harnesses of the scheduler and the decoder read internal registers by name, and the decoder's hard-codes the proof core's pipeline depths. The scheduler's release-bound invariants are written for the proof build's budget of 2 iterations and its stand-in timing, so a change to the loop's phase timing or to the harness must update them |
 | LDPC code | The parity inverse has 50 circulant terms against a floor of 18, and the in-row proximity cycles that in-order filling creates are not reduced. A second search was tried and not taken: its best parity part had 48 terms, and its shifts lowered the proximity 4-cycles from 3,272,542 to 3,271,986 but raised the 6-cycles from 116,736 to 122,880 and the cross-row proximity cycles from 1,053 to 1,315. The in-row cycles come from in-order filling and cannot be removed by shifts, only by interleaving the written order inside each group |
