@@ -146,7 +146,7 @@ Layout with `make pnr UNIT=<unit>` on the stock flow with the one config and SDC
 | jh_tr | 10,710.0 um2 | 41.5 % (4,257.0 um2 of cells) | 30,674 | 0 | +253.0 ps, +790.4 ps | +54.7 ps, +20.9 ps | 0, 0 of 33,843 | 3.370 mW, 5.430 mW |
 | jh_isched | 5,948.4 um2 | 39.1 % (2,192.6 um2 of cells) | 18,331 | 0 | +889.4 ps, +1,089.5 ps | +53.8 ps, +26.1 ps | 0, 0 of 20,212 | 1.340 mW, 2.100 mW |
 
-The `jh_regs` and `jh_tr` runs were made on head f813d58, whose register and timing-recovery RTL is the present one, with both routers sharing two cores. Detailed routing of `jh_regs` took seven iterations (6,482, 623, 345, 8, 1, 1 and 0 violations) in 2 h 3 min with a peak of 8.1 GB, and that of `jh_tr` four iterations (6,752, 529, 287 and 0) in 1 h 52 min with a peak of 9.9 GB. `make gate` passes on both routed netlists: 15 checks for `jh_regs` and 32 checks over 734 clocks for `jh_tr` (large build), each started from X. The `jh_isched` run was made on head 296a21c, on four cores. Its detailed routing took five iterations (4,771, 598, 388, 13 and 0 violations) in 25 min with a peak of 6.9 GB, and `make gate UNIT=jh_isched` passes on its routed netlist (26 checks over 4,371 clocks, started from X), the two SECDED report inputs and each sector's `memory_corrected` flag included. No other unit has been routed.
+The `jh_regs` and `jh_tr` runs were made on head f813d58, whose register and timing-recovery RTL is the present one, with the two routers sharing two cores for most of their detailed routing. Detailed routing of `jh_regs` took seven iterations (6,482, 623, 345, 8, 1, 1 and 0 violations) in 2 h 3 min with a peak of 8.1 GB, and that of `jh_tr` four iterations (6,752, 529, 287 and 0) in 1 h 52 min with a peak of 9.9 GB. `make gate` passes on both routed netlists: 15 checks for `jh_regs` and 32 checks over 734 clocks for `jh_tr` (large build), each started from X. The `jh_isched` run was made on head 296a21c, on four cores. Its detailed routing took five iterations (4,771, 598, 388, 13 and 0 violations) in 25 min with a peak of 6.9 GB, and `make gate UNIT=jh_isched` passes on its routed netlist (26 checks over 4,371 clocks, started from X), the two SECDED report inputs and each sector's `memory_corrected` flag included. No other unit has been routed.
 
 The formal proofs and their depths: the LDPC encoder core gives a zero syndrome for every encoded word (abc pdr, unbounded), the decoder core claims convergence only on a zero syndrome (unbounded, k-induction of depth 48 with two invariants of the core proven in the same run, the decision bits cut free so that the proof holds for any datapath values), and the scheduler's ownership (the held slot and the decision targets included), release order, status, iteration properties and release bound of 66 clocks hold without a bound (k-induction of depth 2 with twelve invariants proven in the same run, none assumed, about 35 s on one core in `make formal`). The random simulation of the same harness gives a longest wait of 37 to 38 clocks over seeds 1 to 8. Each property also runs as concurrent SVA in Verilator.
 
