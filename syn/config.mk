@@ -9,6 +9,11 @@ export DESIGN_NICKNAME = $(JH_TOP)
 
 # Sources
 export VERILOG_FILES = $(addprefix $(JH_ROOT)/,$(shell grep -v '^//' $(JH_ROOT)/rtl/jh_rdc.f))
+
+# Add the layout wrapper of a leaf, which is kept out of the product file list
+# and read only when JH_TOP names it
+export VERILOG_FILES += $(wildcard $(JH_ROOT)/syn/leaf/$(JH_TOP).sv)
+
 export VERILOG_INCLUDE_DIRS = $(JH_ROOT)/rtl
 export VERILOG_DEFINES = -D JH_ASAP7_MACROS
 export SDC_FILE = $(JH_ROOT)/syn/constraint.sdc

@@ -27,6 +27,22 @@ set_input_delay -min $input_min_delay -clock clk $data_inputs
 set_output_delay -max $io_max_delay -clock clk [all_outputs]
 set_output_delay -min $output_min_delay -clock clk [all_outputs]
 
+# The decoder slice is driven by the core's pipeline flops and its outputs leave
+# from the check-node flops. Give its inputs 10% outside, for clock-to-Q and the
+# wire across the decoder, and its outputs 70%, for the layer update and record
+# write that follow in the core. The flush input comes from outside the core and
+# the reset through its synchronizer, so both keep the common budget.
+if {[current_design] eq "jh_ldpc_slice"} {
+  set pipeline_inputs {}
+  foreach port $data_inputs {
+    if {[get_name $port] ni [list flush_i $rst_port_name]} {
+      lappend pipeline_inputs $port
+    }
+  }
+  set_input_delay -max [expr {0.10 * $clk_period}] -clock clk $pipeline_inputs
+  set_output_delay -max [expr {0.70 * $clk_period}] -clock clk [all_outputs]
+}
+
 # The top-level reset pin is asserted asynchronously and released only through
 # the reset synchronizer, so it has no timing relation to the clock. Inside a
 # unit the same pin is a synchronized net and stays timed.

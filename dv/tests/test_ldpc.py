@@ -479,3 +479,14 @@ def test_message_store_posted_write():
     binary = simrun.build("ldpc_msg", "tb_ldpc_msg", sources)
     output = simrun.run(binary, timeout=300)
     assert "[tb_msg] " in output
+
+
+def test_ldpc_slice_gate_sequence_on_rtl():
+    """The directed layers of the slice's gate-level test on the RTL, so that a netlist failure
+    of make gate can be told apart from a wrong expected value."""
+    sources = [str(ROOT / name) for name in (
+        "rtl/jh_pkg.sv", "rtl/jh_ldpc_rotate.sv", "rtl/jh_ldpc_cnu.sv",
+        "syn/leaf/jh_ldpc_slice.sv", "dv/tb/gate/tb_ldpc_slice_gate.sv")]
+    print("[ldpc] check-node slice: gate-level layers on the RTL", flush=True)
+    output = simrun.run(simrun.build("ldpc_slice_gate_rtl", "tb_ldpc_slice_gate", sources))
+    assert "[gate] PASS" in output
