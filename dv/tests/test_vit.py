@@ -540,3 +540,14 @@ def test_short_streams(tmp_path, build):
                                                  rng), TARGET, 0, 0, sync_block=5)
         print(f"[vit] short stream {build}: {blocks} blocks", flush=True)
         run_windows(tmp_path, build, [first, second], idle=40, start=20, seed=blocks)
+
+
+def test_engine_gate_sequence_on_rtl():
+    """The two windows of the engine's gate-level test on the RTL, so that a netlist failure of
+    make gate can be told apart from a wrong expected value."""
+    sources = [str(ROOT / name) for name in (
+        "rtl/jh_vit_pkg.sv", "rtl/jh_vit_acs.sv", "rtl/jh_vit_best.sv", "rtl/jh_vit_engine.sv",
+        "dv/tb/gate/tb_vit_engine_gate.sv")]
+    print("[vit] window engine: gate-level windows on the RTL", flush=True)
+    output = simrun.run(simrun.build("vit_engine_gate_rtl", "tb_vit_engine_gate", sources))
+    assert "[gate] PASS" in output

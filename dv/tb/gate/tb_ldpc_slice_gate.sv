@@ -197,7 +197,8 @@ module tb_ldpc_slice_gate;
     checks = 0;
     seed = 32'd20261222;
 
-    // Hold every input at 0 and run two clocks before the first reset
+    // Hold every input at 0 and run two clocks before the first reset. The record
+    // flag loads a known 0 at the first edge, so it is checked before that edge.
     rst_n = 1'b1;
     flush = 1'b0;
     offset = '0;
@@ -207,12 +208,16 @@ module tb_ldpc_slice_gate;
     first = 1'b0;
     last = 1'b0;
     index = '0;
-    repeat (2) @(posedge clk);
     #0.1;
 `ifdef VERILATOR
-    $display("[gate] skip record flag unknown before the first reset, because Verilator has no X");
+    $display("[gate] skip outputs unknown before the first reset, because Verilator has no X");
 `else
-    check("record flag unknown before the first reset", record_valid === 1'bx);
+    check("record flag unknown before the first edge", record_valid === 1'bx);
+`endif
+    repeat (2) @(posedge clk);
+    #0.1;
+`ifndef VERILATOR
+    check("record unknown before the first layer", (^{min1, min2, min_index, parity}) === 1'bx);
 `endif
 
     // Enter and leave reset
