@@ -61,7 +61,7 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with y
 | `make overload` | the overload run: noisy chunks of 21 sectors at full rate beyond the load condition (17.3 to 17.7 dB, written-bit flips, a data and noise seed per chunk) in both builds, each delivered sector with `SC_OK` compared with the data written and every code and packet with the model, then the totals over the chunks of the present commit, which fail on a good status with wrong data, on a difference from the model or under 5,000 sectors a build (outside CI, `OVERLOAD_CHUNKS`, `OVERLOAD_FIRST` and `OVERLOAD_JOBS` as for `make throughput`) |
 | `make recovery-rate` | the model-only recovery-rate run: a scan of 17.2 to 17.5 dB for the SNR at which one first read in ten fails, then chunks of 10 sectors on `MODEL_JOBS` (3) jobs until 100 first reads fail, each retried with combining up to four reads and erasure RS. Finished chunks go to `build/recovery_rate.jsonl` and resume on the same commit, and `RECOVERY_ARGS` passes `--snr` and `--lanes` (outside CI) |
 | `make fixed-point-loss` | the model-only fixed-point loss run: the loop and its floating-point twin read the same sectors at a few SNRs (17.3 to 17.7 dB by default) in seeded chunks on `MODEL_JOBS` jobs, with a record file `build/fixed_point_loss.jsonl`, and the SNRs at which each fails one sector in a hundred are compared (outside CI, `FIXED_POINT_ARGS` sets the sectors and SNRs) |
-| `make gate UNIT=<unit>` | the `jh_regs` (default), `jh_isched` or `jh_tr` netlist in Icarus with the ASAP7 cell models, started from X, taking the routed netlist of `make pnr` when there is one and the synthesized one otherwise: every control output known in and after reset, then a directed test of the unit's own function (APB accesses, an interrupt and the error responses for the registers, five sectors through the loop and in-order release for the scheduler, four reads and a split sector of the large build for timing recovery, compared in every clock with a model of `doc/front_end.rst` in the testbench) with expected values from the specification (outside CI). `test_tr.py::test_tr_gate_sequence_on_rtl` runs the `jh_tr` sequence on the RTL in `make test` |
+| `make gate UNIT=<unit>` | the `jh_regs` (default), `jh_isched`, `jh_tr`, `jh_vit_engine` or `jh_ldpc_slice` netlist in Icarus with the ASAP7 cell models, started from X, taking the routed netlist of `make pnr` when there is one and the synthesized one otherwise: every control output known in and after reset, then a directed test of the unit's own function (APB accesses, an interrupt and the error responses for the registers, five sectors through the loop and in-order release for the scheduler, four reads and a split sector of the large build for timing recovery, compared in every clock with a model of `doc/front_end.rst` in the testbench, two windows of the Viterbi engine against a radix-4 trellis of `doc/detector.rst`, and twelve layers of the decoder slice against the min-sum rules of `doc/decoder.rst`) with expected values from the specification (outside CI). `test_tr.py::test_tr_gate_sequence_on_rtl`, `test_vit.py::test_engine_gate_sequence_on_rtl` and `test_ldpc.py::test_ldpc_slice_gate_sequence_on_rtl` run the same sequences on the RTL in `make test` |
 | `make macros` | the RAM macros of every unit as the wrappers map them for ASAP7, from the slang elaboration, with the bits stored against the macro bits; it fails while the block is over 400 macros or under 60 % fill (outside CI) |
 | `make mutants` | every row of the mutant table (deliberate test bugs): each test row applied to a copy and run against its test, each proof row proved in both builds, then one line of counts (rows, killed, proven equivalent, waived, not settled); it fails when any row is not settled |
 | `python3 scripts/mutants.py prove [ID ...]` | the proof rows (every enabled one, or those named) proved equivalent in both builds by Yosys `equiv_simple` and `equiv_induct` on the module of the row's file, with its submodules turned into ports, and the prover controls, killed rows that must fail the same flow |
@@ -136,7 +136,14 @@ Post-synthesis timing on ASAP7 at the slow corner and a 3,125 ps clock, from `ma
 | jh_siso | 478,685 | +1,153.6 ps |
 | jh_rsdec | 223,061 | +985.7 ps |
 | jh_ldpc | 140,524 um2 of standard cells (the hierarchical report gives area, not a flat cell count), 293 macros | -3,290.0 ps (2 h 25 min), see the known issues |
-| jh_vit_engine, one of the eight window engines of jh_vit | 75,344 (9,005.3 um2, no macro) | +1,116.4 ps, hold +50.6 ps (fast corner +1,184.9 ps and +20.0 ps), on the block-addressed metric buffer |
+| jh_vit_engine, one of the eight window engines of jh_vit | 75,344 (hierarchical, 9,005.3 um2, no macro, on the present RTL) | +1,116.4 ps, hold +50.6 ps (fast corner +1,184.9 ps and +20.0 ps) |
+| jh_ldpc_slice, the decoder's input rotator and check-node unit on 64 lanes | 31,620 (hierarchical, 4,267.5 um2, no macro, on the present RTL) | +834.3 ps, hold +22.6 ps (fast corner +890.2 ps and +18.5 ps), register to register +2,157.9 ps |
+
+Two replicated leaves are prepared as hard blocks for layout. `jh_vit_engine` is taken as it is, with its default parameters (engine 0 of eight, large build). The decoder slice `jh_ldpc_slice` (`syn/leaf/jh_ldpc_slice.sv`) is the rotator that aligns a column to the check rows, feeding the check-node unit, as `jh_ldpc_core` instantiates them (`u_rotate_in` and the `u_cnu` of `jh_ldpc_check`). At the full Z of 256 lanes it is well over the 40,000 cells that a layout on this machine allows, because the same slice on 128 lanes synthesized to 68,153 cells (46,933 in the check-node unit and 21,220 in the rotator). The slice therefore has 64 lanes, and its rotator turns modulo 64 with two stages of three shift levels, where the product's has two stages of four. It leaves out the subtraction of the old messages and its register (the rotator's output register feeds the check-node unit directly, which keeps one register to register stage of the same depth), the layer buffer and its message update, the record packing and the return rotator. The wrapper is read by the flow only when `UNIT` names it (`syn/config.mk`), and `rtl/jh_rdc.f` does not list it.
+
+Every port of a unit keeps 30 % of the period outside it. The slice has its own budget in `syn/constraint.sdc`, selected by its design name. Its inputs are driven straight from the core's pipeline flops (the formed column, the edge fields and the pass offset), so 10 % is left outside them for clock-to-Q and the wire across the decoder. Its outputs leave from the check-node flops and feed the layer update and the record write in the core, so 70 % is left outside them. `flush_i` and `rst_ni` keep 30 %. The Viterbi engine keeps 30 % on every port, because `jh_vit` selects its base and block count by stream before they reach it, and the serializer picks its decisions out of the eight engines' outputs.
+
+`make gate` passes on both synthesized netlists, started from X: 14 checks over 132 clocks for `jh_vit_engine` and 41 checks for `jh_ldpc_slice`, whose twelve layers (2 to 69 edges, offsets 0 to 7, one layer of equal magnitudes) are compared in every lane.
 
 Layout with `make pnr UNIT=<unit>` on the stock flow with the one config and SDC, at both corners. Every unit in the table was routed on its present RTL.
 
@@ -170,7 +177,7 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Viterbi whitening | The lag-5 and lag-6 terms are left out to stay at 16 states |
 | Whole-design synthesis | `make synth` passes the flow's canonicalize step, but the whole design has not finished synthesis on this machine, flat or hierarchical |
 | Timing of units | `jh_vit` has no figure. After its metric buffer and gather were made block-addressed, its hierarchical run was killed by the out-of-memory handler at 6.05 GB after 26.5 minutes while the machine was full, the third attempt. Its eight window engines and the early-decision stage take most of it, and `jh_vit_engine` alone meets timing (above). `jh_ldpc` synthesized with a worst setup slack of -3,290 ps on one unbuffered record-RAM address net; the access is now registered in eight copies and the message store alone has +951.4 ps, but the whole decoder has not been run again, and the record groups now map to `fakeram7_64x256` macros whose timing has not been run. `jh_sbuf`, `jh_siso`, `jh_recov` and `jh_fe` changed since their runs |
-| Layout | `jh_regs`, `jh_tr` and `jh_isched` are routed on the present RTL with no DRC and setup and hold met at both corners (above). The second `jh_recov` layout was stopped in placement to keep memory for CI, as the first was stopped in global routing, so it has no routed figure. Each detailed router needs 8 to 10 GB, so two routers and CI fill this machine. The large units (`jh_siso`, `jh_ldpc`, `jh_sbuf`, `jh_vit`, `jh_rsdec`, `jh_fe`, `jh_wenc`) are not routed, and no replicated leaf of them (a Viterbi engine, the decoder's check-node and rotator slice) has been taken through the flow as a hard block |
+| Layout | `jh_regs`, `jh_tr` and `jh_isched` are routed on the present RTL with no DRC and setup and hold met at both corners (above). The second `jh_recov` layout was stopped in placement to keep memory for CI, as the first was stopped in global routing, so it has no routed figure. Each detailed router needs 8 to 10 GB, so two routers and CI fill this machine. The large units (`jh_siso`, `jh_ldpc`, `jh_sbuf`, `jh_vit`, `jh_rsdec`, `jh_fe`, `jh_wenc`) are not routed. Their two replicated leaves, `jh_vit_engine` (75,344 cells, above the 40,000 a layout here allows) and `jh_ldpc_slice` (31,620 cells), are synthesized and pass `make gate` on the synthesized netlist, but neither has finished layout: both were queued behind the router lock, which the `jh_recov` layout held, and had not reached routing when this table was written |
 | Module size | `jh_sbuf_slot.sv` is still past the split size at 683 lines with its comments, after the hard path's write-back and line pairing were moved to `jh_sbuf_pair.sv` (190 lines). The front end's write side (sample and hard writes and the framing of the stored read, about 220 lines) is the next boundary, but its ports would carry the layout of every slot. `jh_sbuf_llr.sv` (668), `jh_isched.sv` (666), `jh_wenc.sv` (656), `jh_rsdec_stream.sv` (639) and `jh_ldpc_erase.sv` (630) are near or just past it |
 | Proof harnesses | The formal harnesses of the scheduler and the decoder read internal registers by name, and the decoder's hard-codes the proof core's pipeline depths. The scheduler's release-bound invariants are written for the proof build's budget of 2 iterations and its stand-in timing, so a change to the loop's phase timing or to the harness must update them |
 | LDPC code | The parity inverse has 50 circulant terms against a floor of 18, and the in-row proximity cycles that in-order filling creates are not reduced. A second search was tried and not taken: its best parity part had 48 terms, and its shifts lowered the proximity 4-cycles from 3,272,542 to 3,271,986 but raised the 6-cycles from 116,736 to 122,880 and the cross-row proximity cycles from 1,053 to 1,315. The in-row cycles come from in-order filling and cannot be removed by shifts, only by interleaving the written order inside each group |
