@@ -884,6 +884,12 @@ only the units below have a gate-level testbench.
      - ``dv/tb/gate/tb_tr_gate.sv``
      - passes on the synthesized netlist of the large build, 32 checks over
        734 clocks
+   * - ``jh_vit_engine``
+     - ``dv/tb/gate/tb_vit_engine_gate.sv``
+     - passes on the synthesized netlist, 14 checks over 132 clocks
+   * - ``jh_ldpc_slice``
+     - ``dv/tb/gate/tb_ldpc_slice_gate.sv``
+     - passes on the synthesized netlist, 41 checks
 
 The timing-recovery testbench runs five reads of the large build. The first
 has a 256-bit preamble, so it acquires and then tracks, and its primary mark
@@ -906,6 +912,29 @@ RTL in Verilator under ``make test``, so a netlist failure can be told apart
 from a wrong expected value. Verilator has no X, so that run skips the check
 that the outputs are unknown before the first reset and says so, and it
 passes 31 checks.
+
+The Viterbi engine testbench runs engine 0 of the large build. It decides
+window 0 of stream 0 (positions 0 to 95, no warm-up) and then window 8 of
+stream 1 (positions 480 to 607) while stream 1 holds its parameter set, with
+the live state terms inverted so that a wrong pick shows. Metrics and
+correlation terms are drawn at random, K[s'][j] is formed from the correlation
+terms by the Q[s] rule of ``detector.rst``, and a radix-4 trellis in the
+testbench gives the 64 expected decisions of each window, which must leave
+once with their window number and stream.
+
+The decoder slice is ``syn/leaf/jh_ldpc_slice.sv``, the decoder's input
+rotator feeding its check-node unit on 64 lanes, which is a layout leaf and
+not product RTL. Its testbench streams twelve layers (69, 2 and 3 edges, then
+random lengths, offsets 0 to 7), each column rotated by a random shift and its
+edge fields given two clocks later, and compares min1, min2, the index and the
+sign parity of every lane with steps 3 and 4 of the pass arithmetic in
+``decoder.rst``. One layer has equal magnitudes in every edge to check the tie
+rule, and a layer flushed at its last edge must give no record flag. Layers of
+one edge are not run, because the document does not define m2 for them.
+
+``test_vit.py::test_engine_gate_sequence_on_rtl`` and
+``test_ldpc.py::test_ldpc_slice_gate_sequence_on_rtl`` run both testbenches
+on the RTL in the same way, skipping the checks of unknown outputs.
 
 Open cases
 ----------
@@ -931,6 +960,9 @@ These cases have no test:
 * a W1C of the events of the first status record of a run, or of a flushed
   record, in the clock after its transfer,
 * the gate-level run of the whole synthesized design, because only the
-  ``jh_regs``, ``jh_isched`` and ``jh_tr`` netlists run under ``make gate``,
+  ``jh_regs``, ``jh_isched``, ``jh_tr``, ``jh_vit_engine`` and
+  ``jh_ldpc_slice`` netlists run under ``make gate``,
+* the routed netlists of ``jh_vit_engine`` and ``jh_ldpc_slice``, which have
+  not finished layout,
 * timing recovery in the small build at gate level, because
   ``tb_tr_gate.sv`` has the port widths and latencies of the large build.
