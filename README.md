@@ -65,7 +65,7 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with y
 | `make macros` | the RAM macros of every unit as the wrappers map them for ASAP7, from the slang elaboration, with the bits stored against the macro bits; it fails while the block is over 400 macros or under 60 % fill (outside CI) |
 | `make mutants` | every row of the mutant table (deliberate test bugs): each test row applied to a copy and run against its test, each proof row proved in both builds, then one line of counts (rows, killed, proven equivalent, waived, not settled); it fails when any row is not settled |
 | `python3 scripts/mutants.py prove [ID ...]` | the proof rows (every enabled one, or those named) proved equivalent in both builds by Yosys `equiv_simple` and `equiv_induct` on the module of the row's file, with its submodules turned into ports, and the prover controls, killed rows that must fail the same flow |
-| `make synth-unit UNIT=<unit>`, `make synth` | hierarchical synthesis and post-synthesis timing of one unit, or of the whole design, on ASAP7 through the OpenROAD flow (outside CI, `FLOW_HOME` names the flow) |
+| `make synth-unit UNIT=<unit>`, `make synth` | hierarchical synthesis and post-synthesis timing of one unit, or of the whole design, on ASAP7 through the OpenROAD flow (outside CI, `FLOW_HOME` names the flow). `UNIT` can also name a layout leaf of `syn/leaf` (`jh_ldpc_slice`) |
 | `make pnr UNIT=<unit>` | floorplan, placement, clock tree, routing and post-route timing of one unit, then a report of DRC, open nets, cells, macros, die, utilization, and setup slack, hold slack and power at both corners, which fails when a section is missing (outside CI) |
 
 The test command is `make lint elab test formal`. CI runs `bash .ci/run`, which installs the Python packages and runs the same targets with `COVERAGE=1`, then `make coverage` and the enabled mutants, and prints the time of each step.
