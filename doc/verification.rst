@@ -52,14 +52,14 @@ reports a handshake that ran out of time (``ready``, ``accepted`` or
 The read and status stream sinks stay in ``tb_top``. Both ready patterns draw
 from one random sequence in a fixed order, and ``tb_top_score.svh`` pops the
 packet queues by name. Verilator copies a queue passed through a ``ref`` port,
-so a sink model would lose those pops. ``tb_recov``, ``tb_recov_gate`` and
+so a sink model would lose those pops. ``tb_recov``, ``tb_recov_abort`` and
 ``tb_pset_traffic`` keep their own descriptor tasks, because they offer
 descriptors from the rising edge, back to back or with a random LBA drawn in
 the offering clock, which the formatter model cannot reproduce.
 
 Set-up that a unit family shares is kept in an include file:
 ``regs/tb_regs_dut.svh`` (``tb_regs`` and ``tb_regs_trace``),
-``recov/tb_recov_dut.svh`` (``tb_recov`` and ``tb_recov_gate``) and
+``recov/tb_recov_dut.svh`` (``tb_recov`` and ``tb_recov_abort``) and
 ``sbuf/tb_sbuf_dut.svh`` (``tb_sbuf_merge``, and ``tb_sbuf_slot`` and
 ``tb_sbuf_asperity`` through ``sbuf/tb_sbuf_siso_port.svh``). Each holds the
 DUT, its port signals and, where the family has them in common, the check

@@ -135,12 +135,21 @@ def test_recov_gate_abort(build):
     print(f"[recov] build {build}: {len(rows)} read gate cases, {aborts} of them aborts",
           flush=True)
     assert 0 < aborts < len(rows)
-    folder = simrun.BUILD / "sim" / f"recov_gate_{build}"
+    folder = simrun.BUILD / "sim" / f"recov_abort_{build}"
     folder.mkdir(parents=True, exist_ok=True)
     case_file = folder / "cases.txt"
     case_file.write_text("".join(" ".join(str(value) for value in row) + "\n" for row in rows))
-    binary = simrun.build(f"recov_gate_{build}", "tb_recov_gate",
-                          sources() + [str(simrun.ROOT / "dv/tb/recov/tb_recov_gate.sv")],
+    binary = simrun.build(f"recov_abort_{build}", "tb_recov_abort",
+                          sources() + [str(simrun.ROOT / "dv/tb/recov/tb_recov_abort.sv")],
                           parameters={"BUILD": build})
     output = simrun.run(binary, plusargs=[f"+cases={case_file}"], seed=build + 3)
-    assert f"[recov_gate] {len(rows)} cases run" in output
+    assert f"[recov_abort] {len(rows)} cases run" in output
+
+
+def test_recov_gate_sequence_on_rtl():
+    """The directed sequence of the gate-level test on the RTL, so that a netlist failure of
+    make gate can be told apart from a wrong expected value."""
+    print("[recov] gate-level sequence on the RTL", flush=True)
+    binary = simrun.build("recov_gate_rtl", "tb_recov_gate",
+                          sources() + [str(simrun.ROOT / "dv/tb/gate/tb_recov_gate.sv")])
+    simrun.run(binary)

@@ -1,6 +1,6 @@
 // Read gate abort testbench
 
-module tb_recov_gate #(
+module tb_recov_abort #(
     parameter jh_pkg::jh_build_e BUILD = jh_pkg::BUILD_LARGE
 );
   import jh_pkg::*;
@@ -178,11 +178,11 @@ module tb_recov_gate #(
               item.expected, pulses, pulse_clock));
       end
       index++;
-      if (index % 20 == 0) $display("[recov_gate] %0d cases run", index);
+      if (index % 20 == 0) $display("[recov_abort] %0d cases run", index);
     end
     $fclose(file);
     check(index > 0, "the case file holds cases");
-    $display("[recov_gate] %0d cases run", index);
+    $display("[recov_abort] %0d cases run", index);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
