@@ -884,6 +884,10 @@ only the units below have a gate-level testbench.
      - ``dv/tb/gate/tb_tr_gate.sv``
      - passes on the synthesized netlist of the large build, 32 checks over
        734 clocks
+   * - ``jh_recov``
+     - ``dv/tb/gate/tb_recov_gate.sv``
+     - fails 1 of 18 checks on the synthesized netlist of the large build
+       (``fmt_status_o`` in reset, see Open cases), 24,800 clocks
 
 The timing-recovery testbench runs five reads of the large build. The first
 has a 256-bit preamble, so it acquires and then tracks, and its primary mark
@@ -907,6 +911,50 @@ from a wrong expected value. Verilator has no X, so that run skips the check
 that the outputs are unknown before the first reset and says so, and it
 passes 31 checks.
 
+The recovery-unit testbench runs one sequence of the large build over 24,800
+clocks. Eight descriptors fill the FIFO, and a ninth waits until the first
+read gate takes one. That gate pairs with the read behind an older write, and
+every gate rise is checked for the tag, descriptor and parameter set that it
+hands out. A failed combining read holds its slot, and three retries are
+merged into it, the last one being the slot's fourth read. A retry on a set
+with another FIR tap is decoded alone. Two short read gates are aborted, while
+two whole reads and the second fragment of a split read have gates exactly as
+long as the rule of the Errors table requires, and are not. The writes are a
+split write whose second gate is exactly as long as it must be, a split write
+whose second gate is one clock short and a short whole write. Stand-ins for
+the scheduler, the front end, the write path and the RS decoder give fixed
+answers, and a model of the rules in ``interface.rst`` and ``scheduler.rst``
+compares the outputs in every clock, the formatter results and their ``held``
+bits included. In the netlist every other output is known from reset, and
+``fmt_status_o`` is unknown outside its valid pulses until clock 10,061,
+after two read and two write results. The testbench notes each change of the
+unknown data outputs, and fails a run only for a control output, or a data
+output under its valid, that is unknown.
+
+Where the specification gives no clock at the unit's ports, the model allows
+a window. ``wr_start_o`` and ``wr_gate_o`` may follow the write gate by up to
+2 clocks, a formatter result may come up to 2 clocks after ``done_valid_i`` or
+``wr_done_valid_i``, and ``pset_busy_o`` is not compared in a clock with a
+gate rise, a descriptor transfer or a result. The held slot's read count has
+no output of its own. In a legal sequence the scheduler frees the held slot
+when the fourth read leaves the loop, so ``held`` = 0 for that read also
+follows from ``held_valid_i``. The sequence has no gate error, soft reset,
+rearm, ``RELEASE_HELD`` or servo gate, and it runs the large build only. The
+netlist takes ``psets_i`` as one 1,732-bit vector, and the testbench places
+set 0 in its top bits, which is how a ``[0:3]`` unpacked array is laid out as
+a packed vector. The RTL run maps the vector back to the array in the same
+order, and the netlist showed the expected set on ``rd_pset_o`` at every read
+start, so that order holds for the synthesized netlist.
+
+``test_recov.py::test_recov_gate_sequence_on_rtl`` runs the same testbench on
+the RTL in Verilator under ``make test``. That run starts in reset, because
+Verilator's random start state trips the unit's queue assertions, so it skips
+the check that the outputs are unknown before the first reset and says so. It
+also waives the check that ``fmt_status_o`` is 0 in reset
+(``+waive_fmt_status_reset``), and passes 16 checks.
+``test_recov_fmt_status_reset_on_rtl`` runs it with that check, which fails
+(see Open cases).
+
 Open cases
 ----------
 
@@ -917,7 +965,11 @@ These cases have a test that still fails, marked xfail:
   a bound of 10 (``test_tr.py::test_tr_split_restarts_loop``),
 * the slot, hard and context placements of ``test_top.py::test_top_secded`` in
   the small build, where no read of the base scenario iterates, so those
-  placements read no such word.
+  placements read no such word,
+* the reset value of ``fmt_status_o``, a top-level port that a hardware reset
+  must drive to 0, which ``jh_recov`` leaves unset until its first formatter
+  result (``test_recov.py::test_recov_fmt_status_reset_on_rtl``, and one
+  failing check of ``make gate UNIT=jh_recov``).
 
 The total test of ``make overload`` fails on its sector count, because 189
 sectors of each build have run on one commit against the 5,000 it needs.
@@ -931,6 +983,7 @@ These cases have no test:
 * a W1C of the events of the first status record of a run, or of a flushed
   record, in the clock after its transfer,
 * the gate-level run of the whole synthesized design, because only the
-  ``jh_regs``, ``jh_isched`` and ``jh_tr`` netlists run under ``make gate``,
+  ``jh_regs``, ``jh_isched``, ``jh_tr`` and ``jh_recov`` netlists run under
+  ``make gate``,
 * timing recovery in the small build at gate level, because
   ``tb_tr_gate.sv`` has the port widths and latencies of the large build.
