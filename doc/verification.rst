@@ -886,8 +886,9 @@ only the units below have a gate-level testbench.
        734 clocks
    * - ``jh_recov``
      - ``dv/tb/gate/tb_recov_gate.sv``
-     - fails 1 of 18 checks on the synthesized netlist of the large build
-       (``fmt_status_o`` in reset, see Open cases), 24,800 clocks
+     - 17 of 18 checks over 24,800 clocks of the large build passed on a
+       netlist synthesized before ``fmt_status_o`` was made zero outside a
+       result, which the failed check found
 
 The timing-recovery testbench runs five reads of the large build. The first
 has a 256-bit preamble, so it acquires and then tracks, and its primary mark
@@ -925,9 +926,7 @@ whose second gate is one clock short and a short whole write. Stand-ins for
 the scheduler, the front end, the write path and the RS decoder give fixed
 answers, and a model of the rules in ``interface.rst`` and ``scheduler.rst``
 compares the outputs in every clock, the formatter results and their ``held``
-bits included. In the netlist every other output is known from reset, and
-``fmt_status_o`` is unknown outside its valid pulses until clock 10,061,
-after two read and two write results. The testbench notes each change of the
+bits included. The testbench notes each change of the
 unknown data outputs, and fails a run only for a control output, or a data
 output under its valid, that is unknown.
 
@@ -949,11 +948,8 @@ start, so that order holds for the synthesized netlist.
 ``test_recov.py::test_recov_gate_sequence_on_rtl`` runs the same testbench on
 the RTL in Verilator under ``make test``. That run starts in reset, because
 Verilator's random start state trips the unit's queue assertions, so it skips
-the check that the outputs are unknown before the first reset and says so. It
-also waives the check that ``fmt_status_o`` is 0 in reset
-(``+waive_fmt_status_reset``), and passes 16 checks.
-``test_recov_fmt_status_reset_on_rtl`` runs it with that check, which fails
-(see Open cases).
+the check that the outputs are unknown before the first reset and says so, and
+it passes 17 checks.
 
 Open cases
 ----------
@@ -965,11 +961,7 @@ These cases have a test that still fails, marked xfail:
   a bound of 10 (``test_tr.py::test_tr_split_restarts_loop``),
 * the slot, hard and context placements of ``test_top.py::test_top_secded`` in
   the small build, where no read of the base scenario iterates, so those
-  placements read no such word,
-* the reset value of ``fmt_status_o``, a top-level port that a hardware reset
-  must drive to 0, which ``jh_recov`` leaves unset until its first formatter
-  result (``test_recov.py::test_recov_fmt_status_reset_on_rtl``, and one
-  failing check of ``make gate UNIT=jh_recov``).
+  placements read no such word.
 
 The total test of ``make overload`` fails on its sector count, because 189
 sectors of each build have run on one commit against the 5,000 it needs.

@@ -517,7 +517,8 @@ module jh_recov
   end
 
   assign fmt_status_valid_o = (status_count_q != '0);
-  assign fmt_status_o       = status_q[status_head_q];
+  // Give zero outside a result, because the queue words have no reset
+  assign fmt_status_o = fmt_status_valid_o ? status_q[status_head_q] : '0;
 
   // Combine retries into the held slot
   jh_recov_combine u_combine (

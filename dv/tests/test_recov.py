@@ -153,16 +153,7 @@ def gate_sequence_binary():
 
 def test_recov_gate_sequence_on_rtl():
     """The directed sequence of the gate-level test on the RTL, so that a netlist failure of
-    make gate can be told apart from a wrong expected value. The reset value of fmt_status_o is
-    waived here and checked by test_recov_fmt_status_reset_on_rtl."""
+    make gate can be told apart from a wrong expected value."""
     print("[recov] gate-level sequence on the RTL", flush=True)
-    output = simrun.run(gate_sequence_binary(), plusargs=["+waive_fmt_status_reset"])
-    assert "[gate] skip fmt_status_o 0 in reset" in output
-
-
-@pytest.mark.xfail(strict=True, reason="fmt_status_o keeps no reset value, although every "
-                   "top-level output must be 0 in reset (interface.rst, Clock and reset)")
-def test_recov_fmt_status_reset_on_rtl():
-    """The gate-level sequence with the reset value of fmt_status_o checked."""
-    print("[recov] gate-level sequence on the RTL, fmt_status_o reset value checked", flush=True)
-    simrun.run(gate_sequence_binary())
+    output = simrun.run(gate_sequence_binary())
+    assert ", 0 failed over" in output

@@ -982,11 +982,8 @@ module tb_recov_gate;
     check("no transfer, start, gate, pulse, command, event or busy set in reset", control_idle());
 
     // Check the reset value of fmt_status_o, which leaves the block as a top-level port
-    if ($test$plusargs("waive_fmt_status_reset"))
-      $display("[gate] skip fmt_status_o 0 in reset, waived as a known issue (0x%04x)", fmt_status);
-    else
-      check($sformatf("fmt_status_o 0 in reset, as every top-level output (0x%04x)", fmt_status),
-            fmt_status === '0);
+    check($sformatf("fmt_status_o 0 in reset, as every top-level output (0x%04x)", fmt_status),
+          fmt_status === '0);
 
     // Leave reset with the model in its reset state
     @(negedge clk);

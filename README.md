@@ -146,7 +146,7 @@ Layout with `make pnr UNIT=<unit>` on the stock flow with the one config and SDC
 | jh_tr | 10,710.0 um2 | 41.5 % (4,257.0 um2 of cells) | 30,674 | 0 | +253.0 ps, +790.4 ps | +54.7 ps, +20.9 ps | 0, 0 of 33,843 | 3.370 mW, 5.430 mW |
 | jh_isched | 5,948.4 um2 | 39.1 % (2,192.6 um2 of cells) | 18,331 | 0 | +889.4 ps, +1,089.5 ps | +53.8 ps, +26.1 ps | 0, 0 of 20,212 | 1.340 mW, 2.100 mW |
 
-The `jh_regs` and `jh_tr` runs were made on head f813d58, whose register and timing-recovery RTL is the present one, with the two routers sharing two cores for most of their detailed routing. Detailed routing of `jh_regs` took seven iterations (6,482, 623, 345, 8, 1, 1 and 0 violations) in 2 h 3 min with a peak of 8.1 GB, and that of `jh_tr` four iterations (6,752, 529, 287 and 0) in 1 h 52 min with a peak of 9.9 GB. `make gate` passes on both routed netlists: 15 checks for `jh_regs` and 32 checks over 734 clocks for `jh_tr` (large build), each started from X. The `jh_isched` run was made on head 296a21c, on four cores. Its detailed routing took five iterations (4,771, 598, 388, 13 and 0 violations) in 25 min with a peak of 6.9 GB, and `make gate UNIT=jh_isched` passes on its routed netlist (26 checks over 4,371 clocks, started from X), the two SECDED report inputs and each sector's `memory_corrected` flag included. No other unit has been routed. The synthesized `jh_recov` netlist of head 0bb4cc5, whose recovery RTL is the present one, runs under `make gate UNIT=jh_recov` over 24,800 clocks from X, with 17 of 18 checks passing. The one that fails is the reset value of `fmt_status_o` (Known issues).
+The `jh_regs` and `jh_tr` runs were made on head f813d58, whose register and timing-recovery RTL is the present one, with the two routers sharing two cores for most of their detailed routing. Detailed routing of `jh_regs` took seven iterations (6,482, 623, 345, 8, 1, 1 and 0 violations) in 2 h 3 min with a peak of 8.1 GB, and that of `jh_tr` four iterations (6,752, 529, 287 and 0) in 1 h 52 min with a peak of 9.9 GB. `make gate` passes on both routed netlists: 15 checks for `jh_regs` and 32 checks over 734 clocks for `jh_tr` (large build), each started from X. The `jh_isched` run was made on head 296a21c, on four cores. Its detailed routing took five iterations (4,771, 598, 388, 13 and 0 violations) in 25 min with a peak of 6.9 GB, and `make gate UNIT=jh_isched` passes on its routed netlist (26 checks over 4,371 clocks, started from X), the two SECDED report inputs and each sector's `memory_corrected` flag included. No other unit has been routed. The synthesized `jh_recov` netlist of head 0bb4cc5 ran under `make gate UNIT=jh_recov` over 24,800 clocks from X with 17 of 18 checks passing. The one that failed was the reset value of `fmt_status_o`, which the queue of formatter results left unknown until the first result, and `jh_recov` now gives zero outside a result.
 
 The formal proofs and their depths: the LDPC encoder core gives a zero syndrome for every encoded word (abc pdr, unbounded), the decoder core claims convergence only on a zero syndrome (unbounded, k-induction of depth 48 with two invariants of the core proven in the same run, the decision bits cut free so that the proof holds for any datapath values), and the scheduler's ownership (the held slot and the decision targets included), release order, status, iteration properties and release bound of 66 clocks hold without a bound (k-induction of depth 2 with twelve invariants proven in the same run, none assumed, about 35 s on one core in `make formal`). The random simulation of the same harness gives a longest wait of 37 to 38 clocks over seeds 1 to 8. Each property also runs as concurrent SVA in Verilator.
 
@@ -160,7 +160,6 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Gate judgement at the next read | A read's gate is judged in the clock after the later of its gate fall and its sync result. A read start that comes before that clock drops the judgement, so a short read whose next gate rises before its sync result is never reported as aborted. The specification states this, but gives no minimum gap between a short read and the next gate, and the read model's rule for it has no test. For the same reason `jh_tr` counts as blocks of the new read any blocks of the previous read that `jh_fe` still delivers after `rd_start_i`, which happens only when a gate rises within `FE_LATENCY` (4) clocks of the previous gate fall. The gate-level test of `jh_tr` showed this, and no top-level scenario has been checked for a gap that short |
 | Second fragment after a long split preamble | Every fragment starts its timing loop from zero frequency, so a second fragment with the largest split preamble (255 bits) at 300 ppm ends its preamble 13.5 PI steps off in the large build, against the 10 steps that `test_tr.py::test_tr_split_restarts_loop` allows (strict xfail, large build). Tracking recovers afterwards (12.4 steps worst, 6.5 rms). With the reset split preamble of 64 bits the tracking error stays under the 20-step check but its rms is 9.8 steps |
 | Event clocks | The register scoreboard clears every status record's events with a W1C in the clock after its transfer and checks them there, except the first record and the `SC_FLUSHED` record. The specification states no earliest clock for the per-record events, and no clock for `EV_WRITE_DONE`, `EV_UNDERRUN` and `EV_WRITE_ERROR` against `fmt_status_valid_o`, `EV_GATE_ERROR` against the gate rise or the `EV_SECDED_*` events |
-| `fmt_status_o` reset value | A hardware reset must drive every top-level output to 0, but `jh_recov` gives `fmt_status_o` no reset value. From reset until the first formatter result it is unknown in the gate-level run and random in Verilator, while `fmt_status_valid_o` is low. `test_recov.py::test_recov_fmt_status_reset_on_rtl` checks it (strict xfail), `make gate UNIT=jh_recov` fails on that one check, and `test_recov_gate_sequence_on_rtl` waives it |
 | SECDED in the small build | The base scenario of the small build has no read that iterates, so `test_top_secded` cannot place a slot, hard path or context error there (xfail with that reason). The buffer's unit tests check every word kind in both builds |
 | Decoder memory | 961 kbit against about 710 kbit in the plan. The L_s store (212 kbit) could go if the buffer gave a second L_s read at each column's last touch |
 | RAM macros | `make macros` counts 388 macros at 53.0 % fill in the large build and 346 at 63.3 % in the small one, against at most 400 at 60 %, after each context's L_s info and parity columns were put in one RAM and the hard path stored as lines of two words. The small build meets both, and the large build misses the fill. By unit (large build): `jh_ldpc` 187 macros at 46.2 % (961,024 bits), `jh_sbuf` 186 at 53.6 % (5,589,504 bits), `jh_wenc` 13 at 100 %, `jh_rsdec` 2 at 77.3 %. In the large build the buffer's L_d banks waste most (9 macros of 66 x 2,304 bits each, 25.8 % full, and 9 for each 3-word parity bank, 4.7 % full), followed by the decoder's eight record groups (13 %). Reading the L_d word over nine 256-bit beats, in banks that also hold the parity columns, would give 328 macros at 63.9 % (large) and 318 at 68.7 % (small) by the same count. It is not built, because the decoder reads 69 L_d columns in consecutive clocks (layer 0) with a fixed 2-clock answer, which a bank of three 256-bit macros cannot serve, so the decoder's L_d read timing must change first. The script gives no macro area. None of the buffer changes has been through synthesis |
