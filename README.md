@@ -61,7 +61,7 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with y
 | `make overload` | the overload run: noisy chunks of 21 sectors at full rate beyond the load condition (17.3 to 17.7 dB, written-bit flips, a data and noise seed per chunk) in both builds, each delivered sector with `SC_OK` compared with the data written and every code and packet with the model, then the totals over the chunks of the present commit, which fail on a good status with wrong data, on a difference from the model or under 5,000 sectors a build (outside CI, `OVERLOAD_CHUNKS`, `OVERLOAD_FIRST` and `OVERLOAD_JOBS` as for `make throughput`) |
 | `make recovery-rate` | the model-only recovery-rate run: a scan of 17.2 to 17.5 dB for the SNR at which one first read in ten fails, then chunks of 10 sectors on `MODEL_JOBS` (3) jobs until 100 first reads fail, each retried with combining up to four reads and erasure RS. Finished chunks go to `build/recovery_rate.jsonl` and resume on the same commit, and `RECOVERY_ARGS` passes `--snr` and `--lanes` (outside CI) |
 | `make fixed-point-loss` | the model-only fixed-point loss run: the loop and its floating-point twin read the same sectors at a few SNRs (17.3 to 17.7 dB by default) in seeded chunks on `MODEL_JOBS` jobs, with a record file `build/fixed_point_loss.jsonl`, and the SNRs at which each fails one sector in a hundred are compared (outside CI, `FIXED_POINT_ARGS` sets the sectors and SNRs) |
-| `make gate UNIT=<unit>` | the `jh_regs` (default), `jh_isched` or `jh_tr` netlist in Icarus with the ASAP7 cell models, started from X, taking the routed netlist of `make pnr` when there is one and the synthesized one otherwise: every control output known in and after reset, then a directed test of the unit's own function (APB accesses, an interrupt and the error responses for the registers, five sectors through the loop and in-order release for the scheduler, four reads and a split sector of the large build for timing recovery, compared in every clock with a model of `doc/front_end.rst` in the testbench) with expected values from the specification (outside CI). `test_tr.py::test_tr_gate_sequence_on_rtl` runs the `jh_tr` sequence on the RTL in `make test` |
+| `make gate UNIT=<unit>` | the `jh_regs` (default), `jh_isched`, `jh_tr` or `jh_recov` netlist in Icarus with the ASAP7 cell models, started from X, taking the routed netlist of `make pnr` when there is one and the synthesized one otherwise: every control output known in and after reset, then a directed test of the unit's own function (APB accesses, an interrupt and the error responses for the registers, five sectors through the loop and in-order release for the scheduler, four reads and a split sector of the large build for timing recovery, compared in every clock with a model of `doc/front_end.rst` in the testbench, and for the recovery unit a full descriptor FIFO, tags, gate pairing, aborted reads and writes, a split read and write, and three retries merged into a held slot with the `held` bit of each formatter result, compared in every clock with a model of the interface and scheduler rules) with expected values from the specification (outside CI). `test_tr.py::test_tr_gate_sequence_on_rtl` and `test_recov.py::test_recov_gate_sequence_on_rtl` run the `jh_tr` and `jh_recov` sequences on the RTL in `make test` |
 | `make macros` | the RAM macros of every unit as the wrappers map them for ASAP7, from the slang elaboration, with the bits stored against the macro bits; it fails while the block is over 400 macros or under 60 % fill (outside CI) |
 | `make mutants` | every row of the mutant table (deliberate test bugs): each test row applied to a copy and run against its test, each proof row proved in both builds, then one line of counts (rows, killed, proven equivalent, waived, not settled); it fails when any row is not settled |
 | `python3 scripts/mutants.py prove [ID ...]` | the proof rows (every enabled one, or those named) proved equivalent in both builds by Yosys `equiv_simple` and `equiv_induct` on the module of the row's file, with its submodules turned into ports, and the prover controls, killed rows that must fail the same flow |
@@ -146,7 +146,7 @@ Layout with `make pnr UNIT=<unit>` on the stock flow with the one config and SDC
 | jh_tr | 10,710.0 um2 | 41.5 % (4,257.0 um2 of cells) | 30,674 | 0 | +253.0 ps, +790.4 ps | +54.7 ps, +20.9 ps | 0, 0 of 33,843 | 3.370 mW, 5.430 mW |
 | jh_isched | 5,948.4 um2 | 39.1 % (2,192.6 um2 of cells) | 18,331 | 0 | +889.4 ps, +1,089.5 ps | +53.8 ps, +26.1 ps | 0, 0 of 20,212 | 1.340 mW, 2.100 mW |
 
-The `jh_regs` and `jh_tr` runs were made on head f813d58, whose register and timing-recovery RTL is the present one, with the two routers sharing two cores for most of their detailed routing. Detailed routing of `jh_regs` took seven iterations (6,482, 623, 345, 8, 1, 1 and 0 violations) in 2 h 3 min with a peak of 8.1 GB, and that of `jh_tr` four iterations (6,752, 529, 287 and 0) in 1 h 52 min with a peak of 9.9 GB. `make gate` passes on both routed netlists: 15 checks for `jh_regs` and 32 checks over 734 clocks for `jh_tr` (large build), each started from X. The `jh_isched` run was made on head 296a21c, on four cores. Its detailed routing took five iterations (4,771, 598, 388, 13 and 0 violations) in 25 min with a peak of 6.9 GB, and `make gate UNIT=jh_isched` passes on its routed netlist (26 checks over 4,371 clocks, started from X), the two SECDED report inputs and each sector's `memory_corrected` flag included. No other unit has been routed.
+The `jh_regs` and `jh_tr` runs were made on head f813d58, whose register and timing-recovery RTL is the present one, with the two routers sharing two cores for most of their detailed routing. Detailed routing of `jh_regs` took seven iterations (6,482, 623, 345, 8, 1, 1 and 0 violations) in 2 h 3 min with a peak of 8.1 GB, and that of `jh_tr` four iterations (6,752, 529, 287 and 0) in 1 h 52 min with a peak of 9.9 GB. `make gate` passes on both routed netlists: 15 checks for `jh_regs` and 32 checks over 734 clocks for `jh_tr` (large build), each started from X. The `jh_isched` run was made on head 296a21c, on four cores. Its detailed routing took five iterations (4,771, 598, 388, 13 and 0 violations) in 25 min with a peak of 6.9 GB, and `make gate UNIT=jh_isched` passes on its routed netlist (26 checks over 4,371 clocks, started from X), the two SECDED report inputs and each sector's `memory_corrected` flag included. No other unit has been routed. The synthesized `jh_recov` netlist of head 0bb4cc5 ran under `make gate UNIT=jh_recov` over 24,800 clocks from X with 17 of 18 checks passing. The one that failed was the reset value of `fmt_status_o`, which the queue of formatter results left unknown until the first result, and `jh_recov` now gives zero outside a result.
 
 The formal proofs and their depths: the LDPC encoder core gives a zero syndrome for every encoded word (abc pdr, unbounded), the decoder core claims convergence only on a zero syndrome (unbounded, k-induction of depth 48 with two invariants of the core proven in the same run, the decision bits cut free so that the proof holds for any datapath values), and the scheduler's ownership (the held slot and the decision targets included), release order, status, iteration properties and release bound of 66 clocks hold without a bound (k-induction of depth 2 with twelve invariants proven in the same run, none assumed, about 35 s on one core in `make formal`). The random simulation of the same harness gives a longest wait of 37 to 38 clocks over seeds 1 to 8. Each property also runs as concurrent SVA in Verilator.
 
@@ -177,5 +177,5 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Mutants | `dv/mutants.tsv` has 33 rows: 30 test rows and 3 proof rows (M016, M025, M027), and none is waived. The whole table ran on head a8ff900 in 875 s on two cores: `mutants: 33 rows, 30 killed, 3 proven equivalent, 0 waived, 0 not settled`, with the prover controls M032 and M007 rejected. The prover control runs in the large build only, and it is a killed row near the proof row rather than a wrong variant of the proof row's own line. `mutants.py check --follow` takes the nearest line with the old text, which can be the wrong one where a line repeats (`if (!rst_ni) begin`), so a followed row must be checked by eye |
 | Elaboration check | Yosys with slang reports no latch for an `always_comb` block with a missing default (only an `always @*` or `always_latch` block), and ties a variable with no driver to x instead of reporting it, so `make elab` misses both. Verilator's `-Wall` lint reports the first |
 | CI time | `.ci/run` is within the aim of 5,400 s on two cores (above), but about 4,300 s is not far inside it, and a slower two-core machine would eat the margin. The test step is 5,784 s of processor time, of which `test_top.py` takes 2,368 s (two coverage builds of `tb_top` at about 740 s each, then the runs) and `test_sbuf.py` 980 s. The mutant rows take about 1,700 s of processor time, most of it rebuilding the buffer, RS and decoder testbenches with coverage for one test function each. Each SECDED placement keeps its own run, because a shared run could not tell which word kind set `memory_corrected`, and the SECDED and saturation runs still do the writes (about 30 s each), because the block numbers the read tags after the five write descriptors. Every simulation fails after 1,800 s of wall time. Under a load of about 25 on eight cores `test_ldpc.py::test_known_bits` passed 600 s in both builds, against 125 s on the two-core run |
-| Testbench structure | The APB master, the write stream source and the formatter model are modules of their own under `dv/tb/bfm/`, the ADC model is `dv/tb/top/tb_adc_model.sv`, and the unit families share their set-up through `tb_regs_dut.svh`, `tb_recov_dut.svh` and `tb_sbuf_dut.svh`. The read and status stream sinks stay in `tb_top.sv`, because Verilator 5.052 copies a queue passed through a `ref` port and `tb_top_score.svh` pops the packet queues by name. `tb_recov.sv`, `tb_recov_gate.sv` and `tb_pset_traffic.sv` keep their own rising-edge descriptor tasks, and `tb_sbuf.sv` keeps its own `jh_sbuf` instance. The gate-level testbenches repeat the port lists of the unit testbenches, because Icarus does not read the packages they use. Run with `-n 2` and no `--dist loadfile`, the scoreboard tests of one build can read a scoreboard that another worker is still writing |
+| Testbench structure | The APB master, the write stream source and the formatter model are modules of their own under `dv/tb/bfm/`, the ADC model is `dv/tb/top/tb_adc_model.sv`, and the unit families share their set-up through `tb_regs_dut.svh`, `tb_recov_dut.svh` and `tb_sbuf_dut.svh`. The read and status stream sinks stay in `tb_top.sv`, because Verilator 5.052 copies a queue passed through a `ref` port and `tb_top_score.svh` pops the packet queues by name. `tb_recov.sv`, `tb_recov_abort.sv` and `tb_pset_traffic.sv` keep their own rising-edge descriptor tasks, and `tb_sbuf.sv` keeps its own `jh_sbuf` instance. The gate-level testbenches repeat the port lists of the unit testbenches, because Icarus does not read the packages they use. Run with `-n 2` and no `--dist loadfile`, the scoreboard tests of one build can read a scoreboard that another worker is still writing |
 | Trace replay | The replay diagnostic of `jh_trace.py` reports front-end sample differences of a few codes "on the DUT's ADC samples" where the main comparison of PI codes and samples matches |
