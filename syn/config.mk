@@ -54,3 +54,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan
 export CORE_UTILIZATION = 40
 export MACRO_PLACE_HALO = 2 2
+
+# Pin plan of a unit whose ports crowd the placer's choice
+ifneq ($(wildcard $(JH_ROOT)/syn/io_$(JH_TOP).tcl),)
+export IO_CONSTRAINTS = $(JH_ROOT)/syn/io_$(JH_TOP).tcl
+endif
