@@ -65,7 +65,13 @@ def decode(code, sector, detection, held):
     if detection.kind == "missed":
         return {"code": jh_read.SC_SYNC_MISSED, "cause": 0}, held
     if detection.clean:
-        return jh_read.rs_finish(detection.info, sector.lba, pset), None
+        result = jh_read.rs_finish(detection.info, sector.lba, pset)
+        if held is None or result["cause"] != jh_read.CAUSE_RS:
+            return result, None
+
+        # Keep a merged clean read's samples, because its RS failure keeps the held slot
+        source = detection.frame_sources(np.arange(held[0].size))
+        return result, jh_read.merge_frame(held, source)
     loop = jh_read.SectorLoop(detection, code, sector.lanes)
     if held is not None:
         loop.frame_from(*jh_read.merge_frame(held, loop.own))
