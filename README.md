@@ -164,7 +164,8 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Decoder memory | 961 kbit against about 710 kbit in the plan. The L_s store (212 kbit) could go if the buffer gave a second L_s read at each column's last touch |
 | RAM macros | `make macros` counts 388 macros at 53.0 % fill in the large build and 346 at 63.3 % in the small one, against at most 400 at 60 %, after each context's L_s info and parity columns were put in one RAM and the hard path stored as lines of two words. The small build meets both, and the large build misses the fill. By unit (large build): `jh_ldpc` 187 macros at 46.2 % (961,024 bits), `jh_sbuf` 186 at 53.6 % (5,589,504 bits), `jh_wenc` 13 at 100 %, `jh_rsdec` 2 at 77.3 %. In the large build the buffer's L_d banks waste most (9 macros of 66 x 2,304 bits each, 25.8 % full, and 9 for each 3-word parity bank, 4.7 % full), followed by the decoder's eight record groups (13 %). Reading the L_d word over nine 256-bit beats, in banks that also hold the parity columns, would give 328 macros at 63.9 % (large) and 318 at 68.7 % (small) by the same count. It is not built, because the decoder reads 69 L_d columns in consecutive clocks (layer 0) with a fixed 2-clock answer, which a bank of three 256-bit macros cannot serve, so the decoder's L_d read timing must change first. The script gives no macro area. None of the buffer changes has been through synthesis |
 | Fixed-point loss | The full run (3,000 sectors at each of 17.3 to 17.7 dB) was not made. A reduced run of 20 sectors at each of 17.2, 17.4 and 17.6 dB (`make fixed-point-loss MODEL_JOBS=1 FIXED_POINT_ARGS="--sectors 20 --chunk-sectors 10 --snr 17.2 17.4 17.6"`, head 827b0c7, seeds 1 and 2) gave failure rates of 60, 10 and 0 % in fixed point against 55, 5 and 0 % in floating point. These points do not resolve the 1 % failure rate of the target, so the target is not measured |
-| Recovery rate and throughput | The recovery-rate figure was read at 17.33 dB, where one first read in five fails, because the scan of the present head found no failures at 17.88 dB and 17.4 dB gave 5 %; a run at the one-in-ten point needs about 1,000 first reads. The small build recovers 72 of 100 failed first reads at 17.6 dB, against the 90 % target. In both builds no sector that two reads left failed was recovered by a third or fourth read: each of the 28 small-build sectors ended reads 2 to 4 alike (12 iterations, then an RS failure with 24 erasures offered), so the held slot may carry a first read that combining cannot repair, for example one whose timing slipped. The cause has not been found. The read model takes about 5 s of processor time a sector (1.6 s waveform, 1.9 s front end, 1.1 s loop at 17.4 dB), and it does not yet read many sectors at once along an array axis. The throughput chunks load the block less than the rule allows: apart from the windows beside the heavy sector, no window of three needs more than 7 outer iterations (2.3 on average against 3.5). Every chunk carries the same sector data (the case is built from one data seed), and a sector with no flips is bounded at 0 iterations where the model needs 1, which the check of measured needs covers. The throughput chunks were run on head 5a3688e, before the buffer's RAM layout change |
+| Recovery rate and throughput | The recovery-rate figure was read at 17.33 dB, where one first read in five fails, because the scan of the present head found no failures at 17.88 dB and 17.4 dB gave 5 %; a run at the one-in-ten point needs about 1,000 first reads. The small build recovers 72 of 100 failed first reads at 17.6 dB, against the 90 % target. In both builds no sector that two reads left failed was recovered by a third or fourth read, because each of those sectors holds a read on which the timing loop lost lock (next row). The read model takes about 5 s of processor time a sector (1.6 s waveform, 1.9 s front end, 1.1 s loop at 17.4 dB), and it does not yet read many sectors at once along an array axis. The throughput chunks load the block less than the rule allows: apart from the windows beside the heavy sector, no window of three needs more than 7 outer iterations (2.3 on average against 3.5). Every chunk carries the same sector data (the case is built from one data seed), and a sector with no flips is bounded at 0 iterations where the model needs 1, which the check of measured needs covers. The throughput chunks were run on head 5a3688e, before the buffer's RAM layout change |
+| Combining after a loss of lock | On a few reads the timing loop loses lock. Its frequency register ends at 827 to 5,676 (1/256 PI step a clock) against at most 209 on a locked read, and 1,962 to 17,674 of the 35,328 written bits come out wrong against at most 795. The merge adds such a read to the held slot like any other, so every later combined read carries its samples and fails RS. This is why no third or fourth read recovers a sector. In the small build at 17.6 dB (seeds 1 to 20, 200 sectors, the rules of `scripts/recovery_rate.py`), 11 of 278 reads lost lock, and 26 first reads failed. Sixteen were recovered, each with two reads. Each of the 10 left held a read that lost lock (the first read in 9, the second in 1), and every failed sector without one was recovered with two reads. In the large build at 17.33 dB, 3 of the 510 first reads of seeds 1 to 51 lost lock (sector 6 of seed 16, sector 0 of seed 19 and sector 0 of seed 26), as many as the sectors that its recovery-rate run left failed, and each of them failed all four reads. The other suspects were ruled out on sector 5 of seed 1 (small build), whose second read lost lock. The held slot took every retry (read counts 2, 3 and 4 at every codeword bit, sample sums within 307 of zero), and the erasure decode fell back to errors-only, as `doc/rs_decoder.rst` requires, because the symbol errors outside the 24 flags were far past the parity (2e + f of 296 to 5,424 against 2t = 40). Two merged locked reads of sector 6 of seed 2 at 17.0 dB left a residual variance of 133 per read against 127 for one read, where the same noise twice would double it, so the retries have independent noise. The specification has no rule that keeps a read that lost lock out of the held slot, and the RTL merges as the model does. Two changes were measured in the model on the same 26 small-build sectors, and neither is in the specification. Writing `CTRL.RELEASE_HELD` after a failed read whose status reports more than 400 unsatisfied checks (failed locked first reads ended at 40 to 399, and failed reads that lost lock or held one at 450 to 761) recovered all 26, 24 with two reads and 2 with three, and a limit of 500 recovered 25. Keeping a read whose frequency register ends above 400 out of the merge and out of the held slot also recovered all 26. Because the merge writes the held slot in place while the retry streams, hardware would have to flag the loss of lock before the merge reaches the samples after it. With the limit of 500 the three large-build sectors were recovered with two or three reads |
 | 5,000-sector overload | `make overload` is built (`doc/verification.rst`), but 9 chunks of 21 sectors a build ran on head 35266d6, 189 sectors in each build against 5,000, so its total test fails on the sector count. In those chunks (17.32 to 17.70 dB, every window of three over the load condition) every chunk passed, the RTL and the model gave the same code and data for every sector, 86 (large) and 50 (small) sectors ended `SC_OK`, and none of them was delivered with data that differ from the data written, in the RTL or in the model. The 4,811 sectors a build that are left are about 230 chunks, which took 3 to 11 minutes each with two jobs on the shared machine. Most sectors end `SC_FAILED` under this load, because the scheduler halves budgets and stops older sectors early (113 and 123 forced stops), so fewer than half the sectors reach the check of good data. No overrun occurred, so the run does not cover the overrun path |
 | Testbench length | The ADC model (`dv/tb/top/tb_adc_model.sv`) streams `wave.bin` through a 2^22-point ring and the expected results are loaded one read at a time, so a scenario is limited to 256 reads (the 8-bit tag), about 1.15 M clocks at full rate in the large build, and `wave.bin` must stay under 2 GB for the seek offset. `test_model_scenarios.py` still checks the former 2^25-point waveform limit |
 | Viterbi whitening | The lag-5 and lag-6 terms are left out to stay at 16 states |
