@@ -53,7 +53,8 @@ def binary(build):
         build_id, _ = BUILDS[build]
         bench = simrun.ROOT / "dv" / "tb" / "top"
         sources = rtl_sources() + simrun.bfm_sources(
-            "tb_apb_master", "tb_axis_source", "tb_formatter")
+            "tb_apb_master", "tb_axis_source", "tb_axis_sink", "tb_status_sink",
+            "tb_formatter")
         sources += [str(bench / "tb_adc_model.sv"), str(bench / "tb_top.sv")]
         try:
             _binaries[build] = simrun.build(f"tb_top_{build}", "tb_top", sources,

@@ -612,72 +612,30 @@ module tb_top
     end
   endtask
 
-  // Read stream sink with random back-pressure
-  int read_ready_percent = 70;
-  bit read_hold;
-  int status_ready_percent = 70;
-  logic [DATA_W-1:0] packet_data[$][BEATS];
-  jh_tag_t packet_tag[$];
-  int packet_errors[$];
-  logic [DATA_W-1:0] current_packet[BEATS];
-  int current_beats = 0;
-  int current_errors = 0;
-  jh_tag_t current_tag;
-  int stream_violations = 0;
-  logic held_valid = 1'b0;
-  logic [DATA_W-1:0] held_data;
-  logic held_last;
-  jh_tag_t held_user;
+  // Read and status stream sinks
+  tb_axis_sink #(
+      .DATA_W(DATA_W),
+      .USER_W($bits(jh_tag_t)),
+      .BEATS (BEATS)
+  ) u_read_sink (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .tvalid(m_rd_tvalid_o),
+      .tdata (m_rd_tdata_o),
+      .tlast (m_rd_tlast_o),
+      .tuser (m_rd_tuser_o),
+      .tready(m_rd_tready_i)
+  );
 
-  // Status stream holds for the counter clear race
-  bit status_hold = 1'b0;
-  bit status_force = 1'b0;
+  tb_status_sink u_status_sink (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .tvalid(m_st_tvalid_o),
+      .tdata (m_st_tdata_o),
+      .tready(m_st_tready_i)
+  );
 
-  // Sample the test's hold flag just after the edge it was set on
-  always @(negedge clk_i) begin
-    #1;
-    m_rd_tready_i <= !read_hold && ($urandom_range(0, 99) < read_ready_percent);
-    m_st_tready_i <= status_force || (!status_hold && ($urandom_range(0, 99) < status_ready_percent));
-  end
-
-  always @(posedge clk_i) begin
-    if (!rst_ni) begin
-      held_valid <= 1'b0;
-      current_beats <= 0;
-      current_errors <= 0;
-    end else begin
-      // AXI-S stability while the beat waits
-      if (held_valid && (!m_rd_tvalid_o || m_rd_tdata_o != held_data || m_rd_tlast_o != held_last
-                         || m_rd_tuser_o != held_user)) begin
-        stream_violations <= stream_violations + 1;
-      end
-      held_valid <= m_rd_tvalid_o && !m_rd_tready_i;
-      held_data  <= m_rd_tdata_o;
-      held_last  <= m_rd_tlast_o;
-      held_user  <= m_rd_tuser_o;
-      if (m_rd_tvalid_o && m_rd_tready_i) begin
-        automatic int errors = current_errors;
-        if (current_beats == 0) current_tag = m_rd_tuser_o;
-        else if (m_rd_tuser_o != current_tag) errors++;
-        if (m_rd_tlast_o != (current_beats == BEATS - 1)) errors++;
-        current_packet[current_beats] = m_rd_tdata_o;
-        if (m_rd_tlast_o || current_beats == BEATS - 1) begin
-          packet_data.push_back(current_packet);
-          packet_tag.push_back(current_tag);
-          packet_errors.push_back(errors);
-          current_beats  <= 0;
-          current_errors <= 0;
-        end else begin
-          current_beats  <= current_beats + 1;
-          current_errors <= errors;
-        end
-      end
-    end
-  end
-
-  // Status stream sink
-  jh_status_t status_queue[$];
-  int status_upper_nonzero = 0;
+  // Record when each status record is first offered and each read result reaches the formatter
   longint unsigned status_offer_cycle[$];
   longint unsigned read_fmt_cycle[$];
   bit status_offered = 1'b0;
@@ -688,10 +646,6 @@ module tb_top
     end else begin
       if (m_st_tvalid_o && !status_offered) status_offer_cycle.push_back(cycle);
       status_offered <= m_st_tvalid_o && !m_st_tready_i;
-      if (m_st_tvalid_o && m_st_tready_i) begin
-        status_queue.push_back(jh_status_t'(m_st_tdata_o[STATUS_BITS-1:0]));
-        if (m_st_tdata_o[STATUS_W-1:STATUS_BITS] != '0) status_upper_nonzero++;
-      end
       if (fmt_status_valid_o && fmt_status_o.op == OP_READ) read_fmt_cycle.push_back(cycle);
     end
   end
@@ -699,15 +653,15 @@ module tb_top
   task automatic wait_packets(input int count, input int limit, input string name);
     int waited;
     waited = 0;
-    while ((packet_tag.size() < count || status_queue.size() < count) && waited < limit) begin
+    while ((u_read_sink.packet_tag.size() < count || u_status_sink.records.size() < count) && waited < limit) begin
       @(posedge clk_i);
       waited++;
     end
-    check(packet_tag.size() >= count && status_queue.size() >= count, $sformatf(
+    check(u_read_sink.packet_tag.size() >= count && u_status_sink.records.size() >= count, $sformatf(
           "%s: %0d packets and %0d status records of %0d arrive",
           name,
-          packet_tag.size(),
-          status_queue.size(),
+          u_read_sink.packet_tag.size(),
+          u_status_sink.records.size(),
           count
           ));
   endtask
@@ -885,13 +839,13 @@ module tb_top
     int mismatches;
     int first_bad;
     int slot;
-    if (packet_tag.size() == 0) begin
+    if (u_read_sink.packet_tag.size() == 0) begin
       check(1'b0, $sformatf("%s: packet present", name));
       return;
     end
-    data   = packet_data.pop_front();
-    errors = packet_errors.pop_front();
-    check(packet_tag.pop_front() == tag, $sformatf("%s: packet TUSER is tag %0d", name, tag));
+    data   = u_read_sink.packet_data.pop_front();
+    errors = u_read_sink.packet_errors.pop_front();
+    check(u_read_sink.packet_tag.pop_front() == tag, $sformatf("%s: packet TUSER is tag %0d", name, tag));
     check(errors == 0, $sformatf("%s: TUSER constant and TLAST only on beat 511", name));
     mismatches = 0;
     first_bad  = -1;
@@ -983,10 +937,10 @@ module tb_top
       hardware_reset(5);
       apb_write(REG_CTRL, CTRL_READ_ENABLE | CTRL_WRITE_ENABLE);
     end
-    packet_data.delete();
-    packet_tag.delete();
-    packet_errors.delete();
-    status_queue.delete();
+    u_read_sink.packet_data.delete();
+    u_read_sink.packet_tag.delete();
+    u_read_sink.packet_errors.delete();
+    u_status_sink.records.delete();
     u_formatter.clear();
   endtask
 
@@ -1189,9 +1143,9 @@ module tb_top
 
   task automatic hold_read_stream();
     while (adc_clock < wave_base_clock + read_hold_first) @(negedge clk_i);
-    read_hold = 1'b1;
+    u_read_sink.hold = 1'b1;
     while (adc_clock < wave_base_clock + read_hold_last) @(negedge clk_i);
-    read_hold = 1'b0;
+    u_read_sink.hold = 1'b0;
     $display("[tb] read stream released at clock %0d", adc_clock - wave_base_clock);
   endtask
 
@@ -1199,8 +1153,8 @@ module tb_top
     int adc_log_base;
     int limit;
     $display("[tb] reads");
-    read_ready_percent = ready_percent_in_case;
-    status_ready_percent = status_percent_in_case;
+    u_read_sink.ready_percent = ready_percent_in_case;
+    u_status_sink.ready_percent = status_percent_in_case;
 
     // Place the waveform a few clocks ahead and log the ADC and the probes from here
     wave_base_clock = adc_clock + 20;
@@ -1213,7 +1167,7 @@ module tb_top
     trace_fd = $fopen({case_dir, "/dut_trace.txt"}, "w");
     reads_active = 1'b1;
     gates_risen = 0;
-    status_hold = 1'b1;
+    u_status_sink.hold = 1'b1;
     fork
       gate_reads();
       feed_read_descs();
@@ -1234,11 +1188,11 @@ module tb_top
       string name;
       name = $sformatf("read %0d (tag %0d)", k, read_tag[k]);
       if (secded_mode && (k == secded_loop_read || k == secded_clean_read)) begin
-        if (status_queue.size() > 0) secded_compare(k, status_queue.pop_front(), name);
+        if (u_status_sink.records.size() > 0) secded_compare(k, u_status_sink.records.pop_front(), name);
         continue;
       end
       compare_packet(read_tag[k], k, 1'b0, BEATS, name, $sformatf("r%0d_dut_beats.hex", k));
-      if (status_queue.size() > 0) compare_status(status_queue.pop_front(), read_status[k], name);
+      if (u_status_sink.records.size() > 0) compare_status(u_status_sink.records.pop_front(), read_status[k], name);
       expect_fmt_held(read_tag[k], OP_READ, jh_code_e'(read_code[k]), read_held[k], name);
       check(hard_seen[k] == read_pulses[k] && hard_bad[k] == 0, $sformatf(
             "%s: %0d of %0d Viterbi decision pulses, %0d differ, first at pulse %0d",
@@ -1283,11 +1237,11 @@ module tb_top
     status_offer_cycle.delete();
     read_fmt_cycle.delete();
     read_tlast_cycle.delete();
-    check(stream_violations == 0, $sformatf(
-          "read stream held steady (%0d violations)", stream_violations));
+    check(u_read_sink.violations == 0, $sformatf(
+          "read stream held steady (%0d violations)", u_read_sink.violations));
     if (!secded_mode) check_held_slot(expect_held_after_reads, "after the reads");
     recovery_descs = 1'b0;
-    check(status_upper_nonzero == 0, "status record upper bits zero");
+    check(u_status_sink.upper_nonzero == 0, "status record upper bits zero");
     if (saturate_mode) begin
       saturation_counts();
     end else if (!secded_mode) begin
@@ -1300,8 +1254,8 @@ module tb_top
     end
     check_statistics("reads");
     check_interrupts("reads");
-    read_ready_percent = 70;
-    status_ready_percent = 70;
+    u_read_sink.ready_percent = 70;
+    u_status_sink.ready_percent = 70;
   endtask
 
   // Compare STATUS.HELD with the model
@@ -1320,7 +1274,7 @@ module tb_top
     push_read_desc(read_count - 1);
     push_read_desc(read_count - 1);
     idle(L == 8 ? 4600 : 9200);
-    read_ready_percent = 100;
+    u_read_sink.ready_percent = 100;
     @(negedge clk_i);
     adc_rise_clock = adc_clock + 1;
     @(negedge clk_i);
@@ -1330,13 +1284,13 @@ module tb_top
 
     // Stop the host at beat 200
     waited = 0;
-    while (!(current_beats == 200 && m_rd_tvalid_o) && waited < 60000) begin
-      read_hold = (current_beats >= 200);
+    while (!(u_read_sink.current_beats == 200 && m_rd_tvalid_o) && waited < 60000) begin
+      u_read_sink.hold = (u_read_sink.current_beats >= 200);
       @(negedge clk_i);
       waited++;
     end
-    read_hold = 1'b1;
-    check(current_beats == 200 && m_rd_tvalid_o, "read packet held at beat 200");
+    u_read_sink.hold = 1'b1;
+    check(u_read_sink.current_beats == 200 && m_rd_tvalid_o, "read packet held at beat 200");
     idle(5);
     soft_reset();
 
@@ -1345,21 +1299,21 @@ module tb_top
       apb_read(REG_STATUS, data);
       begin
         @(negedge clk_i);
-        read_hold = 1'b0;
+        u_read_sink.hold = 1'b0;
       end
     join
     check((data & STATUS_ARMED) == 0, "soft reset disarms the block");
     check((data & STATUS_HELD) == 0, "soft reset releases the held slot");
     wait_packets(1, 20000, "flushed packet");
     compare_packet(first_tag, read_count - 1, 1'b1, 0, "flushed read", "");
-    if (status_queue.size() > 0) begin
+    if (u_status_sink.records.size() > 0) begin
       compare_status(
-          status_queue.pop_front(), expected_status(
+          u_status_sink.records.pop_front(), expected_status(
           first_tag, read_lba[read_count-1], jh_pset_id_t'(read_pset[read_count-1]), SC_FLUSHED),
           "flushed read");
     end
     idle(20);
-    check(packet_tag.size() == 0 && status_queue.size() == 0, "queued read discarded");
+    check(u_read_sink.packet_tag.size() == 0 && u_status_sink.records.size() == 0, "queued read discarded");
     apb_expect(REG_FLUSH_RANGE, 32'h8000_FFFF, {16'h8000, first_tag + 8'd1, first_tag + 8'd1},
                "FLUSH_RANGE names the discarded tag");
     apb_expect(REG_IRQ_STATUS, 32'h0000_0100, 32'h0000_0100, "EV_FLUSHED raised");
@@ -1369,7 +1323,7 @@ module tb_top
     check_interrupts("soft reset read");
     apb_write(REG_FLUSH_RANGE, FLUSH_VALID);
     u_formatter.clear();
-    read_ready_percent = 70;
+    u_read_sink.ready_percent = 70;
     rearm();
   endtask
 
@@ -1454,7 +1408,7 @@ module tb_top
   initial begin
     drive_idle();
     rst_ni = 1'b0;
-    read_hold = 1'b0;
+    u_read_sink.hold = 1'b0;
     adc_logging = 1'b0;
     // Keep the waveform away until the read phase places it
     wave_base_points = 64'sh4000_0000_0000_0000;

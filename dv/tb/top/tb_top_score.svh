@@ -947,10 +947,10 @@
     end else begin
       score_check("secded", seen.code == SC_MEM_ERROR && seen.tag == read_tag[read], $sformatf(
                   "%s: code %0d after a double error in its decision entry", name, seen.code));
-      if (packet_tag.size() > 0) begin
-        void'(packet_data.pop_front());
-        void'(packet_errors.pop_front());
-        void'(packet_tag.pop_front());
+      if (u_read_sink.packet_tag.size() > 0) begin
+        void'(u_read_sink.packet_data.pop_front());
+        void'(u_read_sink.packet_errors.pop_front());
+        void'(u_read_sink.packet_tag.pop_front());
       end
       expect_fmt(read_tag[read], OP_READ, SC_MEM_ERROR, name);
     end
@@ -1018,14 +1018,14 @@
     paddr_i = address;
     pwdata_i = '0;
     pstrb_i = write ? 4'hF : 4'h0;
-    status_force = delay == 1;
+    u_status_sink.force_ready = delay == 1;
     @(negedge clk_i);
-    status_force = delay == 0;
+    u_status_sink.force_ready = delay == 0;
     penable_i = 1'b1;
     @(posedge clk_i);
     rdata = prdata_o;
     @(negedge clk_i);
-    status_force = 1'b0;
+    u_status_sink.force_ready = 1'b0;
     psel_i = 1'b0;
     penable_i = 1'b0;
     pwrite_i = 1'b0;
@@ -1052,7 +1052,7 @@
                   "record of tag %0d (code %0d) counted in STAT_READS by the clock after its transfer: read %0d, predicted %0d",
                   record.tag, record.code, data, stat_model[STAT_READS_INDEX]));
     end
-    status_hold = 1'b0;
+    u_status_sink.hold = 1'b0;
   endtask
 
   // Clear a counter in the clock its first status record transfers
@@ -1062,7 +1062,7 @@
     logic [31:0] expected;
     int index;
     bit offered;
-    status_hold = 1'b1;
+    u_status_sink.hold = 1'b1;
 
     // The saturation run preloads before any record, so every record steps the counters
     if (saturate_mode) begin
@@ -1073,7 +1073,7 @@
     wait_record_offered(offered);
     score_check("statistics", offered, "first status record of the reads offered");
     if (!offered) begin
-      status_hold = 1'b0;
+      u_status_sink.hold = 1'b0;
       return;
     end
     record = jh_status_t'(m_st_tdata_o[STATUS_BITS-1:0]);
@@ -1202,9 +1202,9 @@
     paddr_i = REG_IRQ_STATUS;
     pwdata_i = 32'(bits);
     pstrb_i = 4'hF;
-    status_force = 1'b1;
+    u_status_sink.force_ready = 1'b1;
     @(negedge clk_i);
-    status_force = 1'b0;
+    u_status_sink.force_ready = 1'b0;
     penable_i = 1'b1;
     @(posedge clk_i);
     @(negedge clk_i);

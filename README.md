@@ -177,5 +177,5 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Mutants | `dv/mutants.tsv` has 33 rows: 30 test rows and 3 proof rows (M016, M025, M027), and none is waived. The whole table ran on head a8ff900 in 875 s on two cores: `mutants: 33 rows, 30 killed, 3 proven equivalent, 0 waived, 0 not settled`, with the prover controls M032 and M007 rejected. The prover control runs in the large build only, and it is a killed row near the proof row rather than a wrong variant of the proof row's own line. `mutants.py check --follow` takes the nearest line with the old text, which can be the wrong one where a line repeats (`if (!rst_ni) begin`), so a followed row must be checked by eye |
 | Elaboration check | Yosys with slang reports no latch for an `always_comb` block with a missing default (only an `always @*` or `always_latch` block), and ties a variable with no driver to x instead of reporting it, so `make elab` misses both. Verilator's `-Wall` lint reports the first |
 | CI time | `.ci/run` is within the aim of 5,400 s on two cores (above), but about 4,300 s is not far inside it, and a slower two-core machine would eat the margin. The test step is 5,784 s of processor time, of which `test_top.py` takes 2,368 s (two coverage builds of `tb_top` at about 740 s each, then the runs) and `test_sbuf.py` 980 s. The mutant rows take about 1,700 s of processor time, most of it rebuilding the buffer, RS and decoder testbenches with coverage for one test function each. Each SECDED placement keeps its own run, because a shared run could not tell which word kind set `memory_corrected`, and the SECDED and saturation runs still do the writes (about 30 s each), because the block numbers the read tags after the five write descriptors. Every simulation fails after 1,800 s of wall time. Under a load of about 25 on eight cores `test_ldpc.py::test_known_bits` passed 600 s in both builds, against 125 s on the two-core run |
-| Testbench structure | The APB master, the write stream source and the formatter model are modules of their own under `dv/tb/bfm/`, the ADC model is `dv/tb/top/tb_adc_model.sv`, and the unit families share their set-up through `tb_regs_dut.svh`, `tb_recov_dut.svh` and `tb_sbuf_dut.svh`. The read and status stream sinks stay in `tb_top.sv`, because Verilator 5.052 copies a queue passed through a `ref` port and `tb_top_score.svh` pops the packet queues by name. `tb_recov.sv`, `tb_recov_gate.sv` and `tb_pset_traffic.sv` keep their own rising-edge descriptor tasks, and `tb_sbuf.sv` keeps its own `jh_sbuf` instance. The gate-level testbenches repeat the port lists of the unit testbenches, because Icarus does not read the packages they use. Run with `-n 2` and no `--dist loadfile`, the scoreboard tests of one build can read a scoreboard that another worker is still writing |
+| Testbench structure | The APB master, the write stream source, the read and status stream sinks and the formatter model are modules of their own under `dv/tb/bfm/`, the ADC model is `dv/tb/top/tb_adc_model.sv`, and the unit families share their set-up through `tb_regs_dut.svh`, `tb_recov_dut.svh` and `tb_sbuf_dut.svh`. `tb_top` reads the sinks' packet and record queues by hierarchical name (`u_read_sink.packet_tag`), because Verilator 5.052 copies a queue passed through a `ref` port. `tb_recov.sv`, `tb_recov_gate.sv` and `tb_pset_traffic.sv` keep their own rising-edge descriptor tasks, and `tb_sbuf.sv` keeps its own `jh_sbuf` instance. The gate-level testbenches repeat the port lists of the unit testbenches, because Icarus does not read the packages they use. Run with `-n 2` and no `--dist loadfile`, the scoreboard tests of one build can read a scoreboard that another worker is still writing |
 | Trace replay | The replay diagnostic of `jh_trace.py` reports front-end sample differences of a few codes "on the DUT's ADC samples" where the main comparison of PI codes and samples matches |
