@@ -907,6 +907,23 @@ from a wrong expected value. Verilator has no X, so that run skips the check
 that the outputs are unknown before the first reset and says so, and it
 passes 31 checks.
 
+Batched read model
+------------------
+
+The model-only runs read sectors in batches. ``run_front_batch`` in
+``dv/model/jh_read.py`` runs the ADC, front end, timing loop and early
+detector of many one-read sectors along a leading array axis, and it must give
+every sector exactly what ``run_front`` gives that sector alone.
+``test_model_batch.py`` checks this in each build with two seeds, on six
+sectors a batch: noise-free, two noisy, one with an asperity, one with its
+primary mark overwritten and one with both marks overwritten. It compares the
+PI codes, every list of the front end, the final decisions and framing, and
+the first two outer iterations of the loop.
+
+The loop, the re-reads of ``scripts/recovery_rate.py`` and the scenario case
+writers (throughput and overload chunks among them) still run one sector at a
+time, because their reads differ in gate, iteration count or parameter set.
+
 Open cases
 ----------
 

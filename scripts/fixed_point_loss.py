@@ -20,11 +20,14 @@ import jh_model  # noqa: E402
 import jh_read  # noqa: E402
 import jh_siso  # noqa: E402
 import jh_write  # noqa: E402
-from recovery_rate import Sector, good, head, iterate, seed_ranges  # noqa: E402
+from recovery_rate import Sector, detect_batch, good, head, iterate, seed_ranges  # noqa: E402
 
 TARGET_FAILURE = 0.01
 TARGET_LOSS_DB = 0.3
 SNR_POINTS = (17.3, 17.4, 17.5, 17.6, 17.7)
+
+# A batch of 20 sectors holds about 100 MB of waveforms in each job
+BATCH = 20
 
 code = None
 pset = None
@@ -72,10 +75,14 @@ def setup():
     pset = jh_model.tuned_pset()
 
 
-def read_sector(number, seed, snr_db):
-    """One sector at one SNR: a shared front end, then both loops on the same slot contents."""
-    sector = Sector(number, seed, pset)
-    detection = sector.detect(code, snr_db, 0)
+def read_sector(number, seed, snr_db, detected=None):
+    """One sector at one SNR: a shared front end, then both loops on the same slot contents.
+
+    detected is the sector and its detection when a batch has read it already.
+    """
+    sector, detection = detected if detected is not None else (Sector(number, seed, pset), None)
+    if detection is None:
+        detection = sector.detect(code, snr_db, 0)
     if detection.kind == "missed":
         return False, False, 0, 0
     if detection.clean:
@@ -87,18 +94,24 @@ def read_sector(number, seed, snr_db):
 
 
 def read_chunk(job):
-    """Sectors 0 to count-1 of one seed at one SNR."""
-    snr_db, seed, count = job
+    """Sectors 0 to count-1 of one seed at one SNR, their front ends batch by batch."""
+    snr_db, seed, count, batch = job
     start = time.time()
+    processor = time.process_time()
     records = []
+    detected = []
     for number in range(count):
-        fixed_ok, float_ok, fixed_count, float_count = read_sector(number, seed, snr_db)
+        if not detected:
+            sectors = [Sector(n, seed, pset) for n in range(number, min(number + batch, count))]
+            detected = list(zip(sectors, detect_batch(code, sectors, snr_db, 0)))
+        fixed_ok, float_ok, fixed_count, float_count = read_sector(number, seed, snr_db,
+                                                                   detected.pop(0))
         records.append([bool(fixed_ok), bool(float_ok), int(fixed_count), int(float_count)])
         if not (fixed_ok and float_ok):
             print(f"[fixed-point] {snr_db:.2f} dB seed {seed} sector {number}: fixed "
                   f"{'good' if fixed_ok else 'failed'} ({fixed_count} iterations), float "
                   f"{'good' if float_ok else 'failed'} ({float_count})", flush=True)
-    return snr_db, seed, records, time.time() - start
+    return snr_db, seed, records, time.time() - start, time.process_time() - processor
 
 
 def load_record(path, run_head, chunk_sectors):
@@ -132,6 +145,8 @@ def main():
     parser.add_argument("--chunk-sectors", type=int, default=100, help="sectors of each chunk")
     parser.add_argument("--snr", type=float, nargs="+", default=SNR_POINTS)
     parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--batch", type=int, default=BATCH,
+                        help="sectors whose front ends run at once, which does not change results")
     parser.add_argument("--record", type=Path, default=None,
                         help="file of finished chunks, read back to resume on the same head")
     args = parser.parse_args()
@@ -142,18 +157,18 @@ def main():
     seeds = range(args.seed, args.seed + per_snr)
     print(f"[fixed-point] head {run_head}, large build, {per_snr * args.chunk_sectors} sectors at "
           f"each of {', '.join(f'{p:.2f}' for p in points)} dB, seeds {seed_ranges(seeds)} of "
-          f"{args.chunk_sectors} sectors, {args.jobs} jobs", flush=True)
+          f"{args.chunk_sectors} sectors, {args.jobs} jobs, batches of {args.batch}", flush=True)
 
     # Take the chunks this head already read, then read the rest in parallel
     chunks = load_record(args.record, run_head, args.chunk_sectors)
-    todo = [(snr, seed, args.chunk_sectors) for seed in seeds for snr in points
+    todo = [(snr, seed, args.chunk_sectors, args.batch) for seed in seeds for snr in points
             if (snr, seed) not in chunks]
     if len(todo) < len(points) * per_snr:
         print(f"[fixed-point] {len(points) * per_snr - len(todo)} chunks of this head from "
               f"{args.record}", flush=True)
     if todo:
         with Pool(args.jobs, initializer=setup) as pool:
-            for snr, seed, records, seconds in pool.imap_unordered(read_chunk, todo):
+            for snr, seed, records, seconds, processor in pool.imap_unordered(read_chunk, todo):
                 chunks[(snr, seed)] = records
                 if args.record is not None:
                     with args.record.open("a") as out:
@@ -161,9 +176,9 @@ def main():
                                               "chunk_sectors": args.chunk_sectors, "seed": seed,
                                               "records": records}) + "\n")
                 done = sum(1 for key in chunks if key[0] in points and key[1] in seeds)
-                print(f"[fixed-point] chunk {snr:.2f} dB seed {seed} done in {seconds:.0f} s: "
-                      f"{done} of {len(points) * per_snr} chunks ({time.time() - start:.0f} s)",
-                      flush=True)
+                print(f"[fixed-point] chunk {snr:.2f} dB seed {seed} done in {seconds:.0f} s, "
+                      f"{processor / len(records):.2f} s of processor time a sector: {done} of "
+                      f"{len(points) * per_snr} chunks ({time.time() - start:.0f} s)", flush=True)
 
     # Count the failures of each loop at each SNR
     failures = {snr: [0, 0] for snr in points}

@@ -27,6 +27,9 @@ TARGET_RECOVERED = 0.9
 
 SCAN_POINTS = (17.2, 17.3, 17.4, 17.5)
 
+# First reads whose front ends run at once, about 100 MB of waveforms in the large build
+BATCH = 20
+
 
 class Sector:
     """One written sector and the reads of it."""
@@ -41,8 +44,8 @@ class Sector:
         self.data = rng.integers(0, 256, jh_write.DATA_BYTES, dtype=np.uint8).tobytes()
         self.nrz = jh_write.encode_sector(self.data, self.lba, pset)["nrz"]
 
-    def detect(self, code, snr_db, read):
-        """Front end, timing loop and Viterbi of one read of the sector with fresh noise."""
+    def waveform(self, snr_db, read):
+        """The read entry and the waveform of one read of the sector with fresh noise."""
         rise = jh_model.READ_FIRST_GATE
         gate = -(-self.nrz.size // self.lanes) + jh_model.GATE_EXTRA_CLOCKS
         entry = {"tag": 0, "lba": self.lba, "pset": self.pset, "pset_id": 2, "rise": rise,
@@ -51,8 +54,20 @@ class Sector:
         noise_seed = self.seed * 1000003 + self.number * 8 + read
         wave = jh_model.read_waveform([entry], [(rise * self.lanes, self.nrz)], total, self.lanes,
                                       noise_seed)
+        return entry, wave
+
+    def detect(self, code, snr_db, read):
+        """Front end, timing loop and Viterbi of one read of the sector."""
+        entry, wave = self.waveform(snr_db, read)
         _, fronts = jh_read.run_front(wave, [entry], self.lanes)
         return jh_read.Detection(fronts[0], code)
+
+
+def detect_batch(code, sectors, snr_db, read):
+    """Sector.detect of every sector, with the front end and timing loop run on them at once."""
+    entries, waves = zip(*(sector.waveform(snr_db, read) for sector in sectors))
+    _, fronts = jh_read.run_front_batch(np.stack(waves), list(entries), sectors[0].lanes)
+    return [jh_read.Detection(front, code) for front in fronts]
 
 
 def decode(code, sector, detection, held):
@@ -100,8 +115,10 @@ def good(sector, result):
     return result["code"] == jh_read.SC_OK and result.get("data") == sector.data
 
 
-def first_read(code, sector, snr_db):
-    result, held = decode(code, sector, sector.detect(code, snr_db, 0), None)
+def first_read(code, sector, snr_db, detection=None):
+    if detection is None:
+        detection = sector.detect(code, snr_db, 0)
+    result, held = decode(code, sector, detection, None)
     return good(sector, result), result, held
 
 
@@ -148,14 +165,21 @@ def setup(build_lanes=LANES):
     pset = jh_model.tuned_pset()
 
 
+def first_detections(seed, snr_db, count):
+    """Sectors 0 to count-1 of one seed with their first reads, detected BATCH at a time."""
+    for first in range(0, count, BATCH):
+        sectors = [Sector(number, seed, pset, lanes)
+                   for number in range(first, min(first + BATCH, count))]
+        yield from zip(sectors, detect_batch(code, sectors, snr_db, 0))
+
+
 def read_chunk(job):
     """Sectors 0 to count-1 of one seed at one SNR: the first read, then combining if it fails."""
     seed, snr_db, count = job
     start = time.time()
     records = []
-    for number in range(count):
-        sector = Sector(number, seed, pset, lanes)
-        ok, result, held = first_read(code, sector, snr_db)
+    for number, (sector, detection) in enumerate(first_detections(seed, snr_db, count)):
+        ok, result, held = first_read(code, sector, snr_db, detection)
         print(f"[recovery] seed {seed} sector {number}: first read {'good' if ok else 'failed'}, "
               f"code {result['code']} cause {result['cause']}", flush=True)
         record = {"seed": seed, "number": number, "failed": not ok, "held": held is not None,
@@ -172,8 +196,8 @@ def read_chunk(job):
 def first_reads(job):
     """First reads alone of sectors 0 to count-1 of one seed at one SNR; returns the failures."""
     seed, snr_db, count = job
-    failed = sum(not first_read(code, Sector(number, seed, pset, lanes), snr_db)[0]
-                 for number in range(count))
+    failed = sum(not first_read(code, sector, snr_db, detection)[0]
+                 for sector, detection in first_detections(seed, snr_db, count))
     print(f"[recovery] scan {snr_db:.2f} dB seed {seed}: {failed} of {count} first reads failed",
           flush=True)
     return snr_db, failed, count

@@ -12,11 +12,6 @@ MIX = {"jitter": 0.70, "colored": 0.20, "electronic": 0.05, "width": 0.05}
 HALF_WIDTH = 8  # bit periods of tanh correction kept on each side of a transition
 
 
-def transition(t, t50):
-    """Isolated transition response, rising from -1/2 to +1/2 of its swing in t50."""
-    return np.tanh(np.log(3.0) * t / t50)
-
-
 def levels(segments, total_bits):
     """Magnetization per bit period: +1/-1 where written, 0 elsewhere."""
     x = np.zeros(total_bits, dtype=np.float64)
@@ -48,17 +43,24 @@ def _render(x, t50, jitter, width, ppm, phase):
     for chunk in range(0, index.size, 4096):
         sl = slice(chunk, chunk + 4096)
         points = centres[sl, None] + offsets[None, :]
-        dt = points - times[sl, None]
-        far = np.where(dt >= 0, 1.0, -1.0)
-        corr = amplitude[sl, None] * (transition(dt, widths[sl, None]) - far)
+        corr = points - times[sl, None]
+        far = np.copysign(1.0, corr)
 
-        # Add one transition at a time, which sums every point in the same order as an
-        # unbuffered np.add.at over the rows and so keeps the rounding of every sample
-        for row, centre in enumerate(centres[sl]):
-            low = max(centre - span, 0)
-            high = min(centre + span + 1, total)
-            if high > low:
-                out[low:high] += corr[row, low - centre + span:high - centre + span]
+        # Evaluate amplitude * (tanh(ln 3 * (point - time) / width) - far) in place and in this
+        # order, which keeps the rounding of every point. A transition rises from -1/2 to +1/2
+        # of its swing in one width.
+        corr *= np.log(3.0)
+        corr /= widths[sl, None]
+        np.tanh(corr, out=corr)
+        corr -= far
+        corr *= amplitude[sl, None]
+
+        # Add the rows in transition order, which np.add.at keeps for every point
+        if centres[sl].min() >= span and centres[sl].max() + span < total:
+            np.add.at(out, points.reshape(-1), corr.reshape(-1))
+        else:
+            inside = (points >= 0) & (points < total)
+            np.add.at(out, points[inside], corr[inside])
     return out
 
 

@@ -1,5 +1,7 @@
 """Layered offset min-sum decoder: bit-exact integer model and floating-point twin."""
 
+import functools
+
 import numpy as np
 
 LS_MIN, LS_MAX = -32, 31
@@ -33,6 +35,36 @@ def _gather(code, layer):
     return [(j, int(cols[j]), int(shifts[j])) for j in range(code.dc) if valid[j]]
 
 
+@functools.lru_cache(maxsize=8)
+def _layer_plans(code):
+    """Gather indices of every layer, and the bits whose column it touches first and last.
+
+    Row e of bits holds the codeword index of bit r of the layer's edge e rotated by its shift,
+    so a gather and a scatter with it stand for the block rotations of the layer.
+    """
+    first, last = {}, {}
+    for layer in range(code.mb):
+        for j, col, _ in _gather(code, layer):
+            first.setdefault(col, layer)
+            last[col] = (layer, j)
+    plans = []
+    for layer in range(code.mb):
+        entries = _gather(code, layer)
+        cols = [col for _, col, _ in entries]
+        assert len(set(cols)) == len(cols), "a layer touches one column twice"
+        bits = code.edge_index(layer)
+        first_cols = [col for col in cols if first[col] == layer]
+        last_cols = [col for j, col, _ in entries if last[col] == (layer, j)]
+        plans.append((np.array([j for j, _, _ in entries]), bits, _block_bits(code, first_cols),
+                      _block_bits(code, last_cols)))
+    return plans
+
+
+def _block_bits(code, cols):
+    return (np.asarray(cols, dtype=np.int64)[:, None] * code.z
+            + np.arange(code.z)[None, :]).reshape(-1)
+
+
 def hard_decisions(posterior):
     """Bit 1 where the posterior is negative."""
     return (np.asarray(posterior) < 0).astype(np.uint8)
@@ -53,12 +85,6 @@ def known_bits(code, parity):
     known = (k >= first_pad) & (k < code.k)
     sign = np.where(k % 2 == 0, 1, -1)
     return known.reshape(code.nb, code.z), sign.reshape(code.nb, code.z)
-
-
-def _roll(values, shift):
-    """np.roll of one block, without its axis handling."""
-    shift = int(shift) % values.shape[-1]
-    return np.concatenate((values[-shift:], values[:-shift])) if shift else values.copy()
 
 
 def decode_pass(code, context, extrinsic, message_sum, first, offset, exact=True, parity=None):
@@ -86,22 +112,16 @@ def decode_pass(code, context, extrinsic, message_sum, first, offset, exact=True
     else:
         known, known_sign = known_bits(code, parity)
     full = SAT9 if exact else KNOWN_FLOAT
-    touched = np.zeros(code.nb, dtype=bool)
     new_ld = np.array(ld, copy=True)
-    last_touch = {}
-    for layer in range(code.mb):
-        for j, col, _ in _gather(code, layer):
-            last_touch[col] = (layer, j)
-    for layer in range(code.mb):
-        entries = _gather(code, layer)
+    posterior = posterior.reshape(-1)
+    ls_flat, ld_flat, known, known_sign = (a.reshape(-1) for a in (ls, ld, known, known_sign))
+    new_flat = new_ld.reshape(-1)
+    for layer, (entries, bits, first_bits, last_bits) in enumerate(_layer_plans(code)):
         # First touch forms the posterior
-        for j, col, _ in entries:
-            if not touched[col]:
-                posterior[col] = np.where(known[col], full * known_sign[col], ls[col] + ld[col])
-                touched[col] = True
-        index = np.array([j for j, _, _ in entries])
-        x = np.stack([_roll(posterior[col], -sh) for _, col, sh in entries])
-        old = context.messages[layer, index]
+        posterior[first_bits] = np.where(known[first_bits], full * known_sign[first_bits],
+                                         ls_flat[first_bits] + ld_flat[first_bits])
+        x = posterior[bits]
+        old = context.messages[layer, entries]
         q = x - old
         if exact:
             q = sat(q, SAT9)
@@ -126,14 +146,12 @@ def decode_pass(code, context, extrinsic, message_sum, first, offset, exact=True
         updated = q + new
         if exact:
             updated = sat(updated, SAT9)
-        context.messages[layer, index] = new
-        for row, (_, col, sh) in enumerate(entries):
-            posterior[col] = _roll(updated[row], sh)
+        context.messages[layer, entries] = new
+        posterior[bits] = updated
         # Last touch writes L_d
-        for j, col, _ in entries:
-            if last_touch[col] == (layer, j):
-                value = posterior[col] - ls[col]
-                new_ld[col] = sat(value, SAT8) if exact else value
+        value = posterior[last_bits] - ls_flat[last_bits]
+        new_flat[last_bits] = sat(value, SAT8) if exact else value
+    posterior = posterior.reshape(code.nb, z)
     hard = hard_decisions(posterior.reshape(-1))
     unsatisfied = unsatisfied_count(code, hard)
     return {
@@ -204,14 +222,25 @@ def stall_flags(sets, stall_iterations):
 
 def check_counts(code, syndrome):
     """u(k) for every info bit: its checks whose syndrome bit is 1."""
-    syndrome = np.asarray(syndrome, dtype=np.int64).reshape(code.mb, code.z)
+    syndrome = np.asarray(syndrome, dtype=np.int64).reshape(-1)
+    cols, rows = _check_rows(code)
     counts = np.zeros((code.kb, code.z), dtype=np.int64)
+    np.add.at(counts, cols, syndrome[rows])
+    return counts.reshape(-1)
+
+
+@functools.lru_cache(maxsize=8)
+def _check_rows(code):
+    """Info columns of every edge and the syndrome index of each of their bits."""
+    cols, rows = [], []
+    z = np.arange(code.z)
     for layer in range(code.mb):
         for col, shift in code.edges[layer]:
             if col < code.kb:
                 # Bit z of the column sits in row (z - shift) mod Z
-                counts[col] += _roll(syndrome[layer], shift)
-    return counts.reshape(-1)
+                cols.append(col)
+                rows.append(layer * code.z + (z - shift) % code.z)
+    return np.array(cols, dtype=np.int64), np.array(rows, dtype=np.int64)
 
 
 def symbol_levels(code, syndrome, pset, asperity=None):

@@ -1,6 +1,9 @@
 """Read front end and timing recovery models, clock by clock and integer-exact."""
 
+import functools
 from operator import mul
+
+import numpy as np
 
 FE_LATENCY = 4
 EARLY_LATENCY = {8: 23, 4: 20}
@@ -417,6 +420,413 @@ class TimingRecovery:
             self.phi = 0
 
         # Sector clock
+        if in_sector:
+            self.block += 1
+        if window_start:
+            self.window_open = True
+        return pi_code, window_start, window_active, sync
+
+
+# Sectors in lock-step
+#
+# The classes below run B sectors at once along a leading array axis. Every sector of a batch
+# reads with the same parameter set and the same gate, so the clocks of every pipeline step are
+# shared and only the values differ. Their results equal those of FrontEnd, TimingRecovery and
+# MarkSearch run on each sector alone.
+
+MARK_NONE, MARK_PRIMARY, MARK_SECONDARY, MARK_MISSED = 0, 1, 2, 3
+MARK_KINDS = {MARK_PRIMARY: "primary", MARK_SECONDARY: "secondary", MARK_MISSED: "missed"}
+
+
+def _clip(values, low, high):
+    return np.minimum(np.maximum(values, low), high)
+
+
+@functools.lru_cache(maxsize=16)
+def _runs(count, width, reverse=False):
+    """Index of value k + t (or k + width - 1 - t) at row k and column t."""
+    taps = np.arange(width)[::-1] if reverse else np.arange(width)
+    return np.arange(count)[:, None] + taps[None, :]
+
+
+def ideal_samples_batch(target, history, bits):
+    """ideal_samples of every sector: history is (B, 4) and bits is (B, S)."""
+    symbols = 2 * np.concatenate([history, bits], axis=1) - 1
+    reverse = np.asarray(target[TARGET_TAPS - 1::-1], dtype=np.int64)
+    return symbols[:, _runs(bits.shape[1], TARGET_TAPS)] @ reverse
+
+
+def cordic_jump_batch(i_sum, q_sum):
+    """cordic_jump of every sector."""
+    x0 = np.asarray(q_sum, dtype=np.int64)
+    y0 = np.asarray(i_sum, dtype=np.int64)
+    first = ((x0 > 0) & (y0 >= 0)) | ((x0 == 0) & (y0 == 0))
+    second = ~first & (x0 <= 0) & (y0 > 0)
+    third = ~first & ~second & (x0 < 0) & (y0 <= 0)
+    x = np.select([first, second, third], [x0, y0, -x0], -y0)
+    y = np.select([first, second, third], [y0, -x0, -y0], x0)
+    z = np.zeros_like(x)
+    for i, angle in enumerate(CORDIC_ANGLE):
+        up = y >= 0
+        x, y, z = (np.where(up, x + (y >> i), x - (y >> i)),
+                   np.where(up, y - (x >> i), y + (x >> i)),
+                   np.where(up, z + angle, z - angle))
+    return (CORDIC_HALF_TURN - z + 8) >> 4
+
+
+class FrontEndBatch:
+    """FrontEnd over a batch of sectors; adc and early_bits are (B, S), hold is (B,)."""
+
+    def __init__(self, pset, lanes, batch):
+        self.pset = pset
+        self.lanes = lanes
+        self.batch = batch
+        self.latency = EARLY_LATENCY[lanes]
+        self.target = [signed(g, 7) for g in pset["target"]]
+        self.clock_number = 0
+        self._start()
+        self.baseline_out = {}
+        self.gain_out = {}
+        self.output = {}
+        self.delay_line = {}
+        self.updates = {}
+        self.final = {}
+        self.asperity = np.zeros(batch, dtype=bool)
+
+    def _start(self):
+        batch = self.batch
+        self.base = np.zeros(batch, dtype=np.int64)
+        self.gain = np.full(batch, GAIN_RESET, dtype=np.int64)
+        taps = [signed(v, FIR_INIT_W) << TAP_FRACTION for v in self.pset["fir_init"]]
+        self.taps = np.tile(np.asarray(taps, dtype=np.int64), (batch, 1))
+        self._restart()
+
+    def _restart(self):
+        batch = self.batch
+        self.history = np.zeros((batch, FIR_TAPS - 1), dtype=np.int64)
+        self.decisions = np.zeros((batch, TARGET_TAPS - 1), dtype=np.int64)
+        self.previous_burst = np.zeros(batch, dtype=bool)
+        self.tail = np.zeros(batch, dtype=np.int64)
+
+    def clock(self, rd_start=False, gate=False, adc=None, early_valid=False, early_bits=None,
+              hold=None, fragment=False):
+        n = self.clock_number
+        lanes = self.lanes
+        none = np.zeros(self.batch, dtype=bool)
+        self.asperity = none
+
+        # Baseline step
+        if gate:
+            level = np.zeros(self.batch, dtype=np.int64) if rd_start else self.base >> 8
+            self.baseline_out[n + 1] = np.asarray(adc, dtype=np.int64) - level[:, None]
+
+        # Gain step and the asperity threshold
+        gain_over = none
+        if n in self.baseline_out:
+            z = self.baseline_out.pop(n)
+            gain_over = np.abs(z.sum(axis=1)) > lanes * int(self.pset["ta_threshold"])
+            scale = self.gain >> 6
+            self.gain_out[n + 1] = (_clip((z * scale[:, None]) >> 6, -128, 127), gain_over)
+
+        # FIR step
+        fir_over = none
+        if n in self.gain_out:
+            x, fir_over = self.gain_out.pop(n)
+            window = np.concatenate([self.history, x], axis=1)
+            reverse = (self.taps >> TAP_FRACTION)[:, ::-1]
+            y = _clip((window[:, _runs(lanes, FIR_TAPS)] @ reverse[:, :, None])[:, :, 0] >> 7,
+                      -128, 127)
+            self.history = window[:, -(FIR_TAPS - 1):]
+            self.final[n + 1] = (window, y, fir_over)
+
+        # Final step and burst run
+        if n in self.final:
+            window, y, over = self.final.pop(n)
+            run = int(self.pset.get("ta_run", 2))
+            rest = fir_over if run == 2 else (fir_over & gain_over) if run == 3 else ~none
+            burst = over & (self.previous_burst | rest)
+            flag = burst | (self.tail != 0)
+            self.output[n + 1] = (window, y, flag)
+            self.previous_burst = burst
+            self.tail = np.where(burst, int(self.pset["ta_hold"]),
+                                 np.where(self.tail != 0, self.tail - 1, 0))
+
+        # Output and delay line
+        out = None
+        if n in self.output:
+            window, y, flag = self.output.pop(n)
+            out = y
+            self.asperity = flag
+            self.delay_line[n + self.latency] = (window, y)
+
+        # Early decisions meet their samples
+        if early_valid:
+            window, y = self.delay_line.pop(n)
+            bits = np.asarray(early_bits, dtype=np.int64)
+            ideal = ideal_samples_batch(self.target, self.decisions, bits)
+            self.decisions = np.concatenate([self.decisions, bits], axis=1)[:, -(TARGET_TAPS - 1):]
+            errors = y - ideal
+            terms = (errors[:, None, :] @ window[:, _runs(lanes, FIR_TAPS, True)])[:, 0]
+            gain_term = np.where(ideal >= 0, errors, -errors).sum(axis=1)
+            base_term = errors.sum(axis=1)
+            self.updates[n + UPDATE_DELAY] = (terms, gain_term, base_term)
+        for stale in [t for t in self.delay_line if t <= n]:
+            del self.delay_line[stale]
+
+        # Loop updates, skipped by held sectors
+        if n in self.updates:
+            terms, gain_term, base_term = self.updates.pop(n)
+            held = none if hold is None else np.asarray(hold, dtype=bool)
+            p = self.pset
+            taps = _clip(self.taps - (terms >> p["lms_shift"]), TAP_MIN, TAP_MAX)
+            gain = _clip(self.gain - ((gain_term * GAIN_STEP) >> p["gain_shift"]), 0, GAIN_MAX)
+            base = _clip(self.base + ((base_term * BASE_STEP) >> p["baseline_shift"]),
+                           BASE_MIN, BASE_MAX)
+            self.taps = np.where(held[:, None], self.taps, taps)
+            self.gain = np.where(held, self.gain, gain)
+            self.base = np.where(held, self.base, base)
+
+        # Sector and fragment starts
+        if rd_start:
+            self._start()
+            self.updates.clear()
+            self.delay_line.clear()
+        if fragment:
+            self._restart()
+        self.clock_number += 1
+        return out
+
+
+class MarkSearchBatch:
+    """MarkSearch over a batch; result holds a MARK_ kind and origin holds the origin."""
+
+    def __init__(self, pset, window_block, lanes, batch):
+        self.pset = pset
+        self.length = pset["mark_len"]
+        half = pset["search_window"] // 2
+        self.nominal = pset["preamble_bits"] - window_block * lanes
+        self.primary_last = self.nominal + half
+        second = self.nominal + self.length + pset["secondary_offset"]
+        self.secondary_first = second - half
+        self.secondary_last = second + half
+        self.no_secondary = bool(pset.get("no_secondary"))
+        self.recent = np.zeros(batch, dtype=np.int64)
+        self.position = -1
+        self.result = np.zeros(batch, dtype=np.int64)
+        self.origin = np.zeros(batch, dtype=np.int64)
+
+    def _matches(self, mark):
+        mask = (1 << self.length) - 1
+        errors = np.bitwise_count((self.recent ^ mark) & mask)
+        return (errors <= self.pset["mark_tolerance"]) & (self.position >= self.length - 1)
+
+    def push(self, bits):
+        """Take one block of decisions (B, S); return the mask of sectors whose search ended."""
+        ended = np.zeros(self.recent.size, dtype=bool)
+        mask = (1 << self.length) - 1
+        for column in np.asarray(bits, dtype=np.int64).T:
+            open_ = self.result == MARK_NONE
+            if not open_.any():
+                break
+            self.position += 1
+            self.recent = ((self.recent << 1) | column) & mask
+            start = self.position - self.length + 1
+            found = None
+            if start <= self.primary_last:
+                if start >= 0:
+                    found = open_ & self._matches(self.pset["mark_primary"])
+                    kind, origin = MARK_PRIMARY, start + self.length
+            elif self.secondary_first <= start <= self.secondary_last and not self.no_secondary:
+                found = open_ & self._matches(self.pset["mark_secondary"])
+                kind, origin = MARK_SECONDARY, start - self.pset["secondary_offset"]
+            if found is not None and found.any():
+                self.result[found] = kind
+                self.origin[found] = origin
+                ended |= found
+            if start > (self.primary_last if self.no_secondary else self.secondary_last):
+                missed = self.result == MARK_NONE
+                self.result[missed] = MARK_MISSED
+                ended |= missed
+        return ended
+
+
+class TimingRecoveryBatch:
+    """TimingRecovery over a batch of sectors.
+
+    clock returns (pi codes (B,), window_start, window_active, sync), where sync is None or
+    (mask, kinds, origins) of the sectors whose sync result comes in this clock.
+    """
+
+    def __init__(self, pset, lanes, batch):
+        self.pset = pset
+        self.lanes = lanes
+        self.batch = batch
+        self.shift = lanes.bit_length() - 1
+        self.latency = EARLY_LATENCY[lanes]
+        self.target = [signed(g, 7) for g in pset["target"]]
+        self.phi = np.zeros(batch, dtype=np.int64)
+        self.clock_number = 0
+        self.sector = False
+        self._clear()
+
+    def _clear(self):
+        p = self.pset
+        batch = self.batch
+        self.block = 0
+        self.freq = np.zeros(batch, dtype=np.int64)
+        self.plant = np.zeros(batch, dtype=np.int64)
+        self.plant_past = {}
+        self.running = np.zeros(batch, dtype=bool)
+        self.stopped = False
+        self.ended = False
+        self.window_open = False
+        self.tracking = False
+        self.i_sum = np.zeros(batch, dtype=np.int64)
+        self.q_sum = np.zeros(batch, dtype=np.int64)
+        self.jump_at = None
+        self.errors = {}
+        self.last = {}
+        self.decisions = np.zeros((batch, TARGET_TAPS - 1), dtype=np.int64)
+        self.samples = {}
+        self.window_block = max(p["preamble_bits"] - p["search_window"] // 2, 0) >> self.shift
+        self.jump_block = 48 // self.lanes + 10
+        self.acq_first = self.jump_block + p["plant_delay"] + 4
+        self.marks = MarkSearchBatch(p, self.window_block, self.lanes, batch)
+        self.sync_at = {}
+        self.last_early = None
+        self.holds = {}
+
+    def _error(self, mode, samples, ideals, keep):
+        """Mueller-Muller error of every sector; sectors not in keep restart the pairing."""
+        zero = np.zeros(self.batch, dtype=np.int64)
+        before_y, before_ideal = self.last.get(mode, (zero, zero))
+        ys = np.concatenate([before_y[:, None], samples], axis=1)
+        yis = np.concatenate([before_ideal[:, None], ideals], axis=1)
+        total = (ys[:, :-1] * yis[:, 1:]).sum(axis=1) - (ys[:, 1:] * yis[:, :-1]).sum(axis=1)
+        self.last[mode] = (np.where(keep, samples[:, -1], 0), np.where(keep, ideals[:, -1], 0))
+        return (GAIN_STEP * total) >> self.shift
+
+    def hold(self, n):
+        return self.holds.get(n, np.zeros(self.batch, dtype=bool))
+
+    def clock(self, rd_start=False, eq_valid=False, eq=None, early_valid=False,
+              early_bits=None, asperity=None, fragment=False):
+        n = self.clock_number
+        p = self.pset
+        pi_code = self.phi >> PHASE_CODE_SHIFT
+        self.clock_number += 1
+        self.holds.pop(n, None)
+        if rd_start or fragment:
+            self.sector = True
+            self._clear()
+            self.phi = np.zeros(self.batch, dtype=np.int64)
+            return pi_code, False, False, None
+        flagged = np.zeros(self.batch, dtype=bool)
+        if eq_valid and asperity is not None:
+            flagged = np.asarray(asperity, dtype=bool)
+            if flagged.any():
+                at = n + self.latency + HOLD_DELAY
+                self.holds[at] = self.holds.get(at, np.zeros(self.batch, dtype=bool)) | flagged
+
+        in_sector = self.sector and eq_valid and not self.ended
+        window_start = in_sector and not self.window_open and self.block == self.window_block
+        window_active = in_sector and (self.window_open or window_start)
+        stop_now = self.sector and not self.stopped and self.block > 0 and not eq_valid
+        stopping = self.stopped or stop_now
+        if window_active:
+            self.samples[n + self.latency] = (np.asarray(eq, dtype=np.int64), flagged)
+
+        # Zero-phase start sums
+        if in_sector and self.block * self.lanes <= ZPS_LAST:
+            for k in range(self.lanes):
+                position = self.block * self.lanes + k
+                if ZPS_FIRST <= position <= ZPS_LAST:
+                    phase = position % 4
+                    if phase == 0:
+                        self.i_sum = self.i_sum + eq[:, k]
+                    elif phase == 2:
+                        self.i_sum = self.i_sum - eq[:, k]
+                    elif phase == 1:
+                        self.q_sum = self.q_sum + eq[:, k]
+                    else:
+                        self.q_sum = self.q_sum - eq[:, k]
+                if position == ZPS_LAST:
+                    self.jump_at = n + ZPS_CLOCKS - 1
+        jump = cordic_jump_batch(self.i_sum, self.q_sum) if self.jump_at == n else None
+
+        # Timing error of the block entering the detector, or of the slicer in acquisition
+        if early_valid and self.sector and (n in self.samples):
+            samples, held = self.samples.pop(n)
+            bits = np.asarray(early_bits, dtype=np.int64)
+            ideals = ideal_samples_batch(self.target, self.decisions, bits)
+            self.decisions = np.concatenate([self.decisions, bits], axis=1)[:, -(TARGET_TAPS - 1):]
+            self.errors[n + ERROR_DELAY] = (True, self._error(True, samples, ideals, ~held), ~held)
+            self.tracking = True
+        elif (in_sector and not self.tracking and self.block >= self.acq_first
+              and self.block * self.lanes + self.lanes + PREAMBLE_GUARD <= p["preamble_bits"]):
+            samples = np.asarray(eq, dtype=np.int64)
+            ideals = SLICER_LEVEL * np.where(samples >= 0, 1, -1)
+            self.errors[n + ERROR_DELAY] = (False, self._error(False, samples, ideals, ~flagged),
+                                            ~flagged)
+
+        # Sync search
+        sync = self.sync_at.pop(n, None)
+        if early_valid and self.sector:
+            found = self.marks.push(early_bits)
+            if found.any():
+                self.sync_at[n + SYNC_DELAY] = (found, self.marks.result.copy(),
+                                                self.marks.origin.copy())
+            self.last_early = n
+        if self.ended and self.last_early is not None and n == self.last_early + MISSED_END_DELAY:
+            missed = self.marks.result == MARK_NONE
+            if missed.any():
+                self.marks.result[missed] = MARK_MISSED
+                self.marks.origin[missed] = 0
+                if sync is None:
+                    sync = (missed, self.marks.result.copy(), self.marks.origin.copy())
+                else:
+                    mask, kinds, origins = sync
+                    sync = (mask | missed, np.where(missed, MARK_MISSED, kinds),
+                            np.where(missed, 0, origins))
+
+        # Loop filter with the plant model
+        self.plant_past[n] = self.plant
+        error = self.errors.pop(n, None) if not stopping else None
+        idle = self.running & (not stopping)
+        if error is not None:
+            tracking, e, valid = error
+            delay = p["plant_delay"] + LOOP_DELAY + (self.latency if tracking else 0)
+            past = self.plant_past.get(n - delay, 0)
+            recent = self.plant - past
+            recent &= (1 << PLANT_BITS) - 1
+            recent = np.where(recent >> (PLANT_BITS - 1), recent - (1 << PLANT_BITS), recent)
+            kp = p["timing_kp_track"] if tracking else p["timing_kp_acq"]
+            ki = p["timing_ki_track"] if tracking else p["timing_ki_acq"]
+            c = e + recent
+            u = -(c >> kp)
+            phi = (self.phi + self.freq + u) % (1 << PHASE_BITS)
+            freq = _clip(self.freq - (c >> ki), FREQ_MIN, FREQ_MAX)
+            plant = (self.plant + u) % (1 << PLANT_BITS)
+            coast = (self.phi + self.freq) % (1 << PHASE_BITS)
+            self.phi = np.where(valid, phi, np.where(idle, coast, self.phi))
+            self.freq = np.where(valid, freq, self.freq)
+            self.plant = np.where(valid, plant, self.plant)
+            self.running = self.running | valid
+        elif idle.any():
+            self.phi = np.where(idle, (self.phi + self.freq) % (1 << PHASE_BITS), self.phi)
+        if jump is not None and not stopping:
+            self.phi = (self.phi + 256 * jump) % (1 << PHASE_BITS)
+            self.plant = (self.plant + 256 * jump) % (1 << PLANT_BITS)
+
+        # Stop once the gate has fallen
+        if stop_now:
+            self.stopped = True
+            self.ended = True
+            self.running = np.zeros(self.batch, dtype=bool)
+            self.errors.clear()
+            self.jump_at = None
+            self.phi = np.zeros(self.batch, dtype=np.int64)
+
         if in_sector:
             self.block += 1
         if window_start:

@@ -76,14 +76,28 @@ class Code:
         assert info == self.k and 2 * pair == self.n - self.k
         return order
 
+    def edge_index(self, layer, columns=None):
+        """Codeword index of bit r of every rotated block of a layer, as (edges, Z).
+
+        Row e holds the bits of rotate(block, shift) for the layer's edge e, so a gather with it
+        rotates every block of the layer at once.
+        """
+        rows = np.arange(self.z)
+        return np.array([col * self.z + (rows + sh) % self.z for col, sh in self.edges[layer]
+                         if columns is None or col < columns], dtype=np.int64).reshape(-1, self.z)
+
+    @functools.cached_property
+    def _layer_index(self):
+        return [self.edge_index(b) for b in range(self.mb)]
+
     def syndrome_blocks(self, codeword, columns=None):
         """Per layer XOR of rotated blocks (all columns, or those below columns)."""
-        blocks = np.asarray(codeword, dtype=np.uint8).reshape(self.nb, self.z)
+        bits = np.asarray(codeword, dtype=np.uint8).reshape(-1)
         out = np.zeros((self.mb, self.z), dtype=np.uint8)
-        for b, edges in enumerate(self.edges):
-            for col, sh in edges:
-                if columns is None or col < columns:
-                    out[b] ^= rotate(blocks[col], sh)
+        for b in range(self.mb):
+            index = self._layer_index[b] if columns is None else self.edge_index(b, columns)
+            if index.size:
+                out[b] = np.bitwise_xor.reduce(bits[index], axis=0)
         return out
 
     def encode(self, info):

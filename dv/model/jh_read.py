@@ -1210,3 +1210,205 @@ def unpack_status(value):
         fields[name] = value & ((1 << width) - 1)
         value >>= width
     return fields
+
+
+# Sectors in lock-step
+
+class AdcBatch:
+    """Adc over a batch of waveforms of equal length, one row a sector."""
+
+    def __init__(self, waves, lanes, gain=1, shift=8, rises=()):
+        waves = np.asarray(waves)
+        self.size = waves.shape[1]
+        self.points = np.concatenate([waves, np.zeros((waves.shape[0], 1), dtype=waves.dtype)],
+                                     axis=1)
+        self.rows = np.arange(waves.shape[0])[:, None]
+        self.rises = set(rises)
+        self.lanes = lanes
+        self.gain = gain
+        self.shift = shift
+        self.codes = []
+        self.phase = np.zeros(waves.shape[0], dtype=np.int64)
+        self.effective = np.zeros(waves.shape[0], dtype=np.int64)
+        self.stride = np.arange(lanes, dtype=np.int64) * (PI_STEPS // 2)
+
+    def clock(self, n):
+        assert n == len(self.codes)
+        effective = self.codes[n - PI_LATENCY] if n >= PI_LATENCY else np.zeros_like(self.phase)
+        self.phase = self.phase + ((effective - self.effective + 64) % 128) - 64
+        self.effective = effective
+        if n in self.rises:
+            self.phase = ((effective + 64) % 128) - 64
+        index = ((n * self.lanes * PI_STEPS + self.phase) >> 1)[:, None] + self.stride
+        odd = (self.phase & 1)[:, None]
+        safe = np.where((index >= 0) & (index < self.size), index, self.size)
+        after = np.where((index >= -1) & (index + 1 < self.size), index + 1, self.size)
+        point = self.points[self.rows, safe].astype(np.int64)
+        twice = np.where(odd == 1, point + self.points[self.rows, after], 2 * point)
+        return np.clip((twice * self.gain + (1 << self.shift)) >> (self.shift + 1), ADC_MIN,
+                       ADC_MAX)
+
+
+class EarlyDetectorBatch(EarlyDetector):
+    """EarlyDetector over a batch of window streams that grow together."""
+
+    def __init__(self, pset, lanes, batch):
+        super().__init__(pset, lanes)
+        self.buffer = np.zeros((batch, SLOT_CAPACITY), dtype=np.int64)
+
+    @property
+    def samples(self):
+        return self.buffer[:, :self.count]
+
+    def push(self, block):
+        block = np.asarray(block, dtype=np.int64)
+        width = block.shape[1]
+        if self.count + width > self.buffer.shape[1]:
+            self.buffer = np.concatenate([self.buffer, np.zeros_like(self.buffer)], axis=1)
+        self.buffer[:, self.count:self.count + width] = block
+        self.count += width
+
+    def _ready(self, window):
+        last = window * self.lanes + self.lanes + EARLY_TAIL - 1 + METRIC_REACH
+        return self.ended or last < self.count
+
+    def _run(self, first):
+        assert self._ready(first), f"early window {first} decided before its samples arrived"
+        blocks = -(-self.count // self.lanes)
+        last = first
+        while last + 1 < blocks and self._ready(last + 1):
+            last += 1
+        lanes = self.lanes
+        low = max(0, first * lanes - EARLY_WARMUP)
+        stop = last * lanes + lanes + EARLY_TAIL
+        metric = jh_viterbi.metric_range(self.buffer, low, stop, self.target, self.a, self.b,
+                                         count=self.count)
+
+        # Windows that start at position 0 run alone, every sector's together
+        batch = []
+        for n in range(first, last + 1):
+            start = n * lanes - EARLY_WARMUP
+            if start < 0:
+                length = n * lanes + lanes + EARLY_TAIL
+                bits = jh_viterbi.decide_windows(metric[:, -low:length - low], self.corr)
+                self.decided[n] = bits[:, n * lanes:n * lanes + lanes].astype(np.int64)
+            else:
+                batch.append(n)
+        if batch:
+            starts = np.array(batch) * lanes - EARLY_WARMUP - low
+            positions = starts[:, None] + np.arange(EARLY_WARMUP + lanes + EARLY_TAIL)[None, :]
+            bits = jh_viterbi.decide_windows(metric[:, positions], self.corr)
+            for row, n in enumerate(batch):
+                self.decided[n] = bits[:, row, EARLY_WARMUP:EARLY_WARMUP + lanes].astype(np.int64)
+
+
+def run_front_batch(waves, reads, lanes, gain=1, shift=8, tail_clocks=200):
+    """run_front over a batch of sectors, each with one read of its own waveform.
+
+    waves holds one waveform a row and reads one read a row. Every read must have the same
+    rise, gate and parameter set. Returns (PI codes as a (B, clocks) array, list of ReadFront),
+    equal row by row to run_front(waves[b], [reads[b]], lanes).
+    """
+    waves = np.asarray(waves)
+    batch = waves.shape[0]
+    read = reads[0]
+    assert len(reads) == batch
+    assert all((r["rise"], r["gate"], r["pset"]) == (read["rise"], read["gate"], read["pset"])
+               for r in reads), "the reads of a batch differ in gate or parameter set"
+    fronts = [ReadFront(0, r, lanes) for r in reads]
+    for front in fronts:
+        front.detector = None
+    pset = read["pset"]
+    start, gate_end = read["rise"] + GATE_DELAY, read["rise"] + read["gate"]
+    adc = AdcBatch(waves, lanes, gain, shift, rises=[read["rise"]])
+    latency = jh_frontend.EARLY_LATENCY[lanes]
+    fe = jh_frontend.FrontEndBatch(pset, lanes, batch)
+    tr = jh_frontend.TimingRecoveryBatch(pset, lanes, batch)
+    detector = EarlyDetectorBatch(pset, lanes, batch)
+    pending = {}
+    current = False
+    asperity = np.zeros(batch, dtype=bool)
+    blocks, block_clocks, block_flags = [], [], []
+    early, early_clocks, eq, eq_clocks = [], [], [], []
+    window_clock = end_clock = loops_end = None
+    sync_kind = np.zeros(batch, dtype=np.int64)
+    sync_origin = np.zeros(batch, dtype=np.int64)
+    sync_clock = np.full(batch, -1, dtype=np.int64)
+    for n in range(gate_end + tail_clocks):
+        samples = adc.clock(n)
+        rd_start = n == start
+        current = current or rd_start
+        gate = current and read["rise"] <= n < gate_end
+
+        # Early decisions due in this clock
+        window = pending.pop(n, None)
+        early_bits = None
+        if window is not None:
+            early_bits = detector.bits(window)
+            early.append(early_bits)
+            early_clocks.append(n)
+
+        y = fe.clock(rd_start=rd_start, gate=gate, adc=samples, early_valid=window is not None,
+                     early_bits=early_bits, hold=tr.hold(n))
+        if y is not None and current:
+            eq.append(y)
+            eq_clocks.append(n)
+        if current and not rd_start:
+            asperity |= fe.asperity
+        ended_before = tr.ended
+        code, window_start, window_active, sync = tr.clock(
+            rd_start=rd_start, eq_valid=y is not None, eq=y, early_valid=window is not None,
+            early_bits=early_bits, asperity=fe.asperity)
+        adc.codes.append(code)
+
+        # Window stream into the detector
+        if window_start:
+            window_clock = n
+        if window_active:
+            pending[n + latency] = len(blocks)
+            blocks.append(y)
+            block_clocks.append(n)
+            block_flags.append(fe.asperity)
+            detector.push(y)
+        if current and tr.ended and not ended_before and end_clock is None:
+            end_clock = n
+            detector.end()
+            loops_end = (fe.taps >> jh_frontend.TAP_FRACTION, fe.gain, fe.base, tr.freq, tr.phi)
+        if sync is not None and current:
+            mask, kinds, origins = sync
+            new = mask & (sync_clock < 0)
+            sync_kind[new] = kinds[new]
+            sync_origin[new] = origins[new]
+            sync_clock[new] = n
+
+    # One ReadFront a sector, with the lists that run_front gives
+    codes = np.stack(adc.codes, axis=1)
+    eq_all = np.concatenate(eq, axis=1) if eq else np.zeros((batch, 0), dtype=np.int64)
+    blocks_all = np.stack(blocks, axis=1) if blocks else np.zeros((batch, 0, lanes), np.int64)
+    flags_all = np.stack(block_flags, axis=1) if block_flags else np.zeros((batch, 0), bool)
+    early_all = np.concatenate(early, axis=1) if early else np.zeros((batch, 0), dtype=np.int64)
+    for row, front in enumerate(fronts):
+        front.eq = eq_all[row].tolist()
+        front.eq_clocks = list(eq_clocks)
+        front.blocks = blocks_all[row].tolist()
+        front.block_clocks = list(block_clocks)
+        front.block_flags = [bool(flag) for flag in flags_all[row]]
+        front.early = early_all[row].tolist()
+        front.early_clocks = list(early_clocks)
+        front.asperity = bool(asperity[row])
+        front.window_clock = window_clock
+        front.end_clock = end_clock
+        if sync_clock[row] >= 0:
+            front.sync = (jh_frontend.MARK_KINDS[int(sync_kind[row])], int(sync_origin[row]))
+            front.sync_clock = int(sync_clock[row])
+        if loops_end is not None:
+            taps, fe_gain, base, freq, phi = loops_end
+            front.loops_end = {"taps": taps[row].tolist(), "gain": int(fe_gain[row]),
+                               "base": int(base[row]), "freq": int(freq[row]),
+                               "phi": int(phi[row])}
+    if window_clock is None:
+        assert gate_end - start <= window_opens(pset, lanes), "the window never opened"
+    else:
+        assert end_clock is not None, "the stream never ended"
+        assert len(early) == len(blocks)
+    return codes, fronts

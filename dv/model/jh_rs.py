@@ -1,5 +1,7 @@
 """Reed-Solomon code over GF(2^12): systematic encoder and errors-and-erasures decoder."""
 
+import functools
+
 import numpy as np
 
 M = 12
@@ -59,18 +61,20 @@ def encode(message, parity):
     message = [int(s) for s in message]
     if parity == 0:
         return list(message)
-    gen = generator(parity)
-    gen_log = [int(LOG[c]) if c else -1 for c in gen[1:]]
-    remainder = [0] * parity
+    products = _feedback_products(parity)
+    remainder = np.zeros(parity + 1, dtype=np.int64)
     for symbol in message:
-        feedback = symbol ^ remainder[0]
-        remainder = remainder[1:] + [0]
-        if feedback:
-            flog = int(LOG[feedback])
-            for j in range(parity):
-                if gen_log[j] >= 0:
-                    remainder[j] ^= int(EXP[flog + gen_log[j]])
-    return message + remainder
+        remainder[:parity] = remainder[1:] ^ products[symbol ^ int(remainder[0])]
+    return message + [int(v) for v in remainder[:parity]]
+
+
+@functools.lru_cache(maxsize=8)
+def _feedback_products(parity):
+    """Row f holds f times each coefficient of g(x) below its leading 1."""
+    coefficients = np.asarray(generator(parity)[1:], dtype=np.int64)
+    feedback = np.arange(Q)[:, None]
+    product = EXP[LOG[feedback] + LOG[coefficients][None, :]]
+    return np.where((feedback == 0) | (coefficients[None, :] == 0), 0, product)
 
 
 def syndromes(codeword, parity):

@@ -145,15 +145,22 @@ def enabled_events(pset, iteration):
             for index in range(len(EVENTS))]
 
 
-def _shift(values, offset, fill):
-    """out[q] = values[q + offset], fill outside the array."""
-    size = values.shape[0]
-    out = np.full(size, fill, dtype=values.dtype)
-    if offset >= 0:
-        out[:size - offset] = values[offset:]
-    else:
-        out[-offset:] = values[:size + offset]
-    return out
+# Fill on each side of a padded array, at least the longest shift of a pass
+PAD = 8
+
+
+class _Padded:
+    """An array with fill values on both sides, so that its shifts are views."""
+
+    def __init__(self, values, fill):
+        self.size = values.shape[0]
+        self.data = np.full(self.size + 2 * PAD, fill, dtype=values.dtype)
+        self.data[PAD:PAD + self.size] = values
+
+    def shift(self, offset):
+        """out[q] = values[q + offset], fill outside the array."""
+        assert -PAD <= offset <= PAD
+        return self.data[PAD + offset:PAD + offset + self.size]
 
 
 def _pass(frame, pset, iteration, exact):
@@ -178,21 +185,25 @@ def _pass(frame, pset, iteration, exact):
     free = kind == FREE
 
     # Expected signal and residual, x = -1 before the frame
+    path = _Padded(x, -1)
     expected = np.zeros(size, dtype=np.int64)
     for i, g in enumerate(target):
-        expected += g * _shift(x, -i, -1)
+        expected += g * path.shift(-i)
     residual = sample - count * expected
     residual[(asperity != 0) | (count == 0)] = 0
 
     # Matched residual, n = 0 past the frame
     matched = np.zeros(size, dtype=number)
+    residuals = _Padded(residual, 0)
     for i, g in enumerate(target):
-        matched += g * _shift(residual, i, 0)
+        matched += g * residuals.shift(i)
 
     # Cost of every valid event at every start
     energy = event_energy(target)
     enable = enabled_events(pset, iteration)
-    transitions = (x != _shift(x, -1, -1)).astype(np.int64)
+    transitions = _Padded((x != path.shift(-1)).astype(np.int64), 0)
+    frees, filters = _Padded(free, False), _Padded(matched, 0)
+    counts, priors = _Padded(count, 0), _Padded(prior, 0)
     biases = [int(b) for b in pset["event_bias"]]
     costs = []
     for index, event in enumerate(EVENTS):
@@ -200,17 +211,17 @@ def _pass(frame, pset, iteration, exact):
         valid = np.full(size, enable[index], dtype=bool)
         valid[size - len(event) + 1:] = False
         for k in flipped:
-            valid &= _shift(free, k, False)
-            valid &= _shift(x, k, -1) == x * event[k]
+            valid &= frees.shift(k)
+            valid &= path.shift(k) == x * event[k]
 
         # Filter output, read weight and prior cost
         filter_out = np.zeros(size, dtype=number)
         weight = np.full(size, READS_MAX, dtype=np.int64)
         prior_cost = np.zeros(size, dtype=number)
         for k in flipped:
-            filter_out += event[k] * _shift(matched, k, 0)
-            weight = np.minimum(weight, _shift(count, k, 0))
-            prior_cost -= _shift(x, k, -1) * _shift(prior, k, 0)
+            filter_out += event[k] * filters.shift(k)
+            weight = np.minimum(weight, counts.shift(k))
+            prior_cost -= path.shift(k) * priors.shift(k)
 
         # Transition change over p = j .. j+len
         flip_mask = np.zeros(len(event) + 1, dtype=bool)
@@ -219,7 +230,7 @@ def _pass(frame, pset, iteration, exact):
         for t in range(len(event) + 1):
             # Flipping exactly one side of a pair toggles its transition
             if flip_mask[t] != (t > 0 and flip_mask[t - 1]):
-                change += 1 - 2 * _shift(transitions, t, 0)
+                change += 1 - 2 * transitions.shift(t)
         bias_term = np.where(change > 0, -weight * biases[index],
                              np.where(change < 0, weight * biases[index], 0))
 
@@ -237,10 +248,10 @@ def _pass(frame, pset, iteration, exact):
     retain_best = np.zeros(size, dtype=number)
     for index, event in enumerate(EVENTS):
         valid, cost = costs[index]
-        masked = np.where(valid, cost, infinity)
+        masked = _Padded(np.where(valid, cost, infinity), infinity)
         for offset in range(-RETAIN_BEFORE, RETAIN_AFTER + 1):
             # Event at start j = q + offset, so it covers q at k = -offset
-            at_q = _shift(masked, offset, infinity)
+            at_q = masked.shift(offset)
             k = -offset
             if 0 <= k < len(event) and event[k] != 0:
                 flip_best = np.minimum(flip_best, at_q)

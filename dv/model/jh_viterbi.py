@@ -72,24 +72,37 @@ def run_windows(metric, corr, starts, stops):
     Every window must have the same even length. Returns decisions of shape
     (windows, length).
     """
-    q, pred, mid, xp, xp1 = _state_tables(corr)
     starts = np.asarray(starts, dtype=np.int64)
     length = int(stops[0] - starts[0])
-    windows = starts.size
-    metrics = np.zeros((windows, STATES), dtype=np.int64)
-    choices = np.zeros((length // 2, windows, STATES), dtype=np.int64)
-    q_pred = q[pred][None]
-    q_mid = q[mid][None]
-    sign = xp[None, :, None]
-    sign_next = xp1[None, :, None]
     positions = starts[:, None] + np.arange(length, dtype=np.int64)[None, :]
-    inputs = metric[positions]
+    return decide_windows(np.asarray(metric)[..., positions], corr)
+
+
+def decide_windows(inputs, corr):
+    """Decisions of windows whose metric inputs are the rows of the last two axes of inputs.
+
+    Leading axes (sectors of a batch) are taken as more windows.
+    """
+    shape = inputs.shape
+    length = shape[-1]
+    inputs = inputs.reshape(-1, length)
+    q, pred, mid, xp, xp1 = _state_tables(corr)
+    windows = inputs.shape[0]
+    metrics = np.zeros((windows, STATES), dtype=np.int64)
+    choices = np.zeros((length // 2, windows, STATES), dtype=np.int8)
+    offsets = [xp * q[pred[:, j]] + xp1 * q[mid[:, j]] for j in range(4)]
+
+    # Compare the four branches in order, so a tie keeps the first as argmax does
     for step in range(length // 2):
-        mp = inputs[:, 2 * step, None, None]
-        mp1 = inputs[:, 2 * step + 1, None, None]
-        cand = metrics[:, pred] + sign * (mp - q_pred) + sign_next * (mp1 - q_mid)
-        choices[step] = cand.argmax(axis=2)
-        metrics = cand.max(axis=2)
+        common = xp * inputs[:, 2 * step, None] + xp1 * inputs[:, 2 * step + 1, None]
+        best = metrics[:, pred[:, 0]] + common - offsets[0]
+        choice = choices[step]
+        for j in range(1, 4):
+            candidate = metrics[:, pred[:, j]] + common - offsets[j]
+            better = candidate > best
+            best = np.where(better, candidate, best)
+            choice[better] = j
+        metrics = best
     state = metrics.argmax(axis=1)
     bits = np.zeros((windows, length), dtype=np.uint8)
     rows = np.arange(windows)
@@ -98,7 +111,7 @@ def run_windows(metric, corr, starts, stops):
         bits[:, 2 * step] = (state >> 2) & 1
         j = choices[step, rows, state]
         state = 4 * (state % 4) + j
-    return bits
+    return bits.reshape(shape)
 
 
 def _decide(metric, corr, count, span, warmup, tail):
@@ -123,21 +136,25 @@ def _decide(metric, corr, count, span, warmup, tail):
     return out
 
 
-def metric_range(samples, first, stop, target, a, b):
-    """M[p] for p = first .. stop-1 of a stream whose samples are zero outside the array."""
+def metric_range(samples, first, stop, target, a, b, count=None):
+    """M[p] for p = first .. stop-1 of a stream whose samples are zero outside the array.
+
+    samples may carry leading batch axes, and count then gives the samples of each stream.
+    """
     y = np.asarray(samples, dtype=np.int64)
+    size = y.shape[-1] if count is None else count
     h = target_taps(target, a, b)
     low = first - 2
     high = stop + 6
-    segment = np.zeros(high - low, dtype=np.int64)
-    inside_low, inside_high = max(low, 0), min(high, y.size)
+    segment = np.zeros(y.shape[:-1] + (high - low,), dtype=np.int64)
+    inside_low, inside_high = max(low, 0), min(high, size)
     if inside_high > inside_low:
-        segment[inside_low - low:inside_high - low] = y[inside_low:inside_high]
+        segment[..., inside_low - low:inside_high - low] = y[..., inside_low:inside_high]
     # u[q] for q = first .. stop+5
-    u = 16 * segment[2:] + a * segment[1:-1] + b * segment[:-2]
-    m = np.zeros(stop - first, dtype=np.int64)
+    u = 16 * segment[..., 2:] + a * segment[..., 1:-1] + b * segment[..., :-2]
+    m = np.zeros(y.shape[:-1] + (stop - first,), dtype=np.int64)
     for i in range(7):
-        m += h[i] * u[i:i + stop - first]
+        m += h[i] * u[..., i:i + stop - first]
     return np.clip(m >> 8, METRIC_MIN, METRIC_MAX)
 
 
