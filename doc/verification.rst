@@ -922,7 +922,9 @@ the first two outer iterations of the loop.
 
 The loop, the re-reads of ``scripts/recovery_rate.py`` and the scenario case
 writers (throughput and overload chunks among them) still run one sector at a
-time, because their reads differ in gate, iteration count or parameter set.
+time. A loop runs to its own iteration count, a re-read depends on the read
+before it, and the reads of a scenario share one closed loop with gates and
+parameter sets of their own.
 
 Open cases
 ----------

@@ -82,8 +82,10 @@ def test_batch_equals_single_sector_runs(code, lanes, seed):
         # Compare the first two outer iterations on the slot contents
         if not one.clean and one.kind != "missed":
             loops = [jh_read.SectorLoop(d, code, lanes) for d in (one, other)]
-            for first, second in zip(loops[0].upto(2) and loops[0].checkpoints,
-                                     loops[1].upto(2) and loops[1].checkpoints):
+            for loop in loops:
+                loop.upto(2)
+            assert len(loops[0].checkpoints) == len(loops[1].checkpoints) == 2
+            for first, second in zip(loops[0].checkpoints, loops[1].checkpoints):
                 for key, value in first.items():
                     assert same(value, second[key]), f"row {row}: checkpoint {key} differs"
         kinds.append(one.kind)

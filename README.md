@@ -164,7 +164,7 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Decoder memory | 961 kbit against about 710 kbit in the plan. The L_s store (212 kbit) could go if the buffer gave a second L_s read at each column's last touch |
 | RAM macros | `make macros` counts 388 macros at 53.0 % fill in the large build and 346 at 63.3 % in the small one, against at most 400 at 60 %, after each context's L_s info and parity columns were put in one RAM and the hard path stored as lines of two words. The small build meets both, and the large build misses the fill. By unit (large build): `jh_ldpc` 187 macros at 46.2 % (961,024 bits), `jh_sbuf` 186 at 53.6 % (5,589,504 bits), `jh_wenc` 13 at 100 %, `jh_rsdec` 2 at 77.3 %. In the large build the buffer's L_d banks waste most (9 macros of 66 x 2,304 bits each, 25.8 % full, and 9 for each 3-word parity bank, 4.7 % full), followed by the decoder's eight record groups (13 %). Reading the L_d word over nine 256-bit beats, in banks that also hold the parity columns, would give 328 macros at 63.9 % (large) and 318 at 68.7 % (small) by the same count. It is not built, because the decoder reads 69 L_d columns in consecutive clocks (layer 0) with a fixed 2-clock answer, which a bank of three 256-bit macros cannot serve, so the decoder's L_d read timing must change first. The script gives no macro area. None of the buffer changes has been through synthesis |
 | Fixed-point loss | The full run (3,000 sectors at each of 17.3 to 17.7 dB) was not made. A reduced run of 20 sectors at each of 17.2, 17.4 and 17.6 dB (`make fixed-point-loss MODEL_JOBS=1 FIXED_POINT_ARGS="--sectors 20 --chunk-sectors 10 --snr 17.2 17.4 17.6"`, head 827b0c7, seeds 1 and 2) gave failure rates of 60, 10 and 0 % in fixed point against 55, 5 and 0 % in floating point. These points do not resolve the 1 % failure rate of the target, so the target is not measured |
-| Recovery rate and throughput | The recovery-rate figure was read at 17.33 dB, where one first read in five fails, because the scan of the present head found no failures at 17.88 dB and 17.4 dB gave 5 %; a run at the one-in-ten point needs about 1,000 first reads. The small build recovers 72 of 100 failed first reads at 17.6 dB, against the 90 % target. In both builds no sector that two reads left failed was recovered by a third or fourth read: each of the 28 small-build sectors ended reads 2 to 4 alike (12 iterations, then an RS failure with 24 erasures offered), so the held slot may carry a first read that combining cannot repair, for example one whose timing slipped. The cause has not been found. The read model takes about 2.6 s of processor time a sector in the fixed-point run at 17.4 dB, which reads the front ends of 20 sectors at once (`taskset -c 3 python3 scripts/fixed_point_loss.py --jobs 1 --sectors 20 --chunk-sectors 20 --snr 17.4`), against 4.7 s for the same 20 sectors read one at a time by head 0bb4cc5 right before it. The machine carried other runs at the time, and earlier pairs of runs gave 3.2 to 3.9 s against 2.3 to 2.5 s. About 1.4 s of a sector is the waveform, mostly tanh evaluations that batching does not reduce, 0.7 s is the two loops (fixed and floating point) and 0.3 s is the front end. The loop, the re-reads of `recovery_rate.py` and the scenario case writers (the throughput and overload chunks among them) still read one sector at a time. The throughput chunks load the block less than the rule allows: apart from the windows beside the heavy sector, no window of three needs more than 7 outer iterations (2.3 on average against 3.5). Every chunk carries the same sector data (the case is built from one data seed), and a sector with no flips is bounded at 0 iterations where the model needs 1, which the check of measured needs covers. The throughput chunks were run on head 5a3688e, before the buffer's RAM layout change |
+| Recovery rate and throughput | The recovery-rate figure was read at 17.33 dB, where one first read in five fails, because the scan of the present head found no failures at 17.88 dB and 17.4 dB gave 5 %; a run at the one-in-ten point needs about 1,000 first reads. The small build recovers 72 of 100 failed first reads at 17.6 dB, against the 90 % target. In both builds no sector that two reads left failed was recovered by a third or fourth read: each of the 28 small-build sectors ended reads 2 to 4 alike (12 iterations, then an RS failure with 24 erasures offered), so the held slot may carry a first read that combining cannot repair, for example one whose timing slipped. The cause has not been found. The read model takes about 2.6 s of processor time a sector in the fixed-point run at 17.4 dB, which reads the front ends of 20 sectors at once (`taskset -c 3 python3 scripts/fixed_point_loss.py --jobs 1 --sectors 20 --chunk-sectors 20 --snr 17.4`), against 4.7 s for the same 20 sectors read one at a time by head 0bb4cc5 right before it. The machine carried other runs at the time, and earlier pairs of runs gave 3.2 to 3.9 s against 2.3 to 2.5 s. About 1.4 s of a sector is the waveform, mostly tanh evaluations that batching does not reduce, 0.7 s is the two loops (fixed and floating point) and 0.3 s is the front end. The loop, the re-reads of `recovery_rate.py` and the scenario case writers (the throughput and overload chunks among them) still read one sector at a time, so they gain less. The case of `overload_chunk_0` in the large build (`jh_model.build_case`) took 70 s of processor time against 88 s on head 0bb4cc5, and its files were the same byte for byte. The throughput chunks load the block less than the rule allows: apart from the windows beside the heavy sector, no window of three needs more than 7 outer iterations (2.3 on average against 3.5). Every chunk carries the same sector data (the case is built from one data seed), and a sector with no flips is bounded at 0 iterations where the model needs 1, which the check of measured needs covers. The throughput chunks were run on head 5a3688e, before the buffer's RAM layout change |
 | 5,000-sector overload | `make overload` is built (`doc/verification.rst`), but 9 chunks of 21 sectors a build ran on head 35266d6, 189 sectors in each build against 5,000, so its total test fails on the sector count. In those chunks (17.32 to 17.70 dB, every window of three over the load condition) every chunk passed, the RTL and the model gave the same code and data for every sector, 86 (large) and 50 (small) sectors ended `SC_OK`, and none of them was delivered with data that differ from the data written, in the RTL or in the model. The 4,811 sectors a build that are left are about 230 chunks, which took 3 to 11 minutes each with two jobs on the shared machine. Most sectors end `SC_FAILED` under this load, because the scheduler halves budgets and stops older sectors early (113 and 123 forced stops), so fewer than half the sectors reach the check of good data. No overrun occurred, so the run does not cover the overrun path |
 | Testbench length | The ADC model (`dv/tb/top/tb_adc_model.sv`) streams `wave.bin` through a 2^22-point ring and the expected results are loaded one read at a time, so a scenario is limited to 256 reads (the 8-bit tag), about 1.15 M clocks at full rate in the large build, and `wave.bin` must stay under 2 GB for the seek offset. `test_model_scenarios.py` still checks the former 2^25-point waveform limit |
 | Viterbi whitening | The lag-5 and lag-6 terms are left out to stay at 16 states |
