@@ -494,6 +494,7 @@ module jh_rdc
       .siso_write_hard_i      (siso_write_hard),
       .siso_write_extrinsic_i (siso_write_extrinsic),
       .dec_read_i             (dec_read),
+      .dec_ls_read_i          (1'b0),
       .dec_context_i          (dec_context),
       .dec_read_column_i      (dec_read_column),
       .dec_read_valid_o       (dec_read_valid),

@@ -67,6 +67,7 @@ module jh_sbuf
 
     // Decoder port, codeword order by block column
     input  logic                                 dec_read_i,
+    input  logic                                 dec_ls_read_i,
     input  jh_ctx_t                              dec_context_i,
     input  jh_index_t                            dec_read_column_i,
     output logic                                 dec_read_valid_o,
@@ -281,6 +282,7 @@ module jh_sbuf
       .siso_write_index_i     (write_index),
       .siso_write_extrinsic_i (write_extrinsic_q),
       .dec_read_i             (dec_read_i),
+      .dec_ls_read_i          (dec_ls_read_i),
       .dec_context_i          (dec_context_i),
       .dec_read_column_i      (dec_read_column_i),
       .dec_read_valid_o       (dec_read_valid_o),

@@ -35,8 +35,10 @@ module jh_sbuf_llr
     input jh_index_t                   siso_write_index_i    [S],
     input logic      [S-1:0][LS_W-1:0] siso_write_extrinsic_i,
 
-    // Decoder port, codeword order by block column
+    // Decoder port, codeword order by block column. An L_s-only read takes the
+    // same column and answers on dec_extrinsic_o alone.
     input  logic                        dec_read_i,
+    input  logic                        dec_ls_read_i,
     input  jh_ctx_t                     dec_context_i,
     input  jh_index_t                   dec_read_column_i,
     output logic                        dec_read_valid_o,
@@ -258,6 +260,7 @@ module jh_sbuf_llr
 
   // Read stage one
   logic    read_q;
+  logic    ls_read_q;
   logic    read_first_q;
   jh_ctx_t read_context_q;
   bank_t   read_bank_q;
@@ -265,11 +268,13 @@ module jh_sbuf_llr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_q         <= 1'b0;
+      ls_read_q      <= 1'b0;
       read_first_q   <= 1'b0;
       read_context_q <= '0;
       read_bank_q    <= '0;
     end else begin
       read_q         <= dec_read_i && !flush_i;
+      ls_read_q      <= dec_ls_read_i && !flush_i;
       read_first_q   <= dec_first_q;
       read_context_q <= dec_context_i;
       read_bank_q    <= column_bank(dec_read_column_i);
@@ -489,7 +494,7 @@ module jh_sbuf_llr
     logic writing;
     logic reading;
     assign writing = ls_write && ls_write_context == jh_ctx_t'(context_index);
-    assign reading = dec_read_i && dec_context_i == jh_ctx_t'(context_index);
+    assign reading = (dec_read_i || dec_ls_read_i) && dec_context_i == jh_ctx_t'(context_index);
 
     jh_ram_sp #(
         .WORDS(COLUMNS),
@@ -628,8 +633,10 @@ module jh_sbuf_llr
       uncorrectable_o   <= 1'b0;
     end else begin
       dec_read_valid_o <= read_q && !flush_i;
+      if (read_q || ls_read_q) begin
+        dec_extrinsic_o <= ls_data;
+      end
       if (read_q) begin
-        dec_extrinsic_o   <= ls_data;
         dec_message_sum_o <= ld_data;
         dec_asperity_o    <= ls_asperity;
       end
@@ -637,10 +644,12 @@ module jh_sbuf_llr
       for (int unsigned context_index = 0; context_index < CONTEXTS; context_index++) begin
         corrected_o[context_index] <=
             (read_q && any_corrected && read_context_q == jh_ctx_t'(context_index)) ||
+            (ls_read_q && |ls_corrected && read_context_q == jh_ctx_t'(context_index)) ||
             (siso_read_q && siso_lane_corrected != '0 &&
              siso_context_q == jh_ctx_t'(context_index));
       end
-      uncorrectable_o <= (read_q && any_uncorrectable) || (siso_read_q && siso_lane_failed != '0);
+      uncorrectable_o <= (read_q && any_uncorrectable) || (ls_read_q && |ls_uncorrectable) ||
+          (siso_read_q && siso_lane_failed != '0);
     end
   end
 
@@ -652,13 +661,15 @@ module jh_sbuf_llr
   `JH_ASSERT(QueueNoOverflow_A, clk_i, rst_ni,
              !(dec_write_i && !bypass && !drain && queue_count_q == QUEUE_W'(QUEUE)))
   `JH_ASSERT(ReadColumnRange_A, clk_i, rst_ni,
-             dec_read_i |-> dec_read_column_i < jh_index_t'(COLUMNS))
+             (dec_read_i || dec_ls_read_i) |-> dec_read_column_i < jh_index_t'(COLUMNS))
+  `JH_ASSERT(DecoderReadsApart_A, clk_i, rst_ni, !(dec_read_i && dec_ls_read_i))
   `JH_ASSERT(WriteColumnRange_A, clk_i, rst_ni,
              dec_write_i |-> dec_write_column_i < jh_index_t'(COLUMNS))
 
   // SECDED outcomes and asperity codes
   `JH_COVER(DecoderReadCorrected_C, clk_i, rst_ni, read_q && any_corrected)
   `JH_COVER(DecoderReadErased_C, clk_i, rst_ni, read_q && any_uncorrectable)
+  `JH_COVER(ExtrinsicReadCorrected_C, clk_i, rst_ni, ls_read_q && |ls_corrected)
   `JH_COVER(PriorCorrected_C, clk_i, rst_ni, siso_read_q && siso_lane_corrected != '0)
   `JH_COVER(PriorErased_C, clk_i, rst_ni, siso_read_q && siso_lane_failed != '0)
   `JH_COVER(ExtrinsicHeld_C, clk_i, rst_ni, hold_info || hold_parity)

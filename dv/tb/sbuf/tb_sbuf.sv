@@ -32,6 +32,7 @@ module tb_sbuf
   jh_index_t info_index;
   logic [DATA_W-1:0] info_word;
   logic dec_read;
+  logic dec_ls_read;
   jh_ctx_t dec_context;
   jh_index_t dec_read_column;
   logic dec_read_valid;
@@ -117,6 +118,7 @@ module tb_sbuf
       .siso_write_hard_i      ('0),
       .siso_write_extrinsic_i ('0),
       .dec_read_i             (dec_read),
+      .dec_ls_read_i          (dec_ls_read),
       .dec_context_i          (dec_context),
       .dec_read_column_i      (dec_read_column),
       .dec_read_valid_o       (dec_read_valid),
@@ -193,6 +195,7 @@ module tb_sbuf
     dec_entry_write <= 1'b0;
     rs_read <= 1'b0;
     dec_read <= 1'b0;
+    dec_ls_read <= 1'b0;
     dec_write <= 1'b0;
     siso_start <= 1'b0;
     siso_read <= 1'b0;
@@ -510,6 +513,32 @@ module tb_sbuf
     llr_check(1, -1, 0);
     llr_check(0, -1, 0);
 
+    // L_s-only reads at the last touch, beside first-touch reads and with SECDED errors
+    $display("[tb_sbuf] L_s-only reads");
+    for (int context_index = 0; context_index < int'(CONTEXTS); context_index++) begin
+      ls_fill(context_index);
+      ls_check(context_index);
+    end
+    single_before = singles;
+    double_before = doubles;
+    reports_before = context_reports;
+    dut.u_llr.g_ls[1].u_ls.flip_bit(7, 72 * 3 + 20);
+    ls_read_one(1, 7, -1);
+    check(singles == single_before + 1 && doubles == double_before, $sformatf(
+          "L_s-only read with a single error counted once (%0d, %0d)",
+          singles - single_before, doubles - double_before));
+    check(context_reports[1] == reports_before[1] + 1 && context_reports[0] == reports_before[0],
+          $sformatf("L_s-only read correction reported on context 1 alone (%0d, %0d)",
+                    context_reports[0] - reports_before[0],
+                    context_reports[1] - reports_before[1]));
+    double_before = doubles;
+    dut.u_llr.g_ls[0].u_ls.flip_bit(11, 72 * 5 + 3);
+    dut.u_llr.g_ls[0].u_ls.flip_bit(11, 72 * 5 + 40);
+    ls_read_one(0, 11, 5);
+    check(doubles == double_before + 1, $sformatf(
+          "L_s-only read with a double error counted once (%0d)", doubles - double_before));
+    clear_extrinsic();
+
     // Later SISO passes read L_d, correct it and count the error
     $display("[tb_sbuf] SISO priors after the first pass");
     llr_fill_constant(0, PRIOR_VALUE);
@@ -665,6 +694,137 @@ module tb_sbuf
   always @(posedge clk) begin
     if (rst_n && dec_write && !dut.u_llr.bypass) queued_writes++;
   end
+
+  // L_s contents of the context under test, by column
+  localparam int unsigned LS_CODES = R * LS_W / SECDED_DATA_W;
+  localparam int unsigned LS_CODE_W = SECDED_DATA_W + SECDED_CHECK_W;
+  localparam logic [LS_W-1:0] LS_ASPERITY = {1'b1, {(LS_W - 1) {1'b0}}};
+
+  logic [R*LS_W-1:0] ls_model[CONTEXTS][COLUMNS];
+
+  // Write random L_s into a context behind the port, each 64-bit code with its check bits
+  task automatic ls_fill(input int context_index);
+    for (int column = 0; column < int'(COLUMNS); column++) begin
+      logic [R*LS_W-1:0] data;
+      logic [LS_CODES*LS_CODE_W-1:0] word;
+      for (int row = 0; row < int'(R); row++) begin
+        logic [LS_W-1:0] value;
+        value = LS_W'($urandom);
+        if (value == LS_ASPERITY) value = '0;
+        data[row*LS_W+:LS_W] = value;
+      end
+      for (int code = 0; code < int'(LS_CODES); code++) begin
+        word[code*LS_CODE_W+:LS_CODE_W] = {
+          secded_check(data[code*SECDED_DATA_W+:SECDED_DATA_W]),
+          data[code*SECDED_DATA_W+:SECDED_DATA_W]
+        };
+      end
+      ls_model[context_index][column] = data;
+      if (context_index == 0) dut.u_llr.g_ls[0].u_ls.memory[column] = word;
+      else dut.u_llr.g_ls[1].u_ls.memory[column] = word;
+    end
+  endtask
+
+  // Read every column twice, once with L_d and once for L_s alone in another order, the two
+  // kinds mixed at random and never in the same clock
+  task automatic ls_check(input int context_index);
+    int order[COLUMNS];
+    int first_issued;
+    int ls_issued;
+    int received;
+    int previous_kind;
+    int previous_column;
+    int first_errors;
+    int ls_errors;
+    logic [R-1:0][LD_W-1:0] held_sum;
+    logic [R-1:0] held_flags;
+    for (int column = 0; column < int'(COLUMNS); column++) order[column] = column;
+    for (int column = int'(COLUMNS) - 1; column > 0; column--) begin
+      int other;
+      int swap;
+      other = $urandom_range(column, 0);
+      swap = order[column];
+      order[column] = order[other];
+      order[other] = swap;
+    end
+    first_issued = 0;
+    ls_issued = 0;
+    received = 0;
+    previous_kind = 0;
+    previous_column = 0;
+    first_errors = 0;
+    ls_errors = 0;
+    held_sum = dec_message_sum;
+    held_flags = dec_asperity;
+    dec_context <= jh_ctx_t'(context_index);
+    while (received < 2 * int'(COLUMNS)) begin
+      int kind;
+      int column;
+      kind = $urandom_range(2, 0);
+      if (kind == 1 && first_issued == int'(COLUMNS)) kind = 0;
+      if (kind == 2 && ls_issued == int'(COLUMNS)) kind = 0;
+      column = 0;
+      if (kind == 1) column = first_issued++;
+      if (kind == 2) column = order[ls_issued++];
+      dec_read <= kind == 1;
+      dec_ls_read <= kind == 2;
+      dec_read_column <= jh_index_t'(column);
+      @(negedge clk);
+
+      // The answer of the read issued a clock earlier
+      if (previous_kind == 1) begin
+        if (!dec_read_valid || dec_extrinsic != ls_model[context_index][previous_column] ||
+            dec_message_sum != llr_model[context_index][previous_column] ||
+            dec_asperity != '0) begin
+          first_errors++;
+        end
+        held_sum = dec_message_sum;
+        held_flags = dec_asperity;
+        received++;
+      end else if (previous_kind == 2) begin
+        if (dec_read_valid || dec_extrinsic != ls_model[context_index][previous_column] ||
+            dec_message_sum != held_sum || dec_asperity != held_flags) begin
+          ls_errors++;
+        end
+        received++;
+      end
+      previous_kind = kind;
+      previous_column = column;
+    end
+    dec_read <= 1'b0;
+    dec_ls_read <= 1'b0;
+    check(first_errors == 0, $sformatf(
+          "context %0d: %0d first-touch answers wrong beside L_s-only reads", context_index,
+          first_errors));
+    check(ls_errors == 0, $sformatf(
+          "context %0d: %0d L_s-only answers wrong or disturbing L_d and flags", context_index,
+          ls_errors));
+    repeat (4) @(negedge clk);
+  endtask
+
+  // One L_s-only read, with the values that touch a failed code reading zero
+  task automatic ls_read_one(input int context_index, input int column, input int failed_code);
+    logic [R*LS_W-1:0] want;
+    want = ls_model[context_index][column];
+    if (failed_code >= 0) begin
+      for (int row = 0; row < int'(R); row++) begin
+        if ((row * int'(LS_W) + int'(LS_W) - 1) / int'(SECDED_DATA_W) >= failed_code &&
+            (row * int'(LS_W)) / int'(SECDED_DATA_W) <= failed_code) begin
+          want[row*LS_W+:LS_W] = '0;
+        end
+      end
+    end
+    dec_context <= jh_ctx_t'(context_index);
+    dec_read_column <= jh_index_t'(column);
+    dec_ls_read <= 1'b1;
+    @(negedge clk);
+    dec_ls_read <= 1'b0;
+    @(negedge clk);
+    check(!dec_read_valid && dec_extrinsic == want, $sformatf(
+          "context %0d column %0d L_s-only read with %s", context_index, column,
+          failed_code >= 0 ? "a double error" : "a single error"));
+    repeat (4) @(negedge clk);
+  endtask
 
   // Zero data with zero check bits is a valid SECDED word
   task automatic clear_extrinsic();

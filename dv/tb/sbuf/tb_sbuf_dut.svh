@@ -107,6 +107,7 @@
       .siso_write_hard_i      (siso_write_hard),
       .siso_write_extrinsic_i (siso_write_extrinsic),
       .dec_read_i             (dec_read),
+      .dec_ls_read_i          (1'b0),
       .dec_context_i          (jh_ctx_t'(CONTEXT)),
       .dec_read_column_i      (dec_read_column),
       .dec_read_valid_o       (dec_read_valid),
