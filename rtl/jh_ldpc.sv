@@ -23,6 +23,7 @@ module jh_ldpc
 
     // LLR contexts
     output logic                        read_o,
+    output logic                        ls_read_o,
     output jh_ctx_t                     context_o,
     output jh_index_t                   read_column_o,
     input  logic                        read_valid_i,
@@ -71,6 +72,7 @@ module jh_ldpc
       .done_o             (done_o),
       .result_o           (result_o),
       .read_o             (read_o),
+      .ls_read_o          (ls_read_o),
       .context_o          (context_o),
       .read_column_o      (read_column_o),
       .read_valid_i       (read_valid_i),

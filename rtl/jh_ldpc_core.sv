@@ -27,6 +27,7 @@ module jh_ldpc_core
 
     // LLR contexts
     output logic                           read_o,
+    output logic                           ls_read_o,
     output jh_ctx_t                        context_o,
     output jh_index_t                      read_column_o,
     input  logic                           read_valid_i,
@@ -184,6 +185,8 @@ module jh_ldpc_core
   logic             [    UNSAT_W-1:0] count_unsatisfied;
   logic                               stall_hit;
   logic                               map_done;
+  logic                               ls_busy;
+  jh_index_t                          first_column;
 
   assign issue_info = EDGE[issue_edge];
 
@@ -214,6 +217,7 @@ module jh_ldpc_core
       .cap_o              (pass_cap),
       .issue_first_i      (issue_info.first),
       .issue_column_i     (issue_info.column),
+      .issue_hold_i       (issue_info.first && ls_busy),
       .load_o             (pass_load),
       .issue_edge_o       (issue_edge),
       .issue_half_o       (issue_half),
@@ -234,7 +238,7 @@ module jh_ldpc_core
   // Read the buffer at a column's first touch
   assign read_o = issue_step && issue_info.first && !flush_i;
   assign context_o = pass_context;
-  assign read_column_o = jh_index_t'(int'(issue_info.column) * HALVES + int'(issue_half));
+  assign first_column = jh_index_t'(int'(issue_info.column) * HALVES + int'(issue_half));
 
   // Carry each edge down the read pipeline
   stage_t [PIPE-1:0] stage_q;
@@ -335,8 +339,7 @@ module jh_ldpc_core
   end
 
   // Form the column at its first touch or take it from the store
-  column_word_t                   form_q;
-  logic         [Z-1:0][LS_W-1:0] form_extrinsic;
+  column_word_t form_q;
 
   jh_ldpc_form #(
       .LANES  (Z),
@@ -357,28 +360,7 @@ module jh_ldpc_core
       .column_ahead_i(stage_q[ST_FORM-1].info.column),
       .first_touch_i (stage_q[ST_FORM].info.first),
       .first_pass_i  (first_pass),
-      .form_o        (form_q),
-      .extrinsic_o   (form_extrinsic)
-  );
-
-  // Keep L_s from the first touch for the last one, beside the datapath
-  logic                   extrinsic_read;
-  logic [Z-1:0][LS_W-1:0] extrinsic_read_data;
-
-  assign extrinsic_read = update_q[ST2_STORE-1].valid && update_q[ST2_STORE-1].info.last;
-
-  jh_ram_1r1w #(
-      .WORDS(NB),
-      .WIDTH(Z * LS_W)
-  ) u_extrinsic (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .read_i         (extrinsic_read),
-      .read_address_i (update_q[ST2_STORE-1].info.column),
-      .read_data_o    (extrinsic_read_data),
-      .write_i        (stage_q[ST_FORM].valid && stage_q[ST_FORM].info.first),
-      .write_address_i(stage_q[ST_FORM].info.column),
-      .write_data_i   (form_extrinsic)
+      .form_o        (form_q)
   );
 
   // Align the column to the check rows
@@ -484,6 +466,73 @@ module jh_ldpc_core
 
   assign sign_write = update_q[ST2_ADD].valid;
 
+  // Read L_s again at the last touch, one half a clock, so that the last half
+  // arrives at the store stage. The buffer has one L_s port per context, so a
+  // first-touch read that would meet one of these reads waits and counts as a
+  // stall.
+  localparam int unsigned LS_STAGE = ST2_STORE - 2 - (HALVES - 1);
+
+  if (HALVES > 2) begin : g_halves_check
+    $error("the L_s read of a last touch fits one or two halves a column");
+  end
+
+  logic [HALVES-1:0]           ls_want;
+  logic                        ls_read;
+  logic [ COL_W-1:0]           ls_column;
+  logic [HALF_W-1:0]           ls_half;
+  logic [     Z-1:0][LS_W-1:0] last_extrinsic;
+
+  always_comb begin
+    ls_read   = 1'b0;
+    ls_column = '0;
+    ls_half   = '0;
+    for (int unsigned half = 0; half < HALVES; half++) begin
+      ls_want[half] = update_q[LS_STAGE+half].valid && update_q[LS_STAGE+half].info.last;
+      if (ls_want[half]) begin
+        ls_read   = 1'b1;
+        ls_column = update_q[LS_STAGE+half].info.column;
+        ls_half   = HALF_W'(half);
+      end
+    end
+  end
+
+  assign ls_read_o = ls_read && !flush_i;
+  assign read_column_o = ls_read ? jh_index_t'(int'(ls_column) * HALVES + int'(ls_half)) :
+      first_column;
+
+  // Look ahead over the clocks that a first-touch issue would read in. Stage
+  // -1 is the edge that leaves the layer buffer in this clock.
+  always_comb begin
+    ls_busy = 1'b0;
+    for (int ahead = 0; ahead < int'(HALVES); ahead++) begin
+      for (int half = 0; half < int'(HALVES); half++) begin
+        if (int'(LS_STAGE) + half - ahead == -1) begin
+          ls_busy |= fifo_read && fifo_read_info.last;
+        end else if (int'(LS_STAGE) + half - ahead >= 0) begin
+          ls_busy |= update_q[int'(LS_STAGE)+half-ahead].valid &&
+              update_q[int'(LS_STAGE)+half-ahead].info.last;
+        end
+      end
+    end
+  end
+
+  // Keep the earlier halves until the last one arrives
+  if (HALVES > 1) begin : g_ls_gather
+    logic [Z-ROWS-1:0][LS_W-1:0] early_q;
+
+    always_ff @(posedge clk_i) begin
+      for (int unsigned half = 0; half + 1 < HALVES; half++) begin
+        if (update_q[LS_STAGE+half+2].valid && update_q[LS_STAGE+half+2].info.last) begin
+          early_q[half*ROWS+:ROWS] <= extrinsic_i;
+        end
+      end
+    end
+
+    assign last_extrinsic = {extrinsic_i, early_q};
+  end else begin : g_ls_direct
+    assign last_extrinsic = extrinsic_i;
+  end
+
   // Return to column order
   column_word_t               restored;
   logic         [SHIFT_W-1:0] restore_shift;
@@ -528,7 +577,7 @@ module jh_ldpc_core
       .flush_i            (flush_i),
       .finish_i           (store_stage.valid && store_stage.info.last),
       .column_i           (restored),
-      .extrinsic_i        (extrinsic_read_data),
+      .extrinsic_i        (last_extrinsic),
       .write_i            (write_stage.valid && write_stage.info.last),
       .write_column_i     (write_stage.info.column),
       .write_o            (write_o),
@@ -560,7 +609,7 @@ module jh_ldpc_core
       .policy_i         (pass_policy),
       .cap_i            (pass_cap),
       .read_i           (read_o),
-      .read_column_i    (read_column_o),
+      .read_column_i    (first_column),
       .read_valid_i     (read_valid_i),
       .asperity_i       (asperity_i),
       .decision_write_i (decision_write_o),
@@ -581,6 +630,9 @@ module jh_ldpc_core
 
   // Replay and result checks
   `JH_ASSERT_NEVER(ldpc_update_overlap, clk_i, rst_ni, update_start && update_active_q)
+  // The context's L_s RAM serves one read a clock
+  `JH_ASSERT_NEVER(ldpc_extrinsic_read_alone, clk_i, rst_ni, read_o && ls_read_o)
+  `JH_ASSERT_NEVER(ldpc_extrinsic_read_one, clk_i, rst_ni, $countones(ls_want) > 1)
   // The record read of a pass load is announced in the accept clock
   `JH_ASSERT(ldpc_load_after_accept, clk_i, rst_ni, accept |=> pass_load)
   `JH_ASSERT(ldpc_load_only_after_accept, clk_i, rst_ni, pass_load |-> $past(accept))

@@ -32,10 +32,7 @@ module jh_ldpc_form
     input  logic [COL_W-1:0]             column_ahead_i,
     input  logic                         first_touch_i,
     input  logic                         first_pass_i,
-    output logic [LANES-1:0][POST_W-1:0] form_o,
-
-    // L_s of the column formed at this stage
-    output logic [LANES-1:0][LS_W-1:0] extrinsic_o
+    output logic [LANES-1:0][POST_W-1:0] form_o
 );
 
   `include "jh_assert.svh"
@@ -146,8 +143,6 @@ module jh_ldpc_form
       form_o <= post_q;
     end
   end
-
-  assign extrinsic_o = extrinsic_q;
 
   `JH_ASSERT(form_read_latency, clk_i, rst_ni, read_valid_i == read_pipe_q[1])
 

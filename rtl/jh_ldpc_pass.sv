@@ -41,6 +41,7 @@ module jh_ldpc_pass
     // Edge issue, one column half a clock
     input  logic              issue_first_i,
     input  logic [ COL_W-1:0] issue_column_i,
+    input  logic              issue_hold_i,
     output logic              load_o,
     output logic [EDGE_W-1:0] issue_edge_o,
     output logic [HALF_W-1:0] issue_half_o,
@@ -84,7 +85,7 @@ module jh_ldpc_pass
   logic                      map_pending_q;
 
   // Step the issue pointer
-  assign issue_ready = issue_first_i || !busy_q[issue_column_i];
+  assign issue_ready = (issue_first_i || !busy_q[issue_column_i]) && !issue_hold_i;
   assign issue_step_o = (state_q == PASS_RUN) && (issue_half_q != '0 || issue_ready);
   assign issue_o = issue_step_o && (issue_half_q == '0);
   assign accept_o = cmd_valid_i && cmd_ready_o;

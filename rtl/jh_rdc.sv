@@ -159,6 +159,7 @@ module jh_rdc
 
   // Decoder to buffer
   logic                                              dec_read;
+  logic                                              dec_ls_read;
   jh_ctx_t                                           dec_context;
   jh_index_t                                         dec_read_column;
   logic                                              dec_read_valid;
@@ -494,7 +495,7 @@ module jh_rdc
       .siso_write_hard_i      (siso_write_hard),
       .siso_write_extrinsic_i (siso_write_extrinsic),
       .dec_read_i             (dec_read),
-      .dec_ls_read_i          (1'b0),
+      .dec_ls_read_i          (dec_ls_read),
       .dec_context_i          (dec_context),
       .dec_read_column_i      (dec_read_column),
       .dec_read_valid_o       (dec_read_valid),
@@ -565,6 +566,7 @@ module jh_rdc
       .done_o             (dec_done),
       .result_o           (dec_result),
       .read_o             (dec_read),
+      .ls_read_o          (dec_ls_read),
       .context_o          (dec_context),
       .read_column_o      (dec_read_column),
       .read_valid_i       (dec_read_valid),

@@ -416,6 +416,12 @@ def test_decoder_passes(code, name):
           f"(DEC_CLOCKS {limit})", flush=True)
     assert done[-1] < limit
 
+    # The generated schedule keeps both posterior and L_s reads clear of each other
+    stalls = [int(words[words.index("stalls") + 1])
+              for words in lengths + [line.split() for line in alone.values() if "clocks" in line]]
+    print(f"[ldpc] {name} build: {sum(stalls)} stall clocks over {len(stalls)} passes", flush=True)
+    assert not any(stalls), f"stall clocks by pass: {stalls}"
+
 
 @pytest.mark.parametrize("name", ["large", "small"])
 def test_known_bits(code, name):

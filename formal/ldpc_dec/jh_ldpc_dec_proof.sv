@@ -39,6 +39,7 @@ module jh_ldpc_dec_proof
   logic                                      cmd_ready;
   jh_dec_result_t                            result;
   logic                                      read;
+  logic                                      ls_read;
   jh_ctx_t                                   read_context;
   jh_index_t                                 read_column;
   logic           [           1:0]           read_pipe_q;
@@ -86,6 +87,7 @@ module jh_ldpc_dec_proof
       .done_o             (done_o),
       .result_o           (result),
       .read_o             (read),
+      .ls_read_o          (ls_read),
       .context_o          (read_context),
       .read_column_o      (read_column),
       .read_valid_i       (read_pipe_q[1]),

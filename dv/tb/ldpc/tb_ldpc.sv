@@ -34,6 +34,7 @@ module tb_ldpc;
   logic                                      done;
   jh_dec_result_t                            result;
   logic                                      read;
+  logic                                      ls_read;
   jh_ctx_t                                   read_context;
   jh_index_t                                 read_column;
   logic                                      read_valid;
@@ -61,6 +62,7 @@ module tb_ldpc;
       .done_o             (done),
       .result_o           (result),
       .read_o             (read),
+      .ls_read_o          (ls_read),
       .context_o          (read_context),
       .read_column_o      (read_column),
       .read_valid_i       (read_valid),
@@ -93,9 +95,14 @@ module tb_ldpc;
   logic        [           7:0] sum_mem           [                   CONTEXTS] [BITS];
   jh_ctx_t                      active_context;
   logic        [           1:0] read_pipe;
+  logic        [           1:0] ls_read_pipe;
+  logic        [R-1:0][LS_W-1:0] noise;
   jh_ctx_t                      read_context_pipe [                          2];
   jh_index_t                    read_column_pipe  [                          2];
   int unsigned                  column_writes;
+  int unsigned                  ls_reads;
+  int unsigned                  read_clashes;
+  int unsigned                  ls_half_reads     [             NB * HALVES];
   int unsigned                  entry_writes;
   int unsigned                  entry_errors;
   int unsigned                  group_writes      [               ENTRY_GROUPS];
@@ -106,6 +113,10 @@ module tb_ldpc;
 
   always_ff @(posedge clk) begin
     read_pipe            <= {read_pipe[0], read};
+    ls_read_pipe         <= {ls_read_pipe[0], ls_read};
+    for (int unsigned row = 0; row < R; row++) begin
+      noise[row] <= LS_W'($urandom);
+    end
     read_context_pipe[0] <= read_context;
     read_context_pipe[1] <= read_context_pipe[0];
     read_column_pipe[0]  <= read_column;
@@ -114,17 +125,28 @@ module tb_ldpc;
 
   assign read_valid = read_pipe[1];
 
+  // L_s answers both reads and carries noise in every other clock
   always_comb begin
     for (int unsigned row = 0; row < R; row++) begin
       int unsigned bit_index;
       bit_index = int'(read_column_pipe[1]) * R + row;
-      extrinsic[row] = extrinsic_mem[read_context_pipe[1]][bit_index][LS_W-1:0];
+      extrinsic[row] = (read_pipe[1] || ls_read_pipe[1]) ?
+          extrinsic_mem[read_context_pipe[1]][bit_index][LS_W-1:0] : noise[row];
       asperity[row] = extrinsic_mem[read_context_pipe[1]][bit_index][ASPERITY_BIT];
       message_sum[row] = sum_mem[read_context_pipe[1]][bit_index];
     end
   end
 
   always @(posedge clk) begin
+    if (ls_read) begin
+      ls_reads++;
+      if (read_column < jh_index_t'(NB * HALVES)) begin
+        ls_half_reads[read_column]++;
+      end
+    end
+    if (read && ls_read) begin
+      read_clashes++;
+    end
     if (write) begin
       for (int unsigned row = 0; row < R; row++) begin
         sum_mem[active_context][int'(write_column)*R+row] = write_message_sum[row];
@@ -187,6 +209,7 @@ module tb_ldpc;
     int unsigned        mismatches;
     int unsigned        stalls;
     int unsigned        group_errors;
+    int unsigned        ls_unread;
     int unsigned        map_flags;
     logic        [31:0] sum_hash;
     logic               abort;
@@ -213,6 +236,11 @@ module tb_ldpc;
       end
     end
     column_writes = 0;
+    ls_reads = 0;
+    read_clashes = 0;
+    for (int unsigned column = 0; column < NB * HALVES; column++) begin
+      ls_half_reads[column] = 0;
+    end
     entry_writes = 0;
     entry_errors = 0;
     done_count = 0;
@@ -280,6 +308,17 @@ module tb_ldpc;
     check(done_count == 1, $sformatf("command %0d: %0d done pulses", number, done_count));
     check(column_writes == NB * HALVES, $sformatf(
           "command %0d: %0d column writes", number, column_writes));
+    ls_unread = 0;
+    for (int unsigned column = 0; column < NB * HALVES; column++) begin
+      if (ls_half_reads[column] != 1) begin
+        ls_unread++;
+      end
+    end
+    check(ls_reads == NB * HALVES && ls_unread == 0, $sformatf(
+          "command %0d: %0d L_s reads, %0d column halves not read exactly once", number, ls_reads,
+          ls_unread));
+    check(read_clashes == 0, $sformatf(
+          "command %0d: %0d clocks with both buffer reads", number, read_clashes));
     mismatches = 0;
     sum_hash   = 32'h811c9dc5;
     for (int unsigned index = 0; index < BITS; index++) begin
