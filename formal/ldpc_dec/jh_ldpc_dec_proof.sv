@@ -30,6 +30,7 @@ module jh_ldpc_dec_proof
   localparam int unsigned EDGES = jh_ldpc_table_pkg::edge_count(1'b1);
   localparam int unsigned READ_STAGES = 7;
   localparam int unsigned UPDATE_STAGES = 5;
+  localparam logic [2:0] PASS_RUN_CODE = 3'd2;
 
   typedef logic [Z-1:0] block_t;
 
@@ -148,9 +149,16 @@ module jh_ldpc_dec_proof
   end
 
   // Gather the core state that the induction needs. An idle core holds
-  // nothing in flight, and the edge pointers stay inside the schedule.
+  // nothing in flight, the edge pointers stay inside the schedule, and no
+  // first-touch issue waits for an L_s read, because the proof code has no
+  // last touch in the replay that runs beside its first touches.
   logic edges_in_range;
   logic idle_empty;
+  logic no_ls_wait;
+
+  // Compare with the code of PASS_RUN, because the slang frontend of the
+  // proof flow rejects an enum name taken from inside the pass unit.
+  assign no_ls_wait = !(u_core.u_pass.state_q == PASS_RUN_CODE && u_core.u_pass.issue_hold_i);
 
   always_comb begin
     edges_in_range = int'(u_core.u_pass.issue_edge_q) < EDGES && int'(u_core.update_edge_q) < EDGES;
@@ -183,6 +191,7 @@ module jh_ldpc_dec_proof
       assert (!entry_write || entry_released);
       assert (edges_in_range);
       assert (!cmd_ready || idle_empty);
+      assert (no_ls_wait);
     end
     if (started_q && rst_ni) begin
       cover (done_o && result.converged);
@@ -195,5 +204,6 @@ module jh_ldpc_dec_proof
   `JH_ASSERT(proof_entry_released, clk_i, rst_ni, !entry_write || entry_released)
   `JH_ASSERT(proof_edges_in_range, clk_i, rst_ni, edges_in_range)
   `JH_ASSERT(proof_idle_empty, clk_i, rst_ni, !cmd_ready || idle_empty)
+  `JH_ASSERT(proof_no_ls_wait, clk_i, rst_ni, no_ls_wait)
 
 endmodule
