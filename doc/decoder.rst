@@ -106,8 +106,8 @@ For each layer l in order 0 to MB-1:
 6. P(c, (r + s) mod Z) = sat9(Q(r, j) + R'(l, r, j)) for every valid entry,
    and R(l, r, j) = R'(l, r, j) is stored.
 7. At a column's last touch, the buffer receives
-   L_d(c, z) = sat8(P(c, z) - L_s(c, z)) for every z, where L_s is the value
-   read at the first touch of the same pass.
+   L_d(c, z) = sat8(P(c, z) - L_s(c, z)) for every z, with the same L_s as at
+   the first touch.
 
 All entries of a layer read P before any of them writes it, which is exact
 because a layer touches a column at most once. The decoder stalls where the
@@ -287,6 +287,9 @@ after the last L_d write and the last entry write. ``result_o`` is valid with
    * - ``read_valid_i``, ``extrinsic_i``, ``message_sum_i``, ``asperity_i``
      - the answer, exactly 2 clocks after ``read_o``, with one asperity flag
        per lane
+   * - ``ls_read_o``
+     - read L_s alone at ``read_column_o``, never in the same clock as
+       ``read_o``. The answer is on ``extrinsic_i`` exactly 2 clocks later
    * - ``write_o``, ``write_column_o``, ``write_message_sum_o``
      - write the new L_d of the same context
    * - ``entry_write_o``, ``entry_o``, ``entry_index_o``, ``entry_word_o``
@@ -297,8 +300,9 @@ the block column c (0 to 137). In the small build R = 128 and the index is
 2c + h, where half h = 0 holds rows 0 to 127 of the block column and h = 1
 rows 128 to 255. Lane k of ``extrinsic_i``, ``message_sum_i`` and
 ``write_message_sum_o`` is bit hR + k of the block column. The decoder reads
-a column once per pass (at its first touch) and writes it once (at its last
-touch). It may read one column and write another in the same clock.
+a column's L_s and L_d once per pass (at its first touch), reads its L_s
+again with ``ls_read_o`` at its last touch, and writes its L_d once (at its
+last touch). It may read one column and write another in the same clock.
 
 Timing
 ------
@@ -337,6 +341,15 @@ write, and the clocks it waits are counted as stalls. The generated schedule
 keeps every column at least 93 circulants apart between its touches, so no
 pass of either build stalls.
 
+The L_s read of a last touch is issued 2 clocks before the column leaves the
+update pipeline (the first half 3 clocks before in the small build), and it
+takes the context's L_s port ahead of the first-touch reads. A first-touch
+issue whose reads would fall in the same clock waits, and these clocks are
+also counted as stalls. With the generated schedule the last touches of a
+layer are replayed while the next layer issues, and no first touch meets them
+in either build. ``test_ldpc.py`` checks that every pass it runs has no stall
+clock, so no test reaches this wait.
+
 Implementation
 --------------
 
@@ -348,8 +361,12 @@ then read back in the same order, the new messages are added, and the result
 is rotated back to column order. The posterior goes to the posterior store,
 or at the column's last touch L_d goes to the buffer and the hard decisions
 go to the entry and the syndrome. L_s does not travel with the posterior. It
-is kept in its own store from the column's first touch until its last, where
-L_d = P - L_s is formed.
+is read from the buffer again at the column's last touch, where L_d = P - L_s
+is formed. No unit writes the context's L_s while the decoder owns it, so both
+reads return the same value unless the word takes a memory error in between.
+In the small build the first half is kept in a register of 128 x 6 bits until
+the second arrives, and in the large build the buffer's answer goes straight
+to the subtraction.
 
 The known bits are replaced where the column is formed. When a pass is
 loaded, its pad start 12 (2,747 + p) is split into a block column and a lane,
@@ -369,9 +386,6 @@ because every block column starts on an even codeword bit.
    * - Posterior store
      - 138 words of 256 x 9 bits, one read and one write a clock
      - 318 k
-   * - L_s store
-     - 138 words of 256 x 6 bits, one read and one write a clock
-     - 212 k
    * - Layer buffer
      - 70 words of 256 x 9 bits, one read and one write a clock
      - 161 k
@@ -386,12 +400,12 @@ because every block column starts on an even codeword bit.
      - 6 k
    * - Total in RAM
      -
-     - 961 k
+     - 749 k
 
 The unsatisfied sets (2 x 1,536 bits) and the asperity symbols (2,816 bits)
-are flops. The posterior store, the L_s store and the layer buffer sit behind
-the one-read one-write wrapper ``jh_ram_1r1w``, which maps them onto the
-ASAP7 register-file macros. A column's read and write never fall in the same
+are flops. The posterior store and the layer buffer sit behind the one-read
+one-write wrapper ``jh_ram_1r1w``, which maps them onto the ASAP7
+register-file macros. A column's read and write never fall in the same
 clock, because the scoreboard keeps the next touch of a column behind its
 write-back.
 
@@ -443,10 +457,14 @@ asserts that every info group written to the entry equals the copied
 decisions of its column.
 
 Both properties are proved without a bound, by k-induction at depth 48. The
-induction closes with two invariants of the core, which are proved with them:
-the issue and replay edge pointers stay below the edge count, and an idle
+induction closes with three invariants of the core, which are proved with
+them: the issue and replay edge pointers stay below the edge count, an idle
 core holds nothing in flight (no busy column, no valid pipeline stage, no
-replay, no pending syndrome fold, count or map, and a zero drain count). In
+replay, no pending syndrome fold, count or map, and a zero drain count), and
+no first-touch issue waits for an L_s read. The proof code has its first
+touches in layer 0, before any replay of the pass, so the last invariant holds.
+Without it, a state outside any pass can keep the issue waiting, and the
+induction fails at depth 48. In
 the prove task the decision bits of the core are cut free, so they may take any
 value in any clock. The cut only adds behaviour, so the proof holds for every
 datapath value, and it drops the arithmetic from the model. The cover task

@@ -741,10 +741,21 @@ Column c holds codeword bits cR to cR + R - 1, so parity block i starts at
 column 132 + i in the large build and at column 264 + 2i in the small one. A read returns the L_s written by the last SISO
 pass (``dec_extrinsic_o``) and the stored L_d (``dec_message_sum_o``) exactly
 2 clocks later. ``dec_asperity_o`` carries an asperity flag per row with the
-answer. The contexts keep no such flag yet, so it is 0. On a pass with
+answer. It is set where the stored L_s holds the reserved code -32, which the
+buffer writes for a zero L_s of a bit whose sample carried the asperity flag,
+and such a value reads as 0. On a pass with
 ``first`` set (``dec_start_i`` and ``dec_first_i`` from the command handshake)
 the L_d banks are not read and ``dec_message_sum_o`` is 0, for the same reason
 as the SISO's first pass.
+
+At a column's last touch the decoder reads its L_s a second time with
+``dec_ls_read_i``, at ``dec_read_column_i`` of the same context. This read
+takes the context's L_s RAM alone and answers on ``dec_extrinsic_o`` exactly 2
+clocks later, with ``dec_read_valid_o`` low and ``dec_message_sum_o`` and
+``dec_asperity_o`` unchanged. It must never fall in the same clock as
+``dec_read_i``, because each context has one L_s RAM. Its SECDED outcome is
+reported like that of any decoder read, so a word with a single error raises
+``EV_SECDED_SINGLE`` in the clocks of both answers.
 
 The decoder's read and write can meet in one L_d bank in the same clock. The
 read goes first and the write waits in a queue of four. The queue drains in

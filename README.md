@@ -92,7 +92,7 @@ Every figure below was printed by the test named beside it, which `make test` ru
 | FIR/LMS mean squared error, last 1,000 samples | 14.3 | 13.9 | `test_fe.py` |
 | Mean squared error after an asperity tail, with the hold (without) | 58.3 (13,400) | 125.8 (2,969) | `test_fe.py::test_fe_asperity_flags_and_hold` |
 | Erasures in the map per policy (off, checks, asperity, both), one failing sector | 0, 3, 40, 62 | 0, 3, 40, 62 | `test_erase_policy.py` |
-| Decoder memory | 961,024 bits (plan about 710 kbit) | | sum of the RAM sizes in `doc/decoder.rst` |
+| Decoder memory | 749,056 bits (plan about 710 kbit) | 749,056 bits | `make macros` (bits stored in `u_ldpc`), equal to the sum of the RAM sizes in `doc/decoder.rst` |
 | Decoder, noisy sectors with `rs_parity` 16 (ten seeded sectors, mean channel LLR 14, up to 12 passes) | 10 of 10 converge in 4 or 5 passes with the known pad bits pinned, 0 of 10 without (all stall) | | `test_ldpc.py::test_pad_convergence` (model) |
 | Decoder model, `rs_parity` 16 against 64 at the same noise (20 sectors, sigma 0.415) | 14 of 20 against 11 of 20 converge | | `test_model_decoder.py -k short_parity` |
 | Recovery rate: first reads failing, and of those recovered by combining up to four reads with erasure RS (target 90 %), with the reset `erase_cap` of 24 | at 17.33 dB, 100 of 520 (19.2 %), every one held, then 97 of 100 recovered (97.0 %), every one with two reads | at 17.60 dB, 100 of 790 (12.7 %), every one held, then 72 of 100 recovered (72.0 %, target missed), every one with two reads | `make recovery-rate RECOVERY_ARGS="--snr 17.33"` for the large build (model only, head 827b0c7, seeds 1 to 51 and 53, chunks of 10 sectors, 3 jobs, 2,571 s). 17.33 dB fails about one first read in five, not one in ten. The three sectors not recovered failed RS on all four reads. `make recovery-rate RECOVERY_ARGS="--lanes 4 --snr 17.6" MODEL_JOBS=2` for the small build (model only, head a8ff900, seeds 1 to 79, 2,116 s), after a scan that gave 27.5 % at 17.5 dB and 5.0 % at 17.7 dB. The 28 sectors not recovered failed RS on all four reads |
@@ -161,8 +161,8 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Second fragment after a long split preamble | Every fragment starts its timing loop from zero frequency, so a second fragment with the largest split preamble (255 bits) at 300 ppm ends its preamble 13.5 PI steps off in the large build, against the 10 steps that `test_tr.py::test_tr_split_restarts_loop` allows (strict xfail, large build). Tracking recovers afterwards (12.4 steps worst, 6.5 rms). With the reset split preamble of 64 bits the tracking error stays under the 20-step check but its rms is 9.8 steps |
 | Event clocks | The register scoreboard clears every status record's events with a W1C in the clock after its transfer and checks them there, except the first record and the `SC_FLUSHED` record. The specification states no earliest clock for the per-record events, and no clock for `EV_WRITE_DONE`, `EV_UNDERRUN` and `EV_WRITE_ERROR` against `fmt_status_valid_o`, `EV_GATE_ERROR` against the gate rise or the `EV_SECDED_*` events |
 | SECDED in the small build | The base scenario of the small build has no read that iterates, so `test_top_secded` cannot place a slot, hard path or context error there (xfail with that reason). The buffer's unit tests check every word kind in both builds |
-| Decoder memory | 961 kbit against about 710 kbit in the plan. The L_s store (212 kbit) could go if the buffer gave a second L_s read at each column's last touch |
-| RAM macros | `make macros` counts 388 macros at 53.0 % fill in the large build and 346 at 63.3 % in the small one, against at most 400 at 60 %, after each context's L_s info and parity columns were put in one RAM and the hard path stored as lines of two words. The small build meets both, and the large build misses the fill. By unit (large build): `jh_ldpc` 187 macros at 46.2 % (961,024 bits), `jh_sbuf` 186 at 53.6 % (5,589,504 bits), `jh_wenc` 13 at 100 %, `jh_rsdec` 2 at 77.3 %. In the large build the buffer's L_d banks waste most (9 macros of 66 x 2,304 bits each, 25.8 % full, and 9 for each 3-word parity bank, 4.7 % full), followed by the decoder's eight record groups (13 %). Reading the L_d word over nine 256-bit beats, in banks that also hold the parity columns, would give 328 macros at 63.9 % (large) and 318 at 68.7 % (small) by the same count. It is not built, because the decoder reads 69 L_d columns in consecutive clocks (layer 0) with a fixed 2-clock answer, which a bank of three 256-bit macros cannot serve, so the decoder's L_d read timing must change first. The script gives no macro area. None of the buffer changes has been through synthesis |
+| Decoder memory | 749 kbit against about 710 kbit in the plan, after the decoder's own L_s store (212 kbit) was replaced by a second L_s read of the buffer at each column's last touch. A first-touch read that would meet such a read waits and counts as a stall, but the generated schedule never brings the two together, so no test reaches that wait |
+| RAM macros | `make macros` counts 340 macros at 53.0 % fill in the large build and 298 at 63.6 % in the small one, against at most 400 at 60 %, after each context's L_s info and parity columns were put in one RAM, the hard path stored as lines of two words and the decoder's L_s store (48 macros) removed. The small build meets both, and the large build misses the fill. By unit (large build): `jh_ldpc` 139 macros at 44.4 % (749,056 bits), `jh_sbuf` 186 at 53.6 % (5,589,504 bits), `jh_wenc` 13 at 100 %, `jh_rsdec` 2 at 77.3 %. In the large build the buffer's L_d banks waste most (9 macros of 66 x 2,304 bits each, 25.8 % full, and 9 for each 3-word parity bank, 4.7 % full), followed by the decoder's eight record groups (13 %). Reading the L_d word over nine 256-bit beats, in banks that also hold the parity columns, gave 328 macros at 63.9 % (large) and 318 at 68.7 % (small) by the same count while the decoder still had its L_s store, and it has not been counted since. It is not built, because the decoder reads 69 L_d columns in consecutive clocks (layer 0) with a fixed 2-clock answer, which a bank of three 256-bit macros cannot serve, so the decoder's L_d read timing must change first. The script gives no macro area. None of the buffer changes has been through synthesis |
 | Fixed-point loss | The full run (3,000 sectors at each of 17.3 to 17.7 dB) was not made. A reduced run of 20 sectors at each of 17.2, 17.4 and 17.6 dB (`make fixed-point-loss MODEL_JOBS=1 FIXED_POINT_ARGS="--sectors 20 --chunk-sectors 10 --snr 17.2 17.4 17.6"`, head 827b0c7, seeds 1 and 2) gave failure rates of 60, 10 and 0 % in fixed point against 55, 5 and 0 % in floating point. These points do not resolve the 1 % failure rate of the target, so the target is not measured |
 | Recovery rate and throughput | The recovery-rate figure was read at 17.33 dB, where one first read in five fails, because the scan of the present head found no failures at 17.88 dB and 17.4 dB gave 5 %; a run at the one-in-ten point needs about 1,000 first reads. The small build recovers 72 of 100 failed first reads at 17.6 dB, against the 90 % target. In both builds no sector that two reads left failed was recovered by a third or fourth read: each of the 28 small-build sectors ended reads 2 to 4 alike (12 iterations, then an RS failure with 24 erasures offered), so the held slot may carry a first read that combining cannot repair, for example one whose timing slipped. The cause has not been found. The read model takes about 5 s of processor time a sector (1.6 s waveform, 1.9 s front end, 1.1 s loop at 17.4 dB), and it does not yet read many sectors at once along an array axis. The throughput chunks load the block less than the rule allows: apart from the windows beside the heavy sector, no window of three needs more than 7 outer iterations (2.3 on average against 3.5). Every chunk carries the same sector data (the case is built from one data seed), and a sector with no flips is bounded at 0 iterations where the model needs 1, which the check of measured needs covers. The throughput chunks were run on head 5a3688e, before the buffer's RAM layout change |
 | 5,000-sector overload | `make overload` is built (`doc/verification.rst`), but 9 chunks of 21 sectors a build ran on head 35266d6, 189 sectors in each build against 5,000, so its total test fails on the sector count. In those chunks (17.32 to 17.70 dB, every window of three over the load condition) every chunk passed, the RTL and the model gave the same code and data for every sector, 86 (large) and 50 (small) sectors ended `SC_OK`, and none of them was delivered with data that differ from the data written, in the RTL or in the model. The 4,811 sectors a build that are left are about 230 chunks, which took 3 to 11 minutes each with two jobs on the shared machine. Most sectors end `SC_FAILED` under this load, because the scheduler halves budgets and stops older sectors early (113 and 123 forced stops), so fewer than half the sectors reach the check of good data. No overrun occurred, so the run does not cover the overrun path |
