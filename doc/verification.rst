@@ -724,7 +724,9 @@ The rows follow the Errors table of the specification.
        ``test_top.py::test_top_secded`` (mixed, entry, slot, hard and context
        placements, the last three in the large build only)
      - ``jh_sbuf_llr.DecoderReadCorrected_C``,
-       ``jh_sbuf_llr.PriorCorrected_C``, ``jh_sbuf_entry.EntryCorrected_C``,
+       ``jh_sbuf_llr.ExtrinsicReadCorrected_C`` (the L_s-only read of a last
+       touch), ``jh_sbuf_llr.PriorCorrected_C``,
+       ``jh_sbuf_entry.EntryCorrected_C``,
        ``jh_rsdec_stream.rd_memory_corrected``
    * - SECDED double error in samples or LLRs
      - ``test_sbuf.py::test_sbuf_round_trips_and_secded``,
