@@ -92,7 +92,7 @@ Every figure below was printed by the test named beside it, which `make test` ru
 | FIR/LMS mean squared error, last 1,000 samples | 14.3 | 13.9 | `test_fe.py` |
 | Mean squared error after an asperity tail, with the hold (without) | 58.3 (13,400) | 125.8 (2,969) | `test_fe.py::test_fe_asperity_flags_and_hold` |
 | Erasures in the map per policy (off, checks, asperity, both), one failing sector | 0, 3, 40, 62 | 0, 3, 40, 62 | `test_erase_policy.py` |
-| Decoder memory | 961,024 bits (plan about 710 kbit) | | sum of the RAM sizes in `doc/decoder.rst` |
+| Decoder memory | 749,056 bits (plan about 710 kbit) | 749,056 bits | `make macros` (bits stored in `u_ldpc`), equal to the sum of the RAM sizes in `doc/decoder.rst` |
 | Decoder, noisy sectors with `rs_parity` 16 (ten seeded sectors, mean channel LLR 14, up to 12 passes) | 10 of 10 converge in 4 or 5 passes with the known pad bits pinned, 0 of 10 without (all stall) | | `test_ldpc.py::test_pad_convergence` (model) |
 | Decoder model, `rs_parity` 16 against 64 at the same noise (20 sectors, sigma 0.415) | 14 of 20 against 11 of 20 converge | | `test_model_decoder.py -k short_parity` |
 | Recovery rate: first reads failing, and of those recovered by combining up to four reads with erasure RS (target 90 %), with the reset `erase_cap` of 24 | at 17.33 dB, 100 of 520 (19.2 %), every one held, then 97 of 100 recovered (97.0 %), every one with two reads | at 17.60 dB, 100 of 790 (12.7 %), every one held, then 72 of 100 recovered (72.0 %, target missed), every one with two reads | `make recovery-rate RECOVERY_ARGS="--snr 17.33"` for the large build (model only, head 827b0c7, seeds 1 to 51 and 53, chunks of 10 sectors, 3 jobs, 2,571 s). 17.33 dB fails about one first read in five, not one in ten. The three sectors not recovered failed RS on all four reads. `make recovery-rate RECOVERY_ARGS="--lanes 4 --snr 17.6" MODEL_JOBS=2` for the small build (model only, head a8ff900, seeds 1 to 79, 2,116 s), after a scan that gave 27.5 % at 17.5 dB and 5.0 % at 17.7 dB. The 28 sectors not recovered failed RS on all four reads |
@@ -161,8 +161,8 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Second fragment after a long split preamble | Every fragment starts its timing loop from zero frequency, so a second fragment with the largest split preamble (255 bits) at 300 ppm ends its preamble 13.5 PI steps off in the large build, against the 10 steps that `test_tr.py::test_tr_split_restarts_loop` allows (strict xfail, large build). Tracking recovers afterwards (12.4 steps worst, 6.5 rms). With the reset split preamble of 64 bits the tracking error stays under the 20-step check but its rms is 9.8 steps |
 | Event clocks | The register scoreboard clears every status record's events with a W1C in the clock after its transfer and checks them there, except the first record and the `SC_FLUSHED` record. The specification states no earliest clock for the per-record events, and no clock for `EV_WRITE_DONE`, `EV_UNDERRUN` and `EV_WRITE_ERROR` against `fmt_status_valid_o`, `EV_GATE_ERROR` against the gate rise or the `EV_SECDED_*` events |
 | SECDED in the small build | The base scenario of the small build has no read that iterates, so `test_top_secded` cannot place a slot, hard path or context error there (xfail with that reason). The buffer's unit tests check every word kind in both builds |
-| Decoder memory | 961 kbit against about 710 kbit in the plan. The L_s store (212 kbit) could go if the buffer gave a second L_s read at each column's last touch |
-| RAM macros | `make macros` counts 388 macros at 53.0 % fill in the large build and 346 at 63.3 % in the small one, against at most 400 at 60 %, after each context's L_s info and parity columns were put in one RAM and the hard path stored as lines of two words. The small build meets both, and the large build misses the fill. By unit (large build): `jh_ldpc` 187 macros at 46.2 % (961,024 bits), `jh_sbuf` 186 at 53.6 % (5,589,504 bits), `jh_wenc` 13 at 100 %, `jh_rsdec` 2 at 77.3 %. In the large build the buffer's L_d banks waste most (9 macros of 66 x 2,304 bits each, 25.8 % full, and 9 for each 3-word parity bank, 4.7 % full), followed by the decoder's eight record groups (13 %). Reading the L_d word over nine 256-bit beats, in banks that also hold the parity columns, would give 328 macros at 63.9 % (large) and 318 at 68.7 % (small) by the same count. It is not built, because the decoder reads 69 L_d columns in consecutive clocks (layer 0) with a fixed 2-clock answer, which a bank of three 256-bit macros cannot serve, so the decoder's L_d read timing must change first. The script gives no macro area. None of the buffer changes has been through synthesis |
+| Decoder memory | 749 kbit against about 710 kbit in the plan, after the decoder's own L_s store (212 kbit) was replaced by a second L_s read of the buffer at each column's last touch. A first-touch read that would meet such a read waits and counts as a stall, but the generated schedule never brings the two together, so no test reaches that wait |
+| RAM macros | `make macros` counts 340 macros at 53.0 % fill in the large build and 298 at 63.6 % in the small one, against at most 400 at 60 %, after each context's L_s info and parity columns were put in one RAM, the hard path stored as lines of two words and the decoder's L_s store (48 macros) removed. The small build meets both, and the large build misses the fill. By unit (large build): `jh_ldpc` 139 macros at 44.4 % (749,056 bits), `jh_sbuf` 186 at 53.6 % (5,589,504 bits), `jh_wenc` 13 at 100 %, `jh_rsdec` 2 at 77.3 %. In the large build the buffer's L_d banks waste most (9 macros of 66 x 2,304 bits each, 25.8 % full, and 9 for each 3-word parity bank, 4.7 % full), followed by the decoder's eight record groups (13 %). Reading the L_d word over nine 256-bit beats, in banks that also hold the parity columns, gave 328 macros at 63.9 % (large) and 318 at 68.7 % (small) by the same count while the decoder still had its L_s store, and it has not been counted since. It is not built, because the decoder reads 69 L_d columns in consecutive clocks (layer 0) with a fixed 2-clock answer, which a bank of three 256-bit macros cannot serve, so the decoder's L_d read timing must change first. The script gives no macro area. None of the buffer changes has been through synthesis |
 | Fixed-point loss | The full run (3,000 sectors at each of 17.3 to 17.7 dB) was not made. A reduced run of 20 sectors at each of 17.2, 17.4 and 17.6 dB (`make fixed-point-loss MODEL_JOBS=1 FIXED_POINT_ARGS="--sectors 20 --chunk-sectors 10 --snr 17.2 17.4 17.6"`, head 827b0c7, seeds 1 and 2) gave failure rates of 60, 10 and 0 % in fixed point against 55, 5 and 0 % in floating point. These points do not resolve the 1 % failure rate of the target, so the target is not measured |
 | Recovery rate and throughput | The recovery-rate figure was read at 17.33 dB, where one first read in five fails, because the scan of the present head found no failures at 17.88 dB and 17.4 dB gave 5 %; a run at the one-in-ten point needs about 1,000 first reads. The small build recovers 72 of 100 failed first reads at 17.6 dB, against the 90 % target. In both builds no sector that two reads left failed was recovered by a third or fourth read, because each of those sectors holds a read on which the timing loop lost lock (next row). The read model takes about 2.6 s of processor time a sector in the fixed-point run at 17.4 dB, which reads the front ends of 20 sectors at once (`taskset -c 3 python3 scripts/fixed_point_loss.py --jobs 1 --sectors 20 --chunk-sectors 20 --snr 17.4`), against 4.7 s for the same 20 sectors read one at a time by head 0bb4cc5 right before it. The machine carried other runs at the time, and earlier pairs of runs gave 3.2 to 3.9 s against 2.3 to 2.5 s. About 1.4 s of a sector is the waveform, mostly tanh evaluations that batching does not reduce, 0.7 s is the two loops (fixed and floating point) and 0.3 s is the front end. The loop, the re-reads of `recovery_rate.py` and the scenario case writers (the throughput and overload chunks among them) still read one sector at a time, so they gain less. The case of `overload_chunk_0` in the large build (`jh_model.build_case`) took 70 s of processor time against 88 s on head 0bb4cc5, and its files were the same byte for byte. The throughput chunks load the block less than the rule allows: apart from the windows beside the heavy sector, no window of three needs more than 7 outer iterations (2.3 on average against 3.5). Every chunk carries the same sector data (the case is built from one data seed), and a sector with no flips is bounded at 0 iterations where the model needs 1, which the check of measured needs covers. The throughput chunks were run on head 5a3688e, before the buffer's RAM layout change |
 | Combining after a loss of lock | On a few reads the timing loop loses lock. Its frequency register ends at 827 to 5,676 (1/256 PI step a clock) against at most 209 on a locked read, and 1,962 to 17,674 of the 35,328 written bits come out wrong against at most 795. The merge adds such a read to the held slot like any other, so every later combined read carries its samples and fails RS. This is why no third or fourth read recovers a sector. In the small build at 17.6 dB (seeds 1 to 20, 200 sectors, the rules of `scripts/recovery_rate.py`), 11 of 278 reads lost lock, and 26 first reads failed. Sixteen were recovered, each with two reads. Each of the 10 left held a read that lost lock (the first read in 9, the second in 1), and every failed sector without one was recovered with two reads. In the large build at 17.33 dB, 3 of the 510 first reads of seeds 1 to 51 lost lock (sector 6 of seed 16, sector 0 of seed 19 and sector 0 of seed 26), as many as the sectors that its recovery-rate run left failed, and each of them failed all four reads. The other suspects were ruled out on sector 5 of seed 1 (small build), whose second read lost lock. The held slot took every retry (read counts 2, 3 and 4 at every codeword bit, sample sums within 307 of zero), and the erasure decode fell back to errors-only, as `doc/rs_decoder.rst` requires, because the symbol errors outside the 24 flags were far past the parity (2e + f of 296 to 5,424 against 2t = 40). Two merged locked reads of sector 6 of seed 2 at 17.0 dB left a residual variance of 133 per read against 127 for one read, where the same noise twice would double it, so the retries have independent noise. The specification has no rule that keeps a read that lost lock out of the held slot, and the RTL merges as the model does. Two changes were measured in the model on the same 26 small-build sectors, and neither is in the specification. Writing `CTRL.RELEASE_HELD` after a failed read whose status reports more than 400 unsatisfied checks (failed locked first reads ended at 40 to 399, and failed reads that lost lock or held one at 450 to 761) recovered all 26, 24 with two reads and 2 with three, and a limit of 500 recovered 25. Keeping a read whose frequency register ends above 400 out of the merge and out of the held slot also recovered all 26. Because the merge writes the held slot in place while the retry streams, hardware would have to flag the loss of lock before the merge reaches the samples after it. With the limit of 500 the three large-build sectors were recovered with two or three reads |
