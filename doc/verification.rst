@@ -52,14 +52,14 @@ reports a handshake that ran out of time (``ready``, ``accepted`` or
 The read and status stream sinks stay in ``tb_top``. Both ready patterns draw
 from one random sequence in a fixed order, and ``tb_top_score.svh`` pops the
 packet queues by name. Verilator copies a queue passed through a ``ref`` port,
-so a sink model would lose those pops. ``tb_recov``, ``tb_recov_gate`` and
+so a sink model would lose those pops. ``tb_recov``, ``tb_recov_abort`` and
 ``tb_pset_traffic`` keep their own descriptor tasks, because they offer
 descriptors from the rising edge, back to back or with a random LBA drawn in
 the offering clock, which the formatter model cannot reproduce.
 
 Set-up that a unit family shares is kept in an include file:
 ``regs/tb_regs_dut.svh`` (``tb_regs`` and ``tb_regs_trace``),
-``recov/tb_recov_dut.svh`` (``tb_recov`` and ``tb_recov_gate``) and
+``recov/tb_recov_dut.svh`` (``tb_recov`` and ``tb_recov_abort``) and
 ``sbuf/tb_sbuf_dut.svh`` (``tb_sbuf_merge``, and ``tb_sbuf_slot`` and
 ``tb_sbuf_asperity`` through ``sbuf/tb_sbuf_siso_port.svh``). Each holds the
 DUT, its port signals and, where the family has them in common, the check
@@ -724,7 +724,9 @@ The rows follow the Errors table of the specification.
        ``test_top.py::test_top_secded`` (mixed, entry, slot, hard and context
        placements, the last three in the large build only)
      - ``jh_sbuf_llr.DecoderReadCorrected_C``,
-       ``jh_sbuf_llr.PriorCorrected_C``, ``jh_sbuf_entry.EntryCorrected_C``,
+       ``jh_sbuf_llr.ExtrinsicReadCorrected_C`` (the L_s-only read of a last
+       touch), ``jh_sbuf_llr.PriorCorrected_C``,
+       ``jh_sbuf_entry.EntryCorrected_C``,
        ``jh_rsdec_stream.rd_memory_corrected``
    * - SECDED double error in samples or LLRs
      - ``test_sbuf.py::test_sbuf_round_trips_and_secded``,
@@ -884,6 +886,11 @@ only the units below have a gate-level testbench.
      - ``dv/tb/gate/tb_tr_gate.sv``
      - passes on the synthesized netlist of the large build, 32 checks over
        734 clocks
+   * - ``jh_recov``
+     - ``dv/tb/gate/tb_recov_gate.sv``
+     - 17 of 18 checks over 24,800 clocks of the large build passed on a
+       netlist synthesized before ``fmt_status_o`` was made zero outside a
+       result, which the failed check found
    * - ``jh_vit_engine``
      - ``dv/tb/gate/tb_vit_engine_gate.sv``
      - passes on the synthesized netlist, 14 checks over 132 clocks
@@ -913,6 +920,45 @@ from a wrong expected value. Verilator has no X, so that run skips the check
 that the outputs are unknown before the first reset and says so, and it
 passes 31 checks.
 
+The recovery-unit testbench runs one sequence of the large build over 24,800
+clocks. Eight descriptors fill the FIFO, and a ninth waits until the first
+read gate takes one. That gate pairs with the read behind an older write, and
+every gate rise is checked for the tag, descriptor and parameter set that it
+hands out. A failed combining read holds its slot, and three retries are
+merged into it, the last one being the slot's fourth read. A retry on a set
+with another FIR tap is decoded alone. Two short read gates are aborted, while
+two whole reads and the second fragment of a split read have gates exactly as
+long as the rule of the Errors table requires, and are not. The writes are a
+split write whose second gate is exactly as long as it must be, a split write
+whose second gate is one clock short and a short whole write. Stand-ins for
+the scheduler, the front end, the write path and the RS decoder give fixed
+answers, and a model of the rules in ``interface.rst`` and ``scheduler.rst``
+compares the outputs in every clock, the formatter results and their ``held``
+bits included. The testbench notes each change of the
+unknown data outputs, and fails a run only for a control output, or a data
+output under its valid, that is unknown.
+
+Where the specification gives no clock at the unit's ports, the model allows
+a window. ``wr_start_o`` and ``wr_gate_o`` may follow the write gate by up to
+2 clocks, a formatter result may come up to 2 clocks after ``done_valid_i`` or
+``wr_done_valid_i``, and ``pset_busy_o`` is not compared in a clock with a
+gate rise, a descriptor transfer or a result. The held slot's read count has
+no output of its own. In a legal sequence the scheduler frees the held slot
+when the fourth read leaves the loop, so ``held`` = 0 for that read also
+follows from ``held_valid_i``. The sequence has no gate error, soft reset,
+rearm, ``RELEASE_HELD`` or servo gate, and it runs the large build only. The
+netlist takes ``psets_i`` as one 1,732-bit vector, and the testbench places
+set 0 in its top bits, which is how a ``[0:3]`` unpacked array is laid out as
+a packed vector. The RTL run maps the vector back to the array in the same
+order, and the netlist showed the expected set on ``rd_pset_o`` at every read
+start, so that order holds for the synthesized netlist.
+
+``test_recov.py::test_recov_gate_sequence_on_rtl`` runs the same testbench on
+the RTL in Verilator under ``make test``. That run starts in reset, because
+Verilator's random start state trips the unit's queue assertions, so it skips
+the check that the outputs are unknown before the first reset and says so, and
+it passes 17 checks.
+
 The Viterbi engine testbench runs engine 0 of the large build. It decides
 window 0 of stream 0 (positions 0 to 95, no warm-up) and then window 8 of
 stream 1 (positions 480 to 607) while stream 1 holds its parameter set, with
@@ -935,6 +981,25 @@ one edge are not run, because the document does not define m2 for them.
 ``test_vit.py::test_engine_gate_sequence_on_rtl`` and
 ``test_ldpc.py::test_ldpc_slice_gate_sequence_on_rtl`` run both testbenches
 on the RTL in the same way, skipping the checks of unknown outputs.
+
+Batched read model
+------------------
+
+The model-only runs read sectors in batches. ``run_front_batch`` in
+``dv/model/jh_read.py`` runs the ADC, front end, timing loop and early
+detector of many one-read sectors along a leading array axis, and it must give
+every sector exactly what ``run_front`` gives that sector alone.
+``test_model_batch.py`` checks this in each build with two seeds, on six
+sectors a batch: noise-free, two noisy, one with an asperity, one with its
+primary mark overwritten and one with both marks overwritten. It compares the
+PI codes, every list of the front end, the final decisions and framing, and
+the first two outer iterations of the loop.
+
+The loop, the re-reads of ``scripts/recovery_rate.py`` and the scenario case
+writers (throughput and overload chunks among them) still run one sector at a
+time. A loop runs to its own iteration count, a re-read depends on the read
+before it, and the reads of a scenario share one closed loop with gates and
+parameter sets of their own.
 
 Open cases
 ----------
@@ -960,7 +1025,7 @@ These cases have no test:
 * a W1C of the events of the first status record of a run, or of a flushed
   record, in the clock after its transfer,
 * the gate-level run of the whole synthesized design, because only the
-  ``jh_regs``, ``jh_isched``, ``jh_tr``, ``jh_vit_engine`` and
+  ``jh_regs``, ``jh_isched``, ``jh_tr``, ``jh_recov``, ``jh_vit_engine`` and
   ``jh_ldpc_slice`` netlists run under ``make gate``,
 * the routed netlists of ``jh_vit_engine`` and ``jh_ldpc_slice``, which have
   not finished layout,

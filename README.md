@@ -60,8 +60,8 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with y
 | `make test-top-long` | every top-level scenario against the read model, outside CI (`TOP_JOBS` workers, 2 by default) |
 | `make overload` | the overload run: noisy chunks of 21 sectors at full rate beyond the load condition (17.3 to 17.7 dB, written-bit flips, a data and noise seed per chunk) in both builds, each delivered sector with `SC_OK` compared with the data written and every code and packet with the model, then the totals over the chunks of the present commit, which fail on a good status with wrong data, on a difference from the model or under 5,000 sectors a build (outside CI, `OVERLOAD_CHUNKS`, `OVERLOAD_FIRST` and `OVERLOAD_JOBS` as for `make throughput`) |
 | `make recovery-rate` | the model-only recovery-rate run: a scan of 17.2 to 17.5 dB for the SNR at which one first read in ten fails, then chunks of 10 sectors on `MODEL_JOBS` (3) jobs until 100 first reads fail, each retried with combining up to four reads and erasure RS. Finished chunks go to `build/recovery_rate.jsonl` and resume on the same commit, and `RECOVERY_ARGS` passes `--snr` and `--lanes` (outside CI) |
-| `make fixed-point-loss` | the model-only fixed-point loss run: the loop and its floating-point twin read the same sectors at a few SNRs (17.3 to 17.7 dB by default) in seeded chunks on `MODEL_JOBS` jobs, with a record file `build/fixed_point_loss.jsonl`, and the SNRs at which each fails one sector in a hundred are compared (outside CI, `FIXED_POINT_ARGS` sets the sectors and SNRs) |
-| `make gate UNIT=<unit>` | the `jh_regs` (default), `jh_isched`, `jh_tr`, `jh_vit_engine` or `jh_ldpc_slice` netlist in Icarus with the ASAP7 cell models, started from X, taking the routed netlist of `make pnr` when there is one and the synthesized one otherwise: every control output known in and after reset, then a directed test of the unit's own function (APB accesses, an interrupt and the error responses for the registers, five sectors through the loop and in-order release for the scheduler, four reads and a split sector of the large build for timing recovery, compared in every clock with a model of `doc/front_end.rst` in the testbench, two windows of the Viterbi engine against a radix-4 trellis of `doc/detector.rst`, and twelve layers of the decoder slice against the min-sum rules of `doc/decoder.rst`) with expected values from the specification (outside CI). `test_tr.py::test_tr_gate_sequence_on_rtl`, `test_vit.py::test_engine_gate_sequence_on_rtl` and `test_ldpc.py::test_ldpc_slice_gate_sequence_on_rtl` run the same sequences on the RTL in `make test` |
+| `make fixed-point-loss` | the model-only fixed-point loss run: the loop and its floating-point twin read the same sectors at a few SNRs (17.3 to 17.7 dB by default) in seeded chunks on `MODEL_JOBS` jobs, with a record file `build/fixed_point_loss.jsonl`, and the SNRs at which each fails one sector in a hundred are compared. The front ends of 20 sectors run at once (`--batch`), which does not change the results (outside CI, `FIXED_POINT_ARGS` sets the sectors and SNRs) |
+| `make gate UNIT=<unit>` | the `jh_regs` (default), `jh_isched`, `jh_tr`, `jh_recov`, `jh_vit_engine` or `jh_ldpc_slice` netlist in Icarus with the ASAP7 cell models, started from X, taking the routed netlist of `make pnr` when there is one and the synthesized one otherwise: every control output known in and after reset, then a directed test of the unit's own function (APB accesses, an interrupt and the error responses for the registers, five sectors through the loop and in-order release for the scheduler, four reads and a split sector of the large build for timing recovery, compared in every clock with a model of `doc/front_end.rst` in the testbench, and for the recovery unit a full descriptor FIFO, tags, gate pairing, aborted reads and writes, a split read and write, and three retries merged into a held slot with the `held` bit of each formatter result, compared in every clock with a model of the interface and scheduler rules, two windows of the Viterbi engine against a radix-4 trellis of `doc/detector.rst`, and twelve layers of the decoder slice against the min-sum rules of `doc/decoder.rst`) with expected values from the specification (outside CI). `test_tr.py::test_tr_gate_sequence_on_rtl`, `test_recov.py::test_recov_gate_sequence_on_rtl`, `test_vit.py::test_engine_gate_sequence_on_rtl` and `test_ldpc.py::test_ldpc_slice_gate_sequence_on_rtl` run the `jh_tr`, `jh_recov`, `jh_vit_engine` and `jh_ldpc_slice` sequences on the RTL in `make test` |
 | `make macros` | the RAM macros of every unit as the wrappers map them for ASAP7, from the slang elaboration, with the bits stored against the macro bits; it fails while the block is over 400 macros or under 60 % fill (outside CI) |
 | `make mutants` | every row of the mutant table (deliberate test bugs): each test row applied to a copy and run against its test, each proof row proved in both builds, then one line of counts (rows, killed, proven equivalent, waived, not settled); it fails when any row is not settled |
 | `python3 scripts/mutants.py prove [ID ...]` | the proof rows (every enabled one, or those named) proved equivalent in both builds by Yosys `equiv_simple` and `equiv_induct` on the module of the row's file, with its submodules turned into ports, and the prover controls, killed rows that must fail the same flow |
@@ -92,7 +92,7 @@ Every figure below was printed by the test named beside it, which `make test` ru
 | FIR/LMS mean squared error, last 1,000 samples | 14.3 | 13.9 | `test_fe.py` |
 | Mean squared error after an asperity tail, with the hold (without) | 58.3 (13,400) | 125.8 (2,969) | `test_fe.py::test_fe_asperity_flags_and_hold` |
 | Erasures in the map per policy (off, checks, asperity, both), one failing sector | 0, 3, 40, 62 | 0, 3, 40, 62 | `test_erase_policy.py` |
-| Decoder memory | 961,024 bits (plan about 710 kbit) | | sum of the RAM sizes in `doc/decoder.rst` |
+| Decoder memory | 749,056 bits (plan about 710 kbit) | 749,056 bits | `make macros` (bits stored in `u_ldpc`), equal to the sum of the RAM sizes in `doc/decoder.rst` |
 | Decoder, noisy sectors with `rs_parity` 16 (ten seeded sectors, mean channel LLR 14, up to 12 passes) | 10 of 10 converge in 4 or 5 passes with the known pad bits pinned, 0 of 10 without (all stall) | | `test_ldpc.py::test_pad_convergence` (model) |
 | Decoder model, `rs_parity` 16 against 64 at the same noise (20 sectors, sigma 0.415) | 14 of 20 against 11 of 20 converge | | `test_model_decoder.py -k short_parity` |
 | Recovery rate: first reads failing, and of those recovered by combining up to four reads with erasure RS (target 90 %), with the reset `erase_cap` of 24 | at 17.33 dB, 100 of 520 (19.2 %), every one held, then 97 of 100 recovered (97.0 %), every one with two reads | at 17.60 dB, 100 of 790 (12.7 %), every one held, then 72 of 100 recovered (72.0 %, target missed), every one with two reads | `make recovery-rate RECOVERY_ARGS="--snr 17.33"` for the large build (model only, head 827b0c7, seeds 1 to 51 and 53, chunks of 10 sectors, 3 jobs, 2,571 s). 17.33 dB fails about one first read in five, not one in ten. The three sectors not recovered failed RS on all four reads. `make recovery-rate RECOVERY_ARGS="--lanes 4 --snr 17.6" MODEL_JOBS=2` for the small build (model only, head a8ff900, seeds 1 to 79, 2,116 s), after a scan that gave 27.5 % at 17.5 dB and 5.0 % at 17.7 dB. The 28 sectors not recovered failed RS on all four reads |
@@ -153,7 +153,7 @@ Layout with `make pnr UNIT=<unit>` on the stock flow with the one config and SDC
 | jh_tr | 10,710.0 um2 | 41.5 % (4,257.0 um2 of cells) | 30,674 | 0 | +253.0 ps, +790.4 ps | +54.7 ps, +20.9 ps | 0, 0 of 33,843 | 3.370 mW, 5.430 mW |
 | jh_isched | 5,948.4 um2 | 39.1 % (2,192.6 um2 of cells) | 18,331 | 0 | +889.4 ps, +1,089.5 ps | +53.8 ps, +26.1 ps | 0, 0 of 20,212 | 1.340 mW, 2.100 mW |
 
-The `jh_regs` and `jh_tr` runs were made on head f813d58, whose register and timing-recovery RTL is the present one, with the two routers sharing two cores for most of their detailed routing. Detailed routing of `jh_regs` took seven iterations (6,482, 623, 345, 8, 1, 1 and 0 violations) in 2 h 3 min with a peak of 8.1 GB, and that of `jh_tr` four iterations (6,752, 529, 287 and 0) in 1 h 52 min with a peak of 9.9 GB. `make gate` passes on both routed netlists: 15 checks for `jh_regs` and 32 checks over 734 clocks for `jh_tr` (large build), each started from X. The `jh_isched` run was made on head 296a21c, on four cores. Its detailed routing took five iterations (4,771, 598, 388, 13 and 0 violations) in 25 min with a peak of 6.9 GB, and `make gate UNIT=jh_isched` passes on its routed netlist (26 checks over 4,371 clocks, started from X), the two SECDED report inputs and each sector's `memory_corrected` flag included. No other unit has been routed.
+The `jh_regs` and `jh_tr` runs were made on head f813d58, whose register and timing-recovery RTL is the present one, with the two routers sharing two cores for most of their detailed routing. Detailed routing of `jh_regs` took seven iterations (6,482, 623, 345, 8, 1, 1 and 0 violations) in 2 h 3 min with a peak of 8.1 GB, and that of `jh_tr` four iterations (6,752, 529, 287 and 0) in 1 h 52 min with a peak of 9.9 GB. `make gate` passes on both routed netlists: 15 checks for `jh_regs` and 32 checks over 734 clocks for `jh_tr` (large build), each started from X. The `jh_isched` run was made on head 296a21c, on four cores. Its detailed routing took five iterations (4,771, 598, 388, 13 and 0 violations) in 25 min with a peak of 6.9 GB, and `make gate UNIT=jh_isched` passes on its routed netlist (26 checks over 4,371 clocks, started from X), the two SECDED report inputs and each sector's `memory_corrected` flag included. No other unit has been routed. The synthesized `jh_recov` netlist of head 0bb4cc5 ran under `make gate UNIT=jh_recov` over 24,800 clocks from X with 17 of 18 checks passing. The one that failed was the reset value of `fmt_status_o`, which the queue of formatter results left unknown until the first result, and `jh_recov` now gives zero outside a result.
 
 The formal proofs and their depths: the LDPC encoder core gives a zero syndrome for every encoded word (abc pdr, unbounded), the decoder core claims convergence only on a zero syndrome (unbounded, k-induction of depth 48 with two invariants of the core proven in the same run, the decision bits cut free so that the proof holds for any datapath values), and the scheduler's ownership (the held slot and the decision targets included), release order, status, iteration properties and release bound of 66 clocks hold without a bound (k-induction of depth 2 with twelve invariants proven in the same run, none assumed, about 35 s on one core in `make formal`). The random simulation of the same harness gives a longest wait of 37 to 38 clocks over seeds 1 to 8. Each property also runs as concurrent SVA in Verilator.
 
@@ -168,10 +168,11 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Second fragment after a long split preamble | Every fragment starts its timing loop from zero frequency, so a second fragment with the largest split preamble (255 bits) at 300 ppm ends its preamble 13.5 PI steps off in the large build, against the 10 steps that `test_tr.py::test_tr_split_restarts_loop` allows (strict xfail, large build). Tracking recovers afterwards (12.4 steps worst, 6.5 rms). With the reset split preamble of 64 bits the tracking error stays under the 20-step check but its rms is 9.8 steps |
 | Event clocks | The register scoreboard clears every status record's events with a W1C in the clock after its transfer and checks them there, except the first record and the `SC_FLUSHED` record. The specification states no earliest clock for the per-record events, and no clock for `EV_WRITE_DONE`, `EV_UNDERRUN` and `EV_WRITE_ERROR` against `fmt_status_valid_o`, `EV_GATE_ERROR` against the gate rise or the `EV_SECDED_*` events |
 | SECDED in the small build | The base scenario of the small build has no read that iterates, so `test_top_secded` cannot place a slot, hard path or context error there (xfail with that reason). The buffer's unit tests check every word kind in both builds |
-| Decoder memory | 961 kbit against about 710 kbit in the plan. The L_s store (212 kbit) could go if the buffer gave a second L_s read at each column's last touch |
-| RAM macros | `make macros` counts 388 macros at 53.0 % fill in the large build and 346 at 63.3 % in the small one, against at most 400 at 60 %, after each context's L_s info and parity columns were put in one RAM and the hard path stored as lines of two words. The small build meets both, and the large build misses the fill. By unit (large build): `jh_ldpc` 187 macros at 46.2 % (961,024 bits), `jh_sbuf` 186 at 53.6 % (5,589,504 bits), `jh_wenc` 13 at 100 %, `jh_rsdec` 2 at 77.3 %. In the large build the buffer's L_d banks waste most (9 macros of 66 x 2,304 bits each, 25.8 % full, and 9 for each 3-word parity bank, 4.7 % full), followed by the decoder's eight record groups (13 %). Reading the L_d word over nine 256-bit beats, in banks that also hold the parity columns, would give 328 macros at 63.9 % (large) and 318 at 68.7 % (small) by the same count. It is not built, because the decoder reads 69 L_d columns in consecutive clocks (layer 0) with a fixed 2-clock answer, which a bank of three 256-bit macros cannot serve, so the decoder's L_d read timing must change first. The script gives no macro area. None of the buffer changes has been through synthesis |
+| Decoder memory | 749 kbit against about 710 kbit in the plan, after the decoder's own L_s store (212 kbit) was replaced by a second L_s read of the buffer at each column's last touch. A first-touch read that would meet such a read waits and counts as a stall, but the generated schedule never brings the two together, so no test reaches that wait |
+| RAM macros | `make macros` counts 340 macros at 53.0 % fill in the large build and 298 at 63.6 % in the small one, against at most 400 at 60 %, after each context's L_s info and parity columns were put in one RAM, the hard path stored as lines of two words and the decoder's L_s store (48 macros) removed. The small build meets both, and the large build misses the fill. By unit (large build): `jh_ldpc` 139 macros at 44.4 % (749,056 bits), `jh_sbuf` 186 at 53.6 % (5,589,504 bits), `jh_wenc` 13 at 100 %, `jh_rsdec` 2 at 77.3 %. In the large build the buffer's L_d banks waste most (9 macros of 66 x 2,304 bits each, 25.8 % full, and 9 for each 3-word parity bank, 4.7 % full), followed by the decoder's eight record groups (13 %). Reading the L_d word over nine 256-bit beats, in banks that also hold the parity columns, gave 328 macros at 63.9 % (large) and 318 at 68.7 % (small) by the same count while the decoder still had its L_s store, and it has not been counted since. It is not built, because the decoder reads 69 L_d columns in consecutive clocks (layer 0) with a fixed 2-clock answer, which a bank of three 256-bit macros cannot serve, so the decoder's L_d read timing must change first. The script gives no macro area. None of the buffer changes has been through synthesis |
 | Fixed-point loss | The full run (3,000 sectors at each of 17.3 to 17.7 dB) was not made. A reduced run of 20 sectors at each of 17.2, 17.4 and 17.6 dB (`make fixed-point-loss MODEL_JOBS=1 FIXED_POINT_ARGS="--sectors 20 --chunk-sectors 10 --snr 17.2 17.4 17.6"`, head 827b0c7, seeds 1 and 2) gave failure rates of 60, 10 and 0 % in fixed point against 55, 5 and 0 % in floating point. These points do not resolve the 1 % failure rate of the target, so the target is not measured |
-| Recovery rate and throughput | The recovery-rate figure was read at 17.33 dB, where one first read in five fails, because the scan of the present head found no failures at 17.88 dB and 17.4 dB gave 5 %; a run at the one-in-ten point needs about 1,000 first reads. The small build recovers 72 of 100 failed first reads at 17.6 dB, against the 90 % target. In both builds no sector that two reads left failed was recovered by a third or fourth read: each of the 28 small-build sectors ended reads 2 to 4 alike (12 iterations, then an RS failure with 24 erasures offered), so the held slot may carry a first read that combining cannot repair, for example one whose timing slipped. The cause has not been found. The read model takes about 5 s of processor time a sector (1.6 s waveform, 1.9 s front end, 1.1 s loop at 17.4 dB), and it does not yet read many sectors at once along an array axis. The throughput chunks load the block less than the rule allows: apart from the windows beside the heavy sector, no window of three needs more than 7 outer iterations (2.3 on average against 3.5). Every chunk carries the same sector data (the case is built from one data seed), and a sector with no flips is bounded at 0 iterations where the model needs 1, which the check of measured needs covers. The throughput chunks were run on head 5a3688e, before the buffer's RAM layout change |
+| Recovery rate and throughput | The recovery-rate figure was read at 17.33 dB, where one first read in five fails, because the scan of the present head found no failures at 17.88 dB and 17.4 dB gave 5 %; a run at the one-in-ten point needs about 1,000 first reads. The small build recovers 72 of 100 failed first reads at 17.6 dB, against the 90 % target. In both builds no sector that two reads left failed was recovered by a third or fourth read, because each of those sectors holds a read on which the timing loop lost lock (next row). The read model takes about 2.6 s of processor time a sector in the fixed-point run at 17.4 dB, which reads the front ends of 20 sectors at once (`taskset -c 3 python3 scripts/fixed_point_loss.py --jobs 1 --sectors 20 --chunk-sectors 20 --snr 17.4`), against 4.7 s for the same 20 sectors read one at a time by head 0bb4cc5 right before it. The machine carried other runs at the time, and earlier pairs of runs gave 3.2 to 3.9 s against 2.3 to 2.5 s. About 1.4 s of a sector is the waveform, mostly tanh evaluations that batching does not reduce, 0.7 s is the two loops (fixed and floating point) and 0.3 s is the front end. The loop, the re-reads of `recovery_rate.py` and the scenario case writers (the throughput and overload chunks among them) still read one sector at a time, so they gain less. The case of `overload_chunk_0` in the large build (`jh_model.build_case`) took 70 s of processor time against 88 s on head 0bb4cc5, and its files were the same byte for byte. The throughput chunks load the block less than the rule allows: apart from the windows beside the heavy sector, no window of three needs more than 7 outer iterations (2.3 on average against 3.5). Every chunk carries the same sector data (the case is built from one data seed), and a sector with no flips is bounded at 0 iterations where the model needs 1, which the check of measured needs covers. The throughput chunks were run on head 5a3688e, before the buffer's RAM layout change |
+| Combining after a loss of lock | On a few reads the timing loop loses lock. Its frequency register ends at 827 to 5,676 (1/256 PI step a clock) against at most 209 on a locked read, and 1,962 to 17,674 of the 35,328 written bits come out wrong against at most 795. The merge adds such a read to the held slot like any other, so every later combined read carries its samples and fails RS. This is why no third or fourth read recovers a sector. In the small build at 17.6 dB (seeds 1 to 20, 200 sectors, the rules of `scripts/recovery_rate.py`), 11 of 278 reads lost lock, and 26 first reads failed. Sixteen were recovered, each with two reads. Each of the 10 left held a read that lost lock (the first read in 9, the second in 1), and every failed sector without one was recovered with two reads. In the large build at 17.33 dB, 3 of the 510 first reads of seeds 1 to 51 lost lock (sector 6 of seed 16, sector 0 of seed 19 and sector 0 of seed 26), as many as the sectors that its recovery-rate run left failed, and each of them failed all four reads. The other suspects were ruled out on sector 5 of seed 1 (small build), whose second read lost lock. The held slot took every retry (read counts 2, 3 and 4 at every codeword bit, sample sums within 307 of zero), and the erasure decode fell back to errors-only, as `doc/rs_decoder.rst` requires, because the symbol errors outside the 24 flags were far past the parity (2e + f of 296 to 5,424 against 2t = 40). Two merged locked reads of sector 6 of seed 2 at 17.0 dB left a residual variance of 133 per read against 127 for one read, where the same noise twice would double it, so the retries have independent noise. The specification has no rule that keeps a read that lost lock out of the held slot, and the RTL merges as the model does. Two changes were measured in the model on the same 26 small-build sectors, and neither is in the specification. Writing `CTRL.RELEASE_HELD` after a failed read whose status reports more than 400 unsatisfied checks (failed locked first reads ended at 40 to 399, and failed reads that lost lock or held one at 450 to 761) recovered all 26, 24 with two reads and 2 with three, and a limit of 500 recovered 25. Keeping a read whose frequency register ends above 400 out of the merge and out of the held slot also recovered all 26. Because the merge writes the held slot in place while the retry streams, hardware would have to flag the loss of lock before the merge reaches the samples after it. With the limit of 500 the three large-build sectors were recovered with two or three reads |
 | 5,000-sector overload | `make overload` is built (`doc/verification.rst`), but 9 chunks of 21 sectors a build ran on head 35266d6, 189 sectors in each build against 5,000, so its total test fails on the sector count. In those chunks (17.32 to 17.70 dB, every window of three over the load condition) every chunk passed, the RTL and the model gave the same code and data for every sector, 86 (large) and 50 (small) sectors ended `SC_OK`, and none of them was delivered with data that differ from the data written, in the RTL or in the model. The 4,811 sectors a build that are left are about 230 chunks, which took 3 to 11 minutes each with two jobs on the shared machine. Most sectors end `SC_FAILED` under this load, because the scheduler halves budgets and stops older sectors early (113 and 123 forced stops), so fewer than half the sectors reach the check of good data. No overrun occurred, so the run does not cover the overrun path |
 | Testbench length | The ADC model (`dv/tb/top/tb_adc_model.sv`) streams `wave.bin` through a 2^22-point ring and the expected results are loaded one read at a time, so a scenario is limited to 256 reads (the 8-bit tag), about 1.15 M clocks at full rate in the large build, and `wave.bin` must stay under 2 GB for the seek offset. `test_model_scenarios.py` still checks the former 2^25-point waveform limit |
 | Viterbi whitening | The lag-5 and lag-6 terms are left out to stay at 16 states |
@@ -184,5 +185,5 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Mutants | `dv/mutants.tsv` has 33 rows: 30 test rows and 3 proof rows (M016, M025, M027), and none is waived. The whole table ran on head a8ff900 in 875 s on two cores: `mutants: 33 rows, 30 killed, 3 proven equivalent, 0 waived, 0 not settled`, with the prover controls M032 and M007 rejected. The prover control runs in the large build only, and it is a killed row near the proof row rather than a wrong variant of the proof row's own line. `mutants.py check --follow` takes the nearest line with the old text, which can be the wrong one where a line repeats (`if (!rst_ni) begin`), so a followed row must be checked by eye |
 | Elaboration check | Yosys with slang reports no latch for an `always_comb` block with a missing default (only an `always @*` or `always_latch` block), and ties a variable with no driver to x instead of reporting it, so `make elab` misses both. Verilator's `-Wall` lint reports the first |
 | CI time | `.ci/run` is within the aim of 5,400 s on two cores (above), but about 4,300 s is not far inside it, and a slower two-core machine would eat the margin. The test step is 5,784 s of processor time, of which `test_top.py` takes 2,368 s (two coverage builds of `tb_top` at about 740 s each, then the runs) and `test_sbuf.py` 980 s. The mutant rows take about 1,700 s of processor time, most of it rebuilding the buffer, RS and decoder testbenches with coverage for one test function each. Each SECDED placement keeps its own run, because a shared run could not tell which word kind set `memory_corrected`, and the SECDED and saturation runs still do the writes (about 30 s each), because the block numbers the read tags after the five write descriptors. Every simulation fails after 1,800 s of wall time. Under a load of about 25 on eight cores `test_ldpc.py::test_known_bits` passed 600 s in both builds, against 125 s on the two-core run |
-| Testbench structure | The APB master, the write stream source and the formatter model are modules of their own under `dv/tb/bfm/`, the ADC model is `dv/tb/top/tb_adc_model.sv`, and the unit families share their set-up through `tb_regs_dut.svh`, `tb_recov_dut.svh` and `tb_sbuf_dut.svh`. The read and status stream sinks stay in `tb_top.sv`, because Verilator 5.052 copies a queue passed through a `ref` port and `tb_top_score.svh` pops the packet queues by name. `tb_recov.sv`, `tb_recov_gate.sv` and `tb_pset_traffic.sv` keep their own rising-edge descriptor tasks, and `tb_sbuf.sv` keeps its own `jh_sbuf` instance. The gate-level testbenches repeat the port lists of the unit testbenches, because Icarus does not read the packages they use. Run with `-n 2` and no `--dist loadfile`, the scoreboard tests of one build can read a scoreboard that another worker is still writing |
+| Testbench structure | The APB master, the write stream source, the read and status stream sinks and the formatter model are modules of their own under `dv/tb/bfm/`, the ADC model is `dv/tb/top/tb_adc_model.sv`, and the unit families share their set-up through `tb_regs_dut.svh`, `tb_recov_dut.svh` and `tb_sbuf_dut.svh`. `tb_top` reads the sinks' packet and record queues by hierarchical name (`u_read_sink.packet_tag`), because Verilator 5.052 copies a queue passed through a `ref` port. `tb_recov.sv`, `tb_recov_abort.sv` and `tb_pset_traffic.sv` keep their own rising-edge descriptor tasks, and `tb_sbuf.sv` keeps its own `jh_sbuf` instance. The gate-level testbenches repeat the port lists of the unit testbenches, because Icarus does not read the packages they use. Run with `-n 2` and no `--dist loadfile`, the scoreboard tests of one build can read a scoreboard that another worker is still writing |
 | Trace replay | The replay diagnostic of `jh_trace.py` reports front-end sample differences of a few codes "on the DUT's ADC samples" where the main comparison of PI codes and samples matches |
