@@ -178,7 +178,7 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Viterbi whitening | The lag-5 and lag-6 terms are left out to stay at 16 states |
 | Whole-design synthesis | `make synth` passes the flow's canonicalize step, but the whole design has not finished synthesis on this machine, flat or hierarchical |
 | Timing of units | `jh_vit` has no figure. After its metric buffer and gather were made block-addressed, its hierarchical run was killed by the out-of-memory handler at 6.05 GB after 26.5 minutes while the machine was full, the third attempt. Its eight window engines and the early-decision stage take most of it, and `jh_vit_engine` alone meets timing (above). `jh_ldpc` synthesized with a worst setup slack of -3,290 ps on one unbuffered record-RAM address net; the access is now registered in eight copies and the message store alone has +951.4 ps, but the whole decoder has not been run again, and the record groups now map to `fakeram7_64x256` macros whose timing has not been run. `jh_sbuf`, `jh_siso`, `jh_recov` and `jh_fe` changed since their runs |
-| Layout | `jh_regs`, `jh_tr` and `jh_isched` are routed on the present RTL with no DRC and setup and hold met at both corners (above). The second `jh_recov` layout was stopped in placement to keep memory for CI, as the first was stopped in global routing, so it has no routed figure. Each detailed router needs 8 to 10 GB, so two routers and CI fill this machine. The large units (`jh_siso`, `jh_ldpc`, `jh_sbuf`, `jh_vit`, `jh_rsdec`, `jh_fe`, `jh_wenc`) are not routed. Their two replicated leaves, `jh_vit_engine` (75,344 cells, above the 40,000 a layout here allows) and `jh_ldpc_slice` (31,620 cells), are synthesized and pass `make gate` on the synthesized netlist, but neither has a routed figure. `make pnr UNIT=jh_ldpc_slice SYNTH_CORES=2` stopped in clock tree synthesis. After the tree was built (4,052 sinks, four buffer levels), hold repair found 2,281 endpoints with hold violations (worst -268.7 ps, total -155,520 ps), inserted 6,578 hold buffers and stopped at the flow's buffer limit with -133.5 ps left. The endpoints are the flops that the inputs reach through the rotator's first stage and the check-node enables, and the removal check of the record flag's reset. The 40 ps minimum input delay is counted from an ideal clock edge at the port, while the slice's own flops see the whole insertion delay of its clock tree. A leaf whose inputs are registered a few gates inside therefore needs a minimum input delay that includes the insertion delay of the driving flops in the core, which has not been set or run. The `jh_vit_engine` layout, started after the slice's stopped, meets the same problem. After its clock tree (5,629 sinks), hold repair found 7,170 endpoints with hold violations, and it was still inserting hold buffers (about 4,850, worst -249.3 ps left) when this was written, so it has no routed figure either |
+| Layout | `jh_regs`, `jh_tr` and `jh_isched` are routed on the present RTL with no DRC and setup and hold met at both corners (above). The second `jh_recov` layout was stopped in placement to keep memory for CI, as the first was stopped in global routing, so it has no routed figure. Each detailed router needs 8 to 10 GB, so two routers and CI fill this machine. The large units (`jh_siso`, `jh_ldpc`, `jh_sbuf`, `jh_vit`, `jh_rsdec`, `jh_fe`, `jh_wenc`) are not routed. Their two replicated leaves, `jh_vit_engine` (75,344 cells, above the 40,000 a layout here allows) and `jh_ldpc_slice` (31,620 cells), are synthesized and pass `make gate` on the synthesized netlist, but neither has a routed figure. `make pnr UNIT=jh_ldpc_slice SYNTH_CORES=2` stopped in clock tree synthesis. After the tree was built (4,052 sinks, four buffer levels), hold repair found 2,281 endpoints with hold violations (worst -268.7 ps, total -155,520 ps), inserted 6,578 hold buffers and stopped at the flow's buffer limit with -133.5 ps left. The endpoints are the flops that the inputs reach through the rotator's first stage and the check-node enables, and the removal check of the record flag's reset. The 40 ps minimum input delay is counted from an ideal clock edge at the port, while the slice's own flops see the whole insertion delay of its clock tree. A leaf whose inputs are registered a few gates inside therefore needs a minimum input delay that includes the insertion delay of the driving flops in the core, which has not been set or run. The `jh_vit_engine` layout, started after the slice's stopped, meets the same problem. After its clock tree (5,629 sinks), hold repair found 7,170 endpoints with hold violations (worst -356.1 ps on a reset removal check, total -1,162,537 ps), and it was still inserting hold buffers (about 4,850, worst -249.3 ps left) when this was written, so it has no routed figure either |
 | Module size | `jh_sbuf_slot.sv` is still past the split size at 683 lines with its comments, after the hard path's write-back and line pairing were moved to `jh_sbuf_pair.sv` (190 lines). The front end's write side (sample and hard writes and the framing of the stored read, about 220 lines) is the next boundary, but its ports would carry the layout of every slot. `jh_sbuf_llr.sv` (668), `jh_isched.sv` (666), `jh_wenc.sv` (656), `jh_rsdec_stream.sv` (639) and `jh_ldpc_erase.sv` (630) are near or just past it |
 | Proof harnesses | The formal harnesses of the scheduler and the decoder read internal registers by name, and the decoder's hard-codes the proof core's pipeline depths. The scheduler's release-bound invariants are written for the proof build's budget of 2 iterations and its stand-in timing, so a change to the loop's phase timing or to the harness must update them |
 | LDPC code | The parity inverse has 50 circulant terms against a floor of 18, and the in-row proximity cycles that in-order filling creates are not reduced. A second search was tried and not taken: its best parity part had 48 terms, and its shifts lowered the proximity 4-cycles from 3,272,542 to 3,271,986 but raised the 6-cycles from 116,736 to 122,880 and the cross-row proximity cycles from 1,053 to 1,315. The in-row cycles come from in-order filling and cannot be removed by shifts, only by interleaving the written order inside each group |
