@@ -178,6 +178,8 @@ module jh_ldpc_core
   logic                               accept;
   logic                               store;
   logic             [      COL_W-1:0] store_column;
+  logic                               store_ahead;
+  logic             [      COL_W-1:0] store_column_ahead;
   logic                               drain_event;
   logic                               count_start;
   logic                               count_done;
@@ -225,6 +227,8 @@ module jh_ldpc_core
       .issue_o            (issue),
       .store_i            (store),
       .store_column_i     (store_column),
+      .store_ahead_i      (store_ahead),
+      .store_column_ahead_i(store_column_ahead),
       .drain_event_i      (drain_event),
       .count_start_o      (count_start),
       .count_done_i       (count_done),
@@ -560,6 +564,8 @@ module jh_ldpc_core
   assign post_write_data = restored;
   assign store = store_stage.valid;
   assign store_column = store_stage.info.column;
+  assign store_ahead = update_q[ST2_STORE-1].valid;
+  assign store_column_ahead = update_q[ST2_STORE-1].info.column;
 
   // Write the new message sums and keep the decisions
   stage_t         write_stage;

@@ -48,9 +48,11 @@ module jh_ldpc_pass
     output logic              issue_step_o,
     output logic              issue_o,
 
-    // Posterior leaving the update pipeline
+    // Posterior leaving the update pipeline, and the same edge a clock ahead
     input logic             store_i,
     input logic [COL_W-1:0] store_column_i,
+    input logic             store_ahead_i,
+    input logic [COL_W-1:0] store_column_ahead_i,
 
     // End of the pass
     input  logic               drain_event_i,
@@ -210,6 +212,22 @@ module jh_ldpc_pass
 
   assign stalls_o = stalls_q;
 
+  // Decode the stored column a clock ahead. Its index would otherwise fan out to
+  // every busy flag in the store clock, the decoder's longest path.
+  logic [COLUMNS-1:0] store_clear_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      store_clear_q <= '0;
+    end else if (flush_i) begin
+      store_clear_q <= '0;
+    end else begin
+      for (int unsigned column = 0; column < COLUMNS; column++) begin
+        store_clear_q[column] <= store_ahead_i && store_column_ahead_i == COL_W'(column);
+      end
+    end
+  end
+
   // Track columns whose posterior is in flight
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -217,9 +235,7 @@ module jh_ldpc_pass
     end else if (flush_i) begin
       busy_q <= '0;
     end else begin
-      if (store_i) begin
-        busy_q[store_column_i] <= 1'b0;
-      end
+      busy_q <= busy_q & ~store_clear_q;
       if (issue_o) begin
         busy_q[issue_column_i] <= 1'b1;
       end
@@ -249,6 +265,8 @@ module jh_ldpc_pass
   `JH_ASSERT_NEVER(ldpc_accept_outstanding, clk_i, rst_ni, accept_o && outstanding_q && !done_o)
   `JH_ASSERT_NEVER(ldpc_issue_busy, clk_i, rst_ni, issue_o && busy_q[issue_column_i])
   `JH_ASSERT_NEVER(ldpc_store_idle, clk_i, rst_ni, store_i && !busy_q[store_column_i])
+  `JH_ASSERT(ldpc_store_clear, clk_i, rst_ni,
+             store_clear_q == (store_i ? COLUMNS'(1) << store_column_i : COLUMNS'(0)))
   `JH_ASSERT_NEVER(ldpc_map_done_idle, clk_i, rst_ni,
                    map_done_i && !map_pending_q && !count_start_o)
   `JH_ASSERT_NEVER(ldpc_done_outside_pass, clk_i, rst_ni, done_o && state_q != PASS_IDLE)
