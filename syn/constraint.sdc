@@ -43,6 +43,16 @@ if {[current_design] eq "jh_ldpc_slice"} {
   set_output_delay -max [expr {0.70 * $clk_period}] -clock clk [all_outputs]
 }
 
+# A leaf is driven by flops of its unit that sit behind a clock tree like its
+# own, so their earliest arrival includes that tree's insertion delay. Count
+# 160 ps of it, four buffer levels, on top of the common minimum, because the
+# leaves register their inputs a few gates inside and hold repair otherwise
+# runs out of buffers.
+set leaf_clock_insertion 160
+if {[current_design] in {jh_ldpc_slice jh_vit_engine}} {
+  set_input_delay -min [expr {$input_min_delay + $leaf_clock_insertion}] -clock clk $data_inputs
+}
+
 # The top-level reset pin is asserted asynchronously and released only through
 # the reset synchronizer, so it has no timing relation to the clock. Inside a
 # unit the same pin is a synchronized net and stays timed.
