@@ -22,6 +22,7 @@ import jh_write  # noqa: E402
 
 LANES = 8
 READS = 4
+RELEASE_ABOVE = 400
 TARGET_FAILURE = 0.1
 TARGET_RECOVERED = 0.9
 
@@ -99,6 +100,7 @@ def iterate(code, sector, loop):
     result = jh_read.rs_finish(checkpoint["hard"][:jh_write.INFO_BITS], sector.lba, pset, flags,
                                exit_reason)
     result["iterations"] = count
+    result["unsatisfied"] = min(int(checkpoint["unsatisfied"]), jh_read.UNSATISFIED_MAX)
     return result
 
 
@@ -111,21 +113,46 @@ def first_read(code, sector, snr_db):
     return good(sector, result), result, held
 
 
-def combine(code, sector, snr_db, result, held):
-    """Retries with combine set after a failed first read; returns the reads used, or None."""
+def release(result, held, release_above):
+    """Held slot after the host's step before a retry, and whether it wrote CTRL.RELEASE_HELD.
+
+    The host writes RELEASE_HELD when the failed read's status gives more than release_above
+    unsatisfied checks. The block then frees the held slot, so the retry is decoded alone and is
+    held if it fails. None for release_above keeps the plain rule, which never releases.
+    """
+    if release_above is None or result.get("unsatisfied", 0) <= release_above:
+        return held, False
+    return None, held is not None
+
+
+def combine(code, sector, snr_db, result, held, release_above=RELEASE_ABOVE):
+    """Retries with combine set after a failed first read.
+
+    Returns the reads used (None if every read failed) and the reads before which the host's
+    RELEASE_HELD freed a held slot.
+    """
+    released = []
     for read in range(1, READS):
+
+        # Release a slot that most likely holds a read that lost lock
+        held, freed = release(result, held, release_above)
+        if freed:
+            released.append(read + 1)
+            print(f"[recovery] seed {sector.seed} sector {sector.number}: "
+                  f"{result['unsatisfied']} unsatisfied checks, RELEASE_HELD before read "
+                  f"{read + 1}", flush=True)
         merged = held is not None
         result, held = decode(code, sector, sector.detect(code, snr_db, read), held)
         recovered = good(sector, result)
         print(f"[recovery] seed {sector.seed} sector {sector.number} read {read + 1}: "
               f"{'merged' if merged else 'alone'}, code "
               f"{result['code']} cause {result['cause']}, iterations {result.get('iterations', 0)}, "
-              f"erasures offered {result.get('erasures_offered', 0)} and used "
+              f"unsatisfied {result.get('unsatisfied', 0)}, erasures offered {result.get('erasures_offered', 0)} and used "
               f"{result.get('rs_erasures', 0)}, slot {'held' if held is not None else 'free'}",
               flush=True)
         if recovered:
-            return read + 1
-    return None
+            return read + 1, released
+    return None, released
 
 
 def head():
@@ -145,11 +172,13 @@ def head():
 code = None
 pset = None
 lanes = LANES
+release_limit = RELEASE_ABOVE
 
 
-def setup(build_lanes=LANES):
-    global code, pset, lanes
+def setup(build_lanes=LANES, limit=RELEASE_ABOVE):
+    global code, pset, lanes, release_limit
     lanes = build_lanes
+    release_limit = limit
     code = jh_ldpc_code.tables()
     pset = jh_model.tuned_pset()
 
@@ -165,9 +194,10 @@ def read_chunk(job):
         print(f"[recovery] seed {seed} sector {number}: first read {'good' if ok else 'failed'}, "
               f"code {result['code']} cause {result['cause']}", flush=True)
         record = {"seed": seed, "number": number, "failed": not ok, "held": held is not None,
-                  "reads": None}
+                  "unsatisfied": result.get("unsatisfied", 0), "reads": None, "released": []}
         if not ok:
-            record["reads"] = combine(code, sector, snr_db, result, held)
+            record["reads"], record["released"] = combine(code, sector, snr_db, result, held,
+                                                          release_limit)
             print(f"[recovery] seed {seed} sector {number}: "
                   + (f"recovered with {record['reads']} reads" if record["reads"]
                      else "not recovered"), flush=True)
@@ -190,7 +220,7 @@ def scan(points, seed, chunks, chunk_sectors, jobs, start):
     work = [(seed + chunk, snr, chunk_sectors) for chunk in range(chunks) for snr in points]
     failed = {snr: 0 for snr in points}
     read = {snr: 0 for snr in points}
-    with multiprocessing.Pool(jobs, initializer=setup, initargs=(lanes,)) as pool:
+    with multiprocessing.Pool(jobs, initializer=setup, initargs=(lanes, release_limit)) as pool:
         for snr, count, sectors in pool.imap_unordered(first_reads, work):
             failed[snr] += count
             read[snr] += sectors
@@ -209,14 +239,16 @@ def scan(points, seed, chunks, chunk_sectors, jobs, start):
 
 
 def load_record(path, run_head, snr_db, chunk_sectors):
-    """Chunks of this head, SNR and chunk size already in the record file."""
+    """Chunks of this head, SNR, chunk size and retry procedure already in the record file."""
     chunks = {}
     if path is None or not path.exists():
         return chunks
     for line in path.read_text().splitlines():
         entry = json.loads(line)
-        if (entry["head"], entry.get("lanes", LANES), entry["snr_db"], entry["chunk_sectors"]) == \
-                (run_head, lanes, snr_db, chunk_sectors):
+        # Records without a limit were read with the plain rule
+        if (entry["head"], entry.get("lanes", LANES), entry["snr_db"], entry["chunk_sectors"],
+                entry.get("release_above")) == \
+                (run_head, lanes, snr_db, chunk_sectors, release_limit):
             chunks[entry["seed"]] = entry["records"]
     return chunks
 
@@ -236,6 +268,16 @@ def summarize(chunks, snr_db, seeds_text, elapsed):
     for reads in range(2, READS + 1):
         print(f"[recovery] recovered with {reads} reads: "
               f"{sum(1 for r in recovered if r == reads)}", flush=True)
+    released = [record for record in failed if record.get("released")]
+    print(f"[recovery] RELEASE_HELD written for {len(released)} failed sectors "
+          f"({sum(len(record['released']) for record in released)} times), "
+          f"{sum(1 for record in released if record['reads'])} of them recovered", flush=True)
+    limit = RELEASE_ABOVE if release_limit is None else release_limit
+    unsatisfied = [record["unsatisfied"] for record in failed if "unsatisfied" in record]
+    if unsatisfied:
+        print(f"[recovery] unsatisfied checks of the failed first reads: {min(unsatisfied)} to "
+              f"{max(unsatisfied)}, {sum(1 for u in unsatisfied if u > limit)} above {limit}",
+              flush=True)
     print(f"[recovery] seeds {seeds_text}: {len(recovered)} of {len(failed)} failed sectors "
           f"recovered by combining up to {READS} reads ({rate:.1%}, target at least "
           f"{TARGET_RECOVERED:.0%}), {elapsed:.0f} s", flush=True)
@@ -266,6 +308,11 @@ def main():
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--lanes", type=int, choices=(8, 4), default=LANES,
                         help="lanes a clock, 8 for the large build and 4 for the small")
+    parser.add_argument("--release-above", type=int, default=RELEASE_ABOVE,
+                        help="unsatisfied checks of a failed read above which the host writes "
+                             "CTRL.RELEASE_HELD before the retry")
+    parser.add_argument("--plain", action="store_true",
+                        help="merge every retry into the held slot and never release it")
     parser.add_argument("--record", type=Path, default=None,
                         help="file of finished chunks, read back to resume on the same head")
     parser.add_argument("--summary", action="store_true",
@@ -273,12 +320,16 @@ def main():
     args = parser.parse_args()
     start = time.time()
     run_head = head()
-    setup(args.lanes)
+    setup(args.lanes, None if args.plain else args.release_above)
     points = sorted(args.scan)
     build = "large" if lanes == 8 else "small"
     print(f"[recovery] head {run_head}, {build} build, reset parameter set with the channel's FIR "
           f"start (max_iterations {pset['max_iterations']}, rs_parity {pset['rs_parity']}, "
           f"erase_policy {pset['erase_policy']}, erase_cap {pset['erase_cap']})", flush=True)
+    print("[recovery] retries merge into the held slot, "
+          + ("never released (plain rule)" if release_limit is None else
+             f"released after a failed read with more than {release_limit} unsatisfied checks"),
+          flush=True)
 
     # Find the SNR at which one first read in ten fails
     snr_db = args.snr
@@ -318,13 +369,14 @@ def main():
         return sum(record["failed"] for records in chunks.values() for record in records)
 
     if failures() < args.failures and todo:
-        with multiprocessing.Pool(args.jobs, initializer=setup, initargs=(lanes,)) as pool:
+        with multiprocessing.Pool(args.jobs, initializer=setup, initargs=(lanes, release_limit)) as pool:
             for seed, records, seconds in pool.imap_unordered(read_chunk, todo):
                 chunks[seed] = records
                 if args.record is not None:
                     with args.record.open("a") as out:
                         out.write(json.dumps({"head": run_head, "snr_db": snr_db,
                                               "lanes": lanes, "chunk_sectors": args.chunk_sectors,
+                                              "release_above": release_limit,
                                               "seed": seed,
                                               "records": records}) + "\n")
                 sectors = sum(len(r) for r in chunks.values())

@@ -91,3 +91,72 @@ def test_merged_clean_read_keeps_the_held_slot(reads):
                                                 jh_read.SAMPLE_SUM_MAX))
     assert np.array_equal(count[~both & (held[3] == 0)], held[1][~both & (held[3] == 0)])
     assert np.array_equal(hard, held[2])
+
+
+class ScriptedSector:
+    """Sector whose reads give set status results, to follow the host's slot handling."""
+
+    seed = 0
+    number = 0
+    data = b"sector"
+
+    def __init__(self, unsatisfied, last_good):
+        self.unsatisfied = unsatisfied
+        self.last_good = last_good
+
+    def detect(self, code, snr_db, read):
+        return read
+
+
+def scripted_decode(sector, seen):
+    """Decode that logs the held slot each read meets.
+
+    A failed read alone holds its own slot, and a failed combined read keeps the held one.
+    """
+
+    def decode(code, _, read, held):
+        seen.append(held)
+        if read == sector.last_good:
+            return {"code": jh_read.SC_OK, "cause": 0, "data": sector.data}, None
+        return {"code": jh_read.SC_FAILED, "cause": jh_read.CAUSE_RS,
+                "unsatisfied": sector.unsatisfied[read]}, held or f"slot of read {read + 1}"
+
+    return decode
+
+
+@pytest.mark.parametrize("unsatisfied, last_good, release_above, merged, reads, released", [
+    # Release after a first read that lost lock, then combine the next two
+    ((620, 150, 90, 0), 3, 400, [None, "slot of read 2", "slot of read 2"], 4, [2]),
+    ((620, 150, 90, 0), 3, None, ["slot of read 1"] * 3, 4, []),
+
+    # Keep a read at the limit and release one just above it
+    ((400, 300, 0, 0), 2, 400, ["slot of read 1"] * 2, 3, []),
+    ((401, 300, 0, 0), 2, 400, [None, "slot of read 2"], 3, [2]),
+
+    # Release after a merged read that carries a read that lost lock
+    ((200, 700, 80, 0), 3, 400, ["slot of read 1", None, "slot of read 3"], 4, [3]),
+
+    # Release before every retry when every read stays above the limit
+    ((900, 800, 700, 600), None, 400, [None, None, None], None, [2, 3, 4]),
+])
+def test_release_before_a_retry(monkeypatch, unsatisfied, last_good, release_above, merged, reads,
+                                released):
+    sector = ScriptedSector(unsatisfied, last_good)
+    seen = []
+    monkeypatch.setattr(recovery_rate, "decode", scripted_decode(sector, seen))
+    first = {"code": jh_read.SC_FAILED, "cause": jh_read.CAUSE_RS, "unsatisfied": unsatisfied[0]}
+    result = recovery_rate.combine(None, sector, 0.0, first, "slot of read 1", release_above)
+    print(f"[recovery] unsatisfied {unsatisfied}, limit {release_above}: slots met {seen}, "
+          f"result {result}", flush=True)
+    assert seen == merged
+    assert result == (reads, released)
+
+
+def test_release_without_a_held_slot():
+    # Write RELEASE_HELD after a read that left no slot held, which frees nothing
+    failed = {"code": jh_read.SC_FAILED, "cause": jh_read.CAUSE_RS, "unsatisfied": 900}
+    assert recovery_rate.release(failed, None, 400) == (None, False)
+
+    # Keep the slot after a read without an unsatisfied count, such as a missed mark
+    missed = {"code": jh_read.SC_SYNC_MISSED, "cause": 0}
+    assert recovery_rate.release(missed, "slot", 400) == ("slot", False)
