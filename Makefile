@@ -126,6 +126,13 @@ recovery-rate:
 	$(PYTHON) scripts/recovery_rate.py --jobs $(MODEL_JOBS) \
 	  --record $(abspath $(BUILD))/recovery_rate.jsonl $(RECOVERY_ARGS)
 
+# Loss of timing lock in the read model at two sets of tracking gains, outside CI
+.PHONY: lock-loss
+lock-loss:
+	mkdir -p $(BUILD)
+	$(PYTHON) scripts/lock_loss.py --jobs $(MODEL_JOBS) \
+	  --record $(abspath $(BUILD))/lock_loss.jsonl $(LOCK_LOSS_ARGS)
+
 # Fixed-point loss of the loop against its floating-point twin in the read model, outside CI
 # (3,000 sectors at each SNR take many hours; FIXED_POINT_ARGS can cut them)
 .PHONY: fixed-point-loss

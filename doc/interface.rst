@@ -1433,6 +1433,38 @@ minus one, even when its result comes before the merge has finished. Its
 The held read of the join rule stays the read whose result first gave
 ``held`` = 1, and its target and FIR initial taps are the ones compared.
 
+Retrying a failed read
+~~~~~~~~~~~~~~~~~~~~~~
+
+When a read fails, you should retry it with ``combine`` = 1 until it succeeds
+or the sector has been read four times. Before each retry, check the
+``unsatisfied`` field of the failed read's status record. If it is above 400,
+write ``CTRL.RELEASE_HELD`` before you queue the retry. A failed read with that
+many unsatisfied checks has most likely lost timing lock, or has been combined
+with a read that did. Its samples stay in the held slot, and every later
+combined read of the slot would then fail RS. The procedure for each sector is:
+
+#. Queue the read with ``combine`` = 1.
+#. If its status record gives ``SC_OK``, stop.
+#. If the sector has been read four times, report it as failed.
+#. If ``unsatisfied`` is above 400, write ``CTRL.RELEASE_HELD``.
+#. Queue the retry with ``combine`` = 1 and the same target and FIR initial
+   taps, and continue at step 2.
+
+The release frees the held slot, so the retry is decoded alone, and if it fails
+its own slot is held for the retries after it. The held slot counts its reads
+from one again after a release, so you must count the reads of the sector
+yourself to stop at four. A release must be written before the retry's merge
+has finished, because a later one leaves that retry decoded combined. A locked
+read that ends above the limit only loses the gain of combining, because the
+retry after the release is still decoded.
+
+The limit of 400 was chosen in the read model on the small build at 17.6 dB,
+seeds 1 to 20. There, failed first reads that stayed locked ended at 40 to 399
+unsatisfied checks, and failed reads that lost lock or were combined with one
+that did ended at 450 to 761. The recovery rates measured with the limit on
+other seeds are given in the README.
+
 Errors
 ------
 
