@@ -1462,8 +1462,11 @@ retry after the release is still decoded.
 The limit of 400 was chosen in the read model on the small build at 17.6 dB,
 seeds 1 to 20. There, failed first reads that stayed locked ended at 40 to 399
 unsatisfied checks, and failed reads that lost lock or were combined with one
-that did ended at 450 to 761. The recovery rates measured with the limit on
-other seeds are given in the README.
+that did ended at 450 to 761. On the fresh seeds of the README's recovery-rate
+figures, no failed first read ended between 350 and 442 unsatisfied checks in
+the small build or between 339 and 491 in the large one. The limit holds for
+the reset tracking gains of the timing loop. With slower gains, locked reads
+that fail can end above it.
 
 Errors
 ------
