@@ -970,6 +970,9 @@ These cases have no test:
 
 * the fixed-point loss target, which ``make fixed-point-loss`` measures
   outside CI and which no test checks,
+* the recovery-rate target, which ``make recovery-rate`` measures outside CI
+  with the host retry procedure, while ``test_recovery_rate.py`` checks only
+  the procedure's release of the held slot and the merge of a clean retry,
 * ``CTRL.READ_ENABLE`` cleared while a read sector is in flight,
 * a descriptor transfer in the clock of a gate rise of its op,
 * a W1C of the events of the first status record of a run, or of a flushed
