@@ -1,6 +1,6 @@
 """Held slot of the recovery-rate run"""
 
-import sys
+import importlib.util
 from pathlib import Path
 
 import numpy as np
@@ -10,9 +10,12 @@ import jh_read
 import jh_rs
 import jh_siso
 
-sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "scripts"))
-
-import recovery_rate  # noqa: E402
+# Load the script by its path. Putting scripts/ on sys.path would let its
+# coverage.py shadow the coverage package that numba imports for galois.
+_SCRIPT = Path(__file__).resolve().parents[2] / "scripts" / "recovery_rate.py"
+_SPEC = importlib.util.spec_from_file_location("recovery_rate", _SCRIPT)
+recovery_rate = importlib.util.module_from_spec(_SPEC)
+_SPEC.loader.exec_module(recovery_rate)
 
 LANES = 8
 CLEAN_SNR = 30.0
