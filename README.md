@@ -143,7 +143,7 @@ Post-synthesis timing on ASAP7 at the slow corner and a 3,125 ps clock, from `ma
 
 Two replicated leaves are prepared as hard blocks for layout. `jh_vit_engine` is taken as it is, with its default parameters (engine 0 of eight, large build). The decoder slice `jh_ldpc_slice` (`syn/leaf/jh_ldpc_slice.sv`) is the rotator that aligns a column to the check rows, feeding the check-node unit, as `jh_ldpc_core` instantiates them (`u_rotate_in` and the `u_cnu` of `jh_ldpc_check`). At the full Z of 256 lanes it is well over the 40,000 cells that a layout on this machine allows, because the same slice on 128 lanes synthesized to 68,153 cells (46,933 in the check-node unit and 21,220 in the rotator). The slice therefore has 64 lanes, and its rotator turns modulo 64 with two stages of three shift levels, where the product's has two stages of four. It leaves out the subtraction of the old messages and its register (the rotator's output register feeds the check-node unit directly, which keeps one register to register stage of the same depth), the layer buffer and its message update, the record packing and the return rotator. The wrapper is read by the flow only when `UNIT` names it (`syn/config.mk`), and `rtl/jh_rdc.f` does not list it.
 
-Every port of a unit keeps 30 % of the period outside it. The slice has its own budget in `syn/constraint.sdc`, selected by its design name. Its inputs are driven straight from the core's pipeline flops (the formed column, the edge fields and the pass offset), so 10 % is left outside them for clock-to-Q and the wire across the decoder. Its outputs leave from the check-node flops and feed the layer update and the record write in the core, so 70 % is left outside them. `flush_i` and `rst_ni` keep 30 %. The Viterbi engine keeps 30 % on every port, because `jh_vit` selects its base and block count by stream before they reach it, and the serializer picks its decisions out of the eight engines' outputs.
+Every port of a unit keeps 30 % of the period outside it. The slice has its own budget in `syn/constraint.sdc`, selected by its design name. Its inputs are driven straight from the core's pipeline flops (the formed column, the edge fields and the pass offset), so 10 % is left outside them for clock-to-Q and the wire across the decoder. Its outputs leave from the check-node flops and feed the layer update and the record write in the core, so 70 % is left outside them. `flush_i` and `rst_ni` keep 30 %. The Viterbi engine keeps 30 % on every port, because `jh_vit` selects its base and block count by stream before they reach it, and the serializer picks its decisions out of the eight engines' outputs. The earliest arrival on every input of either leaf is the common 40 ps plus 160 ps for the clock tree of the driving flops in the unit, because those flops sit behind a tree like the leaf's own (four buffer levels in the slice).
 
 `make gate` passes on both synthesized netlists, started from X: 14 checks over 132 clocks for `jh_vit_engine` and 41 checks for `jh_ldpc_slice`, whose twelve layers (2 to 69 edges, offsets 0 to 7, one layer of equal magnitudes) are compared in every lane.
 
@@ -180,7 +180,7 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Viterbi whitening | The lag-5 and lag-6 terms are left out to stay at 16 states |
 | Whole-design synthesis | `make synth` passes the flow's canonicalize step, but the whole design has not finished synthesis on this machine, flat or hierarchical |
 | Timing of units | `jh_vit` now has a figure (above), from its fourth attempt, which ran with the machine's memory free; the early-decision stage takes 86,800 um2 of its 187,972 um2 and the eight window engines about 9,200 um2 each. `jh_sbuf`, `jh_siso`, `jh_fe`, `jh_rsdec` and `jh_wenc` have not been synthesized on the present RTL, so the table above is not one head's, and no whole-block timing table exists. A run of `jh_wenc` on the present RTL was stopped to leave the processors to the CI check |
-| Layout | `jh_regs`, `jh_tr` and `jh_isched` are routed on the present RTL with no DRC and setup and hold met at both corners (above). The second `jh_recov` layout was stopped in placement to keep memory for CI, as the first was stopped in global routing, so it has no routed figure. Each detailed router needs 8 to 10 GB, so two routers and CI fill this machine. The large units (`jh_siso`, `jh_ldpc`, `jh_sbuf`, `jh_vit`, `jh_rsdec`, `jh_fe`, `jh_wenc`) are not routed. Their two replicated leaves, `jh_vit_engine` (75,344 cells, above the 40,000 a layout here allows) and `jh_ldpc_slice` (31,620 cells), are synthesized and pass `make gate` on the synthesized netlist, but neither has a routed figure. `make pnr UNIT=jh_ldpc_slice SYNTH_CORES=2` stopped in clock tree synthesis. After the tree was built (4,052 sinks, four buffer levels), hold repair found 2,281 endpoints with hold violations (worst -268.7 ps, total -155,520 ps), inserted 6,578 hold buffers and stopped at the flow's buffer limit with -133.5 ps left. The endpoints are the flops that the inputs reach through the rotator's first stage and the check-node enables, and the removal check of the record flag's reset. The 40 ps minimum input delay is counted from an ideal clock edge at the port, while the slice's own flops see the whole insertion delay of its clock tree. A leaf whose inputs are registered a few gates inside therefore needs a minimum input delay that includes the insertion delay of the driving flops in the core, which has not been set or run. The `jh_vit_engine` layout, started after the slice's stopped, meets the same problem. After its clock tree (5,629 sinks), hold repair found 7,170 endpoints with hold violations (worst -356.1 ps on a reset removal check, total -1,162,537 ps), and it was still inserting hold buffers (about 4,850, worst -249.3 ps left) when this was written, so it has no routed figure either |
+| Layout | `jh_regs`, `jh_tr` and `jh_isched` are routed on the present RTL with no DRC and setup and hold met at both corners (above). `jh_recov` has no routed figure. Its third layout, on the present RTL, passed global routing and was in its first detailed-routing iteration when this was written. The second had stopped in global routing with 20,588 overflows in one corner of the die, where the placer had put 602 of the 1,732 pins of `psets_i`. `syn/io_jh_recov.tcl` now places the four parameter sets on the top and bottom edges in field order, the four copies of each bit side by side, and the overflow is gone. Each detailed router needs 8 to 11 GB, so two routers and CI fill this machine. The large units (`jh_siso`, `jh_ldpc`, `jh_sbuf`, `jh_vit`, `jh_rsdec`, `jh_fe`, `jh_wenc`) are not routed. Their two replicated leaves, `jh_vit_engine` (75,344 cells, above the 40,000 a layout here allows) and `jh_ldpc_slice` (31,620 cells), are synthesized and pass `make gate` on the synthesized netlist, but neither has a routed figure. The first `make pnr UNIT=jh_ldpc_slice SYNTH_CORES=2` stopped in clock tree synthesis: hold repair found 2,281 endpoints with hold violations (worst -268.7 ps, total -155,520 ps), inserted 6,578 hold buffers and stopped at the flow's buffer limit with -133.5 ps left, because the 40 ps minimum input delay was counted from an ideal clock edge while the slice's own flops see the whole insertion delay of its tree. With the insertion of the driving flops counted (above), the second run's hold repair found 189 endpoints and inserted 399 buffers, so clock tree synthesis passed, and the run was in global routing when this was written. The first `jh_vit_engine` layout met the same hold problem (7,170 endpoints, worst -356.1 ps) and was stopped in clock tree synthesis; it has not been run with the new budget |
 | Module size | `jh_sbuf_slot.sv` is still past the split size at 683 lines with its comments, after the hard path's write-back and line pairing were moved to `jh_sbuf_pair.sv` (190 lines). The front end's write side (sample and hard writes and the framing of the stored read, about 220 lines) is the next boundary, but its ports would carry the layout of every slot. `jh_sbuf_llr.sv` (668), `jh_isched.sv` (666), `jh_wenc.sv` (656), `jh_rsdec_stream.sv` (639) and `jh_ldpc_erase.sv` (630) are near or just past it |
 | Proof harnesses | The formal harnesses of the scheduler and the decoder read internal registers by name, and the decoder's hard-codes the proof core's pipeline depths. The scheduler's release-bound invariants are written for the proof build's budget of 2 iterations and its stand-in timing, so a change to the loop's phase timing or to the harness must update them |
 | LDPC code | The parity inverse has 50 circulant terms against a floor of 18, and the in-row proximity cycles that in-order filling creates are not reduced. A second search was tried and not taken: its best parity part had 48 terms, and its shifts lowered the proximity 4-cycles from 3,272,542 to 3,271,986 but raised the 6-cycles from 116,736 to 122,880 and the cross-row proximity cycles from 1,053 to 1,315. The in-row cycles come from in-order filling and cannot be removed by shifts, only by interleaving the written order inside each group |
