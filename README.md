@@ -136,7 +136,7 @@ Post-synthesis timing on ASAP7 at the slow corner and a 3,125 ps clock, from `ma
 | jh_isched | 20,056 (hierarchical, 2,267.7 um2, on the present RTL) | +1,083.0 ps, hold +47.5 ps (fast corner +1,201.1 ps and +18.5 ps) |
 | jh_siso | 478,685 | +1,153.6 ps |
 | jh_rsdec | 223,061 | +985.7 ps |
-| jh_ldpc | 140,524 um2 of standard cells (the hierarchical report gives area, not a flat cell count), 293 macros | -3,290.0 ps (2 h 25 min), see the known issues |
+| jh_ldpc | 162,106.8 um2 of standard cells, 139 macros (1,687,552 macro bits, 85,997 um2), hierarchical, 58 min on a loaded machine, on the present RTL | +669.2 ps, hold +30.5 ps (fast corner +1,153.6 ps and -1.5 ps before any hold repair). The run before the busy-flag decode was registered (head 06f4225) gave -437.1 ps |
 | jh_vit | 1,580,641 (hierarchical, 187,972.0 um2, no macro, on the present RTL, 2 h 5 min at a peak of 6.0 GB) | +326.1 ps, hold +32.6 ps (fast corner +1,301.0 ps and +18.5 ps) |
 | jh_vit_engine, one of the eight window engines of jh_vit | 75,344 (hierarchical, 9,005.3 um2, no macro, on the present RTL) | +1,116.4 ps, hold +50.6 ps (fast corner +1,184.9 ps and +20.0 ps) |
 | jh_ldpc_slice, the decoder's input rotator and check-node unit on 64 lanes | 31,620 (hierarchical, 4,267.5 um2, no macro, on the present RTL) | +834.3 ps, hold +22.6 ps (fast corner +890.2 ps and +18.5 ps), register to register +2,157.9 ps |
@@ -179,13 +179,13 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Testbench length | The ADC model (`dv/tb/top/tb_adc_model.sv`) streams `wave.bin` through a 2^22-point ring and the expected results are loaded one read at a time, so a scenario is limited to 256 reads (the 8-bit tag), about 1.15 M clocks at full rate in the large build, and `wave.bin` must stay under 2 GB for the seek offset. `test_model_scenarios.py` still checks the former 2^25-point waveform limit |
 | Viterbi whitening | The lag-5 and lag-6 terms are left out to stay at 16 states |
 | Whole-design synthesis | `make synth` passes the flow's canonicalize step, but the whole design has not finished synthesis on this machine, flat or hierarchical |
-| Timing of units | `jh_vit` now has a figure (above), from its fourth attempt, which ran with the machine's memory free; the early-decision stage takes 86,800 um2 of its 187,972 um2 and the eight window engines about 9,200 um2 each. `jh_sbuf`, `jh_siso`, `jh_fe`, `jh_rsdec` and `jh_wenc` have not been synthesized on the present RTL, so the table above is not one head's, and no whole-block timing table exists. A run of `jh_wenc` on the present RTL was stopped to leave the processors to the CI check |
+| Timing of units | `jh_vit` now has a figure (above), from its fourth attempt, which ran with the machine's memory free; the early-decision stage takes 86,800 um2 of its 187,972 um2 and the eight window engines about 9,200 um2 each. `jh_sbuf`, `jh_siso`, `jh_fe`, `jh_rsdec` and `jh_wenc` have not been synthesized on the present RTL, so the table above is not one head's, and no whole-block timing table exists. A run of `jh_wenc` on the present RTL was stopped to leave the processors to the CI check. `jh_ldpc` on head 06f4225, with its L_s store gone, has one failing path group: the stored column's index (`post_write_column`) drives an unbuffered inverter with a fanout of 78 (2,340 ps) into the decode that clears each column's busy flag, so every busy flag misses by up to 437.1 ps. The decode is now registered a clock ahead of the store (`jh_ldpc_pass.sv`, checked against the old form by an assertion in every decoder test), and the decoder meets the clock with +669.2 ps (above). Its worst path now ends at the posterior store's register-file macros. The fast corner's -1.5 ps hold is before any hold repair, which synthesis does not do. The record-RAM address copies brought the former -3,290 ps path within the clock |
 | Layout | `jh_regs`, `jh_tr` and `jh_isched` are routed on the present RTL with no DRC and setup and hold met at both corners (above). `jh_recov` has no routed figure. Its third layout, on the present RTL, passed global routing and was in its first detailed-routing iteration when this was written. The second had stopped in global routing with 20,588 overflows in one corner of the die, where the placer had put 602 of the 1,732 pins of `psets_i`. `syn/io_jh_recov.tcl` now places the four parameter sets on the top and bottom edges in field order, the four copies of each bit side by side, and the overflow is gone. Each detailed router needs 8 to 11 GB, so two routers and CI fill this machine. The large units (`jh_siso`, `jh_ldpc`, `jh_sbuf`, `jh_vit`, `jh_rsdec`, `jh_fe`, `jh_wenc`) are not routed. Their two replicated leaves, `jh_vit_engine` (75,344 cells, above the 40,000 a layout here allows) and `jh_ldpc_slice` (31,620 cells), are synthesized and pass `make gate` on the synthesized netlist, but neither has a routed figure. The first `make pnr UNIT=jh_ldpc_slice SYNTH_CORES=2` stopped in clock tree synthesis: hold repair found 2,281 endpoints with hold violations (worst -268.7 ps, total -155,520 ps), inserted 6,578 hold buffers and stopped at the flow's buffer limit with -133.5 ps left, because the 40 ps minimum input delay was counted from an ideal clock edge while the slice's own flops see the whole insertion delay of its tree. With the insertion of the driving flops counted (above), the second run's hold repair found 189 endpoints and inserted 399 buffers, so clock tree synthesis passed, and the run was in global routing when this was written. The first `jh_vit_engine` layout met the same hold problem (7,170 endpoints, worst -356.1 ps) and was stopped in clock tree synthesis; it has not been run with the new budget |
 | Module size | `jh_sbuf_slot.sv` is still past the split size at 683 lines with its comments, after the hard path's write-back and line pairing were moved to `jh_sbuf_pair.sv` (190 lines). The front end's write side (sample and hard writes and the framing of the stored read, about 220 lines) is the next boundary, but its ports would carry the layout of every slot. `jh_sbuf_llr.sv` (668), `jh_isched.sv` (666), `jh_wenc.sv` (656), `jh_rsdec_stream.sv` (639) and `jh_ldpc_erase.sv` (630) are near or just past it |
 | Proof harnesses | The formal harnesses of the scheduler and the decoder read internal registers by name, and the decoder's hard-codes the proof core's pipeline depths. The scheduler's release-bound invariants are written for the proof build's budget of 2 iterations and its stand-in timing, so a change to the loop's phase timing or to the harness must update them |
 | LDPC code | The parity inverse has 50 circulant terms against a floor of 18, and the in-row proximity cycles that in-order filling creates are not reduced. A second search was tried and not taken: its best parity part had 48 terms, and its shifts lowered the proximity 4-cycles from 3,272,542 to 3,271,986 but raised the 6-cycles from 116,736 to 122,880 and the cross-row proximity cycles from 1,053 to 1,315. The in-row cycles come from in-order filling and cannot be removed by shifts, only by interleaving the written order inside each group |
 | Mutants | `dv/mutants.tsv` has 33 rows: 30 test rows and 3 proof rows (M016, M025, M027), and none is waived. The whole table ran on head a8ff900 in 875 s on two cores: `mutants: 33 rows, 30 killed, 3 proven equivalent, 0 waived, 0 not settled`, with the prover controls M032 and M007 rejected. The prover control runs in the large build only, and it is a killed row near the proof row rather than a wrong variant of the proof row's own line. `mutants.py check --follow` takes the nearest line with the old text, which can be the wrong one where a line repeats (`if (!rst_ni) begin`), so a followed row must be checked by eye |
 | Elaboration check | Yosys with slang reports no latch for an `always_comb` block with a missing default (only an `always @*` or `always_latch` block), and ties a variable with no driver to x instead of reporting it, so `make elab` misses both. Verilator's `-Wall` lint reports the first |
-| CI time | `.ci/run` is within the aim of 5,400 s on two cores (above), but about 4,300 s is not far inside it, and a slower two-core machine would eat the margin. The test step is 5,784 s of processor time, of which `test_top.py` takes 2,368 s (two coverage builds of `tb_top` at about 740 s each, then the runs) and `test_sbuf.py` 980 s. The mutant rows take about 1,700 s of processor time, most of it rebuilding the buffer, RS and decoder testbenches with coverage for one test function each. Each SECDED placement keeps its own run, because a shared run could not tell which word kind set `memory_corrected`, and the SECDED and saturation runs still do the writes (about 30 s each), because the block numbers the read tags after the five write descriptors. Every simulation fails after 1,800 s of wall time. Under a load of about 25 on eight cores `test_ldpc.py::test_known_bits` passed 600 s in both builds, against 125 s on the two-core run |
+| CI time | `.ci/run` is within the aim of 5,400 s on two cores (above), but about 4,300 s is not far inside it, and a slower two-core machine would eat the margin. The test step is 5,784 s of processor time, of which `test_top.py` takes 2,368 s (two coverage builds of `tb_top` at about 740 s each, then the runs) and `test_sbuf.py` 980 s. The mutant rows take about 1,700 s of processor time, most of it rebuilding the buffer, RS and decoder testbenches with coverage for one test function each. Each SECDED placement keeps its own run, because a shared run could not tell which word kind set `memory_corrected`, and the SECDED and saturation runs still do the writes (about 30 s each), because the block numbers the read tags after the five write descriptors. Every simulation fails after 1,800 s of wall time. Under a load of about 25 on eight cores `test_ldpc.py::test_known_bits` passed 600 s in both builds, against 125 s on the two-core run. A later run of the same copy of `.ci/run` on two cores, on head a56e882 with the rest of the machine loaded to about 12, took 4,464 s in its test step and found 18 failures and 2 collection errors, all in tests that use galois (`test_wenc.py`, `test_model_rs.py`, `test_rsdec.py`). `test_recovery_rate.py` had put `scripts/` on the module path, so `scripts/coverage.py` stood in for the coverage package that numba imports. The test now loads the script by its path, and those five files pass together in one session (73 tests), but the whole script has not been run again on a later head |
 | Testbench structure | The APB master, the write stream source, the read and status stream sinks and the formatter model are modules of their own under `dv/tb/bfm/`, the ADC model is `dv/tb/top/tb_adc_model.sv`, and the unit families share their set-up through `tb_regs_dut.svh`, `tb_recov_dut.svh` and `tb_sbuf_dut.svh`. `tb_top` reads the sinks' packet and record queues by hierarchical name (`u_read_sink.packet_tag`), because Verilator 5.052 copies a queue passed through a `ref` port. `tb_recov.sv`, `tb_recov_abort.sv` and `tb_pset_traffic.sv` keep their own rising-edge descriptor tasks, and `tb_sbuf.sv` keeps its own `jh_sbuf` instance. The gate-level testbenches repeat the port lists of the unit testbenches, because Icarus does not read the packages they use. Run with `-n 2` and no `--dist loadfile`, the scoreboard tests of one build can read a scoreboard that another worker is still writing |
 | Trace replay | The replay diagnostic of `jh_trace.py` reports front-end sample differences of a few codes "on the DUT's ADC samples" where the main comparison of PI codes and samples matches |
