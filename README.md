@@ -124,18 +124,18 @@ The scenarios of `make test-top-long` and their last results. Each run covered `
 | pad_parity | noisy reads under `rs_parity` 16 and 64 | pass in both builds, on the present RTL |
 | lock_loss | a read at 15.5 dB on which the timing loop loses lock, then at once a clean read that must decode clean | pass in both builds, on the present RTL, the clean read decoding as it does alone |
 
-Post-synthesis timing on ASAP7 at the slow corner and a 3,125 ps clock, from `make synth-unit UNIT=<unit>` (synthesis and static timing only, no placement, so no net is buffered). Every unit was synthesized on its own with the one config and SDC of `syn/`, because the whole design has not finished synthesis on this machine (see the known issues). The rows marked hierarchical and jh_ldpc were run hierarchically, the others flat before synthesis was made hierarchical.
+Post-synthesis timing on ASAP7 at the slow corner and a 3,125 ps clock, from `make synth-unit UNIT=<unit>` (synthesis and static timing only, no placement, so no net is buffered). Every unit was synthesized on its own with the one config and SDC of `syn/`, because the whole design has not finished synthesis on this machine (see the known issues). Every row but `jh_recov` was run hierarchically on the present RTL. The `jh_recov` row was run flat on an earlier head, before synthesis was made hierarchical, and `jh_sbuf` has no row.
 
 | Unit | Cells | Worst setup slack |
 | --- | --- | --- |
 | jh_regs | 19,481 (hierarchical, on the present RTL) | +657.5 ps, hold +31.8 ps (fast corner +963.8 ps and +18.5 ps) |
 | jh_recov | 42,900 | +622.9 ps |
-| jh_wenc | 201,006 | +628.3 ps (run before its 64 x 64 RAMs were mapped to macros) |
-| jh_fe | 179,270 | +666.2 ps |
+| jh_wenc | 152,805 (hierarchical, 22,058.3 um2, 13 macros of 94,208 bits and 3,511 um2, on the present RTL) | +521.0 ps, hold +21.1 ps (fast corner +1,206.2 ps and +18.5 ps) |
+| jh_fe | 179,270 (hierarchical, 22,636.6 um2, no macro, on the present RTL) | +666.2 ps, hold +21.1 ps (fast corner +1,462.9 ps and +22.2 ps) |
 | jh_tr | 30,041 (hierarchical, 4,120.0 um2, on the present RTL) | +189.3 ps, hold +32.1 ps (fast corner +843.1 ps and +18.5 ps) |
 | jh_isched | 20,056 (hierarchical, 2,267.7 um2, on the present RTL) | +1,083.0 ps, hold +47.5 ps (fast corner +1,201.1 ps and +18.5 ps) |
-| jh_siso | 478,685 | +1,153.6 ps |
-| jh_rsdec | 223,061 | +985.7 ps |
+| jh_siso | 580,074 (hierarchical, 81,409.5 um2, no macro, on the present RTL) | +1,165.5 ps, hold +41.2 ps (fast corner +1,208.7 ps and +18.5 ps) |
+| jh_rsdec | 234,130 (hierarchical, 37,718.4 um2, 2 macros of 131,072 bits and 5,586 um2, on the present RTL) | +984.4 ps, hold +32.6 ps (fast corner +1,134.2 ps and +1.1 ps) |
 | jh_ldpc | 162,106.8 um2 of standard cells, 139 macros (1,687,552 macro bits, 85,997 um2), hierarchical, 58 min on a loaded machine, on the present RTL | +669.2 ps, hold +30.5 ps (fast corner +1,153.6 ps and -1.5 ps before any hold repair). The run before the busy-flag decode was registered (head 06f4225) gave -437.1 ps |
 | jh_vit | 1,580,641 (hierarchical, 187,972.0 um2, no macro, on the present RTL, 2 h 5 min at a peak of 6.0 GB) | +326.1 ps, hold +32.6 ps (fast corner +1,301.0 ps and +18.5 ps) |
 | jh_vit_engine, one of the eight window engines of jh_vit | 75,344 (hierarchical, 9,005.3 um2, no macro, on the present RTL) | +1,116.4 ps, hold +50.6 ps (fast corner +1,184.9 ps and +20.0 ps) |
@@ -154,8 +154,9 @@ Layout with `make pnr UNIT=<unit>` on the stock flow with the one config and SDC
 | jh_regs | 7,573.5 um2 | 43.8 % (3,156.7 um2 of cells) | 21,593 | 0 | +237.4 ps, +732.5 ps | +69.7 ps, +30.8 ps | 0, 0 of 25,267 | 2.490 mW, 3.940 mW |
 | jh_tr | 10,710.0 um2 | 41.5 % (4,257.0 um2 of cells) | 30,674 | 0 | +253.0 ps, +790.4 ps | +54.7 ps, +20.9 ps | 0, 0 of 33,843 | 3.370 mW, 5.430 mW |
 | jh_isched | 5,948.4 um2 | 39.1 % (2,192.6 um2 of cells) | 18,331 | 0 | +889.4 ps, +1,089.5 ps | +53.8 ps, +26.1 ps | 0, 0 of 20,212 | 1.340 mW, 2.100 mW |
+| jh_ldpc_slice | 11,085.8 um2 | 41.2 % (4,384.2 um2 of cells) | 31,749 | 0 | +578.4 ps, +738.7 ps | +68.9 ps, +47.7 ps | 0, 0 of 32,140 | 6.730 mW, 10.800 mW |
 
-The `jh_regs` and `jh_tr` runs were made on head f813d58, whose register and timing-recovery RTL is the present one, with the two routers sharing two cores for most of their detailed routing. Detailed routing of `jh_regs` took seven iterations (6,482, 623, 345, 8, 1, 1 and 0 violations) in 2 h 3 min with a peak of 8.1 GB, and that of `jh_tr` four iterations (6,752, 529, 287 and 0) in 1 h 52 min with a peak of 9.9 GB. `make gate` passes on both routed netlists: 15 checks for `jh_regs` and 32 checks over 734 clocks for `jh_tr` (large build), each started from X. The `jh_isched` run was made on head 296a21c, on four cores. Its detailed routing took five iterations (4,771, 598, 388, 13 and 0 violations) in 25 min with a peak of 6.9 GB, and `make gate UNIT=jh_isched` passes on its routed netlist (26 checks over 4,371 clocks, started from X), the two SECDED report inputs and each sector's `memory_corrected` flag included. No other unit has been routed. The synthesized `jh_recov` netlist of head 0bb4cc5 ran under `make gate UNIT=jh_recov` over 24,800 clocks from X with 17 of 18 checks passing. The one that failed was the reset value of `fmt_status_o`, which the queue of formatter results left unknown until the first result, and `jh_recov` now gives zero outside a result.
+The `jh_regs` and `jh_tr` runs were made on head f813d58, whose register and timing-recovery RTL is the present one, with the two routers sharing two cores for most of their detailed routing. Detailed routing of `jh_regs` took seven iterations (6,482, 623, 345, 8, 1, 1 and 0 violations) in 2 h 3 min with a peak of 8.1 GB, and that of `jh_tr` four iterations (6,752, 529, 287 and 0) in 1 h 52 min with a peak of 9.9 GB. `make gate` passes on both routed netlists: 15 checks for `jh_regs` and 32 checks over 734 clocks for `jh_tr` (large build), each started from X. The `jh_isched` run was made on head 296a21c, on four cores. Its detailed routing took five iterations (4,771, 598, 388, 13 and 0 violations) in 25 min with a peak of 6.9 GB, and `make gate UNIT=jh_isched` passes on its routed netlist (26 checks over 4,371 clocks, started from X), the two SECDED report inputs and each sector's `memory_corrected` flag included. The `jh_ldpc_slice` run (`make pnr UNIT=jh_ldpc_slice SYNTH_CORES=3`) was made on head ba256a9, on three cores. Clock tree synthesis inserted 399 hold buffers, detailed routing took 27 min with a peak of 10.5 GB, and `make gate UNIT=jh_ldpc_slice` passes on its routed netlist (41 checks, started from X). No other unit has been routed. The synthesized `jh_recov` netlist of head 0bb4cc5 ran under `make gate UNIT=jh_recov` over 24,800 clocks from X with 17 of 18 checks passing. The one that failed was the reset value of `fmt_status_o`, which the queue of formatter results left unknown until the first result, and `jh_recov` now gives zero outside a result.
 
 The formal proofs and their depths: the LDPC encoder core gives a zero syndrome for every encoded word (abc pdr, unbounded), the decoder core claims convergence only on a zero syndrome (unbounded, k-induction of depth 48 with two invariants of the core proven in the same run, the decision bits cut free so that the proof holds for any datapath values), and the scheduler's ownership (the held slot and the decision targets included), release order, status, iteration properties and release bound of 66 clocks hold without a bound (k-induction of depth 2 with twelve invariants proven in the same run, none assumed, about 35 s on one core in `make formal`). The random simulation of the same harness gives a longest wait of 37 to 38 clocks over seeds 1 to 8. Each property also runs as concurrent SVA in Verilator.
 
@@ -179,8 +180,8 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Testbench length | The ADC model (`dv/tb/top/tb_adc_model.sv`) streams `wave.bin` through a 2^22-point ring and the expected results are loaded one read at a time, so a scenario is limited to 256 reads (the 8-bit tag), about 1.15 M clocks at full rate in the large build, and `wave.bin` must stay under 2 GB for the seek offset. `test_model_scenarios.py` still checks the former 2^25-point waveform limit |
 | Viterbi whitening | The lag-5 and lag-6 terms are left out to stay at 16 states |
 | Whole-design synthesis | `make synth` passes the flow's canonicalize step, but the whole design has not finished synthesis on this machine, flat or hierarchical |
-| Timing of units | `jh_vit` now has a figure (above), from its fourth attempt, which ran with the machine's memory free; the early-decision stage takes 86,800 um2 of its 187,972 um2 and the eight window engines about 9,200 um2 each. `jh_sbuf`, `jh_siso`, `jh_fe`, `jh_rsdec` and `jh_wenc` have not been synthesized on the present RTL, so the table above is not one head's, and no whole-block timing table exists. A run of `jh_wenc` on the present RTL was stopped to leave the processors to the CI check. `jh_ldpc` on head 06f4225, with its L_s store gone, has one failing path group: the stored column's index (`post_write_column`) drives an unbuffered inverter with a fanout of 78 (2,340 ps) into the decode that clears each column's busy flag, so every busy flag misses by up to 437.1 ps. The decode is now registered a clock ahead of the store (`jh_ldpc_pass.sv`, checked against the old form by an assertion in every decoder test), and the decoder meets the clock with +669.2 ps (above). Its worst path now ends at the posterior store's register-file macros. The fast corner's -1.5 ps hold is before any hold repair, which synthesis does not do. The record-RAM address copies brought the former -3,290 ps path within the clock |
-| Layout | `jh_regs`, `jh_tr` and `jh_isched` are routed on the present RTL with no DRC and setup and hold met at both corners (above). `jh_recov` has no routed figure. Its third layout, on the present RTL, passed global routing and was in its first detailed-routing iteration when this was written. The second had stopped in global routing with 20,588 overflows in one corner of the die, where the placer had put 602 of the 1,732 pins of `psets_i`. `syn/io_jh_recov.tcl` now places the four parameter sets on the top and bottom edges in field order, the four copies of each bit side by side, and the overflow is gone. Each detailed router needs 8 to 11 GB, so two routers and CI fill this machine. The large units (`jh_siso`, `jh_ldpc`, `jh_sbuf`, `jh_vit`, `jh_rsdec`, `jh_fe`, `jh_wenc`) are not routed. Their two replicated leaves, `jh_vit_engine` (75,344 cells, above the 40,000 a layout here allows) and `jh_ldpc_slice` (31,620 cells), are synthesized and pass `make gate` on the synthesized netlist, but neither has a routed figure. The first `make pnr UNIT=jh_ldpc_slice SYNTH_CORES=2` stopped in clock tree synthesis: hold repair found 2,281 endpoints with hold violations (worst -268.7 ps, total -155,520 ps), inserted 6,578 hold buffers and stopped at the flow's buffer limit with -133.5 ps left, because the 40 ps minimum input delay was counted from an ideal clock edge while the slice's own flops see the whole insertion delay of its tree. With the insertion of the driving flops counted (above), the second run's hold repair found 189 endpoints and inserted 399 buffers, so clock tree synthesis passed, and the run was in global routing when this was written. The first `jh_vit_engine` layout met the same hold problem (7,170 endpoints, worst -356.1 ps) and was stopped in clock tree synthesis; it has not been run with the new budget |
+| Timing of units | `jh_vit` now has a figure (above), from its fourth attempt, which ran with the machine's memory free; the early-decision stage takes 86,800 um2 of its 187,972 um2 and the eight window engines about 9,200 um2 each. `jh_siso`, `jh_fe`, `jh_rsdec` and `jh_wenc` were synthesized on the present RTL (head ba256a9), one after the other on two cores, in 11 to 24 min each, and meet setup and hold at both corners. `jh_sbuf` has not been synthesized on the present RTL (its run on the same head was still in synthesis after 1 h 12 min and was stopped to leave the machine to the CI check), and `jh_recov`'s figure is from a flat run of an earlier head, so the table above is not yet one head's for every unit, and no whole-block timing table exists. `jh_ldpc` on head 06f4225, with its L_s store gone, has one failing path group: the stored column's index (`post_write_column`) drives an unbuffered inverter with a fanout of 78 (2,340 ps) into the decode that clears each column's busy flag, so every busy flag misses by up to 437.1 ps. The decode is now registered a clock ahead of the store (`jh_ldpc_pass.sv`, checked against the old form by an assertion in every decoder test), and the decoder meets the clock with +669.2 ps (above). Its worst path now ends at the posterior store's register-file macros. The fast corner's -1.5 ps hold is before any hold repair, which synthesis does not do. The record-RAM address copies brought the former -3,290 ps path within the clock |
+| Layout | `jh_regs`, `jh_tr` and `jh_isched` are routed on the present RTL with no DRC and setup and hold met at both corners (above). `jh_recov` has no routed figure. Its third layout, on the present RTL, passed global routing and was in its first detailed-routing iteration when this was written. The second had stopped in global routing with 20,588 overflows in one corner of the die, where the placer had put 602 of the 1,732 pins of `psets_i`. `syn/io_jh_recov.tcl` now places the four parameter sets on the top and bottom edges in field order, the four copies of each bit side by side, and the overflow is gone. Each detailed router needs 8 to 11 GB, so two routers and CI fill this machine. The large units (`jh_siso`, `jh_ldpc`, `jh_sbuf`, `jh_vit`, `jh_rsdec`, `jh_fe`, `jh_wenc`) are not routed. Of their two replicated leaves, `jh_ldpc_slice` is routed with no DRC and setup and hold met at both corners (above), on its third run. The first `make pnr UNIT=jh_ldpc_slice SYNTH_CORES=2` stopped in clock tree synthesis: hold repair found 2,281 endpoints with hold violations (worst -268.7 ps, total -155,520 ps), inserted 6,578 hold buffers and stopped at the flow's buffer limit with -133.5 ps left, because the 40 ps minimum input delay was counted from an ideal clock edge while the slice's own flops see the whole insertion delay of its tree. With the insertion of the driving flops counted (above), hold repair inserted 399 buffers and clock tree synthesis passed. `jh_vit_engine` (75,344 cells, above the 40,000 a layout here allows) is synthesized and passes `make gate` on the synthesized netlist, but has no routed figure. The first `jh_vit_engine` layout met the same hold problem (7,170 endpoints, worst -356.1 ps) and was stopped in clock tree synthesis; it has not been run with the new budget |
 | Module size | `jh_sbuf_slot.sv` is still past the split size at 683 lines with its comments, after the hard path's write-back and line pairing were moved to `jh_sbuf_pair.sv` (190 lines). The front end's write side (sample and hard writes and the framing of the stored read, about 220 lines) is the next boundary, but its ports would carry the layout of every slot. `jh_sbuf_llr.sv` (668), `jh_isched.sv` (666), `jh_wenc.sv` (656), `jh_rsdec_stream.sv` (639) and `jh_ldpc_erase.sv` (630) are near or just past it |
 | Proof harnesses | The formal harnesses of the scheduler and the decoder read internal registers by name, and the decoder's hard-codes the proof core's pipeline depths. The scheduler's release-bound invariants are written for the proof build's budget of 2 iterations and its stand-in timing, so a change to the loop's phase timing or to the harness must update them |
 | LDPC code | The parity inverse has 50 circulant terms against a floor of 18, and the in-row proximity cycles that in-order filling creates are not reduced. A second search was tried and not taken: its best parity part had 48 terms, and its shifts lowered the proximity 4-cycles from 3,272,542 to 3,271,986 but raised the 6-cycles from 116,736 to 122,880 and the cross-row proximity cycles from 1,053 to 1,315. The in-row cycles come from in-order filling and cannot be removed by shifts, only by interleaving the written order inside each group |
