@@ -23,6 +23,7 @@ module jh_isched
     input  logic            aborted_i,
     input  logic            arrival_valid_i,
     input  logic            arrival_clean_i,
+    input  logic            timing_lost_i,
     // Sector starts in the detector output
     input  logic            hard_first_i,
     input  logic            info_first_i,

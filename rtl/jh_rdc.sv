@@ -105,6 +105,7 @@ module jh_rdc
   logic                                              window_active;
   logic                                              sync_valid;
   jh_sync_t                                          sync;
+  logic                                              timing_lost;
   logic                                              hard_valid;
   logic                                              hard_first;
   logic             [       L-1:0]                   hard_bits;
@@ -360,6 +361,7 @@ module jh_rdc
       .window_active_o(window_active),
       .sync_valid_o   (sync_valid),
       .sync_o         (sync),
+      .timing_lost_o  (timing_lost),
       .events_o       (events_tr)
   );
 
@@ -411,6 +413,7 @@ module jh_rdc
       .aborted_i            (rd_aborted),
       .arrival_valid_i      (syndrome_valid),
       .arrival_clean_i      (syndrome_zero),
+      .timing_lost_i        (timing_lost),
       .hard_first_i         (hard_first),
       .info_first_i         (info_first),
       .fe_store_o           (fe_store),

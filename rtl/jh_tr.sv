@@ -34,6 +34,9 @@ module jh_tr
     output logic     sync_valid_o,
     output jh_sync_t sync_o,
 
+    // Lock judgement of the read whose gate rose last
+    output logic timing_lost_o,
+
     output logic [EVENTS-1:0] events_o
 );
 
@@ -550,6 +553,7 @@ module jh_tr
   );
 
   assign events_o = '0;
+  assign timing_lost_o = 1'b0;
 
   // Count gate-low clocks for the fragment gap check
   logic [GAP_W-1:0] gap_q;

@@ -120,6 +120,7 @@ module jh_isched_formal
       .aborted_i         (aborted_i),
       .arrival_valid_i   (arrival_valid),
       .arrival_clean_i   (arrive_clean_i),
+      .timing_lost_i     (1'b0),
       .hard_first_i      (hard_first),
       .info_first_i      (info_first),
       .fe_store_o        (fe_store),

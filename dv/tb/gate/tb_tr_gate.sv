@@ -106,6 +106,7 @@ module tb_tr_gate;
       .window_active_o(window_active),
       .sync_valid_o   (sync_valid),
       .sync_o         (sync),
+      .timing_lost_o  (),
       .events_o       (events)
   );
 

@@ -83,6 +83,7 @@ module tb_isched
       .aborted_i         (aborted),
       .arrival_valid_i   (arrival_valid),
       .arrival_clean_i   (arrival_clean),
+      .timing_lost_i     (1'b0),
       .hard_first_i      (hard_first),
       .info_first_i      (info_first),
       .fe_store_o        (fe_store),

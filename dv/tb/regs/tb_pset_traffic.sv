@@ -232,6 +232,7 @@ module tb_pset_traffic
       .aborted_i         (rd_aborted),
       .arrival_valid_i   (arrival_valid),
       .arrival_clean_i   (1'b1),
+      .timing_lost_i     (1'b0),
       .fe_store_o        (fe_store),
       .fe_slot_o         (fe_slot),
       .fe_entry_o        (fe_entry),

@@ -98,6 +98,7 @@ module tb_tr #(
       .window_active_o(window_active),
       .sync_valid_o   (sync_valid),
       .sync_o         (sync),
+      .timing_lost_o  (),
       .events_o       (events)
   );
 
