@@ -170,9 +170,12 @@ module jh_isched
   logic                      waiting_found;
   row_index_t                waiting_row;
 
-  // Sector whose gate rose last, which takes the sync result, abort and asperity
+  // Sector whose gate rose last, which takes the sync result, abort, asperity and lock loss
   logic                      newest_found;
   row_index_t                newest_row;
+
+  // Lock loss of the read owed a merge, as registered or arriving in this clock
+  logic                      merge_lost;
 
   jh_isched_pool #(
       .BUILD(BUILD)
@@ -209,6 +212,9 @@ module jh_isched
   row_index_t                merge_row_next;
   logic                      merge_owed_next;
 
+  assign merge_lost = merge_owed_q && (rows_q[merge_row_q].timing_lost ||
+      (timing_lost_i && newest_found && newest_row == merge_row_q));
+
   jh_isched_held #(
       .BUILD(BUILD)
   ) u_held (
@@ -225,6 +231,7 @@ module jh_isched
       .combine_done_i    (combine_done_i),
       .newest_found_i    (newest_found),
       .newest_row_i      (newest_row),
+      .merge_lost_i      (merge_lost),
       .held_i            (held_q),
       .held_slot_i       (held_slot_q),
       .held_reads_i      (held_reads_q),
@@ -284,6 +291,7 @@ module jh_isched
       .aborted_i         (aborted_i),
       .arrival_valid_i   (arrival_valid_i),
       .arrival_clean_i   (arrival_clean_i),
+      .timing_lost_i     (timing_lost_i),
       .hard_first_i      (hard_first_i),
       .info_first_i      (info_first_i),
       .rows_q_i          (rows_q),
@@ -396,13 +404,16 @@ module jh_isched
         rows_d[row].state = ROW_DONE;
         rows_d[row].code = SC_OK;
         entry_owner_d[rows_q[row].entry] = OWN_RS;
+        // A read that lost lock or found no mark in a fragment is never held
         if (rows_q[row].combined) begin
           held_loop_d = 1'b0;
+          held_drop_d = held_drop_d || rows_q[row].sync_missed;
           merged_leaves = 1'b1;
           merged_reported = 1'b1;
           merged_entry = rows_q[row].entry;
           slot_owner_d[rows_q[row].slot] = OWN_HELD;
-        end else if (rows_q[row].combine && !held_q) begin
+        end else if (rows_q[row].combine && !held_q && !rows_q[row].timing_lost &&
+                     !rows_q[row].sync_missed) begin
           held_d = 1'b1;
           held_slot_d = rows_q[row].slot;
           held_reads_d = '0;
@@ -583,6 +594,7 @@ module jh_isched
     release_o.reads          = rows_q[head_q].reads;
 
     release_o.memory_corrected = rows_q[head_q].memory_corrected;
+    release_o.timing_lost      = rows_q[head_q].timing_lost;
   end
 
   assign held_valid_o = held_q;

@@ -30,6 +30,7 @@ module jh_isched_arrive
     input logic            aborted_i,
     input logic            arrival_valid_i,
     input logic            arrival_clean_i,
+    input logic            timing_lost_i,
     input logic            hard_first_i,
     input logic            info_first_i,
 
@@ -190,6 +191,9 @@ module jh_isched_arrive
       if (asperity_i) begin
         rows_o[newest_row_o].asperity = 1'b1;
       end
+      if (timing_lost_i) begin
+        rows_o[newest_row_o].timing_lost = 1'b1;
+      end
     end
 
     // Follow the fragments and windows of the sector in its gate
@@ -249,10 +253,12 @@ module jh_isched_arrive
           rows_o[row].code = missed ? SC_SYNC_MISSED : SC_ABORTED;
           entry_owner_o[rows_q_i[row].entry] = OWN_FREE;
 
-          // Count an aborted read whose merge still runs among the held reads
+          // Count an aborted read whose merge still runs among the held reads, and let one
+          // that lost lock drop the hold at the merge end
           if (merging && merge_i) begin
             rows_o[row].combined = 1'b1;
             rows_o[row].reads = held_reads_q_i + 1'b1;
+            held_drop_o = held_drop_o || rows_o[row].timing_lost;
           end
         end
         if (merging && merge_i) begin
@@ -316,6 +322,7 @@ module jh_isched_arrive
           if (merging && merge_i) begin
             rows_o[row].combined = 1'b1;
             rows_o[row].reads = held_reads_q_i + 1'b1;
+            held_drop_o = held_drop_o || rows_o[row].timing_lost;
           end
           slot_owner_o[rows_q_i[row].slot] = (merging && merge_i) ? OWN_MERGE : OWN_FREE;
           entry_owner_o[rows_q_i[row].entry] = OWN_FREE;

@@ -26,6 +26,7 @@ module jh_isched_held
     input logic              combine_done_i,
     input logic              newest_found_i,
     input logic [RIDX_W-1:0] newest_row_i,
+    input logic              merge_lost_i,
 
     // Held slot and merge as registered
     input logic              held_i,
@@ -113,7 +114,8 @@ module jh_isched_held
       merge_owed_o = 1'b1;
     end
 
-    // Finish the merge, and hand the held slot to a read already waiting for it
+    // Finish the merge, and hand the held slot to a read already waiting for it.
+    // A retry judged out of lock drops the hold here as a release request would.
     if (combine_done_i && merge_i) begin
       merge_o = 1'b0;
       held_reads_o = (held_reads_i == 2'd3) ? held_reads_i : held_reads_i + 1'b1;
@@ -125,7 +127,7 @@ module jh_isched_held
           held_drop_o = 1'b0;
           slot_owner_o[held_slot_i] = OWN_FREE;
         end
-      end else if (held_drop_i) begin
+      end else if (held_drop_i || merge_lost_i) begin
         held_o = 1'b0;
         held_wait_o = 1'b0;
         held_drop_o = 1'b0;
@@ -148,6 +150,18 @@ module jh_isched_held
         rows_o[merge_row_i].combined = 1'b1;
         rows_o[merge_row_i].reads = held_reads_i + 1'b1;
       end
+    end
+
+    // Drop the hold when a retry still arriving is judged out of lock after its merge, and
+    // decode that retry alone from its own slot
+    if (merge_owed_o && !merge_o && merge_lost_i) begin
+      held_o = 1'b0;
+      held_wait_o = 1'b0;
+      held_drop_o = 1'b0;
+      slot_owner_o[held_slot_i] = OWN_FREE;
+      merge_owed_o = 1'b0;
+      rows_o[merge_row_i].combined = 1'b0;
+      rows_o[merge_row_i].reads = '0;
     end
   end
 

@@ -102,6 +102,7 @@ package jh_isched_pkg;
     logic             asperity;
     logic             aborted;
     logic             memory_corrected;
+    logic             timing_lost;
   } jh_row_t;
 
 endpackage

@@ -95,7 +95,7 @@ package jh_pkg;
   localparam int unsigned TAG_W = 8;
   localparam int unsigned PSETS = 4;
   localparam int unsigned PSET_W = 2;
-  localparam int unsigned EVENTS = 16;
+  localparam int unsigned EVENTS = 17;
 
   // Bus widths
   localparam int unsigned APB_ADDR_W = 12;
@@ -156,8 +156,10 @@ package jh_pkg;
     EXIT_STOPPED   = 2'd3
   } jh_exit_e;
 
-  // Per-sector status record on the status stream
+  // Per-sector status record on the status stream. timing_lost leads so that the fields below
+  // keep their bit positions.
   typedef struct packed {
+    logic                   timing_lost;
     jh_tag_t                tag;
     logic [LBA_W-1:0]       lba;
     jh_pset_id_t            pset;
@@ -179,6 +181,7 @@ package jh_pkg;
 
   // Status to the formatter
   typedef struct packed {
+    logic     timing_lost;
     jh_tag_t  tag;
     jh_op_e   op;
     jh_code_e code;
@@ -272,7 +275,8 @@ package jh_pkg;
     EV_FORCED_STOP   = 12,
     EV_STALLED       = 13,
     EV_CORRECTED     = 14,
-    EV_COMMIT_DONE   = 15
+    EV_COMMIT_DONE   = 15,
+    EV_TIMING_LOST   = 16
   } jh_event_e;
 
   // Read sector context at gate rise
@@ -340,9 +344,10 @@ package jh_pkg;
     logic [10:0] unsatisfied;
   } jh_dec_result_t;
 
-  // Sector hand-off to the RS decoder. memory_corrected leads so that the fields below keep
-  // their bit positions.
+  // Sector hand-off to the RS decoder. New fields lead so that the fields below keep their bit
+  // positions.
   typedef struct packed {
+    logic             timing_lost;
     logic             memory_corrected;
     jh_tag_t          tag;
     logic [LBA_W-1:0] lba;

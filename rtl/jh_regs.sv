@@ -49,7 +49,7 @@ module jh_regs
   localparam int unsigned STROBES = APB_DATA_W / BYTE_W;
   localparam int unsigned WORD_W = 5;
   localparam int unsigned WINDOW_W = APB_ADDR_W - WORD_W - 2;
-  localparam int unsigned COUNTERS = 7;
+  localparam int unsigned COUNTERS = 8;
   localparam int unsigned COUNTER_W = 32;
   localparam logic [15:0] ID_MAGIC = 16'h4A48;
   localparam logic [7:0] ID_VERSION = 8'h01;
@@ -84,7 +84,8 @@ module jh_regs
     STAT_OVERRUNS      = 3,
     STAT_SECDED_SINGLE = 4,
     STAT_SECDED_DOUBLE = 5,
-    STAT_ITERATIONS    = 6
+    STAT_ITERATIONS    = 6,
+    STAT_TIMING_LOST   = 7
   } stat_e;
 
   // Bit positions of CTRL, STATUS and FLUSH_RANGE
@@ -303,6 +304,7 @@ module jh_regs
       result_events[EV_FORCED_STOP] = (status_i.exit_reason == EXIT_STOPPED);
       result_events[EV_STALLED]     = (status_i.exit_reason == EXIT_STALLED);
       result_events[EV_CORRECTED]   = (status_i.code == SC_OK) && (status_i.rs_errors != '0);
+      result_events[EV_TIMING_LOST] = status_i.timing_lost;
     end
     if (fmt_status_valid_i && fmt_status_i.op == OP_WRITE) begin
       result_events[EV_WRITE_DONE] = (fmt_status_i.code == SC_WRITTEN);
@@ -351,6 +353,7 @@ module jh_regs
     increment[STAT_OVERRUNS] = COUNTER_W'(event_set[EV_OVERRUN]);
     increment[STAT_SECDED_SINGLE] = COUNTER_W'(event_set[EV_SECDED_SINGLE]);
     increment[STAT_SECDED_DOUBLE] = COUNTER_W'(event_set[EV_SECDED_DOUBLE]);
+    increment[STAT_TIMING_LOST] = COUNTER_W'(event_set[EV_TIMING_LOST]);
     if (status_valid_i) begin
       increment[STAT_CORRECTED]  = COUNTER_W'(status_i.rs_errors);
       increment[STAT_ITERATIONS] = COUNTER_W'(status_i.iterations);

@@ -224,6 +224,7 @@ module jh_rsdec
   always_comb begin
     jh_status_t status;
     status                  = '0;
+    status.timing_lost      = bm_sector_q.timing_lost;
     status.tag              = bm_sector_q.tag;
     status.lba              = bm_sector_q.lba;
     status.pset             = bm_sector_q.pset;

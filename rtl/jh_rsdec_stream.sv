@@ -577,7 +577,8 @@ module jh_rsdec_stream
   assign m_st_tdata_o = STATUS_W'(status_fifo_q[status_read_q[0]]);
 
   assign done_valid_o = status_push;
-  assign done_o = '{tag: status_value.tag, op: OP_READ, code: status_value.code, held: 1'b0};
+  assign done_o = '{timing_lost: status_value.timing_lost, tag: status_value.tag, op: OP_READ,
+                    code: status_value.code, held: 1'b0};
   assign closing_o = closing_q;
 
   // Events for statistics

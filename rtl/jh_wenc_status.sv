@@ -61,6 +61,7 @@ module jh_wenc_status
       wr_done_valid_o <= pop && !flush_i;
       events_o <= '0;
       if (pop && !flush_i) begin
+        wr_done_o.timing_lost <= 1'b0;
         wr_done_o.tag <= head.tag;
         wr_done_o.op <= OP_WRITE;
         wr_done_o.code <= head.code;

@@ -67,6 +67,7 @@ class Sector:
     window2_at: int = -1   # clock of the second fragment's window start
     hard_at: int = None    # clock of the first hard block, -1 for none
     info_at: int = None    # clock of the first info word, -1 for none
+    lost_at: int = -1      # first clock of timing_lost_i for this read, -1 for none
 
     def place_reports(self):
         """Turn the flags into report times unless the test gave them."""
@@ -89,7 +90,7 @@ class Sector:
     def shift(self, clocks):
         self.place_reports()
         for name in ("start", "arrive", "sync_at", "abort_at", "asperity_at", "found_at",
-                     "hard_at", "info_at", "window_at", "fragment_at", "window2_at"):
+                     "hard_at", "info_at", "window_at", "fragment_at", "window2_at", "lost_at"):
             value = getattr(self, name)
             if value >= 0:
                 setattr(self, name, value + clocks)
@@ -119,6 +120,7 @@ class Row:
     combine: bool = False
     combined: bool = False
     reads: int = 0
+    lost: bool = False
 
 
 class Timeline:
@@ -189,6 +191,7 @@ class Timeline:
                 r.asperity = 1
 
     def run(self, sectors, cycles):
+        spans = lost_spans(sectors, self.flush_at)
         self.rs_fail = {}
         self.closed = 0
         self.held_seen = (0, 0)
@@ -210,6 +213,11 @@ class Timeline:
             count = len(self.rows)
             age = self.age
             self.age = min(age + 1, AGE_MAX)
+
+            # lock loss of the stored sector whose gate rose last
+            if (any(a <= t <= b for a, b in spans) and self.arriving
+                    and self.arriving[-1].stored):
+                self.arriving[-1].lost = True
 
             # held state as registered at the start of the clock
             held_q, merge_q, owed_q = self.held, self.merge, self.merge_row
@@ -243,7 +251,7 @@ class Timeline:
             if self.rows and self.rows[0].state == DONE and self.ready(t):
                 r = self.rows.pop(0)
                 log.append(("release", t, r.tag, int(r.stored), r.code, r.exit, r.iterations,
-                            r.budget_hit, r.secondary, r.asperity, r.reads))
+                            r.budget_hit, r.secondary, r.asperity, r.reads, int(r.lost)))
                 if r.stored:
                     self.released.add(r.entry)
                     self.frees[t + self.drain] = r.entry
@@ -267,7 +275,7 @@ class Timeline:
                     self.slot_own[merge_q[0]] = FREE
                     if drop_q or reads_q == 2:
                         self.free_held()
-                elif drop_q:
+                elif drop_q or r.lost:
                     self.free_held()
                     self.merge_row = None
                     if r.state == MERGING:
@@ -281,6 +289,13 @@ class Timeline:
                     self.slot_own[self.held] = SISO
                 else:
                     r.combined, r.reads = True, reads_q + 1
+
+            # a retry judged out of lock after its merge ended gives up the hold at once
+            r = self.merge_row
+            if self.merge is None and r is not None and r.lost:
+                self.free_held()
+                self.merge_row = None
+                r.combined, r.reads = False, 0
 
             # a sync result of a last fragment that opened no window closes the newest sector
             closing = None
@@ -347,6 +362,9 @@ class Timeline:
                         merging = self.merge_row is r
                         r.state, r.stored, r.code = DONE, False, SC_ABORTED
                         running = merging and self.merge is not None
+                        if running:
+                            r.combined, r.reads = True, self.held_reads + 1
+                            self.held_drop = self.held_drop or r.lost
                         self.slot_own[r.slot] = MERGE if running else FREE
                         self.entry_own[r.entry] = FREE
                         self.leaving = self.leaving or (merging and not running)
@@ -394,6 +412,9 @@ class Timeline:
             r.stored = False
             r.code = SC_SYNC_MISSED if missed else SC_ABORTED
             self.entry_own[r.entry] = FREE
+            if merging and running:
+                r.combined, r.reads = True, self.held_reads + 1
+                self.held_drop = self.held_drop or r.lost
         else:
             r.exit = EXIT_CLEAN
             self.entry_own[r.entry] = RS
@@ -470,12 +491,14 @@ class Timeline:
                 if leave:
                     r.state = DONE
                     self.entry_own[r.entry] = RS
+                    # a read that lost lock or missed a mark in a fragment is never held
                     if r.combined:
                         self.held_loop = False
+                        self.held_drop = self.held_drop or r.sync_missed
                         self.leaving = True
                         self.reported = r.entry
                         self.slot_own[r.slot] = HELD
-                    elif r.combine and held_q is None:
+                    elif r.combine and held_q is None and not r.lost and not r.sync_missed:
                         self.held, self.held_reads, self.held_wait = r.slot, 0, r.entry
                         self.held_drop = False
                         self.slot_own[r.slot] = HELD
@@ -487,6 +510,20 @@ class Timeline:
                     r.next_dec = False
                     self.ctx_own[r.ctx] = SISO
             self.siso_row = self.dec_row = None
+
+
+def lost_spans(sectors, flush_at=-1):
+    """Clocks in which timing_lost_i is high: from each read's judgement up to and including the
+    next gate rise or flush."""
+    spans = []
+    for s in sectors:
+        if s.lost_at < 0:
+            continue
+        ends = [t.start for t in sectors if t.start > s.lost_at]
+        if flush_at > s.lost_at:
+            ends.append(flush_at)
+        spans.append((s.lost_at, min(ends) if ends else 1 << 30))
+    return spans
 
 
 def stream(build, needs, first=20, spacing=None, arrive_after=None, **extra):
@@ -507,6 +544,7 @@ def write_case(path, sectors, cycles, psets, drain, blocks=(), flush_at=-1, merg
                release_held=()):
     lines = [f"cycles {cycles}", f"drain {drain}", f"flush {flush_at}", f"merge {merge}"]
     lines += [f"release_held {t}" for t in release_held]
+    lines += [f"lost {a} {b}" for a, b in lost_spans(sectors, flush_at)]
     for index, max_iterations in enumerate(psets):
         lines.append(f"pset {index} {max_iterations} 0")
     for a, b in blocks:
@@ -972,3 +1010,106 @@ def test_held_flush():
                                 flush_at=flush_at)
     held = held_events(events)
     assert [e[2] for e in held] == [1, 0] and held[1][1] == flush_at + 1, held
+
+
+# Lock loss and the held slot
+
+def fall_clock(held):
+    falls = [e[1] for e in held if e[2] == 0]
+    assert falls, f"the held slot never fell: {held}"
+    return falls[0]
+
+
+def test_lost_first_read_not_held():
+    """A failed combining read judged out of lock is not held, and the flag stays with it."""
+    sectors = combining_stream([(COMBINE_FAIL, 0), (0, 2), (COMBINE_FAIL, 0), (0, 2)])
+    sectors[0].lost_at = sectors[0].start + 1500
+    releases, events = run_case("lost_first", "large", sectors, psets=PSETS_SHORT)
+    tags = by_tag(releases)
+    held = held_events(events)
+    print(f"[isched] lost first read: flags {[tags[tag][11] for tag in range(4)]}, "
+          f"held events {held}", flush=True)
+    assert [tags[tag][11] for tag in range(4)] == [1, 0, 0, 0]
+    assert tags[0][5] == EXIT_STOPPED
+    # only the later failed read, which kept lock, holds its slot
+    assert [e[2] for e in held] == [1], held
+    assert tags[1][1] < held[0][1] <= tags[2][1] + 1, held
+
+
+@pytest.mark.parametrize("when", ["before", "during", "after"])
+def test_lost_merged_retry_releases(when):
+    """A merged retry judged out of lock frees the held slot at the later of the judgement and
+    the merge end, and is decoded alone from its own slot."""
+    sectors = combining_stream([(COMBINE_FAIL, 0), (0, 2), (MERGE_FAIL, 2), (0, 2)])
+    retry = sectors[2]
+    retry.place_reports()
+    merge = {"before": 8, "during": 3000, "after": 8}[when]
+    retry.lost_at = {"before": retry.sync_at - 50, "during": retry.sync_at + 1000,
+                     "after": retry.sync_at + 1000}[when]
+    releases, events = run_case(f"lost_retry_{when}", "large", sectors, psets=PSETS_SHORT,
+                                merge=merge)
+    tags = by_tag(releases)
+    held = held_events(events)
+    merge_end = retry.sync_at + merge
+    expected = max(retry.lost_at, merge_end) + 1
+    print(f"[isched] lost retry {when}: judged {retry.lost_at}, merge end {merge_end}, "
+          f"held events {held}", flush=True)
+    assert [e[2] for e in held] == [1, 0], held
+    assert fall_clock(held) == expected, (fall_clock(held), expected)
+    assert tags[2][10] == 0 and tags[2][11] == 1, tags[2]
+    assert tags[2][5] == EXIT_CONVERGED, tags[2]
+
+
+@pytest.mark.parametrize("merge", [8, 6000])
+def test_lost_aborted_retry_releases(merge):
+    """A merged retry that loses lock and is then aborted frees the held slot too, at the merge
+    end when the merge outlasts it."""
+    sectors = combining_stream([(COMBINE_FAIL, 0), (0, 2), (MERGE_FAIL | FLAG_ABORT, 0),
+                                (0, 2)])
+    retry = sectors[2]
+    retry.place_reports()
+    retry.lost_at = retry.start + 1000
+    releases, events = run_case(f"lost_aborted_{merge}", "large", sectors, psets=PSETS_SHORT,
+                                merge=merge)
+    tags = by_tag(releases)
+    held = held_events(events)
+    merge_end = retry.sync_at + merge
+    expected = max(retry.lost_at, merge_end) + 1
+    print(f"[isched] lost aborted retry, merge {merge}: held events {held}", flush=True)
+    assert tags[2][4] == SC_ABORTED and tags[2][11] == 1, tags[2]
+    assert [e[2] for e in held] == [1, 0], held
+    assert fall_clock(held) == expected, (fall_clock(held), expected)
+
+
+@pytest.mark.parametrize("second", ["marked", "unmarked"])
+def test_split_read_held_unless_unmarked(second):
+    """A failed split read is held, unless one of its fragments found no mark."""
+    sectors = combining_stream([(COMBINE_FAIL, 0), (0, 2), (0, 0)])
+    first = sectors[0]
+    first.fragment_at, first.window2_at, first.found_at = (first.start + 2000, first.start + 2060,
+                                                           first.start + 2120)
+    first.sync2_kind = SYNC_PRIMARY if second == "marked" else SYNC_MISSED
+    releases, events = run_case(f"split_held_{second}", "large", sectors, psets=PSETS_SHORT)
+    tags = by_tag(releases)
+    held = held_events(events)
+    print(f"[isched] split read, second fragment {second}: held events {held}", flush=True)
+    assert tags[0][4] == SC_OK and tags[0][5] == EXIT_STOPPED, tags[0]
+    assert [e[2] for e in held] == ([1] if second == "marked" else []), held
+
+
+def test_late_release_frees_new_hold():
+    """A RELEASE_HELD written after a lost retry freed the slot acts on the hold that another
+    sector's failed read has taken since."""
+    sectors = combining_stream([(COMBINE_FAIL, 0), (0, 2), (MERGE_FAIL, 0), (0, 2),
+                                (COMBINE_FAIL, 0), (0, 2)])
+    retry = sectors[2]
+    retry.place_reports()
+    retry.lost_at = retry.sync_at + 1000
+    pulse = sectors[5].start
+    releases, events = run_case("lost_late_release", "large", sectors, psets=PSETS_SHORT,
+                                release_held=[pulse])
+    held = held_events(events)
+    print(f"[isched] late release at {pulse}: held events {held}", flush=True)
+    assert [e[2] for e in held] == [1, 0, 1, 0], held
+    assert held[1][1] == retry.lost_at + 1
+    assert held[2][1] < pulse and held[3][1] == pulse + 1, held

@@ -30,6 +30,7 @@ module tb_isched
   logic sync_secondary;
   logic asperity;
   logic aborted;
+  logic timing_lost;
   logic arrival_valid;
   logic arrival_clean;
   logic hard_first;
@@ -83,7 +84,7 @@ module tb_isched
       .aborted_i         (aborted),
       .arrival_valid_i   (arrival_valid),
       .arrival_clean_i   (arrival_clean),
-      .timing_lost_i     (1'b0),
+      .timing_lost_i     (timing_lost),
       .hard_first_i      (hard_first),
       .info_first_i      (info_first),
       .fe_store_o        (fe_store),
@@ -147,6 +148,9 @@ module tb_isched
   int merge_clocks;
   int pulse_count;
   int release_at[MAX_PULSES];
+  int lost_count;
+  int lost_from[MAX_PULSES];
+  int lost_to[MAX_PULSES];
   int out_file;
 
   // Progress
@@ -183,6 +187,7 @@ module tb_isched
     flush_at = -1;
     merge_clocks = 8;
     pulse_count = 0;
+    lost_count = 0;
     drain = 100;
     cycles_total = 1000;
     for (int index = 0; index < PSETS; index++) psets[index] = '0;
@@ -199,6 +204,10 @@ module tb_isched
         "release_held": begin
           code = $fscanf(file, "%d", release_at[pulse_count]);
           pulse_count++;
+        end
+        "lost": begin
+          code = $fscanf(file, "%d %d", lost_from[lost_count], lost_to[lost_count]);
+          lost_count++;
         end
         "pset": begin
           code = $fscanf(file, "%d %d %d", values[0], values[1], values[2]);
@@ -258,7 +267,8 @@ module tb_isched
     $fclose(file);
   endtask
 
-  // Drive the read gates, fragments, windows, sync results, aborts, asperities and arrivals
+  // Drive the read gates, fragments, windows, sync results, aborts, asperities, lock loss and
+  // arrivals
   always_ff @(posedge clk) begin
     rd_start <= 1'b0;
     rd_sector <= '0;
@@ -269,11 +279,15 @@ module tb_isched
     sync_secondary <= 1'b0;
     asperity <= 1'b0;
     aborted <= 1'b0;
+    timing_lost <= 1'b0;
     arrival_valid <= 1'b0;
     arrival_clean <= 1'b0;
     hard_first <= 1'b0;
     info_first <= 1'b0;
     flush <= (cycle + 1 == flush_at);
+    for (int index = 0; index < lost_count; index++) begin
+      if (lost_from[index] <= cycle + 1 && cycle + 1 <= lost_to[index]) timing_lost <= 1'b1;
+    end
     for (int index = 0; index < sector_count; index++) begin
       if (start_at[index] == cycle + 1) begin
         rd_start <= 1'b1;
@@ -538,10 +552,11 @@ module tb_isched
             release_sector.memory_corrected));
       if (release_sector.memory_corrected) flagged_releases <= flagged_releases + 1;
       releases <= releases + 1;
-      $fdisplay(out_file, "release %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", cycle,
+      $fdisplay(out_file, "release %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", cycle,
                 release_sector.tag, release_sector.stored, release_sector.code,
                 release_sector.exit_reason, release_sector.iterations, release_sector.budget_hit,
-                release_sector.secondary_sync, release_sector.asperity, release_sector.reads);
+                release_sector.secondary_sync, release_sector.asperity, release_sector.reads,
+                release_sector.timing_lost);
     end
     if (rst_n && {held_valid, held_valid ? held_slot : '0} != held_seen) begin
       $fdisplay(out_file, "held %0d %0d %0d", cycle, held_valid, held_valid ? held_slot : '0);

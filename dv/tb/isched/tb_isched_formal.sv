@@ -5,7 +5,7 @@ module tb_isched_formal;
   localparam int unsigned CYCLES = 200000;
 
   logic clk = 1'b0;
-  logic [26:0] stimulus;
+  logic [27:0] stimulus;
   int cycle = 0;
   int releases = 0;
   int longest = 0;
@@ -28,6 +28,7 @@ module tb_isched_formal;
       .sync_secondary_i(stimulus[14]),
       .asperity_i      (stimulus[15]),
       .aborted_i       (stimulus[16]),
+      .timing_lost_i   (stimulus[27]),
       .siso_ready_i    (stimulus[5]),
       .siso_finish_i   (stimulus[6]),
       .dec_ready_i     (stimulus[7]),
@@ -43,9 +44,9 @@ module tb_isched_formal;
       .rs_success_i    (stimulus[21])
   );
 
-  // Draw new inputs after each rising edge; flush, sync results and aborts are rare
+  // Draw new inputs after each rising edge; flush, sync results, aborts and lock losses are rare
   always @(negedge clk) begin
-    stimulus <= 27'($urandom);
+    stimulus <= 28'($urandom);
     stimulus[20] <= ($urandom_range(255, 0) == 0);
     stimulus[0] <= ($urandom_range(4095, 0) == 0);
     stimulus[1] <= ($urandom_range(7, 0) == 0);
@@ -54,6 +55,7 @@ module tb_isched_formal;
     stimulus[10] <= ($urandom_range(15, 0) == 0);
     stimulus[16] <= ($urandom_range(31, 0) == 0);
     stimulus[25] <= ($urandom_range(15, 0) == 0);
+    stimulus[27] <= ($urandom_range(63, 0) == 0);
     cycle <= cycle + 1;
   end
 
