@@ -545,13 +545,16 @@ same order. The two streams are flow-controlled independently, so the record
 of a sector can transfer before, with or after its data beats. Your checker
 must pair records and packets by order, not by time.
 
-.. list-table:: ``jh_status_t`` in ``m_st_tdata_o[99:0]``
+.. list-table:: ``jh_status_t`` in ``m_st_tdata_o[100:0]``
    :header-rows: 1
    :widths: 18 10 72
 
    * - Field
      - Bits
      - Meaning
+   * - ``timing_lost``
+     - 100
+     - The timing loop judged the read out of lock
    * - ``tag``
      - 99:92
      - Sequence tag
@@ -616,6 +619,13 @@ fragment. ``asperity`` is 1 when the asperity detector flagged at least one
 equalized block of either fragment. A sector that was not stored
 (``SC_OVERRUN``) reports both as 0.
 
+``timing_lost`` is 1 when the timing loop judged the read out of lock in
+either fragment, because its frequency sat at the programmed limit or its
+timing error passed the programmed threshold. Like the flags above it is reported whatever
+the code, and it is 0 for a sector that was not stored. A read that lost lock
+usually fails, and the hardware keeps its samples out of the combining sum
+(see Retrying a failed read).
+
 .. list-table:: Completion codes (``jh_code_e``)
    :header-rows: 1
    :widths: 26 8 66
@@ -663,13 +673,16 @@ clocks after the sector's TLAST beat transfers, and a write result as stated
 under Write packets. Descriptors discarded by a gate error or a soft reset
 have no result.
 
-.. list-table:: ``jh_fmt_status_t`` (14 bits)
+.. list-table:: ``jh_fmt_status_t`` (15 bits)
    :header-rows: 1
    :widths: 18 10 72
 
    * - Field
      - Bits
      - Meaning
+   * - ``timing_lost``
+     - 14
+     - For a read, the ``timing_lost`` flag of its status record. 0 for a write
    * - ``tag``
      - 13:6
      - Sequence tag
@@ -784,6 +797,10 @@ Register map
      - ``STAT_ITERATIONS``
      - RC
      - Sum of ``iterations`` over transferred status records
+   * - 0x03C
+     - ``STAT_TIMING_LOST``
+     - RC
+     - Count of ``EV_TIMING_LOST``
    * - 0x200 + 0x80 s
      - ``PSET_SHADOW[s]``
      - RW
@@ -888,7 +905,7 @@ IRQ_STATUS (0x00C) and IRQ_ENABLE (0x010)
 Bit i of both registers belongs to event i of the table below. An event sets
 its ``IRQ_STATUS`` bit, and writing 1 clears it. ``irq_o`` is high while any bit
 is set in both registers. It is driven from a flip-flop that changes at the
-same clock edge as the registers. Both reset to 0, and bits 31:16 are unused.
+same clock edge as the registers. Both reset to 0, and bits 31:17 are unused.
 Bit 15 is set only by the commit logic of the registers.
 
 .. list-table:: Events (``jh_event_e``)
@@ -947,6 +964,9 @@ Bit 15 is set only by the commit logic of the registers.
    * - 15
      - ``EV_COMMIT_DONE``
      - When a commit copies a shadow set
+   * - 16
+     - ``EV_TIMING_LOST``
+     - Once per read status record with ``timing_lost`` = 1
 
 A per-record event is raised once for its record, no later than the clock in
 which the record transfers. Each event has one source, so two events of the
@@ -1000,7 +1020,7 @@ active words in that clock still returns the old values.
 Statistics
 ~~~~~~~~~~
 
-The seven counters are 32 bits wide, reset to 0 and saturate at 0xFFFFFFFF.
+The eight counters are 32 bits wide, reset to 0 and saturate at 0xFFFFFFFF.
 A write clears a counter. If a counter is cleared and incremented in the same
 clock, it takes the increment alone.
 
@@ -1367,8 +1387,9 @@ and once its data origin is known it is merged into the held slot, and the
 combined sector is decoded with ``reads`` one higher. The SISO weights each
 error event's energy and bias terms by the read counts of the bits the event
 covers, and leaves filter taps and prior costs unscaled. The held slot is
-released by RS success of a combined read, by the fourth read, by
-``CTRL.RELEASE_HELD``, by a soft reset or by a hardware reset. If a slot is
+released by RS success of a combined read, by the fourth read, by a merged
+retry that lost lock, by ``CTRL.RELEASE_HELD``, by a soft reset or by a
+hardware reset. If a slot is
 already held when another combining read fails, the new slot is freed.
 
 The hold starts in the clock the failed read leaves the loop, if no slot is
@@ -1437,36 +1458,38 @@ Retrying a failed read
 ~~~~~~~~~~~~~~~~~~~~~~
 
 When a read fails, you should retry it with ``combine`` = 1 until it succeeds
-or the sector has been read four times. Before each retry, check the
-``unsatisfied`` field of the failed read's status record. If it is above 400,
-write ``CTRL.RELEASE_HELD`` before you queue the retry. A failed read with that
-many unsatisfied checks has most likely lost timing lock, or has been combined
-with a read that did. Its samples stay in the held slot, and every later
-combined read of the slot would then fail RS. The procedure for each sector is:
+or the sector has been read four times. Every retry that joins the held slot
+is decoded with the samples of the reads before it, and the hardware keeps
+reads that lost timing lock out of that sum, so no decision is needed between
+retries. The procedure for each sector is:
 
 #. Queue the read with ``combine`` = 1.
 #. If its status record gives ``SC_OK``, stop.
 #. If the sector has been read four times, report it as failed.
-#. If ``unsatisfied`` is above 400, write ``CTRL.RELEASE_HELD``.
 #. Queue the retry with ``combine`` = 1 and the same target and FIR initial
    taps, and continue at step 2.
 
-The release frees the held slot, so the retry is decoded alone, and if it fails
-its own slot is held for the retries after it. The held slot counts its reads
-from one again after a release, so you must count the reads of the sector
-yourself to stop at four. A release must be written before the retry's merge
-has finished, because a later one leaves that retry decoded combined. A locked
-read that ends above the limit only loses the gain of combining, because the
-retry after the release is still decoded.
+You must count the reads of the sector yourself to stop at four, because the
+held slot counts its reads from one again after a read that lost lock gives it
+up. The ``unsatisfied`` count of a failed read does not enter the procedure.
 
-The limit of 400 was chosen in the read model on the small build at 17.6 dB,
-seeds 1 to 20. There, failed first reads that stayed locked ended at 40 to 399
-unsatisfied checks, and failed reads that lost lock or were combined with one
-that did ended at 450 to 761. On the fresh seeds of the README's recovery-rate
-figures, no failed first read ended between 350 and 442 unsatisfied checks in
-the small build or between 339 and 491 in the large one. The limit holds for
-the reset tracking gains of the timing loop. With slower gains, locked reads
-that fail can end above it.
+The hardware applies these rules to reads with ``timing_lost`` = 1:
+
+* A failed read that lost lock is not held, and its formatter result has
+  ``held`` = 0. The next retry is decoded alone and is held if it fails.
+* A merged retry that lost lock releases the held slot whatever its code,
+  also when it is then aborted. The slot is freed at the later of the lock
+  judgement and the end of the merge, and the retry is decoded alone from its
+  own samples with ``reads`` = 0 and ``held`` = 0.
+* A failed split read is held like any other read, but a split read in which
+  either fragment found no mark is never held.
+
+``CTRL.RELEASE_HELD`` is not part of the procedure. A release acts on the slot
+that is held when it is written, whichever sector holds it. If the hardware
+has already released a slot because a retry lost lock, and a failed read of
+another sector has taken the hold since, a late ``RELEASE_HELD`` frees that
+other sector's slot on the next cycle, or when its merge or combined read is
+done with it. That sector's next retry is then decoded alone.
 
 Errors
 ------

@@ -152,7 +152,7 @@ of the sector, the SISO tail included, by the arrival pulse. A sector that is
 not clean can start its first SISO pass, which reads the slot, two cycles
 after the pulse.
 
-While a sector is in its gate, three kinds of report arrive about it, and each
+While a sector is in its gate, four kinds of report arrive about it, and each
 report is kept in the row of the sector whose gate rose last.
 A report in the clock of a ``rd_start_i`` still belongs to the sector before,
 and a report in the clock of the sector's own arrival counts for it.
@@ -170,6 +170,8 @@ and a report in the clock of the sector's own arrival counts for it.
      - the asperity flag, set by any clock with it high
    * - ``aborted_i``
      - the abort flag
+   * - ``timing_lost_i``
+     - the lock-loss flag, set by any clock with it high
 
 At the top level ``aborted_i`` comes from ``jh_recov`` as a one-clock pulse,
 in the clock after the later of two events: the fall of the sector's last gate
@@ -180,6 +182,13 @@ for a fragment whose own search found no mark. For a whole sector at its
 nominal origin with the reset values, the gate must stay high for 4,460 clocks
 in the large build. The pulse comes before the sector's arrival pulse, because
 the sync result leads the final decisions.
+
+``timing_lost_i`` is a level from ``jh_tr``. It is high from the clock after
+the timing loop judges the read out of lock until the clock after the next
+``rd_start_i`` or ``flush_i``, so its value in the clock of ``rd_start_i``
+still belongs to the read before. The judgement covers both fragments of a
+split read, and it is final by the read's arrival. The flag is carried to
+``release_o`` whatever the completion code.
 
 At ``arrival_valid_i`` of a stored sector the first matching rule applies:
 
@@ -387,8 +396,8 @@ Release
 When the oldest row of the table is complete, ``release_valid_o`` is asserted
 with ``release_o`` from that row (tag, LBA, parameter set, entry, ``stored``,
 code, exit reason, ``budget_hit``, iterations, the last ``unsatisfied`` count,
-secondary and asperity flags, and ``reads``, the number of reads merged into
-the sector's slot besides its own). It stays asserted with the same value until ``release_ready_i``,
+secondary, asperity and lock-loss flags, and ``reads``, the number of reads
+merged into the sector's slot besides its own). It stays asserted with the same value until ``release_ready_i``,
 and then the row is removed. A row that becomes complete at cycle ``d`` can be
 released from ``d + 1``.
 
@@ -414,7 +423,10 @@ When it leaves the loop and no slot is held, its slot passes to ``OWN_HELD``
 instead of ``OWN_FREE``, and ``held_valid_o`` and ``held_slot_o`` show it from
 the next cycle. At most one slot is held, so a combining read that leaves while
 another slot is held frees its own slot. A combining read that arrives clean,
-misses its mark or is aborted never holds its slot.
+misses its mark or is aborted never holds its slot. Neither does a read with
+the lock-loss flag, because its samples would spoil every later sum, nor a
+split read in which either fragment found no mark. A failed split read whose
+fragments both found a mark is held like any other read.
 
 The RS result of the read decides whether the slot stays. At that read's
 ``entry_free_valid_i`` the held slot is freed when ``rs_success_i`` is high and
@@ -449,6 +461,32 @@ above. A merged retry that arrives clean also waits for its RS result. A merged
 retry that misses its mark or is aborted still counts, because the merge added
 only the samples that it wrote.
 
+Reads that lost lock
+~~~~~~~~~~~~~~~~~~~~
+
+A merged retry with the lock-loss flag releases the held slot, because its
+samples are already in the sum. This follows the flag alone, so a retry that is
+later aborted or misses its mark releases the slot too. The release takes the
+path of ``release_held_i`` during a merge, at the later of the two events:
+
+* At ``combine_done_i``, when the flag was set before or during the merge. The
+  retry then runs from its own slot with ``reads`` = 0, and a retry closed
+  during the merge frees its source slot at the same time.
+* In the first clock of ``timing_lost_i``, when the merge has ended and the
+  retry has not yet arrived. The retry gives up the held slot's count and
+  runs from its own slot with ``reads`` = 0 from its arrival.
+
+``held_valid_o`` is therefore low from the clock after
+max(first clock of ``timing_lost_i`` for the retry, clock of
+``combine_done_i``). The retry is never held afterwards, so if it fails the
+next combining read starts a new sum. A combined read that leaves the loop
+with a fragment that found no mark frees the held slot at once, as the fourth
+read does.
+
+``release_held_i`` acts on whichever slot is held in its clock. After a retry
+has released a slot and another sector's failed read has taken the hold, a
+late request frees that new slot by the rules of the table below.
+
 .. list-table:: Release of the held slot
    :header-rows: 1
 
@@ -459,6 +497,11 @@ only the samples that it wrote.
    * - RS failure of that read
      - kept
    * - The fourth read leaves the loop, arrives or is closed
+     - freed at once
+   * - A merged retry with the lock-loss flag
+     - freed at the later of ``combine_done_i`` and the first clock of
+       ``timing_lost_i``
+   * - A combined read with a fragment that found no mark leaves the loop
      - freed at once
    * - ``release_held_i`` while no merge or combined read uses it
      - freed on the next cycle
@@ -514,8 +557,8 @@ and a sector arrives well within one such period. It merges a stored combining
 read in its gate into the held slot when no earlier combined read is still in
 the table, and raises the detector's first-block flags only while a stored
 sector is in its gate. The results are free inputs, and so are the read gates,
-the combine and split flags, the window starts, the sync results, aborts and
-asperities, the arrival codes, the RS results, the release requests and flush.
+the combine and split flags, the window starts, the sync results, aborts,
+asperities and lock-loss flags, the arrival codes, the RS results, the release requests and flush.
 A second fragment starts only in the gate of a split sector. The same harness
 runs 200,000 random clocks in Verilator with the properties as concurrent
 assertions.

@@ -20,6 +20,7 @@
 #define JH_STAT_SECDED_SINGLE_OFFSET 0x030u
 #define JH_STAT_SECDED_DOUBLE_OFFSET 0x034u
 #define JH_STAT_ITERATIONS_OFFSET    0x038u
+#define JH_STAT_TIMING_LOST_OFFSET   0x03Cu
 
 /* Parameter set windows */
 #define JH_PSETS                     4u
@@ -82,7 +83,8 @@
 #define JH_EV_STALLED                13u
 #define JH_EV_CORRECTED              14u
 #define JH_EV_COMMIT_DONE            15u
-#define JH_IRQ_MASK                  0x0000FFFFu
+#define JH_EV_TIMING_LOST            16u
+#define JH_IRQ_MASK                  0x0001FFFFu
 #define JH_IRQ_BIT(ev)               (1u << (ev))
 
 /* FLUSH_RANGE */

@@ -85,8 +85,8 @@ CONTROL = [
     ("ID", 0x000, ACCESS_RO, None, 0),
     ("CTRL", 0x004, ACCESS_CTRL, 0x0, 0x3),
     ("STATUS", 0x008, ACCESS_RO, 0x2, 0),
-    ("IRQ_STATUS", 0x00C, ACCESS_W1C, 0x0, 0xFFFF),
-    ("IRQ_ENABLE", 0x010, ACCESS_RW, 0x0, 0xFFFF),
+    ("IRQ_STATUS", 0x00C, ACCESS_W1C, 0x0, 0x1FFFF),
+    ("IRQ_ENABLE", 0x010, ACCESS_RW, 0x0, 0x1FFFF),
     ("FLUSH_RANGE", 0x014, ACCESS_FLUSH, 0x0, 0x80000000),
     ("COMMIT", 0x018, ACCESS_COMMIT, 0x0, 0xF),
     ("STAT_READS", 0x020, ACCESS_RC, 0x0, 0),
@@ -96,7 +96,9 @@ CONTROL = [
     ("STAT_SECDED_SINGLE", 0x030, ACCESS_RC, 0x0, 0),
     ("STAT_SECDED_DOUBLE", 0x034, ACCESS_RC, 0x0, 0),
     ("STAT_ITERATIONS", 0x038, ACCESS_RC, 0x0, 0),
+    ("STAT_TIMING_LOST", 0x03C, ACCESS_RC, 0x0, 0),
 ]
+IRQ_ALL = 0x1FFFF
 
 BUILDS = {"large": 0, "small": 1}
 
@@ -347,17 +349,19 @@ def test_pset_commit_traffic():
 
 # Cycle model of the register block, written from the register section of the specification
 
-STATUS_LAYOUT = {"tag": (92, 8), "lba": (44, 48), "pset": (42, 2), "code": (38, 4),
+STATUS_LAYOUT = {"timing_lost": (100, 1), "tag": (92, 8), "lba": (44, 48), "pset": (42, 2), "code": (38, 4),
                  "cause": (36, 2), "exit_reason": (34, 2), "budget_hit": (33, 1),
                  "secondary_sync": (32, 1), "asperity": (31, 1), "memory_corrected": (30, 1),
                  "reads": (28, 2), "iterations": (24, 4), "rs_errors": (18, 6),
                  "rs_erasures": (11, 7), "unsatisfied": (0, 11)}
-RESULT_LAYOUT = {"tag": (6, 8), "op": (5, 1), "code": (1, 4), "held": (0, 1)}
+RESULT_LAYOUT = {"timing_lost": (14, 1), "tag": (6, 8), "op": (5, 1), "code": (1, 4),
+                 "held": (0, 1)}
 SC_OK, SC_FAILED, SC_OVERRUN, SC_SYNC_MISSED, SC_ABORTED, SC_FLUSHED, SC_MEM_ERROR = range(7)
 SC_WRITTEN, SC_UNDERRUN, SC_WRITE_ERROR = 8, 9, 10
 OP_READ, OP_WRITE = 0, 1
 COUNTER_NAMES = ["STAT_READS", "STAT_FAILED", "STAT_CORRECTED", "STAT_OVERRUNS",
-                 "STAT_SECDED_SINGLE", "STAT_SECDED_DOUBLE", "STAT_ITERATIONS"]
+                 "STAT_SECDED_SINGLE", "STAT_SECDED_DOUBLE", "STAT_ITERATIONS",
+                 "STAT_TIMING_LOST"]
 COUNTER_MAX = 0xFFFFFFFF
 
 
@@ -469,6 +473,7 @@ class RegisterModel:
         raised |= int(reason == 3) << ev["FORCED_STOP"]
         raised |= int(reason == 2) << ev["STALLED"]
         raised |= int(code == SC_OK and record["rs_errors"] > 0) << ev["CORRECTED"]
+        raised |= record["timing_lost"] << ev["TIMING_LOST"]
         return raised
 
     def result_events(self, result):
@@ -555,6 +560,7 @@ class RegisterModel:
         increment[3] = raised >> ev["OVERRUN"] & 1
         increment[4] = raised >> ev["SECDED_SINGLE"] & 1
         increment[5] = raised >> ev["SECDED_DOUBLE"] & 1
+        increment[7] = raised >> ev["TIMING_LOST"] & 1
         if cycle.record is not None:
             increment[2] = cycle.record["rs_errors"]
             increment[6] = cycle.record["iterations"]
@@ -647,6 +653,7 @@ def event_sources(spec):
         "STALLED": ("record", record(code=SC_OK, exit_reason=2, iterations=6)),
         "CORRECTED": ("record", record(code=SC_OK, rs_errors=9)),
         "COMMIT_DONE": ("commit", None),
+        "TIMING_LOST": ("record", record(code=SC_FAILED, timing_lost=1)),
     }
     assert set(sources) == set(ev)
     return [(name, ev[name]) + sources[name] for name in sorted(ev, key=ev.get)]
@@ -680,7 +687,7 @@ def scenario_interrupt_clear(trace, spec):
             trace.apb(event + relation, True, irq_status, 1 << bit,
                       label=f"W1C {name} {RELATIONS[relation]} the event")
             trace.apb(event + 4, False, irq_status, label=f"IRQ_STATUS after {name}")
-            trace.apb(event + 6, True, irq_status, 0xFFFF, label="clear all")
+            trace.apb(event + 6, True, irq_status, IRQ_ALL, label="clear all")
             if name == "GATE_ERROR":
                 trace.apb(event + 8, True, offset(spec, "CTRL"), 1 << 3, label="rearm")
             trace.apb(event + 10, True, enable, 0, label="disable")
@@ -690,7 +697,7 @@ def scenario_interrupt_clear(trace, spec):
             raise_event(trace, event, name, bit, kind, value)
             trace.apb(event + relation, False, irq_status,
                       label=f"IRQ_STATUS read {RELATIONS[relation]} {name}")
-            trace.apb(event + 4, True, irq_status, 0xFFFF, label="clear all")
+            trace.apb(event + 4, True, irq_status, IRQ_ALL, label="clear all")
             if name == "GATE_ERROR":
                 trace.apb(event + 6, True, offset(spec, "CTRL"), 1 << 3, label="rearm")
 
@@ -706,24 +713,27 @@ def scenario_counter_clear(trace, spec):
             # Two records first, so that the clear has something to remove
             for step in range(2):
                 cycle = trace.at(start + step)
-                cycle.record = record(code=SC_OVERRUN, rs_errors=5 + step, iterations=3 + step)
+                cycle.record = record(code=SC_OVERRUN, rs_errors=5 + step, iterations=3 + step,
+                                      timing_lost=step)
                 cycle.pulses = pulses
             event = start + 8
             cycle = trace.at(event)
-            cycle.record = record(code=SC_FAILED, cause=2, rs_errors=7, iterations=9, tag=event % 256)
+            cycle.record = record(code=SC_FAILED, cause=2, rs_errors=7, iterations=9,
+                                  timing_lost=1, tag=event % 256)
             cycle.pulses = pulses
             trace.apb(event + relation, True, address, 0,
                       label=f"clear {name} {RELATIONS[relation]} an increment")
             for index, other in enumerate(COUNTER_NAMES):
                 trace.apb(event + 3 + 2 * index, False, offset(spec, other), label=f"read {other}")
+            cleared = event + 4 + 2 * len(COUNTER_NAMES)
             for index, other in enumerate(COUNTER_NAMES):
-                trace.apb(event + 18 + 2 * index, True, offset(spec, other), 0,
+                trace.apb(cleared + 2 * index, True, offset(spec, other), 0,
                           label=f"clear {other}")
         # Reads one clock before, with and after an increment
         for relation in RELATIONS:
             event = trace.end() + 6
             cycle = trace.at(event)
-            cycle.record = record(code=SC_OVERRUN, rs_errors=11, iterations=2)
+            cycle.record = record(code=SC_OVERRUN, rs_errors=11, iterations=2, timing_lost=1)
             cycle.pulses = pulses
             trace.apb(event + relation, False, address,
                       label=f"read {name} {RELATIONS[relation]} an increment")
@@ -745,7 +755,7 @@ def scenario_commit(trace, spec, rng):
             for relation in RELATIONS:
                 word = rng.randrange(PSET_WORDS)
                 start = trace.end() + 2
-                trace.apb(start + 1, True, irq_status, 0xFFFF, label="clear all")
+                trace.apb(start + 1, True, irq_status, IRQ_ALL, label="clear all")
                 trace.apb(start + 3, True, offset(spec, "IRQ_ENABLE"), 1 << 15,
                           label="enable commit")
                 trace.apb(start + 5, True, shadow_address(spec, pset, word), rng.getrandbits(32),
@@ -845,12 +855,13 @@ def scenario_random(trace, spec, rng, clocks):
                                   budget_hit=rng.randrange(2), asperity=rng.randrange(2),
                                   iterations=rng.randrange(16), rs_errors=rng.randrange(64),
                                   rs_erasures=rng.randrange(128),
-                                  unsatisfied=rng.randrange(2048))
+                                  unsatisfied=rng.randrange(2048),
+                                  timing_lost=int(rng.random() < 0.2))
         if rng.random() < 0.2:
             cycle.result = result(tag=rng.randrange(256), op=rng.randrange(2),
                                   code=rng.choice([SC_WRITTEN, SC_UNDERRUN, SC_WRITE_ERROR,
                                                    SC_ABORTED, SC_OK, SC_FAILED]),
-                                  held=rng.randrange(2))
+                                  held=rng.randrange(2), timing_lost=rng.randrange(2))
         if rng.random() < 0.1:
             cycle.pulses |= 1 << ev[rng.choice(["SECDED_SINGLE", "SECDED_DOUBLE"])]
         # A gate error and a rearm in one clock is left out, the specification orders neither

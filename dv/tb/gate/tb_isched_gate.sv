@@ -7,7 +7,7 @@ module tb_isched_gate;
   localparam int unsigned PSETS = 4;
   localparam int unsigned PSET_BITS = 433;
   localparam int unsigned MAX_ITERATIONS_LSB = 20;
-  localparam int unsigned EVENTS = 16;
+  localparam int unsigned EVENTS = 17;
   localparam int unsigned SLOTS = 6;
   localparam int unsigned ENTRIES = 8;
   localparam int unsigned SISO_CLOCKS = 1150;
@@ -79,7 +79,7 @@ module tb_isched_gate;
   logic [               12:0] dec_result;
   logic                       release_valid;
   logic                       release_ready;
-  logic [               88:0] release_word;
+  logic [               89:0] release_word;
   logic                       entry_free_valid;
   logic [                2:0] entry_free;
   logic                       rs_success;
@@ -119,10 +119,11 @@ module tb_isched_gate;
   logic                       release_secondary;
   logic                       release_asperity;
   logic [                1:0] release_reads;
+  logic                       release_timing_lost;
 
   assign {siso_slot, siso_context, siso_pset, siso_iteration} = siso_cmd;
   assign {dec_context, dec_entry, dec_pset, dec_iteration, dec_first, dec_final} = dec_cmd;
-  assign {release_corrected, release_tag, release_lba, release_pset, release_entry, release_stored, release_code,
+  assign {release_timing_lost, release_corrected, release_tag, release_lba, release_pset, release_entry, release_stored, release_code,
           release_exit, release_budget_hit, release_iterations, release_unsatisfied,
           release_secondary, release_asperity, release_reads} = release_word;
 
@@ -214,7 +215,7 @@ module tb_isched_gate;
   int          release_head;
   int          release_last;
   int          release_wait;
-  logic [88:0] release_first_word;
+  logic [89:0] release_first_word;
 
   task automatic fail(input string message);
     errors++;
@@ -502,6 +503,7 @@ module tb_isched_gate;
           release_reads === 2'd0);
     check($sformatf("tag %0d memory_corrected %b", sector, sector_corrected[sector]),
           release_corrected === sector_corrected[sector]);
+    check($sformatf("tag %0d timing_lost clear", sector), release_timing_lost === 1'b0);
 
     // Return the entry of a stored sector after its drain
     if (release_stored === 1'b1) free_entry_at[grant_entry[sector]] = now + DRAIN;

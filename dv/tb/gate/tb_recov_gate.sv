@@ -9,7 +9,7 @@ module tb_recov_gate;
   localparam int CW_BITS = 35328;
   localparam int PSETS = 4;
   localparam int PSET_BITS = 433;
-  localparam int EVENTS = 16;
+  localparam int EVENTS = 17;
   localparam int EV_FLUSHED = 8;
   localparam int EV_GATE_ERROR = 11;
   localparam int FIFO_DEPTH = 8;
@@ -67,7 +67,7 @@ module tb_recov_gate;
   logic                       desc_ready;
   logic [               69:0] desc;
   logic                       fmt_status_valid;
-  logic [               13:0] fmt_status;
+  logic [               14:0] fmt_status;
   logic                       wdesc_valid;
   logic                       wdesc_ready;
   logic [               74:0] wdesc;
@@ -75,7 +75,7 @@ module tb_recov_gate;
   logic [                7:0] wr_tag;
   logic                       wr_gate_out;
   logic                       wr_done_valid;
-  logic [               13:0] wr_done;
+  logic [               14:0] wr_done;
   logic                       rd_start;
   logic                       rd_fragment;
   logic                       rd_gate_out;
@@ -92,7 +92,7 @@ module tb_recov_gate;
   logic                       rd_tlast;
   logic [                7:0] rd_tuser;
   logic                       done_valid;
-  logic [               13:0] done;
+  logic [               14:0] done;
   logic                       status_done;
   logic                       held_valid;
   logic [                2:0] held_slot;
@@ -673,7 +673,9 @@ module tb_recov_gate;
       if (result_head == result_tail) begin
         mismatch($sformatf("formatter result 0x%04x with none due", fmt_status));
       end else begin
-        if (fmt_status !== {8'(result_tag[result_head]), result_op[result_head],
+        // Read results carry timing_lost from the stand-in, which sets it on odd tags
+        if (fmt_status !== {result_op[result_head] == OP_READ && result_tag[result_head] % 2 == 1,
+                            8'(result_tag[result_head]), result_op[result_head],
                             result_code[result_head], result_held[result_head]})
           mismatch($sformatf("formatter result tag %0d op %0d code %0d held %0d, expected tag %0d op %0d code %0d held %0d",
                              fmt_status[13:6], fmt_status[5], fmt_status[4:1], fmt_status[0],
@@ -913,9 +915,9 @@ module tb_recov_gate;
     combine_done = clock_merge_done[now];
     done_valid = clock_done[now];
     status_done = clock_done[now];
-    done = {8'(clock_done_tag[now]), OP_READ, clock_done_code[now], 1'b0};
+    done = {1'(clock_done_tag[now]), 8'(clock_done_tag[now]), OP_READ, clock_done_code[now], 1'b0};
     wr_done_valid = clock_wr_done[now];
-    wr_done = {8'(clock_wr_done_tag[now]), OP_WRITE, SC_WRITTEN, 1'b0};
+    wr_done = {1'b0, 8'(clock_wr_done_tag[now]), OP_WRITE, SC_WRITTEN, 1'b0};
 
     // Offer each descriptor from its clock until it is taken
     desc_valid = offered < DESCRIPTORS && now >= desc_offer[offered];

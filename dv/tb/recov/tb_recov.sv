@@ -204,7 +204,7 @@ module tb_recov;
       rd_tuser    <= tag;
       rd_tlast    <= finish && (beat == beats - 1);
       done_valid  <= finish && (beat == beats - 1);
-      done        <= '{tag: tag, op: OP_READ, code: SC_OK, held: 1'b0};
+      done        <= '{tag: tag, op: OP_READ, code: SC_OK, held: 1'b0, timing_lost: 1'b0};
       @(posedge clk);
     end
     rd_tvalid  <= 1'b0;
@@ -236,11 +236,12 @@ module tb_recov;
     wr_gate <= 1'b0;
     repeat (3) @(posedge clk);
     wr_done_valid <= 1'b1;
-    wr_done       <= '{tag: tag, op: OP_WRITE, code: code, held: 1'b0};
+    wr_done       <= '{tag: tag, op: OP_WRITE, code: code, held: 1'b0, timing_lost: 1'b0};
     @(posedge clk);
     wr_done_valid <= 1'b0;
     repeat (4) @(posedge clk);
-    seen = (statuses.size() == 1) ? statuses[0] : '{tag: '1, op: OP_READ, code: SC_OK, held: 1'b1};
+    seen = (statuses.size() == 1) ? statuses[0] :
+        '{tag: '1, op: OP_READ, code: SC_OK, held: 1'b1, timing_lost: 1'b0};
   endtask
 
   // Raise and drop one gate
@@ -313,13 +314,14 @@ module tb_recov;
                              output jh_fmt_status_t seen);
     statuses.delete();
     done_valid  <= 1'b1;
-    done        <= '{tag: tag, op: OP_READ, code: code, held: 1'b0};
+    done        <= '{tag: tag, op: OP_READ, code: code, held: 1'b0, timing_lost: 1'b0};
     status_done <= 1'b1;
     @(posedge clk);
     done_valid  <= 1'b0;
     status_done <= 1'b0;
     repeat (3) @(posedge clk);
-    seen = (statuses.size() == 1) ? statuses[0] : '{tag: ~tag, op: OP_WRITE, code: SC_OK, held: 1'b0};
+    seen = (statuses.size() == 1) ? statuses[0] :
+        '{tag: ~tag, op: OP_WRITE, code: SC_OK, held: 1'b0, timing_lost: 1'b0};
   endtask
 
   task automatic reset_all();
@@ -401,12 +403,12 @@ module tb_recov;
     statuses.delete();
     @(posedge clk);
     wr_done_valid <= 1'b1;
-    wr_done       <= '{tag: 8'd0, op: OP_WRITE, code: SC_WRITTEN, held: 1'b0};
+    wr_done       <= '{tag: 8'd0, op: OP_WRITE, code: SC_WRITTEN, held: 1'b0, timing_lost: 1'b0};
     done_valid    <= 1'b1;
-    done          <= '{tag: 8'd1, op: OP_READ, code: SC_OK, held: 1'b0};
+    done          <= '{tag: 8'd1, op: OP_READ, code: SC_OK, held: 1'b0, timing_lost: 1'b0};
     @(posedge clk);
     wr_done_valid <= 1'b0;
-    done          <= '{tag: 8'd2, op: OP_READ, code: SC_FAILED, held: 1'b0};
+    done          <= '{tag: 8'd2, op: OP_READ, code: SC_FAILED, held: 1'b0, timing_lost: 1'b0};
     @(posedge clk);
     done_valid <= 1'b0;
     repeat (6) @(posedge clk);
@@ -679,7 +681,7 @@ module tb_recov;
       rd_tuser   <= 8'd0;
       rd_tlast   <= 1'b1;
       done_valid <= 1'b1;
-      done       <= '{tag: 8'd0, op: OP_READ, code: SC_OK, held: 1'b0};
+      done       <= '{tag: 8'd0, op: OP_READ, code: SC_OK, held: 1'b0, timing_lost: 1'b0};
       flush      <= 1'b1;
       @(posedge clk);
       rd_tvalid  <= 1'b0;

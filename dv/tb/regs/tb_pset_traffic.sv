@@ -324,7 +324,8 @@ module tb_pset_traffic
     end else if (rs_busy && cycle >= rs_until) begin
       rs_busy <= 1'b0;
       done_valid <= 1'b1;
-      done <= '{tag: rs_sector.tag, op: OP_READ, code: rs_sector.code, held: 1'b0};
+      done <= '{tag: rs_sector.tag, op: OP_READ, code: rs_sector.code, held: 1'b0,
+                timing_lost: rs_sector.timing_lost};
       status_done <= 1'b1;
       status_record <= '0;
       status_record.tag <= rs_sector.tag;
@@ -354,7 +355,8 @@ module tb_pset_traffic
       end
       if (wr_result_due.size() != 0 && wr_result_due[0] <= cycle + 1) begin
         wr_done_valid <= 1'b1;
-        wr_done <= '{tag: wr_result_tag[0], op: OP_WRITE, code: SC_WRITTEN, held: 1'b0};
+        wr_done <= '{tag: wr_result_tag[0], op: OP_WRITE, code: SC_WRITTEN, held: 1'b0,
+                   timing_lost: 1'b0};
         void'(wr_result_due.pop_front());
         void'(wr_result_tag.pop_front());
       end

@@ -30,6 +30,8 @@ module tb_regs
   localparam logic [11:0] FLUSH_RANGE = 12'h014;
   localparam logic [11:0] COMMIT = 12'h018;
   localparam logic [11:0] STAT_BASE = 12'h020;
+  localparam int unsigned COUNTERS = 8;
+  localparam logic [31:0] IRQ_ALL = 32'h1FFFF;
   localparam logic [11:0] SHADOW_BASE = 12'h200;
   localparam logic [11:0] ACTIVE_BASE = 12'h400;
   localparam int unsigned STRIDE = 'h80;
@@ -383,7 +385,7 @@ module tb_regs
   task automatic test_commit(input logic [31:0] shadow[PSETS][SET_WORDS]);
     logic [31:0] data;
     for (int set = 0; set < PSETS; set++) begin
-      apb_write(IRQ_STATUS, 32'hFFFF);
+      apb_write(IRQ_STATUS, IRQ_ALL);
       @(negedge clk);
       pset_busy = 4'(1 << set);
       apb_write(COMMIT, 32'(1 << set));
@@ -482,6 +484,7 @@ module tb_regs
     raised[EV_FORCED_STOP] = (record.exit_reason == EXIT_STOPPED);
     raised[EV_STALLED]     = (record.exit_reason == EXIT_STALLED);
     raised[EV_CORRECTED]   = (record.code == SC_OK) && (record.rs_errors != '0);
+    raised[EV_TIMING_LOST] = record.timing_lost;
     return raised;
   endfunction
 
@@ -520,6 +523,10 @@ module tb_regs
       EV_FORCED_STOP: source_record.exit_reason = EXIT_STOPPED;
       EV_STALLED: source_record.exit_reason = EXIT_STALLED;
       EV_CORRECTED: source_record.rs_errors = 6'd9;
+      EV_TIMING_LOST: begin
+        source_record.code = SC_FAILED;
+        source_record.timing_lost = 1'b1;
+      end
       EV_COMMIT_DONE: begin
         pset_busy = 4'b1000;
         apb_write(COMMIT, 32'h8);
@@ -531,7 +538,7 @@ module tb_regs
   function automatic logic [EVENTS-1:0] source_events(input int bit_index);
     case (bit_index)
       EV_READ_DONE, EV_READ_FAILED, EV_OVERRUN, EV_SYNC_MISSED, EV_ASPERITY, EV_FORCED_STOP,
-          EV_STALLED, EV_CORRECTED:
+          EV_STALLED, EV_CORRECTED, EV_TIMING_LOST:
       return record_events(source_record);
       EV_WRITE_DONE, EV_UNDERRUN, EV_WRITE_ERROR: return result_events(source_result);
       default: return EVENTS'(1 << bit_index);
@@ -541,7 +548,7 @@ module tb_regs
   task automatic drive_source(input int bit_index, input bit on);
     case (bit_index)
       EV_READ_DONE, EV_READ_FAILED, EV_OVERRUN, EV_SYNC_MISSED, EV_ASPERITY, EV_FORCED_STOP,
-          EV_STALLED, EV_CORRECTED: begin
+          EV_STALLED, EV_CORRECTED, EV_TIMING_LOST: begin
         status_valid = on;
         status = source_record;
       end
@@ -580,7 +587,7 @@ module tb_regs
   task automatic test_interrupts();
     logic [31:0] data;
     logic [EVENTS-1:0] raised;
-    apb_write(IRQ_STATUS, 32'hFFFF);
+    apb_write(IRQ_STATUS, IRQ_ALL);
     apb_write(IRQ_ENABLE, 32'h0);
     expect_read(IRQ_STATUS, 32'h0, "interrupts cleared");
     for (int bit_index = 0; bit_index < EVENTS; bit_index++) begin
@@ -598,7 +605,7 @@ module tb_regs
       apb_write(IRQ_ENABLE, 32'(1 << bit_index));
       @(negedge clk);
       check(irq === 1'b1, $sformatf("event %0d enabled raises irq", bit_index));
-      apb_write(IRQ_ENABLE, 32'(~(1 << bit_index)) & 32'hFFFF);
+      apb_write(IRQ_ENABLE, 32'(~(1 << bit_index)) & IRQ_ALL);
       @(negedge clk);
       check(irq === |(raised & ~EVENTS'(1 << bit_index)), $sformatf(
             "event %0d disabled leaves irq to the others", bit_index));
@@ -610,11 +617,11 @@ module tb_regs
       check(irq === 1'b0, $sformatf("event %0d cleared drops irq", bit_index));
       expect_read(IRQ_STATUS, 32'(raised & ~EVENTS'(1 << bit_index)), $sformatf(
                   "event %0d W1C clears its bit alone", bit_index));
-      apb_write(IRQ_STATUS, 32'hFFFF);
+      apb_write(IRQ_STATUS, IRQ_ALL);
 
       // A new event in the clock of the clear wins
       prepare_source(bit_index);
-      apb_write(IRQ_STATUS, 32'hFFFF);
+      apb_write(IRQ_STATUS, IRQ_ALL);
       begin_access_write(IRQ_STATUS, 32'(1 << bit_index));
       drive_source(bit_index, 1'b1);
       end_access();
@@ -624,7 +631,7 @@ module tb_regs
       check(data[bit_index] === 1'b1, $sformatf("event %0d and W1C together leave it set", bit_index
             ));
       check(irq === 1'b1, $sformatf("event %0d raised with its clear still drives irq", bit_index));
-      apb_write(IRQ_STATUS, 32'hFFFF);
+      apb_write(IRQ_STATUS, IRQ_ALL);
       apb_write(IRQ_ENABLE, 32'h0);
 
       // Re-arm after the gate error
@@ -640,7 +647,7 @@ module tb_regs
     // A read result to the formatter raises no write event
     @(negedge clk);
     fmt_status_valid = 1'b1;
-    fmt_status = '{tag: 8'd3, op: OP_READ, code: SC_ABORTED, held: 1'b0};
+    fmt_status = '{timing_lost: 1'b1, tag: 8'd3, op: OP_READ, code: SC_ABORTED, held: 1'b0};
     @(negedge clk);
     fmt_status_valid = 1'b0;
     expect_read(IRQ_STATUS, 32'h0, "read results raise no write event");
@@ -653,7 +660,7 @@ module tb_regs
     apb_write(IRQ_STATUS, 32'h0000_0100, 4'b0001);
     apb_read(IRQ_STATUS, data);
     check(data[8] === 1'b1, "W1C needs its byte strobe");
-    apb_write(IRQ_STATUS, 32'hFFFF);
+    apb_write(IRQ_STATUS, IRQ_ALL);
     apb_write(IRQ_ENABLE, 32'h0);
     $display("[test] %0d events from their sources: set, masked, W1C, and kept against a clear",
              EVENTS);
@@ -679,11 +686,12 @@ module tb_regs
     record.iterations = ITER_W'($urandom);
     record.rs_errors = 6'($urandom);
     record.rs_erasures = RS_PARITY_W'($urandom);
+    record.timing_lost = ($urandom_range(3, 0) == 0);
     return record;
   endfunction
 
   // Counter increments that a record and a unit pulse give, from the register table
-  function automatic void add_increments(inout longint unsigned expected[7], input bit record_valid,
+  function automatic void add_increments(inout longint unsigned expected[COUNTERS], input bit record_valid,
                                          input jh_status_t record, input logic [EVENTS-1:0] unit);
     if (record_valid) begin
       expected[0] += 1;
@@ -691,13 +699,14 @@ module tb_regs
       expected[2] += record.rs_errors;
       expected[3] += (record.code == SC_OVERRUN);
       expected[6] += record.iterations;
+      expected[7] += record.timing_lost;
     end
     expected[4] += unit[EV_SECDED_SINGLE];
     expected[5] += unit[EV_SECDED_DOUBLE];
   endfunction
 
-  task automatic read_counters(input longint unsigned expected[7], input string what);
-    for (int index = 0; index < 7; index++) begin
+  task automatic read_counters(input longint unsigned expected[COUNTERS], input string what);
+    for (int index = 0; index < COUNTERS; index++) begin
       longint unsigned want;
       want = (expected[index] > 64'hFFFF_FFFF) ? 64'hFFFF_FFFF : expected[index];
       expect_read(STAT_BASE + 12'(4 * index), 32'(want), $sformatf("%s: counter %0d", what, index));
@@ -706,14 +715,14 @@ module tb_regs
 
   // Statistics counters, every one against the events it defines
   task automatic test_counters();
-    longint unsigned expected[7];
+    longint unsigned expected[COUNTERS];
     logic [EVENTS-1:0] irq_expected;
     int records;
-    for (int index = 0; index < 7; index++) begin
+    for (int index = 0; index < COUNTERS; index++) begin
       apb_write(STAT_BASE + 12'(4 * index), 32'h0);
       expected[index] = 0;
     end
-    apb_write(IRQ_STATUS, 32'hFFFF);
+    apb_write(IRQ_STATUS, IRQ_ALL);
     irq_expected = '0;
     records = 0;
 
@@ -730,7 +739,8 @@ module tb_regs
           tag: 8'($urandom),
           op: jh_op_e'($urandom_range(1, 0)),
           code: jh_code_e'($urandom_range(10, 0)),
-          held: 1'b0
+          held: 1'b0,
+          timing_lost: 1'($urandom)
       };
       @(negedge clk);
       status_valid = record_valid;
@@ -749,15 +759,16 @@ module tb_regs
     end
     read_counters(expected, "400 rounds");
     expect_read(IRQ_STATUS, 32'(irq_expected), "events of 400 rounds");
-    apb_write(IRQ_STATUS, 32'hFFFF);
+    apb_write(IRQ_STATUS, IRQ_ALL);
 
     // A clear with an increment in the same clock keeps the increment alone
-    for (int index = 0; index < 7; index++) begin
+    for (int index = 0; index < COUNTERS; index++) begin
       jh_status_t record;
       record = '0;
       record.code = SC_OVERRUN;
       record.rs_errors = 6'd7;
       record.iterations = 4'd5;
+      record.timing_lost = 1'b1;
       begin_access_write(STAT_BASE + 12'(4 * index), 32'h0, 4'h1);
       status_valid = 1'b1;
       status = record;
@@ -776,9 +787,9 @@ module tb_regs
     read_counters(expected, "write without strobes");
 
     // Every counter saturates and then clears
-    for (int index = 0; index < 7; index++) begin
+    for (int index = 0; index < COUNTERS; index++) begin
       jh_status_t record;
-      logic [6:0][31:0] preload;
+      logic [COUNTERS-1:0][31:0] preload;
       @(negedge clk);
       preload = dut.counter_q;
       preload[index] = 32'hFFFF_FFF0;
@@ -791,6 +802,7 @@ module tb_regs
         record.code = SC_OVERRUN;
         record.rs_errors = 6'd63;
         record.iterations = 4'd15;
+        record.timing_lost = 1'b1;
         @(negedge clk);
         status_valid = 1'b1;
         status = record;
@@ -807,11 +819,12 @@ module tb_regs
       expected[index] = 0;
       expect_read(STAT_BASE + 12'(4 * index), 32'h0, $sformatf("counter %0d clears", index));
     end
-    for (int index = 0; index < 7; index++) begin
+    for (int index = 0; index < COUNTERS; index++) begin
       apb_write(STAT_BASE + 12'(4 * index), 32'h0);
     end
-    apb_write(IRQ_STATUS, 32'hFFFF);
-    $display("[test] 7 counters over %0d records, clear races and saturation", records);
+    apb_write(IRQ_STATUS, IRQ_ALL);
+    $display("[test] %0d counters over %0d records, clear races and saturation", COUNTERS,
+             records);
   endtask
 
   // Control pulses, arming and flushing
@@ -879,7 +892,7 @@ module tb_regs
     held_valid = 1'b0;
     pset_busy  = '0;
     apb_write(CTRL, 32'h0);
-    apb_write(IRQ_STATUS, 32'hFFFF);
+    apb_write(IRQ_STATUS, IRQ_ALL);
     $display("[test] control pulses, arming and flushing");
   endtask
 

@@ -165,6 +165,7 @@ module tb_rsdec #(
       sectors[k].unsatisfied = 11'(k * 3);
       sectors[k].reads = 2'(k);
       sectors[k].asperity = k[0];
+      sectors[k].timing_lost = k[1];
       count = $fscanf(
           fd,
           "%d %d %d %d %d %d %d %d",
@@ -348,10 +349,12 @@ module tb_rsdec #(
             $sformatf("status copy fields of sector %0d", k));
         check(
             status.secondary_sync == sectors[k].secondary_sync &&
-              status.budget_hit == sectors[k].budget_hit && status.asperity == sectors[k].asperity,
+              status.budget_hit == sectors[k].budget_hit && status.asperity == sectors[k].asperity &&
+              status.timing_lost == sectors[k].timing_lost,
             $sformatf(
-            "status flags of sector %0d: secondary_sync %0d budget_hit %0d asperity %0d", k,
-            status.secondary_sync, status.budget_hit, status.asperity));
+            "status flags of sector %0d: secondary_sync %0d budget_hit %0d asperity %0d %s %0d",
+            k, status.secondary_sync, status.budget_hit, status.asperity, "timing_lost",
+            status.timing_lost));
         check(int'(status.code) == expect_code[k] && int'(status.cause) == expect_cause[k],
               $sformatf(
               "status code of sector %0d: got %0d/%0d expected %0d/%0d",
@@ -390,7 +393,8 @@ module tb_rsdec #(
     if (rst_n && done_valid) begin
       check(
           done_sector < sector_count && done.tag == sectors[done_sector].tag &&
-            int'(done.code) == expect_code[done_sector] && done.op == OP_READ,
+            int'(done.code) == expect_code[done_sector] && done.op == OP_READ &&
+            done.timing_lost == sectors[done_sector].timing_lost,
           $sformatf("completion of sector %0d", done_sector));
       check(rd_tvalid && rd_tready && rd_tlast, "completion with the last beat");
       done_sector = next_output(done_sector + 1);
