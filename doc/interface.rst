@@ -191,7 +191,7 @@ is the earliest sample or bit of the clock.
      - One-clock pulse with a sector result for the formatter
    * - ``fmt_status_o``
      - out
-     - 14
+     - 15
      - Sector result (``jh_fmt_status_t``)
    * - ``s_wr_tvalid_i``
      - in
@@ -244,7 +244,7 @@ is the earliest sample or bit of the clock.
    * - ``m_st_tdata_o``
      - out
      - 128
-     - Status record (``jh_status_t`` in bits 99:0, upper bits zero)
+     - Status record (``jh_status_t`` in bits 100:0, upper bits zero)
    * - ``psel_i``, ``penable_i``, ``pwrite_i``
      - in
      - 1 each

@@ -479,9 +479,7 @@ path of ``release_held_i`` during a merge, at the later of the two events:
 ``held_valid_o`` is therefore low from the clock after
 max(first clock of ``timing_lost_i`` for the retry, clock of
 ``combine_done_i``). The retry is never held afterwards, so if it fails the
-next combining read starts a new sum. A combined read that leaves the loop
-with a fragment that found no mark frees the held slot at once, as the fourth
-read does.
+next combining read starts a new sum.
 
 ``release_held_i`` acts on whichever slot is held in its clock. After a retry
 has released a slot and another sector's failed read has taken the hold, a
@@ -499,8 +497,7 @@ late request frees that new slot by the rules of the table below.
    * - The fourth read leaves the loop, arrives or is closed
      - freed at once
    * - A merged retry with the lock-loss flag
-     - freed at the later of ``combine_done_i`` and the first clock of
-       ``timing_lost_i``
+     - freed as stated above
    * - A combined read with a fragment that found no mark leaves the loop
      - freed at once
    * - ``release_held_i`` while no merge or combined read uses it
