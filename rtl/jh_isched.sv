@@ -662,6 +662,7 @@ module jh_isched
   `JH_COVER(HeldFreedAfterLoop_C, clk_i, rst_ni,
             held_loop_q && held_drop_q && !held_d && !flush_i)
   `JH_COVER(HeldFreedByFlush_C, clk_i, rst_ni, flush_i && held_q)
+  `JH_COVER(HeldFreedByLostRetry_C, clk_i, rst_ni, held_q && !held_d && merge_lost && !flush_i)
   /* verilator lint_on SYNCASYNCNET */
 
 `ifdef FORMAL
