@@ -37,6 +37,9 @@ CHANNEL_FIR = [0, 1, -6, 1, 15, -27, -47, 198, 15, -26, -4, 8, -3, -1, 1, 0]
 # A read that names this LBA difference from the written one fails its CRC check
 WRONG_LBA_BITS = 0x0005
 
+# LBA of the base scenario's read that iterates
+BASE_LOOP_LBA = 0x0000_0000_0280
+
 LBAS = [0x0000_1234_5678, 0x0ABC_0000_0042, 0x7FFF_FFFF_0001, 0x0000_0000_0100,
         0x0000_0000_0200]
 
@@ -143,10 +146,16 @@ def scenario(name, lanes):
     if name in jh_scenarios.NAMES:
         return jh_scenarios.scenario(name, lanes, period, first, READ_SET)
     if name == "base":
-        return {"writes": True, "soft_reset_read": True, "ready": (70, 70),
-                "reads": [("write 0", READ_SET, first, None, None),
-                          ("write 1", 1, first + period, None, None),
-                          (None, READ_SET, first + 2 * period, 0x0000_0000_0300, None)]}
+        reads = [("write 0", READ_SET, first, None, None),
+                 ("write 1", 1, first + period, None, None)]
+
+        # The small build reads both written sectors clean, so a sector with flipped written
+        # bits gives its SECDED runs a read that iterates
+        if lanes in jh_scenarios.BASE_LOOP_LANES:
+            reads.append(("random", READ_SET, first + len(reads) * period, BASE_LOOP_LBA, None,
+                          jh_scenarios.flips(jh_scenarios.BASE_LOOP_FLIPS)))
+        reads.append((None, READ_SET, first + len(reads) * period, 0x0000_0000_0300, None))
+        return {"writes": True, "soft_reset_read": True, "ready": (70, 70), "reads": reads}
     if name == "noisy":
         snrs = [24.0, 20.0, None, 18.0, 24.0, 22.0]
         return {"writes": False, "soft_reset_read": False, "ready": (70, 70),

@@ -38,6 +38,10 @@ def burst_flips(lanes):
     return [BURST_HEAVY[lanes] if groups is None else groups for groups in BURST_COMMON]
 
 
+# Written bit flips of the base scenario's read that iterates, and the builds that add it
+BASE_LOOP_FLIPS = 20
+BASE_LOOP_LANES = (4,)
+
 # Iteration limit when the model measures what a sector needs
 NEED_LIMIT = 20
 

@@ -403,12 +403,10 @@ def iterating_reads(case):
 def test_top_secded(build, placement):
     """SECDED errors placed in the buffer RAMs: flags, codes, counters and interrupts."""
     result = run(build, "base")
-
-    # Skip the run where the testbench would find no read to place the error in, because it
-    # checks nothing that the base run does not
-    if placement in LOOP_PLACEMENTS and not iterating_reads(result["case"]):
-        pytest.xfail(f"no read of the {build} base scenario iterates, so no sector reads a "
-                     f"{placement} word")
+    loop_reads = iterating_reads(result["case"])
+    print(f"[top] {build} base reads that iterate: {loop_reads or 'none'}", flush=True)
+    if placement in LOOP_PLACEMENTS:
+        assert loop_reads, f"no read of the {build} base scenario iterates, so none reads a {placement} word"
     folder = simrun.BUILD / "top" / build / f"base_secded_{placement}"
     shutil.rmtree(folder, ignore_errors=True)
     shutil.copytree(result["folder"], folder)
