@@ -80,9 +80,9 @@ test-top-long:
 	JH_BUILD=$(abspath $(BUILD)) JH_TOP_SCENARIOS=all \
 	  $(PYTHON) -m pytest -q -rxXs -s -n $(TOP_JOBS) --dist loadgroup dv/tests/test_top.py
 
-# Throughput run outside CI: random bursty chunks at full rate, two at a time and one build
-# after the other, then the totals over the chunks that passed on the present commit. A chunk
-# keeps its model case while dv/model is unchanged, so a rerun only simulates.
+# Throughput run outside CI: chunks at full rate at the edge of the load condition, two at a
+# time and one build after the other, then the totals over the chunks that passed on the present
+# commit. A chunk keeps its model case while dv/model is unchanged, so a rerun only simulates.
 THROUGHPUT_CHUNKS ?= 10
 THROUGHPUT_FIRST ?= 0
 THROUGHPUT_JOBS ?= 2
@@ -96,6 +96,15 @@ throughput:
 	done
 	JH_BUILD=$(abspath $(BUILD)) JH_THROUGHPUT_CHUNKS=$(THROUGHPUT_CHUNKS) \
 	  $(PYTHON) -m pytest -q -rxXs -s -p no:cacheprovider dv/tests/test_top.py -k test_throughput_total
+
+# Scheduler timeline alone over edge-of-load streams and the design review's patterns, in seeded
+# chunks on THROUGHPUT_JOBS jobs, outside CI. THROUGHPUT_MODEL_ARGS passes --sectors, --seed and
+# the other options of the script.
+.PHONY: throughput-model
+throughput-model:
+	mkdir -p $(BUILD)
+	$(PYTHON) scripts/throughput_model.py --jobs $(THROUGHPUT_JOBS) \
+	  --record $(abspath $(BUILD))/throughput_model.jsonl $(THROUGHPUT_MODEL_ARGS)
 
 # Overload run outside CI: noisy chunks at full rate beyond the load condition, two at a time
 # and one build after the other, then the totals over the chunks of the present commit. A failed

@@ -201,7 +201,9 @@ class Timeline:
         windows = {t for s in sectors for t in (s.window_at, s.window2_at) if t >= 0}
         fragments = {s.fragment_at for s in sectors if s.fragment_at >= 0}
         log = []
-        for t in range(cycles):
+        events = {t for s in sectors for t in (s.start, s.arrive, s.fragment_at, s.window2_at)}
+        events |= reports | syncs | windows | self.merge_starts | self.release_held | {self.flush_at}
+        for t in self.clocks(cycles, events):
             c = self.c
             free_slots = self.slot_own.count(FREE)
             free_entries = self.entry_own.count(FREE)
@@ -383,6 +385,40 @@ class Timeline:
                 log.append(("held", t + 1) + held)
                 self.held_seen = held
         return log
+
+    # Long runs jump over clocks that change nothing but the age counter
+    skip_idle = False
+
+    def clocks(self, cycles, events):
+        """Every clock of the run, or with skip_idle only those at which the timeline can act."""
+        pending = sorted(t for t in events if t >= 0)
+        index = 0
+        t = 0
+        while t < cycles:
+            yield t
+            t += 1
+            if not self.skip_idle:
+                continue
+            while index < len(pending) and pending[index] < t:
+                index += 1
+            later = self.next_action(t, pending[index] if index < len(pending) else cycles)
+            self.age = min(self.age + later - t, AGE_MAX)
+            t = later
+
+    def next_action(self, t, event):
+        """First clock from t at which the loop, the release or the RS decoder acts, or event."""
+        if self.rows and self.rows[0].state == DONE:
+            return t
+        if self.loop == "close":
+            return t
+        if self.loop == "open" and (self.active or any(r.state == WAITING for r in self.rows)):
+            return t
+        candidates = [event] + list(self.frees)
+        if self.loop == "run":
+            candidates.append(self.close_at - 1)
+        if self.merge is not None:
+            candidates.append(self.merge[1])
+        return max(min(candidates), t)
 
     def close(self, r, ended):
         """Close a sector in arrival: clean, or ended as missed or aborted."""
