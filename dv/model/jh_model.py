@@ -241,7 +241,10 @@ def build_case(folder, lanes, name="base", seed=1):
                 write = writes[int(source.split()[1])]
                 lba, data, nrz = write["lba"], write["data"], write["encoded"]["nrz"]
             else:
-                data = data_rng.integers(0, 256, jh_write.DATA_BYTES, dtype=np.uint8).tobytes()
+                # A read with a data seed of its own draws its data apart from the others
+                own = options.get("data_seed")
+                source_rng = data_rng if own is None else np.random.default_rng(own)
+                data = source_rng.integers(0, 256, jh_write.DATA_BYTES, dtype=np.uint8).tobytes()
                 written_lba = lba ^ WRONG_LBA_BITS if source == "wrong lba" else lba
                 encoded = jh_write.encode_sector(data, written_lba, pset)
                 nrz = encoded["nrz"]

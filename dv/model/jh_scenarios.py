@@ -76,20 +76,31 @@ COMBINE_SPACING = 3
 GROUP_GAP_PERIODS = 2
 COMBINE_RECOVERED = [2, 3]
 
-# Throughput chunks at full rate, each seeded by its number. Sector 2 is the heavy sector of
-# bursty, which needs 12 because a scenario without writes draws the same data for its third
-# read. Every other sector draws a flip count from STREAM_FLIPS with a seed of its own, and a
-# draw that could break the load condition by the largest need seen for its count is redrawn
-# from the lightest counts. A chunk is shorter than 32 sectors, so it holds one heavy sector.
+# Throughput chunks at full rate at the edge of the load condition. Chunk n repeats the triple
+# STREAM_TRIPLES[n % 5], or a random triple summing to STREAM_WINDOW for None, so every window
+# of three needs exactly 10 outer iterations. One sector of 12 takes the place of a sector whose
+# neighbour pairs sum to 7 or less. Every sector has data of its own and flipped written bits
+# searched with the read model until it needs its target alone.
 STREAM_PREFIX = "throughput_"
 STREAM_CHUNK_LIMIT = 256
 STREAM_SECTORS = 21
-STREAM_HEAVY = 2
-STREAM_FLIPS = {0: 0, 1: 1, 4: 2, 10: 3, 14: 3, 20: 4, 26: 5}
-STREAM_LIGHT = [0, 1, 4]
 STREAM_WINDOW = 10
 STREAM_BESIDE_HEAVY = 7
+STREAM_HEAVY_NEED = 12
+STREAM_HEAVY_SPACING = 32
+STREAM_TRIPLES = [(4, 3, 3), (5, 5, 0), (10, 0, 0), (2, 4, 4), None]
 STREAM_LBA = 0xA000
+STREAM_SEED = 1 << 21
+STREAM_MEAN_LOAD = 3.3
+
+# Search of a sector's flips. The first flip count tried for each need comes from the needs seen
+# over a few seeds. Past about 38 flips one flip more can add many passes or keep the sector
+# from converging, so a need of 6 or more is reached by a single flip added at random to a count
+# at or just above the last one that converged below it.
+STREAM_FIRST_COUNT = {1: 4, 2: 16, 3: 28, 4: 34, 5: 37}
+STREAM_COUNT_LIMIT = 48
+STREAM_SEARCH_LIMIT = 300
+STREAM_SINGLE_TRIES = 16
 
 # Overload chunks at full rate, each with data and noise seeds of its own and one SNR drawn
 # from OVERLOAD_SNR, about the first-read failure point of the recovery-rate scan. Near that
@@ -268,31 +279,133 @@ def overrun_scenario(lanes, first, read_set):
 
 
 def stream_scenario(chunk, lanes, first, read_set):
-    """A random bursty chunk at full rate around the heavy sector of bursty."""
+    """An edge-of-load chunk at full rate with one heavy sector."""
     full = jh_read.GATE_CLOCKS[lanes]
-    rng = np.random.default_rng(chunk)
-    bounds = []
+    seed = STREAM_SEED + chunk
+    rng = np.random.default_rng(seed)
+    triple = STREAM_TRIPLES[chunk % len(STREAM_TRIPLES)] or edge_triple(rng)
+    needs, heavy = edge_needs(triple, STREAM_SECTORS, rng)
+    print(f"[stream] chunk {chunk}, {lanes} lanes: triple {triple}, heavy sector {heavy[0]}",
+          flush=True)
     reads = []
-    for k in range(STREAM_SECTORS):
-        if k == STREAM_HEAVY:
-            bounds.append(12)
-            reads.append(("random", read_set, first + k * full, 0x830 + STREAM_HEAVY, None,
-                          flips(*BURST_HEAVY[lanes])))
+    for k, need in enumerate(needs):
+        lba = STREAM_LBA + chunk * STREAM_SECTORS + k
+        options, tries = sector_for_need(lanes, lba, need, rng)
+        print(f"[stream] sector {k}: need {need} after {tries} tries, {options['flips']}",
+              flush=True)
+        reads.append(("random", read_set, first + k * full, lba, None, options))
+    return {"writes": False, "soft_reset_read": False, "ready": (100, 100), "reads": reads,
+            "heavy": heavy[0], "targets": needs, "triple": list(triple), "noise_seed": seed}
+
+
+def edge_triple(rng):
+    """A random triple of needs summing to STREAM_WINDOW."""
+    triples = [(a, b, STREAM_WINDOW - a - b) for a in range(STREAM_WINDOW + 1)
+               for b in range(STREAM_WINDOW + 1 - a)]
+    return triples[int(rng.integers(0, len(triples)))]
+
+
+def heavy_allowed(needs, index, exact=False):
+    """Whether a sector of 12 may take this place: every pair beside it sums to 7 or less, or
+    to exactly 7 when exact is set."""
+    pairs = [(index - 2, index - 1), (index - 1, index + 1), (index + 1, index + 2)]
+    sums = [needs[a] + needs[b] for a, b in pairs if a >= 0 and b < len(needs)]
+    return all(total <= STREAM_BESIDE_HEAVY and (total == STREAM_BESIDE_HEAVY or not exact)
+               for total in sums)
+
+
+def edge_needs(pattern, sectors, rng, spacing=STREAM_HEAVY_SPACING, exact=False):
+    """Needs of a stream repeating pattern at a random phase, with sectors of 12 at least
+    spacing apart (one in a stream shorter than spacing), and the heavy sectors' places."""
+    phase = int(rng.integers(0, len(pattern)))
+    needs = [pattern[(k + phase) % len(pattern)] for k in range(sectors)]
+    heavy = []
+    start = int(rng.integers(0, min(spacing, sectors - 2)))
+    while start < sectors:
+        places = [k for k in range(start, min(start + len(pattern), sectors))
+                  if heavy_allowed(needs, k, exact)]
+        if not places:
+            break
+        place = places[int(rng.integers(0, len(places)))]
+        needs[place] = STREAM_HEAVY_NEED
+        heavy.append(place)
+        start = place + spacing + int(rng.integers(0, len(pattern) + 6))
+    return needs, heavy
+
+
+def window_loads(needs):
+    """Mean and largest window of three, in outer iterations a sector, away from the heavy
+    sectors, and the largest window that holds one."""
+    heavy = set()
+    for start in range(len(needs) - 2):
+        window = needs[start:start + 3]
+        if sum(window) > 3 * 3.5:
+            heavy.add(start + window.index(max(window)))
+    plain = []
+    beside = []
+    for start in range(len(needs) - 2):
+        load = sum(needs[start:start + 3]) / 3
+        (beside if heavy & set(range(start, start + 3)) else plain).append(load)
+    mean = sum(plain) / len(plain) if plain else 0.0
+    return mean, max(plain, default=0.0), max(beside, default=0.0)
+
+
+def sector_need(lanes, lba, data_seed, groups):
+    """Outer iterations that one sector needs when read alone on the noise-free channel."""
+    import jh_model
+    pset = jh_model.tuned_pset()
+    data = np.random.default_rng(data_seed).integers(0, 256, jh_write.DATA_BYTES, dtype=np.uint8)
+    encoded = jh_write.encode_sector(data.tobytes(), lba, pset)
+    nrz = shape_nrz({"flips": list(groups)} if groups else {}, encoded, encoded["nrz"], pset, 1)
+    rise = jh_model.READ_FIRST_GATE
+    gate = -(-nrz.size // lanes) + jh_model.GATE_EXTRA_CLOCKS
+    entry = {"tag": 0, "lba": lba, "pset": pset, "pset_id": 0, "rise": rise, "gate": gate,
+             "written": data.tobytes(), "snr_db": None, "asperities": ()}
+    wave = jh_model.read_waveform([entry], [(rise * lanes, nrz)], (rise + gate + 300) * lanes,
+                                  lanes, 1)
+    _, results, _ = jh_read.model_reads(wave, [entry], lanes)
+    return needed_iterations(results[0], STREAM_HEAVY_NEED + 2)
+
+
+def sector_for_need(lanes, lba, need, rng):
+    """Data seed and flips of a sector that needs exactly need, and the model runs it took."""
+    tries = 0
+
+    def measure(data_seed, groups):
+        nonlocal tries
+        tries += 1
+        if tries > STREAM_SEARCH_LIMIT:
+            raise RuntimeError(f"no sector needing {need} found in {STREAM_SEARCH_LIMIT} tries")
+        found = sector_need(lanes, lba, data_seed, groups)
+        return STREAM_HEAVY_NEED + 3 if found is None else found
+
+    while True:
+        data_seed = int(rng.integers(1, 1 << 31))
+        flip_seed = int(rng.integers(1, 1 << 16))
+        if need == 0:
+            if measure(data_seed, []) == 0:
+                return {"data_seed": data_seed, "flips": []}, tries
             continue
 
-        # Redraw from the light counts while a window through this sector is over its limit
-        counts = list(STREAM_FLIPS)
-        while True:
-            count = counts[int(rng.integers(0, len(counts)))]
-            if stream_fits(bounds + [STREAM_FLIPS[count]]):
-                break
-            counts = STREAM_LIGHT
-        bounds.append(STREAM_FLIPS[count])
-        group = (count, int(rng.integers(1, 1 << 16)))
-        reads.append(("random", read_set, first + k * full, STREAM_LBA + chunk * STREAM_SECTORS + k,
-                      None, flips(group) if count else {}))
-    return {"writes": False, "soft_reset_read": False, "ready": (100, 100), "reads": reads,
-            "heavy": STREAM_HEAVY}
+        # Bracket the count between a need below and one above the target
+        low, high = 0, STREAM_COUNT_LIMIT
+        count = STREAM_FIRST_COUNT.get(need, STREAM_FIRST_COUNT[5])
+        while high - low > 1:
+            seen = measure(data_seed, [(count, flip_seed)])
+            if seen == need:
+                return {"data_seed": data_seed, "flips": [(count, flip_seed)]}, tries
+            if seen < need:
+                low = count
+            else:
+                high = count
+            count = (low + high) // 2
+
+        # Try single flips on top of the bracket's lower count, as the needs are not monotonic
+        for _ in range(STREAM_SINGLE_TRIES if need > 1 else 0):
+            count = low + int(rng.integers(0, 2))
+            groups = [(count, flip_seed), (1, int(rng.integers(1, 1 << 16)))]
+            if measure(data_seed, groups) == need:
+                return {"data_seed": data_seed, "flips": groups}, tries
 
 
 def overload_scenario(chunk, lanes, first, read_set):
@@ -310,19 +423,6 @@ def overload_scenario(chunk, lanes, first, read_set):
                       flips(group) if count else {}))
     return {"writes": False, "soft_reset_read": False, "ready": (100, 100), "reads": reads,
             "data_seed": seed, "noise_seed": seed, "snr_db": snr_db}
-
-
-def stream_fits(bounds):
-    """Whether the windows that end at the newest sector stay within the load condition."""
-    for start in range(max(len(bounds) - 3, 0), len(bounds)):
-        window = bounds[start:start + 3]
-        if start <= STREAM_HEAVY < start + 3:
-            limit = STREAM_BESIDE_HEAVY + 12
-        else:
-            limit = STREAM_WINDOW
-        if sum(window) > limit:
-            return False
-    return True
 
 
 def write_read_hold(folder, settings):

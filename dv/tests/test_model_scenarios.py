@@ -164,6 +164,43 @@ def test_bursty_load(lanes):
     assert all(decoded(read) for read in result["reads"])
 
 
+@pytest.mark.parametrize("triple", jh_scenarios.STREAM_TRIPLES, ids=str)
+def test_edge_streams(triple):
+    """Edge streams hold every window away from the heavy sector at 10 and meet the load rule."""
+    for chunk in range(20):
+        rng = np.random.default_rng(chunk)
+        pattern = triple or jh_scenarios.edge_triple(rng)
+        for sectors in (jh_scenarios.STREAM_SECTORS, 200):
+            needs, heavy = jh_scenarios.edge_needs(pattern, sectors, rng)
+            mean, largest, beside = jh_scenarios.window_loads(needs)
+            print(f"[scenario] triple {pattern}, {sectors} sectors: heavy at {heavy}, window load "
+                  f"mean {mean:.2f}, largest {largest:.2f}, {beside:.2f} beside the heavy sector")
+            assert jh_scenarios.load_condition(needs), needs
+            assert heavy and all(needs[k] == 12 for k in heavy)
+            assert all(later - earlier >= 32 for earlier, later in zip(heavy, heavy[1:]))
+            for start in range(sectors - 2):
+                if not set(heavy) & {start, start + 1, start + 2}:
+                    assert sum(needs[start:start + 3]) == jh_scenarios.STREAM_WINDOW
+            assert mean >= jh_scenarios.STREAM_MEAN_LOAD and largest == 10 / 3
+
+
+def test_load_condition_refuses():
+    """The rule checker refuses a window over 10.5, a heavy sector with a heavy pair beside it,
+    and two heavy sectors closer than 32."""
+    base = [4, 3, 3] * 12
+    assert jh_scenarios.load_condition(base)
+    assert not jh_scenarios.load_condition(base[:3] + [4, 4, 4] + base[6:])
+    heavy = list(base)
+    heavy[3] = 12
+    assert jh_scenarios.load_condition(heavy)
+    near = list(heavy)
+    near[4] = 4
+    assert not jh_scenarios.load_condition(near)
+    twice = list(heavy)
+    twice[30] = 12
+    assert not jh_scenarios.load_condition(twice)
+
+
 @pytest.mark.parametrize("lanes", [8, 4])
 def test_slot_fill(lanes):
     result = case("slot_fill", lanes)

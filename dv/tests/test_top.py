@@ -5,6 +5,7 @@ import json
 import os
 import shutil
 import subprocess
+import time
 
 import numpy as np
 import pytest
@@ -406,7 +407,7 @@ def test_top_secded(build, placement):
     loop_reads = iterating_reads(result["case"])
     print(f"[top] {build} base reads that iterate: {loop_reads or 'none'}", flush=True)
     if placement in LOOP_PLACEMENTS:
-        assert loop_reads, f"no read of the {build} base scenario iterates, so none reads a {placement} word"
+        assert loop_reads, f"no read of the {build} base scenario iterates for the {placement} word"
     folder = simrun.BUILD / "top" / build / f"base_secded_{placement}"
     shutil.rmtree(folder, ignore_errors=True)
     shutil.copytree(result["folder"], folder)
@@ -448,7 +449,8 @@ def test_top_secded(build, placement):
     assert ASSERTION_FAILED not in text, f"{text.count(ASSERTION_FAILED)} design assertions failed"
 
 
-# Throughput: random bursty chunks at full rate, each its own scenario, totalled over one head
+# Throughput: chunks at full rate at the edge of the load condition, each its own scenario,
+# totalled over one head
 
 THROUGHPUT_CHUNKS = int(os.environ.get("JH_THROUGHPUT_CHUNKS", "0"))
 THROUGHPUT_FIRST = int(os.environ.get("JH_THROUGHPUT_FIRST", "0"))
@@ -503,7 +505,9 @@ def stream_summary(case):
         reads.append({"tag": status["tag"], "code": status["code"],
                       "iterations": status["iterations"], "exit_reason": status["exit_reason"],
                       "need": jh_model.jh_scenarios.needed_iterations(read["result"])})
-    return {"reads": reads, "heavy": case["settings"]["heavy"]}
+    settings = case["settings"]
+    return {"reads": reads, "heavy": settings["heavy"], "targets": settings["targets"],
+            "triple": settings["triple"]}
 
 
 def stream_case(build, name):
@@ -520,15 +524,21 @@ def stream_cases():
 
 @pytest.mark.parametrize("build,name", stream_cases())
 def test_throughput(build, name):
-    """A bursty chunk within the load condition: no overrun, each sector once and in order."""
+    """A chunk at the edge of the load condition: no overrun, each sector once and in order."""
+    start = time.monotonic()
     folder, model = stream_case(build, name)
     reads = model["reads"]
     needs = [read["need"] for read in reads]
-    print(f"[throughput] {build} {name}: needs {needs}, heavy sector {model['heavy']}", flush=True)
+    mean, largest, heavy = jh_scenarios.window_loads(needs)
+    print(f"[throughput] {build} {name}: triple {model['triple']}, needs {needs}, heavy sector "
+          f"{model['heavy']}, window load mean {mean:.2f} and largest {largest:.2f} away from "
+          f"the heavy sector, {heavy:.2f} beside it", flush=True)
     (folder / "result.json").unlink(missing_ok=True)
 
-    # The chunk must meet the load condition, or no overrun is promised
-    assert jh_model.jh_scenarios.load_condition(needs), f"needs {needs} break the load condition"
+    # The chunk must meet the load condition at its edge, or it tests less than it claims
+    assert jh_scenarios.load_condition(needs), f"needs {needs} break the load condition"
+    assert needs == model["targets"], f"needs {needs} in the stream, {model['targets']} alone"
+    assert mean >= jh_scenarios.STREAM_MEAN_LOAD, f"mean window load {mean:.2f} is under the edge"
     for index, read in enumerate(reads):
         assert read["code"] == jh_model.jh_read.SC_OK, f"model read {index} ends with code {read['code']}"
         assert read["iterations"] == read["need"], f"model read {index} stops short of its need"
@@ -552,12 +562,14 @@ def test_throughput(build, name):
     overruns = board.values.get("reads.STAT_OVERRUNS")
     assert overruns is not None, "the testbench did not read STAT_OVERRUNS after the reads"
     assert overruns == 0, f"{overruns} sectors overran"
+    seconds = round(time.monotonic() - start)
     result = {"head": commit, "build": build, "name": name, "sectors": len(reads),
               "overruns": overruns, "in_order": len(tusers), "checks": passed, "failed": failed,
-              "needs": needs}
+              "needs": needs, "mean_load": mean, "largest_load": largest, "seconds": seconds}
     (folder / "result.json").write_text(json.dumps(result))
     print(f"[throughput] {build} {name}: {len(reads)} sectors, {overruns} overruns, "
-          f"{len(tusers)} in order, {passed} checks passed on {commit}", flush=True)
+          f"{len(tusers)} in order, {passed} checks passed on {commit}, window load mean "
+          f"{mean:.2f} and largest {largest:.2f}, {seconds} s", flush=True)
 
 
 def total_cases():
@@ -574,7 +586,9 @@ def test_throughput_total(build):
         if result["head"] == commit:
             chunks.append(result)
             print(f"[throughput] {build} {result['name']}: {result['sectors']} sectors, "
-                  f"{result['overruns']} overruns, {result['in_order']} in order", flush=True)
+                  f"{result['overruns']} overruns, {result['in_order']} in order, window load "
+                  f"mean {result['mean_load']:.2f} and largest {result['largest_load']:.2f}",
+                  flush=True)
     sectors = sum(chunk["sectors"] for chunk in chunks)
     overruns = sum(chunk["overruns"] for chunk in chunks)
     in_order = sum(chunk["in_order"] for chunk in chunks)
