@@ -116,6 +116,10 @@ directed register checks, because the base run makes them on the same traffic
 and no SECDED or saturation check depends on them. The test still requires a
 pass of every check that the shortened run makes, not only of its own group.
 
+The slot, hard and context placements need a read that iterates, because only
+the loop reads those words. The large build's base scenario has one, and the
+small build's has a third read for it, a sector with 20 flipped written bits
+that needs 3 outer iterations. A placement that finds no such read fails.
 Each placement keeps a run of its own, so that a read with ``memory_corrected``
 set names the word kind that set it. The write phase is kept, because the
 block numbers the read tags after the five write descriptors and the case
@@ -722,7 +726,7 @@ The rows follow the Errors table of the specification.
        and the ``test_sbuf_merge_*`` tests (slot words during a merge),
        ``test_isched.py::test_one_sector_of_twelve`` (the release flag),
        ``test_top.py::test_top_secded`` (mixed, entry, slot, hard and context
-       placements, the last three in the large build only)
+       placements)
      - ``jh_sbuf_llr.DecoderReadCorrected_C``,
        ``jh_sbuf_llr.ExtrinsicReadCorrected_C`` (the L_s-only read of a last
        touch), ``jh_sbuf_llr.PriorCorrected_C``,
@@ -1008,10 +1012,7 @@ These cases have a test that still fails, marked xfail:
 
 * the second fragment of a split read in the large build with a 255-bit split
   preamble at 300 ppm, which ends its preamble about 13.5 PI steps off against
-  a bound of 10 (``test_tr.py::test_tr_split_restarts_loop``),
-* the slot, hard and context placements of ``test_top.py::test_top_secded`` in
-  the small build, where no read of the base scenario iterates, so those
-  placements read no such word.
+  a bound of 10 (``test_tr.py::test_tr_split_restarts_loop``).
 
 The total test of ``make overload`` fails on its sector count, because 189
 sectors of each build have run on one commit against the 5,000 it needs.

@@ -241,10 +241,13 @@ def build_case(folder, lanes, name="base", seed=1):
                 write = writes[int(source.split()[1])]
                 lba, data, nrz = write["lba"], write["data"], write["encoded"]["nrz"]
             else:
-                # A read with a data seed of its own draws its data apart from the others
+                # A read with a data seed of its own draws its data apart from the others, as
+                # the draw of that number from the seed
                 own = options.get("data_seed")
                 source_rng = data_rng if own is None else np.random.default_rng(own)
-                data = source_rng.integers(0, 256, jh_write.DATA_BYTES, dtype=np.uint8).tobytes()
+                for _ in range(options.get("data_draw", 0) + 1):
+                    data = source_rng.integers(0, 256, jh_write.DATA_BYTES, dtype=np.uint8)
+                data = data.tobytes()
                 written_lba = lba ^ WRONG_LBA_BITS if source == "wrong lba" else lba
                 encoded = jh_write.encode_sector(data, written_lba, pset)
                 nrz = encoded["nrz"]

@@ -91,6 +91,7 @@ STREAM_HEAVY_SPACING = 32
 STREAM_TRIPLES = [(4, 3, 3), (5, 5, 0), (10, 0, 0), (2, 4, 4), None]
 STREAM_LBA = 0xA000
 STREAM_SEED = 1 << 21
+STREAM_HEAVY = 2
 STREAM_MEAN_LOAD = 3.3
 
 # Search of a sector's flips. The first flip count tried for each need comes from the needs seen
@@ -101,6 +102,12 @@ STREAM_FIRST_COUNT = {1: 4, 2: 16, 3: 28, 4: 34, 5: 37}
 STREAM_COUNT_LIMIT = 48
 STREAM_SEARCH_LIMIT = 300
 STREAM_SINGLE_TRIES = 16
+
+# A sector of 12 is rare past the cliff, so after STREAM_HEAVY_TRIES reads the heavy sector of
+# bursty takes its place (the third draw of data seed 1, at its own LBA)
+STREAM_HEAVY_TRIES = 30
+STREAM_HEAVY_FALLBACK = {"data_seed": 1, "data_draw": STREAM_HEAVY}
+STREAM_HEAVY_LBA = 0x830 + STREAM_HEAVY
 
 # Overload chunks at full rate, each with data and noise seeds of its own and one SNR drawn
 # from OVERLOAD_SNR, about the first-read failure point of the recovery-rate scan. Near that
@@ -290,8 +297,13 @@ def stream_scenario(chunk, lanes, first, read_set):
     reads = []
     for k, need in enumerate(needs):
         lba = STREAM_LBA + chunk * STREAM_SECTORS + k
-        options, tries = sector_for_need(lanes, lba, need, rng)
-        print(f"[stream] sector {k}: need {need} after {tries} tries, {options['flips']}",
+        limit = STREAM_HEAVY_TRIES if need == STREAM_HEAVY_NEED else STREAM_SEARCH_LIMIT
+        try:
+            options, tries = sector_for_need(lanes, lba, need, rng, limit)
+        except RuntimeError:
+            lba = STREAM_HEAVY_LBA
+            options, tries = dict(STREAM_HEAVY_FALLBACK, **flips(*BURST_HEAVY[lanes])), limit
+        print(f"[stream] sector {k}: need {need} after {tries} tries, LBA 0x{lba:x}, {options}",
               flush=True)
         reads.append(("random", read_set, first + k * full, lba, None, options))
     return {"writes": False, "soft_reset_read": False, "ready": (100, 100), "reads": reads,
@@ -367,15 +379,15 @@ def sector_need(lanes, lba, data_seed, groups):
     return needed_iterations(results[0], STREAM_HEAVY_NEED + 2)
 
 
-def sector_for_need(lanes, lba, need, rng):
+def sector_for_need(lanes, lba, need, rng, limit=STREAM_SEARCH_LIMIT):
     """Data seed and flips of a sector that needs exactly need, and the model runs it took."""
     tries = 0
 
     def measure(data_seed, groups):
         nonlocal tries
         tries += 1
-        if tries > STREAM_SEARCH_LIMIT:
-            raise RuntimeError(f"no sector needing {need} found in {STREAM_SEARCH_LIMIT} tries")
+        if tries > limit:
+            raise RuntimeError(f"no sector needing {need} found in {limit} tries")
         found = sector_need(lanes, lba, data_seed, groups)
         return STREAM_HEAVY_NEED + 3 if found is None else found
 

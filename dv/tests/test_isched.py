@@ -648,6 +648,30 @@ def test_one_sector_of_twelve(build):
         assert e[4] == SC_OK and e[6] == needs[e[2]], e
 
 
+class LoadTargetMissed(AssertionError):
+    pass
+
+
+# Needs 0, 3, 7 repeated with a 12 in place of a 3 meet the load condition, but the 7 behind the
+# 12 runs as the younger sector while fewer than two slots or entries are free
+@pytest.mark.xfail(raises=LoadTargetMissed, strict=True,
+                   reason="the younger sector's halved budget stops a sector that needs 7 at 6 "
+                          "behind a sector of 12, within the load condition")
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_edge_of_load_behind_twelve(build):
+    needs = [0, 3, 7] * 8
+    needs[4] = 12
+    sectors = stream(build, needs)
+    releases, events = run_case(f"edge_twelve_{build}", build, sectors)
+    assert len(releases) == len(needs)
+    short = [e for e in releases if e[6] != needs[e[2]] or e[7] or e[4] != SC_OK]
+    for e in short:
+        print(f"[isched] edge_twelve_{build}: tag {e[2]} needs {needs[e[2]]}, left after "
+              f"{e[6]} iterations with budget_hit {e[7]}", flush=True)
+    if short or [e for e in events if e[0] in ("forced", "overrun")]:
+        raise LoadTargetMissed(f"{len(short)} sectors left short of their need")
+
+
 @pytest.mark.parametrize("build", ["large", "small"])
 def test_forced_stop_exact(build):
     rng = random.Random(7)
