@@ -649,27 +649,35 @@ def test_one_sector_of_twelve(build):
 
 
 class LoadTargetMissed(AssertionError):
-    pass
+    """The throughput target missed, as against the timeline differing from the RTL."""
 
 
-# Needs 0, 3, 7 repeated with a 12 in place of a 3 meet the load condition, but the 7 behind the
-# 12 runs as the younger sector while fewer than two slots or entries are free
+# Streams that meet the load condition at its edge. In the first two the 7 behind the 12 runs as
+# the younger sector while fewer than two slots or entries are free, so its budget is halved. In
+# the third, nine sectors of 10 ahead of the 12 leave the loop late enough that the 10 behind it
+# is forced to stop after one iteration and the next one hits the halved budget.
+EDGE_BEHIND_TWELVE = [0, 3, 7, 0, 12, 7] + [0, 3, 7] * 6
+EDGE_TENS = [10, 0, 0] * 9 + [12, 0, 0] + [10, 0, 0] * 2
+
+
 @pytest.mark.xfail(raises=LoadTargetMissed, strict=True,
-                   reason="the younger sector's halved budget stops a sector that needs 7 at 6 "
-                          "behind a sector of 12, within the load condition")
-@pytest.mark.parametrize("build", ["large", "small"])
-def test_edge_of_load_behind_twelve(build):
-    needs = [0, 3, 7] * 8
-    needs[4] = 12
+                   reason="the younger sector's halved budget and the forced stop leave sectors "
+                          "short of their need within the load condition")
+@pytest.mark.parametrize("build,name,needs", [("large", "seven", EDGE_BEHIND_TWELVE),
+                                              ("small", "seven", EDGE_BEHIND_TWELVE),
+                                              ("large", "tens", EDGE_TENS)])
+def test_edge_of_load(build, name, needs):
     sectors = stream(build, needs)
-    releases, events = run_case(f"edge_twelve_{build}", build, sectors)
+    releases, events = run_case(f"edge_{name}_{build}", build, sectors)
     assert len(releases) == len(needs)
     short = [e for e in releases if e[6] != needs[e[2]] or e[7] or e[4] != SC_OK]
     for e in short:
-        print(f"[isched] edge_twelve_{build}: tag {e[2]} needs {needs[e[2]]}, left after "
+        print(f"[isched] edge_{name}_{build}: tag {e[2]} needs {needs[e[2]]}, left after "
               f"{e[6]} iterations with budget_hit {e[7]}", flush=True)
-    if short or [e for e in events if e[0] in ("forced", "overrun")]:
-        raise LoadTargetMissed(f"{len(short)} sectors left short of their need")
+    stops = [e for e in events if e[0] in ("forced", "overrun")]
+    if short or stops:
+        raise LoadTargetMissed(f"{len(short)} sectors left short of their need, {len(stops)} "
+                               "forced stops or overruns")
 
 
 @pytest.mark.parametrize("build", ["large", "small"])
