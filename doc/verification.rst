@@ -128,88 +128,105 @@ gives every expected tag in that numbering.
 Throughput run
 ~~~~~~~~~~~~~~
 
-``make throughput`` runs the throughput target over random bursty streams
-outside CI. Each chunk is a scenario of its own (``throughput_<n>`` in
-``dv/model/jh_scenarios.py``, seeded by ``n``) with 21 sectors at full rate on
-a noise-free channel. Sector 2 is the heavy sector of the ``bursty`` scenario,
-which needs 12 iterations in both builds. Every other sector flips a random
-count of written bits at random places, and a count that could take a window
-of three sectors past the load condition is redrawn from the lightest counts.
-The bound of each count is the largest need that the model showed for it over
-a few seeds. The table also gives the needs seen over the ten large chunks
-``throughput_0`` to ``throughput_9``. The sector data is the same in every
-chunk, because the model draws it from one seed.
+``make throughput`` runs the throughput target at the edge of the load
+condition outside CI. Each chunk is a scenario of its own (``throughput_<n>``
+in ``dv/model/jh_scenarios.py``) with 21 sectors at full rate on a noise-free
+channel. Chunk n repeats the needs 4, 3, 3 (n mod 5 = 0), 5, 5, 0 (1),
+10, 0, 0 (2), 2, 4, 4 (3) or a random triple that sums to 10 (4), at a phase
+drawn from its seed (2^21 + n). Every window of three sectors then needs
+exactly 10 outer iterations. One sector of 12 takes the place of a sector whose
+neighbour pairs, in the three windows that hold it, sum to 7 or less.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 30 30
+Every sector has data and flipped written bits of its own, drawn from the
+chunk's seed. The case writer reads each sector alone with the read model until
+it needs exactly its target. For a need of 0 it draws new data until a sector
+with no flips is clean. For other needs it brackets the flip count between a
+need below and a need above the target. Past about 38 flips one flip more can
+add several passes or keep the sector from converging, so a need of 6 or more
+is then sought with one more flip at a random place. A sector that is not found
+in 300 reads stops the case. A sector of 12 is rarer, so after 30 reads the
+heavy sector of the ``bursty`` scenario (the third data draw of seed 1 at LBA
+0x832) takes its place. A noise-free chunk draws no noise, so it has no noise
+seed of its own.
 
-   * - Written bits flipped
-     - Bound used
-     - Needs seen
-   * - 0
-     - 0
-     - 0 or 1
-   * - 1
-     - 1
-     - 1
-   * - 4
-     - 2
-     - 1 or 2
-   * - 10
-     - 3
-     - 1 or 2
-   * - 14
-     - 3
-     - 1 to 3
-   * - 20
-     - 4
-     - 2 or 3
-   * - 26
-     - 5
-     - 2 to 4
-   * - 39 in the large build and 40 in the small (the heavy sector)
-     - 12
-     - 12
-
-The bounds are not a guarantee, and a sector with no flips can need one
-iteration. The chunk therefore checks the needs that the model measures
-against the load condition before the testbench runs, and a chunk that breaks
-it fails. In the ten large chunks no window of three light sectors needs more
-than 7 iterations, so the streams load the block well below the average of
-3.5 that the load condition allows, except next to the heavy sector.
-
-A chunk passes when the model ends every read with ``SC_OK`` at its needed
+A chunk fails when the needs that the model measures in the stream differ from
+the targets, break the load condition or give a mean window load under 3.3
+outer iterations a sector away from the windows that hold the heavy sector.
+It then passes when the model ends every read with ``SC_OK`` at its needed
 iteration count, the testbench passes every check, ``STAT_OVERRUNS`` reads 0
 and the TUSER tags on the read stream are the read tags in order, once each.
-Each passing chunk writes ``result.json`` with the commit it ran on. The
-target then totals, for each build, the chunks of the present commit, which
-must reach 200 sectors with no overrun. ``THROUGHPUT_CHUNKS`` (10) and
-``THROUGHPUT_FIRST`` (0) pick the chunks, and two run at a time. A chunk keeps
-its model case while ``dv/model`` is unchanged, so a rerun only simulates.
+The test prints the mean and largest window load beside the result. Each
+passing chunk writes ``result.json`` with the commit it ran on. The target then
+totals, for each build, the chunks of the present commit, which must reach 200
+sectors with no overrun. ``THROUGHPUT_CHUNKS`` (10) and ``THROUGHPUT_FIRST``
+(0) pick the chunks, and two run at a time. A chunk keeps its model case while
+``dv/model`` is unchanged, so a rerun only simulates.
 
-The last run of chunks 0 to 9 gave the results below. Every chunk passed, and
-the model ended every read ``SC_OK`` at its needed count.
+RESULTS_TOP
+
+Scheduler timeline run
+~~~~~~~~~~~~~~~~~~~~~~
+
+``make throughput-model`` (``scripts/throughput_model.py``) runs the scheduler
+timeline of ``test_isched.py`` over far longer streams than the testbench can
+hold. ``test_isched.py`` compares the events of the same timeline with
+``jh_isched``. The run takes the sectors of a build in chunks of 500 at full
+rate, with a budget of 12, an entry release ``DRAIN_CLOCKS`` after each
+release and a clean sector for a need of 0. Each chunk draws its stream from
+the seed, the build and its number, runs on one of ``THROUGHPUT_JOBS`` jobs and
+appends a row to ``build/throughput_model.jsonl``.
+
+The edge streams (100,000 sectors a build) are the five families of the
+throughput chunks, with a sector of 12 every 32 to 40 sectors. The review
+streams (20,000 sectors a build) are the patterns of the design review: 4, 1
+and 6, 3, 1 repeated, a sector of 12 among neighbours at 3.5 (4, 3, 3 with the
+heavy sector in place of a 3, so that every pair beside it sums to 7) and 1, 1,
+12, 1 with a 12 every 32 to 40 sectors. A chunk fails when its stream breaks
+the load condition, when an edge stream averages under 3.3, or when a sector
+overruns, is forced to stop, hits its budget or leaves with another iteration
+count than it needs. The timeline jumps over clocks at which it can only count
+the age. The first chunk of every family also runs its first 40 sectors clock
+by clock, and the two must give the same events. ``THROUGHPUT_MODEL_ARGS``
+passes ``--sectors``, ``--review-sectors`` and ``--seed``.
+
+The run of seed 1 on head 02d1c0e (353 s on one job) gave the results below.
+No sector overran, but the scheduler stopped sectors short of their need in 23
+(large) and 19 (small) of the 200 edge chunks, all of them 10, 0, 0 or a random
+triple with a 7 or more. The review streams and the other edge families left
+every sector at its need.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 20 20 20 20
+   :widths: 16 16 16 16 18 18
 
    * - Build
-     - Chunks
-     - Sectors
+     - Sectors (edge)
+     - Sectors of 12
      - Overruns
-     - Sectors in order
+     - Budget stops
+     - Forced stops
    * - Large
-     - 10
-     - 210
+     - 120,000 (100,000)
+     - 2,992
      - 0
-     - 210
+     - 43
+     - 34
    * - Small
-     - 10
-     - 210
+     - 120,000 (100,000)
+     - 2,992
      - 0
-     - 210
+     - 35
+     - 0
+
+Every short sector sits just behind a sector of 12. It runs as the younger
+active sector while fewer than two slots or entries are free, so its budget is
+halved to 6 although it needs 7 to 10. In the large build a sector of 10 that
+follows it is then forced to stop after one iteration.
+``test_isched.py::test_edge_of_load`` runs the shortest such streams on
+``jh_isched``: 0, 3, 7 repeated with a 12 in place of the second 3 in both
+builds, and nine 10, 0, 0 ahead of a 12 in the large build. The RTL gives the
+same events as the timeline. The test is a strict expected failure until the
+budget rule changes.
 
 Overload run
 ~~~~~~~~~~~~
@@ -611,8 +628,9 @@ Features
        ``test_top_interrupts``
      - none
    * - Throughput at full rate and under bursts
-     - ``fullrate``, ``bursty`` scenarios,
-       ``test_isched.py::test_one_sector_of_twelve``
+     - ``fullrate``, ``bursty`` scenarios, ``make throughput``,
+       ``make throughput-model``,
+       ``test_isched.py::test_one_sector_of_twelve``, ``test_edge_of_load``
      - none
    * - Latency of a clean sector
      - ``test_top.py::test_top`` (``base`` and ``latency`` scenarios),
@@ -1012,7 +1030,12 @@ These cases have a test that still fails, marked xfail:
 
 * the second fragment of a split read in the large build with a 255-bit split
   preamble at 300 ppm, which ends its preamble about 13.5 PI steps off against
-  a bound of 10 (``test_tr.py::test_tr_split_restarts_loop``).
+  a bound of 10 (``test_tr.py::test_tr_split_restarts_loop``),
+* a sector that needs 7 to 10 iterations right behind a sector of 12, within
+  the load condition, whose halved budget stops it short
+  (``test_isched.py::test_edge_of_load``).
+
+``make throughput-model`` fails for the same reason.
 
 The total test of ``make overload`` fails on its sector count, because 189
 sectors of each build have run on one commit against the 5,000 it needs.

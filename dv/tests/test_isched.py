@@ -654,8 +654,8 @@ class LoadTargetMissed(AssertionError):
 
 # Streams that meet the load condition at its edge. In the first two the 7 behind the 12 runs as
 # the younger sector while fewer than two slots or entries are free, so its budget is halved. In
-# the third, nine sectors of 10 ahead of the 12 leave the loop late enough that the 10 behind it
-# is forced to stop after one iteration and the next one hits the halved budget.
+# the third, after nine sectors of 10 ahead of the 12, the 10 behind it hits the halved budget
+# and the next 10 is forced to stop after one iteration.
 EDGE_BEHIND_TWELVE = [0, 3, 7, 0, 12, 7] + [0, 3, 7] * 6
 EDGE_TENS = [10, 0, 0] * 9 + [12, 0, 0] + [10, 0, 0] * 2
 

@@ -58,6 +58,8 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with y
 | `make formal` | the SymbiYosys proofs, each with the Verilator run of the same properties as concurrent SVA |
 | `make test COVERAGE=1`, then `make coverage` | the same tests with Verilator line, branch and user coverage, then the RTL line and branch figures per unit against the 90 % target and the hits of every `JH_COVER` cover point, those of the test plan included. A cover point never hit makes the step miss its target, and a cover point of the test plan missing from the data stops it |
 | `make test-top-long` | every top-level scenario against the read model, outside CI (`TOP_JOBS` workers, 2 by default) |
+| `make throughput` | the throughput run: chunks of 21 sectors at full rate in both builds, each repeating needs of 4, 3, 3, 5, 5, 0, 10, 0, 0, 2, 4, 4 or a random triple so that every window of three needs exactly 10 outer iterations, with one sector of 12 and data and written-bit flips of its own searched with the read model, then the totals over the chunks of the present commit, which fail under 200 sectors a build or on any overrun (outside CI, `THROUGHPUT_CHUNKS`, `THROUGHPUT_FIRST` and `THROUGHPUT_JOBS`) |
+| `make throughput-model` | the scheduler timeline of `test_isched.py` alone over 100,000 sectors a build at the edge of the load condition (the five families of `make throughput`, a sector of 12 every 32 to 40 sectors) and 20,000 of the design review's patterns, in seeded chunks of 500 on `THROUGHPUT_JOBS` jobs with a row each in `build/throughput_model.jsonl`. It fails on any overrun, forced stop, budget stop or sector that leaves short of its need (outside CI, `THROUGHPUT_MODEL_ARGS` passes `--sectors`, `--review-sectors` and `--seed`) |
 | `make overload` | the overload run: noisy chunks of 21 sectors at full rate beyond the load condition (17.3 to 17.7 dB, written-bit flips, a data and noise seed per chunk) in both builds, each delivered sector with `SC_OK` compared with the data written and every code and packet with the model, then the totals over the chunks of the present commit, which fail on a good status with wrong data, on a difference from the model or under 5,000 sectors a build (outside CI, `OVERLOAD_CHUNKS`, `OVERLOAD_FIRST` and `OVERLOAD_JOBS` as for `make throughput`) |
 | `make recovery-rate` | the model-only recovery-rate run: a scan of 17.2 to 17.5 dB for the SNR at which one first read in ten fails, then chunks of 10 sectors on `MODEL_JOBS` (3) jobs until 100 first reads fail, each retried with combining up to four reads and erasure RS by the retry procedure of `doc/interface.rst` (`CTRL.RELEASE_HELD` after a failed read with more than 400 unsatisfied checks). Finished chunks go to `build/recovery_rate.jsonl` and resume on the same commit and procedure, and `RECOVERY_ARGS` passes `--snr`, `--lanes`, `--release-above` and `--plain`, the merge rule without releases (outside CI) |
 | `make lock-loss` | the model-only lock-loss run: first reads of seeded chunks at each pair of tracking gains (`--gains 4,9 5,11` by default, small build at 17.6 dB), with `--ppm` reads at a bit-rate offset, counting reads whose frequency register ends above 400. Rows go to `build/lock_loss.jsonl`, and `LOCK_LOSS_ARGS` passes the options (outside CI) |
@@ -104,7 +106,7 @@ Every figure below was printed by the test named beside it, which `make test` ru
 
 Front-end and timing figures for asperity runs and split reads are in `doc/front_end.rst`.
 
-At the top level, `test_top.py` writes each scenario with the closed-loop read model (`dv/model/jh_read.py`), runs it through `tb_top` and compares every read against the model. The testbench checks the data beats, every status-record field, the formatter results, the decisions and the latency. `jh_trace.py` then compares the probe trace: PI codes, equalized samples, sync results, decisions, pass boundaries, soft values and releases. A register scoreboard (`tb_top_score.svh`, `dv/model/jh_scoreboard.py`) predicts every statistics counter and interrupt bit from the records and results seen, drives clears and W1C writes beside the events they race, checks each parameter-set commit against the sectors that hold its set, places SECDED errors in the buffer RAMs, and preloads every statistics counter two below all-ones from the testbench (`+saturate`) to check that it holds there. `make test` runs the base scenario in both builds: a noise-free sector that needs one outer iteration, a clean sector, a sync-missed empty gate, soft and hardware resets in mid-traffic and accesses in the first cycle after each reset, then its SECDED and saturation runs, which end after the read phase (`+stop_after_reads`). It also runs the `fullrate`, `combine` and `split` scenarios of the large build (`TOP_SCENARIOS` sets the list).
+At the top level, `test_top.py` writes each scenario with the closed-loop read model (`dv/model/jh_read.py`), runs it through `tb_top` and compares every read against the model. The testbench checks the data beats, every status-record field, the formatter results, the decisions and the latency. `jh_trace.py` then compares the probe trace: PI codes, equalized samples, sync results, decisions, pass boundaries, soft values and releases. A register scoreboard (`tb_top_score.svh`, `dv/model/jh_scoreboard.py`) predicts every statistics counter and interrupt bit from the records and results seen, drives clears and W1C writes beside the events they race, checks each parameter-set commit against the sectors that hold its set, places SECDED errors in the buffer RAMs, and preloads every statistics counter two below all-ones from the testbench (`+saturate`) to check that it holds there. `make test` runs the base scenario in both builds: a noise-free sector that needs one outer iteration, a clean sector, in the small build a sector with 20 flipped written bits that needs three (the small build reads both written sectors clean, and the SECDED runs need a read that iterates), a sync-missed empty gate, soft and hardware resets in mid-traffic and accesses in the first cycle after each reset, then its SECDED and saturation runs, which end after the read phase (`+stop_after_reads`). It also runs the `fullrate`, `combine` and `split` scenarios of the large build (`TOP_SCENARIOS` sets the list).
 
 The scenarios of `make test-top-long` and their last results. Each run covered `test_top`, the trace and the statistics, interrupt, race and commit checks of its scenario. The RTL changed under several rows after their run (module splits with behaviour unchanged, the split placement, the scheduler's gate completion, the merge pace, and since then the known pad bits, the timing-loop restart, the placed gate rule, the SECDED report of slot and context words, and the buffer's RAM layout, the hard path's write pairing module and the decoder's gather rewrite). With the RTL and testbench of head a8ff900, `fullrate`, `combine` and `split` passed in both builds (the large build in the two-core `.ci/run`, the small build by `JH_TOP_SCENARIOS`), and so did `late_gate` and `lock_loss` in the small build. The other rows ran on earlier heads, and the whole list has not been run on one head. `test_zone_fields_matter` (six minutes a build, model only) runs with the `zones` scenario alone and is not collected under `make test`.
 
@@ -170,12 +172,12 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Gate judgement at the next read | A read's gate is judged in the clock after the later of its gate fall and its sync result. A read start that comes before that clock drops the judgement, so a short read whose next gate rises before its sync result is never reported as aborted. The specification states this, but gives no minimum gap between a short read and the next gate, and the read model's rule for it has no test. For the same reason `jh_tr` counts as blocks of the new read any blocks of the previous read that `jh_fe` still delivers after `rd_start_i`, which happens only when a gate rises within `FE_LATENCY` (4) clocks of the previous gate fall. The gate-level test of `jh_tr` showed this, and no top-level scenario has been checked for a gap that short |
 | Second fragment after a long split preamble | Every fragment starts its timing loop from zero frequency, so a second fragment with the largest split preamble (255 bits) at 300 ppm ends its preamble 13.5 PI steps off in the large build, against the 10 steps that `test_tr.py::test_tr_split_restarts_loop` allows (strict xfail, large build). Tracking recovers afterwards (12.4 steps worst, 6.5 rms). With the reset split preamble of 64 bits the tracking error stays under the 20-step check but its rms is 9.8 steps |
 | Event clocks | The register scoreboard clears every status record's events with a W1C in the clock after its transfer and checks them there, except the first record and the `SC_FLUSHED` record. The specification states no earliest clock for the per-record events, and no clock for `EV_WRITE_DONE`, `EV_UNDERRUN` and `EV_WRITE_ERROR` against `fmt_status_valid_o`, `EV_GATE_ERROR` against the gate rise or the `EV_SECDED_*` events |
-| SECDED in the small build | The base scenario of the small build has no read that iterates, so `test_top_secded` cannot place a slot, hard path or context error there (xfail with that reason). The buffer's unit tests check every word kind in both builds |
 | Decoder memory | 749 kbit against about 710 kbit in the plan, after the decoder's own L_s store (212 kbit) was replaced by a second L_s read of the buffer at each column's last touch. A first-touch read that would meet such a read waits and counts as a stall, but the generated schedule never brings the two together, so no test reaches that wait |
 | RAM macros | `make macros` counts 340 macros at 53.0 % fill in the large build and 298 at 63.6 % in the small one, against at most 400 at 60 %, after each context's L_s info and parity columns were put in one RAM, the hard path stored as lines of two words and the decoder's L_s store (48 macros) removed. The small build meets both, and the large build misses the fill. By unit (large build): `jh_ldpc` 139 macros at 44.4 % (749,056 bits), `jh_sbuf` 186 at 53.6 % (5,589,504 bits), `jh_wenc` 13 at 100 %, `jh_rsdec` 2 at 77.3 %. In the large build the buffer's L_d banks waste most (9 macros of 66 x 2,304 bits each, 25.8 % full, and 9 for each 3-word parity bank, 4.7 % full), followed by the decoder's eight record groups (13 %). Reading the L_d word over nine 256-bit beats, in banks that also hold the parity columns, gave 328 macros at 63.9 % (large) and 318 at 68.7 % (small) by the same count while the decoder still had its L_s store, and it has not been counted since. It is not built, because the decoder reads 69 L_d columns in consecutive clocks (layer 0) with a fixed 2-clock answer, which a bank of three 256-bit macros cannot serve, so the decoder's L_d read timing must change first. The script gives no macro area. None of the buffer changes has been through synthesis |
 | Fixed-point loss | The full run (3,000 sectors at each of 17.3 to 17.7 dB) was not made. A reduced run of 20 sectors at each of 17.2, 17.4 and 17.6 dB (`make fixed-point-loss MODEL_JOBS=1 FIXED_POINT_ARGS="--sectors 20 --chunk-sectors 10 --snr 17.2 17.4 17.6"`, head 827b0c7, seeds 1 and 2) gave failure rates of 60, 10 and 0 % in fixed point against 55, 5 and 0 % in floating point. These points do not resolve the 1 % failure rate of the target, so the target is not measured |
-| Recovery rate and throughput | The recovery-rate figure was read at 17.33 dB, where one first read in five fails, because the scan of the present head found no failures at 17.88 dB and 17.4 dB gave 5 %; a run at the one-in-ten point needs about 1,000 first reads. With the plain rule the small build recovers 72 of 100 failed first reads at 17.6 dB, against the 90 % target, and in both builds no sector that two reads left failed was recovered by a third or fourth read, because each of those sectors holds a read on which the timing loop lost lock (next row). The retry procedure of `doc/interface.rst` recovered 100 of 100 in both builds on fresh seeds, but it is host software, so the block meets the target only with firmware that follows it. The read model takes about 2.6 s of processor time a sector in the fixed-point run at 17.4 dB, which reads the front ends of 20 sectors at once (`taskset -c 3 python3 scripts/fixed_point_loss.py --jobs 1 --sectors 20 --chunk-sectors 20 --snr 17.4`), against 4.7 s for the same 20 sectors read one at a time by head 0bb4cc5 right before it. The machine carried other runs at the time, and earlier pairs of runs gave 3.2 to 3.9 s against 2.3 to 2.5 s. About 1.4 s of a sector is the waveform, mostly tanh evaluations that batching does not reduce, 0.7 s is the two loops (fixed and floating point) and 0.3 s is the front end. The loop, the re-reads of `recovery_rate.py` and the scenario case writers (the throughput and overload chunks among them) still read one sector at a time, so they gain less. The case of `overload_chunk_0` in the large build (`jh_model.build_case`) took 70 s of processor time against 88 s on head 0bb4cc5, and its files were the same byte for byte. The throughput chunks load the block less than the rule allows: apart from the windows beside the heavy sector, no window of three needs more than 7 outer iterations (2.3 on average against 3.5). Every chunk carries the same sector data (the case is built from one data seed), and a sector with no flips is bounded at 0 iterations where the model needs 1, which the check of measured needs covers. The throughput chunks were run on head 5a3688e, before the buffer's RAM layout change |
+| Recovery rate and throughput | The recovery-rate figure was read at 17.33 dB, where one first read in five fails, because the scan of the present head found no failures at 17.88 dB and 17.4 dB gave 5 %; a run at the one-in-ten point needs about 1,000 first reads. With the plain rule the small build recovers 72 of 100 failed first reads at 17.6 dB, against the 90 % target, and in both builds no sector that two reads left failed was recovered by a third or fourth read, because each of those sectors holds a read on which the timing loop lost lock (next row). The retry procedure of `doc/interface.rst` recovered 100 of 100 in both builds on fresh seeds, but it is host software, so the block meets the target only with firmware that follows it. The read model takes about 2.6 s of processor time a sector in the fixed-point run at 17.4 dB, which reads the front ends of 20 sectors at once (`taskset -c 3 python3 scripts/fixed_point_loss.py --jobs 1 --sectors 20 --chunk-sectors 20 --snr 17.4`), against 4.7 s for the same 20 sectors read one at a time by head 0bb4cc5 right before it. The machine carried other runs at the time, and earlier pairs of runs gave 3.2 to 3.9 s against 2.3 to 2.5 s. About 1.4 s of a sector is the waveform, mostly tanh evaluations that batching does not reduce, 0.7 s is the two loops (fixed and floating point) and 0.3 s is the front end. The loop, the re-reads of `recovery_rate.py` and the scenario case writers (the throughput and overload chunks among them) still read one sector at a time, so they gain less. The case of `overload_chunk_0` in the large build (`jh_model.build_case`) took 70 s of processor time against 88 s on head 0bb4cc5, and its files were the same byte for byte. |
 | Combining after a loss of lock | On a few reads the timing loop loses lock. Its frequency register ends at 827 to 5,676 (1/256 PI step a clock) against at most 209 on a locked read, and 1,962 to 17,674 of the 35,328 written bits come out wrong against at most 795. The merge adds such a read to the held slot like any other, so every later combined read carries its samples and fails RS. This is why no third or fourth read recovers a sector. In the small build at 17.6 dB (seeds 1 to 20, 200 sectors, the plain rule of `scripts/recovery_rate.py`), 11 of 278 reads lost lock, and 26 first reads failed. Sixteen were recovered, each with two reads. Each of the 10 left held a read that lost lock (the first read in 9, the second in 1), and every failed sector without one was recovered with two reads. In the large build at 17.33 dB, 3 of the 510 first reads of seeds 1 to 51 lost lock (sector 6 of seed 16, sector 0 of seed 19 and sector 0 of seed 26), as many as the sectors that its plain-rule recovery-rate run left failed, and each of them failed all four reads. The other suspects were ruled out on sector 5 of seed 1 (small build), whose second read lost lock. The held slot took every retry (read counts 2, 3 and 4 at every codeword bit, sample sums within 307 of zero), and the erasure decode fell back to errors-only, as `doc/rs_decoder.rst` requires, because the symbol errors outside the 24 flags were far past the parity (2e + f of 296 to 5,424 against 2t = 40). Two merged locked reads of sector 6 of seed 2 at 17.0 dB left a residual variance of 133 per read against 127 for one read, where the same noise twice would double it, so the retries have independent noise. The block has no rule that keeps a read that lost lock out of the held slot, and the RTL merges as the model does. The retry procedure of `doc/interface.rst` works around it in the host. Firmware writes `CTRL.RELEASE_HELD` after a failed read whose status reports more than 400 unsatisfied checks, so the next retry is decoded alone. The limit was chosen on the same 26 small-build sectors, where failed locked first reads ended at 40 to 399 and failed reads that lost lock or held one at 450 to 761. There it recovered all 26, 24 with two reads and 2 with three, and a limit of 500 recovered 25. On fresh seeds it recovered 100 of 100 in each build (Measured results). A read that lost lock with 400 or fewer unsatisfied checks would still stay in the slot, although none was seen (reads that lost lock ended at 614 to 700 in the lock-loss runs below). Keeping a read whose frequency register ends above 400 out of the merge and out of the held slot also recovered all 26 in the model, but it is not specified, because the merge writes the held slot in place while the retry streams, so hardware would have to flag the loss of lock before the merge reaches the samples after it. Slower tracking gains do not avoid the loss of lock in the model. `make lock-loss MODEL_JOBS=1 LOCK_LOSS_ARGS="--lanes 4 --snr 17.6 --gains 4,9 5,11 --seed 1 --chunks 30 --ppm 400 -400 --ppm-snr 17.6 --ppm-sectors 4"` (small build, head ced34b4, stopped after seed 10 for time) and the same with `--gains 4,10 --chunks 10` read the first reads of sectors 0 to 9 of seeds 1 to 10 at each pair of `timing_kp_track` and `timing_ki_track`. The reset gains of 4 and 9 lost lock on 5 of 100 reads and failed 14. Gains of 5 and 11 lost lock on 8 and failed all 100, and 4 and 10 lost lock on 5 and failed 42. The reads that lost lock were mostly the same sectors at every pair. With the slower gains the failed locked reads ended at up to 470 (5 and 11) and 571 (4 and 10) unsatisfied checks, so the limit of 400 holds only for the reset gains. At 400 ppm and -400 ppm (sectors 0 to 3 of seed 1 at 17.6 dB) no pair lost lock, and the frequency register ended 104 to 113 higher on average at 400 ppm than at -400 ppm at every pair. Those 8 reads failed 1 time at 4 and 9, 6 times at 4 and 10 and 8 times at 5 and 11. The reset values, the RTL and the gains of the specification are unchanged, and `test_tr.py` was not run at the slower gains |
+| Throughput at the edge of the load condition | The scheduler stops some sectors short of their need in streams that meet the load condition. A sector that needs 7 to 10 iterations right behind a sector of 12 runs as the younger active sector while fewer than two slots or entries are free, so its budget is halved to 6, and in the large build a sector of 10 after it can then be forced to stop after one iteration. `make throughput-model` (seed 1, head 02d1c0e) found no overrun in 120,000 sectors a build, but 43 budget stops and 34 forced stops in the large build and 35 budget stops in the small build, all in the 10, 0, 0 streams and random triples with a 7 or more. `test_isched.py::test_edge_of_load` holds the shortest such streams on `jh_isched`, which gives the same events as the timeline (strict xfail). The dynamic budget rule of `doc/scheduler.rst` must change for the block to meet the target |
 | 5,000-sector overload | `make overload` is built (`doc/verification.rst`), but 9 chunks of 21 sectors a build ran on head 35266d6, 189 sectors in each build against 5,000, so its total test fails on the sector count. In those chunks (17.32 to 17.70 dB, every window of three over the load condition) every chunk passed, the RTL and the model gave the same code and data for every sector, 86 (large) and 50 (small) sectors ended `SC_OK`, and none of them was delivered with data that differ from the data written, in the RTL or in the model. The 4,811 sectors a build that are left are about 230 chunks, which took 3 to 11 minutes each with two jobs on the shared machine. Most sectors end `SC_FAILED` under this load, because the scheduler halves budgets and stops older sectors early (113 and 123 forced stops), so fewer than half the sectors reach the check of good data. No overrun occurred, so the run does not cover the overrun path |
 | Testbench length | The ADC model (`dv/tb/top/tb_adc_model.sv`) streams `wave.bin` through a 2^22-point ring and the expected results are loaded one read at a time, so a scenario is limited to 256 reads (the 8-bit tag), about 1.15 M clocks at full rate in the large build, and `wave.bin` must stay under 2 GB for the seek offset. `test_model_scenarios.py` still checks the former 2^25-point waveform limit |
 | Viterbi whitening | The lag-5 and lag-6 terms are left out to stay at 16 states |
