@@ -122,6 +122,16 @@ OVERLOAD_FLIPS = [0, 0, 0, 4, 10, 20]
 OVERLOAD_LBA = 0xC000
 OVERLOAD_SEED = 1 << 20
 
+# Mixed overload chunks, numbered from OVERLOAD_MIX_FIRST: sectors at 24 dB with bursts of
+# sectors far past the load condition, and the host holding the read stream for 7 to 10 gate
+# periods, so that gates overrun while most sectors still end SC_OK
+OVERLOAD_MIX_FIRST = 256
+OVERLOAD_MIX_SNR = 24.0
+OVERLOAD_BURSTS = 2
+OVERLOAD_BURST_SECTORS = (3, 4)
+OVERLOAD_BURST_FLIPS = [36, 40, 40]
+OVERLOAD_HOLD_SECTORS = (7, 10)
+
 NAMES = ["read_abort", "write_abort", "secondary", "bursty", "slot_fill", "asperity", "split",
          "combine", "zones", "overrun"]
 NAMES += [f"{STREAM_PREFIX}{chunk}" for chunk in range(STREAM_CHUNK_LIMIT)]
@@ -422,6 +432,8 @@ def sector_for_need(lanes, lba, need, rng, limit=STREAM_SEARCH_LIMIT):
 
 def overload_scenario(chunk, lanes, first, read_set):
     """A noisy chunk at full rate beyond the load condition."""
+    if chunk >= OVERLOAD_MIX_FIRST:
+        return overload_mix_scenario(chunk, lanes, first, read_set)
     full = jh_read.GATE_CLOCKS[lanes]
     seed = OVERLOAD_SEED + chunk
     rng = np.random.default_rng(seed)
@@ -435,6 +447,35 @@ def overload_scenario(chunk, lanes, first, read_set):
                       flips(group) if count else {}))
     return {"writes": False, "soft_reset_read": False, "ready": (100, 100), "reads": reads,
             "data_seed": seed, "noise_seed": seed, "snr_db": snr_db}
+
+
+def overload_mix_scenario(chunk, lanes, first, read_set):
+    """Clean sectors at full rate with overloaded bursts and a held read stream."""
+    full = jh_read.GATE_CLOCKS[lanes]
+    seed = OVERLOAD_SEED + chunk
+    rng = np.random.default_rng(seed)
+
+    # Place the bursts, which may overlap
+    counts = [0] * OVERLOAD_SECTORS
+    for _ in range(OVERLOAD_BURSTS):
+        length = int(rng.integers(OVERLOAD_BURST_SECTORS[0], OVERLOAD_BURST_SECTORS[1] + 1))
+        start = int(rng.integers(0, OVERLOAD_SECTORS - length + 1))
+        for k in range(start, start + length):
+            counts[k] = OVERLOAD_BURST_FLIPS[int(rng.integers(0, len(OVERLOAD_BURST_FLIPS)))]
+
+    # Hold the read stream from one gate for several gate periods
+    periods = int(rng.integers(OVERLOAD_HOLD_SECTORS[0], OVERLOAD_HOLD_SECTORS[1] + 1))
+    held_from = int(rng.integers(0, OVERLOAD_SECTORS - periods - 1))
+    hold = (first + held_from * full, first + (held_from + periods) * full + OVERRUN_HOLD_END_CLOCKS)
+    reads = []
+    for k, count in enumerate(counts):
+        options = flips((count, int(rng.integers(1, 1 << 16)))) if count else {}
+        if k == 0:
+            options["read_hold"] = hold
+        reads.append(("random", read_set, first + k * full,
+                      OVERLOAD_LBA + chunk * OVERLOAD_SECTORS + k, OVERLOAD_MIX_SNR, options))
+    return {"writes": False, "soft_reset_read": False, "ready": (100, 100), "reads": reads,
+            "read_hold": hold, "data_seed": seed, "noise_seed": seed, "snr_db": OVERLOAD_MIX_SNR}
 
 
 def write_read_hold(folder, settings):
