@@ -103,9 +103,10 @@ STREAM_COUNT_LIMIT = 48
 STREAM_SEARCH_LIMIT = 300
 STREAM_SINGLE_TRIES = 16
 
-# A sector of 12 is rare past the cliff, so after STREAM_HEAVY_TRIES reads the heavy sector of
-# bursty takes its place (the third draw of data seed 1, at its own LBA)
-STREAM_HEAVY_TRIES = 30
+# A sector of 12 is rare past the cliff (none in 90 reads of the first chunks), so after
+# STREAM_HEAVY_TRIES reads the heavy sector of bursty takes its place (the third draw of data
+# seed 1, at its own LBA)
+STREAM_HEAVY_TRIES = 6
 STREAM_HEAVY_FALLBACK = {"data_seed": 1, "data_draw": STREAM_HEAVY}
 STREAM_HEAVY_LBA = 0x830 + STREAM_HEAVY
 
