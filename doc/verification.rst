@@ -144,9 +144,9 @@ with no flips is clean. For other needs it brackets the flip count between a
 need below and a need above the target. Past about 38 flips one flip more can
 add several passes or keep the sector from converging, so a need of 6 or more
 is then sought with one more flip at a random place. A sector that is not found
-in 300 reads stops the case. A sector of 12 is rarer, so after 30 reads the
-heavy sector of the ``bursty`` scenario (the third data draw of seed 1 at LBA
-0x832) takes its place. A noise-free chunk draws no noise, so it has no noise
+in 300 reads stops the case. A sector of 12 is rarer (none in the 120 reads of
+the four chunks below), so after 6 reads the heavy sector of the ``bursty``
+scenario (the third data draw of seed 1 at LBA 0x832) takes its place. A noise-free chunk draws no noise, so it has no noise
 seed of its own.
 
 A chunk fails when the needs that the model measures in the stream differ from
@@ -162,7 +162,49 @@ sectors with no overrun. ``THROUGHPUT_CHUNKS`` (10) and ``THROUGHPUT_FIRST``
 (0) pick the chunks, and two run at a time. A chunk keeps its model case while
 ``dv/model`` is unchanged, so a rerun only simulates.
 
-RESULTS_TOP
+Chunks 0 (4, 3, 3) and 1 (5, 5, 0) ran in each build, each alone with the
+target's test command. Every chunk passed, with the needs in the stream equal
+to the targets, a mean window load of 3.33 away from the heavy sector and 21 of
+21 sectors released once and in order. No sector of 12 was found in the 30
+reads that each chunk then allowed, so all four carry the heavy sector of
+``bursty``, and only their other 20 sectors have data of their own. A chunk took 16 to 20 minutes on the loaded machine, about 11 of
+them in the search. The chunks with 10, 0, 0 and random triples have not run,
+and in the scheduler timeline run below such streams leave sectors short.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 20 16 16 18
+
+   * - Build
+     - Chunk
+     - Head
+     - Overruns
+     - In order
+     - Checks passed
+   * - Large
+     - 0
+     - 61eab89
+     - 0
+     - 21
+     - 1,272
+   * - Large
+     - 1
+     - 1990326
+     - 0
+     - 21
+     - 1,272
+   * - Small
+     - 0
+     - 1990326
+     - 0
+     - 21
+     - 1,272
+   * - Small
+     - 1
+     - e2067c9
+     - 0
+     - 21
+     - 1,272
 
 Scheduler timeline run
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -328,6 +370,39 @@ No overrun occurred, because the forced stops freed a slot before every gate,
 so this mix does not reach the overrun path. The model left 21 (large) and 13
 (small) timing notes, each marking a decision close to a timing boundary, and
 the RTL matched the model on those reads too.
+
+Chunks from 256 on (``make overload OVERLOAD_FIRST=256``) load the block in
+bursts instead. Their sectors are read at 24 dB, where most need at most one
+outer iteration. Two bursts of 3 or 4 sectors with 36 or 40 flipped written
+bits take windows of three far past the load condition, and the host holds the
+read stream for 7 to 10 gate periods from a gate drawn from the chunk's seed.
+Gates that rise while every entry waits behind the hold overrun, and the
+sectors away from the bursts still reach the check of good data. The total test
+counts these chunks with the others. Chunk 256 gave the results below, the RTL
+equal to the model in every code and packet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 14 18 18 18
+
+   * - Build
+     - ``SC_OK`` of 21
+     - Overruns
+     - Budget stops
+     - Forced stops
+     - Good with wrong data
+   * - Large
+     - 13
+     - 5
+     - 2
+     - 1
+     - 0
+   * - Small
+     - 13
+     - 5
+     - 2
+     - 1
+     - 0
 
 Coverage
 --------

@@ -103,7 +103,7 @@ STREAM_COUNT_LIMIT = 48
 STREAM_SEARCH_LIMIT = 300
 STREAM_SINGLE_TRIES = 16
 
-# A sector of 12 is rare past the cliff (none in 90 reads of the first chunks), so after
+# A sector of 12 is rare past the cliff (none in 120 reads of the first four chunks), so after
 # STREAM_HEAVY_TRIES reads the heavy sector of bursty takes its place (the third draw of data
 # seed 1, at its own LBA)
 STREAM_HEAVY_TRIES = 6
@@ -467,7 +467,8 @@ def overload_mix_scenario(chunk, lanes, first, read_set):
     # Hold the read stream from one gate for several gate periods
     periods = int(rng.integers(OVERLOAD_HOLD_SECTORS[0], OVERLOAD_HOLD_SECTORS[1] + 1))
     held_from = int(rng.integers(0, OVERLOAD_SECTORS - periods - 1))
-    hold = (first + held_from * full, first + (held_from + periods) * full + OVERRUN_HOLD_END_CLOCKS)
+    hold = (first + held_from * full,
+            first + (held_from + periods) * full + OVERRUN_HOLD_END_CLOCKS)
     reads = []
     for k, count in enumerate(counts):
         options = flips((count, int(rng.integers(1, 1 << 16)))) if count else {}
