@@ -146,8 +146,8 @@ add several passes or keep the sector from converging, so a need of 6 or more
 is then sought with one more flip at a random place. A sector that is not found
 in 300 reads stops the case. A sector of 12 is rarer (none in the 120 reads of
 the four chunks below), so after 6 reads the heavy sector of the ``bursty``
-scenario (the third data draw of seed 1 at LBA 0x832) takes its place. A noise-free chunk draws no noise, so it has no noise
-seed of its own.
+scenario (the third data draw of seed 1 at LBA 0x832) takes its place. The
+channel is noise-free, so the chunk's noise seed has no effect.
 
 A chunk fails when the needs that the model measures in the stream differ from
 the targets, break the load condition or give a mean window load under 3.3
@@ -167,9 +167,10 @@ target's test command. Every chunk passed, with the needs in the stream equal
 to the targets, a mean window load of 3.33 away from the heavy sector and 21 of
 21 sectors released once and in order. No sector of 12 was found in the 30
 reads that each chunk then allowed, so all four carry the heavy sector of
-``bursty``, and only their other 20 sectors have data of their own. A chunk took 16 to 20 minutes on the loaded machine, about 11 of
-them in the search. The chunks with 10, 0, 0 and random triples have not run,
-and in the scheduler timeline run below such streams leave sectors short.
+``bursty``, and only their other 20 sectors have data of their own. A chunk
+took 16 to 20 minutes on the loaded machine, about 11 of them in the search.
+The chunks with 2, 4, 4, 10, 0, 0 and random triples have not run, and in the
+scheduler timeline run below the 10, 0, 0 streams leave sectors short.
 
 .. list-table::
    :header-rows: 1
@@ -228,7 +229,8 @@ the load condition, when an edge stream averages under 3.3, or when a sector
 overruns, is forced to stop, hits its budget or leaves with another iteration
 count than it needs. The timeline jumps over clocks at which it can only count
 the age. The first chunk of every family also runs its first 40 sectors clock
-by clock, and the two must give the same events. ``THROUGHPUT_MODEL_ARGS``
+by clock, and the two must give the same events, as they must on a random
+stream with forced stops in ``test_isched.py::test_timeline_skip_idle``. ``THROUGHPUT_MODEL_ARGS``
 passes ``--sectors``, ``--review-sectors`` and ``--seed``.
 
 The run of seed 1 on head 02d1c0e (353 s on one job) gave the results below.

@@ -681,6 +681,26 @@ def test_edge_of_load(build, name, needs):
 
 
 @pytest.mark.parametrize("build", ["large", "small"])
+def test_timeline_skip_idle(build):
+    """The jump over idle clocks leaves every event where the clock-by-clock timeline has it."""
+    c = BUILDS[build]
+    rng = random.Random(11)
+    needs = [rng.choice([0, 1, 3, 4, 7, 10, 12]) for _ in range(30)]
+    logs = []
+    for skip_idle in (False, True):
+        sectors = stream(build, needs)
+        for sector in sectors:
+            sector.place_reports()
+        model = Timeline(build, [12] * 4, c["drain"])
+        model.skip_idle = skip_idle
+        logs.append(model.run(sectors, sectors[-1].arrive + 80 * c["siso"]))
+    kinds = sorted({event[0] for event in logs[0]})
+    print(f"[isched] {build}: {len(logs[0])} events of kinds {kinds} in both runs", flush=True)
+    assert "forced" in kinds and len([e for e in logs[0] if e[0] == "release"]) == len(needs)
+    assert logs[0] == logs[1]
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
 def test_forced_stop_exact(build):
     rng = random.Random(7)
     needs = [rng.choice([0, 5, 8, 11, 12, 12]) for _ in range(20)]
