@@ -233,7 +233,8 @@ by clock, and the two must give the same events, as they must on a random
 stream with forced stops in ``test_isched.py::test_timeline_skip_idle``. ``THROUGHPUT_MODEL_ARGS``
 passes ``--sectors``, ``--review-sectors`` and ``--seed``.
 
-The run of seed 1 on head 02d1c0e (353 s on one job) gave the results below.
+The run of seed 1 gave the results below, on head 02d1c0e (353 s on one job)
+and again on head dee4e78 (105 s on two jobs).
 No sector overran, but the scheduler stopped sectors short of their need in 23
 (large) and 19 (small) of the 200 edge chunks, all of them 10, 0, 0 or a random
 triple with a 7 or more. The review streams and the other edge families left

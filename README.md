@@ -100,7 +100,7 @@ Every figure below was printed by the test named beside it, which `make test` ru
 | Decoder model, `rs_parity` 16 against 64 at the same noise (20 sectors, sigma 0.415) | 14 of 20 against 11 of 20 converge | | `test_model_decoder.py -k short_parity` |
 | Recovery rate: first reads failing, and of those recovered by combining up to four reads with erasure RS (target 90 %), with the reset `erase_cap` of 24. The retry procedure of `doc/interface.rst` writes `CTRL.RELEASE_HELD` after a failed read with more than 400 unsatisfied checks, and the plain rule never does | Procedure: at 17.33 dB, 100 of 570 (17.5 %), every one held, then 100 of 100 recovered (100 %), every one with two reads. The slot was released for 1 sector (before its second read). Plain rule: at 17.33 dB, 100 of 520 (19.2 %), every one held, then 97 of 100 recovered (97.0 %), every one with two reads | Procedure: at 17.60 dB, 100 of 860 (11.6 %), every one held, then 100 of 100 recovered (100 %), 96 with two reads, 3 with three and 1 with four. The slot was released for 28 sectors, 29 times (25 before the second read only, 2 before the third only, 1 before both), and all 28 were recovered. Plain rule: at 17.60 dB, 100 of 790 (12.7 %), every one held, then 72 of 100 recovered (72.0 %, target missed), every one with two reads | Procedure: `make recovery-rate RECOVERY_ARGS="--snr 17.33 --seed 54" MODEL_JOBS=1` for the large build (model only, head 9790fa2, seeds 54 to 110, 2,486 s) and `make recovery-rate RECOVERY_ARGS="--lanes 4 --snr 17.6 --seed 80" MODEL_JOBS=1` for the small build (model only, head 9790fa2, seeds 80 to 165, 4,707 s), the two runs sharing two cores. Their seeds are apart from those on which the limit of 400 was chosen. The failed first reads ended at 37 to 338 unsatisfied checks or at 492 in the large build, and at 33 to 349 or at 443 to 716 in the small build. Plain rule, run before the procedure was modelled (the same as `--plain`): `make recovery-rate RECOVERY_ARGS="--snr 17.33"` for the large build (model only, head 827b0c7, seeds 1 to 51 and 53, chunks of 10 sectors, 3 jobs, 2,571 s). 17.33 dB fails about one first read in five, not one in ten. The three sectors not recovered failed RS on all four reads. `make recovery-rate RECOVERY_ARGS="--lanes 4 --snr 17.6" MODEL_JOBS=2` for the small build (model only, head a8ff900, seeds 1 to 79, 2,116 s), after a scan that gave 27.5 % at 17.5 dB and 5.0 % at 17.7 dB. The 28 sectors not recovered failed RS on all four reads |
 | Throughput at the edge of the load condition: chunks of 21 sectors at full rate, every window of three at exactly 10 outer iterations away from one sector of 12 (needs 4, 3, 3 in chunk 0 and 5, 5, 0 in chunk 1), each sector with data of its own | 42 sectors, no overrun, 42 of 42 released once and in order, equal to the model, mean window load 3.33 | same, 42 sectors, 42 of 42 in order | `make throughput` chunks 0 and 1, each run alone by the target's test command (heads 61eab89, 1990326 and e2067c9), 16 to 20 minutes a chunk on the loaded machine, about 11 of them in the search for the sectors. The 200-sector figure has not been run |
-| Throughput, scheduler timeline alone: 100,000 sectors a build at the edge of the load condition and 20,000 of the design review's patterns | No overrun, but 43 budget stops and 34 forced stops in the 10, 0, 0 streams and random triples (known issues) | No overrun, but 35 budget stops in the same families | `make throughput-model THROUGHPUT_JOBS=1` (seed 1, head 02d1c0e, 353 s) |
+| Throughput, scheduler timeline alone: 100,000 sectors a build at the edge of the load condition and 20,000 of the design review's patterns | No overrun, but 43 budget stops and 34 forced stops in the 10, 0, 0 streams and random triples (known issues) | No overrun, but 35 budget stops in the same families | `make throughput-model` (seed 1, head dee4e78, 105 s on two jobs, the same as on head 02d1c0e on one job) |
 | Latency, last sample of a clean sector to its last data beat (limit 1,500) | 872 clocks | 869 clocks | `latency` scenario of `make test-top-long` (`JH_TOP_SCENARIOS=latency`, head 5a3688e) |
 | CI, `.ci/run` on two cores (`taskset -c 0,1`) from a clean clone with an empty HOME, other work on the other six cores (aim 5,400 s, limit 7,200 s) | 4,312 s: install 2 s, lint 61, elab 277, test 3,012 (5,784 s of processor time), formal 80, coverage 5 and mutants 875 | | `taskset -c 0,1` on a copy of `.ci/run` that goes on past a failed step, head a8ff900. The coverage step stopped on a test-plan name that was not a cover point, fixed in the test plan alone, and was run again on the same data. The mutants step was then run alone in the same clone. Head f813d58, before the cuts of the SECDED and saturation runs, the testbench coverage and the decoder's elaboration, and before the three large-build scenarios joined, took 4,835 s (elab 360, test 3,238, mutants 1,051) |
 | RTL coverage, Verilator line and branch points, both builds together (target 90 %), and the test plan's cover points | 99.2 % of 7,233 lines, 99.0 % of 8,635 branches, 109 of 109 cover points hit (108 of them named in the test plan) | | `make test COVERAGE=1` with `make formal COVERAGE=1`, then `make coverage`, in the two-core `.ci/run` on head a8ff900 (lowest unit: jh_vit 97.3 % and 97.1 %) |
@@ -178,7 +178,7 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Fixed-point loss | The full run (3,000 sectors at each of 17.3 to 17.7 dB) was not made. A reduced run of 20 sectors at each of 17.2, 17.4 and 17.6 dB (`make fixed-point-loss MODEL_JOBS=1 FIXED_POINT_ARGS="--sectors 20 --chunk-sectors 10 --snr 17.2 17.4 17.6"`, head 827b0c7, seeds 1 and 2) gave failure rates of 60, 10 and 0 % in fixed point against 55, 5 and 0 % in floating point. These points do not resolve the 1 % failure rate of the target, so the target is not measured |
 | Recovery rate and throughput | The recovery-rate figure was read at 17.33 dB, where one first read in five fails, because the scan of the present head found no failures at 17.88 dB and 17.4 dB gave 5 %; a run at the one-in-ten point needs about 1,000 first reads. With the plain rule the small build recovers 72 of 100 failed first reads at 17.6 dB, against the 90 % target, and in both builds no sector that two reads left failed was recovered by a third or fourth read, because each of those sectors holds a read on which the timing loop lost lock (next row). The retry procedure of `doc/interface.rst` recovered 100 of 100 in both builds on fresh seeds, but it is host software, so the block meets the target only with firmware that follows it. The read model takes about 2.6 s of processor time a sector in the fixed-point run at 17.4 dB, which reads the front ends of 20 sectors at once (`taskset -c 3 python3 scripts/fixed_point_loss.py --jobs 1 --sectors 20 --chunk-sectors 20 --snr 17.4`), against 4.7 s for the same 20 sectors read one at a time by head 0bb4cc5 right before it. The machine carried other runs at the time, and earlier pairs of runs gave 3.2 to 3.9 s against 2.3 to 2.5 s. About 1.4 s of a sector is the waveform, mostly tanh evaluations that batching does not reduce, 0.7 s is the two loops (fixed and floating point) and 0.3 s is the front end. The loop, the re-reads of `recovery_rate.py` and the scenario case writers (the throughput and overload chunks among them) still read one sector at a time, so they gain less. The case of `overload_chunk_0` in the large build (`jh_model.build_case`) took 70 s of processor time against 88 s on head 0bb4cc5, and its files were the same byte for byte. |
 | Combining after a loss of lock | On a few reads the timing loop loses lock. Its frequency register ends at 827 to 5,676 (1/256 PI step a clock) against at most 209 on a locked read, and 1,962 to 17,674 of the 35,328 written bits come out wrong against at most 795. The merge adds such a read to the held slot like any other, so every later combined read carries its samples and fails RS. This is why no third or fourth read recovers a sector. In the small build at 17.6 dB (seeds 1 to 20, 200 sectors, the plain rule of `scripts/recovery_rate.py`), 11 of 278 reads lost lock, and 26 first reads failed. Sixteen were recovered, each with two reads. Each of the 10 left held a read that lost lock (the first read in 9, the second in 1), and every failed sector without one was recovered with two reads. In the large build at 17.33 dB, 3 of the 510 first reads of seeds 1 to 51 lost lock (sector 6 of seed 16, sector 0 of seed 19 and sector 0 of seed 26), as many as the sectors that its plain-rule recovery-rate run left failed, and each of them failed all four reads. The other suspects were ruled out on sector 5 of seed 1 (small build), whose second read lost lock. The held slot took every retry (read counts 2, 3 and 4 at every codeword bit, sample sums within 307 of zero), and the erasure decode fell back to errors-only, as `doc/rs_decoder.rst` requires, because the symbol errors outside the 24 flags were far past the parity (2e + f of 296 to 5,424 against 2t = 40). Two merged locked reads of sector 6 of seed 2 at 17.0 dB left a residual variance of 133 per read against 127 for one read, where the same noise twice would double it, so the retries have independent noise. The block has no rule that keeps a read that lost lock out of the held slot, and the RTL merges as the model does. The retry procedure of `doc/interface.rst` works around it in the host. Firmware writes `CTRL.RELEASE_HELD` after a failed read whose status reports more than 400 unsatisfied checks, so the next retry is decoded alone. The limit was chosen on the same 26 small-build sectors, where failed locked first reads ended at 40 to 399 and failed reads that lost lock or held one at 450 to 761. There it recovered all 26, 24 with two reads and 2 with three, and a limit of 500 recovered 25. On fresh seeds it recovered 100 of 100 in each build (Measured results). A read that lost lock with 400 or fewer unsatisfied checks would still stay in the slot, although none was seen (reads that lost lock ended at 614 to 700 in the lock-loss runs below). Keeping a read whose frequency register ends above 400 out of the merge and out of the held slot also recovered all 26 in the model, but it is not specified, because the merge writes the held slot in place while the retry streams, so hardware would have to flag the loss of lock before the merge reaches the samples after it. Slower tracking gains do not avoid the loss of lock in the model. `make lock-loss MODEL_JOBS=1 LOCK_LOSS_ARGS="--lanes 4 --snr 17.6 --gains 4,9 5,11 --seed 1 --chunks 30 --ppm 400 -400 --ppm-snr 17.6 --ppm-sectors 4"` (small build, head ced34b4, stopped after seed 10 for time) and the same with `--gains 4,10 --chunks 10` read the first reads of sectors 0 to 9 of seeds 1 to 10 at each pair of `timing_kp_track` and `timing_ki_track`. The reset gains of 4 and 9 lost lock on 5 of 100 reads and failed 14. Gains of 5 and 11 lost lock on 8 and failed all 100, and 4 and 10 lost lock on 5 and failed 42. The reads that lost lock were mostly the same sectors at every pair. With the slower gains the failed locked reads ended at up to 470 (5 and 11) and 571 (4 and 10) unsatisfied checks, so the limit of 400 holds only for the reset gains. At 400 ppm and -400 ppm (sectors 0 to 3 of seed 1 at 17.6 dB) no pair lost lock, and the frequency register ended 104 to 113 higher on average at 400 ppm than at -400 ppm at every pair. Those 8 reads failed 1 time at 4 and 9, 6 times at 4 and 10 and 8 times at 5 and 11. The reset values, the RTL and the gains of the specification are unchanged, and `test_tr.py` was not run at the slower gains |
-| Throughput at the edge of the load condition | The scheduler stops some sectors short of their need in streams that meet the load condition. A sector that needs 7 to 10 iterations right behind a sector of 12 runs as the younger active sector while fewer than two slots or entries are free, so its budget is halved to 6, and in the large build a sector of 10 after it can then be forced to stop after one iteration. `make throughput-model` (seed 1, head 02d1c0e) found no overrun in 120,000 sectors a build, but 43 budget stops and 34 forced stops in the large build and 35 budget stops in the small build, all in the 10, 0, 0 streams and random triples with a 7 or more. `test_isched.py::test_edge_of_load` holds the shortest such streams on `jh_isched`, which gives the same events as the timeline (strict xfail). The dynamic budget rule of `doc/scheduler.rst` must change for the block to meet the target |
+| Throughput at the edge of the load condition | The scheduler stops some sectors short of their need in streams that meet the load condition. A sector that needs 7 to 10 iterations right behind a sector of 12 runs as the younger active sector while fewer than two slots or entries are free, so its budget is halved to 6, and in the large build a sector of 10 after it can then be forced to stop after one iteration. `make throughput-model` (seed 1, head dee4e78) found no overrun in 120,000 sectors a build, but 43 budget stops and 34 forced stops in the large build and 35 budget stops in the small build, all in the 10, 0, 0 streams and random triples with a 7 or more. `test_isched.py::test_edge_of_load` holds the shortest such streams on `jh_isched`, which gives the same events as the timeline (strict xfail). The dynamic budget rule of `doc/scheduler.rst` must change for the block to meet the target |
 | 5,000-sector overload | `make overload` is built (`doc/verification.rst`), but 9 chunks of 21 sectors a build ran on head 35266d6, 189 sectors in each build against 5,000, so its total test fails on the sector count. In those chunks (17.32 to 17.70 dB, every window of three over the load condition) every chunk passed, the RTL and the model gave the same code and data for every sector, 86 (large) and 50 (small) sectors ended `SC_OK`, and none of them was delivered with data that differ from the data written, in the RTL or in the model. The 4,811 sectors a build that are left are about 230 chunks, which took 3 to 11 minutes each with two jobs on the shared machine. Most sectors end `SC_FAILED` under this load, because the scheduler halves budgets and stops older sectors early (113 and 123 forced stops), so fewer than half the sectors reach the check of good data. No overrun occurred, so those chunks do not cover the overrun path. The mixed chunks from 256 on do: chunk 256 ended 13 of 21 sectors `SC_OK` with 5 overruns in the large build, the RTL equal to the model (head 1990326) |
 | Testbench length | The ADC model (`dv/tb/top/tb_adc_model.sv`) streams `wave.bin` through a 2^22-point ring and the expected results are loaded one read at a time, so a scenario is limited to 256 reads (the 8-bit tag), about 1.15 M clocks at full rate in the large build, and `wave.bin` must stay under 2 GB for the seek offset. `test_model_scenarios.py` still checks the former 2^25-point waveform limit |
 | Viterbi whitening | The lag-5 and lag-6 terms are left out to stay at 16 states |
