@@ -169,8 +169,11 @@ to the targets, a mean window load of 3.33 away from the heavy sector and 21 of
 reads that each chunk then allowed, so all four carry the heavy sector of
 ``bursty``, and only their other 20 sectors have data of their own. A chunk
 took 16 to 20 minutes on the loaded machine, about 11 of them in the search.
-The chunks with 2, 4, 4, 10, 0, 0 and random triples have not run, and in the
-scheduler timeline run below the 10, 0, 0 streams leave sectors short.
+The chunks with 2, 4, 4, 10, 0, 0 and random triples have not run. The
+scheduler timeline leaves every sector of chunks 0 to 11 at its need in both
+builds, because none of them holds a sector of 7 or more right behind the
+sector of 12, or enough sectors of 10 ahead of it (next section), so these
+chunks do not reach the budget stops that the timeline run found.
 
 .. list-table::
    :header-rows: 1
