@@ -2,7 +2,6 @@
 """Scheduler timeline at the edge of the load condition"""
 
 import argparse
-import importlib.util
 import json
 import multiprocessing
 import subprocess
@@ -16,11 +15,7 @@ ROOT = Path(__file__).resolve().parents[1]
 sys.path[:0] = [str(ROOT / "dv" / "model"), str(ROOT / "dv" / "tests")]
 
 import jh_scenarios  # noqa: E402
-
-# Load the timeline of the scheduler test by its path, as scripts/ holds no module of that name
-spec = importlib.util.spec_from_file_location("test_isched", ROOT / "dv" / "tests" / "test_isched.py")
-isched = importlib.util.module_from_spec(spec)
-spec.loader.exec_module(isched)
+import test_isched as isched  # noqa: E402
 
 BUILDS = ["large", "small"]
 MAX_ITERATIONS = 12
