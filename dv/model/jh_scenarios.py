@@ -312,6 +312,8 @@ def stream_scenario(chunk, lanes, first, read_set):
         try:
             options, tries = sector_for_need(lanes, lba, need, rng, limit)
         except RuntimeError:
+            if need != STREAM_HEAVY_NEED:
+                raise
             lba = STREAM_HEAVY_LBA
             options, tries = dict(STREAM_HEAVY_FALLBACK, **flips(*BURST_HEAVY[lanes])), limit
         print(f"[stream] sector {k}: need {need} after {tries} tries, LBA 0x{lba:x}, {options}",
