@@ -116,6 +116,10 @@ directed register checks, because the base run makes them on the same traffic
 and no SECDED or saturation check depends on them. The test still requires a
 pass of every check that the shortened run makes, not only of its own group.
 
+The slot, hard and context placements need a read that iterates, because only
+the loop reads those words. The large build's base scenario has one, and the
+small build's has a third read for it, a sector with 20 flipped written bits
+that needs 3 outer iterations. A placement that finds no such read fails.
 Each placement keeps a run of its own, so that a read with ``memory_corrected``
 set names the word kind that set it. The write phase is kept, because the
 block numbers the read tags after the five write descriptors and the case
@@ -124,88 +128,153 @@ gives every expected tag in that numbering.
 Throughput run
 ~~~~~~~~~~~~~~
 
-``make throughput`` runs the throughput target over random bursty streams
-outside CI. Each chunk is a scenario of its own (``throughput_<n>`` in
-``dv/model/jh_scenarios.py``, seeded by ``n``) with 21 sectors at full rate on
-a noise-free channel. Sector 2 is the heavy sector of the ``bursty`` scenario,
-which needs 12 iterations in both builds. Every other sector flips a random
-count of written bits at random places, and a count that could take a window
-of three sectors past the load condition is redrawn from the lightest counts.
-The bound of each count is the largest need that the model showed for it over
-a few seeds. The table also gives the needs seen over the ten large chunks
-``throughput_0`` to ``throughput_9``. The sector data is the same in every
-chunk, because the model draws it from one seed.
+``make throughput`` runs the throughput target at the edge of the load
+condition outside CI. Each chunk is a scenario of its own (``throughput_<n>``
+in ``dv/model/jh_scenarios.py``) with 21 sectors at full rate on a noise-free
+channel. Chunk n repeats the needs 4, 3, 3 (n mod 5 = 0), 5, 5, 0 (1),
+10, 0, 0 (2), 2, 4, 4 (3) or a random triple that sums to 10 (4), at a phase
+drawn from its seed (2^21 + n). Every window of three sectors then needs
+exactly 10 outer iterations. One sector of 12 takes the place of a sector whose
+neighbour pairs, in the three windows that hold it, sum to 7 or less.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 30 30
+Every sector has data and flipped written bits of its own, drawn from the
+chunk's seed. The case writer reads each sector alone with the read model until
+it needs exactly its target. For a need of 0 it draws new data until a sector
+with no flips is clean. For other needs it brackets the flip count between a
+need below and a need above the target. Past about 38 flips one flip more can
+add several passes or keep the sector from converging, so a need of 6 or more
+is then sought with one more flip at a random place. A sector that is not found
+in 300 reads stops the case. A sector of 12 is rarer (none in the 120 reads of
+the four chunks below), so after 6 reads the heavy sector of the ``bursty``
+scenario (the third data draw of seed 1 at LBA 0x832) takes its place. The
+channel is noise-free, so the chunk's noise seed has no effect.
 
-   * - Written bits flipped
-     - Bound used
-     - Needs seen
-   * - 0
-     - 0
-     - 0 or 1
-   * - 1
-     - 1
-     - 1
-   * - 4
-     - 2
-     - 1 or 2
-   * - 10
-     - 3
-     - 1 or 2
-   * - 14
-     - 3
-     - 1 to 3
-   * - 20
-     - 4
-     - 2 or 3
-   * - 26
-     - 5
-     - 2 to 4
-   * - 39 in the large build and 40 in the small (the heavy sector)
-     - 12
-     - 12
-
-The bounds are not a guarantee, and a sector with no flips can need one
-iteration. The chunk therefore checks the needs that the model measures
-against the load condition before the testbench runs, and a chunk that breaks
-it fails. In the ten large chunks no window of three light sectors needs more
-than 7 iterations, so the streams load the block well below the average of
-3.5 that the load condition allows, except next to the heavy sector.
-
-A chunk passes when the model ends every read with ``SC_OK`` at its needed
+A chunk fails when the needs that the model measures in the stream differ from
+the targets, break the load condition or give a mean window load under 3.3
+outer iterations a sector away from the windows that hold the heavy sector.
+It then passes when the model ends every read with ``SC_OK`` at its needed
 iteration count, the testbench passes every check, ``STAT_OVERRUNS`` reads 0
 and the TUSER tags on the read stream are the read tags in order, once each.
-Each passing chunk writes ``result.json`` with the commit it ran on. The
-target then totals, for each build, the chunks of the present commit, which
-must reach 200 sectors with no overrun. ``THROUGHPUT_CHUNKS`` (10) and
-``THROUGHPUT_FIRST`` (0) pick the chunks, and two run at a time. A chunk keeps
-its model case while ``dv/model`` is unchanged, so a rerun only simulates.
+The test prints the mean and largest window load beside the result. Each
+passing chunk writes ``result.json`` with the commit it ran on. The target then
+totals, for each build, the chunks of the present commit, which must reach 200
+sectors with no overrun. ``THROUGHPUT_CHUNKS`` (10) and ``THROUGHPUT_FIRST``
+(0) pick the chunks, and two run at a time. A chunk keeps its model case while
+``dv/model`` is unchanged, so a rerun only simulates.
 
-The last run of chunks 0 to 9 gave the results below. Every chunk passed, and
-the model ended every read ``SC_OK`` at its needed count.
+Chunks 0 (4, 3, 3) and 1 (5, 5, 0) ran in each build, each alone with the
+target's test command. Every chunk passed, with the needs in the stream equal
+to the targets, a mean window load of 3.33 away from the heavy sector and 21 of
+21 sectors released once and in order. No sector of 12 was found in the 30
+reads that each chunk then allowed, so all four carry the heavy sector of
+``bursty``, and only their other 20 sectors have data of their own. A chunk
+took 16 to 20 minutes on the loaded machine, about 11 of them in the search.
+The chunks with 2, 4, 4, 10, 0, 0 and random triples have not run. The
+scheduler timeline leaves every sector of chunks 0 to 11 at its need in both
+builds, because none of them holds a sector of 7 or more right behind the
+sector of 12, or enough sectors of 10 ahead of it (next section), so these
+chunks do not reach the budget stops that the timeline run found.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 20 20 20 20
+   :widths: 16 14 20 16 16 18
 
    * - Build
-     - Chunks
-     - Sectors
+     - Chunk
+     - Head
      - Overruns
-     - Sectors in order
+     - In order
+     - Checks passed
    * - Large
-     - 10
-     - 210
      - 0
-     - 210
+     - 61eab89
+     - 0
+     - 21
+     - 1,272
+   * - Large
+     - 1
+     - 1990326
+     - 0
+     - 21
+     - 1,272
    * - Small
-     - 10
-     - 210
      - 0
-     - 210
+     - 1990326
+     - 0
+     - 21
+     - 1,272
+   * - Small
+     - 1
+     - e2067c9
+     - 0
+     - 21
+     - 1,272
+
+Scheduler timeline run
+~~~~~~~~~~~~~~~~~~~~~~
+
+``make throughput-model`` (``scripts/throughput_model.py``) runs the scheduler
+timeline of ``test_isched.py`` over far longer streams than the testbench can
+hold. ``test_isched.py`` compares the events of the same timeline with
+``jh_isched``. The run takes the sectors of a build in chunks of 500 at full
+rate, with a budget of 12, an entry release ``DRAIN_CLOCKS`` after each
+release and a clean sector for a need of 0. Each chunk draws its stream from
+the seed, the build and its number, runs on one of ``THROUGHPUT_JOBS`` jobs and
+appends a row to ``build/throughput_model.jsonl``.
+
+The edge streams (100,000 sectors a build) are the five families of the
+throughput chunks, with a sector of 12 every 32 to 40 sectors. The review
+streams (20,000 sectors a build) are the patterns of the design review: 4, 1
+and 6, 3, 1 repeated, a sector of 12 among neighbours at 3.5 (4, 3, 3 with the
+heavy sector in place of a 3, so that every pair beside it sums to 7) and 1, 1,
+12, 1 with a 12 every 32 to 40 sectors. A chunk fails when its stream breaks
+the load condition, when an edge stream averages under 3.3, or when a sector
+overruns, is forced to stop, hits its budget or leaves with another iteration
+count than it needs. The timeline jumps over clocks at which it can only count
+the age. The first chunk of every family also runs its first 40 sectors clock
+by clock, and the two must give the same events, as they must on a random
+stream with forced stops in ``test_isched.py::test_timeline_skip_idle``. ``THROUGHPUT_MODEL_ARGS``
+passes ``--sectors``, ``--review-sectors`` and ``--seed``.
+
+The run of seed 1 gave the results below, on head 02d1c0e (353 s on one job)
+and again on head dee4e78 (105 s on two jobs).
+No sector overran, but the scheduler stopped sectors short of their need in 23
+(large) and 19 (small) of the 200 edge chunks, all of them 10, 0, 0 or a random
+triple with a 7 or more. The review streams and the other edge families left
+every sector at its need.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 16 16 18 18
+
+   * - Build
+     - Sectors (edge)
+     - Sectors of 12
+     - Overruns
+     - Budget stops
+     - Forced stops
+   * - Large
+     - 120,000 (100,000)
+     - 2,992
+     - 0
+     - 43
+     - 34
+   * - Small
+     - 120,000 (100,000)
+     - 2,992
+     - 0
+     - 35
+     - 0
+
+Every short sector sits just behind a sector of 12. It runs as the younger
+active sector while fewer than two slots or entries are free, so its budget is
+halved to 6 although it needs 7 to 10. In the large build a sector of 10 that
+follows it is then forced to stop after one iteration.
+``test_isched.py::test_edge_of_load`` runs the shortest such streams on
+``jh_isched``: 0, 3, 7 repeated with a 12 in place of the second 3 in both
+builds, and nine 10, 0, 0 ahead of a 12 in the large build. The RTL gives the
+same events as the timeline. The test is a strict expected failure until the
+budget rule changes.
 
 Overload run
 ~~~~~~~~~~~~
@@ -307,6 +376,39 @@ No overrun occurred, because the forced stops freed a slot before every gate,
 so this mix does not reach the overrun path. The model left 21 (large) and 13
 (small) timing notes, each marking a decision close to a timing boundary, and
 the RTL matched the model on those reads too.
+
+Chunks from 256 on (``make overload OVERLOAD_FIRST=256``) load the block in
+bursts instead. Their sectors are read at 24 dB, where most need at most one
+outer iteration. Two bursts of 3 or 4 sectors with 36 or 40 flipped written
+bits take windows of three far past the load condition, and the host holds the
+read stream for 7 to 10 gate periods from a gate drawn from the chunk's seed.
+Gates that rise while every entry waits behind the hold overrun, and the
+sectors away from the bursts still reach the check of good data. The total test
+counts these chunks with the others. Chunk 256 gave the results below, the RTL
+equal to the model in every code and packet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 14 18 18 18
+
+   * - Build
+     - ``SC_OK`` of 21
+     - Overruns
+     - Budget stops
+     - Forced stops
+     - Good with wrong data
+   * - Large
+     - 13
+     - 5
+     - 2
+     - 1
+     - 0
+   * - Small
+     - 13
+     - 5
+     - 2
+     - 1
+     - 0
 
 Coverage
 --------
@@ -607,8 +709,9 @@ Features
        ``test_top_interrupts``
      - none
    * - Throughput at full rate and under bursts
-     - ``fullrate``, ``bursty`` scenarios,
-       ``test_isched.py::test_one_sector_of_twelve``
+     - ``fullrate``, ``bursty`` scenarios, ``make throughput``,
+       ``make throughput-model``,
+       ``test_isched.py::test_one_sector_of_twelve``, ``test_edge_of_load``
      - none
    * - Latency of a clean sector
      - ``test_top.py::test_top`` (``base`` and ``latency`` scenarios),
@@ -722,7 +825,7 @@ The rows follow the Errors table of the specification.
        and the ``test_sbuf_merge_*`` tests (slot words during a merge),
        ``test_isched.py::test_one_sector_of_twelve`` (the release flag),
        ``test_top.py::test_top_secded`` (mixed, entry, slot, hard and context
-       placements, the last three in the large build only)
+       placements)
      - ``jh_sbuf_llr.DecoderReadCorrected_C``,
        ``jh_sbuf_llr.ExtrinsicReadCorrected_C`` (the L_s-only read of a last
        touch), ``jh_sbuf_llr.PriorCorrected_C``,
@@ -1009,9 +1112,11 @@ These cases have a test that still fails, marked xfail:
 * the second fragment of a split read in the large build with a 255-bit split
   preamble at 300 ppm, which ends its preamble about 13.5 PI steps off against
   a bound of 10 (``test_tr.py::test_tr_split_restarts_loop``),
-* the slot, hard and context placements of ``test_top.py::test_top_secded`` in
-  the small build, where no read of the base scenario iterates, so those
-  placements read no such word.
+* a sector that needs 7 to 10 iterations right behind a sector of 12, within
+  the load condition, whose halved budget stops it short
+  (``test_isched.py::test_edge_of_load``).
+
+``make throughput-model`` fails for the same reason.
 
 The total test of ``make overload`` fails on its sector count, because 189
 sectors of each build have run on one commit against the 5,000 it needs.

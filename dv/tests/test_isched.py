@@ -204,7 +204,9 @@ class Timeline:
         windows = {t for s in sectors for t in (s.window_at, s.window2_at) if t >= 0}
         fragments = {s.fragment_at for s in sectors if s.fragment_at >= 0}
         log = []
-        for t in range(cycles):
+        events = {t for s in sectors for t in (s.start, s.arrive, s.fragment_at, s.window2_at)}
+        events |= reports | syncs | windows | self.merge_starts | self.release_held | {self.flush_at}
+        for t in self.clocks(cycles, events):
             c = self.c
             free_slots = self.slot_own.count(FREE)
             free_entries = self.entry_own.count(FREE)
@@ -401,6 +403,40 @@ class Timeline:
                 log.append(("held", t + 1) + held)
                 self.held_seen = held
         return log
+
+    # Long runs jump over clocks that change nothing but the age counter
+    skip_idle = False
+
+    def clocks(self, cycles, events):
+        """Every clock of the run, or with skip_idle only those at which the timeline can act."""
+        pending = sorted(t for t in events if t >= 0)
+        index = 0
+        t = 0
+        while t < cycles:
+            yield t
+            t += 1
+            if not self.skip_idle:
+                continue
+            while index < len(pending) and pending[index] < t:
+                index += 1
+            later = self.next_action(t, pending[index] if index < len(pending) else cycles)
+            self.age = min(self.age + later - t, AGE_MAX)
+            t = later
+
+    def next_action(self, t, event):
+        """First clock from t at which the loop, the release or the RS decoder acts, or event."""
+        if self.rows and self.rows[0].state == DONE:
+            return t
+        if self.loop == "close":
+            return t
+        if self.loop == "open" and (self.active or any(r.state == WAITING for r in self.rows)):
+            return t
+        candidates = [event] + list(self.frees)
+        if self.loop == "run":
+            candidates.append(self.close_at - 1)
+        if self.merge is not None:
+            candidates.append(self.merge[1])
+        return max(min(candidates), t)
 
     def close(self, r, ended):
         """Close a sector in arrival: clean, or ended as missed or aborted."""
@@ -648,6 +684,58 @@ def test_one_sector_of_twelve(build):
     assert reported > 0 and flagged == reported, (reported, flagged)
     for e in releases:
         assert e[4] == SC_OK and e[6] == needs[e[2]], e
+
+
+class LoadTargetMissed(AssertionError):
+    """The throughput target missed, as against the timeline differing from the RTL."""
+
+
+# Streams that meet the load condition at its edge. In the first two the 7 behind the 12 runs as
+# the younger sector while fewer than two slots or entries are free, so its budget is halved. In
+# the third, after nine sectors of 10 ahead of the 12, the 10 behind it hits the halved budget
+# and the next 10 is forced to stop after one iteration.
+EDGE_BEHIND_TWELVE = [0, 3, 7, 0, 12, 7] + [0, 3, 7] * 6
+EDGE_TENS = [10, 0, 0] * 9 + [12, 0, 0] + [10, 0, 0] * 2
+
+
+@pytest.mark.xfail(raises=LoadTargetMissed, strict=True,
+                   reason="the younger sector's halved budget and the forced stop leave sectors "
+                          "short of their need within the load condition")
+@pytest.mark.parametrize("build,name,needs", [("large", "seven", EDGE_BEHIND_TWELVE),
+                                              ("small", "seven", EDGE_BEHIND_TWELVE),
+                                              ("large", "tens", EDGE_TENS)])
+def test_edge_of_load(build, name, needs):
+    sectors = stream(build, needs)
+    releases, events = run_case(f"edge_{name}_{build}", build, sectors)
+    assert len(releases) == len(needs)
+    short = [e for e in releases if e[6] != needs[e[2]] or e[7] or e[4] != SC_OK]
+    for e in short:
+        print(f"[isched] edge_{name}_{build}: tag {e[2]} needs {needs[e[2]]}, left after "
+              f"{e[6]} iterations with budget_hit {e[7]}", flush=True)
+    stops = [e for e in events if e[0] in ("forced", "overrun")]
+    if short or stops:
+        raise LoadTargetMissed(f"{len(short)} sectors left short of their need, {len(stops)} "
+                               "forced stops or overruns")
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_timeline_skip_idle(build):
+    """The jump over idle clocks leaves every event where the clock-by-clock timeline has it."""
+    c = BUILDS[build]
+    rng = random.Random(11)
+    needs = [rng.choice([0, 1, 3, 4, 7, 10, 12]) for _ in range(30)]
+    logs = []
+    for skip_idle in (False, True):
+        sectors = stream(build, needs)
+        for sector in sectors:
+            sector.place_reports()
+        model = Timeline(build, [12] * 4, c["drain"])
+        model.skip_idle = skip_idle
+        logs.append(model.run(sectors, sectors[-1].arrive + 80 * c["siso"]))
+    kinds = sorted({event[0] for event in logs[0]})
+    print(f"[isched] {build}: {len(logs[0])} events of kinds {kinds} in both runs", flush=True)
+    assert "forced" in kinds and len([e for e in logs[0] if e[0] == "release"]) == len(needs)
+    assert logs[0] == logs[1]
 
 
 @pytest.mark.parametrize("build", ["large", "small"])
