@@ -230,6 +230,9 @@ package jh_pkg;
     logic [3:0]                                      timing_kp_track;
     logic [3:0]                                      timing_ki_track;
     logic [2:0]                                      plant_delay;
+    logic [11:0]                                     timing_freq_limit;
+    logic [7:0]                                      timing_lock_threshold;
+    logic [3:0]                                      timing_lock_window;
     // detector
     logic signed [3:0]                               vit_a;
     logic signed [3:0]                               vit_b;

@@ -53,7 +53,7 @@ module jh_regs
   localparam int unsigned COUNTER_W = 32;
   localparam logic [15:0] ID_MAGIC = 16'h4A48;
   localparam logic [7:0] ID_VERSION = 8'h01;
-  localparam int unsigned PSET_WORDS = 18;
+  localparam int unsigned PSET_WORDS = 19;
 
   // Events taken from the units, the others come from status records, write results and commits
   localparam logic [EVENTS-1:0] UNIT_EVENTS = EVENTS'((1 << EV_FLUSHED) |

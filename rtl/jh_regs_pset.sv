@@ -41,10 +41,11 @@ module jh_regs_pset
     WORD_DETECTOR  = 5'd7,
     WORD_CODE      = 5'd8,
     WORD_BIAS      = 5'd9,
-    WORD_FIR       = 5'd10
+    WORD_FIR       = 5'd10,
+    WORD_LOCK      = 5'd18
   } word_e;
 
-  localparam int unsigned WORDS = int'(WORD_FIR) + FIR_WORDS;
+  localparam int unsigned WORDS = int'(WORD_LOCK) + 1;
 
   // Reset values of every set
   function automatic jh_pset_t reset_value();
@@ -74,6 +75,9 @@ module jh_regs_pset
     value.timing_kp_track     = 4'd4;
     value.timing_ki_track     = 4'd9;
     value.plant_delay         = 3'd4;
+    value.timing_freq_limit   = 12'd512;
+    value.timing_lock_threshold = 8'd128;
+    value.timing_lock_window  = 4'd8;
     value.event_enable        = 8'hFF;
     value.long_filter_off     = 4'd8;
     value.min_sum_offset      = 3'd1;
@@ -149,6 +153,11 @@ module jh_regs_pset
           data[BIAS_W*event_index+:BIAS_W] = set.event_bias[event_index];
         end
       end
+      WORD_LOCK: begin
+        data[11:0]  = set.timing_freq_limit;
+        data[23:16] = set.timing_lock_threshold;
+        data[27:24] = set.timing_lock_window;
+      end
       default: begin
         for (int unsigned pair = 0; pair < FIR_WORDS; pair++) begin
           if (word == WORD_W'(WORD_FIR + pair)) begin
@@ -223,6 +232,11 @@ module jh_regs_pset
         for (int unsigned event_index = 0; event_index < EVENT_FILTERS; event_index++) begin
           result.event_bias[event_index] = data[BIAS_W*event_index+:BIAS_W];
         end
+      end
+      WORD_LOCK: begin
+        result.timing_freq_limit     = data[11:0];
+        result.timing_lock_threshold = data[23:16];
+        result.timing_lock_window    = data[27:24];
       end
       default: begin
         for (int unsigned pair = 0; pair < FIR_WORDS; pair++) begin

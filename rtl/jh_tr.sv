@@ -59,6 +59,7 @@ module jh_tr
   localparam int unsigned ERROR_SCALE = 4;
   localparam int unsigned UPDATE_DELAY = 3;
   localparam int unsigned FRAGMENT_GAP = 32;
+  localparam int unsigned LOCK_UNIT_SHIFT = 6;
 
   // Widths
   localparam int unsigned BLOCK_W = 14;
@@ -74,6 +75,9 @@ module jh_tr
   localparam int unsigned POS_W = 20;
   localparam int unsigned GAP_W = $clog2(FRAGMENT_GAP + 1);
   localparam int unsigned PREAMBLE_W = $bits(pset_i.preamble_bits);
+  localparam int unsigned SINCE_W = $clog2(FE_LATENCY + 1);
+  localparam int unsigned MAGNITUDE_W = 16;
+  localparam int unsigned LOCK_W = 32;
 
   typedef logic signed [CORDIC_W-1:0] cordic_t;
   typedef logic signed [IDEAL_W-1:0] ideal_t;
@@ -117,6 +121,24 @@ module jh_tr
       pos_t'(pset_i.secondary_offset) - pos_t'(rd_sector_i.split_bit) :
       pos_t'(pset_i.secondary_offset);
 
+  // Count the clocks since the read start
+  // Blocks that reach jh_tr less than FE_LATENCY clocks after rd_start_i were gated before it,
+  // so they belong to the previous read and are dropped here.
+  logic [SINCE_W-1:0] since_start_q;
+  logic own_block;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_start_q <= SINCE_W'(FE_LATENCY);
+    end else if (rd_start_i) begin
+      since_start_q <= SINCE_W'(1);
+    end else if (since_start_q != SINCE_W'(FE_LATENCY)) begin
+      since_start_q <= since_start_q + 1'b1;
+    end
+  end
+
+  assign own_block = eq_valid_i & (since_start_q == SINCE_W'(FE_LATENCY));
+
   // Sector clock and window
   logic sector_q;
   logic [BLOCK_W-1:0] block_q;
@@ -130,7 +152,7 @@ module jh_tr
   assign half_window = BLOCK_W'(pset_i.search_window >> 1);
   assign window_block = (BLOCK_W'(preamble) >= half_window) ?
       BLOCK_W'((BLOCK_W'(preamble) - half_window) >> LANE_SHIFT) : '0;
-  assign in_sector = sector_q & eq_valid_i & ~ended_q;
+  assign in_sector = sector_q & own_block & ~ended_q;
   assign window_start_o = in_sector & ~window_open_q & (block_q == window_block);
   assign window_active_o = in_sector & (window_open_q | (block_q == window_block));
   // Stop at the gate fall also when the window never opened
@@ -270,7 +292,7 @@ module jh_tr
     end else if (clear) begin
       line_q <= '0;
     end else begin
-      line_q[0] <= '{valid: in_sector, asperity: asperity_i & eq_valid_i, y: eq_sample_i};
+      line_q[0] <= '{valid: in_sector, asperity: asperity_i & own_block, y: eq_sample_i};
       for (int stage = 1; stage < EARLY_LATENCY; stage++) begin
         line_q[stage] <= line_q[stage-1];
       end
@@ -456,6 +478,16 @@ module jh_tr
   logic signed [PLANT_W-1:0] jump_plant;
   wide_t kp;
   wide_t ki;
+  wide_t freq_limit;
+  wide_t freq_next;
+  wide_t magnitude;
+  logic [LOCK_W-1:0] lock_sum_q;
+  logic [LOCK_W-1:0] lock_sum;
+  logic [LOCK_W-1:0] lock_mean;
+  logic track_error;
+  logic at_limit;
+  logic over_threshold;
+  logic lost_q;
 
   assign error_valid = t3_valid_q & ~stopping & sector_q;
   assign run = (running_q | error_valid) & ~stopping & sector_q;
@@ -473,6 +505,23 @@ module jh_tr
   // Count the jump as a correction, so that errors of blocks sampled before it
   // do not correct it again when tracking has started ahead of the jump.
   assign jump_plant = jump ? PLANT_W'(jump_signed) <<< PHASE_FRAC : '0;
+
+  // Clamp the frequency step
+  always_comb begin
+    freq_limit = wide_t'(pset_i.timing_freq_limit);
+    freq_next  = wide_t'(freq_q) - (compensated >>> ki);
+    if (freq_next > freq_limit) freq_next = freq_limit;
+    if (freq_next < -freq_limit) freq_next = -freq_limit;
+  end
+
+  // Judge the lock on every tracking error
+  assign track_error = error_valid & t3_track_q;
+  assign magnitude = (error < 0) ? -error : error;
+  assign lock_sum = lock_sum_q - (lock_sum_q >> pset_i.timing_lock_window)
+      + LOCK_W'((magnitude > wide_t'({MAGNITUDE_W{1'b1}})) ? {MAGNITUDE_W{1'b1}} : magnitude);
+  assign at_limit = (freq_next == freq_limit) || (freq_next == -freq_limit);
+  assign lock_mean = lock_sum >> (LOCK_W'(pset_i.timing_lock_window) + LOCK_UNIT_SHIFT);
+  assign over_threshold = lock_mean >= LOCK_W'(pset_i.timing_lock_threshold);
 
   // Park the phase at 0 between reads, so that no read starts where the last one ended
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -501,7 +550,8 @@ module jh_tr
       recent_q     <= '0;
       running_q    <= 1'b0;
     end else if (restart) begin
-      freq_q       <= '0;
+      // A second fragment keeps F unless its read has lost lock
+      freq_q       <= (fragment && !lost_q) ? freq_q : '0;
       plant_q      <= '0;
       plant_line_q <= '0;
       recent_q     <= '0;
@@ -511,11 +561,7 @@ module jh_tr
       recent_q     <= plant_base + PLANT_W'(correction) + jump_plant;
       plant_q      <= plant_q + PLANT_W'(correction) + jump_plant;
       if (error_valid) begin
-        wide_t freq;
-        freq = wide_t'(freq_q) - (compensated >>> ki);
-        if (freq > wide_t'(32767)) freq = wide_t'(32767);
-        if (freq < -wide_t'(32768)) freq = -wide_t'(32768);
-        freq_q    <= FREQ_W'(freq);
+        freq_q    <= FREQ_W'(freq_next);
         running_q <= 1'b1;
       end
       if (stopping) begin
@@ -525,6 +571,28 @@ module jh_tr
   end
 
   assign pi_code_o = phase_q[PHASE_W-1-:PI_W];
+
+  // Average the error magnitude of each fragment
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_sum_q <= '0;
+    end else if (restart) begin
+      lock_sum_q <= '0;
+    end else if (track_error) begin
+      lock_sum_q <= lock_sum;
+    end
+  end
+
+  // Hold the judgement until the next read
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_q <= 1'b0;
+    end else if (clear) begin
+      lost_q <= 1'b0;
+    end else if (track_error && (at_limit || over_threshold)) begin
+      lost_q <= 1'b1;
+    end
+  end
 
   // Sync mark search
   pos_t nominal;
@@ -553,7 +621,7 @@ module jh_tr
   );
 
   assign events_o = '0;
-  assign timing_lost_o = 1'b0;
+  assign timing_lost_o = lost_q;
 
   // Count gate-low clocks for the fragment gap check
   logic [GAP_W-1:0] gap_q;
@@ -578,6 +646,7 @@ module jh_tr
   `JH_ASSERT(tr_fragment_of_split_a, clk_i, rst_ni,
              fragment |-> (sector_q && rd_sector_i.split && !second_q))
   `JH_ASSERT(tr_fragment_after_gap_a, clk_i, rst_ni, fragment |-> gap_q == GAP_W'(FRAGMENT_GAP))
+  `JH_ASSERT(tr_lost_sticky_a, clk_i, rst_ni, (lost_q && !clear) |=> lost_q)
   `JH_ASSERT(tr_fragment_idle_a, clk_i, rst_ni,
              fragment |-> !(t1_valid_q || t2_valid_q || t3_valid_q || (|hold_line_q)))
 

@@ -18,7 +18,8 @@ TAP_MIN, TAP_MAX = -(1 << 21), (1 << 21) - 1
 GAIN_RESET = 16384
 GAIN_MAX = 65535
 BASE_MIN, BASE_MAX = -32768, 32767
-FREQ_MIN, FREQ_MAX = -32768, 32767
+MAGNITUDE_MAX = 65535
+LOCK_UNIT_SHIFT = 6
 FIR_INIT_W = 10
 PHASE_BITS = 15
 PHASE_CODE_SHIFT = 8
@@ -271,12 +272,15 @@ class TimingRecovery:
         self.phi = 0
         self.clock_number = 0
         self.sector = False
+        self.start_clock = None
+        self.timing_lost = False
         self._clear()
 
     def _clear(self):
         p = self.pset
         self.block = 0
         self.freq = 0
+        self.lock_sum = 0
         self.plant = 0
         self.plant_past = {}
         self.running = False
@@ -320,17 +324,25 @@ class TimingRecovery:
         pi_code = self.phi >> PHASE_CODE_SHIFT
         self.clock_number += 1
         self.holds.discard(n)
-        # Read and fragment starts load the same loop state
+        # Read and fragment starts load the same loop state, but a fragment keeps F
         if rd_start or fragment:
+            kept = self.freq if fragment and not rd_start and not self.timing_lost else 0
             self.sector = True
             self._clear()
+            self.freq = kept
             self.phi = 0
+            if rd_start:
+                self.start_clock = n
+                self.timing_lost = False
             return pi_code, False, False, None
-        flagged = bool(asperity and eq_valid)
+
+        # Blocks gated before the read start belong to the read before
+        own = eq_valid and (self.start_clock is None or n - self.start_clock >= FE_LATENCY)
+        flagged = bool(asperity and own)
         if flagged:
             self.holds.add(n + self.latency + HOLD_DELAY)
 
-        in_sector = self.sector and eq_valid and not self.ended
+        in_sector = self.sector and own and not self.ended
         window_start = in_sector and not self.window_open and self.block == self.window_block
         window_active = in_sector and (self.window_open or window_start)
         stop_now = self.sector and not self.stopped and self.block > 0 and not eq_valid
@@ -399,10 +411,19 @@ class TimingRecovery:
             ki = p["timing_ki_track"] if tracking else p["timing_ki_acq"]
             c = e + recent
             u = -(c >> kp)
+            limit = p["timing_freq_limit"]
             self.phi = (self.phi + self.freq + u) % (1 << PHASE_BITS)
-            self.freq = sat(self.freq - (c >> ki), FREQ_MIN, FREQ_MAX)
+            self.freq = sat(self.freq - (c >> ki), -limit, limit)
             self.plant = (self.plant + u) % (1 << PLANT_BITS)
             self.running = True
+
+            # Lock judgement, sticky until the next read start
+            if tracking:
+                window = p["timing_lock_window"]
+                self.lock_sum += min(abs(e), MAGNITUDE_MAX) - (self.lock_sum >> window)
+                mean = self.lock_sum >> (window + LOCK_UNIT_SHIFT)
+                if abs(self.freq) == limit or mean >= p["timing_lock_threshold"]:
+                    self.timing_lost = True
         elif self.running and not stopping:
             self.phi = (self.phi + self.freq) % (1 << PHASE_BITS)
         # The jump enters the plant model too, so errors of blocks sampled before it keep it
@@ -667,6 +688,8 @@ class TimingRecoveryBatch:
         self.phi = np.zeros(batch, dtype=np.int64)
         self.clock_number = 0
         self.sector = False
+        self.start_clock = None
+        self.timing_lost = np.zeros(batch, dtype=bool)
         self._clear()
 
     def _clear(self):
@@ -674,6 +697,7 @@ class TimingRecoveryBatch:
         batch = self.batch
         self.block = 0
         self.freq = np.zeros(batch, dtype=np.int64)
+        self.lock_sum = np.zeros(batch, dtype=np.int64)
         self.plant = np.zeros(batch, dtype=np.int64)
         self.plant_past = {}
         self.running = np.zeros(batch, dtype=bool)
@@ -717,18 +741,27 @@ class TimingRecoveryBatch:
         self.clock_number += 1
         self.holds.pop(n, None)
         if rd_start or fragment:
+            keep = fragment and not rd_start
+            kept = np.where(self.timing_lost, 0, self.freq) if keep else np.zeros_like(self.freq)
             self.sector = True
             self._clear()
+            self.freq = kept
             self.phi = np.zeros(self.batch, dtype=np.int64)
+            if rd_start:
+                self.start_clock = n
+                self.timing_lost = np.zeros(self.batch, dtype=bool)
             return pi_code, False, False, None
+
+        # Blocks of the read before
+        own = eq_valid and (self.start_clock is None or n - self.start_clock >= FE_LATENCY)
         flagged = np.zeros(self.batch, dtype=bool)
-        if eq_valid and asperity is not None:
+        if own and asperity is not None:
             flagged = np.asarray(asperity, dtype=bool)
             if flagged.any():
                 at = n + self.latency + HOLD_DELAY
                 self.holds[at] = self.holds.get(at, np.zeros(self.batch, dtype=bool)) | flagged
 
-        in_sector = self.sector and eq_valid and not self.ended
+        in_sector = self.sector and own and not self.ended
         window_start = in_sector and not self.window_open and self.block == self.window_block
         window_active = in_sector and (self.window_open or window_start)
         stop_now = self.sector and not self.stopped and self.block > 0 and not eq_valid
@@ -804,14 +837,25 @@ class TimingRecoveryBatch:
             ki = p["timing_ki_track"] if tracking else p["timing_ki_acq"]
             c = e + recent
             u = -(c >> kp)
+            limit = p["timing_freq_limit"]
             phi = (self.phi + self.freq + u) % (1 << PHASE_BITS)
-            freq = _clip(self.freq - (c >> ki), FREQ_MIN, FREQ_MAX)
+            freq = _clip(self.freq - (c >> ki), -limit, limit)
             plant = (self.plant + u) % (1 << PLANT_BITS)
             coast = (self.phi + self.freq) % (1 << PHASE_BITS)
             self.phi = np.where(valid, phi, np.where(idle, coast, self.phi))
             self.freq = np.where(valid, freq, self.freq)
             self.plant = np.where(valid, plant, self.plant)
             self.running = self.running | valid
+
+            # Lock judgement
+            if tracking:
+                window = p["timing_lock_window"]
+                lock_sum = self.lock_sum + np.minimum(np.abs(e), MAGNITUDE_MAX) - (
+                    self.lock_sum >> window)
+                self.lock_sum = np.where(valid, lock_sum, self.lock_sum)
+                mean = self.lock_sum >> (window + LOCK_UNIT_SHIFT)
+                judged = (np.abs(self.freq) == limit) | (mean >= p["timing_lock_threshold"])
+                self.timing_lost = self.timing_lost | (valid & judged)
         elif idle.any():
             self.phi = np.where(idle, (self.phi + self.freq) % (1 << PHASE_BITS), self.phi)
         if jump is not None and not stopping:

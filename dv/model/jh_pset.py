@@ -40,9 +40,13 @@ FIELDS = [
 ] + [(9, 4 * i, 4, ("event_bias", i), 0) for i in range(8)] + [
     (10 + j, 16 * h, 10, ("fir_init", 2 * j + h), 128 if 2 * j + h == 7 else 0)
     for j in range(8) for h in range(2)
+] + [
+    (18, 0, 12, "timing_freq_limit", 512),
+    (18, 16, 8, "timing_lock_threshold", 128),
+    (18, 24, 4, "timing_lock_window", 8),
 ]
 
-WORDS = 18
+WORDS = 19
 
 
 def defaults():
@@ -58,7 +62,7 @@ def defaults():
 
 
 def words(pset):
-    """The 18 register words of a parameter set (signed fields two's complement)."""
+    """The register words of a parameter set (signed fields two's complement)."""
     out = [0] * WORDS
     for word, low, width, name, _ in FIELDS:
         value = pset[name[0]][name[1]] if isinstance(name, tuple) else pset[name]

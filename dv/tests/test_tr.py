@@ -20,7 +20,10 @@ PLANT_MOD = 1 << 24
 GATE = 20
 PSET = {"preamble_bits": 512, "search_window": 64, "mark_len": 16, "mark_primary": 0xF791,
         "mark_secondary": 0xF748, "mark_tolerance": 2, "secondary_offset": 1500,
-        "plant_delay": 4, "kp_acq": 2, "ki_acq": 7, "kp_track": 4, "ki_track": 9}
+        "plant_delay": 4, "kp_acq": 2, "ki_acq": 7, "kp_track": 4, "ki_track": 9,
+        "freq_limit": 512, "lock_threshold": 128, "lock_window": 8}
+CONFIG_ABSENT = 0xFFFFFFFF
+CONFIG_LOCK = 35
 DATA_BITS = 2500
 KIND = {"primary": 1, "secondary": 2, "missed": 3}
 
@@ -91,17 +94,21 @@ def adc_model(wave, position):
 
 
 def tr_model(wave, decisions, lanes, clocks, blocks, asperity=None, drop=True, split=None,
-             parked=None):
+             parked=None, pset=None, discard=True, handover=True, trace=None):
     """Clock-by-clock ADC, front-end stand-in and timing loop of doc/front_end.rst.
 
     asperity is the first and last gated block with asperity_i high. drop False keeps the
     errors of flagged blocks, to show that the flags matter. split gives the second gate's
     clock, gated blocks and preamble length, and with restart set that gate is a new read
     rather than a fragment. parked, when given, collects the Phi that each loop stop sets
-    back to 0. Returns the PI code and hold_o of every clock and the zero-phase sums of the
-    last read or fragment.
+    back to 0. discard and handover False count the previous read's late blocks and start a
+    fragment from F = 0, to show that those rules matter. trace, when given, collects F at
+    the end of every clock and the mode of every loop update. Returns the PI code of every
+    clock, its hold_o with timing_lost_o in bit 1, and the zero-phase sums of the last read
+    or fragment.
     """
-    p = PSET
+    p = pset or PSET
+    limit = p["freq_limit"]
     early_latency = EARLY_LATENCY[lanes]
     shift = lanes.bit_length() - 1
     preamble = p["preamble_bits"]
@@ -129,9 +136,12 @@ def tr_model(wave, decisions, lanes, clocks, blocks, asperity=None, drop=True, s
     errors = {}
     holds = []
     hold_at = set()
+    lost = False
+    lock_sum = 0
+    start = None
     symbol = lambda d: 1 if d else -1
     for n in range(clocks):
-        holds.append(int(n in hold_at))
+        holds.append(int(n in hold_at) | int(lost) << 1)
         code = phi >> 8
         codes.append(code)
         effective = codes[n - PI_LATENCY] if n >= PI_LATENCY else 0
@@ -147,11 +157,13 @@ def tr_model(wave, decisions, lanes, clocks, blocks, asperity=None, drop=True, s
             eq_valid = eq_valid or 0 <= n - FE_LATENCY - split["gate"] < split["blocks"]
         eq = [4 * a for a in adc_blocks[n - FE_LATENCY]] if eq_valid else [0] * lanes
 
-        in_sector = sector and eq_valid and not ended
+        # Blocks that reach the loop less than FE_LATENCY clocks after the start are the last read's
+        own = eq_valid and (start is None or n - start >= FE_LATENCY or not discard)
+        in_sector = sector and own and not ended
         window_start = in_sector and not window_open and block == window_block
         window_active = in_sector and (window_open or block == window_block)
         stopping = ended or (block > 0 and not eq_valid)
-        flagged = (eq_valid and asperity is not None
+        flagged = (own and asperity is not None
                    and asperity[0] <= gate_clock <= asperity[1])
         line[n] = (in_sector, eq, flagged)
         if flagged:
@@ -166,15 +178,22 @@ def tr_model(wave, decisions, lanes, clocks, blocks, asperity=None, drop=True, s
             phi, freq, plant, plant_history = 0, 0, 0, {}
             history, last_load, errors = [0, 0, 0, 0], None, {}
             hold_at = {h for h in hold_at if h > n + early_latency + 3}
+            lost, lock_sum, start = False, 0, n
+            if trace is not None:
+                trace.setdefault("freq", []).append(freq)
             continue
         if split is not None and n == split["gate"]:
-            # Second fragment: the loop starts again as at a read start
+            # Second fragment: the loop starts again from Phi = 0 with the F of the first fragment
             preamble = split["preamble"]
             window_block = max(preamble - p["search_window"] // 2, 0) >> shift
             ended, window_open, running, tracking = False, False, False, False
             block, i_sum, q_sum, zps_last = 0, 0, 0, None
-            phi, freq, plant, plant_history = 0, 0, 0, {}
+            phi, plant, plant_history = 0, 0, {}
+            freq = 0 if lost or not handover else freq
             history, last_load, errors = [0, 0, 0, 0], None, {}
+            lock_sum = 0
+            if trace is not None:
+                trace.setdefault("freq", []).append(freq)
             continue
 
         # Zero-phase start
@@ -274,8 +293,17 @@ def tr_model(wave, decisions, lanes, clocks, blocks, asperity=None, drop=True, s
             phi = 0
         if error_valid:
             plant = (plant + correction) % PLANT_MOD
-            freq = max(-32768, min(32767, freq - ((e + recent) >> ki)))
+            freq = max(-limit, min(limit, freq - ((e + recent) >> ki)))
             running = True
+            if trace is not None:
+                trace.setdefault("updates", []).append((n, mode, freq))
+
+            # Lock judgement on the tracking errors
+            if mode:
+                window = p["lock_window"]
+                lock_sum = lock_sum - (lock_sum >> window) + min(abs(e), 65535)
+                if abs(freq) == limit or lock_sum >> (window + 6) >= p["lock_threshold"]:
+                    lost = True
         if stopping:
             running = False
         if in_sector:
@@ -284,6 +312,8 @@ def tr_model(wave, decisions, lanes, clocks, blocks, asperity=None, drop=True, s
             window_open = True
         if block > 0 and not eq_valid:
             ended = True
+        if trace is not None:
+            trace.setdefault("freq", []).append(freq)
     return codes, holds, fold
 
 
@@ -302,13 +332,43 @@ def unwrap(codes, rises=(GATE,)):
     return np.array(result)
 
 
+def simulate(build, name, wave, decisions, codes, holds, config, pset=None, own_syncs=False):
+    """Write one case, run it on the RTL and compare every clock with the model.
+
+    own_syncs leaves the sync results to the caller, in sync_out.txt of the returned folder.
+    Returns the PI codes, the hold_o and timing_lost_o bits of every clock and the folder."""
+    p = pset or PSET
+    folder = Path(os.environ.get("JH_BUILD", "build")) / "sim" / f"tr_{build}" / name
+    folder.mkdir(parents=True, exist_ok=True)
+    config = list(config) + [CONFIG_ABSENT] * (CONFIG_LOCK - len(config))
+    config += [p["freq_limit"], p["lock_threshold"], p["lock_window"]]
+    if own_syncs:
+        config.append(1)
+    (folder / "wave.hex").write_text("".join(f"{int(w) & 0xFFFF:04x}\n" for w in wave))
+    (folder / "bits.hex").write_text("".join(f"{b}\n" for b in decisions))
+    (folder / "expect_pi.hex").write_text("".join(f"{c | h << 7:03x}\n"
+                                                   for c, h in zip(codes, holds)))
+    (folder / "config.hex").write_text("".join(f"{c:08x}\n" for c in config))
+    simrun.run(binary(build), [f"+case={folder}"])
+    out = [int(v, 16) for v in (folder / "pi_out.hex").read_text().split()]
+    got = [v & 0x7F for v in out]
+    flags = [v >> 7 for v in out]
+    assert got == codes, "pi_code_o differs from the model"
+    assert [v & 1 for v in flags] == [h & 1 for h in holds], "hold_o differs from the model"
+    assert [v >> 1 for v in flags] == [h >> 1 for h in holds], \
+        "timing_lost_o differs from the model"
+    return got, flags, folder
+
+
 def run_case(build, name, offset, frequency, flips_primary=(), flips_secondary=(), seed=3,
-             delay=0, asperity=None, bump=None, gate_blocks=None):
+             delay=0, asperity=None, bump=None, gate_blocks=None, pset=None, result=None,
+             settle=True):
     """Model and simulate one read; the loop settles with sample k on written bit k - delay.
 
     asperity is the first and last gated block flagged on asperity_i, and bump the first
     block, length in blocks and height in ADC steps of a baseline shift under the flags.
-    gate_blocks gives a gate that falls before the search window opens.
+    gate_blocks gives a gate that falls before the search window opens. pset replaces the
+    test set, and result, when given, receives the flags, the model trace and the gate.
     """
     _, lanes = BUILDS[build]
     bits = written_stream(lanes, seed)
@@ -343,38 +403,32 @@ def run_case(build, name, offset, frequency, flips_primary=(), flips_secondary=(
     origin = primary + PSET["mark_len"]
     print(f"[tr] {build} {name}: modelling {clocks} clocks, expecting {kind} at {origin}",
           flush=True)
-    codes, holds, fold = tr_model(wave, decisions, lanes, clocks, blocks, asperity)
+    trace = {}
+    codes, holds, fold = tr_model(wave, decisions, lanes, clocks, blocks, asperity, pset=pset,
+                                  trace=trace)
     print(f"[tr] {build} {name}: zero-phase sums I = {fold[0]}, Q = {fold[1]}", flush=True)
 
     # Check that the decisions line up with the bit cells the loop has settled on
     end_preamble = GATE + FE_LATENCY + PSET["preamble_bits"] // lanes
     sample = end_preamble * lanes
     settled_bit = (sample + unwrap(codes)[end_preamble] / 128 - offset) / (1 + frequency)
-    if gate_blocks is None:
+    if gate_blocks is None and settle:
         assert round(sample - settled_bit) == delay, "the loop settled on other bit cells"
 
-    folder = Path(os.environ.get("JH_BUILD", "build")) / "sim" / f"tr_{build}" / name
-    folder.mkdir(parents=True, exist_ok=True)
-    (folder / "wave.hex").write_text("".join(f"{int(w) & 0xFFFF:04x}\n" for w in wave))
-    (folder / "bits.hex").write_text("".join(f"{b}\n" for b in decisions))
-    (folder / "expect_pi.hex").write_text("".join(f"{c | h << 7:02x}\n"
-                                                   for c, h in zip(codes, holds)))
-    p = PSET
+    p = pset or PSET
     config = [START, GATE, blocks, clocks, len(wave), p["preamble_bits"], p["search_window"],
               p["mark_len"], p["mark_primary"], p["mark_secondary"], p["mark_tolerance"],
               p["secondary_offset"], p["plant_delay"], p["kp_acq"], p["ki_acq"],
               p["kp_track"], p["ki_track"], KIND[kind], origin, 1, 8] + TARGET
     if asperity is not None:
         config += list(asperity)
-    (folder / "config.hex").write_text("".join(f"{c:08x}\n" for c in config))
-    simrun.run(binary(build), [f"+case={folder}"])
-    out = [int(v, 16) for v in (folder / "pi_out.hex").read_text().split()]
-    got = [v & 0x7F for v in out]
-    assert got == codes, "pi_code_o differs from the model"
-    assert [v >> 7 for v in out] == holds, "hold_o differs from the model"
+    got, flags, _ = simulate(build, name, wave, decisions, codes, holds, config, pset)
     if asperity is not None:
-        loose, _, _ = tr_model(wave, decisions, lanes, clocks, blocks, asperity, drop=False)
+        loose, _, _ = tr_model(wave, decisions, lanes, clocks, blocks, asperity, drop=False,
+                               pset=pset)
         assert loose != codes, "the flags have no effect on the model"
+    if result is not None:
+        result.update(flags=flags, trace=trace, clocks=clocks, blocks=blocks)
 
     # Phase error of the RTL's own code against the written bit cells
     phase = unwrap(got)
@@ -388,7 +442,9 @@ def run_case(build, name, offset, frequency, flips_primary=(), flips_secondary=(
 @pytest.mark.parametrize("build", ["large", "small"])
 def test_tr_acquire_and_track(build):
     """Phase step and frequency offset: acquisition, tracking bound and the primary mark."""
-    error, lanes, _, _ = run_case(build, "clean", offset=0.3, frequency=400e-6)
+    result = {}
+    error, lanes, _, _ = run_case(build, "clean", offset=0.3, frequency=400e-6, result=result)
+    assert not any(flag >> 1 for flag in result["flags"]), "a locked read was judged out of lock"
     end_preamble = GATE + FE_LATENCY + PSET["preamble_bits"] // lanes
     tracking = GATE + FE_LATENCY + (PSET["preamble_bits"] + 400) // lanes
     settled = np.abs(error[end_preamble - 8:end_preamble]).max()
@@ -516,10 +572,13 @@ def mark_result(flips, suffix, has_secondary):
 
 
 def run_split_case(build, name, split_bit, preamble2, offset, offset2, frequency, flips=None,
-                   seed=11):
+                   seed=11, slip=False, result=None):
     """Model and simulate a split read whose second fragment is written offset2 - offset
     of a bit away from the first; returns the phase error of every clock, the gates and
-    the lanes."""
+    the lanes.
+
+    slip returns the first fragment's decisions one bit late after its primary mark, and
+    result, when given, receives the flags, the model trace and the second gate."""
     _, lanes = BUILDS[build]
     flips = flips or {}
     p = PSET
@@ -551,34 +610,40 @@ def run_split_case(build, name, split_bit, preamble2, offset, offset2, frequency
     split = {"gate": gate2, "blocks": blocks2, "preamble": preamble2}
     print(f"[tr] {build} {name}: split at bit {split_bit}, second gate at clock {gate2}, "
           f"expecting {expected}", flush=True)
-    codes, holds, fold = tr_model(wave, decisions, lanes, clocks, blocks1, split=split)
-
-    # Garbled decisions in the first fragment change it, but never the second
+    # Garbled decisions in the first fragment change it
     first_stream = (blocks1 - (max(preambles[0] - p["search_window"] // 2, 0) >> shift)) * lanes
     rng = np.random.default_rng(seed + 5)
     garbled = [int(b) for b in rng.integers(0, 2, first_stream)] + decisions[first_stream:]
+    if slip:
+        keep = expected[0][1]
+        decisions = (decisions[:keep] + decisions[keep - 1:first_stream - 1]
+                     + decisions[first_stream:])
+    trace = {}
+    codes, holds, fold = tr_model(wave, decisions, lanes, clocks, blocks1, split=split,
+                                  trace=trace)
     other, _, _ = tr_model(wave, garbled, lanes, clocks, blocks1, split=split)
     assert other[:gate2] != codes[:gate2], "garbled decisions do not change the first fragment"
-    assert other[gate2:] == codes[gate2:], "the first fragment changes the second"
 
-    folder = Path(os.environ.get("JH_BUILD", "build")) / "sim" / f"tr_{build}" / name
-    folder.mkdir(parents=True, exist_ok=True)
-    (folder / "wave.hex").write_text("".join(f"{int(w) & 0xFFFF:04x}\n" for w in wave))
-    (folder / "bits.hex").write_text("".join(f"{b}\n" for b in decisions))
-    (folder / "expect_pi.hex").write_text("".join(f"{c | h << 7:02x}\n"
-                                                   for c, h in zip(codes, holds)))
+    # The second fragment starts from the F that the first one left
+    handed = trace["freq"][gate2]
+    print(f"[tr] {build} {name}: F {trace['freq'][gate2 - 1]} at the end of the first fragment, "
+          f"{handed} at the start of the second, first fragment lost "
+          f"{bool(holds[gate2] >> 1)}", flush=True)
+    assert handed == (0 if holds[gate2] >> 1 else trace["freq"][gate2 - 1])
+    if handed != 0:
+        reset, _, _ = tr_model(wave, decisions, lanes, clocks, blocks1, split=split,
+                               handover=False)
+        assert reset[gate2:] != codes[gate2:], "the kept F has no effect on the model"
+
     config = [START, GATE, blocks1, clocks, len(wave), p["preamble_bits"], p["search_window"],
               p["mark_len"], p["mark_primary"], p["mark_secondary"], p["mark_tolerance"],
               p["secondary_offset"], p["plant_delay"], p["kp_acq"], p["ki_acq"],
               p["kp_track"], p["ki_track"], KIND[expected[0][0]], expected[0][1], 1, 8]
-    config += TARGET + [0xFFFFFFFF, 0xFFFFFFFF, split_bit, gate2, blocks2, preamble2,
+    config += TARGET + [CONFIG_ABSENT, CONFIG_ABSENT, split_bit, gate2, blocks2, preamble2,
                         KIND[expected[1][0]], expected[1][1]]
-    (folder / "config.hex").write_text("".join(f"{c:08x}\n" for c in config))
-    simrun.run(binary(build), [f"+case={folder}"])
-    out = [int(v, 16) for v in (folder / "pi_out.hex").read_text().split()]
-    got = [v & 0x7F for v in out]
-    assert got == codes, "pi_code_o differs from the model"
-    assert [v >> 7 for v in out] == holds, "hold_o differs from the model"
+    got, flags, _ = simulate(build, name, wave, decisions, codes, holds, config)
+    if result is not None:
+        result.update(flags=flags, trace=trace, clocks=clocks, gate2=gate2)
 
     # Phase error against the bit cells of each fragment
     phase = unwrap(got, (GATE, gate2))
@@ -596,17 +661,18 @@ def run_split_case(build, name, split_bit, preamble2, offset, offset2, frequency
     return error, (gate2, blocks2, cells), lanes
 
 
-# From F = 0 the large build has only 7 acquisition blocks in a 255-bit split preamble
-SHORT_ACQUISITION = ("the second fragment starts from F = 0 and the large build has 7 acquisition "
-                     "blocks in a 255-bit split preamble, so at 300 ppm it ends the preamble "
-                     "about 13.5 PI steps off, above the bound of 10")
+# In the large build the tracking loop rings after a second fragment starts with F near the
+# offset, so the kept F leaves it further off than a start from F = 0 did
+RINGING = ("large build: with the F of the first fragment kept, the second fragment's loop rings "
+           "at about 300 clocks a period, 13.5 PI steps off at the end of a 255-bit split "
+           "preamble and 29.5 worst, 18.9 rms while tracking (26.0 and 12.5 after 64 bits)")
 
 
 @pytest.mark.parametrize("build", [
-    pytest.param("large", marks=pytest.mark.xfail(reason=SHORT_ACQUISITION, strict=True)),
+    pytest.param("large", marks=pytest.mark.xfail(reason=RINGING, strict=True)),
     "small"])
 def test_tr_split_restarts_loop(build):
-    """The second fragment acquires on the split preamble from Phi = 0 and F = 0, whatever the
+    """The second fragment acquires on the split preamble from Phi = 0 and the F that the
     first fragment left, and both fragments find their primary marks."""
     preamble2 = 255
     error, (gate2, blocks2, cells), lanes = run_split_case(
@@ -666,6 +732,45 @@ def test_tr_split_secondary_in_first(build):
     print(f"[tr] {build}: second fragment phase error {worst:.1f} steps worst and {rms:.1f} "
           f"rms while tracking after a 64-bit preamble", flush=True)
     assert worst <= 20, "tracking error too large after a short split preamble"
+
+
+@pytest.mark.parametrize("build", [
+    pytest.param("large", marks=pytest.mark.xfail(reason=RINGING, strict=True)),
+    "small"])
+def test_tr_split_short_preamble_tracks(build):
+    """After the reset split preamble of 64 bits at 300 ppm, the second fragment tracks within
+    the bounds of an unsplit read, and the zero-phase jump after the tracking start does not
+    judge the read out of lock."""
+    result = {}
+    error, (gate2, blocks2, cells), lanes = run_split_case(
+        build, "split_short", split_bit=1000, preamble2=64, offset=0.2, offset2=-0.15,
+        frequency=300e-6, result=result)
+    assert not any(flag >> 1 for flag in result["flags"]), "a locked split read was judged lost"
+    tracking = gate2 + FE_LATENCY + (64 + 400) // lanes
+    span = error[tracking:gate2 + FE_LATENCY + blocks2]
+    worst = np.abs(span).max()
+    rms = float(np.sqrt(np.mean(span ** 2)))
+    print(f"[tr] {build}: second fragment after 64 bits at 300 ppm, {worst:.1f} steps worst and "
+          f"{rms:.1f} rms while tracking", flush=True)
+    assert cells == 0, "the second fragment settled on other bit cells"
+    assert worst <= 20 and rms <= 8, "tracking error too large after a short split preamble"
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_tr_split_lost_first_fragment(build):
+    """A first fragment whose decisions slip a bit after its primary mark is judged out of
+    lock. The flag holds through the second fragment to the end of the run, and the second
+    fragment starts from F = 0."""
+    result = {}
+    run_split_case(build, "split_lost", split_bit=1000, preamble2=255, offset=0.2, offset2=-0.15,
+                   frequency=300e-6, slip=True, result=result)
+    lost = [flag >> 1 for flag in result["flags"]]
+    rise = lost.index(1) if 1 in lost else None
+    print(f"[tr] {build}: judged out of lock in clock {rise}", flush=True)
+    assert rise is not None, "the garbled fragment was not judged out of lock"
+    assert rise < result["gate2"], "the first fragment was not judged out of lock"
+    assert all(lost[rise:]), "the judgement did not hold through the second fragment"
+    assert result["trace"]["freq"][result["gate2"]] == 0, "the second fragment kept F"
 
 
 @pytest.mark.parametrize("build", ["large", "small"])
@@ -735,18 +840,10 @@ def run_two_reads(build, name, frequency, seed):
               p["mark_len"], p["mark_primary"], p["mark_secondary"], p["mark_tolerance"],
               p["secondary_offset"], p["plant_delay"], p["kp_acq"], p["ki_acq"],
               p["kp_track"], p["ki_track"], KIND["primary"], origin, 1, 8]
-    config += TARGET + [0xFFFFFFFF, 0xFFFFFFFF, 0, gate2, blocks2, 0, KIND["primary"], origin, 1]
-    folder = Path(os.environ.get("JH_BUILD", "build")) / "sim" / f"tr_{build}" / name
-    folder.mkdir(parents=True, exist_ok=True)
-    (folder / "wave.hex").write_text("".join(f"{int(w) & 0xFFFF:04x}\n" for w in wave))
-    (folder / "bits.hex").write_text("".join(f"{b}\n" for b in stream1 + stream2))
-    (folder / "expect_pi.hex").write_text("".join(f"{c | h << 7:02x}\n"
-                                                   for c, h in zip(codes, holds)))
-    (folder / "config.hex").write_text("".join(f"{c:08x}\n" for c in config))
-    simrun.run(binary(build), [f"+case={folder}"])
-    out = [int(v, 16) for v in (folder / "pi_out.hex").read_text().split()]
-    assert [v & 0x7F for v in out] == codes, "pi_code_o differs from the model"
-    return codes, alone, parked, gate2, blocks2, lanes, wedge_bit
+    config += TARGET + [CONFIG_ABSENT, CONFIG_ABSENT, 0, gate2, blocks2, 0, KIND["primary"],
+                        origin, 1]
+    _, flags, _ = simulate(build, name, wave, stream1 + stream2, codes, holds, config)
+    return codes, alone, parked, gate2, blocks2, lanes, wedge_bit, flags
 
 
 @pytest.mark.parametrize("build", ["large", "small"])
@@ -754,7 +851,7 @@ def test_tr_lost_read_leaves_no_trace(build):
     """A read that slips a bit cell on late decisions, then a new read: the second read
     gives exactly the PI codes it gives alone, and settles on its own bit cells."""
     frequency = 400e-6
-    codes, alone, parked, gate2, blocks2, lanes, wedge_bit = run_two_reads(
+    codes, alone, parked, gate2, blocks2, lanes, wedge_bit, flags = run_two_reads(
         build, "lost_read", frequency, seed=21)
     phase = unwrap(codes, (GATE, gate2))
     first_end = GATE + FE_LATENCY + (PSET["preamble_bits"] + PSET["mark_len"] + 1200) // lanes
@@ -771,6 +868,99 @@ def test_tr_lost_read_leaves_no_trace(build):
     sample = end_preamble * lanes
     settled = wedge_bit + (sample + phase[end_preamble] / 128 - wedge_bit + 0.2) / (1 + frequency)
     assert round(sample - settled) == 0, "the second read settled on other bit cells"
+
+    # The first read is judged out of lock, and the flag holds until the clock after the start
+    lost = [flag >> 1 for flag in flags]
+    rise = lost.index(1) if 1 in lost else None
+    print(f"[tr] {build}: first read judged out of lock in clock {rise}, second read from "
+          f"clock {gate2}", flush=True)
+    assert rise is not None and GATE < rise < gate2, "the lost read was not judged in its gate"
+    assert all(lost[rise:gate2 + 1]), "the flag fell before the next read start"
+    assert not any(lost[gate2 + 1:]), "the flag of the lost read reached the next read"
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_tr_freq_limit_clamps(build):
+    """A limit of 40 below the F that 400 ppm needs: F stops at the limit in acquisition and
+    in tracking, and the read is judged out of lock at the first tracking update there."""
+    pset = dict(PSET, freq_limit=40)
+    result = {}
+    run_case(build, "freq_limit", offset=0.3, frequency=400e-6, pset=pset, result=result,
+             settle=False)
+    updates = result["trace"]["updates"]
+    acquisition = [abs(freq) for _, mode, freq in updates if not mode]
+    tracking = [(n, abs(freq)) for n, mode, freq in updates if mode]
+    print(f"[tr] {build}: largest F {max(acquisition)} in acquisition and "
+          f"{max(f for _, f in tracking)} in tracking, limit 40", flush=True)
+    assert max(acquisition) == 40 and max(f for _, f in tracking) == 40
+    assert all(abs(freq) <= 40 for freq in result["trace"]["freq"])
+    judged = next(n for n, freq in tracking if freq == 40)
+    lost = [flag >> 1 for flag in result["flags"]]
+    assert lost.index(1) == judged + 1, "the flag does not follow the first update at the limit"
+
+    # The limit changes the loop
+    free = {}
+    run_case(build, "freq_free", offset=0.3, frequency=400e-6, result=free)
+    assert max(abs(freq) for freq in free["trace"]["freq"]) > 40
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+@pytest.mark.parametrize("gap", [1, 4, 9])
+def test_tr_previous_blocks_dropped(build, gap):
+    """A short read, then a read gate that rises gap clocks after its fall: the blocks of the
+    short read still in the front end are no blocks of the new read, which finds its mark at
+    the nominal origin."""
+    _, lanes = BUILDS[build]
+    p = PSET
+    shift = lanes.bit_length() - 1
+    window_block = (p["preamble_bits"] - p["search_window"] // 2) >> shift
+    acq_first = 48 // lanes + 10 + FE_LATENCY + p["plant_delay"]
+    blocks1 = (acq_first + window_block) // 2
+
+    # Each read written at its own phase against its gate
+    first = written_stream(lanes, 31)
+    wedge_bit = (GATE + blocks1) * lanes
+    second = written_stream(lanes, 32)[GATE * lanes:]
+    bits = first[:wedge_bit + gap * lanes] + second
+    gate2 = GATE + blocks1 + gap
+    blocks2 = len(second) // lanes - 8
+    clocks = gate2 + blocks2 + 64
+    wave_first = waveform(bits, 0.3, 300e-6, noise=0.01, seed=31)
+    wave_second = waveform(bits[wedge_bit + gap * lanes:], -0.2, 300e-6, noise=0.01, seed=33)
+    cut = (wedge_bit + gap * lanes) * OS
+    wave = np.concatenate([wave_first[:cut], wave_second])
+    start2 = (gate2 + window_block) * lanes
+    decisions = bits[start2:start2 + (blocks2 - window_block) * lanes]
+
+    again = {"gate": gate2, "blocks": blocks2, "preamble": p["preamble_bits"], "restart": True}
+    print(f"[tr] {build} gap {gap}: short read of {blocks1} blocks, next gate at clock {gate2}",
+          flush=True)
+    codes, holds, _ = tr_model(wave, decisions, lanes, clocks, blocks1, split=again)
+    counted, _, _ = tr_model(wave, decisions, lanes, clocks, blocks1, split=again, discard=False)
+    late = max(0, FE_LATENCY - 1 - gap)
+    print(f"[tr] {build} gap {gap}: {late} blocks of the short read arrive after the start",
+          flush=True)
+    if late:
+        assert counted != codes, "counting the late blocks has no effect on the model"
+    origin = p["preamble_bits"] - window_block * lanes + p["mark_len"]
+    config = [START, GATE, blocks1, clocks, len(wave), p["preamble_bits"], p["search_window"],
+              p["mark_len"], p["mark_primary"], p["mark_secondary"], p["mark_tolerance"],
+              p["secondary_offset"], p["plant_delay"], p["kp_acq"], p["ki_acq"],
+              p["kp_track"], p["ki_track"], KIND["missed"], 0, 1, 8]
+    config += TARGET + [CONFIG_ABSENT, CONFIG_ABSENT, 0, gate2, blocks2, 0, KIND["primary"],
+                        origin, 1]
+    _, _, folder = simulate(build, f"restart_gap{gap}", wave, decisions, codes, holds, config,
+                            own_syncs=True)
+
+    # The new read gives one result, its primary mark at the nominal origin
+    results = [tuple(int(v) for v in line.split())
+               for line in (folder / "sync_out.txt").read_text().splitlines()]
+    print(f"[tr] {build} gap {gap}: sync results (clock, kind, origin) {results}", flush=True)
+    after = [r for r in results if r[0] > gate2]
+    before = [r for r in results if r[0] <= gate2]
+    assert len(after) == 1 and after[0][1:] == (KIND["primary"], origin), \
+        "the new read did not give exactly one primary result at the nominal origin"
+    assert all(kind == KIND["missed"] for _, kind, _ in before) and len(before) <= 1
 
 
 def test_tr_gate_sequence_on_rtl():

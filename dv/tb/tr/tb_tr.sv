@@ -48,6 +48,10 @@ module tb_tr #(
   localparam int CFG_KIND2 = CFG_PREAMBLE2 + 1;
   localparam int CFG_ORIGIN2 = CFG_KIND2 + 1;
   localparam int CFG_RESTART = CFG_ORIGIN2 + 1;
+  localparam int CFG_FREQ_LIMIT = CFG_RESTART + 1;
+  localparam int CFG_LOCK_THRESHOLD = CFG_FREQ_LIMIT + 1;
+  localparam int CFG_LOCK_WINDOW = CFG_LOCK_THRESHOLD + 1;
+  localparam int CFG_SYNCS = CFG_LOCK_WINDOW + 1;
   localparam logic [31:0] CFG_ABSENT = '1;
 
   localparam int KIND_PRIMARY = 1;
@@ -70,6 +74,7 @@ module tb_tr #(
   logic [L-1:0] early_bits;
   logic [PI_W-1:0] pi_code;
   logic hold;
+  logic timing_lost;
   logic window_start;
   logic window_active;
   logic sync_valid;
@@ -98,13 +103,13 @@ module tb_tr #(
       .window_active_o(window_active),
       .sync_valid_o   (sync_valid),
       .sync_o         (sync),
-      .timing_lost_o  (),
+      .timing_lost_o  (timing_lost),
       .events_o       (events)
   );
 
   logic [15:0] wave_mem[MAX_POINTS];
   logic [0:0] bit_mem[MAX_BITS];
-  logic [7:0] expect_mem[MAX_CLOCKS];
+  logic [8:0] expect_mem[MAX_CLOCKS];
   logic [31:0] config_mem[CONFIG_WORDS];
   int passed = 0;
   int failed = 0;
@@ -146,6 +151,7 @@ module tb_tr #(
     int blocks;
     int window_blocks;
     int syncs;
+    int sync_file;
     int mismatches;
     logic split;
     logic restart;
@@ -165,6 +171,7 @@ module tb_tr #(
     $readmemh({folder, "/bits.hex"}, bit_mem);
     $readmemh({folder, "/expect_pi.hex"}, expect_mem);
     code_file = $fopen({folder, "/pi_out.hex"}, "w");
+    sync_file = $fopen({folder, "/sync_out.txt"}, "w");
     clocks = int'(config_mem[CFG_CLOCKS]);
     blocks = int'(config_mem[CFG_BLOCKS]);
     $display("[tb_tr] L=%0d clocks=%0d case %s", L, clocks, folder);
@@ -198,6 +205,9 @@ module tb_tr #(
     pset.timing_ki_acq = config_mem[CFG_KI_ACQ][3:0];
     pset.timing_kp_track = config_mem[CFG_KP_TRACK][3:0];
     pset.timing_ki_track = config_mem[CFG_KI_TRACK][3:0];
+    pset.timing_freq_limit = config_mem[CFG_FREQ_LIMIT][11:0];
+    pset.timing_lock_threshold = config_mem[CFG_LOCK_THRESHOLD][7:0];
+    pset.timing_lock_window = config_mem[CFG_LOCK_WINDOW][3:0];
     for (int i = 0; i < TARGET_TAPS; i++) pset.target[i] = config_mem[CFG_TARGET+i][TARGET_W-1:0];
     if (split && !restart) begin
       rd_sector.split = 1'b1;
@@ -229,15 +239,16 @@ module tb_tr #(
       jh_adc_t [L-1:0] adc_block;
       @(negedge clk);
 
-      // Check the PI code and the hold of clock n
-      $fwrite(code_file, "%02x\n", {hold, pi_code});
-      if (pi_code === expect_mem[n][PI_W-1:0] && hold === expect_mem[n][PI_W]) begin
+      // Check the PI code, the hold and the lock flag of clock n
+      $fwrite(code_file, "%03x\n", {timing_lost, hold, pi_code});
+      if ({timing_lost, hold, pi_code} === expect_mem[n]) begin
         passed++;
       end else begin
         failed++;
         mismatches++;
         if (mismatches <= 5)
-          $display("clock %0d: pi_code %0d hold %b, model %0h", n, pi_code, hold, expect_mem[n]);
+          $display("clock %0d: pi_code %0d hold %b lost %b, model %0h", n, pi_code, hold,
+                   timing_lost, expect_mem[n]);
       end
 
       // Sample at the phase commanded PI_LATENCY clocks ago, from one bit period at a gate rise
@@ -295,12 +306,16 @@ module tb_tr #(
           expect_origin = int'(config_mem[CFG_ORIGIN2]);
         end
         $display("[tb_tr] clock %0d: sync kind %0d origin %0d", n, kind, sync.origin);
-        if (kind == expect_kind &&
-            (kind == KIND_MISSED || int'(sync.origin) == expect_origin)) begin
-          passed++;
-        end else begin
-          failed++;
-          $display("sync differs: expected kind %0d origin %0d", expect_kind, expect_origin);
+        $fwrite(sync_file, "%0d %0d %0d\n", n, kind, sync.origin);
+        // A read cut short by the next start may lose its result, so such cases check the file
+        if (config_mem[CFG_SYNCS] == CFG_ABSENT) begin
+          if (kind == expect_kind &&
+              (kind == KIND_MISSED || int'(sync.origin) == expect_origin)) begin
+            passed++;
+          end else begin
+            failed++;
+            $display("sync differs: expected kind %0d origin %0d", expect_kind, expect_origin);
+          end
         end
         syncs++;
       end
@@ -308,13 +323,16 @@ module tb_tr #(
     end
 
     // Exactly one sync result a fragment
-    if (syncs == (split ? 2 : 1)) begin
+    if (config_mem[CFG_SYNCS] != CFG_ABSENT) begin
+      $display("[tb_tr] %0d sync results left to the test", syncs);
+    end else if (syncs == (split ? 2 : 1)) begin
       passed++;
     end else begin
       failed++;
       $display("%0d sync results", syncs);
     end
     $fclose(code_file);
+    $fclose(sync_file);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "timing checks failed");
     $finish;
