@@ -787,11 +787,11 @@ Register map
    * - 0x200 + 0x80 s
      - ``PSET_SHADOW[s]``
      - RW
-     - Shadow of parameter set s (s = 0 .. 3), words 0 .. 17
+     - Shadow of parameter set s (s = 0 .. 3), words 0 .. 18
    * - 0x400 + 0x80 s
      - ``PSET_ACTIVE[s]``
      - RO
-     - Active copy of parameter set s, words 0 .. 17
+     - Active copy of parameter set s, words 0 .. 18
 
 Access RC means the register reads normally and any write (with at least one
 strobe set) clears it to 0. Every other address, including words 18 to 31 of
@@ -1007,7 +1007,7 @@ clock, it takes the increment alone.
 Parameter-set words
 ~~~~~~~~~~~~~~~~~~~
 
-Each set window holds 18 words. Word w sits at offset 4w from the window base.
+Each set window holds 19 words. Word w sits at offset 4w from the window base.
 Bits that the table does not list read as 0 and ignore writes, and signed
 fields are two's complement. The reset value is the same for all four sets, in
 both the shadow and the active copy.
@@ -1198,6 +1198,21 @@ both the shadow and the active copy.
      - ``fir_init[2j+1]``
      - see below
      - FIR initial tap 2j + 1, signed
+   * - 18
+     - 11:0
+     - ``timing_freq_limit``
+     - 512
+     - Limit of the timing loop's frequency register, in 1/256 PI step a clock
+   * - 18
+     - 23:16
+     - ``timing_lock_threshold``
+     - 128
+     - Lock monitor threshold on the mean timing error, in 1/4 PI step
+   * - 18
+     - 27:24
+     - ``timing_lock_window``
+     - 8
+     - Lock monitor averaging window, as a power of two of tracking blocks
 
 Words 10 to 17 hold the 16 FIR taps (j = 0 .. 7). The reset value is 128 for
 tap 7 and 0 for every other tap. The meaning of each field beyond its width is

@@ -206,6 +206,10 @@ package jh_pkg;
 
   // One parameter set
   typedef struct packed {
+    // timing lock
+    logic [11:0]                                     timing_freq_limit;
+    logic [7:0]                                      timing_lock_threshold;
+    logic [3:0]                                      timing_lock_window;
     // write framing
     logic [11:0]                                     preamble_bits;
     logic [7:0]                                      split_preamble_bits;
@@ -230,9 +234,6 @@ package jh_pkg;
     logic [3:0]                                      timing_kp_track;
     logic [3:0]                                      timing_ki_track;
     logic [2:0]                                      plant_delay;
-    logic [11:0]                                     timing_freq_limit;
-    logic [7:0]                                      timing_lock_threshold;
-    logic [3:0]                                      timing_lock_window;
     // detector
     logic signed [3:0]                               vit_a;
     logic signed [3:0]                               vit_b;

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Loss of timing lock at two sets of tracking gains"""
+"""Loss of timing lock and its judgement at two sets of tracking gains"""
 
 import argparse
 import json
@@ -16,11 +16,35 @@ sys.path.insert(0, str(recovery_rate.ROOT / "dv" / "model"))
 
 import jh_adc  # noqa: E402
 import jh_channel  # noqa: E402
+import jh_frontend  # noqa: E402
 import jh_model  # noqa: E402
 import jh_read  # noqa: E402
+import jh_write  # noqa: E402
 
-# Locked reads end with the frequency register at most near 200, reads that lost lock above 800
+# Locked reads end with at most 800 written bits wrong and the frequency register near 200 at
+# most, reads that lost lock with over 16,000 wrong and the register at its limit
+WRONG_LIMIT = 4000
 LOCK_LIMIT = 400
+
+
+class WatchedRecovery(jh_frontend.TimingRecovery):
+    """The timing loop model, keeping its last instance and the largest F of the read."""
+
+    last = None
+
+    def __init__(self, *args, **kwargs):
+        super().__init__(*args, **kwargs)
+        self.peak = 0
+        WatchedRecovery.last = self
+
+    def clock(self, *args, **kwargs):
+        result = super().clock(*args, **kwargs)
+        self.peak = max(self.peak, abs(self.freq))
+        return result
+
+
+# run_front builds its own loop model, so the judgement is read from the instance it built
+jh_frontend.TimingRecovery = WatchedRecovery
 
 def gains_pset(kp, ki):
     pset = dict(recovery_rate.pset)
@@ -58,15 +82,25 @@ def read_chunk(job):
             detection = detect_offset(sector, snr_db, ppm, 0)
         else:
             detection = sector.detect(recovery_rate.code, snr_db, 0)
+        loop = WatchedRecovery.last
         result, _ = recovery_rate.decode(recovery_rate.code, sector, detection, None)
         ends = detection.front.loops_end or {}
         freq = int(ends.get("freq", 0))
+
+        # Lost lock by the written bits, or by F where the mark was missed
+        wrong = None
+        if detection.kind != "missed" and detection.complete:
+            written = jh_write.encode_sector(sector.data, sector.lba, pset)["written"]
+            wrong = int((detection.final[detection.positions] != written).sum())
+        lost = (wrong is not None and wrong > WRONG_LIMIT) or abs(freq) > LOCK_LIMIT
         row = {"kp": kp, "ki": ki, "seed": seed, "number": number, "ppm": ppm,
-               "snr_db": snr_db, "kind": detection.kind, "freq": freq,
-               "lost": abs(freq) > LOCK_LIMIT, "good": recovery_rate.good(sector, result),
+               "snr_db": snr_db, "kind": detection.kind, "freq": freq, "peak": loop.peak,
+               "wrong": wrong, "lost": lost, "flagged": bool(loop.timing_lost),
+               "good": recovery_rate.good(sector, result),
                "unsatisfied": result.get("unsatisfied", 0)}
         print(f"[lock] kp {kp} ki {ki} {ppm:+.0f} ppm seed {seed} sector {number}: "
-              f"{detection.kind}, freq {freq}{' (lost lock)' if row['lost'] else ''}, "
+              f"{detection.kind}, {wrong} bits wrong, freq {freq} (peak {loop.peak})"
+              f"{' (lost lock)' if lost else ''}{' (flagged)' if row['flagged'] else ''}, "
               f"{'good' if row['good'] else 'failed'}, unsatisfied {row['unsatisfied']}",
               flush=True)
         rows.append(row)
@@ -74,18 +108,23 @@ def read_chunk(job):
 
 
 def summarize(rows):
+    """Print one line a group; returns the reads whose judgement disagrees with the bits."""
     groups = sorted({(r["kp"], r["ki"], r["ppm"], r["snr_db"]) for r in rows})
     for key in groups:
         kp, ki, ppm, snr_db = key
         group = [r for r in rows if (r["kp"], r["ki"], r["ppm"], r["snr_db"]) == key]
         freqs = [r["freq"] for r in group]
-        locked = [abs(f) for f in freqs if abs(f) <= LOCK_LIMIT]
+        locked = [r["peak"] for r in group if not r["lost"]]
         seeds = recovery_rate.seed_ranges({r["seed"] for r in group})
         print(f"[lock] kp {kp} ki {ki} at {snr_db:.2f} dB {ppm:+.0f} ppm, seeds {seeds}: "
               f"{sum(r['lost'] for r in group)} of {len(group)} reads lost lock, "
+              f"{sum(r['flagged'] for r in group)} flagged, "
+              f"{sum(r['lost'] and not r['flagged'] for r in group)} lost and not flagged, "
+              f"{sum(r['flagged'] and not r['lost'] for r in group)} locked and flagged, "
               f"{sum(not r['good'] for r in group)} failed, freq {min(freqs)} to {max(freqs)} "
-              f"(mean {np.mean(freqs):.0f}), largest locked {max(locked, default=0)}",
-              flush=True)
+              f"(mean {np.mean(freqs):.0f}), largest peak of a locked read "
+              f"{max(locked, default=0)}", flush=True)
+    return [r for r in rows if r["lost"] != r["flagged"]]
 
 
 def main():
@@ -128,8 +167,15 @@ def main():
                                           "rows": chunk}) + "\n")
             print(f"[lock] {len(rows)} reads done ({time.time() - start:.0f} s)", flush=True)
             summarize(rows)
-    summarize(rows)
-    return 0
+    wrong = summarize(rows)
+    for row in wrong:
+        print(f"[lock] judgement differs: kp {row['kp']} ki {row['ki']} {row['ppm']:+.0f} ppm "
+              f"seed {row['seed']} sector {row['number']}, lost {row['lost']}, "
+              f"flagged {row['flagged']}", flush=True)
+    if not rows:
+        print("[lock] no read was made", flush=True)
+        return 1
+    return 1 if wrong else 0
 
 
 if __name__ == "__main__":

@@ -23,7 +23,7 @@
 
 /* Parameter set windows */
 #define JH_PSETS                     4u
-#define JH_PSET_WORDS                18u
+#define JH_PSET_WORDS                19u
 #define JH_PSET_STRIDE               0x080u
 #define JH_PSET_SHADOW_BASE          0x200u
 #define JH_PSET_ACTIVE_BASE          0x400u
@@ -201,6 +201,15 @@
 #define JH_PSET_FIR_WORD(tap)        (10u + (tap) / 2u)
 #define JH_PSET_FIR_SHIFT(tap)       (16u * ((tap) % 2u))
 #define JH_PSET_FIR_MASK(tap)        (0x3FFu << (16u * ((tap) % 2u)))
+
+/* Parameter set word 18, timing lock */
+#define JH_PSET_W18                  18u
+#define JH_PSET_TIMING_FREQ_LIMIT_SHIFT     0u
+#define JH_PSET_TIMING_FREQ_LIMIT_MASK      0x00000FFFu
+#define JH_PSET_TIMING_LOCK_THRESHOLD_SHIFT 16u
+#define JH_PSET_TIMING_LOCK_THRESHOLD_MASK  0x00FF0000u
+#define JH_PSET_TIMING_LOCK_WINDOW_SHIFT    24u
+#define JH_PSET_TIMING_LOCK_WINDOW_MASK     0x0F000000u
 
 /* Field access */
 #define JH_FIELD_GET(value, name)    (((value) & name##_MASK) >> name##_SHIFT)

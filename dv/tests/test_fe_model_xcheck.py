@@ -116,6 +116,7 @@ OS = 64
 PI_LATENCY = 4
 EQ_SCALE = 4
 TR_START = 20
+LOCK_WORD = 35
 TR_GATE = 20
 KIND = {"primary": 1, "secondary": 2, "missed": 3}
 _tr_binaries = {}
@@ -186,12 +187,14 @@ def tr_model_run(pset, lanes, wave, decisions, blocks, clocks):
     tr = jh_frontend.TimingRecovery(pset, lanes)
     latency = jh_frontend.EARLY_LATENCY[lanes]
     codes = []
+    flags = []
     adc = []
     early = {}
     phase, before = 0, 0
     window_blocks = 0
     syncs = []
     for n in range(clocks):
+        flags.append(int(tr.hold(n)) | int(tr.timing_lost) << 1)
         effective = codes[n - PI_LATENCY] if n >= PI_LATENCY else 0
         phase = adc_phase(phase, before, effective, n == TR_GATE)
         before = effective
@@ -209,7 +212,13 @@ def tr_model_run(pset, lanes, wave, decisions, blocks, clocks):
             window_blocks += 1
         if sync is not None:
             syncs.append((n, sync))
-    return codes, syncs
+    return [c | f << 7 for c, f in zip(codes, flags)], syncs
+
+
+def lock_words(config, pset):
+    """Append the lock fields of the set at their configuration words."""
+    return config + [0xFFFFFFFF] * (LOCK_WORD - len(config)) + [
+        pset["timing_freq_limit"], pset["timing_lock_threshold"], pset["timing_lock_window"]]
 
 
 def run_tr_case(build, name, pset, offset, frequency, flips_primary=(), flips_secondary=(),
@@ -243,8 +252,9 @@ def run_tr_case(build, name, pset, offset, frequency, flips_primary=(), flips_se
     folder.mkdir(parents=True, exist_ok=True)
     (folder / "wave.hex").write_text("".join(f"{int(w) & 0xFFFF:04x}\n" for w in wave))
     (folder / "bits.hex").write_text("".join(f"{b}\n" for b in decisions))
-    (folder / "expect_pi.hex").write_text("".join(f"{c:02x}\n" for c in codes))
-    (folder / "config.hex").write_text("".join(f"{c & 0xFFFFFFFF:08x}\n" for c in config))
+    (folder / "expect_pi.hex").write_text("".join(f"{c:03x}\n" for c in codes))
+    (folder / "config.hex").write_text("".join(f"{c & 0xFFFFFFFF:08x}\n"
+                                               for c in lock_words(config, pset)))
     output = simrun.run(tr_binary(build), [f"+case={folder}"])
 
     # The testbench logs the clock of the sync pulse, which the model also gives
@@ -258,7 +268,8 @@ def tr_pset(**fields):
     pset = {"preamble_bits": 512, "search_window": 64, "mark_len": 16, "mark_primary": 0xF791,
             "mark_secondary": 0xF748, "mark_tolerance": 2, "secondary_offset": 1500,
             "plant_delay": 4, "timing_kp_acq": 2, "timing_ki_acq": 7, "timing_kp_track": 4,
-            "timing_ki_track": 9, "target": [16, 32, 16, 0, 0]}
+            "timing_ki_track": 9, "target": [16, 32, 16, 0, 0], "timing_freq_limit": 512,
+            "timing_lock_threshold": 128, "timing_lock_window": 8}
     pset.update(fields)
     return pset
 
@@ -360,10 +371,11 @@ def test_tr_split(build, split_bit):
     tr = jh_frontend.TimingRecovery(first_set, lanes)
     latency = jh_frontend.EARLY_LATENCY[lanes]
     clocks = gate2 + blocks2 + 64
-    codes, early, syncs = [], {}, []
+    codes, expected, early, syncs = [], [], {}, []
     phase, before, window_blocks = 0, 0, 0
     adc = []
     for n in range(clocks):
+        flags = int(tr.hold(n)) | int(tr.timing_lost) << 1
         effective = codes[n - PI_LATENCY] if n >= PI_LATENCY else 0
         phase = adc_phase(phase, before, effective, n in (TR_GATE, gate2))
         before = effective
@@ -380,6 +392,7 @@ def test_tr_split(build, split_bit):
                                              early_valid=index is not None, early_bits=chunk,
                                              fragment=n == gate2)
         codes.append(code)
+        expected.append(code | flags << 7)
         if start or active:
             early[n + latency] = window_blocks
             window_blocks += 1
@@ -402,8 +415,9 @@ def test_tr_split(build, split_bit):
     folder.mkdir(parents=True, exist_ok=True)
     (folder / "wave.hex").write_text("".join(f"{int(w) & 0xFFFF:04x}\n" for w in wave))
     (folder / "bits.hex").write_text("".join(f"{b}\n" for b in decisions))
-    (folder / "expect_pi.hex").write_text("".join(f"{c:02x}\n" for c in codes))
-    (folder / "config.hex").write_text("".join(f"{c & 0xFFFFFFFF:08x}\n" for c in config))
+    (folder / "expect_pi.hex").write_text("".join(f"{c:03x}\n" for c in expected))
+    (folder / "config.hex").write_text("".join(f"{c & 0xFFFFFFFF:08x}\n"
+                                               for c in lock_words(config, pset)))
     output = simrun.run(tr_binary(build), [f"+case={folder}"])
     seen = [int(line.split("clock")[1].split(":")[0]) for line in output.splitlines()
             if "sync kind" in line]

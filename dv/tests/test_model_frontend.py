@@ -153,7 +153,8 @@ def tr_closed_loop(lanes, offset, frequency, bits_after=600, seed=3):
     pset = {"preamble_bits": 512, "search_window": 64, "mark_len": 16, "mark_primary": 0xF791,
             "mark_secondary": 0xF748, "mark_tolerance": 2, "secondary_offset": 1500,
             "plant_delay": 4, "timing_kp_acq": 2, "timing_ki_acq": 7, "timing_kp_track": 4,
-            "timing_ki_track": 9, "target": TARGET}
+            "timing_ki_track": 9, "target": TARGET, "timing_freq_limit": 512,
+            "timing_lock_threshold": 128, "timing_lock_window": 8}
     rng = np.random.default_rng(seed)
     gate = 20
     lead = gate * lanes
@@ -217,3 +218,110 @@ def test_timing_loop_acquires_phase_step(lanes):
     assert np.abs(errors[:gate]).max() > 30
     assert settled <= 10
     assert tracking <= 20
+
+
+def lock_pset(**fields):
+    pset = {"preamble_bits": 160, "split_preamble_bits": 64, "search_window": 64,
+            "mark_len": 16, "mark_primary": 0xF791, "mark_secondary": 0xF748,
+            "mark_tolerance": 2, "secondary_offset": 1500, "plant_delay": 4,
+            "timing_kp_acq": 2, "timing_ki_acq": 7, "timing_kp_track": 4, "timing_ki_track": 9,
+            "target": TARGET, "timing_freq_limit": 512, "timing_lock_threshold": 128,
+            "timing_lock_window": 8}
+    pset.update(fields)
+    return pset
+
+
+def drive_open_loop(pset, lanes, batch, plan, seed=5, amplitude=100):
+    """Scalar models of every row and the batched model on random samples and decisions.
+
+    plan maps a clock to "start" or "fragment" and gives the gated clocks under "gate".
+    Returns per clock the PI codes, F and timing_lost of both, rows first.
+    """
+    rng = np.random.default_rng(seed)
+    clocks = max(plan["gate"]) + 80
+    latency = jh_frontend.EARLY_LATENCY[lanes]
+    eq = rng.integers(-amplitude, amplitude, (clocks, batch, lanes))
+    bits = rng.integers(0, 2, (clocks, batch, lanes))
+    singles = [jh_frontend.TimingRecovery(dict(pset), lanes) for _ in range(batch)]
+    group = jh_frontend.TimingRecoveryBatch(dict(pset), lanes, batch)
+    early = set()
+    seen = {"single": [], "batch": []}
+    for n in range(clocks):
+        event = plan.get(n)
+        valid = (n - jh_frontend.FE_LATENCY) in plan["gate"]
+        due = n in early
+        codes = []
+        for row, model in enumerate(singles):
+            code, _, active, _ = model.clock(
+                rd_start=event == "start", eq_valid=valid, eq=eq[n, row].tolist() if valid else None,
+                early_valid=due, early_bits=bits[n, row].tolist() if due else None,
+                fragment=event == "fragment")
+            codes.append((code, model.freq, model.timing_lost))
+        code, _, active_batch, _ = group.clock(
+            rd_start=event == "start", eq_valid=valid, eq=eq[n] if valid else None,
+            early_valid=due, early_bits=bits[n] if due else None, fragment=event == "fragment")
+        assert active_batch == active
+        if active:
+            early.add(n + latency)
+        seen["single"].append(codes)
+        seen["batch"].append([(int(c), int(f), bool(lost)) for c, f, lost
+                              in zip(code, group.freq, group.timing_lost)])
+    return seen
+
+
+@pytest.mark.parametrize("lanes", [8, 4])
+def test_lock_judgement_batch_equals_scalar(lanes):
+    """Random decisions run F to a limit of 60 and judge the read out of lock. The flag holds
+    through the second fragment, which starts from F = 0, and the next read start clears it.
+    The batched model gives the scalar values of every row in every clock."""
+    pset = lock_pset(timing_freq_limit=60)
+    gate = set(range(10, 310)) | set(range(350, 650)) | set(range(700, 900))
+    plan = {10: "start", 350: "fragment", 700: "start", "gate": gate}
+    seen = drive_open_loop(pset, lanes, 3, plan)
+    assert seen["single"] == seen["batch"], "the batched model differs from the scalar one"
+    lost = [[row[2] for row in clock] for clock in seen["single"]]
+    freq = [[row[1] for row in clock] for clock in seen["single"]]
+    first = min(n for n in range(len(lost)) if any(lost[n]))
+    print(f"[fe-model] L={lanes}: judged in clock {first}, F {freq[first]}", flush=True)
+    assert first < 350 and all(all(lost[n]) for n in range(340, 700))
+    assert max(abs(f) for clock in freq for f in clock) == 60
+    assert freq[350] == [0, 0, 0], "a fragment of a lost read kept F"
+    assert not any(lost[700]), "the read start did not clear the judgement"
+
+
+@pytest.mark.parametrize("lanes", [8, 4])
+def test_fragment_keeps_freq(lanes):
+    """A second fragment of a read that is not judged out of lock starts from the F that the
+    first fragment ended with, and a read start loads F = 0."""
+    pset = lock_pset(timing_lock_threshold=255)
+    gate = set(range(10, 200)) | set(range(240, 400)) | set(range(440, 600))
+    plan = {10: "start", 240: "fragment", 440: "start", "gate": gate}
+    seen = drive_open_loop(pset, lanes, 2, plan, amplitude=12)
+    assert seen["single"] == seen["batch"]
+    freq = [[row[1] for row in clock] for clock in seen["single"]]
+    lost = [[row[2] for row in clock] for clock in seen["single"]]
+    print(f"[fe-model] L={lanes}: F {freq[239]} before the fragment, {freq[240]} at its start, "
+          f"lost {lost[239]}", flush=True)
+    assert not any(lost[239]), "the first fragment was judged out of lock"
+    assert freq[240] == freq[239] and all(freq[240])
+    assert freq[440] == [0, 0]
+
+
+@pytest.mark.parametrize("lanes", [8, 4])
+def test_previous_blocks_not_counted(lanes):
+    """Blocks that arrive in the FE_LATENCY - 1 clocks after a read start belong to the read
+    before: the window of the new read opens at the same clock with or without them."""
+    pset = lock_pset()
+    window = {}
+    for extra in (False, True):
+        model = jh_frontend.TimingRecovery(dict(pset), lanes)
+        opened = None
+        for n in range(300):
+            valid = 10 <= n < 40 or (extra and 41 <= n < 44) or n >= 44
+            _, start, _, _ = model.clock(rd_start=n in (6, 40), eq_valid=valid,
+                                         eq=[1] * lanes if valid else None)
+            if start and n > 40:
+                opened = n
+        window[extra] = opened
+    print(f"[fe-model] L={lanes}: window of the second read at clock {window}", flush=True)
+    assert window[False] is not None and window[False] == window[True]

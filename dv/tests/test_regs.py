@@ -30,7 +30,7 @@ ACCESS_ACTIVE = 8
 ID_MAGIC = 0x4A48
 ID_VERSION = 0x01
 PSETS = 4
-PSET_WORDS = 18
+PSET_WORDS = 19
 PSET_STRIDE = 0x80
 SHADOW_BASE = 0x200
 ACTIVE_BASE = 0x400
@@ -78,6 +78,10 @@ FIELDS = [
 ] + [
     (f"fir_init[{tap}]", 10 + tap // 2, 16 * (tap % 2), 10, 128 if tap == 7 else 0)
     for tap in range(16)
+] + [
+    ("timing_freq_limit", 18, 0, 12, 512),
+    ("timing_lock_threshold", 18, 16, 8, 128),
+    ("timing_lock_window", 18, 24, 4, 8),
 ]
 
 # Control registers: name, offset, access, reset, writable mask
@@ -239,7 +243,7 @@ def expected_values(spec):
 
     # Parameter-set words and fields
     for word in sorted({row[1] for row in spec["pset"]}):
-        if word < 10:
+        if not 10 <= word <= 17:
             add(f"JH_PSET_W{word}", word)
     for name, word, low, width, meaning in spec["pset"]:
         indexed = re.fullmatch(r"(\w+)\[(\d+)\]", name)

@@ -20,7 +20,10 @@ module tb_tr_gate;
   localparam int EVENTS = 16;
 
   // Packed layout of jh_pset_t, LSB of each field
-  localparam int PSET_BITS = 433;
+  localparam int PSET_BITS = 457;
+  localparam int FREQ_LIMIT_LSB = 445;
+  localparam int LOCK_THRESHOLD_LSB = 437;
+  localparam int LOCK_WINDOW_LSB = 433;
   localparam int PLANT_DELAY_LSB = 79;
   localparam int KI_TRACK_LSB = 82;
   localparam int KP_TRACK_LSB = 86;
@@ -50,6 +53,10 @@ module tb_tr_gate;
   localparam int KI_ACQ = 7;
   localparam int KP_TRACK = 4;
   localparam int KI_TRACK = 9;
+  localparam int FREQ_LIMIT = 512;
+  localparam int LOCK_THRESHOLD = 128;
+  localparam int LOCK_WINDOW = 8;
+  localparam int LOCK_UNIT_SHIFT = 6;
 
   // Read plan
   localparam int READS = 6;
@@ -69,6 +76,7 @@ module tb_tr_gate;
   logic                 rst_n;
   logic                 flush;
   logic                 rd_start;
+  logic                 timing_lost;
   logic                 rd_fragment;
   logic                 rd_gate;
   logic [         76:0] rd_sector;
@@ -106,7 +114,7 @@ module tb_tr_gate;
       .window_active_o(window_active),
       .sync_valid_o   (sync_valid),
       .sync_o         (sync),
-      .timing_lost_o  (),
+      .timing_lost_o  (timing_lost),
       .events_o       (events)
   );
 
@@ -163,6 +171,9 @@ module tb_tr_gate;
   int jump_steps;
   int phi;
   int freq;
+  longint lock_sum;
+  logic lost;
+  int last_start;
   int plant;
   int plant_history[CLOCKS];
   int plant_cleared;
@@ -219,7 +230,8 @@ module tb_tr_gate;
 
   // Reduce with XOR, because Icarus gives $isunknown of a concatenation as 1
   function automatic logic outputs_known();
-    return (^{pi_code, hold, window_start, window_active, sync_valid, sync, events}) !== 1'bx;
+    return (^{pi_code, hold, timing_lost, window_start, window_active, sync_valid, sync,
+               events}) !== 1'bx;
   endfunction
 
   function automatic int sign_extend(input int value, input int width);
@@ -256,9 +268,9 @@ module tb_tr_gate;
     return bit_value ? 1 : -1;
   endfunction
 
-  function automatic int sat16(input longint value);
-    if (value > 32767) return 32767;
-    if (value < -32768) return -32768;
+  function automatic int clamp_freq(input longint value);
+    if (value > FREQ_LIMIT) return FREQ_LIMIT;
+    if (value < -FREQ_LIMIT) return -FREQ_LIMIT;
     return int'(value);
   endfunction
 
@@ -560,7 +572,11 @@ module tb_tr_gate;
     q_sum = 0;
     jump_at = NONE;
     phi = 0;
-    freq = 0;
+    // A second fragment keeps F unless the read has lost lock
+    if (clear || lost) freq = 0;
+    lock_sum = 0;
+    if (start) last_start = now;
+    if (clear) lost = 1'b0;
     plant = 0;
     plant_cleared = now;
     running = 1'b0;
@@ -591,7 +607,7 @@ module tb_tr_gate;
     int read;
 
     read = current;
-    in_sector = model_sector & clock_valid[now] & ~model_ended;
+    in_sector = model_sector & clock_valid[now] & (now - last_start >= FE_LATENCY) & ~model_ended;
     start_expected = in_sector & ~model_window_open &
         (model_block == window_block(read_preamble[read < 0 ? 0 : read]));
     active_expected = in_sector & (model_window_open |
@@ -603,6 +619,7 @@ module tb_tr_gate;
     if (pi_code !== code_expected)
       mismatch($sformatf("pi_code %0d, expected %0d", pi_code, code_expected));
     if (hold !== hold_due[now]) mismatch($sformatf("hold_o %b, expected %b", hold, hold_due[now]));
+    if (timing_lost !== lost) mismatch($sformatf("timing_lost_o %b, expected %b", timing_lost, lost));
     if (window_start !== start_expected)
       mismatch($sformatf("window_start_o %b, expected %b", window_start, start_expected));
     if (window_active !== active_expected)
@@ -688,6 +705,8 @@ module tb_tr_gate;
     logic error_valid;
     logic run;
     logic ended_now;
+    logic own;
+    int magnitude;
     logic [L+3:0] decisions;
     int preamble;
     int delay;
@@ -706,18 +725,18 @@ module tb_tr_gate;
     clear = clock_start[now] | clock_flush[now];
     restart = clear | clock_fragment[now];
     preamble = read_preamble[current < 0 ? 0 : current];
-    in_sector = model_sector & clock_valid[now] & ~model_ended;
+    own = clock_valid[now] && now - last_start >= FE_LATENCY;
+    in_sector = model_sector & own & ~model_ended;
     stopping = model_ended | (model_block != 0 && !clock_valid[now]);
     ended_now = model_ended |
         (model_sector & ~model_window_open & (model_block != 0) & ~clock_valid[now]);
 
     // Hold pulse of a flagged block
-    if (clock_asperity[now] && clock_valid[now] && now + HOLD_DELAY < CLOCKS)
-      hold_due[now+HOLD_DELAY] = 1'b1;
+    if (clock_asperity[now] && own && now + HOLD_DELAY < CLOCKS) hold_due[now+HOLD_DELAY] = 1'b1;
 
     // Block that meets its early decisions
     line_valid[now] = in_sector;
-    line_flag[now] = clock_asperity[now] & clock_valid[now];
+    line_flag[now] = clock_asperity[now] & own;
     line_sample[now] = clock_sample[now];
     tail_valid = now - EARLY_LATENCY > line_cleared && line_valid[now-EARLY_LATENCY];
     tail_flag = tail_valid && line_flag[now-EARLY_LATENCY];
@@ -785,8 +804,18 @@ module tb_tr_gate;
     if (stopping) phi = 0;
     plant = (plant + correction) & 24'hFFFFFF;
     if (error_valid) begin
-      freq = sat16(longint'(freq) - longint'(compensated >>> ki));
+      freq = clamp_freq(longint'(freq) - longint'(compensated >>> ki));
       running = 1'b1;
+    end
+
+    // Lock judgement on the tracking errors
+    if (error_valid && error_track[now]) begin
+      magnitude = (error_value[now] < 0) ? -error_value[now] : error_value[now];
+      if (magnitude > 65535) magnitude = 65535;
+      lock_sum = lock_sum - (lock_sum >>> LOCK_WINDOW) + magnitude;
+      if (freq == FREQ_LIMIT || freq == -FREQ_LIMIT ||
+          (lock_sum >>> (LOCK_WINDOW + LOCK_UNIT_SHIFT)) >= LOCK_THRESHOLD)
+        lost = 1'b1;
     end
     if (stopping) running = 1'b0;
 
@@ -874,6 +903,9 @@ module tb_tr_gate;
     pset[KI_ACQ_LSB+:4] = 4'(KI_ACQ);
     pset[KP_TRACK_LSB+:4] = 4'(KP_TRACK);
     pset[KI_TRACK_LSB+:4] = 4'(KI_TRACK);
+    pset[FREQ_LIMIT_LSB+:12] = 12'(FREQ_LIMIT);
+    pset[LOCK_THRESHOLD_LSB+:8] = 8'(LOCK_THRESHOLD);
+    pset[LOCK_WINDOW_LSB+:4] = 4'(LOCK_WINDOW);
 
     // Hold every input at 0 and run two clocks out of reset, so that the flip-flops stay X
     now = 0;
@@ -894,9 +926,9 @@ module tb_tr_gate;
     repeat (4) @(posedge clk);
     #0.1;
     check("outputs known in reset", outputs_known());
-    check("pi_code 0, no hold, window, sync or event in reset",
-          pi_code === '0 && hold === 1'b0 && window_start === 1'b0 && window_active === 1'b0 &&
-          sync_valid === 1'b0 && events === '0);
+    check("pi_code 0, no hold, lock loss, window, sync or event in reset",
+          pi_code === '0 && hold === 1'b0 && timing_lost === 1'b0 && window_start === 1'b0 &&
+          window_active === 1'b0 && sync_valid === 1'b0 && events === '0);
 
     // Leave reset with the model in its reset state
     @(negedge clk);
@@ -912,6 +944,9 @@ module tb_tr_gate;
     jump_steps = 0;
     phi = 0;
     freq = 0;
+    lock_sum = 0;
+    lost = 1'b0;
+    last_start = -FE_LATENCY;
     plant = 0;
     plant_cleared = 0;
     running = 1'b0;

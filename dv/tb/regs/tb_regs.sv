@@ -11,7 +11,7 @@ module tb_regs
   localparam time PERIOD = 10ns;
   localparam time SAMPLE = 4ns;
   localparam int unsigned WATCHDOG = 200000;
-  localparam int unsigned FIELD_COUNT = 59;
+  localparam int unsigned FIELD_COUNT = 62;
 
   // Table line kinds and access codes written by test_regs.py
   localparam int LINE_REGISTER = 1;
@@ -33,7 +33,7 @@ module tb_regs
   localparam logic [11:0] SHADOW_BASE = 12'h200;
   localparam logic [11:0] ACTIVE_BASE = 12'h400;
   localparam int unsigned STRIDE = 'h80;
-  localparam int unsigned SET_WORDS = 18;
+  localparam int unsigned SET_WORDS = 19;
   localparam logic [31:0] CTRL_READ_ENABLE = 32'h1;
   localparam logic [31:0] CTRL_WRITE_ENABLE = 32'h2;
   localparam logic [31:0] CTRL_SOFT_RESET = 32'h4;
@@ -215,6 +215,9 @@ module tb_regs
       32: return 32'(set.rs_parity);
       33: return 32'(set.erase_policy);
       34: return 32'(set.erase_cap);
+      59: return 32'(set.timing_freq_limit);
+      60: return 32'(set.timing_lock_threshold);
+      61: return 32'(set.timing_lock_window);
       default: begin
         if (index < 43) begin
           return 32'(set.event_bias[index-35]);
