@@ -227,6 +227,13 @@ After ``rd_start_i``, block number b counts the clocks with ``eq_valid_i``
 high, starting from 0 at the first. Its samples sit at gate positions
 b L .. b L + L - 1, counted in bits from the rise of the read gate.
 
+A block that arrives in one of the ``FE_LATENCY`` - 1 clocks after
+``rd_start_i`` was gated before the start, so it belongs to the previous read.
+Such blocks arrive only when the gate rises less than ``FE_LATENCY`` - 1
+clocks after the previous gate fell. ``jh_tr`` drops them. They get no block
+number, open no window, enter neither the zero-phase sums nor the detector,
+raise no ``hold_o`` and make no loop update.
+
 The PI code is the top 7 bits of a 15-bit phase register Phi, so
 ``pi_code_o`` = Phi >>> 8 and the code wraps. Phi is 0 after ``rst_ni`` and
 between reads, as given under loop start and stop.
@@ -316,7 +323,7 @@ Loop filter and plant model
 
 A block that enters the detector in clock t gives its error e in clock t + 3.
 The loop state is the phase Phi, the frequency F (16 bits signed, in 1/256 PI
-step a clock), and the plant model: an accumulator M of the proportional
+step a clock, within +/- ``timing_freq_limit``), and the plant model: an accumulator M of the proportional
 corrections (24 bits, wrapping, in 1/256 PI step) and a delay line of its past
 values.
 
@@ -335,8 +342,8 @@ the mode,
 * c = e + S, the compensated error
 * u = -(c >>> kp)
 * Phi = Phi + F + u, modulo 2^15
-* F = sat(F - (c >>> ki), -32,768, 32,767), using the F before the update in
-  the line above
+* F = sat(F - (c >>> ki), -``timing_freq_limit``, ``timing_freq_limit``),
+  using the F before the update in the line above
 * M = M + u
 
 The proportional path sees every correction at once through S, so its own
@@ -358,18 +365,26 @@ read until it stops.
 Loop start and stop
 ~~~~~~~~~~~~~~~~~~~
 
-Every read and every fragment of a split read starts the timing loop from the
-same state, so a read on which the loop loses lock cannot shift or slow down
-the reads after it. At the end of a clock with ``rd_start_i``,
-``rd_fragment_i`` or ``flush_i``, ``jh_tr`` loads the following state.
+Every read starts the timing loop from the same state, so a read on which the
+loop loses lock cannot shift or slow down the reads after it. A second fragment
+starts from the same state except for F. At the end of a clock with
+``rd_start_i``, ``rd_fragment_i`` or ``flush_i``, ``jh_tr`` loads the
+following state.
 
 .. list-table::
    :header-rows: 1
 
    * - State
      - Value loaded
-   * - Phi, F and M
+   * - Phi and M
      - 0
+   * - F
+     - 0 at ``rd_start_i`` and ``flush_i``. At ``rd_fragment_i`` F keeps its
+       value, or loads 0 when the read has been judged out of lock
+   * - Lock monitor sum A
+     - 0
+   * - Lock judgement
+     - Cleared at ``rd_start_i`` and ``flush_i``, kept at ``rd_fragment_i``
    * - Delay line of M
      - 0 in every stage
    * - Block number, window, zero-phase sums and CORDIC steps
@@ -414,8 +429,8 @@ phase step, since no term pairs a clean sample with a flagged one and the
 plant model has seen no correction during the hold.
 
 ``hold_o`` is high in clock t + ``EARLY_LATENCY`` + 3 when ``asperity_i`` and
-``eq_valid_i`` were high in clock t, which is the update clock of that block in
-the front end. The pending flags are cleared at the end of a clock with
+``eq_valid_i`` were high in clock t for a block that is not dropped as the
+previous read's, which is the update clock of that block in the front end. The pending flags are cleared at the end of a clock with
 ``rd_start_i`` or ``flush_i``, so a flag taken in clock t is lost when one of
 them is high in clocks t to t + ``EARLY_LATENCY`` + 2. The zero-phase start,
 the sync search and the early decisions use flagged blocks like any other.
@@ -432,6 +447,62 @@ ki between 2 kp + 1 and 2 kp + 3. The reset values of the parameter set
 ``timing_ki_track`` = 9) meet this and follow a frequency offset of 400 ppm in
 the unit tests. Slower gains, such as 4, 8, 6 and 10, cannot follow an offset
 of a few hundred ppm.
+
+Frequency limit and lock monitor
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+F is clamped to +/- ``timing_freq_limit`` in acquisition and in tracking. A
+bit-rate offset of one ppm needs L x 128 x 256 / 10^6 units of F, which is
+0.262 in the large build and 0.131 in the small build. The same offset
+therefore takes twice the frequency value in the large build, and the reset
+limit of 768 corresponds to about 2,930 ppm (large) and 5,860 ppm (small). An
+offset of 400 ppm needs 105 and 52, and at the SNR where one first read in ten
+fails, the noise of a locked read moves F by up to about 250 more.
+
+While tracking, a lock monitor judges the read. It keeps a sum A (32 bits
+unsigned), which is 0 at every read and fragment start. With
+w = ``timing_lock_window`` and T = ``timing_lock_threshold``, every tracking
+error e that reaches the loop filter updates
+
+* A = A - (A >> w) + min(abs(e), 65,535)
+
+in the clock of its loop update. A >> w is then the mean of abs(e) over about
+2^w tracking blocks. The read is judged out of lock in that clock when
+abs(F) = ``timing_freq_limit`` after the update of the same clock, or when
+A >> (w + 6) >= T, so T is counted in 1/4 PI step of mean error. Acquisition
+errors, dropped errors of flagged blocks and errors dropped at the stop update
+neither A nor the judgement.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Reset
+     - Meaning
+   * - ``timing_freq_limit``
+     - 768
+     - Limit of abs(F), in 1/256 PI step a clock
+   * - ``timing_lock_threshold``
+     - 128
+     - T, mean abs(e) in 1/4 PI step that judges the read out of lock
+   * - ``timing_lock_window``
+     - 8
+     - w, the averaging window as a power of two of tracking blocks
+
+The judgement holds for the rest of the read, through both fragments of a
+split read. ``timing_lost_o`` is high from the clock after the judging clock
+until the clock after the next ``rd_start_i`` or ``flush_i``. Its value in the
+clock of ``rd_start_i`` still belongs to the previous read, and a fragment
+start does not clear it. A read that loses lock tends to run F away, so on the
+read model the limit judges it long before its end. The mean-error rule covers a
+read whose F stays inside the limit.
+
+A retry can name a parameter set with another limit. F of every read starts
+from 0 whatever the limit, and a set is only changed by a commit, which takes
+effect from the next read that uses the set. Note that the threshold must stay
+above the error of a locked read at the start of tracking and after the
+zero-phase jump of a 64-bit split preamble, which lands after tracking has
+started. A false judgement there would drop a good read from combining.
 
 Search window
 ~~~~~~~~~~~~~
@@ -493,9 +564,9 @@ Split sectors
 -------------
 
 A split sector is read in two gate pulses around a servo wedge. The second
-fragment continues the same sector, so the front-end loops carry over, while
-the timing loop, sync search and the sample histories start again on the
-fragment's own preamble. The second fragment holds
+fragment continues the same sector, so the front-end loops and the frequency of
+the timing loop carry over, while the timing phase, sync search and the sample
+histories start again on the fragment's own preamble. The second fragment holds
 ``split_preamble_bits`` bits of 2T preamble, the primary mark and written
 codeword bits ``split_bit`` onwards. The secondary mark is in the first
 fragment when ``secondary_offset`` < ``split_bit`` and in the second otherwise.
@@ -529,8 +600,8 @@ fragments keeps every block of the first fragment out of that clock.
      - B, G and W[0..15]
      - FIR history, decision history, P and C
    * - ``jh_tr``
-     - Nothing
-     - Every state of the loop start table, Phi and F included
+     - F (unless the read is judged out of lock) and the lock judgement
+     - Every other state of the loop start table, Phi and A included
 
 Front end
 ~~~~~~~~~
@@ -554,11 +625,12 @@ acquisition blocks are those with b >= b_J + ``plant_delay`` + 4 and
 b L + L + 4 <= ``split_preamble_bits``, with the acquisition gains, and
 tracking follows from the first block with early decisions.
 
-The loop starts from Phi = 0 and F = 0 as at a read start and runs from the
-first error of the fragment. The first fragment's loop has stopped, with
-Phi = 0, well before the fragment start, because the gate stays low for at
-least 32 clocks. A fragment on which the loop loses lock therefore leaves
-nothing behind for the other one. The loop stops at the end of the second
+The loop starts from Phi = 0 and the F that the first fragment ended with,
+because the spindle speed is the same on both sides of the wedge. If the first
+fragment was judged out of lock, the loop starts from F = 0 as at a read start.
+Phi does not move until the first error of the fragment. The first fragment's
+loop has stopped, with Phi = 0, well before the fragment start, because the
+gate stays low for at least 32 clocks. The loop stops at the end of the second
 fragment as it does at the end of a read.
 
 Note that with the reset ``split_preamble_bits`` of 64, the zero-phase jump

@@ -28,18 +28,21 @@ LOCK_LIMIT = 400
 
 
 class WatchedRecovery(jh_frontend.TimingRecovery):
-    """The timing loop model, keeping its last instance and the largest F of the read."""
+    """The timing loop model, keeping its last instance and the largest F and lock mean."""
 
     last = None
 
     def __init__(self, *args, **kwargs):
         super().__init__(*args, **kwargs)
         self.peak = 0
+        self.mean_peak = 0
         WatchedRecovery.last = self
 
     def clock(self, *args, **kwargs):
         result = super().clock(*args, **kwargs)
         self.peak = max(self.peak, abs(self.freq))
+        shift = self.pset["timing_lock_window"] + jh_frontend.LOCK_UNIT_SHIFT
+        self.mean_peak = max(self.mean_peak, self.lock_sum >> shift)
         return result
 
 
@@ -95,11 +98,13 @@ def read_chunk(job):
         lost = (wrong is not None and wrong > WRONG_LIMIT) or abs(freq) > LOCK_LIMIT
         row = {"kp": kp, "ki": ki, "seed": seed, "number": number, "ppm": ppm,
                "snr_db": snr_db, "kind": detection.kind, "freq": freq, "peak": loop.peak,
+               "mean_peak": loop.mean_peak,
                "wrong": wrong, "lost": lost, "flagged": bool(loop.timing_lost),
                "good": recovery_rate.good(sector, result),
                "unsatisfied": result.get("unsatisfied", 0)}
         print(f"[lock] kp {kp} ki {ki} {ppm:+.0f} ppm seed {seed} sector {number}: "
-              f"{detection.kind}, {wrong} bits wrong, freq {freq} (peak {loop.peak})"
+              f"{detection.kind}, {wrong} bits wrong, freq {freq} (peak {loop.peak}), "
+              f"lock mean up to {loop.mean_peak}"
               f"{' (lost lock)' if lost else ''}{' (flagged)' if row['flagged'] else ''}, "
               f"{'good' if row['good'] else 'failed'}, unsatisfied {row['unsatisfied']}",
               flush=True)
@@ -114,7 +119,7 @@ def summarize(rows):
         kp, ki, ppm, snr_db = key
         group = [r for r in rows if (r["kp"], r["ki"], r["ppm"], r["snr_db"]) == key]
         freqs = [r["freq"] for r in group]
-        locked = [r["peak"] for r in group if not r["lost"]]
+        locked = [r for r in group if not r["lost"]]
         seeds = recovery_rate.seed_ranges({r["seed"] for r in group})
         print(f"[lock] kp {kp} ki {ki} at {snr_db:.2f} dB {ppm:+.0f} ppm, seeds {seeds}: "
               f"{sum(r['lost'] for r in group)} of {len(group)} reads lost lock, "
@@ -122,8 +127,10 @@ def summarize(rows):
               f"{sum(r['lost'] and not r['flagged'] for r in group)} lost and not flagged, "
               f"{sum(r['flagged'] and not r['lost'] for r in group)} locked and flagged, "
               f"{sum(not r['good'] for r in group)} failed, freq {min(freqs)} to {max(freqs)} "
-              f"(mean {np.mean(freqs):.0f}), largest peak of a locked read "
-              f"{max(locked, default=0)}", flush=True)
+              f"(mean {np.mean(freqs):.0f}), largest F of a locked read "
+              f"{max((r['peak'] for r in locked), default=0)} and largest lock mean "
+              f"{max((r['mean_peak'] for r in locked), default=0)} (threshold "
+              f"{recovery_rate.pset['timing_lock_threshold']})", flush=True)
     return [r for r in rows if r["lost"] != r["flagged"]]
 
 
