@@ -455,7 +455,7 @@ F is clamped to +/- ``timing_freq_limit`` in acquisition and in tracking. A
 bit-rate offset of one ppm needs L x 128 x 256 / 10^6 units of F, which is
 0.262 in the large build and 0.131 in the small build. The same offset
 therefore takes twice the frequency value in the large build, and the reset
-limit of 768 corresponds to about 2,930 ppm (large) and 5,860 ppm (small). An
+limit of 512 corresponds to about 1,950 ppm (large) and 3,900 ppm (small). An
 offset of 400 ppm needs 105 and 52, and at the SNR where one first read in ten
 fails, the noise of a locked read moves F by up to about 250 more.
 
@@ -480,7 +480,7 @@ neither A nor the judgement.
      - Reset
      - Meaning
    * - ``timing_freq_limit``
-     - 768
+     - 512
      - Limit of abs(F), in 1/256 PI step a clock
    * - ``timing_lock_threshold``
      - 128

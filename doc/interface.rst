@@ -1201,7 +1201,7 @@ both the shadow and the active copy.
    * - 18
      - 11:0
      - ``timing_freq_limit``
-     - 768
+     - 512
      - Limit of the timing loop's frequency register, in 1/256 PI step a clock
    * - 18
      - 23:16

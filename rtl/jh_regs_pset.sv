@@ -75,7 +75,7 @@ module jh_regs_pset
     value.timing_kp_track     = 4'd4;
     value.timing_ki_track     = 4'd9;
     value.plant_delay         = 3'd4;
-    value.timing_freq_limit   = 12'd768;
+    value.timing_freq_limit   = 12'd512;
     value.timing_lock_threshold = 8'd128;
     value.timing_lock_window  = 4'd8;
     value.event_enable        = 8'hFF;

@@ -41,7 +41,7 @@ FIELDS = [
     (10 + j, 16 * h, 10, ("fir_init", 2 * j + h), 128 if 2 * j + h == 7 else 0)
     for j in range(8) for h in range(2)
 ] + [
-    (18, 0, 12, "timing_freq_limit", 768),
+    (18, 0, 12, "timing_freq_limit", 512),
     (18, 16, 8, "timing_lock_threshold", 128),
     (18, 24, 4, "timing_lock_window", 8),
 ]

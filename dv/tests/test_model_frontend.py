@@ -153,7 +153,7 @@ def tr_closed_loop(lanes, offset, frequency, bits_after=600, seed=3):
     pset = {"preamble_bits": 512, "search_window": 64, "mark_len": 16, "mark_primary": 0xF791,
             "mark_secondary": 0xF748, "mark_tolerance": 2, "secondary_offset": 1500,
             "plant_delay": 4, "timing_kp_acq": 2, "timing_ki_acq": 7, "timing_kp_track": 4,
-            "timing_ki_track": 9, "target": TARGET, "timing_freq_limit": 768,
+            "timing_ki_track": 9, "target": TARGET, "timing_freq_limit": 512,
             "timing_lock_threshold": 128, "timing_lock_window": 8}
     rng = np.random.default_rng(seed)
     gate = 20
@@ -225,7 +225,7 @@ def lock_pset(**fields):
             "mark_len": 16, "mark_primary": 0xF791, "mark_secondary": 0xF748,
             "mark_tolerance": 2, "secondary_offset": 1500, "plant_delay": 4,
             "timing_kp_acq": 2, "timing_ki_acq": 7, "timing_kp_track": 4, "timing_ki_track": 9,
-            "target": TARGET, "timing_freq_limit": 768, "timing_lock_threshold": 128,
+            "target": TARGET, "timing_freq_limit": 512, "timing_lock_threshold": 128,
             "timing_lock_window": 8}
     pset.update(fields)
     return pset

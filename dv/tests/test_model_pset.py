@@ -34,6 +34,6 @@ def test_every_scalar_field_matches_the_table():
 def test_reset_words_are_consistent():
     words = jh_pset.words(jh_pset.defaults())
     assert len(words) == jh_pset.WORDS == 19
-    assert words[18] == 768 | 128 << 16 | 8 << 24
+    assert words[18] == 512 | 128 << 16 | 8 << 24
     assert words[13] == 128 << 16
     assert words[4] == 16 | 32 << 8 | 16 << 16

@@ -79,7 +79,7 @@ FIELDS = [
     (f"fir_init[{tap}]", 10 + tap // 2, 16 * (tap % 2), 10, 128 if tap == 7 else 0)
     for tap in range(16)
 ] + [
-    ("timing_freq_limit", 18, 0, 12, 768),
+    ("timing_freq_limit", 18, 0, 12, 512),
     ("timing_lock_threshold", 18, 16, 8, 128),
     ("timing_lock_window", 18, 24, 4, 8),
 ]

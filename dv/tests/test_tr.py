@@ -21,7 +21,7 @@ GATE = 20
 PSET = {"preamble_bits": 512, "search_window": 64, "mark_len": 16, "mark_primary": 0xF791,
         "mark_secondary": 0xF748, "mark_tolerance": 2, "secondary_offset": 1500,
         "plant_delay": 4, "kp_acq": 2, "ki_acq": 7, "kp_track": 4, "ki_track": 9,
-        "freq_limit": 768, "lock_threshold": 128, "lock_window": 8}
+        "freq_limit": 512, "lock_threshold": 128, "lock_window": 8}
 CONFIG_ABSENT = 0xFFFFFFFF
 CONFIG_LOCK = 35
 DATA_BITS = 2500

@@ -53,7 +53,7 @@ module tb_tr_gate;
   localparam int KI_ACQ = 7;
   localparam int KP_TRACK = 4;
   localparam int KI_TRACK = 9;
-  localparam int FREQ_LIMIT = 768;
+  localparam int FREQ_LIMIT = 512;
   localparam int LOCK_THRESHOLD = 128;
   localparam int LOCK_WINDOW = 8;
   localparam int LOCK_UNIT_SHIFT = 6;
