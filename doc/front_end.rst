@@ -731,6 +731,16 @@ or at bit 2,000, which leaves it in the first.
 The second fragment is written at its own phase, 0.35 T from the first in the
 clean case.
 
+The timing tests run with the reset lock fields and compare ``timing_lost_o``
+with the model in every clock. The lost-read test above must also be judged
+out of lock inside its gate. The split lock test returns the first fragment's
+decisions one bit late after its primary mark. The limit test reads at 400 ppm
+with ``timing_freq_limit`` = 40. The short-gap tests gate a read of 42 blocks
+(large) or 75 blocks (small), which ends before its window opens, and raise the
+next read gate 1, 4 or 9 clocks after it falls. Each split test also checks
+that the second fragment starts from the F that the first one ended with, or
+from 0 after a judgement.
+
 .. list-table::
    :header-rows: 1
 
@@ -788,16 +798,44 @@ clean case.
      - bit-exact, no tail across the wedge
      - pass
      - pass
-   * - Second fragment, phase error at the end of a 255-bit split preamble,
-       then worst and rms while tracking, 300 ppm
+   * - Second fragment with the kept F, phase error at the end of a 255-bit
+       split preamble, then worst and rms while tracking, 300 ppm
      - 10, then 20 and 8 PI steps
-     - 13.5 (expected failure), then 12.4 and 6.5
-     - 6.8, then 13.6 and 6.4
+     - 13.5, then 29.5 and 18.9 (expected failure)
+     - 3.1, then 9.3 and 4.6
    * - Second fragment after a 64-bit split preamble, worst phase error while
-       tracking (rms in brackets)
-     - 20 PI steps
-     - 14.9 (9.8)
-     - 11.1 (5.4)
+       tracking (rms in brackets), 200 ppm
+     - 20 PI steps, not judged out of lock
+     - 18.5 (10.2)
+     - 16.2 (7.5)
+   * - Second fragment after a 64-bit split preamble, worst and rms phase error
+       while tracking, 300 ppm
+     - 20 and 8 PI steps, not judged out of lock
+     - 26.0 and 12.5 (expected failure)
+     - 13.3 and 6.4
+   * - Locked read at 400 ppm
+     - never judged out of lock
+     - pass
+     - pass
+   * - Read that slips a bit cell, then a new read
+     - judged inside its gate, flag high until the clock after the next
+       ``rd_start_i`` and low for the new read
+     - clock 161, the loop stopping in clock 240
+     - clock 211, the loop stopping in clock 456
+   * - Split read whose first fragment slips a bit cell
+     - judged in the first fragment, flag held through the second, which
+       starts from F = 0
+     - pass
+     - pass
+   * - ``timing_freq_limit`` = 40 at 400 ppm
+     - abs(F) reaches exactly 40 in acquisition and in tracking, flag from the
+       clock after the first tracking update at the limit
+     - pass
+     - pass
+   * - Read gate 1, 4 and 9 clocks after the fall of a short read
+     - bit-exact, one result for the new read, primary at the nominal origin
+     - pass
+     - pass
    * - Split results with both primaries, the second primary missed with the
        secondary in the second fragment, the first primary missed, and the
        second primary missed with the secondary in the first fragment
@@ -809,7 +847,7 @@ clean case.
      - secondary, origin at the first bit of the secondary mark
      - pass
      - pass
-   * - Read after a read that slipped 1.84 (large) or 0.84 (small) bit periods
+   * - Read after a read that slipped 1.65 (large) or 1.07 (small) bit periods
      - PI codes equal to the same read alone, settled on its own bit cells
      - pass
      - pass
@@ -826,4 +864,6 @@ clean case.
 Not yet covered
 ---------------
 
-The event outputs are not implemented yet.
+The event outputs are not implemented yet. The lock threshold has been checked
+on first reads of the read model and on the split reads of the unit tests, but
+not on split reads of the read model at the failure SNR.

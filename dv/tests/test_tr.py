@@ -721,10 +721,13 @@ def test_tr_split_at_secondary(build):
 def test_tr_split_secondary_in_first(build):
     """With the secondary mark in the first fragment, a second fragment whose primary mark
     is missed reports missed. With the reset split preamble of 64 bits the zero-phase jump
-    lands in the data after tracking has started, and the loop must not undo it."""
+    lands in the data after tracking has started, and the loop must neither undo it nor judge
+    the read out of lock."""
+    result = {}
     error, (gate2, blocks2, _), lanes = run_split_case(
         build, "split_first_secondary", split_bit=2000, preamble2=64, offset=0.3, offset2=0.0,
-        frequency=200e-6, flips={"primary2": (2, 6, 10)}, seed=14)
+        frequency=200e-6, flips={"primary2": (2, 6, 10)}, seed=14, result=result)
+    assert not any(flag >> 1 for flag in result["flags"]), "a locked split read was judged lost"
     tracking = gate2 + FE_LATENCY + (64 + 400) // lanes
     span = error[tracking:gate2 + FE_LATENCY + blocks2]
     worst = np.abs(span).max()
