@@ -209,6 +209,10 @@ package jh_pkg;
 
   // One parameter set
   typedef struct packed {
+    // timing lock
+    logic [11:0]                                     timing_freq_limit;
+    logic [7:0]                                      timing_lock_threshold;
+    logic [3:0]                                      timing_lock_window;
     // write framing
     logic [11:0]                                     preamble_bits;
     logic [7:0]                                      split_preamble_bits;
