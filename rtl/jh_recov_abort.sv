@@ -91,6 +91,7 @@ module jh_recov_abort
   logic               rd_found_q;
   span_t              rd_limit_q;
   logic               rd_aborted_q;
+  logic               rd_short;
   logic               rd_sync;
   logic               rd_fell;
   logic               rd_synced;
@@ -104,14 +105,19 @@ module jh_recov_abort
   span_t              wr_span_q;
   logic  [  TAGS-1:0] wr_aborted_q;
 
-  // Judge the last fragment once both its gate fall and its sync result are in
-  assign rd_sync        = sync_valid_i && rd_pending_q;
-  assign rd_fell        = rd_fell_q || (rd_last_fall_i && rd_pending_q);
-  assign rd_synced      = rd_synced_q || rd_sync;
-  assign rd_found       = rd_synced_q ? rd_found_q : !sync_missed_i;
-  assign rd_limit       = rd_synced_q ? rd_limit_q : span_t'(sync_origin_i) + rd_extent_q;
+  // Judge the last fragment once both its gate fall and its sync result are in. A sync result
+  // in the clock of the next read start still belongs to the read before, because the timing
+  // loop restarts its search at the end of that clock, so the judgement is made there too.
+  assign rd_sync = sync_valid_i && rd_pending_q;
+  assign rd_fell = rd_fell_q || (rd_last_fall_i && rd_pending_q);
+  assign rd_synced = rd_synced_q || rd_sync;
+  assign rd_found = rd_synced_q ? rd_found_q : !sync_missed_i;
+  assign rd_limit = rd_synced_q ? rd_limit_q : span_t'(sync_origin_i) + rd_extent_q;
   assign rd_fall_clocks = rd_fell_q ? rd_fall_clocks_q : rd_clocks_q;
-  assign rd_judge       = rd_pending_q && rd_fell && rd_synced && !flush_i && !rd_take_i;
+  assign rd_judge = rd_pending_q && rd_fell && rd_synced && !flush_i;
+
+  // Compare the gate with the codeword as placed
+  assign rd_short = rd_judge && rd_found && ((span_t'(rd_fall_clocks) << LANE_SHIFT) < rd_limit);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -128,7 +134,7 @@ module jh_recov_abort
       wr_span_q        <= '0;
       wr_aborted_q     <= '0;
     end else begin
-      rd_aborted_q <= rd_judge && rd_found && ((span_t'(rd_fall_clocks) << LANE_SHIFT) < rd_limit);
+      rd_aborted_q <= rd_short && !rd_take_i;
 
       // Count the clocks of each fragment from its gate rise
       if (rd_take_i || rd_fragment_i) begin
@@ -137,8 +143,7 @@ module jh_recov_abort
         rd_clocks_q <= rd_clocks_q + 1'b1;
       end
 
-      // Follow the last fragment from its rise to its judgement. A read start drops a judgement
-      // still owed, because its pulse would reach the scheduler after the new sector's start.
+      // Follow the last fragment from its rise to its judgement
       if (flush_i) begin
         rd_pending_q <= 1'b0;
       end else if (rd_take_i || rd_fragment_i) begin
@@ -209,7 +214,9 @@ module jh_recov_abort
     end
   end
 
-  assign rd_aborted_o = rd_aborted_q;
+  // Report a judgement made at a read start in its own clock, while the scheduler still takes
+  // the pulse for the read before. A registered pulse would land on the new sector.
+  assign rd_aborted_o = rd_aborted_q || (rd_short && rd_take_i);
 
   // A write cut short reports an abort instead of its written result
   always_comb begin
@@ -223,5 +230,6 @@ module jh_recov_abort
   `JH_ASSERT(abort_after_sync, clk_i, rst_ni, rd_aborted_q |-> $past(rd_synced && rd_found))
   `JH_COVER(abort_judged_at_sync, clk_i, rst_ni, rd_judge && rd_fell_q && !rd_synced_q)
   `JH_COVER(abort_judged_at_fall, clk_i, rst_ni, rd_judge && rd_synced_q && !rd_fell_q)
+  `JH_COVER(abort_judged_at_start, clk_i, rst_ni, rd_short && rd_take_i)
 
 endmodule

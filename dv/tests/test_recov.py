@@ -52,19 +52,54 @@ def gate_limit(framing, lane_count, origin, first_bit):
     return -(-position // lane_count)
 
 
+# Fields of a stimulus line: the expected abort clock, and the gap to the next read's rise
+EXPECTED_FIELD = 13
+GAP_FIELD = 14
+
+# Gate-low clocks from a fall to the next read's gate rise
+NEXT_GAPS = (1, 4, 9)
+# Clock of the next read's sync result, counted from its rise
+NEXT_SYNC_CLOCK = 40
+
+
+def abort_clock(length, sync_clock, next_rise=None):
+    """Clock of the abort pulse of a read cut short, counted from its rise, or None.
+
+    The judgement waits for the later of the gate fall and the sync result and is reported in
+    the clock after it. A sync result in the clock of the next read start still belongs to this
+    read, and its pulse comes in that clock, while the read is still the newest. A sync result
+    after that clock belongs to the next read.
+    """
+    if next_rise is not None and sync_clock > next_rise:
+        return None
+    if next_rise is not None and sync_clock == next_rise:
+        return next_rise
+    return max(length, sync_clock) + 1
+
+
 def make_cases(build):
     """Cases as stimulus lines, each with the abort clock that the rule gives, or -1."""
     lane_count = lanes(build)
     rows = []
 
-    def add(framing, split, split_bit, first_length, length, sync_clock, missed, origin, first_bit):
+    def add(framing, split, split_bit, first_length, length, sync_clock, missed, origin, first_bit,
+            gap=0):
         preamble, split_preamble, search_window, mark_len, secondary_offset = framing
+        next_rise = length + gap if gap else None
         expected = -1
         if not missed and length < gate_limit(framing, lane_count, origin, first_bit):
-            expected = max(length, sync_clock) + 1
+            clock = abort_clock(length, sync_clock, next_rise)
+            expected = -1 if clock is None else clock
+
+        # The next read covers its codeword, so every pulse is this read's, and it must come
+        # no later than the next rise for the scheduler to give it to this read
+        next_length = gate_limit(framing, lane_count, origin, 0) + 2 if gap else 0
+        if gap and expected >= 0:
+            assert expected <= next_rise
         rows.append([len(rows), preamble, split_preamble, search_window, mark_len,
                      secondary_offset, split, split_bit, first_length, length, sync_clock,
-                     int(missed), origin, expected])
+                     int(missed), origin, expected, gap, next_length,
+                     NEXT_SYNC_CLOCK if gap else 0])
         return expected
 
     for framing in SETS.values():
@@ -104,6 +139,25 @@ def make_cases(build):
             limit = gate_limit(framing, lane_count, origin, split_bit)
             add(framing, 1, split_bit, 10, limit, 40, False, origin, split_bit)
             add(framing, 1, split_bit, 100, limit - 1, 40, True, 0, split_bit)
+
+        # A read cut short, then the next gate a few clocks after its fall, with the sync result
+        # well before the fall, in the gap and in the clock of the next rise
+        origin = nominal
+        limit = gate_limit(framing, lane_count, origin, 0)
+        length = limit - 40
+        for gap in NEXT_GAPS:
+            add(framing, 0, 0, 0, length, 60, False, origin, 0, gap)
+            if gap > 2:
+                add(framing, 0, 0, 0, length, length + gap - 2, False, origin, 0, gap)
+            add(framing, 0, 0, 0, length, length + gap, False, origin, 0, gap)
+            add(framing, 0, 0, 0, length, length + gap, True, 0, 0, gap)
+
+        # A read that covers its codeword and a fast next gate, and the last fragment of a split
+        # read cut short before one
+        add(framing, 0, 0, 0, limit, 60, False, origin, 0, 1)
+        split_origin = split_nominal
+        split_limit = gate_limit(framing, lane_count, split_origin, 1000)
+        add(framing, 1, 1000, 100, split_limit - 5, split_limit - 4, False, split_origin, 1000, 4)
     return rows
 
 
@@ -131,9 +185,10 @@ def test_recov():
 @pytest.mark.parametrize("build", [0, 1])
 def test_recov_gate_abort(build):
     rows = make_cases(build)
-    aborts = sum(1 for row in rows if row[-1] >= 0)
-    print(f"[recov] build {build}: {len(rows)} read gate cases, {aborts} of them aborts",
-          flush=True)
+    aborts = sum(1 for row in rows if row[EXPECTED_FIELD] >= 0)
+    following = sum(1 for row in rows if row[GAP_FIELD])
+    print(f"[recov] build {build}: {len(rows)} read gate cases, {aborts} of them aborts, "
+          f"{following} followed by a fast gate", flush=True)
     assert 0 < aborts < len(rows)
     folder = simrun.BUILD / "sim" / f"recov_abort_{build}"
     folder.mkdir(parents=True, exist_ok=True)

@@ -224,6 +224,7 @@ module tb_recov_gate;
   int read_sync;
   int read_origin;
   int abort_due;
+  logic start_sync;
   logic read_join[DESCRIPTORS];
   logic read_merged[DESCRIPTORS];
   logic read_combine[DESCRIPTORS];
@@ -758,7 +759,7 @@ module tb_recov_gate;
     if (read_current != NONE) begin
       if (clock_store[now] && read_slot[read_current] == NONE) read_slot[read_current] = clock_slot[now];
       if (!clock_rd_gate[now] && previous_rd_gate) read_fall = now;
-      if (clock_sync[now] && read_sync == NONE) begin
+      if (clock_sync[now] && read_sync == NONE && !start_sync) begin
         read_sync = now;
         read_origin = clock_origin[now];
         if (read_join[read_current] && clock_held[now]) begin
@@ -864,6 +865,19 @@ module tb_recov_gate;
     int index;
     logic [PSET_BITS-1:0] value;
     write_popped = 1'b0;
+    start_sync = 1'b0;
+
+    // A sync result in the clock of a read start still belongs to the read before, and
+    // completes its judgement in that clock
+    if (start_rise() && read_current != NONE && read_fall != NONE && read_sync == NONE &&
+        clock_sync[now] && (!desc_split[read_current] || read_fragments == 2)) begin
+      start_sync = 1'b1;
+      if (read_fall - read_rise < read_limit(clock_origin[now], desc_split[read_current])) begin
+        abort_due = now;
+        $display("[gate] cycle %0d tag %0d judged at the next read start, abort due at %0d",
+                 now, tag_of[read_current], abort_due);
+      end
+    end
 
     // A combining read joins the held slot only by the state at its rise
     if (start_rise()) begin
@@ -1005,6 +1019,7 @@ module tb_recov_gate;
     read_fall = NONE;
     read_sync = NONE;
     abort_due = NONE;
+    start_sync = 1'b0;
     write_current = NONE;
     write_fragments = 0;
     wr_start_from = NONE;

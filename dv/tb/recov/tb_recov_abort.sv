@@ -47,15 +47,18 @@ module tb_recov_abort #(
     int missed;
     int origin;
     int expected;
+    int gap;
+    int next_length;
+    int next_sync;
   } case_t;
 
   // Push the case's descriptor and wait for it to be queued
-  task automatic push(input case_t item);
+  task automatic push(input case_t item, input logic split);
     desc_valid     <= 1'b1;
     desc           <= '0;
     desc.op        <= OP_READ;
     desc.lba       <= 48'(item.name);
-    desc.split     <= item.split[0];
+    desc.split     <= split;
     desc.split_bit <= jh_index_t'(item.split_bit);
     @(posedge clk);
     while (!desc_ready) @(posedge clk);
@@ -63,10 +66,12 @@ module tb_recov_abort #(
     @(posedge clk);
   endtask
 
-  // Run one case and return the clock of each abort pulse, counted from the last rise
+  // Run one case and return the clock of each abort pulse, counted from the last rise. The
+  // pulse is sampled before the clock edge, so a pulse in the clock of a read start counts.
   task automatic run_case(input case_t item, output int pulses, output int pulse_clock,
                           output int early_pulses);
     int last;
+    int rise;
     pulses       = 0;
     pulse_clock  = -1;
     early_pulses = 0;
@@ -76,7 +81,8 @@ module tb_recov_abort #(
     psets[0].search_window       = 12'(item.search_window);
     psets[0].mark_len            = MARK_LEN_W'(item.mark_len);
     psets[0].secondary_offset    = jh_index_t'(item.secondary_offset);
-    push(item);
+    push(item, item.split[0]);
+    if (item.gap > 0) push(item, 1'b0);
 
     // Drive the first fragment of a split read and its sync result in the gap
     if (item.split != 0) begin
@@ -85,31 +91,37 @@ module tb_recov_abort #(
         sync_valid  <= (clock == item.first_length + 2);
         sync_missed <= 1'b0;
         sync_origin <= jh_index_t'(item.origin);
+        @(negedge clk);
+        if (rd_aborted) early_pulses++;
         @(posedge clk);
         #1;
-        if (rd_aborted) early_pulses++;
       end
     end
 
-    // Drive the last gate and its sync result, and watch for the pulse
+    // Drive the last gate and its sync result, then the next read's gate and sync result
     last = (item.length > item.sync_clock ? item.length : item.sync_clock) + TAIL_CLOCKS;
+    rise = item.length + item.gap;
+    if (item.gap > 0) last = rise + item.next_length + TAIL_CLOCKS;
     for (int clock = 0; clock <= last; clock++) begin
-      rd_gate     <= (clock < item.length);
-      sync_valid  <= (clock == item.sync_clock);
-      sync_missed <= item.missed[0];
+      rd_gate     <= (clock < item.length) ||
+          (item.gap > 0 && clock >= rise && clock < rise + item.next_length);
+      sync_valid  <= (clock == item.sync_clock) || (item.gap > 0 && clock == rise + item.next_sync);
+      sync_missed <= item.missed[0] && clock == item.sync_clock;
       sync_origin <= jh_index_t'(item.origin);
-      @(posedge clk);
-      #1;
+      @(negedge clk);
       if (rd_aborted) begin
         pulses++;
-        pulse_clock = clock + 1;
+        pulse_clock = clock;
       end
+      @(posedge clk);
+      #1;
     end
     sync_valid <= 1'b0;
 
-    // Retire the read so that the count in flight stays low
+    // Retire the reads so that the count in flight stays low
     status_done <= 1'b1;
     @(posedge clk);
+    if (item.gap > 0) @(posedge clk);
     status_done <= 1'b0;
     repeat (4) @(posedge clk);
   endtask
@@ -156,12 +168,13 @@ module tb_recov_abort #(
       int pulses;
       int pulse_clock;
       int early_pulses;
-      count = $fscanf(file, "%d %d %d %d %d %d %d %d %d %d %d %d %d %d\n", item.name,
+      count = $fscanf(file, "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n", item.name,
                       item.preamble, item.split_preamble, item.search_window, item.mark_len,
                       item.secondary_offset, item.split, item.split_bit, item.first_length,
-                      item.length, item.sync_clock, item.missed, item.origin, item.expected);
+                      item.length, item.sync_clock, item.missed, item.origin, item.expected,
+                      item.gap, item.next_length, item.next_sync);
       if (count <= 0) break;
-      if (count != 14) begin
+      if (count != 17) begin
         failed++;
         $display("FAIL: case line %0d has %0d fields", index, count);
         break;
