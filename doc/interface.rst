@@ -1528,7 +1528,7 @@ Errors
        whole sector, or the second fragment of a split sector), with that
        fragment's own sync result, preamble and codeword bits. The judgement
        is made in the clock after the later of the gate fall and that sync
-       result, and a read start before that clock drops the judgement. A
+       result, and the next read start never cancels it. A
        fragment whose own search found no mark is not judged, so its erased
        bits go to the loop, except that a second fragment whose gate falls
        before its search window opens ends its sector as ``SC_ABORTED``. A
@@ -1536,6 +1536,23 @@ Errors
        gate length, also when the gate falls before its search window opens,
        and it leaves in order with no pass
      - ``SC_ABORTED``
+   * - Next read gate rises soon after a gate that fell early
+     - The abort is reported for the earlier read, which is still the
+       newest read for the scheduler up to the clock of the next gate rise.
+       The timing loop restarts its sync search at every read start, so a
+       sync result belongs to the earlier read only if it arrives by the
+       clock of the next rise. A sync result in that clock is judged at once,
+       and the abort is reported in the same clock instead of the clock
+       after. If the sync result has not arrived by then, the earlier read
+       has none and is not judged. For example, when the sync result came
+       before the fall, a next gate that rises 1, 4 or 9 clocks after the fall
+       (the gate low for that many clocks) leaves the abort in the clock after
+       the fall. When the sync result comes 4 clocks after the fall, a gate
+       rising 9 clocks after the fall leaves the abort 5 clocks after the
+       fall, a gate rising 4 clocks after the fall leaves it in the clock of
+       that rise, and a gate rising 1 clock after the fall leaves the earlier
+       read without a sync result
+     - ``SC_ABORTED`` for the earlier read
    * - No slot or entry free at a read gate rise
      - The sector is not stored
      - ``SC_OVERRUN``
