@@ -141,7 +141,7 @@ def make_cases(build):
             add(framing, 1, split_bit, 100, limit - 1, 40, True, 0, split_bit)
 
         # A read cut short, then the next gate a few clocks after its fall, with the sync result
-        # well before the fall, in the gap and in the clock of the next rise
+        # well before the fall, in the gap, in the clock of the next rise and in the clock after
         origin = nominal
         limit = gate_limit(framing, lane_count, origin, 0)
         length = limit - 40
@@ -151,6 +151,7 @@ def make_cases(build):
                 add(framing, 0, 0, 0, length, length + gap - 2, False, origin, 0, gap)
             add(framing, 0, 0, 0, length, length + gap, False, origin, 0, gap)
             add(framing, 0, 0, 0, length, length + gap, True, 0, 0, gap)
+            add(framing, 0, 0, 0, length, length + gap + 1, False, origin, 0, gap)
 
         # A read that covers its codeword and a fast next gate, and the last fragment of a split
         # read cut short before one
