@@ -92,6 +92,7 @@ module jh_recov_abort
   span_t              rd_limit_q;
   logic               rd_aborted_q;
   logic               rd_short;
+  logic               rd_cut;
   logic               rd_sync;
   logic               rd_fell;
   logic               rd_synced;
@@ -118,6 +119,10 @@ module jh_recov_abort
 
   // Compare the gate with the codeword as placed
   assign rd_short = rd_judge && rd_found && ((span_t'(rd_fall_clocks) << LANE_SHIFT) < rd_limit);
+
+  // Abort a read whose sync result is still owed at the next read start. Its search stops
+  // there, and a gate that fell before its sync result came is far short of any codeword.
+  assign rd_cut = rd_take_i && rd_pending_q && rd_fell_q && !rd_synced && !flush_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -216,7 +221,7 @@ module jh_recov_abort
 
   // Report a judgement made at a read start in its own clock, while the scheduler still takes
   // the pulse for the read before. A registered pulse would land on the new sector.
-  assign rd_aborted_o = rd_aborted_q || (rd_short && rd_take_i);
+  assign rd_aborted_o = rd_aborted_q || (rd_short && rd_take_i) || rd_cut;
 
   // A write cut short reports an abort instead of its written result
   always_comb begin
@@ -231,5 +236,6 @@ module jh_recov_abort
   `JH_COVER(abort_judged_at_sync, clk_i, rst_ni, rd_judge && rd_fell_q && !rd_synced_q)
   `JH_COVER(abort_judged_at_fall, clk_i, rst_ni, rd_judge && rd_synced_q && !rd_fell_q)
   `JH_COVER(abort_judged_at_start, clk_i, rst_ni, rd_short && rd_take_i)
+  `JH_COVER(abort_cut_at_start, clk_i, rst_ni, rd_cut)
 
 endmodule

@@ -63,15 +63,12 @@ NEXT_SYNC_CLOCK = 40
 
 
 def abort_clock(length, sync_clock, next_rise=None):
-    """Clock of the abort pulse of a read cut short, counted from its rise, or None.
+    """Clock of the abort pulse of a read cut short, counted from its rise.
 
     The judgement waits for the later of the gate fall and the sync result and is reported in
     the clock after it. A sync result in the clock of the next read start still belongs to this
-    read, and its pulse comes in that clock, while the read is still the newest. A sync result
-    after that clock belongs to the next read.
+    read, and its pulse comes in that clock, while the read is still the newest.
     """
-    if next_rise is not None and sync_clock > next_rise:
-        return None
     if next_rise is not None and sync_clock == next_rise:
         return next_rise
     return max(length, sync_clock) + 1
@@ -87,9 +84,13 @@ def make_cases(build):
         preamble, split_preamble, search_window, mark_len, secondary_offset = framing
         next_rise = length + gap if gap else None
         expected = -1
-        if not missed and length < gate_limit(framing, lane_count, origin, first_bit):
-            clock = abort_clock(length, sync_clock, next_rise)
-            expected = -1 if clock is None else clock
+
+        # A read still without its sync result at the next rise is aborted in the rise clock,
+        # and the sync result that comes later is the next read's
+        if next_rise is not None and sync_clock > next_rise:
+            expected = next_rise
+        elif not missed and length < gate_limit(framing, lane_count, origin, first_bit):
+            expected = abort_clock(length, sync_clock, next_rise)
 
         # The next read covers its codeword, so every pulse is this read's, and it must come
         # no later than the next rise for the scheduler to give it to this read
@@ -152,6 +153,7 @@ def make_cases(build):
             add(framing, 0, 0, 0, length, length + gap, False, origin, 0, gap)
             add(framing, 0, 0, 0, length, length + gap, True, 0, 0, gap)
             add(framing, 0, 0, 0, length, length + gap + 1, False, origin, 0, gap)
+            add(framing, 0, 0, 0, length, length + gap + 1, True, 0, 0, gap)
 
         # A read that covers its codeword and a fast next gate, and the last fragment of a split
         # read cut short before one

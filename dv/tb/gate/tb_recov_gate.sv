@@ -868,11 +868,12 @@ module tb_recov_gate;
     start_sync = 1'b0;
 
     // A sync result in the clock of a read start still belongs to the read before, and
-    // completes its judgement in that clock
+    // completes its judgement in that clock. With no sync result by then, the read is aborted.
     if (start_rise() && read_current != NONE && read_fall != NONE && read_sync == NONE &&
-        clock_sync[now] && (!desc_split[read_current] || read_fragments == 2)) begin
-      start_sync = 1'b1;
-      if (read_fall - read_rise < read_limit(clock_origin[now], desc_split[read_current])) begin
+        (!desc_split[read_current] || read_fragments == 2)) begin
+      start_sync = clock_sync[now];
+      if (!clock_sync[now] ||
+          read_fall - read_rise < read_limit(clock_origin[now], desc_split[read_current])) begin
         abort_due = now;
         $display("[gate] cycle %0d tag %0d judged at the next read start, abort due at %0d",
                  now, tag_of[read_current], abort_due);

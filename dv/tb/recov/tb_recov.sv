@@ -546,6 +546,13 @@ module tb_recov;
     gate(0, 10);
     check(rd_sector.tag == 8'd0 && rd_sector.lba == 48'h800, "fresh tags after reset");
 
+    // Close that read with a missed sync result, or the next read start would abort it
+    sync_valid  <= 1'b1;
+    sync_missed <= 1'b1;
+    @(posedge clk);
+    sync_valid  <= 1'b0;
+    sync_missed <= 1'b0;
+
     // Read gates against the codeword placed at its nominal origin
     $display("[recov] read gate abort at the nominal origin");
     begin
@@ -585,7 +592,7 @@ module tb_recov;
       rd_gate <= 1'b0;
       repeat (3) @(posedge clk);
       read_gate(4460, 16);
-      check(read_aborts == aborts + 3, "a read start before the sync result drops the judgement");
+      check(read_aborts == aborts + 4, "a read start before the sync result aborts the read");
     end
 
     // Write gates against the sector span, postamble included

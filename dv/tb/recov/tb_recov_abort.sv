@@ -7,7 +7,7 @@ module tb_recov_abort #(
 
   localparam int unsigned GAP_CLOCKS = 40;
   localparam int unsigned TAIL_CLOCKS = 6;
-  localparam int WATCHDOG = 2000000;
+  localparam int WATCHDOG = 4000000;
 
   `include "recov/tb_recov_dut.svh"
 
