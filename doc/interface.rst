@@ -1528,13 +1528,14 @@ Errors
        whole sector, or the second fragment of a split sector), with that
        fragment's own sync result, preamble and codeword bits. The judgement
        is made in the clock after the later of the gate fall and that sync
-       result, and the next read start never cancels it. A
-       fragment whose own search found no mark is not judged, so its erased
-       bits go to the loop, except that a second fragment whose gate falls
-       before its search window opens ends its sector as ``SC_ABORTED``. A
-       sector in which no mark was found is ``SC_SYNC_MISSED`` whatever its
-       gate length, also when the gate falls before its search window opens,
-       and it leaves in order with no pass
+       result, and the next read start never cancels it. A fragment whose
+       own search found no mark is not judged, so its erased bits go to the
+       loop, except that a second fragment whose gate falls before its search
+       window opens ends its sector as ``SC_ABORTED``. A sector in which no
+       mark was found is ``SC_SYNC_MISSED`` whatever its gate length, also
+       when the gate falls before its search window opens, and it leaves in
+       order with no pass. The next row gives the exception for a next gate
+       that rises before the sync result
      - ``SC_ABORTED``
    * - Next read gate rises soon after a gate that fell early
      - The abort is reported for the earlier read, which is still the
@@ -1543,15 +1544,16 @@ Errors
        sync result belongs to the earlier read only if it arrives by the
        clock of the next rise. A sync result in that clock is judged at once,
        and the abort is reported in the same clock instead of the clock
-       after. If the sync result has not arrived by then, the earlier read
-       has none and is not judged. For example, when the sync result came
-       before the fall, a next gate that rises 1, 4 or 9 clocks after the fall
-       (the gate low for that many clocks) leaves the abort in the clock after
-       the fall. When the sync result comes 4 clocks after the fall, a gate
-       rising 9 clocks after the fall leaves the abort 5 clocks after the
-       fall, a gate rising 4 clocks after the fall leaves it in the clock of
-       that rise, and a gate rising 1 clock after the fall leaves the earlier
-       read without a sync result
+       after. A last fragment whose sync result has not arrived by then is
+       aborted in the clock of the rise, whatever its gate length and
+       whether or not a mark would have been found, because its gate fell
+       long before any codeword could end. For example, when the sync result
+       came before the fall, a next gate that rises 1, 4 or 9 clocks after
+       the fall (the gate low for that many clocks) leaves the abort in the
+       clock after the fall. When the sync result comes 4 clocks after the
+       fall, a gate rising 9 clocks after the fall leaves the abort 5 clocks
+       after the fall, and a gate rising 4 or 1 clocks after the fall leaves
+       it in the clock of that rise
      - ``SC_ABORTED`` for the earlier read
    * - No slot or entry free at a read gate rise
      - The sector is not stored
