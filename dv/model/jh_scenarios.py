@@ -241,6 +241,8 @@ def scenario(name, lanes, period, first, read_set):
         return overload_scenario(int(name[len(OVERLOAD_PREFIX):]), lanes, first, read_set)
     if name.startswith(STREAM_PREFIX):
         return stream_scenario(int(name[len(STREAM_PREFIX):]), lanes, first, read_set)
+    if name in GAP_CLOCKS:
+        return gate_gap_scenario(name, lanes, period, first, read_set)
     raise ValueError(f"unknown scenario {name}")
 
 
@@ -604,6 +606,10 @@ def shape_read(reads, options, segments, lanes):
                               options["damage_primary"])
             read["nrz"] = nrz
             segments[-1] = (segments[-1][0], nrz)
+
+    # Cut the written sector short to leave room for the next one
+    if options.get("written_bits"):
+        segments[-1] = (segments[-1][0], segments[-1][1][:options["written_bits"]])
     if not options.get("split"):
         return
     pset = read["pset"]
@@ -910,3 +916,36 @@ def zone_differences(first, second):
         if first[name].shape != second[name].shape or np.any(first[name] != second[name]):
             out.append(name)
     return out
+
+
+# Gate-low clocks between a read cut short and the next gate rise. The wide set keeps every gap
+# past the front-end latency, and the mark set cuts its reads just past the primary mark, so
+# that their sync results come after the fall.
+GAP_CLOCKS = {"gate_gap": [1, 4, 9], "gate_gap_wide": [9, 12], "gate_gap_mark": [9, 40]}
+NAMES += list(GAP_CLOCKS)
+
+# Clocks that a gate of the mark set stays high past the block that holds the last mark bit
+MARK_GATE_EXTRA = 4
+
+
+def gate_gap_scenario(name, lanes, period, first, read_set):
+    """Reads cut short, each followed by a full gate after a gap of a few clocks."""
+    import jh_model
+    short = ABORT_GATE_CLOCKS[lanes]
+    if name == "gate_gap_mark":
+        pset = tuned_pset()
+        mark_end = int(pset["preamble_bits"]) + int(pset["mark_len"])
+        short = -(-mark_end // lanes) + MARK_GATE_EXTRA
+    reads = [("random", read_set, first, 0x950, None)]
+    rise = first + period
+    for number, gap in enumerate(GAP_CLOCKS[name]):
+        follow = rise + short + gap
+
+        # End the written bits where the next read's waveform span starts
+        written = min(short, short + gap - jh_model.SPAN_LEAD_BITS // lanes) * lanes
+        options = {"gate": short, "written_bits": written}
+        reads.append(("random", read_set, rise, 0x951 + 2 * number, None, options))
+        reads.append(("random", read_set, follow, 0x952 + 2 * number, None))
+        rise = follow + period
+    reads.append(("random", read_set, rise, 0x951 + 2 * len(GAP_CLOCKS[name]), None))
+    return {"writes": False, "soft_reset_read": False, "ready": (100, 100), "reads": reads}

@@ -22,6 +22,7 @@ ALL_SCENARIOS = ["base", "noisy", "fullrate", "backpressure", "recovery", "overl
                  "read_abort", "write_abort", "secondary", "bursty", "slot_fill", "asperity",
                  "split", "combine", "zones", "overrun", "pad_parity", "late_gate", "lock_loss"]
 ALL_SCENARIOS += [name for name in jh_model.jh_scenarios.RECOVERY_NAMES if name not in ALL_SCENARIOS]
+ALL_SCENARIOS += ["gate_gap", "gate_gap_wide", "gate_gap_mark"]
 # Throughput chunks run under make throughput and are left out of "all"
 STREAM_NAMES = [name for name in jh_model.jh_scenarios.NAMES
                 if name.startswith(jh_model.jh_scenarios.STREAM_PREFIX)]
@@ -169,6 +170,11 @@ def test_adc_model(build):
 
 # Scenarios that fail every check of their run, not only the testbench's own
 OPEN_CASES = {}
+# Gaps that the read model cannot run, and a read cut before its sync result
+OPEN_CASES["gate_gap"] = ("the read model cannot end a read's stream when the next gate rises "
+                          "within FE_LATENCY clocks of its fall")
+OPEN_CASES["gate_gap_mark"] = ("the read model gives SC_SYNC_MISSED for a read whose next gate "
+                               "rises before its sync result, which the design aborts")
 # Expected failures of the recovery scenarios, by scenario or (build, scenario)
 RECOVERY_XFAIL = {}
 RECOVERY_TRACE_XFAIL = {}
