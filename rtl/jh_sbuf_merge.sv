@@ -24,12 +24,27 @@ module jh_sbuf_merge
     output jh_slot_t source_o,
     output jh_slot_t target_o,
 
-    // Layout and written extent of both slots
+    // Layout and written extent of the source, by fragment
+    input logic            source_split_i,
+    input logic            source_first_found_i,
+    input logic            source_second_found_i,
     input jh_index_t       source_base_i,
+    input jh_index_t       source_second_base_i,
+    input jh_index_t       source_boundary_i,
+    input jh_index_t       source_first_end_i,
+    input jh_index_t       source_second_start_i,
     input jh_index_t       source_end_i,
     input logic            source_storing_i,
     input logic      [1:0] source_bank_busy_i,
+
+    // Layout and written extent of the held slot, by fragment
+    input logic            target_split_i,
+    input logic            target_first_found_i,
+    input logic            target_second_found_i,
     input jh_index_t       target_base_i,
+    input jh_index_t       target_second_base_i,
+    input jh_index_t       target_boundary_i,
+    input jh_index_t       target_first_end_i,
     input jh_index_t       target_last_block_i,
     input jh_index_t       target_end_i,
 
@@ -65,10 +80,15 @@ module jh_sbuf_merge
   localparam int unsigned AHEAD = 4;
   localparam int unsigned AHEAD_W = $clog2(AHEAD);
 
-  // Hold the first step until 7 clocks after the request, the longest wait of the first two
-  // source reads behind the front end, so that the merge's end does not depend on its phase.
+  // Hold the first step of each piece until 7 clocks after its start, the longest wait of the
+  // first two source reads behind the front end, so that the merge's end does not depend on
+  // the phase of the stream.
   localparam int unsigned START_CLOCKS = 7;
   localparam int unsigned HOLD_W = $clog2(START_CLOCKS);
+
+  // Frame pieces cut at the boundaries of both slots
+  localparam int unsigned PIECES = 3;
+  localparam int unsigned PIECE_W = $clog2(PIECES);
 
   typedef logic [FIELD_W-1:0] field_t;
   typedef logic signed [WORD_W-1:0] word_t;
@@ -86,6 +106,20 @@ module jh_sbuf_merge
     MERGE_RUN   = 2'd2,
     MERGE_DONE  = 2'd3
   } merge_state_e;
+
+  // One frame piece, held and source each from one fragment
+  typedef struct packed {
+    logic      valid;
+    logic      held_second;
+    logic      source_second;
+    jh_index_t low;
+    jh_index_t high;
+    jh_index_t held_base;
+    jh_index_t delta;
+    word_t     first_word;
+    word_t     last_word;
+    word_t     first_source;
+  } piece_t;
 
   // Decode a sample word, flagging the fields of a failed code
   function automatic decoded_t sample_decode(logic [SAMPLE_RAM_W-1:0] raw);
@@ -122,6 +156,29 @@ module jh_sbuf_merge
     return position_t'(word) <<< LANE_W;
   endfunction
 
+  // Place a frame piece [low, high) by the fragments that hold it
+  function automatic piece_t piece_place(jh_index_t low, jh_index_t high);
+    piece_t    piece;
+    jh_index_t source_base;
+    logic      held_found;
+    logic      source_found;
+    piece.low = low;
+    piece.high = high;
+    piece.held_second = target_split_i && low >= target_boundary_i;
+    piece.source_second = source_split_i && low >= source_boundary_i;
+    held_found = piece.held_second ? target_second_found_i : target_first_found_i;
+    source_found = piece.source_second ? source_second_found_i : source_first_found_i;
+    piece.valid = low < high && held_found && source_found;
+    piece.held_base = piece.held_second ? target_second_base_i : target_base_i;
+    source_base = piece.source_second ? source_second_base_i : source_base_i;
+    piece.delta = source_base - piece.held_base;
+    piece.first_word = word_t'({1'b0, (piece.held_base + low) >> LANE_W});
+    piece.last_word = word_t'({1'b0, (piece.held_base + high - 1'b1) >> LANE_W});
+    piece.first_source = piece.first_word +
+        (word_t'({piece.delta[INDEX_W-1], piece.delta}) >>> LANE_W);
+    return piece;
+  endfunction
+
   // Encode a sample word, the last code shortened
   function automatic logic [SAMPLE_RAM_W-1:0] sample_encode(logic [SAMPLE_DATA_W-1:0] data);
     logic [SAMPLE_CODES*SECDED_DATA_W-1:0] padded;
@@ -141,8 +198,8 @@ module jh_sbuf_merge
   merge_state_e                      state_q;
   jh_slot_t                          source_q;
   jh_slot_t                          target_q;
-  jh_index_t                         delta_q;
-  logic         [ LANE_W-1:0]        shift_q;
+  piece_t       [PIECES-1:0]         pieces_q;
+  logic         [PIECE_W-1:0]        piece_q;
   word_t                             word_q;
   word_t                             last_word_q;
   logic         [ HOLD_W-1:0]        hold_q;
@@ -162,11 +219,15 @@ module jh_sbuf_merge
   // Pipeline: fetch, decode, write
   logic                              fetch_q;
   logic                              fetch_prime_q;
+  logic                              fetch_final_q;
+  logic         [PIECE_W-1:0]        fetch_piece_q;
   logic         [AHEAD_W-1:0]        fetch_entry_q;
   word_t                             fetch_word_q;
   field_t       [      S-1:0]        previous_q;
   logic         [      S-1:0]        previous_failed_q;
   logic                              write_q;
+  logic                              write_final_q;
+  logic         [PIECE_W-1:0]        write_piece_q;
   word_t                             write_word_q;
   field_t       [      S-1:0]        write_target_q;
   logic         [      S-1:0]        write_target_failed_q;
@@ -184,6 +245,58 @@ module jh_sbuf_merge
   logic         [AHEAD_W-1:0]        step_entry;
   logic                              fetch;
   logic                              last_write;
+  logic                              piece_end;
+  logic                              next_valid;
+  logic         [PIECE_W-1:0]        next_piece;
+  piece_t       [PIECES-1:0]         pieces;
+  logic                              start_valid;
+  logic         [PIECE_W-1:0]        start_piece;
+  logic                              load;
+  logic         [PIECE_W-1:0]        load_index;
+  word_t                             load_first_word;
+  word_t                             load_last_word;
+  word_t                             load_first_source;
+  jh_index_t                         source_low;
+  jh_index_t                         source_high;
+
+  // Cut the held frame at both boundaries
+  always_comb begin
+    jh_index_t frame_end;
+    jh_index_t held_cut;
+    jh_index_t source_cut;
+    jh_index_t low_cut;
+    jh_index_t high_cut;
+    frame_end = target_last_block_i + jh_index_t'(S);
+    held_cut = (target_split_i && target_boundary_i < frame_end) ? target_boundary_i : frame_end;
+    source_cut = (source_split_i && source_boundary_i < frame_end) ? source_boundary_i :
+        frame_end;
+    low_cut = (held_cut < source_cut) ? held_cut : source_cut;
+    high_cut = (held_cut < source_cut) ? source_cut : held_cut;
+    pieces[0] = piece_place('0, low_cut);
+    pieces[1] = piece_place(low_cut, high_cut);
+    pieces[2] = piece_place(high_cut, frame_end);
+    start_valid = pieces[0].valid || pieces[1].valid || pieces[2].valid;
+    start_piece = pieces[0].valid ? PIECE_W'(0) : pieces[1].valid ? PIECE_W'(1) : PIECE_W'(2);
+  end
+
+  // Find the next piece that merges anything
+  always_comb begin
+    next_valid = 1'b0;
+    next_piece = piece_q;
+    for (int piece = PIECES - 1; piece >= 0; piece--) begin
+      if (piece > int'(piece_q) && pieces_q[piece].valid) begin
+        next_valid = 1'b1;
+        next_piece = PIECE_W'(piece);
+      end
+    end
+  end
+
+  // Source positions of the current piece's fragment
+  always_comb begin
+    source_low = pieces_q[piece_q].source_second ? source_second_start_i : '0;
+    source_high = (source_split_i && !pieces_q[piece_q].source_second) ? source_first_end_i :
+        source_end_i;
+  end
 
   always_comb begin
     reading = state_q == MERGE_PRIME || state_q == MERGE_RUN;
@@ -192,7 +305,8 @@ module jh_sbuf_merge
       logic  room;
       word = read_next_q[bank];
       room = word <= read_last_q && word < step_source_q + word_t'(AHEAD);
-      read_stored[bank] = word >= 0 && word_position(word) < position_t'(source_end_i);
+      read_stored[bank] = word >= 0 && word_position(word + word_t'(1)) > position_t'(source_low) &&
+          word_position(word) < position_t'(source_high);
       read_written[bank] = word_position(word + word_t'(1)) <= position_t'(source_end_i);
       read_ready[bank] = reading && room && (read_written[bank] || !source_storing_i) &&
           !(read_stored[bank] && source_bank_busy_i[bank]);
@@ -205,15 +319,25 @@ module jh_sbuf_merge
         ahead_valid_q[step_entry] && !fetch_q;
   end
 
-  assign last_write = write_q && write_word_q == last_word_q;
+  assign piece_end  = fetch && state_q == MERGE_RUN && word_q == last_word_q;
+  assign last_write = write_q && write_final_q;
+  assign load = (state_q == MERGE_IDLE && combine_valid_i && start_valid) ||
+      (piece_end && next_valid);
+  assign load_index = (state_q == MERGE_IDLE) ? start_piece : next_piece;
+  assign load_first_word = (state_q == MERGE_IDLE) ? pieces[start_piece].first_word :
+      pieces_q[next_piece].first_word;
+  assign load_last_word = (state_q == MERGE_IDLE) ? pieces[start_piece].last_word :
+      pieces_q[next_piece].last_word;
+  assign load_first_source = (state_q == MERGE_IDLE) ? pieces[start_piece].first_source :
+      pieces_q[next_piece].first_source;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q          <= MERGE_IDLE;
       source_q         <= '0;
       target_q         <= '0;
-      delta_q          <= '0;
-      shift_q          <= '0;
+      pieces_q         <= '0;
+      piece_q          <= '0;
       word_q           <= '0;
       last_word_q      <= '0;
       hold_q           <= '0;
@@ -228,9 +352,13 @@ module jh_sbuf_merge
       ahead_valid_q    <= '0;
       fetch_q          <= 1'b0;
       fetch_prime_q    <= 1'b0;
+      fetch_final_q    <= 1'b0;
+      fetch_piece_q    <= '0;
       fetch_entry_q    <= '0;
       fetch_word_q     <= '0;
       write_q          <= 1'b0;
+      write_final_q    <= 1'b0;
+      write_piece_q    <= '0;
       write_word_q     <= '0;
       combine_done_o   <= 1'b0;
     end else if (flush_i) begin
@@ -239,11 +367,14 @@ module jh_sbuf_merge
       ahead_valid_q  <= '0;
       fetch_q        <= 1'b0;
       write_q        <= 1'b0;
+      write_final_q  <= 1'b0;
       combine_done_o <= 1'b0;
     end else begin
       combine_done_o <= last_write;
       fetch_q        <= fetch;
       write_q        <= fetch_q && !fetch_prime_q;
+      write_final_q  <= fetch_q && !fetch_prime_q && fetch_final_q;
+      write_piece_q  <= fetch_piece_q;
       write_word_q   <= fetch_word_q;
       capture_q      <= read_go;
 
@@ -260,6 +391,8 @@ module jh_sbuf_merge
         ahead_valid_q[step_entry] <= 1'b0;
         step_source_q <= step_source_q + 1'b1;
         fetch_prime_q <= state_q == MERGE_PRIME;
+        fetch_final_q <= piece_end && !next_valid;
+        fetch_piece_q <= piece_q;
         fetch_entry_q <= step_entry;
         fetch_word_q <= word_q;
       end
@@ -267,29 +400,17 @@ module jh_sbuf_merge
 
       unique case (state_q)
         MERGE_IDLE: begin
-          // Align the source on the target by their frame origins
+          // Cut the frame into pieces and start the first one that merges anything
           if (combine_valid_i) begin
-            jh_index_t delta;
-            word_t     first_word;
-            word_t     last_word;
-            word_t     first_source;
-            delta = source_base_i - target_base_i;
-            first_word = word_t'({1'b0, target_base_i >> LANE_W});
-            last_word = word_t'((target_base_i + target_last_block_i + jh_index_t'(S - 1)) >>
-                                LANE_W);
-            first_source = first_word + (word_t'({delta[INDEX_W-1], delta}) >>> LANE_W);
-            state_q <= MERGE_PRIME;
             source_q <= combine_source_i;
             target_q <= combine_target_i;
-            delta_q <= delta;
-            shift_q <= delta[LANE_W-1:0];
-            word_q <= first_word;
-            last_word_q <= last_word;
-            hold_q <= HOLD_W'(START_CLOCKS - 1);
-            read_next_q[first_source[0]] <= first_source;
-            read_next_q[!first_source[0]] <= first_source + word_t'(1);
-            read_last_q <= first_source + last_word - first_word + word_t'(1);
-            step_source_q <= first_source;
+            pieces_q <= pieces;
+            if (start_valid) begin
+              state_q <= MERGE_PRIME;
+            end else begin
+              state_q <= MERGE_DONE;
+              combine_done_o <= 1'b1;
+            end
           end
         end
         MERGE_PRIME: begin
@@ -298,6 +419,9 @@ module jh_sbuf_merge
         end
         MERGE_RUN: begin
           if (fetch) word_q <= word_q + 1'b1;
+
+          // Restart the reader on the next piece once the last word of this one is fetched
+          if (piece_end && next_valid) state_q <= MERGE_PRIME;
           if (last_write) state_q <= MERGE_DONE;
         end
         default: begin
@@ -305,12 +429,38 @@ module jh_sbuf_merge
           if (!combine_valid_i) state_q <= MERGE_IDLE;
         end
       endcase
+
+      // Align the source on the held slot by the origins of the piece's fragments
+      if (load) begin
+        piece_q <= load_index;
+        word_q <= load_first_word;
+        last_word_q <= load_last_word;
+        hold_q <= HOLD_W'(START_CLOCKS - 1);
+        read_next_q[load_first_source[0]] <= load_first_source;
+        read_next_q[!load_first_source[0]] <= load_first_source + word_t'(1);
+        read_last_q <= load_first_source + load_last_word - load_first_word +
+            word_t'(1);
+        step_source_q <= load_first_source;
+      end
     end
   end
 
   // Decode a source word in the clock after its read, and the held word one clock after the step
-  decoded_t source_decoded;
-  decoded_t target_decoded;
+  decoded_t  source_decoded;
+  decoded_t  target_decoded;
+  jh_index_t fetch_held_high;
+  jh_index_t write_held_high;
+  jh_index_t write_source_high;
+
+  // Extents of the fragments that each stage merges
+  always_comb begin
+    fetch_held_high = (target_split_i && !pieces_q[fetch_piece_q].held_second) ?
+        target_first_end_i : target_end_i;
+    write_held_high = (target_split_i && !pieces_q[write_piece_q].held_second) ? target_first_end_i :
+        target_end_i;
+    write_source_high = (source_split_i && !pieces_q[write_piece_q].source_second) ? source_first_end_i :
+        source_end_i;
+  end
   assign source_decoded = sample_decode(source_raw_i[capture_bank_q]);
   assign target_decoded = sample_decode(target_raw_i[fetch_word_q[0]]);
 
@@ -337,7 +487,7 @@ module jh_sbuf_merge
     end else begin
       // A held word past the held read's samples was never written, so its decode means nothing
       corrected_q <= (fetch_q && !fetch_prime_q && target_decoded.corrected &&
-                      word_position(fetch_word_q) < position_t'(target_end_i)) ||
+                      word_position(fetch_word_q) < position_t'(fetch_held_high)) ||
           (capture_q && capture_stored_q && source_decoded.corrected);
       if (fetch_q) begin
         previous_q <= ahead_fields_q[fetch_entry_q];
@@ -359,7 +509,7 @@ module jh_sbuf_merge
     source_shifted = write_source_q;
     source_failed_shifted = write_source_failed_q;
     for (int unsigned stage = 0; stage < LANE_W; stage++) begin
-      if (shift_q[stage]) begin
+      if (pieces_q[write_piece_q].delta[stage]) begin
         source_shifted = source_shifted >> (FIELD_W * (1 << stage));
         source_failed_shifted = source_failed_shifted >> (1 << stage);
       end
@@ -367,6 +517,8 @@ module jh_sbuf_merge
   end
 
   // Add each placed and unflagged source sample to its target position
+  // A lane below the held base wraps to a frame position above the piece, so one compare with
+  // the piece's high end drops it.
   field_t [S-1:0] merged;
 
   always_comb begin
@@ -380,9 +532,9 @@ module jh_sbuf_merge
       target = write_target_q[lane];
       source = source_shifted[lane];
       position = jh_index_t'(write_word_q) * jh_index_t'(S) + jh_index_t'(lane);
-      frame = position - target_base_i;
-      placed = position >= target_base_i && frame < target_last_block_i + jh_index_t'(S) &&
-          position < target_end_i && position + delta_q < source_end_i;
+      frame = position - pieces_q[write_piece_q].held_base;
+      placed = frame >= pieces_q[write_piece_q].low && frame < pieces_q[write_piece_q].high &&
+          position < write_held_high && position + pieces_q[write_piece_q].delta < write_source_high;
       usable = placed && !source_failed_shifted[lane] &&
           !write_target_failed_q[lane] && !source[FIELD_ASPERITY] &&
           source[FIELD_COUNT+:READ_COUNT_W] != '0;

@@ -456,7 +456,6 @@ module jh_sbuf_slot
   logic     [ SAMPLE_RAM_W-1:0] merge_source_raw           [BANKS];
   logic     [ SAMPLE_RAM_W-1:0] merge_target_raw           [BANKS];
   logic                         merge_corrected;
-
   always_comb begin
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
       merge_bank_busy[bank] = fe_store_i && fe_slot_i == merge_source && sample_write &&
@@ -479,11 +478,24 @@ module jh_sbuf_slot
       .busy_o                (merge_busy),
       .source_o              (merge_source),
       .target_o              (merge_target),
+      .source_split_i        (layout_q[SLOT_INDEX_W'(merge_source)].split),
+      .source_first_found_i  (layout_q[SLOT_INDEX_W'(merge_source)].first_found),
+      .source_second_found_i (layout_q[SLOT_INDEX_W'(merge_source)].second_found),
       .source_base_i         (layout_q[SLOT_INDEX_W'(merge_source)].base),
+      .source_second_base_i  (layout_q[SLOT_INDEX_W'(merge_source)].second_base),
+      .source_boundary_i     (layout_q[SLOT_INDEX_W'(merge_source)].boundary),
+      .source_first_end_i    (layout_q[SLOT_INDEX_W'(merge_source)].first_end),
+      .source_second_start_i (layout_q[SLOT_INDEX_W'(merge_source)].second_start),
       .source_end_i          (sample_end_q[SLOT_INDEX_W'(merge_source)]),
       .source_storing_i      (fe_store_i && fe_slot_i == merge_source),
       .source_bank_busy_i    (merge_bank_busy),
+      .target_split_i        (layout_q[SLOT_INDEX_W'(merge_target)].split),
+      .target_first_found_i  (layout_q[SLOT_INDEX_W'(merge_target)].first_found),
+      .target_second_found_i (layout_q[SLOT_INDEX_W'(merge_target)].second_found),
       .target_base_i         (layout_q[SLOT_INDEX_W'(merge_target)].base),
+      .target_second_base_i  (layout_q[SLOT_INDEX_W'(merge_target)].second_base),
+      .target_boundary_i     (layout_q[SLOT_INDEX_W'(merge_target)].boundary),
+      .target_first_end_i    (layout_q[SLOT_INDEX_W'(merge_target)].first_end),
       .target_last_block_i   (layout_q[SLOT_INDEX_W'(merge_target)].last_block),
       .target_end_i          (sample_end_q[SLOT_INDEX_W'(merge_target)]),
       .source_read_o         (merge_source_read),

@@ -374,8 +374,11 @@ def test_sbuf_split_in_first_block(build, split_bit):
 
 MERGE_READS = 5
 MERGE_STREAM = 12000
+MERGE_READ_WORDS = 10
+FRAGMENT_GAP = 40
 COUNT_FULL = 4
 CAPACITY = 40960
+KINDS = {"none": 0, "primary": 1, "secondary": 2}
 
 
 def unpack(value, width, count):
@@ -384,64 +387,198 @@ def unpack(value, width, count):
     return [(value >> (lane * width)) & mask for lane in range(count)]
 
 
-def make_merge_case(folder, build, seed, reads, partial, secondary=False, late=0):
-    """Write the reads of one sector, the held read first, and the expected held slot."""
+def boundary_of(mark_len, secondary_offset, split_bit):
+    """Frame position B at which a split sector's second fragment takes over."""
+    return mark_len + split_bit + (mark_len if secondary_offset < split_bit else 0)
+
+
+class Slot:
+    """Where a read's fragments sit in its slot, by the Sample slots section of the scheduler
+    document: the first fragment from position 0, the second from the first multiple of 64 at
+    or after the end of the first fragment's samples and the first fragment's position of B."""
+
+    def __init__(self, read, mark_len, secondary_offset, lanes):
+        self.lanes = lanes
+        self.split = read["split"]
+        self.found = [read["kinds"][0] != "none", read["split"] and read["kinds"][1] != "none"]
+        self.first_end = min(read["blocks"][0] * lanes, CAPACITY)
+        self.bases = [read["origins"][0] - mark_len if self.found[0] else 0, 0]
+        self.boundary = boundary_of(mark_len, secondary_offset, read["split_bit"])
+        self.second_start = 0
+        self.end = self.first_end
+        if self.split:
+            first_extent = max(self.first_end, self.bases[0] + self.boundary)
+            self.second_start = -(-first_extent // 64) * 64
+            self.bases[1] = self.second_start + read["origins"][1] - self.boundary
+            self.end = min(self.second_start + read["blocks"][1] * lanes, CAPACITY)
+
+    def fragment(self, q):
+        """Fragment that holds frame position q."""
+        return 1 if self.split and q >= self.boundary else 0
+
+    def position(self, q):
+        """Slot position of frame position q, or None where the read has no sample."""
+        part = self.fragment(q)
+        if not self.found[part]:
+            return None
+        position = self.bases[part] + q
+        high = self.first_end if self.split and part == 0 else self.end
+        low = self.second_start if part else 0
+        return position if low <= position < high else None
+
+    def written_at(self, position, windows):
+        """Clock in which the front end's written extent first passes the slot position."""
+        lanes = self.lanes
+        if position < self.first_end:
+            return windows[0] + position // lanes
+        if self.split and position < self.end:
+            return windows[1] + max(0, position - self.second_start) // lanes
+        return None
+
+
+def merge_reads(rng, build, reads, partial, secondary, late, split):
+    """Random reads of one sector, the held read first. With split set to "seam" or "any",
+    every read is split at one random bit, in the first two SISO blocks for "seam", with random
+    fragment marks, and the held read finds both of its marks."""
     lanes, siso, _ = build_shape(build)
-    rng = np.random.default_rng(seed)
     mark_len = int(rng.integers(8, 25))
     secondary_offset = int(rng.integers(1, CW_BITS))
-    blocks = -(-(2 * mark_len + CW_BITS + 4) // siso)
-    length = blocks * siso
-    config = [reads, mark_len, blocks, secondary_offset]
-    streams = []
-    sample_lines, asperity_lines = [], []
+    frame_length = -(-(2 * mark_len + CW_BITS + 4) // siso) * siso
+    split_bit = 0
+    if split == "seam":
+        split_bit = int(rng.integers(1, 2 * siso - mark_len))
+    elif split:
+        split_bit = int(rng.integers(1, CW_BITS))
+    found = str(rng.choice(["primary", "secondary"]))
+    reads_out = []
     for read in range(MERGE_READS):
         origin = int(rng.integers(mark_len + 1, 3000))
         base = origin - mark_len
-        stream_blocks = -(-(base + length + 2 * siso) // lanes)
-        if partial and read == reads - 1:
-            # a retry whose gate fell at about bit 20,000
-            stream_blocks = (base + 20000) // lanes
-        sync_block = (origin + mark_len) // lanes + 4
-        if secondary and read == reads - 1:
-            # a retry whose primary mark was missed, placed by its secondary mark
-            sync_block = (origin + secondary_offset + 2 * mark_len) // lanes + 4
-        # request in the clock after the sync result, or late clocks after the last sample
-        request_block = sync_block + 1 if not late else stream_blocks - 1 + late
+        entry = {"split": False, "split_bit": split_bit, "origins": [origin, 0],
+                 "kinds": ["primary", "none"], "syncs": [(origin + mark_len) // lanes + 4, 0]}
+        if not split:
+            blocks = -(-(base + frame_length + 2 * siso) // lanes)
+            if partial and read == reads - 1:
+                # a retry whose gate fell at about bit 20,000
+                blocks = (base + 20000) // lanes
+            if secondary and read == reads - 1:
+                # a retry whose primary mark was missed, placed by its secondary mark
+                entry["kinds"][0] = "secondary"
+                entry["syncs"][0] = (origin + secondary_offset + 2 * mark_len) // lanes + 4
+            entry["blocks"] = [blocks, 0]
+        else:
+            kinds = ["primary", "primary"]
+            if read:
+                kinds = [str(rng.choice(["primary", "secondary", "none"])) for _ in range(2)]
+                if kinds == ["none", "none"]:
+                    kinds[int(rng.integers(0, 2))] = found
+            boundary = boundary_of(mark_len, secondary_offset, split_bit)
+            second_origin = int(rng.integers(mark_len + 1, 600))
+            # The first fragment runs a little past B, the second to the end of the frame
+            first_blocks = -(-(base + boundary + int(rng.integers(1, 200))) // lanes)
+            second_blocks = -(-(second_origin + frame_length - boundary + 2 * siso) // lanes)
+            syncs = []
+            for part, (start, blocks) in enumerate(((origin, first_blocks),
+                                                    (second_origin, second_blocks))):
+                primary = (start + mark_len) // lanes + 4
+                if kinds[part] == "primary":
+                    syncs.append(primary)
+                else:
+                    # a mark found late or a search that ends without one
+                    syncs.append(int(rng.integers(primary, blocks)))
+            entry.update(split=True, kinds=kinds, syncs=syncs, origins=[origin, second_origin],
+                         blocks=[first_blocks, second_blocks])
+        # request in the clock after the last sync result, or late clocks after the last sample
+        last = (entry["blocks"][0] + FRAGMENT_GAP + entry["syncs"][1] if entry["split"]
+                else entry["syncs"][0])
+        end = (entry["blocks"][0] + FRAGMENT_GAP + entry["blocks"][1] if entry["split"]
+               else entry["blocks"][0])
+        entry["request"] = last + 1 if not late else end - 1 + late
+        reads_out.append(entry)
+    return mark_len, secondary_offset, frame_length, reads_out
+
+
+def make_merge_case(folder, build, seed, reads, partial, secondary=False, late=0, split=False):
+    """Write the reads of one sector, the held read first, and their slot layouts."""
+    lanes, siso, _ = build_shape(build)
+    rng = np.random.default_rng(seed)
+    mark_len, secondary_offset, length, entries = merge_reads(rng, build, reads, partial,
+                                                              secondary, late, split)
+    blocks = length // siso
+    slots = []
+    sample_lines, asperity_lines = [], []
+    streams = []
+    for read, entry in enumerate(entries):
+        stream_blocks = sum(entry["blocks"])
         samples = rng.integers(-128, 128, size=(stream_blocks, lanes))
         asperity = (rng.random(stream_blocks) < 0.03).astype(np.int64)
         # each read starts at its own address of the testbench arrays
         sample_lines += [f"@{read * MERGE_STREAM:x}"] + [f"{pack(row, 8):x}" for row in samples]
         asperity_lines += [f"@{read * MERGE_STREAM:x}"] + [f"{value:x}" for value in asperity]
-        config += [origin, stream_blocks, sync_block, request_block]
-        streams.append((base, samples.reshape(-1), np.repeat(asperity, lanes),
-                        min(stream_blocks * lanes, CAPACITY)))
+        slot = Slot(entry, mark_len, secondary_offset, lanes)
+        slots.append(slot)
+        # slot position to stream position of each fragment
+        flat = samples.reshape(-1)
+        flags = np.repeat(asperity, lanes)
+        first = entry["blocks"][0] * lanes
+        streams.append((flat, flags, first))
+    held = slots[0]
+    assert held.found[0] and (not held.split or held.found[1])
+    # The first merge corrects the error, in a held word of a fragment that it merges
+    error_word = held.bases[0] // siso
+    if split and entries[1]["kinds"][0] == "none":
+        error_word = (held.bases[1] + held.boundary) // siso + 1
+    config = [reads, mark_len, blocks, secondary_offset, error_word]
+    for entry in entries:
+        config += [entry["origins"][0], entry["blocks"][0], entry["syncs"][0], entry["request"],
+                   int(entry["split"]), entry["split_bit"], entry["origins"][1],
+                   entry["blocks"][1], entry["syncs"][1],
+                   KINDS[entry["kinds"][0]] | (KINDS[entry["kinds"][1]] << 2)]
+    for read, entry in enumerate(entries[:reads]):
+        print(f"[sbuf] read {read}: origin {entry['origins'][0]}"
+              + (f", split at bit {entry['split_bit']} (B {slots[read].boundary}), second origin "
+                 f"{entry['origins'][1]}, marks {entry['kinds']}" if entry["split"] else
+                 f", mark {entry['kinds'][0]}"), flush=True)
     print(f"[sbuf] mark {mark_len}, {blocks} frame words, retry requests at "
-          f"{'the clock after the sync result' if not late else f'{late} clocks after the last sample'}",
+          f"{'the clock after the last sync result' if not late else f'{late} clocks after the last sample'}",
           flush=True)
     (folder / "fe_sample.hex").write_text("\n".join(sample_lines) + "\n")
     (folder / "fe_asperity.hex").write_text("\n".join(asperity_lines) + "\n")
     write_hex(folder / "config.hex", config, 32)
-    return blocks, length, streams
+    return blocks, length, slots, streams
 
 
-def merge_reference(length, streams, reads, exact):
-    """Held slot after the merges, by frame position: sum, count and asperity flag."""
-    base, samples, asperity, end = streams[0]
+def slot_sample(slot, stream, position):
+    """Sample and asperity flag that the front end wrote at a slot position."""
+    samples, flags, first = stream
+    index = position if position < slot.first_end else position - slot.second_start + first
+    return samples[index], flags[index]
+
+
+def merge_reference(length, slots, streams, reads, exact):
+    """Held slot after the merges, by frame position: sum, count and asperity flag. Every
+    frame position takes the source sample of the fragment that holds it in the source, at
+    that fragment's own origin, and a fragment without a mark adds nothing."""
+    held = slots[0]
     total = np.zeros(length, dtype=np.int64)
     count = np.zeros(length, dtype=np.int64)
     flag = np.zeros(length, dtype=np.int64)
     for q in range(length):
-        if base + q < end:
-            total[q], count[q], flag[q] = samples[base + q], 1, asperity[base + q]
+        position = held.position(q)
+        if position is not None:
+            total[q], flag[q] = slot_sample(held, streams[0], position)
+            count[q] = 1
     for read in range(1, reads):
-        source_base, source_samples, source_asperity, source_end = streams[read]
+        source = slots[read]
         for q in range(length):
-            if base + q >= end or source_base + q >= source_end:
+            if held.position(q) is None:
                 continue
-            if source_asperity[source_base + q]:
+            position = source.position(q)
+            if position is None:
                 continue
-            value = source_samples[source_base + q]
+            value, asperity = slot_sample(source, streams[read], position)
+            if asperity:
+                continue
             if flag[q]:
                 total[q], count[q], flag[q] = value, 1, 0
             elif exact or count[q] < COUNT_FULL:
@@ -450,34 +587,60 @@ def merge_reference(length, streams, reads, exact):
     return total, count, flag
 
 
-def merge_end(build, target_base, frame_words, source_base, source_end, window, request,
-              store_end):
+def merge_pieces(held, source, length):
+    """Frame pieces of a merge, cut at the boundary of every split slot, without the pieces in
+    which either slot's fragment found no mark."""
+    cuts = sorted({0, length} | {slot.boundary for slot in (held, source)
+                                 if slot.split and slot.boundary < length})
+    pieces = []
+    for low, high in zip(cuts, cuts[1:]):
+        held_part, source_part = held.fragment(low), source.fragment(low)
+        if held.found[held_part] and source.found[source_part]:
+            pieces.append((low, high, held.bases[held_part], source.bases[source_part]))
+    return pieces
+
+
+def merge_end(build, held, source, length, windows, request, store_end):
     """Clock of combine_done_o by the rule of the scheduler document (Merge)."""
-    lanes, siso, _ = build_shape(build)
-    first_word = target_base // siso
-    last_word = (target_base + (frame_words - 1) * siso + siso - 1) // siso
-    first_source = first_word + (source_base - target_base) // siso
+    _, siso, _ = build_shape(build)
+    pieces = merge_pieces(held, source, length)
+    if not pieces:
+        return request + 1
+
+    def ready(word):
+        if word < 0:
+            return request + 7
+        written = source.written_at((word + 1) * siso - 1, windows)
+        if written is not None and written < store_end:
+            return max(request + 7, written + 3)
+        return max(request + 7, store_end + 2)
+
     step = None
-    for word in range(first_source, first_source + last_word - first_word + 2):
-        if word >= 0 and (word + 1) * siso <= source_end:
-            # the clock in which the front end writes the word's last position, plus 3
-            ready = max(request + 7, window + (word + 1) * siso // lanes - 1 + 3)
-        elif word >= 0:
-            ready = max(request + 7, store_end + 2)
-        else:
-            ready = request + 7
-        step = ready if step is None else max(step + 2, ready)
+    for low, high, held_base, source_base in pieces:
+        first_word = (held_base + low) // siso
+        last_word = (held_base + high - 1) // siso
+        first_source = first_word + (source_base - held_base) // siso
+        for word in range(first_source, first_source + last_word - first_word + 2):
+            if step is None:
+                step = ready(word)
+            elif word == first_source:
+                step = max(step + 7, ready(word))
+            else:
+                step = max(step + 2, ready(word))
     return step + 3
 
 
-def run_merge(build, reads, partial, exact=False, secondary=False, late=0):
+def run_merge(build, reads, partial, exact=False, secondary=False, late=0, split="", seed=None):
     sources = [str(simrun.ROOT / name) for name in SOURCES + ["dv/tb/sbuf/tb_sbuf_merge.sv"]]
     name = (f"sbuf_merge_{build}_{reads}{'_partial' if partial else ''}"
-            f"{'_secondary' if secondary else ''}{f'_late{late}' if late else ''}")
+            f"{'_secondary' if secondary else ''}{f'_late{late}' if late else ''}"
+            f"{f'_split_{split}{seed}' if split else ''}")
     folder = simrun.BUILD / "sim" / name / "case"
     folder.mkdir(parents=True, exist_ok=True)
-    blocks, length, streams = make_merge_case(folder, build, 31 + 7 * reads + build, reads,
-                                              partial, secondary, late)
+    if seed is None:
+        seed = 31 + 7 * reads + build
+    blocks, length, slots, streams = make_merge_case(folder, build, seed, reads, partial,
+                                                     secondary, late, split)
     print(f"[sbuf] build {build}: {reads} reads merged into the held slot"
           f"{', the last one partial' if partial else ''}", flush=True)
     binary = simrun.build(f"sbuf_merge_{build}", "tb_sbuf_merge", sources,
@@ -492,7 +655,7 @@ def run_merge(build, reads, partial, exact=False, secondary=False, late=0):
     for line in out.read_text().splitlines():
         words = line.split()
         if words[0] == "merge":
-            timings.append(tuple(int(word) for word in words[1:5]))
+            timings.append(tuple(int(word) for word in words[1:6]))
             continue
         block = int(words[1])
         sums = unpack(int(words[2], 16), SUM_W, siso)
@@ -500,19 +663,20 @@ def run_merge(build, reads, partial, exact=False, secondary=False, late=0):
         total[frame] = [value - (1 << SUM_W) if value >> (SUM_W - 1) else value for value in sums]
         count[frame] = unpack(int(words[3], 16), COUNT_W, siso)
         flag[frame] = unpack(int(words[4], 16), 1, siso)
-    want_total, want_count, want_flag = merge_reference(length, streams, reads, exact)
+    want_total, want_count, want_flag = merge_reference(length, slots, streams, reads, exact)
     assert len(timings) == reads - 1, timings
-    lanes = build_shape(build)[0]
     ends = []
-    for read, (window, request, store_end, done) in enumerate(timings, start=1):
-        want = merge_end(build, streams[0][0], blocks, streams[read][0], streams[read][3], window,
-                         request, store_end)
-        print(f"[sbuf] merge of read {read}: done {done - request} clocks after its request, "
-              f"{done - (store_end - 1)} after its last sample, rule {want - request}",
-              flush=True)
+    for read, (window, second_window, request, store_end, done) in enumerate(timings, start=1):
+        want = merge_end(build, slots[0], slots[read], length, (window, second_window), request,
+                         store_end)
+        pieces = len(merge_pieces(slots[0], slots[read], length))
+        print(f"[sbuf] merge of read {read} in {pieces} pieces: done {done - request} clocks "
+              f"after its request, {done - (store_end - 1)} after its last sample, rule "
+              f"{want - request}", flush=True)
         ends.append(done - request)
         assert done == want, (f"read {read}: combine_done_o at clock {done}, the rule gives {want} "
-                              f"(window {window}, request {request}, store end {store_end})")
+                              f"(windows {window} {second_window}, request {request}, "
+                              f"store end {store_end})")
     bad = np.flatnonzero((total != want_total) | (count != want_count) | (flag != want_flag))
     assert bad.size == 0, (f"{bad.size} positions differ, first at frame {bad[0]}: sum "
                            f"{total[bad[0]]} count {count[bad[0]]} flag {flag[bad[0]]}, want "
@@ -559,3 +723,15 @@ def test_sbuf_merge_secondary_origin(build):
 def test_sbuf_merge_after_last_sample(late):
     """A request after the retry's last sample merges every word at the full pace."""
     run_merge(0, 2, partial=False, late=late)
+
+
+@pytest.mark.parametrize("split", ["any", "seam"])
+@pytest.mark.parametrize("seed", range(3))
+@pytest.mark.parametrize("build", [0, 1])
+def test_sbuf_merge_split_reads(build, seed, split):
+    """Split retries merge into a split held read fragment by fragment, each at its own
+    origin, with random split bits and marks found by the primary, the secondary or not at all."""
+    ends, count = run_merge(build, 4, partial=False, split=split, seed=1000 + 17 * seed + build)
+    gate = {0: 4480, 1: 8960}[build]
+    assert all(end < 2 * gate for end in ends), ends
+    assert np.count_nonzero(count >= 2) > 0, "no position took a retry sample"

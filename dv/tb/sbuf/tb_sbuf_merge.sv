@@ -14,14 +14,17 @@ module tb_sbuf_merge
   localparam int unsigned MAX_BLOCKS = 2400;
   localparam int unsigned TARGET = 0;
   localparam int unsigned PSET = 1;
-  localparam int unsigned CONFIG_WORDS = 4 + 4 * READS;
+  localparam int unsigned READ_WORDS = 10;
+  localparam int unsigned CONFIG_WORDS = 5 + READ_WORDS * READS;
   localparam int unsigned WRITE_LAG = 19;
+  localparam int unsigned SETUP_CLOCKS = 9;
+  localparam int unsigned FRAGMENT_GAP = 40;
   localparam int unsigned SLOT = TARGET;
   localparam int unsigned CONTEXT = 0;
   localparam int unsigned WATCHDOG_CLOCKS = 400_000;
   localparam string TB_NAME = "tb_sbuf_merge";
 
-  // Stimulus written by the pytest, one stream per read
+  // Stimulus written by the pytest, one stream per read with a split read's fragments in turn
   logic [31:0] config_words[CONFIG_WORDS];
   logic [L*EQ_W-1:0] fe_sample[READS*MAX_STREAM];
   logic fe_asperity[READS*MAX_STREAM];
@@ -32,14 +35,10 @@ module tb_sbuf_merge
   logic merge_go;
 
   assign rd_start = 1'b0;
-  assign rd_fragment = 1'b0;
-  assign split_bit = '0;
   assign hard_valid = sample_valid;
-  assign hard_first = window_start;
   assign hard_bits = '0;
   assign hard_store = fe_store;
   assign hard_slot = fe_slot;
-  assign siso_start = 1'b0;
   assign siso_write_hard = '0;
   assign siso_write_extrinsic = '0;
   assign dec_read = 1'b0;
@@ -75,8 +74,9 @@ module tb_sbuf_merge
   end
 
   // Log the clocks of each merge as the buffer sees them, once both its done pulse and the end
-  // of its store are known: window start, request, store end, done
+  // of its store are known: both window starts, request, store end, done
   int window_clock;
+  int second_window_clock;
   int request_clock;
   int store_end_clock;
   int done_clock;
@@ -86,8 +86,11 @@ module tb_sbuf_merge
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (fe_store && window_start && sample_valid) begin
+      if (fe_store && window_start && sample_valid && !hard_first) begin
+        second_window_clock = cycle;
+      end else if (fe_store && window_start && sample_valid) begin
         window_clock = cycle;
+        second_window_clock = -1;
         storing = 1'b1;
       end else if (storing && !fe_store) begin
         store_end_clock = cycle;
@@ -106,37 +109,72 @@ module tb_sbuf_merge
         reported = 1'b1;
         $display("[tb_sbuf_merge] merge into slot %0d done %0d clocks after its request, %0d after the last sample",
                  TARGET, done_clock - request_clock, done_clock - store_end_clock + 1);
-        $fdisplay(out_file, "merge %0d %0d %0d %0d", window_clock, request_clock,
-                  store_end_clock, done_clock);
+        $fdisplay(out_file, "merge %0d %0d %0d %0d %0d", window_clock, second_window_clock,
+                  request_clock, store_end_clock, done_clock);
       end
     end
   end
 
-  // Stream one read into a slot, and for a combining read raise the request in the clock after
-  // the given block, which can come after the last sample
-  task automatic stream_read(input int read, input int slot, input int blocks, input int sync_block,
-                             input int origin, input int request_block, input bit merge);
+  // Drive the sync result of one fragment: 0 no mark, 1 primary, 2 secondary
+  task automatic drive_sync(input bit now, input int kind, input int origin);
+    sync_valid <= now;
+    sync.missed <= now && kind == 0;
+    sync.found_primary <= now && kind == 1;
+    sync.found_secondary <= now && kind == 2;
+    sync.origin <= jh_index_t'(kind == 0 ? 0 : origin);
+  endtask
+
+  // Stream one read into a slot, a split read's second fragment after a gate gap, and for a
+  // combining read raise the request at the given clock, which can come after the last sample
+  task automatic stream_read(input int read, input int slot, input bit merge);
+    int base;
+    int first_blocks;
+    int second_start;
+    int second_end;
+    int request;
     int clocks;
-    clocks = (merge && request_block >= blocks) ? request_block + 1 : blocks;
+    bit split;
+    base = 5 + int'(READ_WORDS) * read;
+    first_blocks = int'(config_words[base+1]);
+    request = int'(config_words[base+3]);
+    split = config_words[base+4] != 0;
+    second_start = first_blocks + int'(FRAGMENT_GAP);
+    second_end = split ? second_start + int'(config_words[base+7]) : first_blocks;
+    clocks = (merge && request >= second_end) ? request + 1 : second_end;
     fe_slot <= jh_slot_t'(slot);
     combine_source <= jh_slot_t'(slot);
-    for (int block = 0; block < clocks; block++) begin
-      fe_store <= block < blocks;
-      window_start <= block == 0;
-      sample_valid <= block < blocks;
-      sample <= fe_sample[read*MAX_STREAM+(block < blocks ? block : 0)];
-      asperity <= fe_asperity[read*MAX_STREAM+(block < blocks ? block : 0)];
-      sync_valid <= block == sync_block;
-      sync.found_primary <= block == sync_block;
-      sync.origin <= jh_index_t'(origin);
-      merge_go <= merge && block == request_block;
+    split_bit <= jh_index_t'(config_words[base+5]);
+    for (int clock = 0; clock < clocks; clock++) begin
+      bit first;
+      bit second;
+      int block;
+      first = clock < first_blocks;
+      second = split && clock >= second_start && clock < second_end;
+      block = second ? clock - int'(FRAGMENT_GAP) : (first ? clock : 0);
+      fe_store <= clock < second_end;
+      rd_fragment <= split && clock == first_blocks + 2;
+      window_start <= clock == 0 || (second && clock == second_start);
+      hard_first <= clock == 0;
+      sample_valid <= first || second;
+      sample <= fe_sample[read*MAX_STREAM+block];
+      asperity <= (first || second) && fe_asperity[read*MAX_STREAM+block];
+      if (second) begin
+        drive_sync(clock - second_start == int'(config_words[base+8]),
+                   int'(config_words[base+9] >> 2) & 3, int'(config_words[base+6]));
+      end else begin
+        drive_sync(first && clock == int'(config_words[base+2]), int'(config_words[base+9]) & 3,
+                   int'(config_words[base]));
+      end
+      merge_go <= merge && clock == request;
       @(negedge clk);
     end
     merge_go <= 1'b0;
     fe_store <= 1'b0;
     window_start <= 1'b0;
+    hard_first <= 1'b0;
     sample_valid <= 1'b0;
     sync_valid <= 1'b0;
+    rd_fragment <= 1'b0;
     @(negedge clk);
   endtask
 
@@ -145,6 +183,10 @@ module tb_sbuf_merge
   task automatic dump_target(input int blocks);
     int received;
     received = 0;
+    siso_start <= 1'b1;
+    @(negedge clk);
+    siso_start <= 1'b0;
+    repeat (SETUP_CLOCKS) @(negedge clk);
     for (int step = 0; step < blocks + int'(WRITE_LAG) + 4; step++) begin
       int back;
       back = step - int'(WRITE_LAG);
@@ -180,6 +222,10 @@ module tb_sbuf_merge
 
     fe_store = 1'b0;
     fe_slot = '0;
+    rd_fragment = 1'b0;
+    split_bit = '0;
+    hard_first = 1'b0;
+    siso_start = 1'b0;
     sync_valid = 1'b0;
     sync = '0;
     window_start = 1'b0;
@@ -201,25 +247,20 @@ module tb_sbuf_merge
 
     // The held read, then each retry merged into it while it streams
     for (int read = 0; read < reads; read++) begin
-      int origin;
-      int stream_blocks;
-      int sync_block;
-      int request_block;
-      origin = int'(config_words[4+4*read]);
-      stream_blocks = int'(config_words[5+4*read]);
-      sync_block = int'(config_words[6+4*read]);
-      request_block = int'(config_words[7+4*read]);
-      $display("[tb_sbuf_merge] read %0d into slot %0d: origin %0d, %0d clocks of samples",
-               read, read == 0 ? TARGET : read, origin, stream_blocks);
-      stream_read(read, read == 0 ? int'(TARGET) : read, stream_blocks, sync_block, origin,
-                  request_block, read != 0);
+      int base;
+      base = 5 + int'(READ_WORDS) * read;
+      $display("[tb_sbuf_merge] read %0d into slot %0d: origin %0d, %0d clocks of samples%s",
+               read, read == 0 ? TARGET : read, config_words[base], config_words[base+1],
+               config_words[base+4] != 0 ? $sformatf(", split at bit %0d, second origin %0d, %0d clocks",
+               config_words[base+5], config_words[base+6], config_words[base+7]) : "");
+      stream_read(read, read == 0 ? int'(TARGET) : read, read != 0);
       @(negedge clk);
       while (combine_valid) @(negedge clk);
 
       // Give the held slot one single error for the first merge to correct
       if (read == 0) begin
         int word;
-        word = (origin - int'(config_words[1])) / int'(S) + 10;
+        word = int'(config_words[4]);
         if (word % 2 == 0) dut.u_slot.g_slot[TARGET].g_bank[0].u_sample.flip_bit(word / 2, 3);
         else dut.u_slot.g_slot[TARGET].g_bank[1].u_sample.flip_bit(word / 2, 3);
         $display("[tb_sbuf_merge] single error in word %0d of the held slot", word);
