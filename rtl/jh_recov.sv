@@ -317,14 +317,13 @@ module jh_recov
     end
   end
 
-  // Give the paired descriptor and its set to the units in the clock of the gate rise. A split
-  // read is never combined, because the merge places one fragment base per slot.
+  // Give the paired descriptor and its set to the units in the clock of the gate rise
   assign head_set = psets_i[read_head.desc.pset];
   assign head_sector = '{
           tag: read_head.tag,
           lba: read_head.desc.lba,
           pset: read_head.desc.pset,
-          combine: read_head.desc.combine && !read_head.desc.split,
+          combine: read_head.desc.combine,
           extended: read_head.desc.extended,
           split: read_head.desc.split,
           split_bit: read_head.desc.split_bit

@@ -78,6 +78,9 @@ module jh_recov_combine
   jh_tag_t                          retry_tag_q;
   logic                             retry_split_q;
   logic                             retry_fragment_q;
+  logic                             retry_found_q;
+  logic                             retry_check_q;
+  logic                             retry_storing;
   logic                             retry_merged_q;
   logic                             retry_dropped_q;
   logic                             retry_reported_q;
@@ -152,19 +155,25 @@ module jh_recov_combine
       RETRY_SLOT: begin
         retry_state_d = fe_store_i ? RETRY_ORIGIN : RETRY_DECODE;
       end
+      // A split retry waits through the servo wedge for the result of its second fragment, and
+      // it merges when either fragment found a mark
       RETRY_ORIGIN: begin
         if (done_read && done_retry) begin
           retry_state_d = RETRY_IDLE;
         end else if (rd_take_i || !held_valid_i) begin
           retry_state_d = RETRY_DECODE;
         end else if (sync_valid_i && (!retry_split_q || retry_fragment_q)) begin
-          retry_state_d = sync_missed_i ? RETRY_DECODE : RETRY_MERGE;
+          retry_state_d = (sync_missed_i && !retry_found_q) ? RETRY_DECODE : RETRY_MERGE;
         end
       end
       // An aborted retry can give its result before its merge is done, because the merge still
       // walks the rest of the held frame, so the retry ends here if its result has been seen.
+      // A second fragment that missed its mark may have opened no window, and the scheduler then
+      // closes the sector at that result, so the request is raised only while the store goes on.
       RETRY_MERGE: begin
-        if (combine_done_i || !held_valid_i) begin
+        if (retry_check_q && !retry_storing) begin
+          retry_state_d = RETRY_DECODE;
+        end else if (combine_done_i || !held_valid_i) begin
           retry_state_d = (retry_reported_q || (done_read && done_retry)) ? RETRY_IDLE :
               RETRY_DECODE;
         end
@@ -184,6 +193,8 @@ module jh_recov_combine
       retry_tag_q      <= '0;
       retry_split_q    <= 1'b0;
       retry_fragment_q <= 1'b0;
+      retry_found_q    <= 1'b0;
+      retry_check_q    <= 1'b0;
       retry_merged_q   <= 1'b0;
       retry_dropped_q  <= 1'b0;
       retry_reported_q <= 1'b0;
@@ -192,12 +203,16 @@ module jh_recov_combine
     end else if (flush_i) begin
       retry_state_q    <= RETRY_IDLE;
       retry_fragment_q <= 1'b0;
+      retry_found_q    <= 1'b0;
+      retry_check_q    <= 1'b0;
     end else begin
       retry_state_q <= retry_state_d;
       if (retry_state_q == RETRY_IDLE && rd_take_i && merge) begin
         retry_tag_q      <= rd_tag_i;
         retry_split_q    <= rd_split_i;
         retry_fragment_q <= 1'b0;
+        retry_found_q    <= 1'b0;
+        retry_check_q    <= 1'b0;
         retry_merged_q   <= 1'b0;
         retry_dropped_q  <= 1'b0;
         retry_reported_q <= 1'b0;
@@ -208,6 +223,17 @@ module jh_recov_combine
       end
       if (rd_fragment_i) begin
         retry_fragment_q <= 1'b1;
+      end
+
+      // Note a first fragment that found its mark, and check the store of a missed second one
+      if (retry_state_q == RETRY_ORIGIN && sync_valid_i && !sync_missed_i) begin
+        retry_found_q <= 1'b1;
+      end
+      if (retry_state_q == RETRY_ORIGIN && retry_state_d == RETRY_MERGE) begin
+        retry_check_q <= sync_missed_i;
+      end
+      if (combine_valid_o) begin
+        retry_check_q <= 1'b0;
       end
       if (merge_finished) begin
         retry_merged_q <= 1'b1;
@@ -222,7 +248,9 @@ module jh_recov_combine
   end
 
   // Withhold the request while no slot is held, because the scheduler asserts a held slot at its rise
-  assign combine_valid_o  = retry_state_q == RETRY_MERGE && held_valid_i;
+  assign retry_storing    = fe_store_i && fe_slot_i == retry_source_q;
+  assign combine_valid_o  = retry_state_q == RETRY_MERGE && held_valid_i &&
+      !(retry_check_q && !retry_storing);
   assign combine_source_o = retry_source_q;
   assign combine_target_o = retry_target_q;
 
