@@ -1404,9 +1404,17 @@ a commit to its set after that result counts as a difference. A combining read
 that meets a held slot and cannot join it is decoded alone and is never held.
 Any other combining read, including one whose gate rises before the held
 read's result, is decoded alone and is held if it fails while no slot is held.
-A read with ``split`` = 1 is never combined. Its ``combine`` bit is ignored, so
-it is decoded alone, never joins a held slot and is never held, because the
-merge follows one frame origin for each slot.
+A read with ``split`` = 1 combines like any other. Each fragment of a split
+retry is merged at its own origin, so the bits before ``split_bit`` come from
+its first fragment and the rest from its second, and a fragment in which no
+mark was found adds nothing. The merge of a split retry starts after the sync
+result of its second fragment, if either fragment found a mark. Its first
+fragment is merged only then, so with a short second fragment the merge can
+end up to about half a sector time after the retry's last sample. Because a
+split descriptor describes the sector format, you should give a retry the same
+``split`` and ``split_bit`` as the held read. If they differ, every bit is
+still merged at its own written position, from the fragment that holds it in
+each read.
 
 The merge starts once the joining read's data origin is known. A read that is not
 stored, finds no mark, or whose held slot is released before its origin is

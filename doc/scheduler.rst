@@ -427,7 +427,15 @@ Merging a retry
 A retry with ``combine`` = 1 is granted a free slot like any read. Its merge
 into the held slot is driven by the combining control in ``jh_recov``, which
 raises ``combine_valid_i`` once the retry's data origin is known and holds it
-until ``combine_done_i``. The scheduler takes the merge in the first cycle of
+until ``combine_done_i``. For a retry that is not split, the request rises in
+the clock after its sync result, if that result found a mark. A split retry
+waits through the servo wedge, because the origin of its second fragment and
+that fragment's place in the slot are known only from the second fragment's
+own sync result. Its request rises in the clock after that result, if either
+fragment found a mark. When the second fragment missed its mark and the
+retry's store has already ended in that clock (its gate fell before the
+window opened, so the sector was closed), no request is raised. The scheduler
+takes the merge in the first cycle of
 ``combine_valid_i`` when all of these hold, and otherwise ignores it:
 
 * a slot is held and no other merge or combined read uses it,
@@ -886,49 +894,83 @@ the other bank.
      - out
      - one-cycle pulse in the cycle after the last merged word is written
 
-The request can start while the front end still writes the source slot. A
-reader fetches source words up to four ahead of the merge step, one word a
-clock, the lower word first, from a bank that the front end does not write in
-that clock. It reads a word only once the front end has written all of it or
-its store has ended. Words stored before the request are therefore merged at
-the full pace of one word every 2 clocks, and once the merge reaches the stream
-it follows it, taking each word 3 clocks after the front end writes the word's
-last position. The first step waits 7 clocks after the request, which covers
-the longest wait of the first two source reads behind the front end, so the end
-of the merge does not depend on the phase of the stream. No other owner may
-touch the source or the held slot during the merge, which the buffer asserts.
+In a split slot the frame positions below B and those from B on come from
+different fragments, each placed by its own origin and stored in its own part
+of the slot. The merge therefore cuts the held frame into pieces at the
+boundary of every slot that is split (B of the held slot, B of the source, or
+both), and merges the pieces in frame order. Within a piece each slot takes all
+its positions from one fragment, so the piece is merged like a whole frame,
+with the origins of those two fragments. A piece in which either fragment found
+no mark is skipped, because such a fragment holds no samples. A held read and
+its retry normally share ``split`` and ``split_bit``, because a split
+descriptor describes the sector format, and the frame then has two pieces. If
+they differ, or only one of them is split, every position is still merged by
+its frame position from the fragment that holds it in each slot, and the frame
+has up to three pieces.
+
+The request can start while the front end still writes the source slot, but
+for a split source it must come after the sync result of the second fragment,
+because the merge takes the layout of both slots at the request. A reader
+fetches source words up to four ahead of the merge step, one word a clock, the
+lower word first, from a bank that the front end does not write in that clock.
+It reads a word only once the front end has written all of it or its store has
+ended. Words stored before the request are therefore merged at the full pace of
+one word every 2 clocks, and once the merge reaches the stream it follows it,
+taking each word 3 clocks after the front end writes the word's last position.
+The first step of each piece waits 7 clocks after the request or after the last
+step of the piece before, which covers the longest wait of the first two source
+reads behind the front end, so the end of the merge does not depend on the
+phase of the stream. No other owner may touch the source or the held slot
+during the merge, which the buffer asserts.
 
 The end of the merge is exact, in clocks as the buffer samples its inputs.
 At the top level these clocks relate to the retry's own signals by three fixed
 offsets. R is the clock after the retry's sync result (``sync_valid_i`` of its
-last fragment), because ``jh_recov`` registers the request. A block is written
-to the slot in the clock in which the front end gives it (``eq_valid_o`` with
-``window_active_o``), so w_n has no offset. E is the clock after the retry's
-arrival pulse (``arrival_valid_i``), because the scheduler's
-``fe_store_o`` is a register that falls then.
-Let R be the first clock of ``combine_valid_i``, b_t and b_s the frame
-origins of the held slot and the source (origin minus ``mark_len``), and
-``last_block`` that of the held slot. The frame covers held words
-f_0 = floor(b_t / S) to f_1 = floor((b_t + ``last_block`` + S - 1) / S), so
-F = f_1 - f_0 + 1 (with a 24-bit mark, 1,106 words in the large build and
-2,212 in the small one, one more when b_t is not a multiple of S). The merge
-takes the source words n = s_0 .. s_0 + F in order, where
-s_0 = f_0 + floor((b_s - b_t) / S). Source word n is ready at
+last fragment, the second one of a split retry), because ``jh_recov``
+registers the request. A block is written to the slot in the clock in which
+the front end gives it (``eq_valid_o`` with ``window_active_o``), so w_n has no
+offset. E is the clock after the retry's arrival pulse (``arrival_valid_i``),
+because the scheduler's ``fe_store_o`` is a register that falls then.
+
+Let R be the first clock of ``combine_valid_i`` and Q = ``last_block`` + S the
+length of the held slot's frame. The frame of a slot is placed by the slot
+position of its frame position 0, its frame origin. That is origin minus
+``mark_len`` for a slot that is not split and for the first fragment of a split
+slot, and P_2 + origin - B for the second fragment, where P_2 is the slot
+position at which the second fragment's samples start (see Sample slots) and
+origin is counted from the second fragment's window start. The pieces are the
+intervals [l, h) between neighbouring cut points among 0, the held slot's B if
+it is split, the source's B if it is split, and Q, less the skipped pieces.
+For a piece, b_t and b_s are the frame origins of the fragments that hold
+frame position l in the held slot and in the source. The piece covers held
+words f_0 = floor((b_t + l) / S) to f_1 = floor((b_t + h - 1) / S), so
+F = f_1 - f_0 + 1, and it takes the source words n = s_0 .. s_0 + F in order,
+where s_0 = f_0 + floor((b_s - b_t) / S). A merge of slots that are not split
+has one piece, l = 0 and h = Q, with F = 1,106 words in the large build and
+2,212 in the small one for a 24-bit mark, one more when b_t is not a multiple
+of S. Source word n is ready at
 
 * R + 7 if n is negative,
-* max(R + 7, w_n + 3) if the front end writes all S positions of word n, where
-  w_n is the clock in which it writes the word's last position,
+* max(R + 7, w_n + 3) if the front end's writes reach the end of word n, where
+  w_n is the first clock in which it writes position (n + 1) S - 1 or a later
+  one of the source slot,
 * max(R + 7, E + 2) otherwise, where E is the first clock in which the front
   end no longer stores the source slot.
 
-The step of word s_0 is at its ready clock, and the step of each later word n
-at max(step of n - 1 + 2, ready clock of n). ``combine_done_o`` is high 3
-clocks after the step of word s_0 + F.
+Note that the words between a first fragment's last sample and P_2 are reached
+by the second fragment's first write. The step of the first word of the first
+piece is at its ready clock. The step of the first word of each later piece is
+at max(u + 7, ready clock), where u is the step of the last word of the piece
+before, and the step of every other word n at max(step of n - 1 + 2, ready
+clock of n). ``combine_done_o`` is high 3 clocks after the step of the last
+word of the last piece. If every piece is skipped, nothing is written and
+``combine_done_o`` is high at R + 1.
 
-For a source that the front end writes without a gap from its window start at
-clock W, w_n = W + (n + 1) S / L - 1. With N = floor(E' / S) - 1 the last
-word that is written in full (E' the source's written extent in positions)
-and m = min(N, s_0 + F), ``combine_done_o`` is high in the largest of
+For slots that are not split and a source that the front end writes without a
+gap from its window start at clock W, w_n = W + (n + 1) S / L - 1. With
+N = floor(E' / S) - 1 the last word that is written in full (E' the source's
+written extent in positions) and m = min(N, s_0 + F), ``combine_done_o`` is
+high in the largest of
 
 * R + 2F + 10,
 * w_m + 2 (s_0 + F - m) + 6, if m >= max(s_0, 0),
@@ -936,7 +978,11 @@ and m = min(N, s_0 + F), ``combine_done_o`` is high in the largest of
 
 The first term is a merge at the full pace, the second one that follows the
 stream to its last full word, and the third one that waits for the store to
-end.
+end. A merge at the full pace over k pieces ends at R + 2 (F_1 + .. + F_k) +
+7 k + 3. For a split retry the first fragment's words are all written before
+R, so its piece normally runs at the full pace, and the piece of the second
+fragment then follows that fragment's stream, with w_n = W_2 + ((n + 1) S - P_2) / L - 1
+for its words (W_2 the clock of the second fragment's window start).
 
 .. list-table:: Merge times measured by ``test_sbuf.py``, each equal to the rule
    :header-rows: 1
@@ -963,8 +1009,9 @@ end.
 
    * - Case
      - Held position
-   * - The source position is outside the frame, past the source's samples,
-       or the held position is past the held read's samples
+   * - The fragment that holds the position in either slot found no mark, the
+       source position lies outside the samples of its fragment, or the held
+       position lies outside the samples of its fragment
      - unchanged
    * - The source sample has its asperity flag set or a SECDED double error
      - unchanged
