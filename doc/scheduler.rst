@@ -1003,6 +1003,11 @@ for its words (W_2 the clock of the second fragment's window start).
    * - Requested 2 or 301 clocks after its last sample
      - 2,224 clocks
      -
+   * - Split, each fragment placed by its primary or secondary mark or by
+       none, requested in the clock after its second fragment's sync result
+       (36 merges a build)
+     - 16 to 4,424 clocks, at most 2,065 after its last sample
+     - 16 to 8,841 clocks, at most 3,628 after its last sample
 
 .. list-table:: Merge of one position
    :header-rows: 1

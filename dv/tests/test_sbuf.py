@@ -439,7 +439,9 @@ class Slot:
 def merge_reads(rng, build, reads, partial, secondary, late, split):
     """Random reads of one sector, the held read first. With split set to "seam" or "any",
     every read is split at one random bit, in the first two SISO blocks for "seam", with random
-    fragment marks, and the held read finds both of its marks."""
+    fragment marks, and the held read finds both of its marks. "whole_held" holds a read that
+    is not split and splits every retry at a bit of its own, and "whole_retry" splits the held
+    read and gives it a retry that is not split, one split elsewhere and one split alike."""
     lanes, siso, _ = build_shape(build)
     mark_len = int(rng.integers(8, 25))
     secondary_offset = int(rng.integers(1, CW_BITS))
@@ -454,9 +456,14 @@ def merge_reads(rng, build, reads, partial, secondary, late, split):
     for read in range(MERGE_READS):
         origin = int(rng.integers(mark_len + 1, 3000))
         base = origin - mark_len
-        entry = {"split": False, "split_bit": split_bit, "origins": [origin, 0],
+        read_split = bool(split) and not ((split == "whole_held" and read == 0) or
+                                          (split == "whole_retry" and read == 1))
+        read_bit = split_bit
+        if (split == "whole_held" and read) or (split == "whole_retry" and read == 2):
+            read_bit = int(rng.integers(1, CW_BITS))
+        entry = {"split": False, "split_bit": read_bit, "origins": [origin, 0],
                  "kinds": ["primary", "none"], "syncs": [(origin + mark_len) // lanes + 4, 0]}
-        if not split:
+        if not read_split:
             blocks = -(-(base + frame_length + 2 * siso) // lanes)
             if partial and read == reads - 1:
                 # a retry whose gate fell at about bit 20,000
@@ -472,10 +479,15 @@ def merge_reads(rng, build, reads, partial, secondary, late, split):
                 kinds = [str(rng.choice(["primary", "secondary", "none"])) for _ in range(2)]
                 if kinds == ["none", "none"]:
                     kinds[int(rng.integers(0, 2))] = found
-            boundary = boundary_of(mark_len, secondary_offset, split_bit)
+            boundary = boundary_of(mark_len, secondary_offset, read_bit)
             second_origin = int(rng.integers(mark_len + 1, 600))
-            # The first fragment runs a little past B, the second to the end of the frame
+            # The first fragment runs a little past B, the second to the end of the frame. A
+            # retry's first fragment can also end before B, and then adds nothing up to B.
             first_blocks = -(-(base + boundary + int(rng.integers(1, 200))) // lanes)
+            if read and boundary > 1500 and rng.random() < 0.25:
+                first_blocks = (base + boundary - int(rng.integers(1, 1000))) // lanes
+            # A first fragment holds at least its primary mark and the search after it
+            first_blocks = max(first_blocks, (origin + mark_len) // lanes + 8)
             second_blocks = -(-(second_origin + frame_length - boundary + 2 * siso) // lanes)
             syncs = []
             for part, (start, blocks) in enumerate(((origin, first_blocks),
@@ -524,10 +536,9 @@ def make_merge_case(folder, build, seed, reads, partial, secondary=False, late=0
         streams.append((flat, flags, first))
     held = slots[0]
     assert held.found[0] and (not held.split or held.found[1])
-    # The first merge corrects the error, in a held word of a fragment that it merges
-    error_word = held.bases[0] // siso
-    if split and entries[1]["kinds"][0] == "none":
-        error_word = (held.bases[1] + held.boundary) // siso + 1
+    # The first merge corrects the error, in the held word of the first position that it merges
+    error_word = next(held.position(q) for q in range(length)
+                      if held.position(q) is not None and slots[1].position(q) is not None) // siso
     config = [reads, mark_len, blocks, secondary_offset, error_word]
     for entry in entries:
         config += [entry["origins"][0], entry["blocks"][0], entry["syncs"][0], entry["request"],
@@ -725,12 +736,13 @@ def test_sbuf_merge_after_last_sample(late):
     run_merge(0, 2, partial=False, late=late)
 
 
-@pytest.mark.parametrize("split", ["any", "seam"])
+@pytest.mark.parametrize("split", ["any", "seam", "whole_held", "whole_retry"])
 @pytest.mark.parametrize("seed", range(3))
 @pytest.mark.parametrize("build", [0, 1])
 def test_sbuf_merge_split_reads(build, seed, split):
-    """Split retries merge into a split held read fragment by fragment, each at its own
-    origin, with random split bits and marks found by the primary, the secondary or not at all."""
+    """Split retries merge into the held read fragment by fragment, each at its own origin, with
+    random split bits and marks found by the primary, the secondary or not at all. Held reads and
+    retries that are not split, or split at another bit, merge by frame position."""
     ends, count = run_merge(build, 4, partial=False, split=split, seed=1000 + 17 * seed + build)
     gate = {0: 4480, 1: 8960}[build]
     assert all(end < 2 * gate for end in ends), ends

@@ -121,6 +121,9 @@ module tb_recov;
   int              merge_wait = 0;
   bit              merge_ignored = 1'b0;
   bit              release_at_rise = 1'b0;
+  bit              store_hold = 1'b0;
+  int              sync_cycle = -1;
+  int              request_cycle = -1;
   logic            combine_valid_q;
   jh_slot_t        merge_source;
   jh_slot_t        merge_target;
@@ -141,7 +144,9 @@ module tb_recov;
       merge_wait = 0;
       merge_ignored = 1'b0;
     end else begin
-      fe_store        <= rd_start && grant_store;
+      fe_store        <= (rd_start && grant_store) || (store_hold && fe_store && !rd_start);
+      if (sync_valid) sync_cycle = cycle;
+      if (combine_valid && !combine_valid_q) request_cycle = cycle;
       combine_valid_q <= combine_valid;
       fe_slot  <= grant_slot;
       if (rd_start) begin
@@ -980,7 +985,7 @@ module tb_recov;
       check(merge_errors == 0, "merge commands held still until done");
     end
 
-    $display("[recov] split reads are never combined");
+    $display("[recov] split reads combine like whole reads");
     begin
       jh_fmt_status_t seen;
       int             merges_before;
@@ -988,25 +993,42 @@ module tb_recov;
       psets[1].target = '{7'd10, 7'd20, 7'd30, 7'd20, 7'd10};
       psets[1].fir_init[7] = 10'd128;
 
-      // A split read with the combine bit is handed over alone when no slot is held
+      // A failed split read keeps its combine flag and holds its slot
       combine_read(48'hD00, 2'd1, 1'b1, 3'd2, 1'b0, 1'b1, 1'b1);
-      check(start_sector.tag == 8'd0 && !start_sector.combine,
-            "split read is handed over without the combine flag");
-      finish_read(8'd0, SC_FAILED, seen);
-      check(seen.tag == 8'd0 && seen.code == SC_FAILED && !seen.held, "failed split read is not held");
-
-      // A whole read holds its slot, and a split retry neither joins it nor is held
-      combine_read(48'hD00, 2'd1, 1'b1, 3'd3);
+      check(start_sector.tag == 8'd0 && start_sector.combine,
+            "split read is handed over with its combine flag");
       held_valid <= 1'b1;
-      held_slot  <= 3'd3;
-      finish_read(8'd1, SC_FAILED, seen);
-      check(seen.tag == 8'd1 && seen.held, "failed whole combining read is held");
+      held_slot  <= 3'd2;
+      finish_read(8'd0, SC_FAILED, seen);
+      check(seen.tag == 8'd0 && seen.code == SC_FAILED && seen.held, "failed split read is held");
+
+      // A split retry joins it after the sync result of its second fragment
       merges_before = merges;
-      combine_read(48'hD00, 2'd1, 1'b1, 3'd4, 1'b0, 1'b1, 1'b1);
-      check(!start_sector.combine && merges == merges_before && !combine_valid,
-            "split retry is not merged into the held slot");
+      store_hold    = 1'b1;
+      combine_read(48'hD00, 2'd1, 1'b1, 3'd3, 1'b0, 1'b1, 1'b1);
+      check(start_sector.combine && merges == merges_before + 1 && merge_source == 3'd3 &&
+            merge_target == 3'd2 && request_cycle == sync_cycle + 1, $sformatf(
+            "split retry merged, request %0d clocks after its second sync result",
+            request_cycle - sync_cycle));
+      finish_read(8'd1, SC_FAILED, seen);
+      check(seen.tag == 8'd1 && seen.held, "failed split retry keeps the hold");
+
+      // A second fragment that missed its mark still merges the first, while the store goes on
+      merges_before = merges;
+      combine_read(48'hD00, 2'd1, 1'b1, 3'd4, 1'b1, 1'b1, 1'b1);
+      check(merges == merges_before + 1 && merge_source == 3'd4 &&
+            request_cycle == sync_cycle + 1, "split retry with a missed second mark merged");
       finish_read(8'd2, SC_FAILED, seen);
-      check(seen.tag == 8'd2 && !seen.held, "failed split retry is not held");
+      check(seen.tag == 8'd2 && seen.held, "its failure keeps the hold");
+
+      // It is not merged once its store has ended, as a gate without a window closes the sector
+      merges_before = merges;
+      store_hold    = 1'b0;
+      combine_read(48'hD00, 2'd1, 1'b1, 3'd5, 1'b1, 1'b1, 1'b1);
+      check(merges == merges_before && !combine_valid,
+            "split retry closed at its missed second mark is not merged");
+      finish_read(8'd3, SC_ABORTED, seen);
+      check(seen.tag == 8'd3 && !seen.held, "closed split retry is not held");
       held_valid <= 1'b0;
       @(posedge clk);
     end

@@ -251,8 +251,9 @@ module tb_sbuf_merge
       base = 5 + int'(READ_WORDS) * read;
       $display("[tb_sbuf_merge] read %0d into slot %0d: origin %0d, %0d clocks of samples%s",
                read, read == 0 ? TARGET : read, config_words[base], config_words[base+1],
-               config_words[base+4] != 0 ? $sformatf(", split at bit %0d, second origin %0d, %0d clocks",
-               config_words[base+5], config_words[base+6], config_words[base+7]) : "");
+               config_words[base+4] == 0 ? "" : $sformatf(
+               ", split at bit %0d, second origin %0d, %0d clocks", config_words[base+5],
+               config_words[base+6], config_words[base+7]));
       stream_read(read, read == 0 ? int'(TARGET) : read, read != 0);
       @(negedge clk);
       while (combine_valid) @(negedge clk);
