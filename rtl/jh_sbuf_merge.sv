@@ -305,7 +305,8 @@ module jh_sbuf_merge
       logic  room;
       word = read_next_q[bank];
       room = word <= read_last_q && word < step_source_q + word_t'(AHEAD);
-      read_stored[bank] = word >= 0 && word_position(word + word_t'(1)) > position_t'(source_low) &&
+      read_stored[bank] = word >= 0 &&
+          word_position(word + word_t'(1)) > position_t'(source_low) &&
           word_position(word) < position_t'(source_high);
       read_written[bank] = word_position(word + word_t'(1)) <= position_t'(source_end_i);
       read_ready[bank] = reading && room && (read_written[bank] || !source_storing_i) &&
@@ -456,10 +457,10 @@ module jh_sbuf_merge
   always_comb begin
     fetch_held_high = (target_split_i && !pieces_q[fetch_piece_q].held_second) ?
         target_first_end_i : target_end_i;
-    write_held_high = (target_split_i && !pieces_q[write_piece_q].held_second) ? target_first_end_i :
-        target_end_i;
-    write_source_high = (source_split_i && !pieces_q[write_piece_q].source_second) ? source_first_end_i :
-        source_end_i;
+    write_held_high = (target_split_i && !pieces_q[write_piece_q].held_second) ?
+        target_first_end_i : target_end_i;
+    write_source_high = (source_split_i && !pieces_q[write_piece_q].source_second) ?
+        source_first_end_i : source_end_i;
   end
   assign source_decoded = sample_decode(source_raw_i[capture_bank_q]);
   assign target_decoded = sample_decode(target_raw_i[fetch_word_q[0]]);
@@ -534,7 +535,8 @@ module jh_sbuf_merge
       position = jh_index_t'(write_word_q) * jh_index_t'(S) + jh_index_t'(lane);
       frame = position - pieces_q[write_piece_q].held_base;
       placed = frame >= pieces_q[write_piece_q].low && frame < pieces_q[write_piece_q].high &&
-          position < write_held_high && position + pieces_q[write_piece_q].delta < write_source_high;
+          position < write_held_high &&
+          position + pieces_q[write_piece_q].delta < write_source_high;
       usable = placed && !source_failed_shifted[lane] &&
           !write_target_failed_q[lane] && !source[FIELD_ASPERITY] &&
           source[FIELD_COUNT+:READ_COUNT_W] != '0;
@@ -584,6 +586,9 @@ module jh_sbuf_merge
   `JH_ASSERT(MergeAheadFree_A, clk_i, rst_ni, capture_q |-> !ahead_valid_q[capture_entry_q])
   `JH_ASSERT(MergeStepFilled_A, clk_i, rst_ni, fetch |-> ahead_valid_q[step_entry])
   `JH_ASSERT(MergeAheadEmptyIdle_A, clk_i, rst_ni, state_q == MERGE_IDLE |-> ahead_valid_q == '0)
+  `JH_COVER(MergeNextPiece_C, clk_i, rst_ni, piece_end && next_valid)
+  `JH_COVER(MergePieceSkipped_C, clk_i, rst_ni,
+            state_q == MERGE_IDLE && combine_valid_i && !pieces[0].valid)
   `JH_COVER(
       MergeCatchesStream_C, clk_i, rst_ni,
       state_q == MERGE_RUN && source_storing_i && read_next_q[step_source_q[0]] == step_source_q && !read_written[step_source_q[0]])

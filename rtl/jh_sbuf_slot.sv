@@ -456,6 +456,7 @@ module jh_sbuf_slot
   logic     [ SAMPLE_RAM_W-1:0] merge_source_raw           [BANKS];
   logic     [ SAMPLE_RAM_W-1:0] merge_target_raw           [BANKS];
   logic                         merge_corrected;
+
   always_comb begin
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
       merge_bank_busy[bank] = fe_store_i && fe_slot_i == merge_source && sample_write &&
