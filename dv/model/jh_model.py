@@ -275,6 +275,7 @@ def build_case(folder, lanes, name="base", seed=1):
     stat_reads = len(statuses)
     stat_failed = sum(1 for s in statuses if s["code"] not in (jh_read.SC_OK, jh_read.SC_FLUSHED))
     stat_iterations = sum(s["iterations"] for s in statuses)
+    stat_timing_lost = sum(s["timing_lost"] for s in statuses)
 
     # Header read by the testbench
     lines = [f"{lanes}", f"{1 if settings['writes'] else 0} {1 if settings['soft_reset_read'] else 0} "
@@ -296,11 +297,11 @@ def build_case(folder, lanes, name="base", seed=1):
         detection = result["sector"]["detection"]
         latency = 1 if detection.clean else 0
         lines.append(f"{r['lba']:012x} {r['pset_id']} {r['rise']} {r['gate']} {r['tag']} "
-                     f"{status['code']} {jh_read.pack_status(status):025x} "
+                     f"{status['code']} {jh_read.pack_status(status):0{jh_read.STATUS_DIGITS}x} "
                      f"{detection.final.size // lanes} {latency} "
                      f"{detection.last_sample_clock} {1 if r.get('split') else 0} "
                      f"{r.get('split', 0)} {r.get('rise2', 0)} {r.get('gate2', 0)}")
-    lines.append(f"{stat_reads} {stat_failed} {stat_iterations}")
+    lines.append(f"{stat_reads} {stat_failed} {stat_iterations} {stat_timing_lost}")
     lines.append(f"{wave.size}")
 
     # Recovery bits per read, then whether a slot is still held after the reads

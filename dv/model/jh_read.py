@@ -287,6 +287,8 @@ class ReadFront:
         self.eq = []
         self.eq_clocks = []
         self.dropped_early = 0
+        self.timing_lost = False
+        self.lost_clock = None
 
 
 def run_front(wave, reads, lanes, gain=1, shift=8, tail_clocks=200):
@@ -347,6 +349,14 @@ def run_front(wave, reads, lanes, gain=1, shift=8, tail_clocks=200):
             owner = previous if start else current
             if owner is not None:
                 owner.asperity = True
+
+        # Take the lock flag as the port shows it in this clock, which at a read start is still
+        # the previous read's
+        if getattr(tr, "timing_lost", False):
+            owner = previous if start else current
+            if owner is not None and not owner.timing_lost:
+                owner.timing_lost = True
+                owner.lost_clock = n
         ended_before = tr.ended
         code, window_start, window_active, sync = tr.clock(
             rd_start=rd_start, eq_valid=y is not None, eq=y, early_valid=due is not None,
@@ -526,6 +536,9 @@ class JoinedFront:
         self.gate_end = fronts[-1].gate_end
         self.end_clock = fronts[-1].end_clock
         self.asperity = any(front.asperity for front in fronts)
+        self.timing_lost = any(front.timing_lost for front in fronts)
+        lost = [front.lost_clock for front in fronts if front.lost_clock is not None]
+        self.lost_clock = min(lost) if lost else None
         for name in ("blocks", "block_clocks", "block_flags", "early", "early_clocks", "eq",
                      "eq_clocks"):
             setattr(self, name, [item for front in fronts for item in getattr(front, name)])
@@ -639,6 +652,8 @@ def merge_end(sector, lanes, held):
     source word is ready: stored in full, or past the store's end.
     """
     detection = sector["detection"]
+    if hasattr(detection, "parts"):
+        return split_merge_end(sector, lanes, held)
     front = getattr(detection, "fronts", [detection.front])[-1]
     size = SISO_LANES[lanes]
     base = held["base"]
@@ -666,6 +681,51 @@ def merge_end(sector, lanes, held):
             ready = max(first, written[last_position // lanes] + MERGE_WRITTEN_CLOCKS)
         else:
             ready = max(first, store_end + MERGE_STORE_END_CLOCKS)
+        step = ready if step is None else max(step + MERGE_WORD_CLOCKS, ready)
+    return step + MERGE_DONE_CLOCKS
+
+
+def split_merge_end(sector, lanes, held):
+    """Clock of a split retry's combine_done, with each fragment placed by its own origin.
+
+    The held frame is stepped a SISO word at a time, 2 clocks apart at the least, and a word is
+    ready once every fragment that it draws from has stored its samples there. The request
+    follows the first sync result of the retry. A fragment with no mark adds nothing and is
+    never waited for.
+    """
+    detection = sector["detection"]
+    size = SISO_LANES[lanes]
+    frame = jh_siso.blocks(held["pset"], size) * size
+    found = [part for part in detection.parts if part.kind != "missed"]
+    request = min(part.front.sync_clock for part in found) + MERGE_REQUEST_DELAY
+    first = request + MERGE_FIRST_CLOCKS
+
+    # Frame positions of each fragment, and the clocks at which its stream reaches its slot
+    spans = [(0, detection.boundary), (detection.boundary, frame)]
+    stores = []
+    for index, part in enumerate(detection.parts):
+        front = part.front
+        if index + 1 < len(detection.parts):
+            store_end = (front.block_clocks[-1] + 1 if front.block_clocks else first)
+        else:
+            store_end = sector["arrival"]
+        store_end += MERGE_STORE_END_DELAY
+        written = [clock + MERGE_STORE_DELAY for clock in front.block_clocks]
+        written = [clock for clock in written if clock < store_end]
+        stores.append((written, min(len(written) * lanes, SLOT_CAPACITY), store_end))
+
+    step = None
+    for word in range(-(-frame // size)):
+        ready = first
+        for part, (low, high), (written, stored, store_end) in zip(detection.parts, spans, stores):
+            last = min((word + 1) * size, high) - 1
+            if part.kind == "missed" or last < max(word * size, low):
+                continue
+            position = part.origin - part.mark_len + last - low + (part.mark_len if low else 0)
+            if 0 <= position < stored:
+                ready = max(ready, written[position // lanes] + MERGE_WRITTEN_CLOCKS)
+            elif position >= stored:
+                ready = max(ready, store_end + MERGE_STORE_END_CLOCKS)
         step = ready if step is None else max(step + MERGE_WORD_CLOCKS, ready)
     return step + MERGE_DONE_CLOCKS
 
@@ -838,9 +898,11 @@ class Scheduler:
             return
         if sector.get("join"):
             self.merge(sector, clock)
+        release = sector.get("release_clock")
         if sector.get("aborted"):
             if not sector.get("merged"):
-                self.slots.set(sector["slot"], clock, None)
+                self.slots.set(sector["slot"], clock if release is None else max(clock, release),
+                               None)
             elif sector["reads"] >= READS_MAX:
                 self.release_held(clock)
             self.entries.set(sector["entry"], clock, None)
@@ -854,6 +916,11 @@ class Scheduler:
             # A combined sector waits for its merge, which the clock must reach
             if sector.get("merged"):
                 sector["arrived"] = max(clock, merge_end(sector, self.lanes, self.held))
+                self.inputs.append((sector["arrived"], 3, sector))
+
+            # A retry that lost lock runs from its own slot once the held slot is released
+            elif release is not None:
+                sector["arrived"] = max(clock, release)
                 self.inputs.append((sector["arrived"], 3, sector))
             self.waiting.append(sector)
 
@@ -889,6 +956,16 @@ class Scheduler:
         held = self.held
         if held is None or held["busy"] is not sector:
             return
+
+        # A retry that lost lock releases the held slot at the later of its judgement and its
+        # merge end, and is decoded alone with reads = 0, as after RELEASE_HELD during a merge
+        if sector.get("timing_lost"):
+            release = merge_end(sector, self.lanes, held)
+            if sector.get("lost_clock") is not None:
+                release = max(release, sector["lost_clock"])
+            sector["release_clock"] = release
+            self.release_held(release)
+            return
         size = held["frame"][0].size
         loop = sector["loop"]
         source = loop.own if loop is not None else sector["detection"].frame_sources(np.arange(size))
@@ -922,7 +999,8 @@ class Scheduler:
             sector["held"] = int(rs_failed)
             return
         if (sector.get("combine") and sector["loop"] is not None and self.held is None
-                and not sector.get("never_hold")):
+                and not sector.get("never_hold") and not sector.get("timing_lost")
+                and not sector.get("unmarked_fragment")):
             detection = sector["detection"]
             self.held = {"slot": sector["slot"], "pset": sector["pset"], "reads": 0,
                          "frame": sector["loop"].frame(), "owner": None, "busy": None,
@@ -1132,12 +1210,15 @@ def model_reads(wave, reads, lanes, gain=1, shift=8):
                 aborted = False
         front.index = len(sectors)
         asperity = any(f.asperity for f in getattr(detection, "fronts", [front]))
+        kinds = [part.kind for part in getattr(detection, "parts", [detection])]
         sector = {
             "tag": read["tag"], "lba": read["lba"], "pset": read["pset"],
             "pset_id": read["pset_id"], "start": front.start, "arrival": detection.arrival_clock,
             "extended": read.get("extended", 0),
-            "combine": read.get("combine", 0) if not read.get("split") else 0,
+            "combine": read.get("combine", 0),
             "front": front, "detection": detection, "asperity": asperity,
+            "timing_lost": front.timing_lost, "lost_clock": front.lost_clock,
+            "unmarked_fragment": len(kinds) > 1 and "missed" in kinds,
             "sync_missed": detection.kind == "missed", "secondary": detection.kind == "secondary",
             "clean": detection.clean, "aborted": aborted, "loop": None,
         }
@@ -1173,6 +1254,7 @@ def model_reads(wave, reads, lanes, gain=1, shift=8):
             "budget_hit": sector["budget_hit"],
             "secondary_sync": int(sector["secondary"] and "slot" in sector),
             "asperity": int(sector["asperity"] and "slot" in sector),
+            "timing_lost": int(sector["timing_lost"] and "slot" in sector),
             "memory_corrected": 0, "reads": sector.get("reads", 0),
             "iterations": sector["iterations"], "rs_errors": 0, "rs_erasures": 0,
             "unsatisfied": min(sector["unsatisfied"], UNSATISFIED_MAX),
@@ -1190,10 +1272,14 @@ def model_reads(wave, reads, lanes, gain=1, shift=8):
 
 
 STATUS_FIELDS = [
-    ("tag", 8), ("lba", 48), ("pset", 2), ("code", 4), ("cause", 2), ("exit_reason", 2),
+    ("timing_lost", 1), ("tag", 8), ("lba", 48), ("pset", 2), ("code", 4), ("cause", 2), ("exit_reason", 2),
     ("budget_hit", 1), ("secondary_sync", 1), ("asperity", 1), ("memory_corrected", 1),
     ("reads", 2), ("iterations", 4), ("rs_errors", 6), ("rs_erasures", 7), ("unsatisfied", 11),
 ]
+
+
+STATUS_BITS = sum(width for _, width in STATUS_FIELDS)
+STATUS_DIGITS = -(-STATUS_BITS // 4)
 
 
 def pack_status(status):
@@ -1328,6 +1414,7 @@ def run_front_batch(waves, reads, lanes, gain=1, shift=8, tail_clocks=200):
     pending = {}
     current = False
     asperity = np.zeros(batch, dtype=bool)
+    lost_clock = np.full(batch, -1, dtype=np.int64)
     blocks, block_clocks, block_flags = [], [], []
     early, early_clocks, eq, eq_clocks = [], [], [], []
     window_clock = end_clock = loops_end = None
@@ -1355,6 +1442,8 @@ def run_front_batch(waves, reads, lanes, gain=1, shift=8, tail_clocks=200):
             eq_clocks.append(n)
         if current and not rd_start:
             asperity |= fe.asperity
+            lost = np.asarray(getattr(tr, "timing_lost", False), dtype=bool)
+            lost_clock[(lost_clock < 0) & lost] = n
         ended_before = tr.ended
         code, window_start, window_active, sync = tr.clock(
             rd_start=rd_start, eq_valid=y is not None, eq=y, early_valid=window is not None,
@@ -1396,6 +1485,8 @@ def run_front_batch(waves, reads, lanes, gain=1, shift=8, tail_clocks=200):
         front.early = early_all[row].tolist()
         front.early_clocks = list(early_clocks)
         front.asperity = bool(asperity[row])
+        front.timing_lost = bool(lost_clock[row] >= 0)
+        front.lost_clock = int(lost_clock[row]) if lost_clock[row] >= 0 else None
         front.window_clock = window_clock
         front.end_clock = end_clock
         if sync_clock[row] >= 0:

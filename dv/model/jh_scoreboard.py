@@ -18,18 +18,20 @@ EV_ASPERITY = 4
 EV_FORCED_STOP = 12
 EV_STALLED = 13
 EV_CORRECTED = 14
+EV_TIMING_LOST = 16
 
 # Events that only status records raise
 RECORD_EVENTS = (1 << EV_READ_DONE | 1 << EV_READ_FAILED | 1 << EV_OVERRUN | 1 << EV_SYNC_MISSED
-                 | 1 << EV_ASPERITY | 1 << EV_FORCED_STOP | 1 << EV_STALLED | 1 << EV_CORRECTED)
+                 | 1 << EV_ASPERITY | 1 << EV_FORCED_STOP | 1 << EV_STALLED | 1 << EV_CORRECTED
+                 | 1 << EV_TIMING_LOST)
 
 EVENT_NAMES = ["EV_READ_DONE", "EV_READ_FAILED", "EV_OVERRUN", "EV_SYNC_MISSED", "EV_ASPERITY",
                "EV_WRITE_DONE", "EV_UNDERRUN", "EV_WRITE_ERROR", "EV_FLUSHED", "EV_SECDED_SINGLE",
                "EV_SECDED_DOUBLE", "EV_GATE_ERROR", "EV_FORCED_STOP", "EV_STALLED", "EV_CORRECTED",
-               "EV_COMMIT_DONE"]
+               "EV_COMMIT_DONE", "EV_TIMING_LOST"]
 
 COUNTERS = ["STAT_READS", "STAT_FAILED", "STAT_CORRECTED", "STAT_OVERRUNS", "STAT_SECDED_SINGLE",
-            "STAT_SECDED_DOUBLE", "STAT_ITERATIONS"]
+            "STAT_SECDED_DOUBLE", "STAT_ITERATIONS", "STAT_TIMING_LOST"]
 SATURATED = 0xFFFF_FFFF
 
 
@@ -51,6 +53,8 @@ def record_events(status):
         bits |= 1 << EV_STALLED
     if code == SC_OK and status["rs_errors"] > 0:
         bits |= 1 << EV_CORRECTED
+    if status.get("timing_lost", 0):
+        bits |= 1 << EV_TIMING_LOST
     return bits
 
 
@@ -65,6 +69,7 @@ def predict(statuses):
         counts["STAT_OVERRUNS"] += code == SC_OVERRUN
         counts["STAT_CORRECTED"] += status["rs_errors"]
         counts["STAT_ITERATIONS"] += status["iterations"]
+        counts["STAT_TIMING_LOST"] += status.get("timing_lost", 0)
         events |= record_events(status)
     counts = {name: min(value, SATURATED) for name, value in counts.items()}
     return counts, events

@@ -232,7 +232,8 @@ def retimed(case, arrivals):
         sector = read["result"]["sector"]
         copy = {key: sector[key] for key in ("tag", "start", "pset", "extended", "sync_missed",
                                               "clean", "loop", "secondary", "lba", "pset_id",
-                                              "aborted", "combine", "detection")}
+                                              "aborted", "combine", "detection", "timing_lost",
+                                              "lost_clock", "unmarked_fragment")}
         copy["arrival"] = arrival
         copy["roots"] = sector.get("finish", {}).get("roots", 0)
         copy["cause"] = sector.get("finish", {}).get("cause", 0)

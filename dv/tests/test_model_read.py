@@ -253,5 +253,11 @@ def test_status_packing_round_trip():
     rng = np.random.default_rng(5)
     status = {name: int(rng.integers(0, 1 << width)) for name, width in jh_read.STATUS_FIELDS}
     assert jh_read.unpack_status(jh_read.pack_status(status)) == status
-    assert jh_read.pack_status(status) >> 92 == status["tag"]
+
+    # The lock flag leads, and every older field keeps its bit position
+    packed = jh_read.pack_status(status)
+    assert jh_read.STATUS_BITS == 101
+    assert packed >> 100 == status["timing_lost"]
+    assert (packed >> 92) & 0xFF == status["tag"]
+    assert packed & 0x7FF == status["unsatisfied"]
     assert jh_decoder.STALL_COUNT_MAX == 15
