@@ -43,6 +43,7 @@ module tb_top
   localparam logic [11:0] REG_STAT_READS = 12'h020;
   localparam logic [11:0] REG_STAT_FAILED = 12'h024;
   localparam logic [11:0] REG_STAT_ITERATIONS = 12'h038;
+  localparam logic [11:0] REG_STAT_TIMING_LOST = 12'h03C;
   localparam logic [11:0] REG_PSET_SHADOW = 12'h200;
   localparam logic [11:0] REG_PSET_ACTIVE = 12'h400;
 
@@ -225,6 +226,7 @@ module tb_top
   int expect_stat_reads;
   int expect_stat_failed;
   int expect_stat_iterations;
+  int expect_stat_timing_lost;
   longint wave_points;
 
   logic [DATA_W-1:0] beats[MAX_WRITES][BEATS];
@@ -312,7 +314,9 @@ module tb_top
       read_latency[k] = latency_flag != 0;
       if (read_pulses[k] > MAX_PULSES) $fatal(1, "read %0d has %0d decision pulses", k, read_pulses[k]);
     end
-    count = $fscanf(fd, "%d %d %d", expect_stat_reads, expect_stat_failed, expect_stat_iterations);
+    count = $fscanf(fd, "%d %d %d %d", expect_stat_reads, expect_stat_failed, expect_stat_iterations,
+                    expect_stat_timing_lost);
+    if (count != 4) $fatal(1, "case file has no statistics line");
     count = $fscanf(fd, "%d", wave_points);
     load_recovery_bits(fd);
     $fclose(fd);
@@ -586,28 +590,31 @@ module tb_top
   // Formatter results
   task automatic expect_fmt(input jh_tag_t tag, input jh_op_e op, input jh_code_e code,
                             input string name);
-    expect_fmt_held(tag, op, code, 1'b0, name);
+    expect_fmt_held(tag, op, code, 1'b0, 1'b0, name);
   endtask
 
   task automatic expect_fmt_held(input jh_tag_t tag, input jh_op_e op, input jh_code_e code,
-                                 input bit held, input string name);
+                                 input bit held, input bit timing_lost, input string name);
     bit found;
     jh_fmt_status_t seen;
     u_formatter.wait_result(20000, found, seen);
     if (!found) begin
       check(1'b0, $sformatf("%s: formatter result arrives", name));
     end else begin
-      check(seen.tag == tag && seen.op == op && seen.code == code && seen.held == held, $sformatf(
-            "%s: formatter result tag %0d op %0d code %0d held %0d, expected %0d %0d %0d %0d",
+      check(seen.tag == tag && seen.op == op && seen.code == code && seen.held == held &&
+                seen.timing_lost == timing_lost, $sformatf(
+            "%s: formatter result tag %0d op %0d code %0d held %0d timing_lost %0d, expected %0d %0d %0d %0d %0d",
             name,
             seen.tag,
             seen.op,
             seen.code,
             seen.held,
+            seen.timing_lost,
             tag,
             op,
             code,
-            held
+            held,
+            timing_lost
             ));
     end
   endtask
@@ -801,6 +808,8 @@ module tb_top
   endfunction
 
   task automatic compare_status(input jh_status_t seen, input jh_status_t want, input string name);
+    check(seen.timing_lost == want.timing_lost, $sformatf(
+          "%s: timing_lost %0d, expected %0d", name, seen.timing_lost, want.timing_lost));
     check(seen.tag == want.tag, $sformatf(
           "%s: status tag %0d, expected %0d", name, seen.tag, want.tag));
     check(seen.lba == want.lba, $sformatf("%s: status lba %h, expected %h", name, seen.lba, want.lba
@@ -820,7 +829,8 @@ module tb_top
     check(seen.asperity == want.asperity, $sformatf("%s: asperity %0d", name, seen.asperity));
     check(seen.memory_corrected == want.memory_corrected, $sformatf(
           "%s: memory_corrected %0d", name, seen.memory_corrected));
-    check(seen.reads == want.reads, $sformatf("%s: reads %0d", name, seen.reads));
+    check(seen.reads == want.reads, $sformatf(
+          "%s: reads %0d, expected %0d", name, seen.reads, want.reads));
     check(seen.iterations == want.iterations, $sformatf(
           "%s: iterations %0d, expected %0d", name, seen.iterations, want.iterations));
     check(seen.rs_errors == want.rs_errors, $sformatf(
@@ -978,7 +988,7 @@ module tb_top
     check(error, "unaligned read gives PSLVERR");
 
     // Program the scenario's sets and commit them together
-    apb_write(REG_IRQ_ENABLE, 32'h0000_FFFF);
+    apb_write(REG_IRQ_ENABLE, 32'((1 << EVENTS) - 1));
     for (int k = 0; k < pset_count; k++) begin
       for (int w = 0; w < PSET_WORDS; w++)
         apb_write(REG_PSET_SHADOW + 12'(128 * pset_index[k] + 4 * w), pset_words[k][w]);
@@ -996,7 +1006,7 @@ module tb_top
       end
     end
     check(irq_o, "irq_o high with EV_COMMIT_DONE enabled");
-    apb_write(REG_IRQ_STATUS, 32'h0000_FFFF);
+    apb_write(REG_IRQ_STATUS, 32'((1 << EVENTS) - 1));
     idle(2);
     check(!irq_o, "irq_o low after W1C");
 
@@ -1193,7 +1203,8 @@ module tb_top
       end
       compare_packet(read_tag[k], k, 1'b0, BEATS, name, $sformatf("r%0d_dut_beats.hex", k));
       if (u_status_sink.records.size() > 0) compare_status(u_status_sink.records.pop_front(), read_status[k], name);
-      expect_fmt_held(read_tag[k], OP_READ, jh_code_e'(read_code[k]), read_held[k], name);
+      expect_fmt_held(read_tag[k], OP_READ, jh_code_e'(read_code[k]), read_held[k],
+                      read_status[k].timing_lost, name);
       check(hard_seen[k] == read_pulses[k] && hard_bad[k] == 0, $sformatf(
             "%s: %0d of %0d Viterbi decision pulses, %0d differ, first at pulse %0d",
             name,
@@ -1248,6 +1259,7 @@ module tb_top
       apb_expect(REG_STAT_READS, 32'hFFFF_FFFF, expect_stat_reads, "STAT_READS");
       apb_expect(REG_STAT_FAILED, 32'hFFFF_FFFF, expect_stat_failed, "STAT_FAILED");
       apb_expect(REG_STAT_ITERATIONS, 32'hFFFF_FFFF, expect_stat_iterations, "STAT_ITERATIONS");
+      apb_expect(REG_STAT_TIMING_LOST, 32'hFFFF_FFFF, expect_stat_timing_lost, "STAT_TIMING_LOST");
       secded_quiet();
     end else begin
       secded_counts();

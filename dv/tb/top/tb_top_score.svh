@@ -2,7 +2,7 @@
 
   /* verilator coverage_off */
 
-  localparam int unsigned STAT_COUNT = 7;
+  localparam int unsigned STAT_COUNT = 8;
   localparam logic [11:0] REG_STAT_BASE = 12'h020;
   localparam int unsigned EVENT_MASK = (1 << EVENTS) - 1;
   localparam int unsigned MAX_FLIGHT = 64;
@@ -14,6 +14,7 @@
   localparam int STAT_SINGLE_INDEX = 4;
   localparam int STAT_DOUBLE_INDEX = 5;
   localparam int STAT_ITERATIONS_INDEX = 6;
+  localparam int STAT_TIMING_LOST_INDEX = 7;
 
   string stat_names[STAT_COUNT] = '{
       "STAT_READS",
@@ -22,7 +23,8 @@
       "STAT_OVERRUNS",
       "STAT_SECDED_SINGLE",
       "STAT_SECDED_DOUBLE",
-      "STAT_ITERATIONS"
+      "STAT_ITERATIONS",
+      "STAT_TIMING_LOST"
   };
 
   // Grouped results for the pytest checks
@@ -134,6 +136,7 @@
         raised[EV_FORCED_STOP] = record.exit_reason == 2'd3;
         raised[EV_STALLED] = record.exit_reason == 2'd2;
         raised[EV_CORRECTED] = record.code == SC_OK && record.rs_errors != '0;
+        raised[EV_TIMING_LOST] = record.timing_lost;
       end
       if (fmt_status_valid_o && fmt_status_o.op == OP_WRITE) begin
         raised[EV_WRITE_DONE] = fmt_status_o.code == SC_WRITTEN;
@@ -189,6 +192,7 @@
       step[STAT_SINGLE_INDEX] = 32'(raised[EV_SECDED_SINGLE]);
       step[STAT_DOUBLE_INDEX] = 32'(raised[EV_SECDED_DOUBLE]);
       step[STAT_ITERATIONS_INDEX] = transfer ? 32'(record.iterations) : '0;
+      step[STAT_TIMING_LOST_INDEX] = 32'(transfer && record.timing_lost);
       for (int i = 0; i < STAT_COUNT; i++) begin
         if (preload_now) stat_model[i] <= PRELOAD;
         else if (write && paddr_i == REG_STAT_BASE + 12'(4 * i)) stat_model[i] <= step[i];
@@ -263,6 +267,15 @@
     end
   endtask
 
+  // Byte strobe that holds event bit i, and one that does not
+  function automatic logic [3:0] own_lane(input int i);
+    return 4'(1) << (i / 8);
+  endfunction
+
+  function automatic logic [3:0] other_lane(input int i);
+    return 4'(1) << ((i / 8 + 1) % 4);
+  endfunction
+
   // IRQ_STATUS against the prediction, then the enable mask and W1C of every pending bit
   task automatic check_interrupts(input string when);
     logic [31:0] status;
@@ -297,11 +310,11 @@
         apb_write(REG_IRQ_ENABLE, 32'(1) << i);
         idle(1);
         score_check("interrupts", irq_o, $sformatf("%s: irq_o high with bit %0d enabled", when, i));
-        apb_access(1'b1, REG_IRQ_STATUS, 32'(1) << i, (i < 8) ? 4'b0010 : 4'b0001, unused, error);
+        apb_access(1'b1, REG_IRQ_STATUS, 32'(1) << i, other_lane(i), unused, error);
         apb_read(REG_IRQ_STATUS, data);
         score_check("interrupts", data[i], $sformatf(
                     "%s: bit %0d kept by a W1C in the wrong byte lane", when, i));
-        apb_access(1'b1, REG_IRQ_STATUS, 32'(1) << i, (i < 8) ? 4'b0001 : 4'b0010, unused, error);
+        apb_access(1'b1, REG_IRQ_STATUS, 32'(1) << i, own_lane(i), unused, error);
         apb_read(REG_IRQ_STATUS, data);
         score_check("interrupts", !data[i] && irq_model[i] == 1'b0, $sformatf(
                     "%s: bit %0d cleared by its W1C, IRQ_STATUS now 0x%08h", when, i, data));
@@ -1181,6 +1194,7 @@
     bits[EV_FORCED_STOP] = record.exit_reason == 2'd3;
     bits[EV_STALLED] = record.exit_reason == 2'd2;
     bits[EV_CORRECTED] = record.code == SC_OK && record.rs_errors != '0;
+    bits[EV_TIMING_LOST] = record.timing_lost;
     return bits;
   endfunction
 
