@@ -22,7 +22,6 @@ import jh_write  # noqa: E402
 
 LANES = 8
 READS = 4
-RELEASE_ABOVE = 400
 TARGET_FAILURE = 0.1
 TARGET_RECOVERED = 0.9
 
@@ -75,13 +74,18 @@ def decode(code, sector, detection, held):
     """Loop and RS of one read, merged into the held slot contents when there are any.
 
     Returns (status fields, slot contents to hold or None). A read alone has the budget of the
-    set, as the older sector of the pair.
+    set, as the older sector of the pair. A read that lost lock releases the held slot, so it is
+    decoded alone, and it is never held itself.
     """
     pset = sector.pset
     if detection.kind == "missed":
         return {"code": jh_read.SC_SYNC_MISSED, "cause": 0}, held
+    lost = bool(getattr(detection.front, "timing_lost", False))
+    if lost:
+        held = None
     if detection.clean:
         result = jh_read.rs_finish(detection.info, sector.lba, pset)
+        result["timing_lost"] = int(lost)
         if held is None or result["cause"] != jh_read.CAUSE_RS:
             return result, None
 
@@ -92,9 +96,10 @@ def decode(code, sector, detection, held):
     if held is not None:
         loop.frame_from(*jh_read.merge_frame(held, loop.own))
     result = iterate(code, sector, loop)
+    result["timing_lost"] = int(lost)
 
-    # The RS result alone decides whether the slot is held
-    keep = loop.frame() if result["cause"] == jh_read.CAUSE_RS else None
+    # Hold the slot after an RS failure of a read that kept its lock
+    keep = loop.frame() if result["cause"] == jh_read.CAUSE_RS and not lost else None
     return result, keep
 
 
@@ -133,16 +138,17 @@ def first_read(code, sector, snr_db, detection=None):
 def release(result, held, release_above):
     """Held slot after the host's step before a retry, and whether it wrote CTRL.RELEASE_HELD.
 
-    The host writes RELEASE_HELD when the failed read's status gives more than release_above
-    unsatisfied checks. The block then frees the held slot, so the retry is decoded alone and is
-    held if it fails. None for release_above keeps the plain rule, which never releases.
+    With release_above set, the host writes RELEASE_HELD when the failed read's status gives
+    more than release_above unsatisfied checks. The block then frees the held slot, so the retry
+    is decoded alone and is held if it fails. None keeps the plain procedure, which never
+    releases.
     """
     if release_above is None or result.get("unsatisfied", 0) <= release_above:
         return held, False
     return None, held is not None
 
 
-def combine(code, sector, snr_db, result, held, release_above=RELEASE_ABOVE):
+def combine(code, sector, snr_db, result, held, release_above=None):
     """Retries with combine set after a failed first read.
 
     Returns the reads used (None if every read failed) and the reads before which the host's
@@ -151,7 +157,7 @@ def combine(code, sector, snr_db, result, held, release_above=RELEASE_ABOVE):
     released = []
     for read in range(1, READS):
 
-        # Release a slot that most likely holds a read that lost lock
+        # Release the slot before the retry when the host's limit asks for it
         held, freed = release(result, held, release_above)
         if freed:
             released.append(read + 1)
@@ -165,7 +171,9 @@ def combine(code, sector, snr_db, result, held, release_above=RELEASE_ABOVE):
               f"{'merged' if merged else 'alone'}, code "
               f"{result['code']} cause {result['cause']}, iterations {result.get('iterations', 0)}, "
               f"unsatisfied {result.get('unsatisfied', 0)}, erasures offered {result.get('erasures_offered', 0)} and used "
-              f"{result.get('rs_erasures', 0)}, slot {'held' if held is not None else 'free'}",
+              f"{result.get('rs_erasures', 0)}, "
+              f"{'lost lock, ' if result.get('timing_lost') else ''}"
+              f"slot {'held' if held is not None else 'free'}",
               flush=True)
         if recovered:
             return read + 1, released
@@ -189,10 +197,10 @@ def head():
 code = None
 pset = None
 lanes = LANES
-release_limit = RELEASE_ABOVE
+release_limit = None
 
 
-def setup(build_lanes=LANES, limit=RELEASE_ABOVE):
+def setup(build_lanes=LANES, limit=None):
     global code, pset, lanes, release_limit
     lanes = build_lanes
     release_limit = limit
@@ -216,9 +224,11 @@ def read_chunk(job):
     for number, (sector, detection) in enumerate(first_detections(seed, snr_db, count)):
         ok, result, held = first_read(code, sector, snr_db, detection)
         print(f"[recovery] seed {seed} sector {number}: first read {'good' if ok else 'failed'}, "
-              f"code {result['code']} cause {result['cause']}", flush=True)
+              f"code {result['code']} cause {result['cause']}"
+              + (", lost lock" if result.get("timing_lost") else ""), flush=True)
         record = {"seed": seed, "number": number, "failed": not ok, "held": held is not None,
-                  "unsatisfied": result.get("unsatisfied", 0), "reads": None, "released": []}
+                  "unsatisfied": result.get("unsatisfied", 0), "reads": None, "released": [],
+                  "timing_lost": result.get("timing_lost", 0)}
         if not ok:
             record["reads"], record["released"] = combine(code, sector, snr_db, result, held,
                                                           release_limit)
@@ -287,8 +297,9 @@ def summarize(chunks, snr_db, seeds_text, elapsed):
     print(f"[recovery] seeds {seeds_text}: at {snr_db:.2f} dB, {len(failed)} of {sectors} first "
           f"reads failed ({len(failed) / max(sectors, 1):.1%}, target {TARGET_FAILURE:.0%})",
           flush=True)
-    print(f"[recovery] {freed} of the failed first reads passed RS and failed the CRC, so their "
-          f"slot was not held", flush=True)
+    lost = sum(1 for record in failed if record.get("timing_lost"))
+    print(f"[recovery] {freed} of the failed first reads were not held, {lost} of them because "
+          f"they lost lock and the others because they passed RS and failed the CRC", flush=True)
     for reads in range(2, READS + 1):
         print(f"[recovery] recovered with {reads} reads: "
               f"{sum(1 for r in recovered if r == reads)}", flush=True)
@@ -296,12 +307,12 @@ def summarize(chunks, snr_db, seeds_text, elapsed):
     print(f"[recovery] RELEASE_HELD written for {len(released)} failed sectors "
           f"({sum(len(record['released']) for record in released)} times), "
           f"{sum(1 for record in released if record['reads'])} of them recovered", flush=True)
-    limit = RELEASE_ABOVE if release_limit is None else release_limit
     unsatisfied = [record["unsatisfied"] for record in failed if "unsatisfied" in record]
     if unsatisfied:
+        above = ("" if release_limit is None else
+                 f", {sum(1 for u in unsatisfied if u > release_limit)} above {release_limit}")
         print(f"[recovery] unsatisfied checks of the failed first reads: {min(unsatisfied)} to "
-              f"{max(unsatisfied)}, {sum(1 for u in unsatisfied if u > limit)} above {limit}",
-              flush=True)
+              f"{max(unsatisfied)}{above}", flush=True)
     print(f"[recovery] seeds {seeds_text}: {len(recovered)} of {len(failed)} failed sectors "
           f"recovered by combining up to {READS} reads ({rate:.1%}, target at least "
           f"{TARGET_RECOVERED:.0%}), {elapsed:.0f} s", flush=True)
@@ -332,11 +343,12 @@ def main():
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--lanes", type=int, choices=(8, 4), default=LANES,
                         help="lanes a clock, 8 for the large build and 4 for the small")
-    parser.add_argument("--release-above", type=int, default=RELEASE_ABOVE,
+    parser.add_argument("--release-above", type=int, default=None,
                         help="unsatisfied checks of a failed read above which the host writes "
-                             "CTRL.RELEASE_HELD before the retry")
+                             "CTRL.RELEASE_HELD before the retry (never by default)")
     parser.add_argument("--plain", action="store_true",
-                        help="merge every retry into the held slot and never release it")
+                        help="the plain procedure, which never releases (the default, and it "
+                             "overrides --release-above)")
     parser.add_argument("--record", type=Path, default=None,
                         help="file of finished chunks, read back to resume on the same head")
     parser.add_argument("--summary", action="store_true",
@@ -351,9 +363,9 @@ def main():
           f"start (max_iterations {pset['max_iterations']}, rs_parity {pset['rs_parity']}, "
           f"erase_policy {pset['erase_policy']}, erase_cap {pset['erase_cap']})", flush=True)
     print("[recovery] retries merge into the held slot, "
-          + ("never released (plain rule)" if release_limit is None else
-             f"released after a failed read with more than {release_limit} unsatisfied checks"),
-          flush=True)
+          + ("never released by the host (plain procedure)" if release_limit is None else
+             f"released after a failed read with more than {release_limit} unsatisfied checks")
+          + ", and a read that lost lock is kept out of it", flush=True)
 
     # Find the SNR at which one first read in ten fails
     snr_db = args.snr

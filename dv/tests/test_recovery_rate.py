@@ -163,3 +163,41 @@ def test_release_without_a_held_slot():
     # Keep the slot after a read without an unsatisfied count, such as a missed mark
     missed = {"code": jh_read.SC_SYNC_MISSED, "cause": 0}
     assert recovery_rate.release(missed, "slot", 400) == ("slot", False)
+
+
+def test_plain_procedure_is_the_default(monkeypatch):
+    recovery_rate.setup(LANES)
+    assert recovery_rate.release_limit is None
+
+    # Merge every retry, however many checks the reads leave unsatisfied
+    sector = ScriptedSector((900, 800, 700, 0), 3)
+    seen = []
+    monkeypatch.setattr(recovery_rate, "decode", scripted_decode(sector, seen))
+    first = {"code": jh_read.SC_FAILED, "cause": jh_read.CAUSE_RS, "unsatisfied": 900}
+    result = recovery_rate.combine(None, sector, 0.0, first, "slot of read 1")
+    print(f"[recovery] default procedure: slots met {seen}, result {result}", flush=True)
+    assert seen == ["slot of read 1"] * 3
+    assert result == (4, [])
+
+
+def test_read_that_lost_lock_is_never_held(reads):
+    sector, detections = reads
+    held = held_slot(detections[0])
+    retry = detections[1]
+    assert retry.clean, "the retry must arrive clean at this SNR"
+    retry.front.timing_lost = True
+
+    # Break more RS symbols than the parity corrects, which keeps the slot of a locked read
+    info = retry.info.copy()
+    symbols = int(recovery_rate.pset["rs_parity"]) // 2 + 10
+    info[np.arange(symbols) * 2 * jh_rs.M] ^= 1
+    retry.info = info
+    try:
+        result, kept = recovery_rate.decode(recovery_rate.code, sector, retry, held)
+        print(f"[recovery] merged read that lost lock: code {result['code']} cause "
+              f"{result['cause']}, slot {'held' if kept is not None else 'free'}", flush=True)
+    finally:
+        retry.info = retry.codeword[:len(info)].copy()
+        retry.front.timing_lost = False
+    assert result["cause"] == jh_read.CAUSE_RS and result["timing_lost"] == 1
+    assert kept is None, "a read that lost lock released the held slot"
