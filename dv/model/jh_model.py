@@ -193,6 +193,7 @@ def read_waveform(reads, segments, total_bits, lanes, seed):
         asperities = [(read["rise"] * lanes + start - first, length, amplitude)
                       for start, length, amplitude in read.get("asperities", ())]
         part = jh_channel.waveform(own, stop - first, snr_db=read["snr_db"], phase=0.5,
+                                   ppm=read.get("ppm", 0.0),
                                    asperities=asperities, seed=seed * 1000 + index)
         wave[first * jh_adc.OS:stop * jh_adc.OS] = part
     return wave
@@ -252,7 +253,8 @@ def build_case(folder, lanes, name="base", seed=1):
         gate = options.get("gate", gate)
         reads.append({"tag": (first_tag + index) & 0xFF, "lba": lba, "pset": pset,
                       "pset_id": pset_id, "rise": rise, "gate": gate, "written": data,
-                      "snr_db": snr_db, "asperities": options.get("asperities", ())})
+                      "snr_db": snr_db, "asperities": options.get("asperities", ()),
+                      "ppm": options.get("ppm", 0.0)})
         jh_scenarios.shape_read(reads, options, segments, lanes)
     last = max(r["rise"] + r["gate"] for r in reads)
     total_bits = (last + 300) * lanes

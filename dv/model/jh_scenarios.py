@@ -232,6 +232,8 @@ def scenario(name, lanes, period, first, read_set):
                           ("random", read_set, first + 2 * period + full, 0x943, None)]}
     if name in RECOVERY_NAMES:
         return recovery_scenario(name, lanes, period, first, read_set)
+    if name in LOCK_NAMES:
+        return lock_scenario(name, lanes, period, first, read_set)
     if name == "slot_fill":
         return {"writes": False, "soft_reset_read": False, "ready": (100, 100),
                 "reads": slot_fill_reads(lanes, first, read_set)}
@@ -910,3 +912,80 @@ def zone_differences(first, second):
         if first[name].shape != second[name].shape or np.any(first[name] != second[name]):
             out.append(name)
     return out
+
+
+# Retries around reads that lose lock, and combining of split sectors
+
+LOCK_NAMES = ["lock_retry", "split_combine"]
+NAMES += LOCK_NAMES
+
+# Bit-rate offset of a read that must lose lock. It lies well past the frequency limit's reset
+# value, so the loop sits at the limit and the phase slips by many bits over the codeword.
+LOST_PPM = 1500.0
+
+# SNR of a failed read that is held, and of a retry that needs the loop but decodes alone
+HELD_SNR = 16.0
+ALONE_SNR = 20.0
+
+# Split sector of split_combine, its SNR and the split that leaves the second fragment
+# without any mark once its primary is damaged
+SPLIT_COMBINE_BIT = SPLIT_BITS[0]
+SPLIT_COMBINE_SNR = 16.0
+UNMARKED_SPLIT = NO_MARK_SPLITS[0]
+
+
+def lock_scenario(name, lanes, period, first, read_set):
+    """Settings of a lock or split combining scenario, in the form of jh_model.scenario()."""
+    spacing = COMBINE_SPACING * period
+    settings = {"writes": False, "soft_reset_read": False, "ready": (100, 100),
+                "psets": {COMBINE_SET: combine_pset()}}
+    lost = {"ppm": LOST_PPM}
+    reads = []
+    if name == "lock_retry":
+        # A failed first read that lost lock is not held, so its retry is decoded alone
+        reads.append(("random", COMBINE_SET, first, 0x960, None, {"combine": 1} | lost))
+        reads.append(("random", COMBINE_SET, first + spacing, 0x960, ALONE_SNR,
+                      {"combine": 1, "again": 0}))
+
+        # A merged retry that lost lock releases the slot, and the clean retry after it is alone
+        rise = first + 2 * spacing
+        origin = len(reads)
+        reads.append(("random", COMBINE_SET, rise, 0x961, HELD_SNR, {"combine": 1}))
+        reads.append(("random", COMBINE_SET, rise + spacing, 0x961, None,
+                      {"combine": 1, "again": origin} | lost))
+        reads.append(("random", COMBINE_SET, rise + 2 * spacing, 0x961, None,
+                      {"combine": 1, "again": origin}))
+
+        # A merged retry that lost lock and is aborted releases the slot as well
+        rise += 3 * spacing
+        origin = len(reads)
+        reads.append(("random", COMBINE_SET, rise, 0x962, HELD_SNR, {"combine": 1}))
+        reads.append(("random", COMBINE_SET, rise + spacing, 0x962, None,
+                      {"combine": 1, "again": origin, "gate": ABORT_GATE_CLOCKS[lanes]} | lost))
+        reads.append(("random", read_set, rise + 2 * spacing, 0x963, None))
+    elif name == "split_combine":
+        # A failed split read whose second fragment finds no mark is never held
+        unmarked = {"split": UNMARKED_SPLIT, "damage_second_primary": MARK_DAMAGE_BITS}
+        reads.append(("random", COMBINE_SET, first, 0x970, SPLIT_COMBINE_SNR,
+                      {"combine": 1} | unmarked))
+        rise = first + split_span(UNMARKED_SPLIT, lanes) + spacing
+        reads.append(("random", COMBINE_SET, rise, 0x970, ALONE_SNR,
+                      {"combine": 1, "again": 0, "split": UNMARKED_SPLIT}))
+
+        # A failed split sector combined with split retries, one placed by the secondary mark
+        # in the fragment whose primary is damaged
+        split = {"split": SPLIT_COMBINE_BIT}
+        rise += split_span(UNMARKED_SPLIT, lanes) + spacing
+        origin = len(reads)
+        retries = [{}, {"damage_second_primary": MARK_DAMAGE_BITS}]
+        reads.append(("random", COMBINE_SET, rise, 0x971, SPLIT_COMBINE_SNR, {"combine": 1} | split))
+        for extra in retries:
+            rise += split_span(SPLIT_COMBINE_BIT, lanes) + spacing
+            reads.append(("random", COMBINE_SET, rise, 0x971, SPLIT_COMBINE_SNR,
+                          {"combine": 1, "again": origin} | split | extra))
+        rise += split_span(SPLIT_COMBINE_BIT, lanes) + period
+        reads.append(("random", read_set, rise, 0x972, None))
+    else:
+        raise ValueError(f"unknown scenario {name}")
+    settings["reads"] = reads
+    return settings

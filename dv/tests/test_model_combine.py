@@ -3,8 +3,11 @@
 import numpy as np
 import pytest
 
+import jh_frontend
+import jh_model
 import jh_pset
 import jh_read
+import jh_scenarios
 import jh_siso
 import jh_write
 
@@ -127,3 +130,108 @@ def test_merge_end_closed_form(lanes):
         assert got == want
         checked += 1
     print(f"[combine] {lanes} lanes: {checked} merge ends equal the closed form")
+
+
+# Held-slot rule for reads that lose lock, with the lock flag forced over chosen clocks so that
+# the rule is checked apart from the lock monitor
+
+LOST_AFTER_CLOCKS = 1000
+LOCK_LANES = 8
+
+
+def forced_loss(windows):
+    """A timing loop whose lock flag is high exactly over the given clock windows."""
+
+    class ForcedLoss(jh_frontend.TimingRecovery):
+        def __init__(self, *args, **kwargs):
+            super().__init__(*args, **kwargs)
+            self.clocks_run = 0
+            self.timing_lost = False
+
+        def clock(self, *args, **kwargs):
+            out = super().clock(*args, **kwargs)
+            self.timing_lost = any(first <= self.clocks_run < last for first, last in windows)
+            self.clocks_run += 1
+            return out
+
+    return ForcedLoss
+
+
+def hopeless_reads(count, gates=None):
+    """Reads of one sector with combine set that all fail, whatever is combined."""
+    lanes = LOCK_LANES
+    pset = jh_scenarios.combine_pset()
+    rng = np.random.default_rng(5)
+    data = rng.integers(0, 256, jh_write.DATA_BYTES, dtype=np.uint8).tobytes()
+    lba = 0x898
+    written = jh_write.encode_sector(data, lba, pset)["written"].copy()
+    written[rng.permutation(jh_write.CW_BITS)[:jh_scenarios.HOPELESS_FLIPS]] ^= 1
+    nrz = jh_write.frame(written, pset)
+    spacing = 2 * jh_model.gate_period(lanes)
+    reads = []
+    for index in range(count):
+        gate = -(-nrz.size // lanes) + jh_model.GATE_EXTRA_CLOCKS
+        reads.append({"tag": index, "lba": lba, "pset": pset, "pset_id": 3,
+                      "rise": jh_model.READ_FIRST_GATE + index * spacing,
+                      "gate": (gates or {}).get(index, gate), "written": data, "snr_db": 14.0,
+                      "combine": 1})
+    total_bits = (reads[-1]["rise"] + reads[-1]["gate"] + 300) * lanes
+    segments = [(read["rise"] * lanes, nrz) for read in reads]
+    wave = jh_model.read_waveform(reads, segments, total_bits, lanes, seed=3)
+    return reads, wave
+
+
+def run_lost(monkeypatch, lost, gates=None, count=3):
+    """Model results with the lock flag forced high from inside each read in lost to the next rise."""
+    reads, wave = hopeless_reads(count, gates)
+    rises = [read["rise"] for read in reads] + [1 << 30]
+    windows = [(rises[k] + LOST_AFTER_CLOCKS, rises[k + 1]) for k in lost]
+    monkeypatch.setattr(jh_frontend, "TimingRecovery", forced_loss(windows))
+    _, results, scheduler = jh_read.model_reads(wave, reads, LOCK_LANES)
+    for result in results:
+        status = result["status"]
+        loop = result["sector"]["loop"]
+        print(f"[combine] tag {status['tag']}: code {status['code']} reads {status['reads']} held "
+              f"{result['held']} timing_lost {status['timing_lost']} most reads at a position "
+              f"{int(loop.count.max()) if loop is not None else None}", flush=True)
+    return results, scheduler
+
+
+def column(results, name):
+    return [r["status"][name] for r in results]
+
+
+def test_first_read_that_lost_lock_is_not_held(monkeypatch):
+    results, scheduler = run_lost(monkeypatch, [0])
+    assert column(results, "timing_lost") == [1, 0, 0]
+    assert column(results, "code") == [jh_read.SC_FAILED] * 3
+    assert [r["held"] for r in results] == [0, 1, 1]
+
+    # The first retry finds no held slot, so the second is the first merge
+    assert column(results, "reads") == [0, 0, 1]
+    assert results[1]["sector"]["loop"].count.max() == 1
+    assert results[2]["sector"]["loop"].count.max() == 2
+    assert scheduler.held is not None
+
+
+def test_merged_retry_that_lost_lock_releases_the_slot(monkeypatch):
+    results, scheduler = run_lost(monkeypatch, [1])
+    assert column(results, "timing_lost") == [0, 1, 0]
+    assert column(results, "code") == [jh_read.SC_FAILED] * 3
+    assert [r["held"] for r in results] == [1, 0, 1]
+
+    # Both retries are decoded from their own samples alone
+    assert column(results, "reads") == [0, 0, 0]
+    assert all(r["sector"]["loop"].count.max() == 1 for r in results[1:])
+    assert results[1]["sector"]["release_clock"] >= results[1]["sector"]["lost_clock"]
+    assert scheduler.held is not None
+
+
+def test_aborted_retry_that_lost_lock_releases_the_slot(monkeypatch):
+    results, scheduler = run_lost(monkeypatch, [1], gates={1: jh_scenarios.ABORT_GATE_CLOCKS[8]})
+    assert column(results, "timing_lost") == [0, 1, 0]
+    assert column(results, "code") == [jh_read.SC_FAILED, jh_read.SC_ABORTED, jh_read.SC_FAILED]
+    assert [r["held"] for r in results] == [1, 0, 1]
+    assert column(results, "reads") == [0, 0, 0]
+    assert results[2]["sector"]["loop"].count.max() == 1
+    assert scheduler.held is not None

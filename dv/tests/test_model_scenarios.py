@@ -5,11 +5,13 @@ import functools
 import numpy as np
 import pytest
 
+import jh_frontend
 import jh_ldpc_code
 import jh_model
 import jh_pset
 import jh_read
 import jh_scenarios
+import jh_scoreboard
 import jh_write
 import simrun
 
@@ -419,3 +421,78 @@ def test_lock_loss():
     print(f"[scenario] clean read: {len(after.blocks)} window blocks after the lost read, "
           f"{len(alone.blocks)} alone")
     assert alone.blocks == after.blocks and alone.eq == after.eq
+
+
+# The lock monitor is part of the timing loop's model, and without it no read is flagged
+LOCK_MONITOR = hasattr(jh_frontend.TimingRecovery(jh_pset.defaults(), 8), "timing_lost")
+
+
+def column(result_case, name):
+    return [read["result"]["status"][name] for read in result_case["reads"]]
+
+
+@pytest.mark.xfail(not LOCK_MONITOR, strict=True,
+                   reason="the timing loop model has no lock monitor, so no read loses lock")
+@pytest.mark.parametrize("lanes", [8, 4])
+def test_lock_retry(lanes):
+    result = case("lock_retry", lanes)
+    report(result)
+    reads = result["reads"]
+    print(f"[scenario] timing_lost {column(result, 'timing_lost')}, reads "
+          f"{column(result, 'reads')}, held {[r['result']['held'] for r in reads]}", flush=True)
+    assert column(result, "timing_lost") == [1, 0, 0, 1, 0, 0, 1, 0]
+
+    # A failed first read that lost lock is not held, and its retry is decoded alone
+    assert column(result, "code")[0] == jh_read.SC_FAILED
+    assert reads[0]["result"]["held"] == 0
+    assert decoded(reads[1]) and reads[1]["result"]["status"]["reads"] == 0
+
+    # A merged retry that lost lock releases the slot, so the clean retry after it is alone
+    assert column(result, "code")[2] == jh_read.SC_FAILED and reads[2]["result"]["held"] == 1
+    assert reads[3]["result"]["status"]["reads"] == 0 and reads[3]["result"]["held"] == 0
+    assert decoded(reads[4]) and reads[4]["result"]["status"]["reads"] == 0
+
+    # An aborted merged retry that lost lock releases the slot as well
+    assert column(result, "code")[5] == jh_read.SC_FAILED and reads[5]["result"]["held"] == 1
+    assert column(result, "code")[6] == jh_read.SC_ABORTED
+    assert reads[6]["result"]["status"]["reads"] == 0 and reads[6]["result"]["held"] == 0
+    assert decoded(reads[7])
+    assert result["scheduler"].held is None
+
+    # Each flagged record counts once and raises EV_TIMING_LOST
+    counts, events = jh_scoreboard.predict_case(result)
+    assert counts["STAT_TIMING_LOST"] == 3
+    assert events >> jh_scoreboard.EV_TIMING_LOST & 1
+
+
+@pytest.mark.parametrize("lanes", [8, 4])
+def test_split_combine(lanes):
+    result = case("split_combine", lanes)
+    report(result)
+    reads = result["reads"]
+    kinds = [[part.kind for part in read["result"]["sector"]["detection"].parts]
+             if read.get("split") else None for read in reads]
+    print(f"[scenario] marks {kinds}, reads {column(result, 'reads')}, held "
+          f"{[r['result']['held'] for r in reads]}", flush=True)
+
+    # A failed split read whose second fragment found no mark is not held
+    assert kinds[0] == ["primary", "missed"]
+    assert column(result, "code")[0] == jh_read.SC_FAILED and reads[0]["result"]["held"] == 0
+    assert decoded(reads[1]) and reads[1]["result"]["status"]["reads"] == 0
+
+    # A failed split read is held, and each split retry merges into it by fragment
+    assert column(result, "code")[2:4] == [jh_read.SC_FAILED] * 2
+    assert [r["result"]["held"] for r in reads[2:5]] == [1, 1, 0]
+    assert column(result, "reads")[2:5] == [0, 1, 2]
+    assert kinds[4] == ["primary", "secondary"]
+    for index, count in ((3, 2), (4, 3)):
+        loop = reads[index]["result"]["sector"]["loop"]
+        per_bit = loop.count[loop.codeword_frame]
+        print(f"[scenario] read {index}: read counts {sorted(set(per_bit.tolist()))} over the "
+              f"codeword", flush=True)
+        assert (per_bit == count).all()
+
+    # The sector is recovered, and nothing is held after it
+    assert decoded(reads[4]) and decoded(reads[5])
+    assert result["scheduler"].held is None
+    assert column(result, "timing_lost") == [0] * len(reads)

@@ -22,6 +22,7 @@ ALL_SCENARIOS = ["base", "noisy", "fullrate", "backpressure", "recovery", "overl
                  "read_abort", "write_abort", "secondary", "bursty", "slot_fill", "asperity",
                  "split", "combine", "zones", "overrun", "pad_parity", "late_gate", "lock_loss"]
 ALL_SCENARIOS += [name for name in jh_model.jh_scenarios.RECOVERY_NAMES if name not in ALL_SCENARIOS]
+ALL_SCENARIOS += jh_model.jh_scenarios.LOCK_NAMES
 # Throughput chunks run under make throughput and are left out of "all"
 STREAM_NAMES = [name for name in jh_model.jh_scenarios.NAMES
                 if name.startswith(jh_model.jh_scenarios.STREAM_PREFIX)]
