@@ -349,19 +349,18 @@ def run_front(wave, reads, lanes, gain=1, shift=8, tail_clocks=200):
             owner = previous if start else current
             if owner is not None:
                 owner.asperity = True
-
-        # Take the lock flag as the port shows it in this clock, which at a read start is still
-        # the previous read's
-        if getattr(tr, "timing_lost", False):
-            owner = previous if start else current
-            if owner is not None and not owner.timing_lost:
-                owner.timing_lost = True
-                owner.lost_clock = n
         ended_before = tr.ended
         code, window_start, window_active, sync = tr.clock(
             rd_start=rd_start, eq_valid=y is not None, eq=y, early_valid=due is not None,
             early_bits=early_bits, asperity=fe.asperity, fragment=fragment)
         adc.codes.append(code)
+
+        # The lock flag of this clock, which at a read start still belongs to the read before
+        if getattr(tr, "timing_lost", False):
+            owner = previous if start else current
+            if owner is not None and not owner.timing_lost:
+                owner.timing_lost = True
+                owner.lost_clock = n
 
         # Window stream into the detector
         if window_start:
@@ -690,14 +689,15 @@ def split_merge_end(sector, lanes, held):
 
     The held frame is stepped a SISO word at a time, 2 clocks apart at the least, and a word is
     ready once every fragment that it draws from has stored its samples there. The request
-    follows the first sync result of the retry. A fragment with no mark adds nothing and is
+    follows the second fragment's sync result. A fragment with no mark adds nothing and is
     never waited for.
     """
     detection = sector["detection"]
     size = SISO_LANES[lanes]
     frame = jh_siso.blocks(held["pset"], size) * size
-    found = [part for part in detection.parts if part.kind != "missed"]
-    request = min(part.front.sync_clock for part in found) + MERGE_REQUEST_DELAY
+    results = [part.front.sync_clock for part in detection.parts
+               if part.front.sync_clock is not None]
+    request = max(results) + MERGE_REQUEST_DELAY
     first = request + MERGE_FIRST_CLOCKS
 
     # Frame positions of each fragment, and the clocks at which its stream reaches its slot
@@ -989,7 +989,9 @@ class Scheduler:
         rs_failed = finish.get("cause", CAUSE_NONE) == CAUSE_RS
         if sector.get("merged"):
             self.unjoin(sector)
-            if sector["reads"] >= READS_MAX:
+
+            # The fourth read, or a split read with a fragment that found no mark, lets it go
+            if sector["reads"] >= READS_MAX or sector.get("unmarked_fragment"):
                 self.release_held(clock)
                 return
             self.held["frame"] = (self.held["frame"][0], self.held["frame"][1],
@@ -1442,13 +1444,14 @@ def run_front_batch(waves, reads, lanes, gain=1, shift=8, tail_clocks=200):
             eq_clocks.append(n)
         if current and not rd_start:
             asperity |= fe.asperity
-            lost = np.asarray(getattr(tr, "timing_lost", False), dtype=bool)
-            lost_clock[(lost_clock < 0) & lost] = n
         ended_before = tr.ended
         code, window_start, window_active, sync = tr.clock(
             rd_start=rd_start, eq_valid=y is not None, eq=y, early_valid=window is not None,
             early_bits=early_bits, asperity=fe.asperity)
         adc.codes.append(code)
+        if current and not rd_start:
+            lost = np.asarray(getattr(tr, "timing_lost", False), dtype=bool)
+            lost_clock[(lost_clock < 0) & lost] = n
 
         # Window stream into the detector
         if window_start:

@@ -923,15 +923,18 @@ NAMES += LOCK_NAMES
 # value, so the loop sits at the limit and the phase slips by many bits over the codeword.
 LOST_PPM = 1500.0
 
+# Periods from a read that is not held to its retry, which then rises once the read's formatter
+# result is out, and the retry could have joined a slot that was wrongly held
+AFTER_RESULT_PERIODS = 2.5
+
 # SNR of a failed read that is held, and of a retry that needs the loop but decodes alone
 HELD_SNR = 16.0
 ALONE_SNR = 20.0
 
-# Split sector of split_combine, its SNR and the split that leaves the second fragment
-# without any mark once its primary is damaged
+# Split sector of split_combine and its SNR. The second fragment holds the secondary mark, so
+# damage to both of its marks leaves it with none.
 SPLIT_COMBINE_BIT = SPLIT_BITS[0]
 SPLIT_COMBINE_SNR = 16.0
-UNMARKED_SPLIT = NO_MARK_SPLITS[0]
 
 
 def lock_scenario(name, lanes, period, first, read_set):
@@ -943,48 +946,49 @@ def lock_scenario(name, lanes, period, first, read_set):
     reads = []
     if name == "lock_retry":
         # A failed first read that lost lock is not held, so its retry is decoded alone
+        after_result = round(AFTER_RESULT_PERIODS * period)
         reads.append(("random", COMBINE_SET, first, 0x960, None, {"combine": 1} | lost))
-        reads.append(("random", COMBINE_SET, first + spacing, 0x960, ALONE_SNR,
-                      {"combine": 1, "again": 0}))
+        rise = first + after_result
+        reads.append(("random", COMBINE_SET, rise, 0x960, ALONE_SNR, {"combine": 1, "again": 0}))
 
         # A merged retry that lost lock releases the slot, and the clean retry after it is alone
-        rise = first + 2 * spacing
+        rise += period
         origin = len(reads)
         reads.append(("random", COMBINE_SET, rise, 0x961, HELD_SNR, {"combine": 1}))
-        reads.append(("random", COMBINE_SET, rise + spacing, 0x961, None,
+        rise += spacing
+        reads.append(("random", COMBINE_SET, rise, 0x961, None,
                       {"combine": 1, "again": origin} | lost))
-        reads.append(("random", COMBINE_SET, rise + 2 * spacing, 0x961, None,
-                      {"combine": 1, "again": origin}))
+        rise += after_result
+        reads.append(("random", COMBINE_SET, rise, 0x961, None, {"combine": 1, "again": origin}))
 
-        # A merged retry that lost lock and is aborted releases the slot as well
-        rise += 3 * spacing
+        # A merged retry that lost lock and is aborted releases the slot as well, which
+        # STATUS.HELD shows after the reads
+        rise += period
         origin = len(reads)
         reads.append(("random", COMBINE_SET, rise, 0x962, HELD_SNR, {"combine": 1}))
         reads.append(("random", COMBINE_SET, rise + spacing, 0x962, None,
                       {"combine": 1, "again": origin, "gate": ABORT_GATE_CLOCKS[lanes]} | lost))
-        reads.append(("random", read_set, rise + 2 * spacing, 0x963, None))
     elif name == "split_combine":
         # A failed split read whose second fragment finds no mark is never held
-        unmarked = {"split": UNMARKED_SPLIT, "damage_second_primary": MARK_DAMAGE_BITS}
-        reads.append(("random", COMBINE_SET, first, 0x970, SPLIT_COMBINE_SNR,
-                      {"combine": 1} | unmarked))
-        rise = first + split_span(UNMARKED_SPLIT, lanes) + spacing
-        reads.append(("random", COMBINE_SET, rise, 0x970, ALONE_SNR,
-                      {"combine": 1, "again": 0, "split": UNMARKED_SPLIT}))
-
-        # A failed split sector combined with split retries, one placed by the secondary mark
-        # in the fragment whose primary is damaged
         split = {"split": SPLIT_COMBINE_BIT}
-        rise += split_span(UNMARKED_SPLIT, lanes) + spacing
+        span = split_span(SPLIT_COMBINE_BIT, lanes)
+        unmarked = {"damage_second_primary": MARK_DAMAGE_BITS, "damage_secondary": MARK_DAMAGE_BITS}
+        reads.append(("random", COMBINE_SET, first, 0x970, SPLIT_COMBINE_SNR,
+                      {"combine": 1} | split | unmarked))
+        rise = first + span + spacing
+        reads.append(("random", COMBINE_SET, rise, 0x970, ALONE_SNR,
+                      {"combine": 1, "again": 0} | split))
+
+        # A failed split sector combined with split retries, the last one placed by the secondary
+        # mark in the fragment whose primary is damaged
+        rise += span + period
         origin = len(reads)
-        retries = [{}, {"damage_second_primary": MARK_DAMAGE_BITS}]
         reads.append(("random", COMBINE_SET, rise, 0x971, SPLIT_COMBINE_SNR, {"combine": 1} | split))
-        for extra in retries:
-            rise += split_span(SPLIT_COMBINE_BIT, lanes) + spacing
+        for extra in ({}, {"damage_second_primary": MARK_DAMAGE_BITS}):
+            rise += span + spacing
             reads.append(("random", COMBINE_SET, rise, 0x971, SPLIT_COMBINE_SNR,
                           {"combine": 1, "again": origin} | split | extra))
-        rise += split_span(SPLIT_COMBINE_BIT, lanes) + period
-        reads.append(("random", read_set, rise, 0x972, None))
+        reads.append(("random", read_set, rise + span + period, 0x972, None))
     else:
         raise ValueError(f"unknown scenario {name}")
     settings["reads"] = reads

@@ -152,6 +152,22 @@ def compare(folder, case):
             findings.add(front.index, "sync", f"clock {front.sync_clock}: DUT {decode_sync(got)}, "
                          f"model {(kind, origin)}")
 
+    # Rise of the lock flag, where the model flags a read
+    rises = [v[0] for v in trace["J"]]
+    flagged = [front for front in fronts if front.lost_clock is not None]
+    for front in flagged:
+        if front.lost_clock not in rises:
+            near = [r for r in rises if abs(r - front.lost_clock) < 5000]
+            findings.add(front.index, "lock flag", f"model rise in clock {front.lost_clock}, "
+                         f"DUT {near}")
+    expected = {front.lost_clock for front in flagged}
+    stray = [rise for rise in rises if rise not in expected]
+    for rise in stray:
+        owner = next((f.index for f in reversed(fronts) if f.start <= rise), "before the first gate")
+        findings.add(owner, "lock flag", f"DUT rise in clock {rise}, the model flags no read here")
+    if not stray and expected <= set(rises):
+        findings.ok(f"lock flag rises in {len(rises)} clocks as the model's")
+
     # Early and final decisions of each window
     early = defaultdict(list)
     for clock, window, bits in trace["E"]:

@@ -440,7 +440,7 @@ def test_lock_retry(lanes):
     reads = result["reads"]
     print(f"[scenario] timing_lost {column(result, 'timing_lost')}, reads "
           f"{column(result, 'reads')}, held {[r['result']['held'] for r in reads]}", flush=True)
-    assert column(result, "timing_lost") == [1, 0, 0, 1, 0, 0, 1, 0]
+    assert column(result, "timing_lost") == [1, 0, 0, 1, 0, 0, 1]
 
     # A failed first read that lost lock is not held, and its retry is decoded alone
     assert column(result, "code")[0] == jh_read.SC_FAILED
@@ -456,7 +456,6 @@ def test_lock_retry(lanes):
     assert column(result, "code")[5] == jh_read.SC_FAILED and reads[5]["result"]["held"] == 1
     assert column(result, "code")[6] == jh_read.SC_ABORTED
     assert reads[6]["result"]["status"]["reads"] == 0 and reads[6]["result"]["held"] == 0
-    assert decoded(reads[7])
     assert result["scheduler"].held is None
 
     # Each flagged record counts once and raises EV_TIMING_LOST

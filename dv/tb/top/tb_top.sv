@@ -691,6 +691,7 @@ module tb_top
   longint unsigned read_tlast_cycle[$];
   int read_packets_done = 0;
   jh_index_t siso_read_positions[$];
+  bit timing_lost_before = 1'b0;
 
   initial begin
     for (int k = 0; k < MAX_READS; k++) begin
@@ -712,6 +713,10 @@ module tb_top
       if (u_dut.u_recov.rd_start_o) $fwrite(trace_fd, "R %0d\n", now);
       if (u_dut.u_fe.eq_valid_o) $fwrite(trace_fd, "Q %0d %h\n", now, u_dut.u_fe.eq_sample_o);
       if (u_dut.u_tr.sync_valid_o) $fwrite(trace_fd, "S %0d %h\n", now, u_dut.u_tr.sync_o);
+
+      // Log each rise of the lock flag, which stays high until the clock after the next read start
+      if (u_dut.u_tr.timing_lost_o && !timing_lost_before) $fwrite(trace_fd, "J %0d\n", now);
+      timing_lost_before = u_dut.u_tr.timing_lost_o;
 
       // Decisions of the window that belongs to each read
       if (u_dut.u_vit.eq_valid_i && u_dut.u_vit.window_start_i) begin
