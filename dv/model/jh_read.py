@@ -1274,12 +1274,11 @@ def model_reads(wave, reads, lanes, gain=1, shift=8):
 
 
 STATUS_FIELDS = [
-    ("timing_lost", 1), ("tag", 8), ("lba", 48), ("pset", 2), ("code", 4), ("cause", 2), ("exit_reason", 2),
-    ("budget_hit", 1), ("secondary_sync", 1), ("asperity", 1), ("memory_corrected", 1),
-    ("reads", 2), ("iterations", 4), ("rs_errors", 6), ("rs_erasures", 7), ("unsatisfied", 11),
+    ("timing_lost", 1), ("tag", 8), ("lba", 48), ("pset", 2), ("code", 4), ("cause", 2),
+    ("exit_reason", 2), ("budget_hit", 1), ("secondary_sync", 1), ("asperity", 1),
+    ("memory_corrected", 1), ("reads", 2), ("iterations", 4), ("rs_errors", 6),
+    ("rs_erasures", 7), ("unsatisfied", 11),
 ]
-
-
 STATUS_BITS = sum(width for _, width in STATUS_FIELDS)
 STATUS_DIGITS = -(-STATUS_BITS // 4)
 
