@@ -349,18 +349,19 @@ def run_front(wave, reads, lanes, gain=1, shift=8, tail_clocks=200):
             owner = previous if start else current
             if owner is not None:
                 owner.asperity = True
-        ended_before = tr.ended
-        code, window_start, window_active, sync = tr.clock(
-            rd_start=rd_start, eq_valid=y is not None, eq=y, early_valid=due is not None,
-            early_bits=early_bits, asperity=fe.asperity, fragment=fragment)
-        adc.codes.append(code)
 
-        # The lock flag of this clock, which at a read start still belongs to the read before
+        # Take the lock flag that timing_lost_o shows in this clock, the register value before
+        # the clock runs, which at a read start still belongs to the read before
         if getattr(tr, "timing_lost", False):
             owner = previous if start else current
             if owner is not None and not owner.timing_lost:
                 owner.timing_lost = True
                 owner.lost_clock = n
+        ended_before = tr.ended
+        code, window_start, window_active, sync = tr.clock(
+            rd_start=rd_start, eq_valid=y is not None, eq=y, early_valid=due is not None,
+            early_bits=early_bits, asperity=fe.asperity, fragment=fragment)
+        adc.codes.append(code)
 
         # Window stream into the detector
         if window_start:
@@ -1443,14 +1444,13 @@ def run_front_batch(waves, reads, lanes, gain=1, shift=8, tail_clocks=200):
             eq_clocks.append(n)
         if current and not rd_start:
             asperity |= fe.asperity
+            lost = np.asarray(getattr(tr, "timing_lost", False), dtype=bool)
+            lost_clock[(lost_clock < 0) & lost] = n
         ended_before = tr.ended
         code, window_start, window_active, sync = tr.clock(
             rd_start=rd_start, eq_valid=y is not None, eq=y, early_valid=window is not None,
             early_bits=early_bits, asperity=fe.asperity)
         adc.codes.append(code)
-        if current and not rd_start:
-            lost = np.asarray(getattr(tr, "timing_lost", False), dtype=bool)
-            lost_clock[(lost_clock < 0) & lost] = n
 
         # Window stream into the detector
         if window_start:

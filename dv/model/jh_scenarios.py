@@ -951,6 +951,15 @@ def lock_scenario(name, lanes, period, first, read_set):
         rise = first + after_result
         reads.append(("random", COMBINE_SET, rise, 0x960, ALONE_SNR, {"combine": 1, "again": 0}))
 
+        # A merged retry that lost lock and is aborted releases the slot, so the next sector's
+        # failed read takes the hold instead of joining it
+        rise += period
+        origin = len(reads)
+        reads.append(("random", COMBINE_SET, rise, 0x962, HELD_SNR, {"combine": 1}))
+        rise += spacing
+        reads.append(("random", COMBINE_SET, rise, 0x962, None,
+                      {"combine": 1, "again": origin, "gate": ABORT_GATE_CLOCKS[lanes]} | lost))
+
         # A merged retry that lost lock releases the slot, and the clean retry after it is alone
         rise += period
         origin = len(reads)
@@ -960,14 +969,6 @@ def lock_scenario(name, lanes, period, first, read_set):
                       {"combine": 1, "again": origin} | lost))
         rise += after_result
         reads.append(("random", COMBINE_SET, rise, 0x961, None, {"combine": 1, "again": origin}))
-
-        # A merged retry that lost lock and is aborted releases the slot as well, which
-        # STATUS.HELD shows after the reads
-        rise += period
-        origin = len(reads)
-        reads.append(("random", COMBINE_SET, rise, 0x962, HELD_SNR, {"combine": 1}))
-        reads.append(("random", COMBINE_SET, rise + spacing, 0x962, None,
-                      {"combine": 1, "again": origin, "gate": ABORT_GATE_CLOCKS[lanes]} | lost))
     elif name == "split_combine":
         # A failed split read whose second fragment finds no mark is never held
         split = {"split": SPLIT_COMBINE_BIT}

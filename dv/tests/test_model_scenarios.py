@@ -440,22 +440,23 @@ def test_lock_retry(lanes):
     reads = result["reads"]
     print(f"[scenario] timing_lost {column(result, 'timing_lost')}, reads "
           f"{column(result, 'reads')}, held {[r['result']['held'] for r in reads]}", flush=True)
-    assert column(result, "timing_lost") == [1, 0, 0, 1, 0, 0, 1]
+    assert column(result, "timing_lost") == [1, 0, 0, 1, 0, 1, 0]
 
     # A failed first read that lost lock is not held, and its retry is decoded alone
     assert column(result, "code")[0] == jh_read.SC_FAILED
     assert reads[0]["result"]["held"] == 0
     assert decoded(reads[1]) and reads[1]["result"]["status"]["reads"] == 0
 
-    # A merged retry that lost lock releases the slot, so the clean retry after it is alone
+    # An aborted merged retry that lost lock releases the slot, so the next failed read holds
     assert column(result, "code")[2] == jh_read.SC_FAILED and reads[2]["result"]["held"] == 1
+    assert column(result, "code")[3] == jh_read.SC_ABORTED
     assert reads[3]["result"]["status"]["reads"] == 0 and reads[3]["result"]["held"] == 0
-    assert decoded(reads[4]) and reads[4]["result"]["status"]["reads"] == 0
+    assert column(result, "code")[4] == jh_read.SC_FAILED and reads[4]["result"]["held"] == 1
+    assert reads[4]["result"]["status"]["reads"] == 0
 
-    # An aborted merged retry that lost lock releases the slot as well
-    assert column(result, "code")[5] == jh_read.SC_FAILED and reads[5]["result"]["held"] == 1
-    assert column(result, "code")[6] == jh_read.SC_ABORTED
-    assert reads[6]["result"]["status"]["reads"] == 0 and reads[6]["result"]["held"] == 0
+    # A merged retry that lost lock releases the slot, so the clean retry after it is alone
+    assert reads[5]["result"]["status"]["reads"] == 0 and reads[5]["result"]["held"] == 0
+    assert decoded(reads[6]) and reads[6]["result"]["status"]["reads"] == 0
     assert result["scheduler"].held is None
 
     # Each flagged record counts once and raises EV_TIMING_LOST
