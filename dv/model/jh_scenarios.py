@@ -919,9 +919,11 @@ def zone_differences(first, second):
 LOCK_NAMES = ["lock_retry", "split_combine"]
 NAMES += LOCK_NAMES
 
-# Bit-rate offset of a read that must lose lock. It lies well past the frequency limit's reset
-# value, so the loop sits at the limit and the phase slips by many bits over the codeword.
-LOST_PPM = 1500.0
+# Bit-rate offset of a read that must lose lock. At the reset frequency limit and lock threshold
+# the model judges a noise-free read at 1,500 ppm out of lock in the large build but decodes it,
+# and does not judge one at 2,500 ppm in the small build, while 4,000 ppm is judged early and
+# fails in both builds.
+LOST_PPM = 4000.0
 
 # Periods from a read that is not held to its retry, which then rises once the read's formatter
 # result is out, and the retry could have joined a slot that was wrongly held
