@@ -18,7 +18,7 @@ module tb_top
 
   localparam jh_build_e BUILD = jh_build_e'(BUILD_ID);
   localparam int unsigned L = lanes(BUILD);
-  localparam int unsigned PSET_WORDS = 18;
+  localparam int unsigned PSET_WORDS = 19;
   localparam int unsigned MAX_WRITES = 8;
   localparam int unsigned MAX_READS = 256;
   localparam int unsigned EXPECT_SLOTS = 16;

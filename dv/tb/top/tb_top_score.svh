@@ -550,6 +550,9 @@
         out = {out, $sformatf(" fir_init[%0d]", i)};
       end
     end
+    if (32'(p.timing_freq_limit) != 32'(w[18][11:0])) out = {out, " timing_freq_limit"};
+    if (32'(p.timing_lock_threshold) != 32'(w[18][23:16])) out = {out, " timing_lock_threshold"};
+    if (32'(p.timing_lock_window) != 32'(w[18][27:24])) out = {out, " timing_lock_window"};
     return out;
   endfunction
 
