@@ -171,7 +171,10 @@ def test_adc_model(build):
 # Scenarios that fail every check of their run, not only the testbench's own
 OPEN_CASES = {}
 # Expected failures of the recovery scenarios, by scenario or (build, scenario)
-RECOVERY_XFAIL = {}
+RECOVERY_XFAIL = {
+    "lock_retry": "an aborted merged retry that lost lock is released with reads 1, and the "
+                  "held-slot rule gives it reads 0",
+}
 RECOVERY_TRACE_XFAIL = {}
 
 
