@@ -652,7 +652,7 @@ def merge_end(sector, lanes, held):
     source word is ready: stored in full, or past the store's end.
     """
     detection = sector["detection"]
-    if hasattr(detection, "parts"):
+    if hasattr(detection, "parts") or held.get("layout", {}).get("split"):
         return split_merge_end(sector, lanes, held)
     front = getattr(detection, "fronts", [detection.front])[-1]
     size = SISO_LANES[lanes]
@@ -685,49 +685,89 @@ def merge_end(sector, lanes, held):
     return step + MERGE_DONE_CLOCKS
 
 
-def split_merge_end(sector, lanes, held):
-    """Clock of a split retry's combine_done, with each fragment placed by its own origin.
+def slot_layout(detection, lanes):
+    """Where each fragment of a read sits in its slot: the first from position 0, the second
+    from the first multiple of 64 at or after the first fragment's samples and its position of
+    the boundary."""
+    parts = getattr(detection, "parts", [detection])
+    fronts = [part.front for part in parts]
+    found = [part.kind != "missed" for part in parts] + [False]
+    first_end = min(len(fronts[0].block_clocks) * lanes, SLOT_CAPACITY)
+    layout = {"split": len(parts) > 1, "found": found[:2], "first_end": first_end,
+              "end": first_end, "second_start": 0, "boundary": getattr(detection, "boundary", 0),
+              "bases": [parts[0].origin - parts[0].mark_len if found[0] else 0, 0],
+              "clocks": [front.block_clocks for front in fronts]}
+    if layout["split"]:
+        extent = max(first_end, layout["bases"][0] + layout["boundary"])
+        layout["second_start"] = -(-extent // 64) * 64
+        layout["bases"][1] = layout["second_start"] + parts[1].origin - layout["boundary"]
+        layout["end"] = min(layout["second_start"] + len(fronts[1].block_clocks) * lanes,
+                            SLOT_CAPACITY)
+    return layout
 
-    The held frame is stepped a SISO word at a time, 2 clocks apart at the least, and a word is
-    ready once every fragment that it draws from has stored its samples there. The request
-    follows the second fragment's sync result. A fragment with no mark adds nothing and is
-    never waited for.
+
+def split_merge_end(sector, lanes, held):
+    """Clock of combine_done when the held read or the retry is split.
+
+    The frame is cut at the boundary of every split slot, and a piece in which either slot's
+    fragment found no mark is skipped. Each piece steps through its words like a whole merge,
+    and a new piece starts 7 clocks after the last word of the one before.
     """
     detection = sector["detection"]
     size = SISO_LANES[lanes]
-    frame = jh_siso.blocks(held["pset"], size) * size
-    results = [part.front.sync_clock for part in detection.parts
-               if part.front.sync_clock is not None]
-    request = max(results) + MERGE_REQUEST_DELAY
-    first = request + MERGE_FIRST_CLOCKS
+    length = jh_siso.blocks(held["pset"], size) * size
+    source = slot_layout(detection, lanes)
+    target = held["layout"]
+    parts = getattr(detection, "parts", [detection])
+    request = max(part.front.sync_clock for part in parts
+                  if part.front.sync_clock is not None) + MERGE_REQUEST_DELAY
+    store_end = sector["arrival"] + MERGE_STORE_END_DELAY
 
-    # Frame positions of each fragment, and the clocks at which its stream reaches its slot
-    spans = [(0, detection.boundary), (detection.boundary, frame)]
-    stores = []
-    for index, part in enumerate(detection.parts):
-        front = part.front
-        if index + 1 < len(detection.parts):
-            store_end = (front.block_clocks[-1] + 1 if front.block_clocks else first)
+    # Frame pieces between the boundaries, each with the held and the retry base
+    def fragment(layout, q):
+        return 1 if layout["split"] and q >= layout["boundary"] else 0
+
+    cuts = sorted({0, length} | {layout["boundary"] for layout in (target, source)
+                                 if layout["split"] and layout["boundary"] < length})
+    pieces = []
+    for low, high in zip(cuts, cuts[1:]):
+        held_part, source_part = fragment(target, low), fragment(source, low)
+        if target["found"][held_part] and source["found"][source_part]:
+            pieces.append((low, high, target["bases"][held_part], source["bases"][source_part]))
+    if not pieces:
+        return request + 1
+
+    # Clock in which the retry's store passes a slot position
+    def written_at(position):
+        if position < source["first_end"]:
+            clocks, index = source["clocks"][0], position // lanes
+        elif source["split"] and position < source["end"]:
+            clocks = source["clocks"][1]
+            index = max(0, position - source["second_start"]) // lanes
         else:
-            store_end = sector["arrival"]
-        store_end += MERGE_STORE_END_DELAY
-        written = [clock + MERGE_STORE_DELAY for clock in front.block_clocks]
-        written = [clock for clock in written if clock < store_end]
-        stores.append((written, min(len(written) * lanes, SLOT_CAPACITY), store_end))
+            return None
+        return clocks[index] + MERGE_STORE_DELAY if index < len(clocks) else None
+
+    def ready(word):
+        if word < 0:
+            return request + MERGE_FIRST_CLOCKS
+        written = written_at((word + 1) * size - 1)
+        if written is not None and written < store_end:
+            return max(request + MERGE_FIRST_CLOCKS, written + MERGE_WRITTEN_CLOCKS)
+        return max(request + MERGE_FIRST_CLOCKS, store_end + MERGE_STORE_END_CLOCKS)
 
     step = None
-    for word in range(-(-frame // size)):
-        ready = first
-        for part, (low, high), (written, stored, store_end) in zip(detection.parts, spans, stores):
-            last = min((word + 1) * size, high) - 1
-            if part.kind == "missed" or last < max(word * size, low):
-                continue
-            position = part.origin - part.mark_len + last - low + (part.mark_len if low else 0)
-            if 0 <= position < stored:
-                ready = max(ready, written[position // lanes] + MERGE_WRITTEN_CLOCKS)
-            elif position >= stored:
-                ready = max(ready, store_end + MERGE_STORE_END_CLOCKS)
-        step = ready if step is None else max(step + MERGE_WORD_CLOCKS, ready)
+    for low, high, held_base, source_base in pieces:
+        first_word = (held_base + low) // size
+        last_word = (held_base + high - 1) // size
+        first_source = first_word + (source_base - held_base) // size
+        for word in range(first_source, first_source + last_word - first_word + 2):
+            if step is None:
+                step = ready(word)
+            elif word == first_source:
+                step = max(step + MERGE_FIRST_CLOCKS, ready(word))
+            else:
+                step = max(step + MERGE_WORD_CLOCKS, ready(word))
     return step + MERGE_DONE_CLOCKS
 
 
@@ -1007,7 +1047,8 @@ class Scheduler:
             detection = sector["detection"]
             self.held = {"slot": sector["slot"], "pset": sector["pset"], "reads": 0,
                          "frame": sector["loop"].frame(), "owner": None, "busy": None,
-                         "pending": sector, "base": detection.origin - detection.mark_len}
+                         "pending": sector, "base": detection.origin - detection.mark_len,
+                         "layout": slot_layout(detection, self.lanes)}
             sector["held"] = int(rs_failed)
             return
         self.slots.set(sector["slot"], clock, None)
