@@ -202,6 +202,7 @@ def read_waveform(reads, segments, total_bits, lanes, seed):
         asperities = [(read["rise"] * lanes + start - first, length, amplitude)
                       for start, length, amplitude in read.get("asperities", ())]
         part = jh_channel.waveform(own, stop - first, snr_db=read["snr_db"], phase=0.5,
+                                   ppm=read.get("ppm", 0.0),
                                    asperities=asperities, seed=seed * 1000 + index)
         wave[first * jh_adc.OS:stop * jh_adc.OS] = part
     return wave
@@ -267,7 +268,8 @@ def build_case(folder, lanes, name="base", seed=1):
         gate = options.get("gate", gate)
         reads.append({"tag": (first_tag + index) & 0xFF, "lba": lba, "pset": pset,
                       "pset_id": pset_id, "rise": rise, "gate": gate, "written": data,
-                      "snr_db": snr_db, "asperities": options.get("asperities", ())})
+                      "snr_db": snr_db, "asperities": options.get("asperities", ()),
+                      "ppm": options.get("ppm", 0.0)})
         jh_scenarios.shape_read(reads, options, segments, lanes)
     last = max(r["rise"] + r["gate"] for r in reads)
     total_bits = (last + 300) * lanes
@@ -290,6 +292,7 @@ def build_case(folder, lanes, name="base", seed=1):
     stat_reads = len(statuses)
     stat_failed = sum(1 for s in statuses if s["code"] not in (jh_read.SC_OK, jh_read.SC_FLUSHED))
     stat_iterations = sum(s["iterations"] for s in statuses)
+    stat_timing_lost = sum(s["timing_lost"] for s in statuses)
 
     # Header read by the testbench
     lines = [f"{lanes}", f"{1 if settings['writes'] else 0} {1 if settings['soft_reset_read'] else 0} "
@@ -311,11 +314,11 @@ def build_case(folder, lanes, name="base", seed=1):
         detection = result["sector"]["detection"]
         latency = 1 if detection.clean else 0
         lines.append(f"{r['lba']:012x} {r['pset_id']} {r['rise']} {r['gate']} {r['tag']} "
-                     f"{status['code']} {jh_read.pack_status(status):025x} "
+                     f"{status['code']} {jh_read.pack_status(status):0{jh_read.STATUS_DIGITS}x} "
                      f"{detection.final.size // lanes} {latency} "
                      f"{detection.last_sample_clock} {1 if r.get('split') else 0} "
                      f"{r.get('split', 0)} {r.get('rise2', 0)} {r.get('gate2', 0)}")
-    lines.append(f"{stat_reads} {stat_failed} {stat_iterations}")
+    lines.append(f"{stat_reads} {stat_failed} {stat_iterations} {stat_timing_lost}")
     lines.append(f"{wave.size}")
 
     # Recovery bits per read, then whether a slot is still held after the reads

@@ -287,6 +287,8 @@ class ReadFront:
         self.eq = []
         self.eq_clocks = []
         self.dropped_early = 0
+        self.timing_lost = False
+        self.lost_clock = None
 
 
 def run_front(wave, reads, lanes, gain=1, shift=8, tail_clocks=200):
@@ -347,6 +349,14 @@ def run_front(wave, reads, lanes, gain=1, shift=8, tail_clocks=200):
             owner = previous if start else current
             if owner is not None:
                 owner.asperity = True
+
+        # Take the lock flag that timing_lost_o shows in this clock, the register value before
+        # the clock runs, which at a read start still belongs to the read before
+        if getattr(tr, "timing_lost", False):
+            owner = previous if start else current
+            if owner is not None and not owner.timing_lost:
+                owner.timing_lost = True
+                owner.lost_clock = n
         ended_before = tr.ended
         code, window_start, window_active, sync = tr.clock(
             rd_start=rd_start, eq_valid=y is not None, eq=y, early_valid=due is not None,
@@ -526,6 +536,9 @@ class JoinedFront:
         self.gate_end = fronts[-1].gate_end
         self.end_clock = fronts[-1].end_clock
         self.asperity = any(front.asperity for front in fronts)
+        self.timing_lost = any(front.timing_lost for front in fronts)
+        lost = [front.lost_clock for front in fronts if front.lost_clock is not None]
+        self.lost_clock = min(lost) if lost else None
         for name in ("blocks", "block_clocks", "block_flags", "early", "early_clocks", "eq",
                      "eq_clocks"):
             setattr(self, name, [item for front in fronts for item in getattr(front, name)])
@@ -639,6 +652,8 @@ def merge_end(sector, lanes, held):
     source word is ready: stored in full, or past the store's end.
     """
     detection = sector["detection"]
+    if hasattr(detection, "parts") or held.get("layout", {}).get("split"):
+        return split_merge_end(sector, lanes, held)
     front = getattr(detection, "fronts", [detection.front])[-1]
     size = SISO_LANES[lanes]
     base = held["base"]
@@ -667,6 +682,92 @@ def merge_end(sector, lanes, held):
         else:
             ready = max(first, store_end + MERGE_STORE_END_CLOCKS)
         step = ready if step is None else max(step + MERGE_WORD_CLOCKS, ready)
+    return step + MERGE_DONE_CLOCKS
+
+
+def slot_layout(detection, lanes):
+    """Where each fragment of a read sits in its slot: the first from position 0, the second
+    from the first multiple of 64 at or after the first fragment's samples and its position of
+    the boundary."""
+    parts = getattr(detection, "parts", [detection])
+    fronts = [part.front for part in parts]
+    found = [part.kind != "missed" for part in parts] + [False]
+    first_end = min(len(fronts[0].block_clocks) * lanes, SLOT_CAPACITY)
+    layout = {"split": len(parts) > 1, "found": found[:2], "first_end": first_end,
+              "end": first_end, "second_start": 0, "boundary": getattr(detection, "boundary", 0),
+              "bases": [parts[0].origin - parts[0].mark_len if found[0] else 0, 0],
+              "clocks": [front.block_clocks for front in fronts]}
+    if layout["split"]:
+        extent = max(first_end, layout["bases"][0] + layout["boundary"])
+        layout["second_start"] = -(-extent // 64) * 64
+        layout["bases"][1] = layout["second_start"] + parts[1].origin - layout["boundary"]
+        layout["end"] = min(layout["second_start"] + len(fronts[1].block_clocks) * lanes,
+                            SLOT_CAPACITY)
+    return layout
+
+
+def split_merge_end(sector, lanes, held):
+    """Clock of combine_done when the held read or the retry is split.
+
+    The frame is cut at the boundary of every split slot, and a piece in which either slot's
+    fragment found no mark is skipped. Each piece steps through its words like a whole merge,
+    and a new piece starts 7 clocks after the last word of the one before.
+    """
+    detection = sector["detection"]
+    size = SISO_LANES[lanes]
+    length = jh_siso.blocks(held["pset"], size) * size
+    source = slot_layout(detection, lanes)
+    target = held["layout"]
+    parts = getattr(detection, "parts", [detection])
+    request = max(part.front.sync_clock for part in parts
+                  if part.front.sync_clock is not None) + MERGE_REQUEST_DELAY
+    store_end = sector["arrival"] + MERGE_STORE_END_DELAY
+
+    # Frame pieces between the boundaries, each with the held and the retry base
+    def fragment(layout, q):
+        return 1 if layout["split"] and q >= layout["boundary"] else 0
+
+    cuts = sorted({0, length} | {layout["boundary"] for layout in (target, source)
+                                 if layout["split"] and layout["boundary"] < length})
+    pieces = []
+    for low, high in zip(cuts, cuts[1:]):
+        held_part, source_part = fragment(target, low), fragment(source, low)
+        if target["found"][held_part] and source["found"][source_part]:
+            pieces.append((low, high, target["bases"][held_part], source["bases"][source_part]))
+    if not pieces:
+        return request + 1
+
+    # Clock in which the retry's store passes a slot position
+    def written_at(position):
+        if position < source["first_end"]:
+            clocks, index = source["clocks"][0], position // lanes
+        elif source["split"] and position < source["end"]:
+            clocks = source["clocks"][1]
+            index = max(0, position - source["second_start"]) // lanes
+        else:
+            return None
+        return clocks[index] + MERGE_STORE_DELAY if index < len(clocks) else None
+
+    def ready(word):
+        if word < 0:
+            return request + MERGE_FIRST_CLOCKS
+        written = written_at((word + 1) * size - 1)
+        if written is not None and written < store_end:
+            return max(request + MERGE_FIRST_CLOCKS, written + MERGE_WRITTEN_CLOCKS)
+        return max(request + MERGE_FIRST_CLOCKS, store_end + MERGE_STORE_END_CLOCKS)
+
+    step = None
+    for low, high, held_base, source_base in pieces:
+        first_word = (held_base + low) // size
+        last_word = (held_base + high - 1) // size
+        first_source = first_word + (source_base - held_base) // size
+        for word in range(first_source, first_source + last_word - first_word + 2):
+            if step is None:
+                step = ready(word)
+            elif word == first_source:
+                step = max(step + MERGE_FIRST_CLOCKS, ready(word))
+            else:
+                step = max(step + MERGE_WORD_CLOCKS, ready(word))
     return step + MERGE_DONE_CLOCKS
 
 
@@ -838,9 +939,11 @@ class Scheduler:
             return
         if sector.get("join"):
             self.merge(sector, clock)
+        release = sector.get("release_clock")
         if sector.get("aborted"):
             if not sector.get("merged"):
-                self.slots.set(sector["slot"], clock, None)
+                self.slots.set(sector["slot"], clock if release is None else max(clock, release),
+                               None)
             elif sector["reads"] >= READS_MAX:
                 self.release_held(clock)
             self.entries.set(sector["entry"], clock, None)
@@ -854,6 +957,11 @@ class Scheduler:
             # A combined sector waits for its merge, which the clock must reach
             if sector.get("merged"):
                 sector["arrived"] = max(clock, merge_end(sector, self.lanes, self.held))
+                self.inputs.append((sector["arrived"], 3, sector))
+
+            # A retry that lost lock runs from its own slot once the held slot is released
+            elif release is not None:
+                sector["arrived"] = max(clock, release)
                 self.inputs.append((sector["arrived"], 3, sector))
             self.waiting.append(sector)
 
@@ -889,6 +997,16 @@ class Scheduler:
         held = self.held
         if held is None or held["busy"] is not sector:
             return
+
+        # A retry that lost lock releases the held slot at the later of its judgement and its
+        # merge end, and is decoded alone with reads = 0, as after RELEASE_HELD during a merge
+        if sector.get("timing_lost"):
+            release = merge_end(sector, self.lanes, held)
+            if sector.get("lost_clock") is not None:
+                release = max(release, sector["lost_clock"])
+            sector["release_clock"] = release
+            self.release_held(release)
+            return
         size = held["frame"][0].size
         loop = sector["loop"]
         source = loop.own if loop is not None else sector["detection"].frame_sources(np.arange(size))
@@ -912,7 +1030,9 @@ class Scheduler:
         rs_failed = finish.get("cause", CAUSE_NONE) == CAUSE_RS
         if sector.get("merged"):
             self.unjoin(sector)
-            if sector["reads"] >= READS_MAX:
+
+            # The fourth read, or a split read with a fragment that found no mark, lets it go
+            if sector["reads"] >= READS_MAX or sector.get("unmarked_fragment"):
                 self.release_held(clock)
                 return
             self.held["frame"] = (self.held["frame"][0], self.held["frame"][1],
@@ -922,11 +1042,13 @@ class Scheduler:
             sector["held"] = int(rs_failed)
             return
         if (sector.get("combine") and sector["loop"] is not None and self.held is None
-                and not sector.get("never_hold")):
+                and not sector.get("never_hold") and not sector.get("timing_lost")
+                and not sector.get("unmarked_fragment")):
             detection = sector["detection"]
             self.held = {"slot": sector["slot"], "pset": sector["pset"], "reads": 0,
                          "frame": sector["loop"].frame(), "owner": None, "busy": None,
-                         "pending": sector, "base": detection.origin - detection.mark_len}
+                         "pending": sector, "base": detection.origin - detection.mark_len,
+                         "layout": slot_layout(detection, self.lanes)}
             sector["held"] = int(rs_failed)
             return
         self.slots.set(sector["slot"], clock, None)
@@ -1132,12 +1254,15 @@ def model_reads(wave, reads, lanes, gain=1, shift=8):
                 aborted = False
         front.index = len(sectors)
         asperity = any(f.asperity for f in getattr(detection, "fronts", [front]))
+        kinds = [part.kind for part in getattr(detection, "parts", [detection])]
         sector = {
             "tag": read["tag"], "lba": read["lba"], "pset": read["pset"],
             "pset_id": read["pset_id"], "start": front.start, "arrival": detection.arrival_clock,
             "extended": read.get("extended", 0),
-            "combine": read.get("combine", 0) if not read.get("split") else 0,
+            "combine": read.get("combine", 0),
             "front": front, "detection": detection, "asperity": asperity,
+            "timing_lost": front.timing_lost, "lost_clock": front.lost_clock,
+            "unmarked_fragment": len(kinds) > 1 and "missed" in kinds,
             "sync_missed": detection.kind == "missed", "secondary": detection.kind == "secondary",
             "clean": detection.clean, "aborted": aborted, "loop": None,
         }
@@ -1173,6 +1298,7 @@ def model_reads(wave, reads, lanes, gain=1, shift=8):
             "budget_hit": sector["budget_hit"],
             "secondary_sync": int(sector["secondary"] and "slot" in sector),
             "asperity": int(sector["asperity"] and "slot" in sector),
+            "timing_lost": int(sector["timing_lost"] and "slot" in sector),
             "memory_corrected": 0, "reads": sector.get("reads", 0),
             "iterations": sector["iterations"], "rs_errors": 0, "rs_erasures": 0,
             "unsatisfied": min(sector["unsatisfied"], UNSATISFIED_MAX),
@@ -1190,10 +1316,13 @@ def model_reads(wave, reads, lanes, gain=1, shift=8):
 
 
 STATUS_FIELDS = [
-    ("tag", 8), ("lba", 48), ("pset", 2), ("code", 4), ("cause", 2), ("exit_reason", 2),
-    ("budget_hit", 1), ("secondary_sync", 1), ("asperity", 1), ("memory_corrected", 1),
-    ("reads", 2), ("iterations", 4), ("rs_errors", 6), ("rs_erasures", 7), ("unsatisfied", 11),
+    ("timing_lost", 1), ("tag", 8), ("lba", 48), ("pset", 2), ("code", 4), ("cause", 2),
+    ("exit_reason", 2), ("budget_hit", 1), ("secondary_sync", 1), ("asperity", 1),
+    ("memory_corrected", 1), ("reads", 2), ("iterations", 4), ("rs_errors", 6),
+    ("rs_erasures", 7), ("unsatisfied", 11),
 ]
+STATUS_BITS = sum(width for _, width in STATUS_FIELDS)
+STATUS_DIGITS = -(-STATUS_BITS // 4)
 
 
 def pack_status(status):
@@ -1328,6 +1457,7 @@ def run_front_batch(waves, reads, lanes, gain=1, shift=8, tail_clocks=200):
     pending = {}
     current = False
     asperity = np.zeros(batch, dtype=bool)
+    lost_clock = np.full(batch, -1, dtype=np.int64)
     blocks, block_clocks, block_flags = [], [], []
     early, early_clocks, eq, eq_clocks = [], [], [], []
     window_clock = end_clock = loops_end = None
@@ -1355,6 +1485,8 @@ def run_front_batch(waves, reads, lanes, gain=1, shift=8, tail_clocks=200):
             eq_clocks.append(n)
         if current and not rd_start:
             asperity |= fe.asperity
+            lost = np.asarray(getattr(tr, "timing_lost", False), dtype=bool)
+            lost_clock[(lost_clock < 0) & lost] = n
         ended_before = tr.ended
         code, window_start, window_active, sync = tr.clock(
             rd_start=rd_start, eq_valid=y is not None, eq=y, early_valid=window is not None,
@@ -1396,6 +1528,8 @@ def run_front_batch(waves, reads, lanes, gain=1, shift=8, tail_clocks=200):
         front.early = early_all[row].tolist()
         front.early_clocks = list(early_clocks)
         front.asperity = bool(asperity[row])
+        front.timing_lost = bool(lost_clock[row] >= 0)
+        front.lost_clock = int(lost_clock[row]) if lost_clock[row] >= 0 else None
         front.window_clock = window_clock
         front.end_clock = end_clock
         if sync_clock[row] >= 0:

@@ -265,6 +265,8 @@ def scenario(name, lanes, period, first, read_set):
                           ("random", read_set, first + 2 * period + full, 0x943, None)]}
     if name in RECOVERY_NAMES:
         return recovery_scenario(name, lanes, period, first, read_set)
+    if name in LOCK_NAMES:
+        return lock_scenario(name, lanes, period, first, read_set)
     if name == "slot_fill":
         return {"writes": False, "soft_reset_read": False, "ready": (100, 100),
                 "reads": slot_fill_reads(lanes, first, read_set)}
@@ -1110,3 +1112,87 @@ def gate_gap_scenario(name, lanes, period, first, read_set):
         rise = follow + period
     reads.append(("random", read_set, rise, 0x951 + 2 * len(GAP_CLOCKS[name]), None))
     return {"writes": False, "soft_reset_read": False, "ready": (100, 100), "reads": reads}
+
+
+# Retries around reads that lose lock, and combining of split sectors
+
+LOCK_NAMES = ["lock_retry", "split_combine"]
+NAMES += LOCK_NAMES
+
+# Bit-rate offset of a read that must lose lock. At the reset frequency limit and lock threshold
+# the model judges a noise-free read at 1,500 ppm out of lock in the large build but decodes it,
+# and does not judge one at 2,500 ppm in the small build, while 4,000 ppm is judged early and
+# fails in both builds.
+LOST_PPM = 4000.0
+
+# Periods from a read that is not held to its retry, which then rises once the read's formatter
+# result is out, and the retry could have joined a slot that was wrongly held
+AFTER_RESULT_PERIODS = 2.5
+
+# SNR of a failed read that is held, and of a retry that needs the loop but decodes alone
+HELD_SNR = 16.0
+ALONE_SNR = 20.0
+
+# Split sector of split_combine and its SNR. The second fragment holds the secondary mark, so
+# damage to both of its marks leaves it with none.
+SPLIT_COMBINE_BIT = SPLIT_BITS[0]
+SPLIT_COMBINE_SNR = 16.0
+
+
+def lock_scenario(name, lanes, period, first, read_set):
+    """Settings of a lock or split combining scenario, in the form of jh_model.scenario()."""
+    spacing = COMBINE_SPACING * period
+    settings = {"writes": False, "soft_reset_read": False, "ready": (100, 100),
+                "psets": {COMBINE_SET: combine_pset()}}
+    lost = {"ppm": LOST_PPM}
+    reads = []
+    if name == "lock_retry":
+        # A failed first read that lost lock is not held, so its retry is decoded alone
+        after_result = round(AFTER_RESULT_PERIODS * period)
+        reads.append(("random", COMBINE_SET, first, 0x960, None, {"combine": 1} | lost))
+        rise = first + after_result
+        reads.append(("random", COMBINE_SET, rise, 0x960, ALONE_SNR, {"combine": 1, "again": 0}))
+
+        # A merged retry that lost lock and is aborted releases the slot, so the next sector's
+        # failed read takes the hold instead of joining it
+        rise += period
+        origin = len(reads)
+        reads.append(("random", COMBINE_SET, rise, 0x962, HELD_SNR, {"combine": 1}))
+        rise += spacing
+        reads.append(("random", COMBINE_SET, rise, 0x962, None,
+                      {"combine": 1, "again": origin, "gate": ABORT_GATE_CLOCKS[lanes]} | lost))
+
+        # A merged retry that lost lock releases the slot, and the clean retry after it is alone
+        rise += period
+        origin = len(reads)
+        reads.append(("random", COMBINE_SET, rise, 0x961, HELD_SNR, {"combine": 1}))
+        rise += spacing
+        reads.append(("random", COMBINE_SET, rise, 0x961, None,
+                      {"combine": 1, "again": origin} | lost))
+        rise += after_result
+        reads.append(("random", COMBINE_SET, rise, 0x961, None, {"combine": 1, "again": origin}))
+    elif name == "split_combine":
+        # A failed split read whose second fragment finds no mark is never held
+        split = {"split": SPLIT_COMBINE_BIT}
+        span = split_span(SPLIT_COMBINE_BIT, lanes)
+        unmarked = {"damage_second_primary": MARK_DAMAGE_BITS, "damage_secondary": MARK_DAMAGE_BITS}
+        reads.append(("random", COMBINE_SET, first, 0x970, SPLIT_COMBINE_SNR,
+                      {"combine": 1} | split | unmarked))
+        rise = first + span + spacing
+        reads.append(("random", COMBINE_SET, rise, 0x970, ALONE_SNR,
+                      {"combine": 1, "again": 0} | split))
+
+        # A failed split sector combined with split retries, the last one placed by the secondary
+        # mark in the fragment whose primary is damaged
+        rise += span + period
+        origin = len(reads)
+        reads.append(("random", COMBINE_SET, rise, 0x971, SPLIT_COMBINE_SNR, {"combine": 1} | split))
+        for extra in ({}, {"damage_second_primary": MARK_DAMAGE_BITS}):
+            rise += span + spacing
+            reads.append(("random", COMBINE_SET, rise, 0x971, SPLIT_COMBINE_SNR,
+                          {"combine": 1, "again": origin} | split | extra))
+        reads.append(("random", read_set, rise + span + period, 0x972, None))
+    else:
+        raise ValueError(f"unknown scenario {name}")
+    settings["reads"] = reads
+    return settings

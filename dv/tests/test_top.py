@@ -24,6 +24,7 @@ ALL_SCENARIOS = ["base", "noisy", "fullrate", "backpressure", "recovery", "overl
                  "split", "combine", "zones", "overrun", "pad_parity", "late_gate", "lock_loss"]
 ALL_SCENARIOS += [name for name in jh_model.jh_scenarios.RECOVERY_NAMES if name not in ALL_SCENARIOS]
 ALL_SCENARIOS += ["gate_gap", "gate_gap_wide", "gate_gap_mark"]
+ALL_SCENARIOS += jh_model.jh_scenarios.LOCK_NAMES
 # Throughput chunks run under make throughput and are left out of "all"
 STREAM_NAMES = [name for name in jh_model.jh_scenarios.NAMES
                 if name.startswith(jh_model.jh_scenarios.STREAM_PREFIX)]
@@ -177,7 +178,10 @@ OPEN_CASES["gate_gap"] = ("the read model cannot end a read's stream when the ne
 OPEN_CASES["gate_gap_mark"] = ("the read model gives SC_SYNC_MISSED for a read whose next gate "
                                "rises before its sync result, which the design aborts")
 # Expected failures of the recovery scenarios, by scenario or (build, scenario)
-RECOVERY_XFAIL = {}
+RECOVERY_XFAIL = {
+    "lock_retry": "an aborted merged retry that lost lock is released with reads 1, and the "
+                  "held-slot rule gives it reads 0",
+}
 RECOVERY_TRACE_XFAIL = {}
 
 
