@@ -23,6 +23,9 @@ module jh_ram_1r1w #(
 `ifdef JH_ASAP7_MACROS
   localparam int unsigned MACRO_MIN_BITS = 4096;
 
+  // Build arrays of up to eight words from flops at any width, as jh_ram_sp does
+  localparam int unsigned FLOP_MAX_WORDS = 8;
+
   // ASAP7 register-file shapes
   typedef enum int unsigned {
     REGFILE_128X64,
@@ -63,7 +66,7 @@ module jh_ram_1r1w #(
     return best;
   endfunction
 
-  localparam bit USE_MACRO = (WORDS * WIDTH) >= MACRO_MIN_BITS;
+  localparam bit USE_MACRO = (WORDS * WIDTH) >= MACRO_MIN_BITS && WORDS > FLOP_MAX_WORDS;
 `else
   localparam bit USE_MACRO = 1'b0;
 `endif
@@ -184,7 +187,7 @@ module jh_ram_1r1w #(
     assign read_data_o = read_valid_q ? macro_read_data[read_row_q][WIDTH-1:0] : read_q;
 `endif
   end else begin : g_model
-    // Behavioral model, one clock of read latency
+    // Flop array, one clock of read latency
     always_ff @(posedge clk_i) begin
       if (write_i) begin
         memory[write_address_i] <= write_data_i;

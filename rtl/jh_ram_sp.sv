@@ -18,6 +18,11 @@ module jh_ram_sp #(
   // takes several times the area of its macros.
   localparam int unsigned MACRO_MIN_BITS = 4096;
 
+  // Build arrays of up to eight words from flops at any width. A macro row
+  // holds 32 words or more, so it would stay almost empty and take more area
+  // than the flops.
+  localparam int unsigned FLOP_MAX_WORDS = 8;
+
   // ASAP7 fakeram and fakeregfile shapes
   typedef enum int unsigned {
     RAM_256X256,
@@ -107,7 +112,7 @@ module jh_ram_sp #(
     return best;
   endfunction
 
-  localparam bit USE_MACRO = (WORDS * WIDTH) >= MACRO_MIN_BITS;
+  localparam bit USE_MACRO = (WORDS * WIDTH) >= MACRO_MIN_BITS && WORDS > FLOP_MAX_WORDS;
 `else
   localparam bit USE_MACRO = 1'b0;
 `endif
@@ -313,7 +318,7 @@ module jh_ram_sp #(
     assign read_data_o = read_valid_q ? macro_read_data[read_row_q][WIDTH-1:0] : read_q;
 `endif
   end else begin : g_model
-    // Behavioral model, one clock of read latency
+    // Flop array, one clock of read latency
     always_ff @(posedge clk_i) begin
       if (enable_i) begin
         if (write_i) begin
