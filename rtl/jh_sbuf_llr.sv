@@ -59,7 +59,12 @@ module jh_sbuf_llr
   localparam int unsigned COLUMNS = GROUPS * GROUP_BITS / R;
   localparam int unsigned INFO_COLUMNS = INFO_BITS / R;
   localparam int unsigned PARITY_COLUMNS = PARITY_BITS / R;
-  localparam int unsigned INFO_BANK_WORDS = INFO_COLUMNS / 2;
+  // Split the large build's info columns four ways, so that each bank of 33
+  // words fills a 64-word macro. The small build keeps two banks of 132 words,
+  // because four banks of 66 would each need a second macro row.
+  localparam int unsigned INFO_BANKS = (BUILD == BUILD_LARGE) ? 4 : 2;
+  localparam int unsigned INFO_BANK_W = $clog2(INFO_BANKS);
+  localparam int unsigned INFO_BANK_WORDS = INFO_COLUMNS / INFO_BANKS;
   localparam int unsigned PARITY_BANK_WORDS = PARITY_COLUMNS / 2;
   localparam int unsigned BANK_ADDR_W = $clog2(INFO_BANK_WORDS);
   localparam int unsigned ROW_W = $clog2(R);
@@ -74,8 +79,8 @@ module jh_sbuf_llr
   localparam int unsigned HALF_W = SECDED_DATA_W + SECDED_CHECK_W;
   localparam int unsigned LD_WORDS = R * LD_W / SECDED_DATA_W;
   localparam int unsigned LD_RAM_W = LD_WORDS * HALF_W;
-  localparam int unsigned BANKS = 4;
-  localparam int unsigned BANK_W = 2;
+  localparam int unsigned BANKS = INFO_BANKS + 2;
+  localparam int unsigned BANK_W = $clog2(BANKS);
   localparam int unsigned QUEUE = 4;
   localparam int unsigned QUEUE_W = $clog2(QUEUE + 1);
   localparam int unsigned SLOT_INDEX_W = $clog2(QUEUE);
@@ -88,16 +93,17 @@ module jh_sbuf_llr
   typedef logic [R*LD_W-1:0] ld_data_t;
   typedef logic [BANK_W-1:0] bank_t;
 
-  // Info columns by parity in banks 0 and 1, parity columns in banks 2 and 3
+  // Info columns by their low bits, parity columns by parity in the last two banks
   function automatic bank_t column_bank(jh_index_t column);
-    return {column >= jh_index_t'(INFO_COLUMNS), column[0]};
+    if (column >= jh_index_t'(INFO_COLUMNS)) return bank_t'(INFO_BANKS) + bank_t'(column[0]);
+    return bank_t'(column[INFO_BANK_W-1:0]);
   endfunction
 
   function automatic logic [BANK_ADDR_W-1:0] column_address(jh_index_t column);
-    jh_index_t local_column;
-    local_column = column >= jh_index_t'(INFO_COLUMNS) ? column - jh_index_t'(INFO_COLUMNS) :
-        column;
-    return BANK_ADDR_W'(local_column >> 1);
+    if (column >= jh_index_t'(INFO_COLUMNS)) begin
+      return BANK_ADDR_W'((column - jh_index_t'(INFO_COLUMNS)) >> 1);
+    end
+    return BANK_ADDR_W'(column >> INFO_BANK_W);
   endfunction
 
   // Latch the first-pass flag of each pass
@@ -179,7 +185,7 @@ module jh_sbuf_llr
     end
   end
 
-  // L_d banks by column parity, per context
+  // L_d banks per context
   logic [LD_RAM_W-1:0] ld_read   [CONTEXTS][BANKS];
   logic [LD_RAM_W-1:0] ld_encoded;
 
@@ -216,7 +222,7 @@ module jh_sbuf_llr
 
   for (genvar context_index = 0; context_index < CONTEXTS; context_index++) begin : g_context
     for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
-      localparam int unsigned WORDS = bank < 2 ? INFO_BANK_WORDS : PARITY_BANK_WORDS;
+      localparam int unsigned WORDS = bank < INFO_BANKS ? INFO_BANK_WORDS : PARITY_BANK_WORDS;
       localparam int unsigned ADDR_W = $clog2(WORDS);
       logic reading;
       logic writing;
@@ -257,6 +263,50 @@ module jh_sbuf_llr
       /* verilator lint_on SYNCASYNCNET */
     end
   end
+
+`ifndef SYNTHESIS
+  // Flip one stored L_d bit of a column, for SECDED tests
+  // Testbenches name the column, so that they do not depend on the bank layout of the build.
+  function automatic void flip_ld_bit(int unsigned context_index, jh_index_t column,
+                                      int unsigned bit_index);
+    g_flip.flip(context_index * 8 + int'(column_bank(column)), int'(column_address(column)),
+                bit_index);
+  endfunction
+
+  if (INFO_BANKS == 4) begin : g_flip
+    function automatic void flip(int unsigned bank, int unsigned address, int unsigned bit_index);
+      case (bank)
+        0: g_context[0].g_bank[0].u_ld.flip_bit(address, bit_index);
+        1: g_context[0].g_bank[1].u_ld.flip_bit(address, bit_index);
+        2: g_context[0].g_bank[2].u_ld.flip_bit(address, bit_index);
+        3: g_context[0].g_bank[3].u_ld.flip_bit(address, bit_index);
+        4: g_context[0].g_bank[4].u_ld.flip_bit(address, bit_index);
+        5: g_context[0].g_bank[5].u_ld.flip_bit(address, bit_index);
+        8: g_context[1].g_bank[0].u_ld.flip_bit(address, bit_index);
+        9: g_context[1].g_bank[1].u_ld.flip_bit(address, bit_index);
+        10: g_context[1].g_bank[2].u_ld.flip_bit(address, bit_index);
+        11: g_context[1].g_bank[3].u_ld.flip_bit(address, bit_index);
+        12: g_context[1].g_bank[4].u_ld.flip_bit(address, bit_index);
+        13: g_context[1].g_bank[5].u_ld.flip_bit(address, bit_index);
+        default: $error("no L_d bank %0d", bank);
+      endcase
+    endfunction
+  end else begin : g_flip
+    function automatic void flip(int unsigned bank, int unsigned address, int unsigned bit_index);
+      case (bank)
+        0: g_context[0].g_bank[0].u_ld.flip_bit(address, bit_index);
+        1: g_context[0].g_bank[1].u_ld.flip_bit(address, bit_index);
+        2: g_context[0].g_bank[2].u_ld.flip_bit(address, bit_index);
+        3: g_context[0].g_bank[3].u_ld.flip_bit(address, bit_index);
+        8: g_context[1].g_bank[0].u_ld.flip_bit(address, bit_index);
+        9: g_context[1].g_bank[1].u_ld.flip_bit(address, bit_index);
+        10: g_context[1].g_bank[2].u_ld.flip_bit(address, bit_index);
+        11: g_context[1].g_bank[3].u_ld.flip_bit(address, bit_index);
+        default: $error("no L_d bank %0d", bank);
+      endcase
+    endfunction
+  end
+`endif
 
   // Read stage one
   logic    read_q;

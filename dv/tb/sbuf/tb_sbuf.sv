@@ -486,7 +486,7 @@ module tb_sbuf
     llr_check(1, -1, 0);
     single_before = singles;
     reports_before = context_reports;
-    dut.u_llr.g_context[1].g_bank[1].u_ld.flip_bit(3, 72 * 2 + 9);
+    dut.u_llr.flip_ld_bit(1, 7, 72 * 2 + 9);
     llr_check(1, -1, 0);
     check(singles == single_before + 1, "LLR single error counted");
     check(context_reports[1] == reports_before[1] + 1 && context_reports[0] == reports_before[0],
@@ -494,8 +494,8 @@ module tb_sbuf
                     context_reports[0] - reports_before[0],
                     context_reports[1] - reports_before[1]));
     double_before = doubles;
-    dut.u_llr.g_context[0].g_bank[0].u_ld.flip_bit(5, 72 * 4 + 1);
-    dut.u_llr.g_context[0].g_bank[0].u_ld.flip_bit(5, 72 * 4 + 2);
+    dut.u_llr.flip_ld_bit(0, 10, 72 * 4 + 1);
+    dut.u_llr.flip_ld_bit(0, 10, 72 * 4 + 2);
     llr_check(0, 10, 4);
     check(doubles == double_before + 1, "LLR double error counted");
     llr_write(0, 10);
@@ -547,7 +547,7 @@ module tb_sbuf
     siso_pass(0, 1'b0, LS_W'(PRIOR_VALUE));
     check(singles == single_before && doubles == double_before, "no event on a clean SISO pass");
     reports_before = context_reports;
-    dut.u_llr.g_context[0].g_bank[0].u_ld.flip_bit(3, 9);
+    dut.u_llr.flip_ld_bit(0, 6, 9);
     siso_pass(0, 1'b0, LS_W'(PRIOR_VALUE));
     check(singles > single_before && doubles == double_before, $sformatf(
           "L_d single error counted on a SISO pass (%0d, %0d)",

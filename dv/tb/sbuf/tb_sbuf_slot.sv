@@ -417,11 +417,11 @@ module tb_sbuf_slot
     flip_hard_word(hard_word, 17);
     single_before = singles;
     snapshot_reports();
-    dut.u_llr.g_context[CONTEXT].g_bank[1].u_ld.flip_bit(3, 72 * 2 + 9);
+    dut.u_llr.flip_ld_bit(CONTEXT, 7, 72 * 2 + 9);
     siso_pass(blocks, 1'b0, 1);
     check(singles > single_before, "L_d single error counted on the SISO pass");
     check_reports(-1, CONTEXT, "L_d word single error");
-    dut.u_llr.g_context[CONTEXT].g_bank[1].u_ld.flip_bit(3, 72 * 2 + 9);
+    dut.u_llr.flip_ld_bit(CONTEXT, 7, 72 * 2 + 9);
 
     // L_s words: one single error and one double error
     $display("[tb_sbuf_slot] SECDED in the L_s words");
