@@ -4,12 +4,15 @@
   ram_macros.py [--build BUILD_LARGE|BUILD_SMALL ...] [--top N]
 
 The shape, rows and columns of every RAM wrapper instance are read from the
-elaborated wrapper itself, so the count follows whatever the wrapper picks. It
-exits non-zero when a build exceeds the macro budget or falls below the fill target.
+elaborated wrapper itself, so the count follows whatever the wrapper picks. An
+instance without macros is counted as flops. Macro areas are the footprints in
+the ASAP7 LEF files under $FLOW_HOME. It exits non-zero when a build exceeds the
+macro budget or falls below the fill target.
 """
 
 import argparse
 import collections
+import functools
 import json
 import os
 import re
@@ -22,6 +25,22 @@ BUILD = Path(os.environ.get("JH_BUILD", ROOT / "build"))
 WRAPPERS = ("jh_ram_sp", "jh_ram_1r1w")
 MACRO_BUDGET = 400
 FILL_TARGET = 0.60
+
+
+@functools.lru_cache(maxsize=None)
+def lef_area(shape):
+    """Footprint of one macro in square microns, from its LEF file."""
+    flow = os.environ.get("FLOW_HOME")
+    if not flow:
+        raise SystemExit("[macros] FLOW_HOME is not set, so the macro LEF files cannot be read")
+    path = Path(flow) / "platforms" / "asap7" / "lef" / f"{shape}.lef"
+    if not path.is_file():
+        raise SystemExit(f"[macros] no LEF file for {shape} at {path}")
+    match = re.search(rf"MACRO\s+{shape}\b.*?\bSIZE\s+([\d.]+)\s+BY\s+([\d.]+)\s*;",
+                      path.read_text(), re.S)
+    if not match:
+        raise SystemExit(f"[macros] no SIZE of {shape} in {path}")
+    return float(match.group(1)) * float(match.group(2))
 
 
 def value(text):
@@ -133,25 +152,31 @@ def report(build, records, top):
 
     print(f"[macros] {build}")
     print(f"  {'unit':10s} {'macros':>6s} {'bits stored':>12s} {'macro bits':>11s} {'fill':>6s}"
-          "  shapes")
-    total_macros = total_bits = total_macro_bits = 0
+          f" {'area um2':>10s} {'flop bits':>10s}  shapes")
+    total_macros = total_bits = total_macro_bits = total_flop_bits = 0
+    total_area = 0.0
     for unit, rows in sorted(units.items()):
         placed = [r for r in rows if r["shape"]]
         macros = sum(r["macros"] for r in placed)
         bits = sum(r["words"] * r["width"] for r in placed)
         macro_bits = sum(r["macro_bits"] for r in placed)
+        area = sum(r["macros"] * lef_area(r["shape"]) for r in placed)
+        flop_bits = sum(r["words"] * r["width"] for r in rows if not r["shape"])
         shapes = collections.Counter()
         for record in placed:
             shapes[record["shape"]] += record["macros"]
         shape_text = ", ".join(f"{count} {name}" for name, count in shapes.most_common())
         fill = f"{100 * bits / macro_bits:5.1f}%" if macro_bits else "    -"
-        print(f"  {unit:10s} {macros:6d} {bits:12,d} {macro_bits:11,d} {fill:>6s}  {shape_text}")
+        print(f"  {unit:10s} {macros:6d} {bits:12,d} {macro_bits:11,d} {fill:>6s}"
+              f" {area:10,.0f} {flop_bits:10,d}  {shape_text}")
         total_macros += macros
         total_bits += bits
         total_macro_bits += macro_bits
+        total_area += area
+        total_flop_bits += flop_bits
     fill = total_bits / total_macro_bits if total_macro_bits else 0.0
     print(f"  {'total':10s} {total_macros:6d} {total_bits:12,d} {total_macro_bits:11,d}"
-          f" {100 * fill:5.1f}%")
+          f" {100 * fill:5.1f}% {total_area:10,.0f} {total_flop_bits:10,d}")
 
     # Group the instances of one array, then rank the arrays by unused macro bits
     arrays = collections.defaultdict(list)
@@ -168,6 +193,20 @@ def report(build, records, top):
         unused = sum(r["macro_bits"] - words * width for r in rows)
         print(f"    {len(rows):3d} x {words:5d} x {width:5d}  {rows[0]['shape']:19s}"
               f" {macros:4d} macros {unused:10,d} bits unused  {path}")
+
+    # List the wrapper arrays that are built from flops
+    flops = collections.defaultdict(list)
+    for record in records:
+        if not record["shape"]:
+            key = (re.sub(r"\[\d+\]", "[]", record["path"]), record["words"], record["width"])
+            flops[key].append(record)
+    print(f"  arrays in flops")
+    if not flops:
+        print(f"    none")
+    ranked = sorted(flops.items(), key=lambda item: -len(item[1]) * item[0][1] * item[0][2])
+    for (path, words, width), rows in ranked:
+        print(f"    {len(rows):3d} x {words:5d} x {width:5d}  {len(rows) * words * width:10,d} bits"
+              f"  {path}")
     return total_macros, fill
 
 
