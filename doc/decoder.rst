@@ -417,12 +417,12 @@ sign store uses three banks so that a layer's late writes never meet the
 reads of the next two layers.
 
 The layer records are split by rows into eight groups of 32, each behind its
-own single-port wrapper, which maps a group onto 12 ``fakeregfile_32x46``
-macros (96 in all). The record access (enable, write, address and the choice
+own single-port wrapper, which maps a group onto three ``fakeram7_64x256``
+macros (24 in all). The record access (enable, write, address and the choice
 of held write data) is formed a clock ahead from the next clock's read and
 write and registered once per group, so each of the eight address copies
-drives the 24 address pins of its own 12 macros. A single combinational
-address would drive all 190 of them. The copies carry the ``keep`` attribute,
+drives the address pins of its own three macros. A single combinational
+address would drive all 24 of them. The copies carry the ``keep`` attribute,
 because synthesis otherwise merges registers that share their input. A record
 still arrives the clock after its read, as with a combinational address.
 

@@ -717,9 +717,12 @@ offsets of the code package.
        straddling block closes the first fragment's word and starts a word
        of the second
    * - L_d
-     - one column, banks for even and odd info columns and even and odd parity
-       columns
-     - a SISO read fetches up to two info and two parity columns at once
+     - one column. Info column c is held in bank c mod 4 at address
+       floor(c / 4) in the large build, and in bank c mod 2 at address
+       floor(c / 2) in the small one. Parity columns are held in two more
+       banks by column parity
+     - a SISO read fetches up to two neighbouring info columns and two parity
+       columns at once, each from its own bank
    * - L_s
      - one column, one RAM per context with the info columns first
      - written blocks fill an info column and a parity column in codeword
@@ -846,7 +849,7 @@ RAMs
      - per slot, two banks of 160 x 144
      - per slot, two banks of 160 x 144
    * - LLR context L_d
-     - per context, two banks of 66 x 2,304 and two of 3 x 2,304
+     - per context, four banks of 33 x 2,304 and two of 3 x 2,304
      - per context, two banks of 132 x 1,152 and two of 6 x 1,152
    * - LLR context L_s
      - per context, 138 x 1,728
@@ -854,6 +857,17 @@ RAMs
    * - Decision entry
      - per entry, 256 x 144 and 64 x 144
      - per entry, 256 x 144 and 64 x 144
+
+The buffer's RAMs sit behind the single-port wrapper ``jh_ram_sp``, and the
+decoder's behind it or the one-read one-write wrapper ``jh_ram_1r1w``. With
+the ASAP7 macros (``JH_ASAP7_MACROS``)
+an array of at least 4,096 bits is tiled onto the macro shape of least cost.
+A smaller array, or one of at most eight words, is built from flops, because a
+macro row of 32 words or more would stay almost empty. Both forms answer a
+read in the next clock and hold the word until the next read, and the flops
+keep the SECDED check bits. The L_d parity banks are therefore flops in both
+builds. You can count the macros, their area from the LEF files and the bits
+in flops with ``make macros``.
 
 Merge
 ~~~~~
