@@ -198,8 +198,12 @@ module jh_sbuf_llr
   end
 
   // SISO prior addresses, one column per bank
+  // The lanes of a bank are merged by OR, so the AND of their addresses is kept beside it to
+  // check that they name one column.
   logic [BANKS-1:0] siso_bank_read;
   logic [BANK_ADDR_W-1:0] siso_bank_address[BANKS];
+  logic [BANK_ADDR_W-1:0] siso_bank_common[BANKS];
+  logic siso_bank_clash;
   bank_t siso_lane_bank[S];
   logic [ROW_W-1:0] siso_lane_row[S];
 
@@ -207,6 +211,7 @@ module jh_sbuf_llr
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
       siso_bank_read[bank] = 1'b0;
       siso_bank_address[bank] = '0;
+      siso_bank_common[bank] = '1;
     end
     for (int unsigned lane = 0; lane < S; lane++) begin
       jh_index_t column;
@@ -216,7 +221,13 @@ module jh_sbuf_llr
       if (siso_read_i && !siso_first_q && siso_read_codeword_i[lane]) begin
         siso_bank_read[siso_lane_bank[lane]] = 1'b1;
         siso_bank_address[siso_lane_bank[lane]] |= column_address(column);
+        siso_bank_common[siso_lane_bank[lane]] &= column_address(column);
       end
+    end
+    siso_bank_clash = 1'b0;
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      siso_bank_clash |= siso_bank_read[bank] &&
+          siso_bank_address[bank] != siso_bank_common[bank];
     end
   end
 
@@ -274,8 +285,9 @@ module jh_sbuf_llr
   endfunction
 
   if (INFO_BANKS == 4) begin : g_flip
-    function automatic void flip(int unsigned bank, int unsigned address, int unsigned bit_index);
-      case (bank)
+    function automatic void flip(int unsigned context_bank, int unsigned address,
+                                 int unsigned bit_index);
+      case (context_bank)
         0: g_context[0].g_bank[0].u_ld.flip_bit(address, bit_index);
         1: g_context[0].g_bank[1].u_ld.flip_bit(address, bit_index);
         2: g_context[0].g_bank[2].u_ld.flip_bit(address, bit_index);
@@ -288,12 +300,13 @@ module jh_sbuf_llr
         11: g_context[1].g_bank[3].u_ld.flip_bit(address, bit_index);
         12: g_context[1].g_bank[4].u_ld.flip_bit(address, bit_index);
         13: g_context[1].g_bank[5].u_ld.flip_bit(address, bit_index);
-        default: $error("no L_d bank %0d", bank);
+        default: $error("no L_d bank %0d", context_bank);
       endcase
     endfunction
   end else begin : g_flip
-    function automatic void flip(int unsigned bank, int unsigned address, int unsigned bit_index);
-      case (bank)
+    function automatic void flip(int unsigned context_bank, int unsigned address,
+                                 int unsigned bit_index);
+      case (context_bank)
         0: g_context[0].g_bank[0].u_ld.flip_bit(address, bit_index);
         1: g_context[0].g_bank[1].u_ld.flip_bit(address, bit_index);
         2: g_context[0].g_bank[2].u_ld.flip_bit(address, bit_index);
@@ -302,7 +315,7 @@ module jh_sbuf_llr
         9: g_context[1].g_bank[1].u_ld.flip_bit(address, bit_index);
         10: g_context[1].g_bank[2].u_ld.flip_bit(address, bit_index);
         11: g_context[1].g_bank[3].u_ld.flip_bit(address, bit_index);
-        default: $error("no L_d bank %0d", bank);
+        default: $error("no L_d bank %0d", context_bank);
       endcase
     endfunction
   end
@@ -710,6 +723,7 @@ module jh_sbuf_llr
   `JH_ASSERT(ExtrinsicHoldOne_A, clk_i, rst_ni, !(hold_info && hold_parity))
   `JH_ASSERT(QueueNoOverflow_A, clk_i, rst_ni,
              !(dec_write_i && !bypass && !drain && queue_count_q == QUEUE_W'(QUEUE)))
+  `JH_ASSERT(SisoOneColumnPerBank_A, clk_i, rst_ni, !siso_bank_clash)
   `JH_ASSERT(ReadColumnRange_A, clk_i, rst_ni,
              (dec_read_i || dec_ls_read_i) |-> dec_read_column_i < jh_index_t'(COLUMNS))
   `JH_ASSERT(DecoderReadsApart_A, clk_i, rst_ni, !(dec_read_i && dec_ls_read_i))
