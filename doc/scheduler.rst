@@ -719,8 +719,9 @@ offsets of the code package.
    * - L_d
      - one column. Info column c is held in bank c mod 4 at address
        floor(c / 4) in the large build, and in bank c mod 2 at address
-       floor(c / 2) in the small one. Parity columns are held in two more
-       banks by column parity
+       floor(c / 2) in the small one. Parity column p, counted from the
+       first, is held in one of two more banks by p mod 2, at address
+       floor(p / 2)
      - a SISO read fetches up to two neighbouring info columns and two parity
        columns at once, each from its own bank
    * - L_s
