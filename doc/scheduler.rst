@@ -354,23 +354,9 @@ A sector that leaves frees its slot and its LLR context and passes its entry to
 Budget
 ------
 
-With ``m`` the parameter set's ``max_iterations`` (taken as 1 when it is 0) and
-``h`` the smaller of the free slot and free entry counts at the close cycle, the
-budget is:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Case
-     - Budget
-   * - the sector has ``extended`` set and is the only row in the table
-     - 15
-   * - the sector is the older active one
-     - ``m``
-   * - the younger active sector, ``h >= 2``
-     - ``m``
-   * - the younger active sector, ``h < 2``
-     - ``max(m / 2, 1)``, rounded down
+The budget of a sector is ``m``, the parameter set's ``max_iterations`` (taken
+as 1 when it is 0), for the older and the younger active sector alike. A sector
+that has ``extended`` set and is the only row in the table gets 15 instead.
 
 Forced stop
 -----------
@@ -387,8 +373,13 @@ is only acted on at an iteration end.
 
 When entries are short the stop comes ``DRAIN_CLOCKS`` earlier, so that the RS
 decoder can release the stopped sector's entry before the gate. The decision
-write is already part of the decoder pass. The younger active sector is never
-forced to stop, and its budget shrinks instead.
+write is already part of the decoder pass.
+
+The younger active sector is never forced to stop, and it keeps its full
+budget. Its row is released after the older one, so stopping it early would
+free no entry sooner, and the older sector's stop already leaves a slot for
+the next gate. When the older sector leaves, the younger one becomes the older
+sector and the stop applies to it from its next iteration end.
 
 Release
 -------

@@ -160,7 +160,6 @@ module jh_isched
   // Free resources as registered
   logic       [    SLOT_W:0] free_slots;
   logic       [   ENTRY_W:0] free_entries;
-  logic       [   ENTRY_W:0] headroom;
   logic                      slot_found;
   jh_slot_t                  slot_pick;
   logic                      entry_found;
@@ -188,7 +187,6 @@ module jh_isched
       .row_live_o     (row_live),
       .free_slots_o   (free_slots),
       .free_entries_o (free_entries),
-      .headroom_o     (headroom),
       .slot_found_o   (slot_found),
       .slot_pick_o    (slot_pick),
       .entry_found_o  (entry_found),
@@ -543,7 +541,6 @@ module jh_isched
       .waiting_row_i   (waiting_row),
       .free_slots_i    (free_slots),
       .free_entries_i  (free_entries),
-      .headroom_i      (headroom),
       .age_i           (age_q),
       .siso_cmd_valid_o(siso_cmd_valid_o),
       .siso_cmd_ready_i(siso_cmd_ready_i),

@@ -21,7 +21,6 @@ module jh_isched_loop
     input logic    [RIDX_W-1:0] waiting_row_i,
     input logic    [  SLOT_W:0] free_slots_i,
     input logic    [ ENTRY_W:0] free_entries_i,
-    input logic    [ ENTRY_W:0] headroom_i,
     input logic    [ AGE_W-1:0] age_i,
 
     // SISO passes
@@ -115,18 +114,19 @@ module jh_isched_loop
   end
 
   // Budget of the sector that just finished a decoder pass
-  function automatic budget_t sector_budget(jh_iter_t max_iterations, logic older,
-                                            logic alone_extended, logic [ENTRY_W:0] free_headroom);
+  function automatic budget_t sector_budget(jh_iter_t max_iterations, logic alone_extended);
     budget_t full;
-    budget_t half;
+
+    // Give the younger sector of the pair the full budget as well. The deadline stop of the
+    // older sector already keeps room for the next gate, and the younger row is released
+    // behind it, so a cut would only leave sectors short of their need.
     full = (max_iterations == '0) ? budget_t'(1) : budget_t'(max_iterations);
-    half = (full > budget_t'(1)) ? (full >> 1) : budget_t'(1);
+
+    // Extended sector alone in the table
     if (alone_extended) begin
       return budget_t'(EXTENDED_BUDGET);
-    end else if (older || free_headroom >= (ENTRY_W + 1)'(YOUNG_HEADROOM)) begin
-      return full;
     end
-    return half;
+    return full;
   endfunction
 
   always_comb begin
@@ -301,9 +301,7 @@ module jh_isched_loop
           passes = budget_t'(rows_i[row].iterations) + 1'b1;
           budget = sector_budget(
             psets_i[rows_i[row].pset].max_iterations,
-            older,
-            rows_i[row].extended && count_i == (RIDX_W + 1)'(1),
-            headroom_i
+            rows_i[row].extended && count_i == (RIDX_W + 1)'(1)
           );
           dec_close_o = 1'b1;
           dec_close_row_o = row;

@@ -10,7 +10,6 @@ package jh_isched_pkg;
   localparam int unsigned STOP_MARGIN = 8;
   localparam int unsigned BOUNDARY_CLOCKS = 2;
   localparam int unsigned EXTENDED_BUDGET = (1 << ITER_W) - 1;
-  localparam int unsigned YOUNG_HEADROOM = 2;
   localparam int unsigned MAX_ROWS = 16;
 
   // Padded pass lengths and gate spacing

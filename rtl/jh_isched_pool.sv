@@ -22,7 +22,6 @@ module jh_isched_pool
     // Free counts and the lowest free slot and entry
     output logic     [ SLOT_W:0] free_slots_o,
     output logic     [ENTRY_W:0] free_entries_o,
-    output logic     [ENTRY_W:0] headroom_o,
     output logic                 slot_found_o,
     output jh_slot_t             slot_pick_o,
     output logic                 entry_found_o,
@@ -56,8 +55,6 @@ module jh_isched_pool
     end
     free_slots_o = (SLOT_W + 1)'($countones(slot_free));
     free_entries_o = (ENTRY_W + 1)'($countones(entry_free));
-    headroom_o = ((ENTRY_W + 1)'(free_slots_o) < free_entries_o) ?
-        (ENTRY_W + 1)'(free_slots_o) : free_entries_o;
   end
 
   // Pick the lowest free slot and entry
