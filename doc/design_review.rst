@@ -4,8 +4,10 @@ Design Review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each row below is a fault they showed with a
 concrete case, the fix now in the design, and the test or run that covers it.
-Rows DR-16 to DR-20 come from a second pass over the fixed plan. Test names
-are pytest tests under ``dv/tests``.
+Rows DR-16 to DR-20 come from a second pass over the fixed plan, and rows
+DR-21 to DR-29 from a review of the recovery path: the timing lock, the held
+slot, split reads and the gate judgement. Test names are pytest tests under
+``dv/tests``.
 
 The Result column gives the state of each row's tests. "Passes in CI" means
 that every test named runs under ``make test`` or ``make formal`` with no
@@ -188,7 +190,8 @@ last run, and the whole list has not been run on one head. The ``bursty`` and
        placements of the second fragment against a model of the rule, both
        builds), ``test_isched.py::test_split_fragment_results`` (sync missed
        only when both fragments miss), ``test_recov.py::test_recov`` (the gate
-       fall at the split is no abort, and a split read is never combined),
+       fall at the split is no abort, and a split read is held and merged after
+       its second sync result),
        ``test_model_scenarios.py::test_split_placement`` (every fragment's
        frame against the written sector), and the ``split`` scenario
        (splits at bits 300, 10,000, 17,632, 17,664,
@@ -292,3 +295,115 @@ last run, and the whole list has not been run on one head. The ``bursty`` and
        reads), and the top-level ``combine`` scenario of
        ``make test`` (two and three reads, large build)
      - Passes in CI
+   * - DR-21
+     - Split at bit 25,000. Read 1 finds the first fragment's mark and misses
+       the second's, enters the loop with 10,328 bits erased, fails and is
+       held with one fragment origin. Retry 2 finds both marks, but its
+       second fragment has nothing to land on, so reads 2 to 4 repeat the
+       same erasures and the sector fails, although retry 2 alone held every
+       bit.
+     - serious
+     - A split read with a fragment that found no mark is never held, so the
+       next retry is decoded alone.
+     - ``test_isched.py::test_split_read_held_unless_unmarked``, the
+       ``split_combine`` scenario of ``make test-top-long``
+     - RESULT_DR21
+   * - DR-22
+     - Read 1 fails locked and is held. Retry 2 joins, loses lock near bit
+       15,000 and its gate falls at bit 30,000, so it leaves as
+       ``SC_ABORTED`` without entering the loop. A release tied to the loop
+       exit never fires, and reads 3 and 4 join a sum with 15,000 bad
+       samples.
+     - serious
+     - A merged retry that lost lock releases the held slot whatever its
+       code, at the later of the lock judgement and the merge end, by the
+       path of ``RELEASE_HELD`` during a merge.
+     - ``test_isched.py::test_lost_aborted_retry_releases`` and
+       ``test_lost_merged_retry_releases`` (judgement before, during and
+       after the merge), the ``lock_retry`` scenario of
+       ``make test-top-long``
+     - RESULT_DR22
+   * - DR-23
+     - The first fragment runs away to the frequency limit, and the second
+       fragment starts from that clamped value and loses lock too.
+     - moderate
+     - The second fragment keeps the first fragment's F only if the read was
+       not judged out of lock, and starts from 0 otherwise.
+     - ``test_tr.py::test_tr_split_lost_first_fragment`` (both builds)
+     - Passes in CI
+   * - DR-24
+     - With the reset 64-bit split preamble the zero-phase jump lands after
+       tracking starts, so the early tracking error is large on a locked
+       fragment. A monitor that flags it keeps every such split read out of
+       the held slot.
+     - moderate
+     - The monitor is judged on in-read values, and its reset threshold
+       stays above the error of a locked 64-bit second fragment.
+     - ``test_tr.py::test_tr_split_short_preamble_tracks`` (no flag in
+       either build), ``make lock-loss``
+     - Passes in CI in the small build. In the large build the flag stays
+       low, but the test is a strict xfail because the kept F makes the
+       second fragment's loop ring (known issue). ``make lock-loss`` flagged
+       every read that lost lock and no locked read (README)
+   * - DR-25
+     - Near the failure SNR the frequency register of a few reads runs away
+       to 827 to 5,676 against at most 209 on a locked read, and 2,000 to
+       17,000 written bits come out wrong, with nothing in the status to say
+       so.
+     - serious
+     - ``timing_freq_limit`` clamps F in every mode, and a lock monitor
+       judges the read out of lock at the limit or when its mean tracking
+       error passes ``timing_lock_threshold``. The judgement is sticky for
+       the read and reaches the status record, the formatter result,
+       ``STAT_TIMING_LOST`` and ``EV_TIMING_LOST``.
+     - ``test_tr.py::test_tr_freq_limit_clamps``,
+       ``test_tr_lost_read_leaves_no_trace``, ``test_regs.py::test_regs``
+       (counter and event), ``make lock-loss``, the ``lock_retry`` scenario
+     - RESULT_DR25
+   * - DR-26
+     - A failed first read that lost lock is held, so every retry merges
+       into its bad samples and no third or fourth read recovers the sector.
+     - serious
+     - A failed read that lost lock is not held (``held`` = 0), so the next
+       retry starts fresh.
+     - ``test_isched.py::test_lost_first_read_not_held``, the
+       ``lock_retry`` scenario
+     - RESULT_DR26
+   * - DR-27
+     - The second fragment of a split read restarts F at 0, which leaves the
+       large build 13.5 PI steps off after a 255-bit split preamble at
+       300 ppm.
+     - moderate
+     - The second fragment keeps the F that the first fragment ended with.
+       A read gate start and a flush load F = 0.
+     - ``test_tr.py::test_tr_split_restarts_loop`` and
+       ``test_tr_split_short_preamble_tracks``
+     - Passes in CI in the small build. Strict xfail in the large build,
+       where the second fragment's loop rings with the kept F (known issue)
+   * - DR-28
+     - A split read is never combined, because the merge follows one origin
+       a slot, so a split sector that fails is recovered only by plain
+       re-reads.
+     - serious
+     - A split retry is merged after its second fragment's sync result,
+       each fragment at its own origin, switching at ``split_bit``, with a
+       stated end clock.
+     - ``test_sbuf.py::test_sbuf_merge_split_reads`` (random split bits,
+       seams in the first two blocks, origins and marks, against a model of
+       the rule, both builds), ``test_recov.py::test_recov``, the
+       ``split_combine`` scenario
+     - RESULT_DR28
+   * - DR-29
+     - A read start drops the abort judgement still owed to the previous
+       read, so a short read whose next gate rises before its sync result is
+       never reported as aborted, and ``jh_tr`` counts blocks of the previous
+       read still in the front end as blocks of the new one.
+     - moderate
+     - A sync result in the clock of the next read start is judged in that
+       clock, and a fallen read with no sync result by then is aborted
+       there. ``jh_tr`` drops blocks that reach it within ``FE_LATENCY``
+       clocks of a read start.
+     - ``test_recov.py`` (gates 1, 4 and 9 clocks after a short read's fall,
+       184 cases a build), ``test_tr.py::test_tr_previous_blocks_dropped``,
+       the ``gate_gap``, ``gate_gap_wide`` and ``gate_gap_mark`` scenarios
+     - RESULT_DR29

@@ -1342,8 +1342,7 @@ decisions until the RS decoder releases them in tag order.
 Iteration budget
 ~~~~~~~~~~~~~~~~
 
-With M = ``max_iterations`` of the sector's set (M = 0 is taken as 1) and h the
-smaller of the free slot and free entry counts at the end of the pass, the
+With M = ``max_iterations`` of the sector's set (M = 0 is taken as 1), the
 budget B is:
 
 .. list-table::
@@ -1354,12 +1353,8 @@ budget B is:
      - B
    * - ``extended`` = 1 and the sector is the only read sector in flight
      - 15
-   * - The older sector of the active pair
+   * - Any other sector, older or younger in the active pair
      - M
-   * - The younger sector of the active pair, h >= 2
-     - M
-   * - The younger sector of the active pair, h < 2
-     - max(floor(M / 2), 1)
 
 Forced stop
 ~~~~~~~~~~~

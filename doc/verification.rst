@@ -236,12 +236,18 @@ by clock, and the two must give the same events, as they must on a random
 stream with forced stops in ``test_isched.py::test_timeline_skip_idle``. ``THROUGHPUT_MODEL_ARGS``
 passes ``--sectors``, ``--review-sectors`` and ``--seed``.
 
-The run of seed 1 gave the results below, on head 02d1c0e (353 s on one job)
-and again on head dee4e78 (105 s on two jobs).
-No sector overran, but the scheduler stopped sectors short of their need in 23
-(large) and 19 (small) of the 200 edge chunks, all of them 10, 0, 0 or a random
-triple with a 7 or more. The review streams and the other edge families left
-every sector at its need.
+The run of seed 1 (``make throughput-model THROUGHPUT_JOBS=2``) gave the
+results below with the budget rule of ``doc/scheduler.rst``, in which the
+younger sector of the active pair keeps the full budget. No sector overran or
+hit its budget. Three sectors of 12 were forced to stop after 11 iterations: one
+in large-build edge chunk 144 (a random triple 0, 3, 7) and two in small-build
+edge chunk 49 (3, 7, 0). Each waits about a gate period to join the pair behind
+a 7 and a 3 and then runs beside the 7, so that by the time the entries run out
+after the next gate, one more iteration would miss the deadline. The review
+streams and the other edge families left every sector at its need. The run
+before the budget change (head dee4e78, younger sector halved to 6 while fewer
+than two slots or entries were free) gave 43 budget stops and 34 forced stops in
+the large build and 35 budget stops in the small build.
 
 .. list-table::
    :header-rows: 1
@@ -257,24 +263,20 @@ every sector at its need.
      - 120,000 (100,000)
      - 2,992
      - 0
-     - 43
-     - 34
+     - 0
+     - 1
    * - Small
      - 120,000 (100,000)
      - 2,992
      - 0
-     - 35
      - 0
+     - 2
 
-Every short sector sits just behind a sector of 12. It runs as the younger
-active sector while fewer than two slots or entries are free, so its budget is
-halved to 6 although it needs 7 to 10. In the large build a sector of 10 that
-follows it is then forced to stop after one iteration.
-``test_isched.py::test_edge_of_load`` runs the shortest such streams on
-``jh_isched``: 0, 3, 7 repeated with a 12 in place of the second 3 in both
-builds, and nine 10, 0, 0 ahead of a 12 in the large build. The RTL gives the
-same events as the timeline. The test is a strict expected failure until the
-budget rule changes.
+``test_isched.py::test_edge_of_load`` runs the shortest streams that the old
+rule cut short on ``jh_isched``: 0, 3, 7 repeated with a 12 in place of the
+second 3 in both builds, and nine 10, 0, 0 ahead of a 12 in the large build.
+The RTL gives the same events as the timeline, and every sector reaches its
+need.
 
 Overload run
 ~~~~~~~~~~~~
@@ -295,8 +297,8 @@ the model before and after this change and are identical file by file.
 The SNR alone takes the chunks past the load condition. In the run below the
 model needed at least 3 outer iterations for every sector and more than the
 budget of 12 for 38 of the 189 large-build sectors, so every window of three
-needed more than 10.5. The scheduler therefore halves budgets and stops older
-sectors early, and many sectors end ``SC_FAILED``. Overruns, budget stops and
+needed more than 10.5. The scheduler therefore stops older sectors early, and
+many sectors end ``SC_FAILED``. Overruns, budget stops and
 forced stops (``exit_reason`` 3 with ``budget_hit`` 0) are counted and are not
 failures.
 
@@ -1109,14 +1111,20 @@ Open cases
 
 These cases have a test that still fails, marked xfail:
 
-* the second fragment of a split read in the large build with a 255-bit split
-  preamble at 300 ppm, which ends its preamble about 13.5 PI steps off against
-  a bound of 10 (``test_tr.py::test_tr_split_restarts_loop``),
-* a sector that needs 7 to 10 iterations right behind a sector of 12, within
-  the load condition, whose halved budget stops it short
-  (``test_isched.py::test_edge_of_load``).
-
-``make throughput-model`` fails for the same reason.
+* the second fragment of a split read in the large build, whose loop rings
+  with a period of about 300 clocks once it keeps the first fragment's F: 13.5
+  PI steps off at the end of a 255-bit split preamble at 300 ppm against a
+  bound of 10, then 29.5 worst and 18.9 rms while tracking, and 26.0 worst and
+  12.5 rms after the 64-bit split preamble
+  (``test_tr.py::test_tr_split_restarts_loop`` and
+  ``test_tr_split_short_preamble_tracks``, large build),
+* the ``lock_retry`` scenario (both builds) until it passes on the head of the
+  README, and the ``gate_gap`` and ``gate_gap_mark`` scenarios, whose read
+  model cannot end a read's stream when the next gate rises within
+  ``FE_LATENCY`` clocks of its fall, and gives ``SC_SYNC_MISSED`` where the
+  design aborts a read whose next gate rises before its sync result,
+* three sectors of 12 forced to stop after 11 iterations in 240,000 sectors at
+  the edge of the load condition, for which ``make throughput-model`` fails.
 
 The total test of ``make overload`` fails on its sector count, because 189
 sectors of each build have run on one commit against the 5,000 it needs.

@@ -253,11 +253,11 @@ module jh_isched_arrive
           rows_o[row].code = missed ? SC_SYNC_MISSED : SC_ABORTED;
           entry_owner_o[rows_q_i[row].entry] = OWN_FREE;
 
-          // Count an aborted read whose merge still runs among the held reads, and let one
-          // that lost lock drop the hold at the merge end
+          // Count an aborted read whose merge still runs among the held reads. One that lost
+          // lock leaves alone with no reads and drops the hold at the merge end.
           if (merging && merge_i) begin
-            rows_o[row].combined = 1'b1;
-            rows_o[row].reads = held_reads_q_i + 1'b1;
+            rows_o[row].combined = ~rows_o[row].timing_lost;
+            rows_o[row].reads = rows_o[row].timing_lost ? '0 : held_reads_q_i + 1'b1;
             held_drop_o = held_drop_o || rows_o[row].timing_lost;
           end
         end
@@ -320,8 +320,8 @@ module jh_isched_arrive
           rows_o[row].stored = 1'b0;
           rows_o[row].code = SC_ABORTED;
           if (merging && merge_i) begin
-            rows_o[row].combined = 1'b1;
-            rows_o[row].reads = held_reads_q_i + 1'b1;
+            rows_o[row].combined = ~rows_o[row].timing_lost;
+            rows_o[row].reads = rows_o[row].timing_lost ? '0 : held_reads_q_i + 1'b1;
             held_drop_o = held_drop_o || rows_o[row].timing_lost;
           end
           slot_owner_o[rows_q_i[row].slot] = (merging && merge_i) ? OWN_MERGE : OWN_FREE;

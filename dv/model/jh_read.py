@@ -1155,10 +1155,8 @@ class Scheduler:
                 (s["released"] is None or s["released"] >= close)]
         if sector.get("extended") and len(rows) == 1:
             budget = EXTENDED_BUDGET
-        elif older or min(slots_free, entries_free) >= 2:
-            budget = maximum
         else:
-            budget = max(maximum // 2, 1)
+            budget = maximum
         before = [r for r in self.rises if r < close]
         age = min(close - before[-1], AGE_MAX) if before else AGE_MAX
         leave = None
