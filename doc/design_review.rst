@@ -307,7 +307,7 @@ last run, and the whole list has not been run on one head. The ``bursty`` and
        next retry is decoded alone.
      - ``test_isched.py::test_split_read_held_unless_unmarked``, the
        ``split_combine`` scenario of ``make test-top-long``
-     - RESULT_DR21
+     - Passes in CI. ``split_combine`` of ``make test-top-long`` passes in both builds (head be1438d)
    * - DR-22
      - Read 1 fails locked and is held. Retry 2 joins, loses lock near bit
        15,000 and its gate falls at bit 30,000, so it leaves as
@@ -322,7 +322,7 @@ last run, and the whole list has not been run on one head. The ``bursty`` and
        ``test_lost_merged_retry_releases`` (judgement before, during and
        after the merge), the ``lock_retry`` scenario of
        ``make test-top-long``
-     - RESULT_DR22
+     - Passes in CI. ``lock_retry`` of ``make test-top-long`` passes in both builds (head be1438d)
    * - DR-23
      - The first fragment runs away to the frequency limit, and the second
        fragment starts from that clamped value and loses lock too.
@@ -359,7 +359,9 @@ last run, and the whole list has not been run on one head. The ``bursty`` and
      - ``test_tr.py::test_tr_freq_limit_clamps``,
        ``test_tr_lost_read_leaves_no_trace``, ``test_regs.py::test_regs``
        (counter and event), ``make lock-loss``, the ``lock_retry`` scenario
-     - RESULT_DR25
+     - Passes in CI. ``lock_retry`` passes in both builds (head be1438d),
+       and ``make lock-loss`` flagged every read that lost lock and no locked
+       read in its reduced runs (README)
    * - DR-26
      - A failed first read that lost lock is held, so every retry merges
        into its bad samples and no third or fourth read recovers the sector.
@@ -368,7 +370,7 @@ last run, and the whole list has not been run on one head. The ``bursty`` and
        retry starts fresh.
      - ``test_isched.py::test_lost_first_read_not_held``, the
        ``lock_retry`` scenario
-     - RESULT_DR26
+     - Passes in CI. ``lock_retry`` of ``make test-top-long`` passes in both builds (head be1438d)
    * - DR-27
      - The second fragment of a split read restarts F at 0, which leaves the
        large build 13.5 PI steps off after a 255-bit split preamble at
@@ -392,7 +394,7 @@ last run, and the whole list has not been run on one head. The ``bursty`` and
        seams in the first two blocks, origins and marks, against a model of
        the rule, both builds), ``test_recov.py::test_recov``, the
        ``split_combine`` scenario
-     - RESULT_DR28
+     - Passes in CI. ``split_combine`` of ``make test-top-long`` passes in both builds (head be1438d)
    * - DR-29
      - A read start drops the abort judgement still owed to the previous
        read, so a short read whose next gate rises before its sync result is
@@ -406,4 +408,6 @@ last run, and the whole list has not been run on one head. The ``bursty`` and
      - ``test_recov.py`` (gates 1, 4 and 9 clocks after a short read's fall,
        184 cases a build), ``test_tr.py::test_tr_previous_blocks_dropped``,
        the ``gate_gap``, ``gate_gap_wide`` and ``gate_gap_mark`` scenarios
-     - RESULT_DR29
+     - Passes in CI. ``gate_gap_wide`` passes in both builds. ``gate_gap``
+       and ``gate_gap_mark`` are xfail, because the read model does not yet
+       follow the judgement (known issue)

@@ -1118,8 +1118,7 @@ These cases have a test that still fails, marked xfail:
   12.5 rms after the 64-bit split preamble
   (``test_tr.py::test_tr_split_restarts_loop`` and
   ``test_tr_split_short_preamble_tracks``, large build),
-* the ``lock_retry`` scenario (both builds) until it passes on the head of the
-  README, and the ``gate_gap`` and ``gate_gap_mark`` scenarios, whose read
+* the ``gate_gap`` and ``gate_gap_mark`` scenarios, whose read
   model cannot end a read's stream when the next gate rises within
   ``FE_LATENCY`` clocks of its fall, and gives ``SC_SYNC_MISSED`` where the
   design aborts a read whose next gate rises before its sync result,

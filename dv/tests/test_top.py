@@ -178,10 +178,7 @@ OPEN_CASES["gate_gap"] = ("the read model cannot end a read's stream when the ne
 OPEN_CASES["gate_gap_mark"] = ("the read model gives SC_SYNC_MISSED for a read whose next gate "
                                "rises before its sync result, which the design aborts")
 # Expected failures of the recovery scenarios, by scenario or (build, scenario)
-RECOVERY_XFAIL = {
-    "lock_retry": "an aborted merged retry that lost lock is released with reads 1, and the "
-                  "held-slot rule gives it reads 0",
-}
+RECOVERY_XFAIL = {}
 RECOVERY_TRACE_XFAIL = {}
 
 

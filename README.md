@@ -22,15 +22,15 @@ The specification is `doc/interface.rst`. The arithmetic of each datapath unit i
 | --- | --- |
 | jh_wenc | CRC-32 seeded from the LBA, mask modulation code (rate 0.9954), RS encoder with 2t from 0 to 64, QC-LDPC encoder by rotated accumulation and a parity-inverse multiply-accumulate, parity-pair placement, framing with two sync marks, split sectors, two codeword buffers, underrun and write-error handling, a descriptor taken in the first cycle after reset, the write output idle from the cycle after a soft reset |
 | jh_fe | baseline and gain loops, 16-tap FIR with LMS adaptation to the programmable target on early decisions, thermal-asperity detection with programmable threshold, run and tail, loop hold during a burst, the second fragment of a split read with the loops kept |
-| jh_tr | zero-phase start, acquisition and tracking PI loop with a plant model that cancels the loop delay, restarted from zero phase and frequency at every read and fragment start and parked at the gate fall so that a read that loses lock leaves nothing for the next one, coasting on the frequency register under asperity flags, sync-mark search with error tolerance and secondary-mark recovery, one sync result per fragment of a split read |
+| jh_tr | zero-phase start, acquisition and tracking PI loop with a plant model that cancels the loop delay, restarted from zero phase and frequency at every read start, a second fragment started from zero phase with the frequency the first fragment ended with unless the read lost lock, parked at the gate fall so that a read that loses lock leaves nothing for the next one, a programmable frequency limit in every mode, a lock monitor (frequency at its limit, or mean tracking error over a threshold) whose judgement holds for the whole read and reaches the status record, blocks of the previous read dropped when a gate rises within `FE_LATENCY` clocks of the last fall, coasting on the frequency register under asperity flags, sync-mark search with error tolerance and secondary-mark recovery, one sync result per fragment of a split read |
 | jh_vit | 16-state radix-4 Viterbi with the matched-filter metric and whitening integers a and b, block-parallel engines over overlapped windows, early decisions released exactly `EARLY_LATENCY` clocks after their block, a window that drains across the next read start, the two fragments of a split read joined into one codeword and syndrome, flags on the first hard block and first info word of each sector, info gathering and the LDPC syndrome on the fly |
-| jh_sbuf | six sample slots, two LLR contexts, eight decision entries banked by word parity behind a 256-bit decoder port, SECDED on every RAM word with each corrected slot or context word reported against the sector that reads it, no L_d read on a sector's first pass, asperity flags carried to the decoder, decisions written to the sector they belong to while the next one fills, read counts up to four per bit, each fragment of a split read stored at its written-bit index (a seam in the first two blocks of a pass fetched at the pass start) and a fragment with no mark read as erased, the pipelined merge of a combining retry into the held slot that catches up with the stream and ends at a stated clock, SISO and decoder ports |
-| jh_isched | sector table in tag order with each sector's sync result, abort and asperity, single ownership of slots, contexts and entries (held and merge owners included), decision targets that follow the detector output, ping-pong of the active pair with fixed pass lengths, dynamic budget, extended mode, deadline-based forced stop, overrun, the completion of a gate whose search window never opened, in-order release |
+| jh_sbuf | six sample slots, two LLR contexts, eight decision entries banked by word parity behind a 256-bit decoder port, SECDED on every RAM word with each corrected slot or context word reported against the sector that reads it, no L_d read on a sector's first pass, asperity flags carried to the decoder, decisions written to the sector they belong to while the next one fills, read counts up to four per bit, each fragment of a split read stored at its written-bit index (a seam in the first two blocks of a pass fetched at the pass start) and a fragment with no mark read as erased, the pipelined merge of a combining retry into the held slot that catches up with the stream and ends at a stated clock, split reads merged piece by piece with each fragment at its own origin, L_d banks sized to the macros and arrays of up to eight words in flops, SISO and decoder ports |
+| jh_isched | sector table in tag order with each sector's sync result, abort, asperity and lock flag, a failed read that lost lock or has a fragment with no mark never held, and a merged retry that lost lock releasing the held slot whatever its code, single ownership of slots, contexts and entries (held and merge owners included), decision targets that follow the detector output, ping-pong of the active pair with fixed pass lengths, the full budget for both sectors of the pair, extended mode, deadline-based forced stop, overrun, the completion of a gate whose search window never opened, in-order release |
 | jh_siso | error-event SISO with eight events at 32 (16) positions a clock, context bias, prior cost, L_s = LLR - L_d, known mark and pad bits, erased asperity bits, read-count weighting |
 | jh_ldpc | layered offset min-sum at one circulant a clock, known pad bits entered at full confidence at every first touch, compressed check messages for two contexts, exact L_d sums, one posterior copy behind a one-read one-write wrapper, info bits written at each column's last touch, stall detection on the whole unsatisfied set, the ranked and capped erasure map with asperity symbols, convergence only on a zero syndrome of the released decisions |
-| jh_rsdec | syndromes at 128 bits a clock, inversionless Berlekamp-Massey with erasures and errors-only fallback, Chien search and Forney values alongside the read stream, gap-free back-to-back sectors, mask decoder, CRC and LBA check, read stream and status records with `memory_corrected`, packet close on a soft reset |
-| jh_regs | APB4 registers, four shadowed parameter sets committed only when no sector uses them, statistics and interrupts raised from the status records and formatter results, C header `sw/jh_rdc_regs.h` |
-| jh_recov | descriptor FIFO, sequence tags, gate pairing per op with the paired descriptor handed to the datapath at the gate rise, a read gate judged against the codeword that its sync result places, arming and re-arming, flush range report, re-read combining control (join rule, merge command, read count up to four, `held` in the formatter result), formatter status |
+| jh_rsdec | syndromes at 128 bits a clock, inversionless Berlekamp-Massey with erasures and errors-only fallback, Chien search and Forney values alongside the read stream, gap-free back-to-back sectors, mask decoder, CRC and LBA check, read stream and status records with `memory_corrected` and `timing_lost`, packet close on a soft reset |
+| jh_regs | APB4 registers, four shadowed parameter sets committed only when no sector uses them, statistics and interrupts raised from the status records and formatter results (`STAT_TIMING_LOST` and `EV_TIMING_LOST` among them), C header `sw/jh_rdc_regs.h` |
+| jh_recov | descriptor FIFO, sequence tags, gate pairing per op with the paired descriptor handed to the datapath at the gate rise, a read gate judged against the codeword that its sync result places, also when the next gate rises before that result, arming and re-arming, flush range report, re-read combining control (join rule, merge command, read count up to four, `held` in the formatter result), formatter status |
 
 ## Layout
 
@@ -96,11 +96,13 @@ Every figure below was printed by the test named beside it, which `make test` ru
 | Mean squared error after an asperity tail, with the hold (without) | 58.3 (13,400) | 125.8 (2,969) | `test_fe.py::test_fe_asperity_flags_and_hold` |
 | Erasures in the map per policy (off, checks, asperity, both), one failing sector | 0, 3, 40, 62 | 0, 3, 40, 62 | `test_erase_policy.py` |
 | Decoder memory | 749,056 bits (plan about 710 kbit) | 749,056 bits | `make macros` (bits stored in `u_ldpc`), equal to the sum of the RAM sizes in `doc/decoder.rst` |
+| RAM macros of the block (at most 400, at least 60 % of macro bits used) | 340 macros, 61.6 % (6,506,496 of 10,563,584 bits), 525,536 um2 of macros, 27,648 bits in flops. `u_sbuf` 186 macros at 64.3 % (430,441 um2), `u_ldpc` 139 at 44.4 % (85,997 um2), `u_wenc` 13 at 100 % (3,511 um2), `u_rsdec` 2 at 77.3 % (5,586 um2) | 278 macros, 65.4 % (6,567,936 of 10,039,296 bits), 441,426 um2 of macros | `make macros` (head be1438d), with macro areas from the ASAP7 fakeram LEF files |
 | Decoder, noisy sectors with `rs_parity` 16 (ten seeded sectors, mean channel LLR 14, up to 12 passes) | 10 of 10 converge in 4 or 5 passes with the known pad bits pinned, 0 of 10 without (all stall) | | `test_ldpc.py::test_pad_convergence` (model) |
 | Decoder model, `rs_parity` 16 against 64 at the same noise (20 sectors, sigma 0.415) | 14 of 20 against 11 of 20 converge | | `test_model_decoder.py -k short_parity` |
-| Recovery rate: first reads failing, and of those recovered by combining up to four reads with erasure RS (target 90 %), with the reset `erase_cap` of 24. The retry procedure of `doc/interface.rst` writes `CTRL.RELEASE_HELD` after a failed read with more than 400 unsatisfied checks, and the plain rule never does | Procedure: at 17.33 dB, 100 of 570 (17.5 %), every one held, then 100 of 100 recovered (100 %), every one with two reads. The slot was released for 1 sector (before its second read). Plain rule: at 17.33 dB, 100 of 520 (19.2 %), every one held, then 97 of 100 recovered (97.0 %), every one with two reads | Procedure: at 17.60 dB, 100 of 860 (11.6 %), every one held, then 100 of 100 recovered (100 %), 96 with two reads, 3 with three and 1 with four. The slot was released for 28 sectors, 29 times (25 before the second read only, 2 before the third only, 1 before both), and all 28 were recovered. Plain rule: at 17.60 dB, 100 of 790 (12.7 %), every one held, then 72 of 100 recovered (72.0 %, target missed), every one with two reads | Procedure: `make recovery-rate RECOVERY_ARGS="--snr 17.33 --seed 54" MODEL_JOBS=1` for the large build (model only, head 9790fa2, seeds 54 to 110, 2,486 s) and `make recovery-rate RECOVERY_ARGS="--lanes 4 --snr 17.6 --seed 80" MODEL_JOBS=1` for the small build (model only, head 9790fa2, seeds 80 to 165, 4,707 s), the two runs sharing two cores. Their seeds are apart from those on which the limit of 400 was chosen. The failed first reads ended at 37 to 338 unsatisfied checks or at 492 in the large build, and at 33 to 349 or at 443 to 716 in the small build. Plain rule, run before the procedure was modelled (the same as `--plain`): `make recovery-rate RECOVERY_ARGS="--snr 17.33"` for the large build (model only, head 827b0c7, seeds 1 to 51 and 53, chunks of 10 sectors, 3 jobs, 2,571 s). 17.33 dB fails about one first read in five, not one in ten. The three sectors not recovered failed RS on all four reads. `make recovery-rate RECOVERY_ARGS="--lanes 4 --snr 17.6" MODEL_JOBS=2` for the small build (model only, head a8ff900, seeds 1 to 79, 2,116 s), after a scan that gave 27.5 % at 17.5 dB and 5.0 % at 17.7 dB. The 28 sectors not recovered failed RS on all four reads |
+| Recovery rate, measured before the lock monitor and the held-slot rule for reads that lost lock (not yet re-run): first reads failing, and of those recovered by combining up to four reads with erasure RS (target 90 %), with the reset `erase_cap` of 24. The procedure in this row is the former one. The retry procedure of `doc/interface.rst` writes `CTRL.RELEASE_HELD` after a failed read with more than 400 unsatisfied checks, and the plain rule never does | Procedure: at 17.33 dB, 100 of 570 (17.5 %), every one held, then 100 of 100 recovered (100 %), every one with two reads. The slot was released for 1 sector (before its second read). Plain rule: at 17.33 dB, 100 of 520 (19.2 %), every one held, then 97 of 100 recovered (97.0 %), every one with two reads | Procedure: at 17.60 dB, 100 of 860 (11.6 %), every one held, then 100 of 100 recovered (100 %), 96 with two reads, 3 with three and 1 with four. The slot was released for 28 sectors, 29 times (25 before the second read only, 2 before the third only, 1 before both), and all 28 were recovered. Plain rule: at 17.60 dB, 100 of 790 (12.7 %), every one held, then 72 of 100 recovered (72.0 %, target missed), every one with two reads | Procedure: `make recovery-rate RECOVERY_ARGS="--snr 17.33 --seed 54" MODEL_JOBS=1` for the large build (model only, head 9790fa2, seeds 54 to 110, 2,486 s) and `make recovery-rate RECOVERY_ARGS="--lanes 4 --snr 17.6 --seed 80" MODEL_JOBS=1` for the small build (model only, head 9790fa2, seeds 80 to 165, 4,707 s), the two runs sharing two cores. Their seeds are apart from those on which the limit of 400 was chosen. The failed first reads ended at 37 to 338 unsatisfied checks or at 492 in the large build, and at 33 to 349 or at 443 to 716 in the small build. Plain rule, run before the procedure was modelled (the same as `--plain`): `make recovery-rate RECOVERY_ARGS="--snr 17.33"` for the large build (model only, head 827b0c7, seeds 1 to 51 and 53, chunks of 10 sectors, 3 jobs, 2,571 s). 17.33 dB fails about one first read in five, not one in ten. The three sectors not recovered failed RS on all four reads. `make recovery-rate RECOVERY_ARGS="--lanes 4 --snr 17.6" MODEL_JOBS=2` for the small build (model only, head a8ff900, seeds 1 to 79, 2,116 s), after a scan that gave 27.5 % at 17.5 dB and 5.0 % at 17.7 dB. The 28 sectors not recovered failed RS on all four reads |
 | Throughput at the edge of the load condition: chunks of 21 sectors at full rate, every window of three at exactly 10 outer iterations away from one sector of 12 (needs 4, 3, 3 in chunk 0 and 5, 5, 0 in chunk 1), each sector with data of its own | 42 sectors, no overrun, 42 of 42 released once and in order, equal to the model, mean window load 3.33 | same, 42 sectors, 42 of 42 in order | `make throughput` chunks 0 and 1, each run alone by the target's test command (heads 61eab89, 1990326 and e2067c9), 16 to 20 minutes a chunk on the loaded machine, about 11 of them in the search for the sectors. The 200-sector figure has not been run |
-| Throughput, scheduler timeline alone: 100,000 sectors a build at the edge of the load condition and 20,000 of the design review's patterns | No overrun, but 43 budget stops and 34 forced stops in the 10, 0, 0 streams and random triples (known issues) | No overrun, but 35 budget stops in the same families | `make throughput-model` (seed 1, head dee4e78, 105 s on two jobs, the same as on head 02d1c0e on one job) |
+| Throughput, scheduler timeline alone: 100,000 sectors a build at the edge of the load condition and 20,000 of the design review's patterns | No overrun and no budget stop, 1 forced stop (a sector of 12 stopped after 11 iterations, known issues) | No overrun and no budget stop, 2 forced stops (the same case) | `make throughput-model THROUGHPUT_JOBS=2` (seed 1, head 1b2b77a, whose scheduler and timeline are those of be1438d) |
+| Lock judgement against lost lock (written bits wrong above 4,000, or the frequency register above 400 at a missed mark), first reads of the lock-loss run | small build, 17.6 dB, seeds 1 to 5: 3 of 50 reads lost lock at gains 4 and 9 and 5 of 50 at 5 and 11, every one flagged and no locked read flagged, and none of 16 reads at +-400 ppm lost lock or was flagged (largest F of a locked read 321, largest lock mean 102 against the threshold of 128). Large build, 17.33 dB, seeds 16 to 19: 2 of 40 lost lock, both flagged, none of 8 at +-400 ppm (largest F 356, lock mean 62) | | `make lock-loss MODEL_JOBS=2 LOCK_LOSS_ARGS="--lanes 4 --snr 17.6 --gains 4,9 5,11 --seed 1 --chunks 5 --ppm 400 -400 --ppm-snr 17.6 --ppm-sectors 4"` and `LOCK_LOSS_ARGS="--lanes 8 --snr 17.33 --gains 4,9 --seed 16 --chunks 4 --ppm 400 -400 --ppm-snr 17.33 --ppm-sectors 4"` (model only, head 4964672, whose timing model is that of be1438d), reduced runs |
 | Latency, last sample of a clean sector to its last data beat (limit 1,500) | 872 clocks | 869 clocks | `latency` scenario of `make test-top-long` (`JH_TOP_SCENARIOS=latency`, head 5a3688e) |
 | CI, `.ci/run` on two cores (`taskset -c 0,1`) from a clean clone with an empty HOME, other work on the other six cores (aim 5,400 s, limit 7,200 s) | 4,312 s: install 2 s, lint 61, elab 277, test 3,012 (5,784 s of processor time), formal 80, coverage 5 and mutants 875 | | `taskset -c 0,1` on a copy of `.ci/run` that goes on past a failed step, head a8ff900. The coverage step stopped on a test-plan name that was not a cover point, fixed in the test plan alone, and was run again on the same data. The mutants step was then run alone in the same clone. Head f813d58, before the cuts of the SECDED and saturation runs, the testbench coverage and the decoder's elaboration, and before the three large-build scenarios joined, took 4,835 s (elab 360, test 3,238, mutants 1,051) |
 | RTL coverage, Verilator line and branch points, both builds together (target 90 %), and the test plan's cover points | 99.2 % of 7,233 lines, 99.0 % of 8,635 branches, 109 of 109 cover points hit (108 of them named in the test plan) | | `make test COVERAGE=1` with `make formal COVERAGE=1`, then `make coverage`, in the two-core `.ci/run` on head a8ff900 (lowest unit: jh_vit 97.3 % and 97.1 %) |
@@ -126,8 +128,11 @@ The scenarios of `make test-top-long` and their last results. Each run covered `
 | late_gate | data placed late by half a search window, one gate falling inside the placed codeword (`SC_ABORTED`) and one just long enough (decodes) | pass in both builds, on the present RTL |
 | pad_parity | noisy reads under `rs_parity` 16 and 64 | pass in both builds, on the present RTL |
 | lock_loss | a read at 15.5 dB on which the timing loop loses lock, then at once a clean read that must decode clean | pass in both builds, on the present RTL, the clean read decoding as it does alone |
+| lock_retry | a first read at 4,000 ppm that loses lock and its retry (decoded alone), a held read followed by a retry that loses lock and is aborted (slot released, `reads` = 0), and a held read followed by a retry that loses lock and then a clean retry (slot released, the clean retry decoded alone), with the lock flag in every status record and formatter result, `STAT_TIMING_LOST` and `EV_TIMING_LOST` | pass in both builds, head be1438d with the test's expected failure removed |
+| split_combine | a held split read with its second fragment unmarked followed by a retry that finds both marks (decoded alone), and a failed split sector combined with split retries, one placed by its secondary mark in the fragment whose primary is damaged | pass in both builds, head be1438d |
+| gate_gap, gate_gap_wide, gate_gap_mark | reads cut short in the codeword or just past the primary mark, each followed by a gate 1, 4, 9, 12 or 40 clocks after its fall | `gate_gap_wide` passes in both builds (small build on head be1438d). `gate_gap` and `gate_gap_mark` are xfail, because the read model does not yet follow the gate judgement (known issues) |
 
-Post-synthesis timing on ASAP7 at the slow corner and a 3,125 ps clock, from `make synth-unit UNIT=<unit>` (synthesis and static timing only, no placement, so no net is buffered). Every unit was synthesized on its own with the one config and SDC of `syn/`, because the whole design has not finished synthesis on this machine (see the known issues). Every row but `jh_recov` was run hierarchically on the present RTL. The `jh_recov` row was run flat on an earlier head, before synthesis was made hierarchical, and `jh_sbuf` has no row.
+Post-synthesis timing on ASAP7 at the slow corner and a 3,125 ps clock, from `make synth-unit UNIT=<unit>` (synthesis and static timing only, no placement, so no net is buffered). Every unit was synthesized on its own with the one config and SDC of `syn/`, because the whole design has not finished synthesis on this machine (see the known issues). Every row but `jh_recov` was run hierarchically. The `jh_recov` row was run flat on an earlier head, before synthesis was made hierarchical, and `jh_sbuf` has no row. "On the present RTL" below means the RTL before the lock and split-combining change (head ba256a9), which has since changed `jh_tr` (frequency limit, lock monitor, dropped blocks), `jh_isched` (lock flag, held-slot rules, budget), `jh_regs` (a counter and a parameter-set word), `jh_rsdec` and `jh_wenc` (one status field), `jh_recov` (gate judgement, split combining) and `jh_sbuf` (split merge, L_d banks, flop arrays). The rows of those units are therefore from the earlier head, and `jh_siso`, `jh_fe`, `jh_vit`, `jh_ldpc` and the two leaves are unchanged.
 
 | Unit | Cells | Worst setup slack |
 | --- | --- | --- |
@@ -150,7 +155,7 @@ Every port of a unit keeps 30 % of the period outside it. The slice has its own 
 
 `make gate` passes on both synthesized netlists, started from X: 14 checks over 132 clocks for `jh_vit_engine` and 41 checks for `jh_ldpc_slice`, whose twelve layers (2 to 69 edges, offsets 0 to 7, one layer of equal magnitudes) are compared in every lane.
 
-Layout with `make pnr UNIT=<unit>` on the stock flow with the one config and SDC, at both corners. Every unit in the table was routed on its present RTL.
+Layout with `make pnr UNIT=<unit>` on the stock flow with the one config and SDC, at both corners. The `jh_regs`, `jh_tr` and `jh_isched` rows were routed before the lock and split-combining change, and `jh_ldpc_slice` is unchanged by it.
 
 | Unit | Die | Core utilization | Cells | Macros | Setup slack, slow and fast corner | Hold slack, slow and fast corner | Router DRC, open nets | Power, slow and fast corner |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -169,22 +174,23 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 
 | Item | Reason |
 | --- | --- |
-| Combining split sectors | A split read is never combined: its `combine` bit is ignored, so it is decoded alone and never held, because the merge follows one frame origin for each slot (`test_recov.py`). A split sector that fails is recovered only by plain re-reads |
-| Gate judgement at the next read | A read's gate is judged in the clock after the later of its gate fall and its sync result. A read start that comes before that clock drops the judgement, so a short read whose next gate rises before its sync result is never reported as aborted. The specification states this, but gives no minimum gap between a short read and the next gate, and the read model's rule for it has no test. For the same reason `jh_tr` counts as blocks of the new read any blocks of the previous read that `jh_fe` still delivers after `rd_start_i`, which happens only when a gate rises within `FE_LATENCY` (4) clocks of the previous gate fall. The gate-level test of `jh_tr` showed this, and no top-level scenario has been checked for a gap that short |
-| Second fragment after a long split preamble | Every fragment starts its timing loop from zero frequency, so a second fragment with the largest split preamble (255 bits) at 300 ppm ends its preamble 13.5 PI steps off in the large build, against the 10 steps that `test_tr.py::test_tr_split_restarts_loop` allows (strict xfail, large build). Tracking recovers afterwards (12.4 steps worst, 6.5 rms). With the reset split preamble of 64 bits the tracking error stays under the 20-step check but its rms is 9.8 steps |
+| Split merge | A split retry is merged only after its second fragment's sync result, so its merge can end up to 2,065 clocks after its last sample in the large build and 3,628 in the small one, and a combined split sector reaches the loop later than a whole one. The buffer takes both slots' layout at the request and relies on `jh_recov` raising it after the second sync. The 7-clock hold before each merge piece matched the rule on 72 split merges of `test_sbuf.py::test_sbuf_merge_split_reads` but is not proven for every stream phase |
+| Gate judgement at the next read | `jh_recov_abort` judges a sync result that comes in the clock of the next read start in that clock, and aborts a fallen read with no sync result by then (`test_recov.py`, gaps of 1, 4 and 9 clocks), and `jh_tr` drops the blocks that reach it within `FE_LATENCY` clocks of a read start (`test_tr.py::test_tr_previous_blocks_dropped`). The read model does not follow yet: it cannot end a read's stream when the next gate rises within `FE_LATENCY` clocks of its fall, and gives `SC_SYNC_MISSED` where the design aborts a read whose next gate rises before its sync result, so the `gate_gap` and `gate_gap_mark` scenarios are xfail (`gate_gap_wide`, with gaps of 9 and 12, passes in both builds). `rd_aborted_o` now has a combinational path (an add and a compare) from the sync result into the scheduler's row update in the rise clock, which has not been through synthesis. A read whose gate falls before its search window opens, with the next gate 1 to 3 clocks later, is now `SC_ABORTED` rather than `SC_SYNC_MISSED`, and no top-level scenario has that case |
+| Second fragment of a split read | The second fragment keeps the first fragment's frequency, and in the large build its loop then rings with a period of about 300 clocks: 13.5 PI steps off at the end of a 255-bit split preamble at 300 ppm against the bound of 10, 29.5 worst and 18.9 rms while tracking, and 26.0 worst and 12.5 rms after the 64-bit split preamble. Starting from F = 0 gave 12.4 worst and 6.4 rms in the same case. `test_tr.py::test_tr_split_restarts_loop` and `test_tr_split_short_preamble_tracks` are strict xfail in the large build and pass in the small one. The lock flag stays low in both. The tracking gains or the plant delay of the large build need another look |
 | Event clocks | The register scoreboard clears every status record's events with a W1C in the clock after its transfer and checks them there, except the first record and the `SC_FLUSHED` record. The specification states no earliest clock for the per-record events, and no clock for `EV_WRITE_DONE`, `EV_UNDERRUN` and `EV_WRITE_ERROR` against `fmt_status_valid_o`, `EV_GATE_ERROR` against the gate rise or the `EV_SECDED_*` events |
 | Decoder memory | 749 kbit against about 710 kbit in the plan, after the decoder's own L_s store (212 kbit) was replaced by a second L_s read of the buffer at each column's last touch. A first-touch read that would meet such a read waits and counts as a stall, but the generated schedule never brings the two together, so no test reaches that wait |
-| RAM macros | `make macros` counts 340 macros at 53.0 % fill in the large build and 298 at 63.6 % in the small one, against at most 400 at 60 %, after each context's L_s info and parity columns were put in one RAM, the hard path stored as lines of two words and the decoder's L_s store (48 macros) removed. The small build meets both, and the large build misses the fill. By unit (large build): `jh_ldpc` 139 macros at 44.4 % (749,056 bits), `jh_sbuf` 186 at 53.6 % (5,589,504 bits), `jh_wenc` 13 at 100 %, `jh_rsdec` 2 at 77.3 %. In the large build the buffer's L_d banks waste most (9 macros of 66 x 2,304 bits each, 25.8 % full, and 9 for each 3-word parity bank, 4.7 % full), followed by the decoder's eight record groups (13 %). Reading the L_d word over nine 256-bit beats, in banks that also hold the parity columns, gave 328 macros at 63.9 % (large) and 318 at 68.7 % (small) by the same count while the decoder still had its L_s store, and it has not been counted since. It is not built, because the decoder reads 69 L_d columns in consecutive clocks (layer 0) with a fixed 2-clock answer, which a bank of three 256-bit macros cannot serve, so the decoder's L_d read timing must change first. The script gives no macro area. None of the buffer changes has been through synthesis |
+| RAM macros | The block meets at most 400 macros at 60 % fill in both builds (Measured results), after arrays of up to eight words were built from flops (the L_d parity banks, 27,648 bits) and the large build's L_d info columns were spread over four banks of 33 words. Neither change has been through synthesis, so the area and timing of the flop arrays and the wider bank select are not measured. The decoder's own macros are still 44.4 % full |
 | Fixed-point loss | The full run (3,000 sectors at each of 17.3 to 17.7 dB) was not made. A reduced run of 20 sectors at each of 17.2, 17.4 and 17.6 dB (`make fixed-point-loss MODEL_JOBS=1 FIXED_POINT_ARGS="--sectors 20 --chunk-sectors 10 --snr 17.2 17.4 17.6"`, head 827b0c7, seeds 1 and 2) gave failure rates of 60, 10 and 0 % in fixed point against 55, 5 and 0 % in floating point. These points do not resolve the 1 % failure rate of the target, so the target is not measured |
-| Recovery rate and throughput | The recovery-rate figure was read at 17.33 dB, where one first read in five fails, because the scan of the present head found no failures at 17.88 dB and 17.4 dB gave 5 %; a run at the one-in-ten point needs about 1,000 first reads. With the plain rule the small build recovers 72 of 100 failed first reads at 17.6 dB, against the 90 % target, and in both builds no sector that two reads left failed was recovered by a third or fourth read, because each of those sectors holds a read on which the timing loop lost lock (next row). The retry procedure of `doc/interface.rst` recovered 100 of 100 in both builds on fresh seeds, but it is host software, so the block meets the target only with firmware that follows it. The read model takes about 2.6 s of processor time a sector in the fixed-point run at 17.4 dB, which reads the front ends of 20 sectors at once (`taskset -c 3 python3 scripts/fixed_point_loss.py --jobs 1 --sectors 20 --chunk-sectors 20 --snr 17.4`), against 4.7 s for the same 20 sectors read one at a time by head 0bb4cc5 right before it. The machine carried other runs at the time, and earlier pairs of runs gave 3.2 to 3.9 s against 2.3 to 2.5 s. About 1.4 s of a sector is the waveform, mostly tanh evaluations that batching does not reduce, 0.7 s is the two loops (fixed and floating point) and 0.3 s is the front end. The loop, the re-reads of `recovery_rate.py` and the scenario case writers (the throughput and overload chunks among them) still read one sector at a time, so they gain less. The case of `overload_chunk_0` in the large build (`jh_model.build_case`) took 70 s of processor time against 88 s on head 0bb4cc5, and its files were the same byte for byte. |
-| Combining after a loss of lock | On a few reads the timing loop loses lock. Its frequency register ends at 827 to 5,676 (1/256 PI step a clock) against at most 209 on a locked read, and 1,962 to 17,674 of the 35,328 written bits come out wrong against at most 795. The merge adds such a read to the held slot like any other, so every later combined read carries its samples and fails RS. This is why no third or fourth read recovers a sector. In the small build at 17.6 dB (seeds 1 to 20, 200 sectors, the plain rule of `scripts/recovery_rate.py`), 11 of 278 reads lost lock, and 26 first reads failed. Sixteen were recovered, each with two reads. Each of the 10 left held a read that lost lock (the first read in 9, the second in 1), and every failed sector without one was recovered with two reads. In the large build at 17.33 dB, 3 of the 510 first reads of seeds 1 to 51 lost lock (sector 6 of seed 16, sector 0 of seed 19 and sector 0 of seed 26), as many as the sectors that its plain-rule recovery-rate run left failed, and each of them failed all four reads. The other suspects were ruled out on sector 5 of seed 1 (small build), whose second read lost lock. The held slot took every retry (read counts 2, 3 and 4 at every codeword bit, sample sums within 307 of zero), and the erasure decode fell back to errors-only, as `doc/rs_decoder.rst` requires, because the symbol errors outside the 24 flags were far past the parity (2e + f of 296 to 5,424 against 2t = 40). Two merged locked reads of sector 6 of seed 2 at 17.0 dB left a residual variance of 133 per read against 127 for one read, where the same noise twice would double it, so the retries have independent noise. The block has no rule that keeps a read that lost lock out of the held slot, and the RTL merges as the model does. The retry procedure of `doc/interface.rst` works around it in the host. Firmware writes `CTRL.RELEASE_HELD` after a failed read whose status reports more than 400 unsatisfied checks, so the next retry is decoded alone. The limit was chosen on the same 26 small-build sectors, where failed locked first reads ended at 40 to 399 and failed reads that lost lock or held one at 450 to 761. There it recovered all 26, 24 with two reads and 2 with three, and a limit of 500 recovered 25. On fresh seeds it recovered 100 of 100 in each build (Measured results). A read that lost lock with 400 or fewer unsatisfied checks would still stay in the slot, although none was seen (reads that lost lock ended at 614 to 700 in the lock-loss runs below). Keeping a read whose frequency register ends above 400 out of the merge and out of the held slot also recovered all 26 in the model, but it is not specified, because the merge writes the held slot in place while the retry streams, so hardware would have to flag the loss of lock before the merge reaches the samples after it. Slower tracking gains do not avoid the loss of lock in the model. `make lock-loss MODEL_JOBS=1 LOCK_LOSS_ARGS="--lanes 4 --snr 17.6 --gains 4,9 5,11 --seed 1 --chunks 30 --ppm 400 -400 --ppm-snr 17.6 --ppm-sectors 4"` (small build, head ced34b4, stopped after seed 10 for time) and the same with `--gains 4,10 --chunks 10` read the first reads of sectors 0 to 9 of seeds 1 to 10 at each pair of `timing_kp_track` and `timing_ki_track`. The reset gains of 4 and 9 lost lock on 5 of 100 reads and failed 14. Gains of 5 and 11 lost lock on 8 and failed all 100, and 4 and 10 lost lock on 5 and failed 42. The reads that lost lock were mostly the same sectors at every pair. With the slower gains the failed locked reads ended at up to 470 (5 and 11) and 571 (4 and 10) unsatisfied checks, so the limit of 400 holds only for the reset gains. At 400 ppm and -400 ppm (sectors 0 to 3 of seed 1 at 17.6 dB) no pair lost lock, and the frequency register ended 104 to 113 higher on average at 400 ppm than at -400 ppm at every pair. Those 8 reads failed 1 time at 4 and 9, 6 times at 4 and 10 and 8 times at 5 and 11. The reset values, the RTL and the gains of the specification are unchanged, and `test_tr.py` was not run at the slower gains |
-| Throughput at the edge of the load condition | The scheduler stops some sectors short of their need in streams that meet the load condition. A sector that needs 7 to 10 iterations right behind a sector of 12 runs as the younger active sector while fewer than two slots or entries are free, so its budget is halved to 6, and in the large build a sector of 10 after it can then be forced to stop after one iteration. `make throughput-model` (seed 1, head dee4e78) found no overrun in 120,000 sectors a build, but 43 budget stops and 34 forced stops in the large build and 35 budget stops in the small build, all in the 10, 0, 0 streams and random triples with a 7 or more. `test_isched.py::test_edge_of_load` holds the shortest such streams on `jh_isched`, which gives the same events as the timeline (strict xfail). The dynamic budget rule of `doc/scheduler.rst` must change for the block to meet the target |
+| Recovery rate | `make recovery-rate` has not been re-run since the block began flagging reads that lost lock and keeping them out of the held slot, so the recovery figure in Measured results is from the earlier head and the former host procedure. The plain procedure is now the default of `scripts/recovery_rate.py`. The one-in-ten SNR point needs about 1,000 first reads a build. The read model takes about 2.6 s of processor time a sector at 17.4 dB with the front ends of 20 sectors read at once (`scripts/fixed_point_loss.py --batch`), and the loop and the re-reads still read one sector at a time |
+| Lock monitor | In every model run so far the frequency limit judged the reads that lost lock, and the mean-error rule never fired first. The rule has been checked on the unit-test split reads but not on split reads of the read model at the failure SNR, and the lock-loss figures come from reduced runs (Measured results). A reset limit of 768 left reads that slip a bit cell unflagged at F of 635 to 702, so the limit stays at 512 |
+| `held` after a hardware release | `jh_recov_combine` sets `held` in a formatter result by matching the held slot's number. If a merged retry that lost lock frees the held slot, and a later sector's failed read is held in a slot of the same number before the retry's own result comes out, the retry could be reported with `held` = 1. Found by reading, with no test |
+| Throughput at the edge of the load condition | The younger sector of the active pair now keeps the full budget, which removed every budget stop of `make throughput-model`, but three sectors of 12 in 240,000 were still forced to stop after 11 iterations (large edge chunk 144, small edge chunk 49), because each waits about a gate period to join the pair behind a 7 and a 3 and then runs beside the 7. A solo mode for the older sector in the timeline left one such stop in the large build and was not built. `make throughput` has run chunks 0 and 1 of each build (42 sectors) on earlier heads against the 200 a build of the target |
 | 5,000-sector overload | `make overload` is built (`doc/verification.rst`), but 9 chunks of 21 sectors a build ran on head 35266d6, 189 sectors in each build against 5,000, so its total test fails on the sector count. In those chunks (17.32 to 17.70 dB, every window of three over the load condition) every chunk passed, the RTL and the model gave the same code and data for every sector, 86 (large) and 50 (small) sectors ended `SC_OK`, and none of them was delivered with data that differ from the data written, in the RTL or in the model. The 4,811 sectors a build that are left are about 230 chunks, which took 3 to 11 minutes each with two jobs on the shared machine. Most sectors end `SC_FAILED` under this load, because the scheduler halves budgets and stops older sectors early (113 and 123 forced stops), so fewer than half the sectors reach the check of good data. No overrun occurred, so those chunks do not cover the overrun path. The mixed chunks from 256 on do: chunk 256 ended 13 of 21 sectors `SC_OK` with 5 overruns in the large build, the RTL equal to the model (head 1990326) |
 | Testbench length | The ADC model (`dv/tb/top/tb_adc_model.sv`) streams `wave.bin` through a 2^22-point ring and the expected results are loaded one read at a time, so a scenario is limited to 256 reads (the 8-bit tag), about 1.15 M clocks at full rate in the large build, and `wave.bin` must stay under 2 GB for the seek offset. `test_model_scenarios.py` still checks the former 2^25-point waveform limit |
 | Viterbi whitening | The lag-5 and lag-6 terms are left out to stay at 16 states |
 | Whole-design synthesis | `make synth` passes the flow's canonicalize step, but the whole design has not finished synthesis on this machine, flat or hierarchical |
 | Timing of units | `jh_vit` now has a figure (above), from its fourth attempt, which ran with the machine's memory free; the early-decision stage takes 86,800 um2 of its 187,972 um2 and the eight window engines about 9,200 um2 each. `jh_siso`, `jh_fe`, `jh_rsdec` and `jh_wenc` were synthesized on the present RTL (head ba256a9), one after the other on two cores, in 11 to 24 min each, and meet setup and hold at both corners. `jh_sbuf` has not been synthesized on the present RTL (its run on the same head was still in synthesis after 1 h 12 min and was stopped to leave the machine to the CI check), and `jh_recov`'s figure is from a flat run of an earlier head, so the table above is not yet one head's for every unit, and no whole-block timing table exists. `jh_ldpc` on head 06f4225, with its L_s store gone, has one failing path group: the stored column's index (`post_write_column`) drives an unbuffered inverter with a fanout of 78 (2,340 ps) into the decode that clears each column's busy flag, so every busy flag misses by up to 437.1 ps. The decode is now registered a clock ahead of the store (`jh_ldpc_pass.sv`, checked against the old form by an assertion in every decoder test), and the decoder meets the clock with +669.2 ps (above). Its worst path now ends at the posterior store's register-file macros. The fast corner's -1.5 ps hold is before any hold repair, which synthesis does not do. The record-RAM address copies brought the former -3,290 ps path within the clock |
-| Layout | `jh_regs`, `jh_tr` and `jh_isched` are routed on the present RTL with no DRC and setup and hold met at both corners (above). `jh_recov` has no routed figure. Its third layout, on the present RTL, passed global routing and was in its first detailed-routing iteration when this was written. The second had stopped in global routing with 20,588 overflows in one corner of the die, where the placer had put 602 of the 1,732 pins of `psets_i`. `syn/io_jh_recov.tcl` now places the four parameter sets on the top and bottom edges in field order, the four copies of each bit side by side, and the overflow is gone. Each detailed router needs 8 to 11 GB, so two routers and CI fill this machine. The large units (`jh_siso`, `jh_ldpc`, `jh_sbuf`, `jh_vit`, `jh_rsdec`, `jh_fe`, `jh_wenc`) are not routed. Of their two replicated leaves, `jh_ldpc_slice` is routed with no DRC and setup and hold met at both corners (above), on its third run. The first `make pnr UNIT=jh_ldpc_slice SYNTH_CORES=2` stopped in clock tree synthesis: hold repair found 2,281 endpoints with hold violations (worst -268.7 ps, total -155,520 ps), inserted 6,578 hold buffers and stopped at the flow's buffer limit with -133.5 ps left, because the 40 ps minimum input delay was counted from an ideal clock edge while the slice's own flops see the whole insertion delay of its tree. With the insertion of the driving flops counted (above), hold repair inserted 399 buffers and clock tree synthesis passed. `jh_vit_engine` (75,344 cells, above the 40,000 a layout here allows) is synthesized and passes `make gate` on the synthesized netlist, but has no routed figure. The first `jh_vit_engine` layout met the same hold problem (7,170 endpoints, worst -356.1 ps) and was stopped in clock tree synthesis; it has not been run with the new budget |
+| Layout | `jh_regs`, `jh_tr` and `jh_isched` are routed on the present RTL with no DRC and setup and hold met at both corners (above). `jh_recov` has no routed figure. Its third layout, on the present RTL, passed global routing and was in its first detailed-routing iteration when this was written. The second had stopped in global routing with 20,588 overflows in one corner of the die, where the placer had put 602 of the 1,732 pins of `psets_i`. `syn/io_jh_recov.tcl` now places the four parameter sets on the top and bottom edges in field order, the four copies of each bit side by side, and the overflow is gone. Each detailed router needs 8 to 11 GB, so two routers and CI fill this machine. The large units (`jh_siso`, `jh_ldpc`, `jh_sbuf`, `jh_vit`, `jh_rsdec`, `jh_fe`, `jh_wenc`) are not routed. Of their two replicated leaves, `jh_ldpc_slice` is routed with no DRC and setup and hold met at both corners (above), on its third run. The first `make pnr UNIT=jh_ldpc_slice SYNTH_CORES=2` stopped in clock tree synthesis: hold repair found 2,281 endpoints with hold violations (worst -268.7 ps, total -155,520 ps), inserted 6,578 hold buffers and stopped at the flow's buffer limit with -133.5 ps left, because the 40 ps minimum input delay was counted from an ideal clock edge while the slice's own flops see the whole insertion delay of its tree. With the insertion of the driving flops counted (above), hold repair inserted 399 buffers and clock tree synthesis passed. `jh_vit_engine` (75,344 cells, above the 40,000 a layout here allows) is synthesized and passes `make gate` on the synthesized netlist, but has no routed figure. The first `jh_vit_engine` layout met the same hold problem (7,170 endpoints, worst -356.1 ps) and was stopped in clock tree synthesis. The second, with the new budget (`make pnr UNIT=jh_vit_engine SYNTH_CORES=2`, head 311e590, whose engine RTL is the present one), passed clock tree synthesis (3,941 hold endpoints repaired with 4,410 buffers, then none left) and global routing with +560.9 ps of setup slack at the slow corner, and was stopped 18 minutes into the first detailed-routing iteration, at 30 % with 4,688 violations and 15.1 GB, because the router's memory was still climbing and the machine was needed for the tests. On this machine the engine has no routed figure after two attempts |
 | Module size | `jh_sbuf_slot.sv` is still past the split size at 683 lines with its comments, after the hard path's write-back and line pairing were moved to `jh_sbuf_pair.sv` (190 lines). The front end's write side (sample and hard writes and the framing of the stored read, about 220 lines) is the next boundary, but its ports would carry the layout of every slot. `jh_sbuf_llr.sv` (668), `jh_isched.sv` (666), `jh_wenc.sv` (656), `jh_rsdec_stream.sv` (639) and `jh_ldpc_erase.sv` (630) are near or just past it |
 | Proof harnesses | The formal harnesses of the scheduler and the decoder read internal registers by name, and the decoder's hard-codes the proof core's pipeline depths. The scheduler's release-bound invariants are written for the proof build's budget of 2 iterations and its stand-in timing, so a change to the loop's phase timing or to the harness must update them |
 | LDPC code | The parity inverse has 50 circulant terms against a floor of 18, and the in-row proximity cycles that in-order filling creates are not reduced. A second search was tried and not taken: its best parity part had 48 terms, and its shifts lowered the proximity 4-cycles from 3,272,542 to 3,271,986 but raised the 6-cycles from 116,736 to 122,880 and the cross-row proximity cycles from 1,053 to 1,315. The in-row cycles come from in-order filling and cannot be removed by shifts, only by interleaving the written order inside each group |
