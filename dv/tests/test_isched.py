@@ -365,7 +365,9 @@ class Timeline:
                         r.state, r.stored, r.code = DONE, False, SC_ABORTED
                         running = merging and self.merge is not None
                         if running:
-                            r.combined, r.reads = True, self.held_reads + 1
+                            # A retry that lost lock leaves alone with no reads
+                            r.combined = not r.lost
+                            r.reads = 0 if r.lost else self.held_reads + 1
                             self.held_drop = self.held_drop or r.lost
                         self.slot_own[r.slot] = MERGE if running else FREE
                         self.entry_own[r.entry] = FREE
@@ -449,7 +451,8 @@ class Timeline:
             r.code = SC_SYNC_MISSED if missed else SC_ABORTED
             self.entry_own[r.entry] = FREE
             if merging and running:
-                r.combined, r.reads = True, self.held_reads + 1
+                r.combined = not r.lost
+                r.reads = 0 if r.lost else self.held_reads + 1
                 self.held_drop = self.held_drop or r.lost
         else:
             r.exit = EXIT_CLEAN

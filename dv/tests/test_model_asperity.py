@@ -76,12 +76,12 @@ def test_read_start_clears_the_tail():
     assert not any(flags[8:])
 
 
-@pytest.mark.parametrize("restart", [None, 5, 29])
+@pytest.mark.parametrize("restart", [None, 5, 9, 33])
 def test_hold_follows_the_flag(restart):
     lanes = LANES
     tr = jh_frontend.TimingRecovery(jh_pset.defaults(), lanes)
     latency = jh_frontend.EARLY_LATENCY[lanes]
-    flagged_clock = 3
+    flagged_clock = jh_frontend.FE_LATENCY + 3
     due = flagged_clock + latency + jh_frontend.HOLD_DELAY
     holds = []
     for n in range(due + 5):
@@ -91,6 +91,7 @@ def test_hold_follows_the_flag(restart):
     seen = [n for n, h in enumerate(holds) if h]
     print(f"[asperity] hold clocks {seen}, read start {restart}")
 
-    # A read start from the flag's clock up to two clocks before the hold loses it
-    lost = restart is not None and flagged_clock <= restart < due
+    # A read start up to FE_LATENCY - 1 clocks before the flagged block drops the block, and one
+    # from the flag's clock up to the clock before the hold loses the hold
+    lost = restart is not None and flagged_clock - jh_frontend.FE_LATENCY < restart < due
     assert seen == ([] if lost else [due])

@@ -185,6 +185,7 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Lock monitor | In every model run so far the frequency limit judged the reads that lost lock, and the mean-error rule never fired first. The rule has been checked on the unit-test split reads but not on split reads of the read model at the failure SNR, and the lock-loss figures come from reduced runs (Measured results). A reset limit of 768 left reads that slip a bit cell unflagged at F of 635 to 702, so the limit stays at 512 |
 | `held` after a hardware release | `jh_recov_combine` sets `held` in a formatter result by matching the held slot's number. If a merged retry that lost lock frees the held slot, and a later sector's failed read is held in a slot of the same number before the retry's own result comes out, the retry could be reported with `held` = 1. Found by reading, with no test |
 | Throughput at the edge of the load condition | The younger sector of the active pair now keeps the full budget, which removed every budget stop of `make throughput-model`, but three sectors of 12 in 240,000 were still forced to stop after 11 iterations (large edge chunk 144, small edge chunk 49), because each waits about a gate period to join the pair behind a 7 and a 3 and then runs beside the 7. A solo mode for the older sector in the timeline left one such stop in the large build and was not built. `make throughput` has run chunks 0 and 1 of each build (42 sectors) on earlier heads against the 200 a build of the target |
+| `slot_fill` scenario | With the full budget for the younger sector of the active pair, the six stuck sectors of `slot_fill` keep every slot, and the oldest is forced to stop after 10 iterations instead of reaching its budget of 12 as the last slot fills. `test_model_scenarios.py::test_slot_fill` is a strict xfail until the scenario's gate rise is found again, and the top-level `slot_fill` run has not been repeated under the new rule |
 | 5,000-sector overload | `make overload` is built (`doc/verification.rst`), but 9 chunks of 21 sectors a build ran on head 35266d6, 189 sectors in each build against 5,000, so its total test fails on the sector count. In those chunks (17.32 to 17.70 dB, every window of three over the load condition) every chunk passed, the RTL and the model gave the same code and data for every sector, 86 (large) and 50 (small) sectors ended `SC_OK`, and none of them was delivered with data that differ from the data written, in the RTL or in the model. The 4,811 sectors a build that are left are about 230 chunks, which took 3 to 11 minutes each with two jobs on the shared machine. Most sectors end `SC_FAILED` under this load, because the scheduler halves budgets and stops older sectors early (113 and 123 forced stops), so fewer than half the sectors reach the check of good data. No overrun occurred, so those chunks do not cover the overrun path. The mixed chunks from 256 on do: chunk 256 ended 13 of 21 sectors `SC_OK` with 5 overruns in the large build, the RTL equal to the model (head 1990326) |
 | Testbench length | The ADC model (`dv/tb/top/tb_adc_model.sv`) streams `wave.bin` through a 2^22-point ring and the expected results are loaded one read at a time, so a scenario is limited to 256 reads (the 8-bit tag), about 1.15 M clocks at full rate in the large build, and `wave.bin` must stay under 2 GB for the seek offset. `test_model_scenarios.py` still checks the former 2^25-point waveform limit |
 | Viterbi whitening | The lag-5 and lag-6 terms are left out to stay at 16 states |
