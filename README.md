@@ -99,7 +99,7 @@ Every figure below was printed by the test named beside it, which `make test` ru
 | RAM macros of the block (at most 400, at least 60 % of macro bits used) | 340 macros, 61.6 % (6,506,496 of 10,563,584 bits), 525,536 um2 of macros, 27,648 bits in flops. `u_sbuf` 186 macros at 64.3 % (430,441 um2), `u_ldpc` 139 at 44.4 % (85,997 um2), `u_wenc` 13 at 100 % (3,511 um2), `u_rsdec` 2 at 77.3 % (5,586 um2) | 278 macros, 65.4 % (6,567,936 of 10,039,296 bits), 441,426 um2 of macros | `make macros` (head be1438d), with macro areas from the ASAP7 fakeram LEF files |
 | Decoder, noisy sectors with `rs_parity` 16 (ten seeded sectors, mean channel LLR 14, up to 12 passes) | 10 of 10 converge in 4 or 5 passes with the known pad bits pinned, 0 of 10 without (all stall) | | `test_ldpc.py::test_pad_convergence` (model) |
 | Decoder model, `rs_parity` 16 against 64 at the same noise (20 sectors, sigma 0.415) | 14 of 20 against 11 of 20 converge | | `test_model_decoder.py -k short_parity` |
-| Recovery rate, measured before the lock monitor and the held-slot rule for reads that lost lock (not yet re-run): first reads failing, and of those recovered by combining up to four reads with erasure RS (target 90 %), with the reset `erase_cap` of 24. The procedure in this row is the former one. The retry procedure of `doc/interface.rst` writes `CTRL.RELEASE_HELD` after a failed read with more than 400 unsatisfied checks, and the plain rule never does | Procedure: at 17.33 dB, 100 of 570 (17.5 %), every one held, then 100 of 100 recovered (100 %), every one with two reads. The slot was released for 1 sector (before its second read). Plain rule: at 17.33 dB, 100 of 520 (19.2 %), every one held, then 97 of 100 recovered (97.0 %), every one with two reads | Procedure: at 17.60 dB, 100 of 860 (11.6 %), every one held, then 100 of 100 recovered (100 %), 96 with two reads, 3 with three and 1 with four. The slot was released for 28 sectors, 29 times (25 before the second read only, 2 before the third only, 1 before both), and all 28 were recovered. Plain rule: at 17.60 dB, 100 of 790 (12.7 %), every one held, then 72 of 100 recovered (72.0 %, target missed), every one with two reads | Procedure: `make recovery-rate RECOVERY_ARGS="--snr 17.33 --seed 54" MODEL_JOBS=1` for the large build (model only, head 9790fa2, seeds 54 to 110, 2,486 s) and `make recovery-rate RECOVERY_ARGS="--lanes 4 --snr 17.6 --seed 80" MODEL_JOBS=1` for the small build (model only, head 9790fa2, seeds 80 to 165, 4,707 s), the two runs sharing two cores. Their seeds are apart from those on which the limit of 400 was chosen. The failed first reads ended at 37 to 338 unsatisfied checks or at 492 in the large build, and at 33 to 349 or at 443 to 716 in the small build. Plain rule, run before the procedure was modelled (the same as `--plain`): `make recovery-rate RECOVERY_ARGS="--snr 17.33"` for the large build (model only, head 827b0c7, seeds 1 to 51 and 53, chunks of 10 sectors, 3 jobs, 2,571 s). 17.33 dB fails about one first read in five, not one in ten. The three sectors not recovered failed RS on all four reads. `make recovery-rate RECOVERY_ARGS="--lanes 4 --snr 17.6" MODEL_JOBS=2` for the small build (model only, head a8ff900, seeds 1 to 79, 2,116 s), after a scan that gave 27.5 % at 17.5 dB and 5.0 % at 17.7 dB. The 28 sectors not recovered failed RS on all four reads |
+| Recovery rate with the plain retry procedure of `doc/interface.rst` (retries with `combine` = 1 up to four reads, no host release), reads that lost lock kept out of the held slot by the block: first reads failing, and of those recovered by combining with erasure RS (target 90 %), with the reset `erase_cap` of 24 | at 17.37 dB, 101 of 720 first reads failed (14.0 %), 5 of them not held because they lost lock, and 100 of 101 recovered (99.0 %): 98 with two reads and 2 with three. At 17.33 dB, 102 of 530 failed (19.2 %) and 102 of 102 were recovered | at 17.60 dB, 100 of 870 first reads failed (11.5 %), 21 of them not held because they lost lock, and 99 of 100 recovered (99.0 %): 97 with two reads, 1 with three and 1 with four | `scripts/recovery_rate.py` as `make recovery-rate` runs it, model only, head a952ec0 (whose model is that of the README's head): `--lanes 8 --snr 17.37 --seed 400` on two jobs (seeds 400 to 471, 1,207 s), `--lanes 8 --snr 17.33 --seed 300` on one job (seeds 300 to 352, 1,958 s) and `--lanes 4 --snr 17.6 --seed 300` on two jobs (seeds 300 to 386, 1,803 s) |
 | Throughput at the edge of the load condition: chunks of 21 sectors at full rate, every window of three at exactly 10 outer iterations away from one sector of 12 (needs 4, 3, 3 in chunk 0 and 5, 5, 0 in chunk 1), each sector with data of its own | 42 sectors, no overrun, 42 of 42 released once and in order, equal to the model, mean window load 3.33 | same, 42 sectors, 42 of 42 in order | `make throughput` chunks 0 and 1, each run alone by the target's test command (heads 61eab89, 1990326 and e2067c9), 16 to 20 minutes a chunk on the loaded machine, about 11 of them in the search for the sectors. The 200-sector figure has not been run |
 | Throughput, scheduler timeline alone: 100,000 sectors a build at the edge of the load condition and 20,000 of the design review's patterns | No overrun and no budget stop, 1 forced stop (a sector of 12 stopped after 11 iterations, known issues) | No overrun and no budget stop, 2 forced stops (the same case) | `make throughput-model THROUGHPUT_JOBS=2` (seed 1, head 1b2b77a, whose scheduler and timeline are those of be1438d) |
 | Lock judgement against lost lock (written bits wrong above 4,000, or the frequency register above 400 at a missed mark), first reads of the lock-loss run | small build, 17.6 dB, seeds 1 to 5: 3 of 50 reads lost lock at gains 4 and 9 and 5 of 50 at 5 and 11, every one flagged and no locked read flagged, and none of 16 reads at +-400 ppm lost lock or was flagged (largest F of a locked read 321, largest lock mean 102 against the threshold of 128). Large build, 17.33 dB, seeds 16 to 19: 2 of 40 lost lock, both flagged, none of 8 at +-400 ppm (largest F 356, lock mean 62) | | `make lock-loss MODEL_JOBS=2 LOCK_LOSS_ARGS="--lanes 4 --snr 17.6 --gains 4,9 5,11 --seed 1 --chunks 5 --ppm 400 -400 --ppm-snr 17.6 --ppm-sectors 4"` and `LOCK_LOSS_ARGS="--lanes 8 --snr 17.33 --gains 4,9 --seed 16 --chunks 4 --ppm 400 -400 --ppm-snr 17.33 --ppm-sectors 4"` (model only, head 4964672, whose timing model is that of be1438d), reduced runs |
@@ -181,7 +181,7 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Decoder memory | 749 kbit against about 710 kbit in the plan, after the decoder's own L_s store (212 kbit) was replaced by a second L_s read of the buffer at each column's last touch. A first-touch read that would meet such a read waits and counts as a stall, but the generated schedule never brings the two together, so no test reaches that wait |
 | RAM macros | The block meets at most 400 macros at 60 % fill in both builds (Measured results), after arrays of up to eight words were built from flops (the L_d parity banks, 27,648 bits) and the large build's L_d info columns were spread over four banks of 33 words. Neither change has been through synthesis, so the area and timing of the flop arrays and the wider bank select are not measured. The decoder's own macros are still 44.4 % full |
 | Fixed-point loss | The full run (3,000 sectors at each of 17.3 to 17.7 dB) was not made. A reduced run of 20 sectors at each of 17.2, 17.4 and 17.6 dB (`make fixed-point-loss MODEL_JOBS=1 FIXED_POINT_ARGS="--sectors 20 --chunk-sectors 10 --snr 17.2 17.4 17.6"`, head 827b0c7, seeds 1 and 2) gave failure rates of 60, 10 and 0 % in fixed point against 55, 5 and 0 % in floating point. These points do not resolve the 1 % failure rate of the target, so the target is not measured |
-| Recovery rate | `make recovery-rate` has not been re-run since the block began flagging reads that lost lock and keeping them out of the held slot, so the recovery figure in Measured results is from the earlier head and the former host procedure. The plain procedure is now the default of `scripts/recovery_rate.py`. The one-in-ten SNR point needs about 1,000 first reads a build. The read model takes about 2.6 s of processor time a sector at 17.4 dB with the front ends of 20 sectors read at once (`scripts/fixed_point_loss.py --batch`), and the loop and the re-reads still read one sector at a time |
+| Recovery rate | The SNR of each build was set from earlier scans rather than found by the run's own scan, so the failure rates are 14.0 % (large, 17.37 dB) and 11.5 % (small, 17.6 dB) against one in ten. One sector of each build's 100 was not recovered (large seed 409 sector 1, small seed 351 sector 6). The read model takes about 2.6 s of processor time a sector at 17.4 dB with the front ends of 20 sectors read at once (`scripts/fixed_point_loss.py --batch`), and the loop and the re-reads still read one sector at a time |
 | Lock monitor | In every model run so far the frequency limit judged the reads that lost lock, and the mean-error rule never fired first. The rule has been checked on the unit-test split reads but not on split reads of the read model at the failure SNR, and the lock-loss figures come from reduced runs (Measured results). A reset limit of 768 left reads that slip a bit cell unflagged at F of 635 to 702, so the limit stays at 512 |
 | `held` after a hardware release | `jh_recov_combine` sets `held` in a formatter result by matching the held slot's number. If a merged retry that lost lock frees the held slot, and a later sector's failed read is held in a slot of the same number before the retry's own result comes out, the retry could be reported with `held` = 1. Found by reading, with no test |
 | Throughput at the edge of the load condition | The younger sector of the active pair now keeps the full budget, which removed every budget stop of `make throughput-model`, but three sectors of 12 in 240,000 were still forced to stop after 11 iterations (large edge chunk 144, small edge chunk 49), because each waits about a gate period to join the pair behind a 7 and a 3 and then runs beside the 7. A solo mode for the older sector in the timeline left one such stop in the large build and was not built. `make throughput` has run chunks 0 and 1 of each build (42 sectors) on earlier heads against the 200 a build of the target |
