@@ -104,8 +104,8 @@ Every figure below was printed by the test named beside it, which `make test` ru
 | Throughput, scheduler timeline alone: 100,000 sectors a build at the edge of the load condition and 20,000 of the design review's patterns | No overrun and no budget stop, 1 forced stop (a sector of 12 stopped after 11 iterations, known issues) | No overrun and no budget stop, 2 forced stops (the same case) | `make throughput-model THROUGHPUT_JOBS=2` (seed 1, head 1b2b77a, whose scheduler and timeline are those of be1438d) |
 | Lock judgement against lost lock (written bits wrong above 4,000, or the frequency register above 400 at a missed mark), first reads of the lock-loss run | small build, 17.6 dB, seeds 1 to 5: 3 of 50 reads lost lock at gains 4 and 9 and 5 of 50 at 5 and 11, every one flagged and no locked read flagged, and none of 16 reads at +-400 ppm lost lock or was flagged (largest F of a locked read 321, largest lock mean 102 against the threshold of 128). Large build, 17.33 dB, seeds 16 to 19: 2 of 40 lost lock, both flagged, none of 8 at +-400 ppm (largest F 356, lock mean 62) | | `make lock-loss MODEL_JOBS=2 LOCK_LOSS_ARGS="--lanes 4 --snr 17.6 --gains 4,9 5,11 --seed 1 --chunks 5 --ppm 400 -400 --ppm-snr 17.6 --ppm-sectors 4"` and `LOCK_LOSS_ARGS="--lanes 8 --snr 17.33 --gains 4,9 --seed 16 --chunks 4 --ppm 400 -400 --ppm-snr 17.33 --ppm-sectors 4"` (model only, head 4964672, whose timing model is that of be1438d), reduced runs |
 | Latency, last sample of a clean sector to its last data beat (limit 1,500) | 872 clocks | 869 clocks | `latency` scenario of `make test-top-long` (`JH_TOP_SCENARIOS=latency`, head 5a3688e) |
-| CI, `.ci/run` on two cores (`taskset -c 0,1`) from a clean clone with an empty HOME, other work on the other six cores (aim 5,400 s, limit 7,200 s) | 4,312 s: install 2 s, lint 61, elab 277, test 3,012 (5,784 s of processor time), formal 80, coverage 5 and mutants 875 | | `taskset -c 0,1` on a copy of `.ci/run` that goes on past a failed step, head a8ff900. The coverage step stopped on a test-plan name that was not a cover point, fixed in the test plan alone, and was run again on the same data. The mutants step was then run alone in the same clone. Head f813d58, before the cuts of the SECDED and saturation runs, the testbench coverage and the decoder's elaboration, and before the three large-build scenarios joined, took 4,835 s (elab 360, test 3,238, mutants 1,051) |
-| RTL coverage, Verilator line and branch points, both builds together (target 90 %), and the test plan's cover points | 99.2 % of 7,233 lines, 99.0 % of 8,635 branches, 109 of 109 cover points hit (108 of them named in the test plan) | | `make test COVERAGE=1` with `make formal COVERAGE=1`, then `make coverage`, in the two-core `.ci/run` on head a8ff900 (lowest unit: jh_vit 97.3 % and 97.1 %) |
+| CI, `.ci/run` from a clean clone with an empty HOME (aim 5,400 s on two cores, limit 7,200 s) | eight cores, with three model jobs beside it: 3,045 s, install 2 s, lint 59, elab 213, test 2,232 (8,010 s of processor time, 2,740 of them in `test_top.py`), formal 107, coverage 9 and mutants 423 (33 rows, 30 killed, 3 proven equivalent) | | head 19bfce4 (the README's head but for this file). Not measured on two cores since head a8ff900, where it took 4,312 s with a test step of 5,784 s of processor time. The test step now takes 8,010 s of processor time, so a two-core run is estimated at about 5,500 to 6,000 s, past the aim (known issues) |
+| RTL coverage, Verilator line and branch points, both builds together (target 90 %), and the test plan's cover points | 99.0 % of 7,429 lines, 98.8 % of 8,891 branches, 115 of 115 cover points hit (110 of them named in the test plan) | | `make test COVERAGE=1` with `make formal COVERAGE=1`, then `make coverage`, in the `.ci/run` of head 19bfce4 (lowest unit: jh_vit 97.3 % and 97.1 %) |
 
 Front-end and timing figures for asperity runs and split reads are in `doc/front_end.rst`.
 
@@ -197,6 +197,6 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | LDPC code | The parity inverse has 50 circulant terms against a floor of 18, and the in-row proximity cycles that in-order filling creates are not reduced. A second search was tried and not taken: its best parity part had 48 terms, and its shifts lowered the proximity 4-cycles from 3,272,542 to 3,271,986 but raised the 6-cycles from 116,736 to 122,880 and the cross-row proximity cycles from 1,053 to 1,315. The in-row cycles come from in-order filling and cannot be removed by shifts, only by interleaving the written order inside each group |
 | Mutants | `dv/mutants.tsv` has 33 rows: 30 test rows and 3 proof rows (M016, M025, M027), and none is waived. The whole table ran on head a8ff900 in 875 s on two cores: `mutants: 33 rows, 30 killed, 3 proven equivalent, 0 waived, 0 not settled`, with the prover controls M032 and M007 rejected. The prover control runs in the large build only, and it is a killed row near the proof row rather than a wrong variant of the proof row's own line. `mutants.py check --follow` takes the nearest line with the old text, which can be the wrong one where a line repeats (`if (!rst_ni) begin`), so a followed row must be checked by eye |
 | Elaboration check | Yosys with slang reports no latch for an `always_comb` block with a missing default (only an `always @*` or `always_latch` block), and ties a variable with no driver to x instead of reporting it, so `make elab` misses both. Verilator's `-Wall` lint reports the first |
-| CI time | `.ci/run` is within the aim of 5,400 s on two cores (above), but about 4,300 s is not far inside it, and a slower two-core machine would eat the margin. The test step is 5,784 s of processor time, of which `test_top.py` takes 2,368 s (two coverage builds of `tb_top` at about 740 s each, then the runs) and `test_sbuf.py` 980 s. The mutant rows take about 1,700 s of processor time, most of it rebuilding the buffer, RS and decoder testbenches with coverage for one test function each. Each SECDED placement keeps its own run, because a shared run could not tell which word kind set `memory_corrected`, and the SECDED and saturation runs still do the writes (about 30 s each), because the block numbers the read tags after the five write descriptors. Every simulation fails after 1,800 s of wall time. Under a load of about 25 on eight cores `test_ldpc.py::test_known_bits` passed 600 s in both builds, against 125 s on the two-core run. A later run of the same copy of `.ci/run` on two cores, on head a56e882 with the rest of the machine loaded to about 12, took 4,464 s in its test step and found 18 failures and 2 collection errors, all in tests that use galois (`test_wenc.py`, `test_model_rs.py`, `test_rsdec.py`). `test_recovery_rate.py` had put `scripts/` on the module path, so `scripts/coverage.py` stood in for the coverage package that numba imports. The test now loads the script by its path, and those five files pass together in one session (73 tests), but the whole script has not been run again on a later head |
+| CI time | `.ci/run` has not been measured on two cores since the lock and split-combining change. Its test step grew from 5,784 to 8,010 s of processor time (the small build's SECDED runs now iterate, and the buffer, scheduler and recovery tests grew), which puts a two-core run at about 5,500 to 6,000 s by estimate, past the aim of 5,400 s and inside the limit of 7,200 s. `test_top.py` (2,740 s) and `test_sbuf.py` (1,596 s) are the largest |
 | Testbench structure | The APB master, the write stream source, the read and status stream sinks and the formatter model are modules of their own under `dv/tb/bfm/`, the ADC model is `dv/tb/top/tb_adc_model.sv`, and the unit families share their set-up through `tb_regs_dut.svh`, `tb_recov_dut.svh` and `tb_sbuf_dut.svh`. `tb_top` reads the sinks' packet and record queues by hierarchical name (`u_read_sink.packet_tag`), because Verilator 5.052 copies a queue passed through a `ref` port. `tb_recov.sv`, `tb_recov_abort.sv` and `tb_pset_traffic.sv` keep their own rising-edge descriptor tasks, and `tb_sbuf.sv` keeps its own `jh_sbuf` instance. The gate-level testbenches repeat the port lists of the unit testbenches, because Icarus does not read the packages they use. Run with `-n 2` and no `--dist loadfile`, the scoreboard tests of one build can read a scoreboard that another worker is still writing |
 | Trace replay | The replay diagnostic of `jh_trace.py` reports front-end sample differences of a few codes "on the DUT's ADC samples" where the main comparison of PI codes and samples matches |
