@@ -171,17 +171,29 @@ macros:
 SYNTH_HOME ?= $(abspath $(BUILD))/synth
 SYNTH_CORES ?= 2
 UNIT ?= jh_rdc
-SYNTH_WORK = $(SYNTH_HOME)/$(UNIT)
+# Build of the flow's top (large or small). A unit with no build parameter of its own, a leaf
+# or the Viterbi engine, is taken at its default widths, which are the large build's.
+FLOW_BUILD ?= large
+FLOW_BUILD_PARAM = $(if $(filter small,$(FLOW_BUILD)),jh_pkg::BUILD_SMALL,jh_pkg::BUILD_LARGE)
+FLOW_HAS_BUILD = $(shell grep -ls 'jh_build_e BUILD' rtl/$(UNIT).sv)
+SYNTH_WORK = $(SYNTH_HOME)/$(UNIT)-$(FLOW_BUILD)
 SYNTH_REPORTS = $(SYNTH_WORK)/reports/asap7/$(UNIT)/base
 FLOW_MAKE = TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-  JH_ROOT=$(CURDIR) JH_TOP=$(UNIT) WORK_HOME=$(SYNTH_WORK) NUM_CORES=$(SYNTH_CORES)
+  JH_ROOT=$(CURDIR) JH_TOP=$(UNIT) JH_BUILD_PARAM=$(FLOW_BUILD_PARAM) WORK_HOME=$(SYNTH_WORK) \
+  NUM_CORES=$(SYNTH_CORES)
 
-.PHONY: synth synth-unit pnr
+.PHONY: synth synth-unit pnr flow-build-check
+
+flow-build-check:
+	@test "$(FLOW_BUILD)" = large -o "$(FLOW_BUILD)" = small || { echo "[flow] FLOW_BUILD is large or small"; exit 1; }
+	@test "$(FLOW_BUILD)" = large -o -n "$(FLOW_HAS_BUILD)" || \
+	  { echo "[flow] $(UNIT) has no build parameter and is taken in the large build only"; exit 1; }
+	@echo "[flow] $(UNIT), $(FLOW_BUILD) build"
 
 synth:
 	$(MAKE) synth-unit UNIT=jh_rdc
 
-synth-unit:
+synth-unit: flow-build-check
 	@test -d "$(FLOW_HOME)" || { echo "[synth] FLOW_HOME does not name the OpenROAD flow"; exit 1; }
 	@mkdir -p $(SYNTH_WORK)
 	@echo "[synth] $(UNIT) in $(SYNTH_WORK)"
@@ -199,7 +211,7 @@ synth-unit:
 # 40,000 cells needs more memory and time than this machine gives a layout.
 PNR_LOGS = $(SYNTH_WORK)/logs/asap7/$(UNIT)/base
 PNR_RESULTS = $(SYNTH_WORK)/results/asap7/$(UNIT)/base
-pnr:
+pnr: flow-build-check
 	@test -d "$(FLOW_HOME)" || { echo "[pnr] FLOW_HOME does not name the OpenROAD flow"; exit 1; }
 	@test "$(UNIT)" != jh_rdc || { echo "[pnr] name a unit with UNIT=<unit>"; exit 1; }
 	@mkdir -p $(SYNTH_WORK)
@@ -220,11 +232,11 @@ pnr:
 
 # Gate-level run of one unit in Icarus, started from X, outside CI. It takes the routed
 # netlist of `make pnr UNIT=<unit>` when there is one, and otherwise the synthesized one of
-# `make synth-unit UNIT=<unit>`. The whole block has no gate testbench, so the default UNIT
-# runs the register unit.
+# `make synth-unit UNIT=<unit>` of the large build, which the gate testbenches assume. The whole
+# block has no gate testbench, so the default UNIT runs the register unit.
 GATE_UNIT = $(if $(filter jh_rdc,$(UNIT)),jh_regs,$(UNIT))
 GATE_TB = tb_$(patsubst jh_%,%,$(GATE_UNIT))_gate
-GATE_RESULTS = $(SYNTH_HOME)/$(GATE_UNIT)/results/asap7/$(GATE_UNIT)/base
+GATE_RESULTS = $(SYNTH_HOME)/$(GATE_UNIT)-large/results/asap7/$(GATE_UNIT)/base
 GATE_NETLIST = $(firstword $(wildcard $(GATE_RESULTS)/6_final.v) $(GATE_RESULTS)/1_2_yosys.v)
 GATE_KIND = $(if $(filter %/6_final.v,$(GATE_NETLIST)),routed,synthesized)
 GATE_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell

@@ -2,6 +2,7 @@
 
 JH_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 JH_TOP ?= jh_rdc
+JH_BUILD_PARAM ?= jh_pkg::BUILD_LARGE
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(JH_TOP)
@@ -13,6 +14,11 @@ export VERILOG_FILES = $(addprefix $(JH_ROOT)/,$(shell grep -v '^//' $(JH_ROOT)/
 # Add the layout wrapper of a leaf, which is kept out of the product file list
 # and read only when JH_TOP names it
 export VERILOG_FILES += $(wildcard $(JH_ROOT)/syn/leaf/$(JH_TOP).sv)
+
+# Select the build at a top that has the parameter
+ifneq ($(shell grep -ls 'jh_build_e BUILD' $(JH_ROOT)/rtl/$(JH_TOP).sv),)
+export VERILOG_TOP_PARAMS = BUILD $(JH_BUILD_PARAM)
+endif
 
 export VERILOG_INCLUDE_DIRS = $(JH_ROOT)/rtl
 export VERILOG_DEFINES = -D JH_ASAP7_MACROS

@@ -20,8 +20,20 @@ set output_min_delay -20
 # Clock
 create_clock -name clk -period $clk_period [get_ports $clk_port_name]
 
+# Setup uncertainty covers 2% of the period for the cycle-to-cycle jitter of the
+# sample clock, which the divider passes through unchanged. Hold uncertainty
+# covers skew between this tree and the neighbour's, which the flow cannot see.
+set_clock_uncertainty -setup 62 [get_clocks clk]
+set_clock_uncertainty -hold 20 [get_clocks clk]
+
 # Port delays
 set data_inputs [all_inputs -no_clocks]
+
+# Ports see a neighbour's weakest placed buffer (BUFx2, about 0.5 fF an input)
+# and drive a wire plus a few such inputs, taken as 4 fF
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 4 [all_outputs]
+
 set_input_delay -max $io_max_delay -clock clk $data_inputs
 set_input_delay -min $input_min_delay -clock clk $data_inputs
 set_output_delay -max $io_max_delay -clock clk [all_outputs]

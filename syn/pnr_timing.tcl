@@ -83,9 +83,16 @@ set lines [list \
   [format "cells %d, cell area %.1f um2, macros %d, macro area %.1f um2" \
     $logic_cells $cell_area $macros $macro_area] \
   [format "die %.1f um2, core %.1f um2, utilization %.1f%%" $die_area $core_area $utilization]]
+set failures {}
 foreach corner $::env(CORNERS) {
   set setup [sta::worst_slack -corner $corner -max]
   set hold [sta::worst_slack -corner $corner -min]
+  if {$setup < 0} {
+    lappend failures [format "setup slack %.1f ps at corner %s" $setup $corner]
+  }
+  if {$hold < 0} {
+    lappend failures [format "hold slack %.1f ps at corner %s" $hold $corner]
+  }
   lappend lines [format "corner %s worst setup slack %.1f ps, worst hold slack %.1f ps" \
     $corner $setup $hold]
   set power_file $::env(REPORTS_DIR)/pnr_power_$corner.rpt
@@ -113,7 +120,17 @@ report_checks -path_delay max -corner WC -group_path_count 5 -endpoint_path_coun
 report_checks -path_delay min -corner BC -group_path_count 3 -endpoint_path_count 1 \
   -digits 1 >> $report
 
+# Fail on any open net, router DRC violation or negative slack
 if {$open_nets > 0} {
-  error "pnr_timing: $open_nets nets are not routed"
+  lappend failures "$open_nets nets are not routed"
+}
+if {$drc_errors > 0} {
+  lappend failures "$drc_errors router DRC violations"
+}
+if {[llength $failures] > 0} {
+  foreach failure $failures {
+    puts "pnr_timing: failed, $failure"
+  }
+  error "pnr_timing: [llength $failures] sign-off checks failed"
 }
 puts "pnr_timing: done"
