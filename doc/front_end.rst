@@ -557,7 +557,7 @@ jump reaches the equalized samples at gate position
 (b_J + ``plant_delay`` + 4) L, which is 192 in the large build and 120 in the
 small build with ``plant_delay`` = 4. A preamble of about 320 bits (large)
 or 256 bits (small) leaves 128 bits of acquisition after the jump, and the
-unit tests use 512. With the reset value of 128 bits the large build jumps
+unit tests use 512. With a preamble of 128 bits the large build jumps
 inside the mark and only the tracking loop adjusts the phase.
 
 Split sectors

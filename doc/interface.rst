@@ -376,7 +376,8 @@ One sector on ``nrz_o`` is, in order:
    first,
 #. written codeword bits 0 .. secondary_offset-1,
 #. the secondary mark, ``mark_len`` bits of ``mark_secondary`` in the same
-   order,
+   order (with ``secondary_offset`` = 35,328 it follows the last codeword bit,
+   and above 35,328 it is not written),
 #. written codeword bits secondary_offset .. 35,327,
 #. the postamble, ``postamble_bits`` bits of the 2T pattern, starting at
    1, 1, 0, 0.
@@ -397,8 +398,8 @@ Split sectors
 A descriptor with ``split`` = 1 describes a sector that a servo wedge cuts into
 two fragments, each with its own gate pulse. The first fragment is written as
 above but ends after written codeword bit split_bit-1 (marks are not counted),
-and the 2T pattern follows until the gate falls.
-The second fragment starts at the next rise of the same gate with
+and the 2T pattern follows until the gate falls. The phase of that pattern
+after the last codeword bit is not specified. The second fragment starts at the next rise of the same gate with
 ``split_preamble_bits`` bits of 2T preamble, the primary mark, and written
 codeword bits split_bit onwards. The secondary mark stays at its own offset in
 whichever fragment holds it, and the postamble ends the second fragment.
@@ -478,9 +479,10 @@ A gate rise is taken in a cycle in which the gate is high and was low in the
 previous cycle. It pairs with the oldest queued descriptor of its own op, even
 if a descriptor of the other op is older. A descriptor accepted in cycle c can
 pair with a gate rise taken in cycle c+1 or later. The second fragment of a
-split sector does not take a descriptor.
+split sector does not take a descriptor and is never a gate error.
 
-A gate rise is a gate error when any of these holds:
+A gate rise that would take a descriptor is a gate error when any of these
+holds:
 
 * no descriptor of its op is queued,
 * its op is disabled (``CTRL.READ_ENABLE`` or ``CTRL.WRITE_ENABLE`` is 0),
@@ -495,8 +497,10 @@ error or a soft reset) it ignores every gate without raising further errors,
 holds ``desc_ready_o`` low, and discards every queued descriptor, reporting
 their tags in ``FLUSH_RANGE``. Sectors already started run to completion after
 a gate error. You re-arm the block by writing ``CTRL.REARM`` with the
-formatter stopped. The rearm is taken only while ``STATUS.ARMED`` = 0 and
-``STATUS.FLUSHING`` = 0, and it restarts the tags at 0.
+formatter stopped. The rearm is judged in its access phase and is taken only
+while ``STATUS.ARMED`` = 0 and ``STATUS.FLUSHING`` = 0, and it restarts the
+tags at 0. ``STATUS.FLUSHING`` still reads 1 in the clock of ``EV_FLUSHED``, so
+a rearm whose access phase falls in that clock is ignored.
 
 Write packets
 ~~~~~~~~~~~~~
@@ -524,11 +528,18 @@ written for the whole gate, the result is ``SC_UNDERRUN`` and the packet is
 discarded when it arrives.
 
 A write result goes to the formatter once per write descriptor whose gate
-rose. It is ``SC_WRITTEN``, ``SC_UNDERRUN`` or ``SC_ABORTED`` (the gate fell
-before the last postamble bit, other than at the split of a split sector) in
-the cycle after ``nrz_enable_o`` falls at the end of the sector's last gate.
-A ``SC_WRITE_ERROR`` result is given as soon as the packet is found bad,
-which can be before the gate rises. Write sectors have no status record on the
+rose, in the cycle after ``nrz_enable_o`` falls at the end of the sector's last
+gate. It is ``SC_UNDERRUN`` for an underrun. Otherwise it is ``SC_ABORTED`` when
+the last gate is high for fewer than ceil(B / L) clocks, counting the clock of
+its rise, where B is the number of bits that gate writes (preamble, marks,
+codeword bits and postamble), and ``SC_WRITTEN`` when it is high for at least
+that many. A fall at the split of a split sector is not an abort.
+
+A ``SC_WRITE_ERROR`` result is given as soon as the packet is found bad, which
+can be before the gate rises. A write whose packet is found bad before its gate
+rises gets ``SC_WRITE_ERROR`` alone. One whose gate rises first gets its gate's
+result alone (``SC_UNDERRUN`` for a rise before the TLAST transfer), because
+the packet of an underrun is discarded unchecked. Write sectors have no status record on the
 status stream.
 
 Read stream and status record
@@ -607,7 +618,10 @@ must pair records and packets by order, not by time.
 ``exit_reason`` is 0 and ``iterations`` is 0 for a sector that did not enter
 the loop. The RS decoder document gives ``cause``, ``rs_errors`` and
 ``rs_erasures`` for every case. The LBA enters the sector only through the CRC
-preset, so a read of the wrong sector fails the CRC check. It is reported with
+preset, LBA[31:0] ^ {LBA[47:32], 16'h0000}, so a read of another sector fails
+the CRC check only when the two presets differ. LBAs that differ by
+{X, X, 16'h0000} share a preset, and a read of one as the other gives
+``SC_OK`` with the other's data. A read whose preset differs is reported with
 ``cause`` = 3 when the written and expected LBAs differ in bits 15 to 0 only,
 and with ``cause`` = 2 when they differ in any of bits 47 to 16.
 
@@ -706,9 +720,10 @@ s, then copies the whole shadow to the active copy in one clock and raises
 ``EV_COMMIT_DONE``. A sector therefore sees one set from start to finish.
 
 The descriptor names the set. A read sector uses the active values at its gate
-rise and holds the set from then until its formatter result is given. A write
-sector holds its set from the acceptance of its descriptor until its formatter
-result is given. A commit between a descriptor's acceptance and its read
+rise and holds the set from then through the clock of its formatter result. A
+write sector holds its set from the acceptance of its descriptor through the
+clock of its formatter result. A soft reset releases every set at its pulse. A
+commit between a descriptor's acceptance and its read
 gate is allowed, and the sector uses the new values.
 
 A combining retry may name another set, but if its target or FIR initial taps
@@ -811,7 +826,7 @@ Register map
      - Active copy of parameter set s, words 0 .. 18
 
 Access RC means the register reads normally and any write (with at least one
-strobe set) clears it to 0. Every other address, including words 18 to 31 of
+strobe set) clears it to 0. Every other address, including words 19 to 31 of
 each parameter-set window, is unmapped.
 
 ID (0x000)
@@ -996,11 +1011,14 @@ FLUSH_RANGE (0x014)
      - W1C
      - A range has been reported since ``VALID`` was last cleared
 
-A report sets ``VALID`` and overwrites ``FIRST`` and ``LAST``. After a gate
+A report sets ``VALID`` and overwrites ``FIRST`` and ``LAST``. It can be read
+from the third clock after the gate-error rise or the soft reset pulse, two
+clocks after ``EV_GATE_ERROR``. After a gate
 error the range covers the queued descriptors. After a soft reset ``FIRST`` is
-the oldest accepted tag that has no formatter result by the end of the pulse
-clock, other than the sector whose packet is closed, and ``LAST`` is the newest
-accepted tag. Every tag from ``FIRST`` to
+the oldest tag that the soft reset discards and ``LAST`` is the newest accepted
+tag. A read whose TLAST transfers in the pulse clock or before keeps its record
+and formatter result and is not discarded, even though its formatter result
+comes after the pulse clock, and neither is the sector whose packet is closed. Every tag from ``FIRST`` to
 ``LAST``, modulo 256, that never produces a status record or a formatter
 result was discarded. Nothing is reported when no tag was discarded. Writes to
 bits other than ``VALID`` are ignored.
@@ -1009,8 +1027,8 @@ COMMIT (0x018)
 ~~~~~~~~~~~~~~
 
 Writing 1 to bit s (s = 0 .. 3) requests a commit of set s. Reading returns the
-pending requests in bits 3:0. A request for a set that is already pending has
-no further effect.
+pending requests in bits 3:0. Writing 0 to a bit has no effect, and a request
+for a set that is already pending has no further effect.
 
 A request is pending from the clock after its access phase. The set is copied
 at the end of the first clock in which it is pending and not busy, and
@@ -1391,8 +1409,9 @@ Combining
 ~~~~~~~~~
 
 When a read with ``combine`` = 1 fails, its slot is held for combining instead
-of being freed and its formatter result has ``held`` = 1. At most one slot is
-held. A later read with ``combine`` = 1 lands in a free slot like any read,
+of being freed. Its formatter result has ``held`` = 1 only when the slot is
+still held in the clock of that result, so a ``RELEASE_HELD`` that frees it
+earlier gives ``held`` = 0. At most one slot is held. A later read with ``combine`` = 1 lands in a free slot like any read,
 and once its data origin is known it is merged into the held slot, and the
 combined sector is decoded with ``reads`` one higher. The SISO weights each
 error event's energy and bias terms by the read counts of the bits the event
@@ -1558,9 +1577,10 @@ Errors
        E = origin + the fragment's codeword bits - 1, plus ``mark_len`` when
        the secondary mark lies before its last codeword bit, is the stream
        position of its last codeword bit. A whole sector has 35,328 codeword
-       bits and holds the secondary mark when ``secondary_offset`` < 35,328.
-       A second fragment has 35,328 - ``split_bit`` bits and holds it when
-       ``split_bit`` <= ``secondary_offset`` < 35,328. The gate falls early
+       bits, and its secondary mark lies before its last codeword bit when
+       ``secondary_offset`` < 35,328. A second fragment has
+       35,328 - ``split_bit`` bits, and the mark lies before its last codeword
+       bit when ``split_bit`` <= ``secondary_offset`` < 35,328. The gate falls early
        when it is high for fewer than ceil((b_W L + E + 1) / L) clocks,
        counting the clock of its rise, where b_W L is the gate position of stream
        position 0 (the search window's first block, as in the front-end

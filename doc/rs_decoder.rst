@@ -207,9 +207,8 @@ last beat of a sector is accepted, with the same code as the status record.
 The status record is queued at that moment, so every record follows its data,
 records are in tag order and there is exactly one per sector.
 
-The decoder pulses these events: ``EV_READ_DONE`` for SC_OK, ``EV_READ_FAILED``
-for SC_FAILED and SC_MEM_ERROR, ``EV_CORRECTED`` for SC_OK with a nonzero count,
-and ``EV_FLUSHED`` for a closed packet.
+The decoder raises the per-record events of each status record, and
+``EV_FLUSHED`` for a closed packet, as the interface's event table gives them.
 
 Flush
 -----

@@ -456,9 +456,10 @@ takes the held slot at its arrival. Either way its own slot is freed at that
 moment, and its release carries ``reads`` equal to the held slot's read count
 minus one. The combined sector then runs the loop from the held slot, and when
 it leaves, the slot returns to ``OWN_HELD`` and waits for its RS result as
-above. A merged retry that arrives clean also waits for its RS result. A merged
-retry that misses its mark or is aborted still counts, because the merge added
-only the samples that it wrote.
+above. A merged retry that arrives clean also waits for its RS result. A whole
+retry that finds no mark is not merged and does not count. A merged retry that
+is aborted, and a split retry with one fragment placed, still count, because
+the merge added only the samples that they wrote.
 
 Reads that lost lock
 ~~~~~~~~~~~~~~~~~~~~
@@ -494,7 +495,7 @@ late request frees that new slot by the rules of the table below.
    * - RS failure of that read
      - kept
    * - The fourth read leaves the loop, arrives or is closed
-     - freed at once
+     - freed at once, or at the end of its merge if that is later
    * - A merged retry with the lock-loss flag
      - freed as stated above
    * - A combined read with a fragment that found no mark leaves the loop
