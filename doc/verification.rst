@@ -419,7 +419,8 @@ Run ``make test COVERAGE=1`` and then ``make coverage``. The tests are built
 with Verilator line, branch and user coverage, and every run writes its counts
 under the build folder. ``scripts/coverage.py`` merges them, applies the
 exclusions of ``dv/coverage_exclusions.tsv`` (each with its reason) and prints
-the line and branch figures of every unit against the 90 % target. It then
+the line and branch figures of every unit against the 90 % target, which each
+unit must meet as well as the totals. CI fails on any miss. It then
 prints the hit count of every cover point of the RTL, summed over all runs
 and over every instance of its module. The ``tb_top`` sources and the
 bus-functional models are placed between ``coverage_off`` and ``coverage_on``
@@ -431,8 +432,9 @@ here as ``module.label``. The report fails as follows:
 
 * It exits with 2 (cannot run) when a cover point named in this document is
   missing from the coverage data, for example after a rename.
-* It exits with 1 (target missed) when a line or branch total is under 90 %
-  or when a cover point of the RTL was never hit. A cover point of a module
+* It exits with 1 (target missed) when the line or branch figure of any unit,
+  or either total, is under 90 %, or when a cover point of the RTL was never
+  hit. A cover point of a module
   that no run built counts as never hit.
 
 Mutants

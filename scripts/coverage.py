@@ -6,8 +6,8 @@ files under rtl/, applies the exclusions of dv/coverage_exclusions.tsv and print
 and branch figures per unit and in all against the 90 % target. Then prints the hit count
 of every cover point of the RTL and of the test plan, doc/verification.rst.
 
-Exit status: 0 when both totals meet the target and every cover point was hit, 1 when a
-total is short or a cover point was never hit, 2 when the check cannot run (no data, a
+Exit status: 0 when every unit and both totals meet the target and every cover point was
+hit, 1 when a unit or a total is short or a cover point was never hit, 2 when the check cannot run (no data, a
 tool missing, an entry it cannot parse, an exclusion that names no line, or a cover point
 of the test plan that the data does not hold).
 """
@@ -184,11 +184,17 @@ def main():
 
     print(f"{'unit':10} {'lines':>16} {'branches':>16}")
     totals = [0, 0, 0, 0]
+    short_units = []
     for unit in sorted(units):
         tally = units[unit]
         totals = [a + b for a, b in zip(totals, tally)]
-        print(f"{unit:10} {tally[0]:6}/{tally[1]:<6} {percent(tally[0], tally[1]):5.1f}% "
-              f"{tally[2]:6}/{tally[3]:<6} {percent(tally[2], tally[3]):5.1f}%")
+        unit_lines = percent(tally[0], tally[1])
+        unit_branches = percent(tally[2], tally[3])
+        short = unit_lines < TARGET or unit_branches < TARGET
+        if short:
+            short_units.append(unit)
+        print(f"{unit:10} {tally[0]:6}/{tally[1]:<6} {unit_lines:5.1f}% "
+              f"{tally[2]:6}/{tally[3]:<6} {unit_branches:5.1f}%{'  under target' if short else ''}")
     line_figure = percent(totals[0], totals[1])
     branch_figure = percent(totals[2], totals[3])
     print(f"{'all':10} {totals[0]:6}/{totals[1]:<6} {line_figure:5.1f}% "
@@ -217,9 +223,12 @@ def main():
     for point in never:
         print(f"[coverage] never hit: {point}{' (not built by any run)' if point not in points else ''}")
 
-    met = line_figure >= TARGET and branch_figure >= TARGET
+    for unit in short_units:
+        print(f"[coverage] unit under the {TARGET:.0f} % target: jh_{unit}")
+    met = line_figure >= TARGET and branch_figure >= TARGET and not short_units
     print(f"coverage: lines {line_figure:.1f}%, branches {branch_figure:.1f}%, target {TARGET:.0f}%"
-          f" {'met' if met else 'not met'}, {len(never)} cover points never hit")
+          f" {'met' if met else 'not met'}, {len(short_units)} units under it,"
+          f" {len(never)} cover points never hit")
     return 0 if met and not never else 1
 
 
