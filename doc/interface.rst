@@ -1398,8 +1398,8 @@ combined sector is decoded with ``reads`` one higher. The SISO weights each
 error event's energy and bias terms by the read counts of the bits the event
 covers, and leaves filter taps and prior costs unscaled. The held slot is
 released by RS success of a combined read, by the fourth read, by a merged
-retry that lost lock, by ``CTRL.RELEASE_HELD``, by a soft reset or by a
-hardware reset. If a slot is
+retry that lost lock, by a combining read of another sector, by
+``CTRL.RELEASE_HELD``, by a soft reset or by a hardware reset. If a slot is
 already held when another combining read fails, the new slot is freed.
 
 The hold starts in the clock the failed read leaves the loop, if no slot is
@@ -1429,12 +1429,20 @@ leaves the loop, and that sector is still decoded combined.
 A combining read joins the held slot only if, at its gate rise, the held
 read's formatter result has been given with ``held`` = 1, the slot is still
 held with fewer than four reads, no other combining read is being merged or
-decoded, and its target and FIR initial taps equal in value those of the held
-read. The held read's values are taken when its formatter result is given, so
-a commit to its set after that result counts as a difference. A combining read
-that meets a held slot and cannot join it is decoded alone and is never held.
-Any other combining read, including one whose gate rises before the held
-read's result, is decoded alone and is held if it fails while no slot is held.
+decoded until its formatter result, and its LBA, target and FIR initial taps
+equal in value those of the held read. The held read's values are taken when
+its formatter result is given, so a commit to its set after that result counts
+as a difference. A combining read of the same LBA that meets a held slot and
+cannot join it is decoded alone and is never held. A combining read of another
+LBA that meets the held slot with no combining read being merged or decoded
+releases it by the path of ``CTRL.RELEASE_HELD``, the request given one clock
+after its gate rise. That read keeps ``combine`` = 1 and is a first read,
+decoded from its own samples with ``reads`` = 0 and held if it fails. A
+combining read of another LBA whose gate rises while a combining read is being
+merged or decoded is decoded alone and is never held. Any other combining
+read, including one whose gate rises before the held read's result, is decoded
+alone and is held if it fails while no slot is held. A read with ``combine`` =
+0 never joins or releases the held slot.
 A read with ``split`` = 1 combines like any other. Each fragment of a split
 retry is merged at its own origin, so the bits before ``split_bit`` come from
 its first fragment and the rest from its second, and a fragment in which no
@@ -1461,7 +1469,10 @@ last sample. The scheduler document gives the exact clock of the merge's end.
 The formatter result has ``held`` = 1 for a combining read that ends
 ``SC_FAILED`` or ``SC_MEM_ERROR`` while its own slot, or for a merged read the
 held slot, stays held. The fourth read of a held slot, a read that ends in any
-other code and a read that fails while another slot is held give ``held`` = 0.
+other code, a read that fails while another slot is held, a read with
+``timing_lost`` = 1 and a merged read whose held slot was released before its
+result give ``held`` = 0, even when a later read holds a slot of the same
+number by then.
 You can therefore count the reads of a held sector from its formatter results,
 and the status record's ``reads`` field gives the same count minus one.
 
@@ -1490,6 +1501,12 @@ retries. The procedure for each sector is:
 You must count the reads of the sector yourself to stop at four, because the
 held slot counts its reads from one again after a read that lost lock gives it
 up. The ``unsatisfied`` count of a failed read does not enter the procedure.
+
+The procedure can end with the slot still held, when the sector's last read was
+not merged (it found no mark, was not stored or could not join). The first
+combining read of the next sector releases that slot at its gate rise, so it is
+never combined with the samples of another sector. Plain reads leave the slot
+held, and you can write ``CTRL.RELEASE_HELD`` to give it back to them sooner.
 
 The hardware applies these rules to reads with ``timing_lost`` = 1:
 

@@ -499,7 +499,8 @@ late request frees that new slot by the rules of the table below.
      - freed as stated above
    * - A combined read with a fragment that found no mark leaves the loop
      - freed at once
-   * - ``release_held_i`` while no merge or combined read uses it
+   * - ``release_held_i`` (``CTRL.RELEASE_HELD``, or ``jh_recov`` for a
+       combining read of another sector) while no merge or combined read uses it
      - freed on the next cycle
    * - ``release_held_i`` during a merge
      - freed at ``combine_done_i``, and the retry runs from its own slot with

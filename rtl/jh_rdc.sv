@@ -141,6 +141,7 @@ module jh_rdc
   logic                                              rs_success;
   logic                                              held_valid;
   jh_slot_t                                          held_slot;
+  logic                                              release_held;
 
   // SISO to buffer
   logic                                              siso_read;
@@ -289,6 +290,7 @@ module jh_rdc
       .combine_source_o   (combine_source),
       .combine_target_o   (combine_target),
       .combine_done_i     (combine_done),
+      .release_held_o     (release_held),
       .flush_range_valid_o(flush_range_valid),
       .flush_first_o      (flush_first),
       .flush_last_o       (flush_last),
@@ -438,7 +440,7 @@ module jh_rdc
       .entry_free_valid_i   (entry_free_valid),
       .entry_free_i         (entry_free),
       .rs_success_i         (rs_success),
-      .release_held_i       (ctrl.release_held),
+      .release_held_i       (release_held),
       .held_valid_o         (held_valid),
       .held_slot_o          (held_slot),
       .combine_valid_i      (combine_valid),

@@ -61,6 +61,7 @@ module jh_recov
     output jh_slot_t       combine_source_o,
     output jh_slot_t       combine_target_o,
     input  logic           combine_done_i,
+    output logic           release_held_o,
 
     // Registers
     output logic                 flush_range_valid_o,
@@ -167,6 +168,7 @@ module jh_recov
   logic            [  STATUS_PTR_W:0] status_count_q;
   jh_fmt_status_t                     read_result;
   logic                               read_held;
+  logic                               hold_release;
 
   // Look at both queue heads
   assign read_head   = read_queue_q[read_head_q];
@@ -530,6 +532,7 @@ module jh_recov
       .rd_tag_i        (head_sector.tag),
       .rd_combine_i    (head_sector.combine),
       .rd_split_i      (head_sector.split),
+      .rd_lba_i        (head_sector.lba),
       .rd_target_i     (head_set.target),
       .rd_fir_i        (head_set.fir_init),
       .rd_combine_o    (start_combine),
@@ -544,12 +547,17 @@ module jh_recov
       .combine_target_o(combine_target_o),
       .combine_done_i  (combine_done_i),
       .release_held_i  (ctrl_i.release_held),
+      .hold_release_o  (hold_release),
       .done_valid_i    (done_valid_i),
       .done_tag_i      (done_i.tag),
       .done_code_i     (done_i.code),
+      .done_lost_i     (done_i.timing_lost),
       .done_set_i      (pset_of_tag_q[done_i.tag]),
       .done_held_o     (read_held)
   );
+
+  // Release the held slot on request or for a combining read of another sector
+  assign release_held_o = ctrl_i.release_held | hold_release;
 
   // Mark a held read in its formatter result
   always_comb begin

@@ -14,6 +14,7 @@ module jh_recov_combine
     input  jh_tag_t                              rd_tag_i,
     input  logic                                 rd_combine_i,
     input  logic                                 rd_split_i,
+    input  logic [LBA_W-1:0]                     rd_lba_i,
     input  logic [TARGET_TAPS-1:0][TARGET_W-1:0] rd_target_i,
     input  logic [   FIR_TAPS-1:0][FIR_COEF_W-1:0] rd_fir_i,
     output logic                                 rd_combine_o,
@@ -32,11 +33,13 @@ module jh_recov_combine
     output jh_slot_t combine_target_o,
     input  logic     combine_done_i,
     input  logic     release_held_i,
+    output logic     hold_release_o,
 
     // Read results in tag order
     input  logic        done_valid_i,
     input  jh_tag_t     done_tag_i,
     input  jh_code_e    done_code_i,
+    input  logic        done_lost_i,
     input  jh_pset_id_t done_set_i,
     output logic        done_held_o
 );
@@ -44,6 +47,7 @@ module jh_recov_combine
   `include "jh_assert.svh"
 
   localparam int unsigned TAGS = 1 << TAG_W;
+  localparam int unsigned SLOTS = 1 << SLOT_W;
   localparam int unsigned HOLD_READS_W = $clog2(READ_COUNT_MAX);
   localparam logic [HOLD_READS_W-1:0] READS_LAST = HOLD_READS_W'(READ_COUNT_MAX - 1);
 
@@ -64,6 +68,8 @@ module jh_recov_combine
   jh_slot_t                        slot_q             [TAGS];
   logic                            take_pending_q;
   jh_tag_t                         take_tag_q;
+  logic         [     LBA_W-1:0]   take_lba_q;
+  logic         [     LBA_W-1:0]   slot_lba_q         [SLOTS];
   logic                            done_read;
 
   // Held slot as seen by this unit
@@ -71,6 +77,10 @@ module jh_recov_combine
   logic         [HOLD_READS_W-1:0]  hold_reads_q;
   target_t                          hold_target_q;
   fir_t                             hold_fir_q;
+  logic         [     LBA_W-1:0]    hold_lba_q;
+  logic                             hold_met;
+  logic                             other_sector;
+  logic                             hold_release_q;
 
   // The one combining retry in flight
   retry_state_e                     retry_state_q;
@@ -84,6 +94,7 @@ module jh_recov_combine
   logic                             retry_merged_q;
   logic                             retry_dropped_q;
   logic                             retry_reported_q;
+  logic                             retry_released_q;
   jh_slot_t                         retry_source_q;
   jh_slot_t                         retry_target_q;
   logic                             merge;
@@ -92,23 +103,37 @@ module jh_recov_combine
   logic                             merge_dropped;
   logic                             hold_ends;
 
-  // Decide at the gate rise whether the read joins the held slot
-  assign merge = rd_combine_i && hold_known_q && held_valid_i &&
-      retry_state_q == RETRY_IDLE && hold_reads_q != READS_LAST &&
+  // Decide at the gate rise whether the read joins the held slot or releases it
+  assign hold_met = rd_combine_i && hold_known_q && held_valid_i && retry_state_q == RETRY_IDLE;
+  assign other_sector = hold_met && rd_lba_i != hold_lba_q;
+  assign merge = hold_met && rd_lba_i == hold_lba_q && hold_reads_q != READS_LAST &&
       rd_target_i == hold_target_q && rd_fir_i == hold_fir_q;
 
   // A combining read that meets a held slot it cannot join is decoded alone
-  assign rd_combine_o = rd_combine_i && (merge || !(hold_known_q && held_valid_i));
+  assign rd_combine_o = rd_combine_i && (merge || other_sector || !(hold_known_q && held_valid_i));
+
+  // Release the held slot for a combining read of another sector, by the path of RELEASE_HELD
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_release_q <= 1'b0;
+    end else begin
+      hold_release_q <= rd_take_i && other_sector && !flush_i;
+    end
+  end
+
+  assign hold_release_o = hold_release_q;
 
   // Record each read's flag and slot, the slot one clock after the gate rise
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       take_pending_q <= 1'b0;
       take_tag_q     <= '0;
+      take_lba_q     <= '0;
     end else begin
       take_pending_q <= rd_take_i && !flush_i;
       if (rd_take_i) begin
         take_tag_q <= rd_tag_i;
+        take_lba_q <= rd_lba_i;
       end
     end
   end
@@ -119,12 +144,15 @@ module jh_recov_combine
       stored_q[rd_tag_i]  <= 1'b0;
     end
     if (take_pending_q && fe_store_i) begin
-      stored_q[take_tag_q] <= 1'b1;
-      slot_q[take_tag_q]   <= fe_slot_i;
+      stored_q[take_tag_q]  <= 1'b1;
+      slot_q[take_tag_q]    <= fe_slot_i;
+      slot_lba_q[fe_slot_i] <= take_lba_q;
     end
   end
 
   // Flag a failed combining read that owns the held slot in its formatter result
+  // A read that lost lock is never held, and a merged retry is not either once the slot it
+  // joined has been released, because a later sector can hold a slot of the same number.
   assign done_read  = done_valid_i && done_code_i != SC_FLUSHED;
   assign done_retry = retry_state_q != RETRY_IDLE && done_tag_i == retry_tag_q;
 
@@ -134,7 +162,8 @@ module jh_recov_combine
     done_held_o = done_read && (done_code_i == SC_FAILED || done_code_i == SC_MEM_ERROR) &&
         combine_q[done_tag_i] &&
         stored_q[done_tag_i] && held_valid_i && held_slot_i == decode_slot &&
-        !(done_retry && retry_merged_q && hold_reads_q == READS_LAST);
+        !done_lost_i &&
+        !(done_retry && retry_merged_q && (hold_reads_q == READS_LAST || retry_released_q));
   end
 
   // Step the retry from gate rise through merge to its result
@@ -198,6 +227,7 @@ module jh_recov_combine
       retry_merged_q   <= 1'b0;
       retry_dropped_q  <= 1'b0;
       retry_reported_q <= 1'b0;
+      retry_released_q <= 1'b0;
       retry_source_q   <= '0;
       retry_target_q   <= '0;
     end else if (flush_i) begin
@@ -216,6 +246,7 @@ module jh_recov_combine
         retry_merged_q   <= 1'b0;
         retry_dropped_q  <= 1'b0;
         retry_reported_q <= 1'b0;
+        retry_released_q <= 1'b0;
         retry_target_q   <= held_slot_i;
       end
       if (retry_state_q == RETRY_SLOT) begin
@@ -243,6 +274,9 @@ module jh_recov_combine
       end
       if (done_read && done_retry) begin
         retry_reported_q <= 1'b1;
+      end
+      if (retry_state_q != RETRY_IDLE && retry_merged_q && !held_valid_i) begin
+        retry_released_q <= 1'b1;
       end
     end
   end
@@ -278,11 +312,13 @@ module jh_recov_combine
     end
   end
 
-  // Keep the held read's equalizer values, as its set can be committed again after its result
+  // Keep the held read's sector and equalizer values, as its set can be committed again after
+  // its result
   always_ff @(posedge clk_i) begin
     if (done_held_o && !(done_retry && retry_merged_q)) begin
       hold_target_q <= psets_i[done_set_i].target;
       hold_fir_q    <= psets_i[done_set_i].fir_init;
+      hold_lba_q    <= slot_lba_q[held_slot_i];
     end
   end
 
@@ -293,6 +329,7 @@ module jh_recov_combine
   `JH_ASSERT(done_only_in_merge, clk_i, rst_ni, combine_done_i |-> combine_valid_o)
   `JH_ASSERT(merge_into_other_slot, clk_i, rst_ni,
              combine_valid_o |-> combine_source_o != combine_target_o)
+  `JH_ASSERT(release_outside_merge, clk_i, rst_ni, hold_release_o |-> !combine_valid_o)
 
   // Combining cases
   `JH_COVER(aborted_retry_merged, clk_i, rst_ni,
@@ -303,8 +340,11 @@ module jh_recov_combine
   `JH_COVER(fourth_read_merged, clk_i, rst_ni,
             merge_finished && hold_reads_q == READS_LAST - 1'b1)
   `JH_COVER(retry_cannot_join, clk_i, rst_ni,
-            rd_take_i && rd_combine_i && hold_known_q && held_valid_i &&
-            retry_state_q == RETRY_IDLE && hold_reads_q != READS_LAST &&
+            rd_take_i && hold_met && rd_lba_i == hold_lba_q && hold_reads_q != READS_LAST &&
             (rd_target_i != hold_target_q || rd_fir_i != hold_fir_q))
+  `JH_COVER(other_sector_releases, clk_i, rst_ni, rd_take_i && other_sector)
+  `JH_COVER(merged_retry_released, clk_i, rst_ni,
+            done_read && done_retry && retry_merged_q && retry_released_q && held_valid_i &&
+            held_slot_i == retry_target_q)
 
 endmodule

@@ -979,10 +979,18 @@ class Scheduler:
             return
         if clock - result - FORMATTER_CLOCKS < JOIN_MARGIN:
             sector["notes"].append("gate rise near the held read's formatter result")
+
+        # A retry counts as in flight until its formatter result, which follows its RS result
+        idle = held["busy"] is None and held["pending"] is None
+        if idle and sector["lba"] != held["lba"]:
+            # A read of another sector releases the slot by the path of RELEASE_HELD, the
+            # request one clock after the rise, and is then a first read
+            self.release_held(clock + 1)
+            return
         pset, own = sector["pset"], held["pset"]
         same = (target_of(pset) == target_of(own)
                 and list(pset["fir_init"]) == list(own["fir_init"]))
-        if same and held["reads"] < READS_MAX and held["busy"] is None:
+        if same and sector["lba"] == held["lba"] and held["reads"] < READS_MAX and idle:
             sector["join"] = True
             held["busy"] = sector
         else:
@@ -1045,7 +1053,8 @@ class Scheduler:
                 and not sector.get("never_hold") and not sector.get("timing_lost")
                 and not sector.get("unmarked_fragment")):
             detection = sector["detection"]
-            self.held = {"slot": sector["slot"], "pset": sector["pset"], "reads": 0,
+            self.held = {"slot": sector["slot"], "pset": sector["pset"], "lba": sector["lba"],
+                         "reads": 0,
                          "frame": sector["loop"].frame(), "owner": None, "busy": None,
                          "pending": sector, "base": detection.origin - detection.mark_len,
                          "layout": slot_layout(detection, self.lanes)}

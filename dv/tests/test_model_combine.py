@@ -235,3 +235,77 @@ def test_aborted_retry_that_lost_lock_releases_the_slot(monkeypatch):
     assert column(results, "reads") == [0, 0, 0]
     assert results[2]["sector"]["loop"].count.max() == 1
     assert scheduler.held is not None
+
+
+# Join and release by sector: a read of another sector never joins the held slot, and a combining
+# one releases it at its gate rise and is then a first read
+
+def sector_reads(monkeypatch, plan):
+    """Reads of several sectors with combine set, one per (lba, data seed, flips, damaged marks,
+    SNR), each well after the result of the one before, with lock kept throughout."""
+    lanes = LOCK_LANES
+    pset = jh_scenarios.combine_pset()
+    spacing = 3 * jh_model.gate_period(lanes)
+    reads, segments = [], []
+    for index, (lba, seed, flips, damaged, snr_db) in enumerate(plan):
+        rng = np.random.default_rng(seed)
+        data = rng.integers(0, 256, jh_write.DATA_BYTES, dtype=np.uint8).tobytes()
+        written = jh_write.encode_sector(data, lba, pset)["written"].copy()
+        written[rng.permutation(jh_write.CW_BITS)[:flips]] ^= 1
+        nrz = jh_write.frame(written, pset)
+        if damaged:
+            length = int(pset["mark_len"])
+            primary = int(pset["preamble_bits"])
+            secondary = primary + length + int(pset["secondary_offset"])
+            for start in (primary, secondary):
+                nrz = jh_scenarios.damage_mark(nrz, start, pset, jh_scenarios.MARK_DAMAGE_BITS)
+        rise = jh_model.READ_FIRST_GATE + index * spacing
+        gate = -(-nrz.size // lanes) + jh_model.GATE_EXTRA_CLOCKS
+        reads.append({"tag": index, "lba": lba, "pset": pset, "pset_id": 3, "rise": rise,
+                      "gate": gate, "written": data, "snr_db": snr_db, "combine": 1})
+        segments.append((rise * lanes, nrz))
+    total_bits = (reads[-1]["rise"] + reads[-1]["gate"] + 300) * lanes
+    wave = jh_model.read_waveform(reads, segments, total_bits, lanes, seed=3)
+    monkeypatch.setattr(jh_frontend, "TimingRecovery", forced_loss([]))
+    _, results, scheduler = jh_read.model_reads(wave, reads, lanes)
+    for result in results:
+        status = result["status"]
+        assert not result["sector"]["notes"], result["sector"]["notes"]
+        print(f"[combine] tag {status['tag']} LBA {status['lba']:#x}: code {status['code']} "
+              f"reads {status['reads']} held {result['held']} iterations {status['iterations']} "
+              f"unsatisfied {status['unsatisfied']}", flush=True)
+    return results, scheduler
+
+
+SECTOR_A = 0xA00
+SECTOR_B = 0xB00
+HOPELESS = jh_scenarios.HOPELESS_FLIPS
+
+
+def procedure_left_held():
+    """Sector A held and read four times, the fourth finding neither mark."""
+    return [(SECTOR_A, 21, HOPELESS, False, 14.0)] * 3 + [(SECTOR_A, 21, HOPELESS, True, 14.0)]
+
+
+def test_next_sector_is_decoded_from_its_own_samples(monkeypatch):
+    results, scheduler = sector_reads(monkeypatch, procedure_left_held() + [(SECTOR_B, 22, 0, False, jh_scenarios.ALONE_SNR)])
+    assert column(results, "code") == [jh_read.SC_FAILED] * 3 + [jh_read.SC_SYNC_MISSED,
+                                                                  jh_read.SC_OK]
+    assert column(results, "reads") == [0, 1, 2, 0, 0]
+    assert [r["held"] for r in results] == [1, 1, 1, 0, 0]
+    assert results[4]["sector"]["loop"] is None or results[4]["sector"]["loop"].count.max() == 1
+
+    # B's gate rise released A's slot
+    assert scheduler.held is None
+
+
+def test_next_sector_holds_its_own_failed_read(monkeypatch):
+    plan = procedure_left_held() + [(SECTOR_B, 23, HOPELESS, False, 14.0)] * 2
+    results, scheduler = sector_reads(monkeypatch, plan)
+    assert column(results, "code") == [jh_read.SC_FAILED] * 3 + [jh_read.SC_SYNC_MISSED] + \
+        [jh_read.SC_FAILED] * 2
+    assert column(results, "reads") == [0, 1, 2, 0, 0, 1]
+    assert [r["held"] for r in results] == [1, 1, 1, 0, 1, 1]
+    assert results[4]["sector"]["loop"].count.max() == 1
+    assert results[5]["sector"]["loop"].count.max() == 2
+    assert scheduler.held is not None and scheduler.held["lba"] == SECTOR_B

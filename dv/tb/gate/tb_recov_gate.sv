@@ -100,6 +100,7 @@ module tb_recov_gate;
   logic [                2:0] combine_source;
   logic [                2:0] combine_target;
   logic                       combine_done;
+  logic                       release_held;
   logic                       flush_range_valid;
   logic [                7:0] flush_first;
   logic [                7:0] flush_last;
@@ -162,6 +163,7 @@ module tb_recov_gate;
       .combine_source_o   (combine_source),
       .combine_target_o   (combine_target),
       .combine_done_i     (combine_done),
+      .release_held_o     (release_held),
       .flush_range_valid_o(flush_range_valid),
       .flush_first_o      (flush_first),
       .flush_last_o       (flush_last),
@@ -193,6 +195,7 @@ module tb_recov_gate;
   logic clock_done[CLOCKS];
   int clock_done_tag[CLOCKS];
   logic [3:0] clock_done_code[CLOCKS];
+  logic clock_done_lost[CLOCKS];
   logic clock_wr_done[CLOCKS];
   int clock_wr_done_tag[CLOCKS];
 
@@ -254,6 +257,8 @@ module tb_recov_gate;
   int hold_reads;
   logic [34:0] hold_target;
   logic [159:0] hold_fir;
+  logic [47:0] hold_lba;
+  int release_due;
   logic merging;
   int merge_reader;
 
@@ -262,6 +267,7 @@ module tb_recov_gate;
   logic result_op[2*DESCRIPTORS];
   logic [3:0] result_code[2*DESCRIPTORS];
   logic result_held[2*DESCRIPTORS];
+  logic result_lost[2*DESCRIPTORS];
   int result_from[2*DESCRIPTORS];
   int result_head;
   int result_tail;
@@ -305,8 +311,8 @@ module tb_recov_gate;
   // Reduce with XOR, because Icarus gives $isunknown of a concatenation as 1
   function automatic logic control_known();
     return (^{pset_busy, desc_ready, fmt_status_valid, wdesc_valid, wr_start, wr_gate_out,
-              rd_start, rd_fragment, rd_gate_out, rd_aborted, combine_valid, flush_range_valid,
-              events}) !== 1'bx;
+              rd_start, rd_fragment, rd_gate_out, rd_aborted, combine_valid, release_held,
+              flush_range_valid, events}) !== 1'bx;
   endfunction
 
   function automatic logic outputs_known();
@@ -347,7 +353,8 @@ module tb_recov_gate;
     return pset_busy === '0 && desc_ready === 1'b0 && fmt_status_valid === 1'b0 &&
         wdesc_valid === 1'b0 && wr_start === 1'b0 && wr_gate_out === 1'b0 && rd_start === 1'b0 &&
         rd_fragment === 1'b0 && rd_gate_out === 1'b0 && rd_aborted === 1'b0 &&
-        combine_valid === 1'b0 && flush_range_valid === 1'b0 && events === '0;
+        combine_valid === 1'b0 && release_held === 1'b0 && flush_range_valid === 1'b0 &&
+        events === '0;
   endfunction
 
   // Parameter set of a number
@@ -437,10 +444,12 @@ module tb_recov_gate;
     end
   endtask
 
-  task automatic plan_result(input int at, input int tag, input logic [3:0] code);
+  task automatic plan_result(input int at, input int tag, input logic [3:0] code,
+                             input logic lost = 1'b0);
     clock_done[at] = 1'b1;
     clock_done_tag[at] = tag;
     clock_done_code[at] = code;
+    clock_done_lost[at] = lost;
   endtask
 
   task automatic plan_write_result(input int at, input int tag);
@@ -464,6 +473,7 @@ module tb_recov_gate;
       clock_done[c] = 1'b0;
       clock_done_tag[c] = 0;
       clock_done_code[c] = SC_OK;
+      clock_done_lost[c] = 1'b0;
       clock_wr_done[c] = 1'b0;
       clock_wr_done_tag[c] = 0;
     end
@@ -504,7 +514,7 @@ module tb_recov_gate;
     // Tag 4: retry on set 0, whose FIR taps differ, aborted and decoded alone
     rise = 10200;
     plan_read(rise, 200, 80, 0);
-    plan_result(rise + 400, 4, SC_ABORTED);
+    plan_result(rise + 400, 4, SC_ABORTED, 1'b1);
 
     // Tag 7: whole write gate exactly as long as the sector
     plan_write(10700, write_limit(1'b0));
@@ -514,7 +524,7 @@ module tb_recov_gate;
     rise = 15300;
     plan_read(rise, 200, 96, 1);
     clock_merge_done[rise+SYNC_DELAY+1+MERGE_CLOCKS] = 1'b1;
-    plan_result(rise + 400, 5, SC_ABORTED);
+    plan_result(rise + 400, 5, SC_ABORTED, 1'b1);
 
     // Tag 8: split write whose second fragment is one clock short
     plan_write(15800, 100);
@@ -531,16 +541,17 @@ module tb_recov_gate;
     rise = 24300;
     plan_read(rise, 100, 80, 5);
     plan_read(rise + 140, read_limit(80, 1'b1), 80, 5);
-    plan_result(rise + 140 + read_limit(80, 1'b1) + 200, 9, SC_OK);
+    plan_result(rise + 140 + read_limit(80, 1'b1) + 200, 9, SC_OK, 1'b1);
   endtask
 
   // Expect one formatter result
   task automatic expect_result(input int tag, input logic op, input logic [3:0] code,
-                               input logic held);
+                               input logic held, input logic lost = 1'b0);
     result_tag[result_tail] = tag;
     result_op[result_tail] = op;
     result_code[result_tail] = code;
     result_held[result_tail] = held;
+    result_lost[result_tail] = lost;
     result_from[result_tail] = now;
     result_tail++;
     $display("[gate] cycle %0d expect result tag %0d op %0d code %0d held %0d", now, tag, op,
@@ -622,6 +633,10 @@ module tb_recov_gate;
                            combine_source, combine_target, read_slot[merge_reader], hold_slot));
     end
 
+    // Release request, from a combining read of another sector
+    if (release_held !== (now == release_due))
+      mismatch($sformatf("release_held_o %b, expected %b", release_held, now == release_due));
+
     // Write start within a few clocks of the rise, the second fragment's optional
     if (wr_start === 1'b1) begin
       if (wr_start_from == NONE || now > wr_start_from + WRITE_DELAY_MAX || wr_start_seen)
@@ -674,8 +689,8 @@ module tb_recov_gate;
       if (result_head == result_tail) begin
         mismatch($sformatf("formatter result 0x%04x with none due", fmt_status));
       end else begin
-        // Read results carry timing_lost from the stand-in, which sets it on odd tags
-        if (fmt_status !== {result_op[result_head] == OP_READ && result_tag[result_head] % 2 == 1,
+        // Read results carry timing_lost from the stand-in
+        if (fmt_status !== {result_lost[result_head],
                             8'(result_tag[result_head]), result_op[result_head],
                             result_code[result_head], result_held[result_head]})
           mismatch($sformatf("formatter result tag %0d op %0d code %0d held %0d, expected tag %0d op %0d code %0d held %0d",
@@ -800,7 +815,7 @@ module tb_recov_gate;
     if (clock_done[now]) begin
       index = index_of_tag[clock_done_tag[now]];
       held = (clock_done_code[now] == SC_FAILED || clock_done_code[now] == SC_MEM_ERROR) &&
-          clock_held[now];
+          clock_held[now] && !clock_done_lost[now];
       if (read_merged[index]) begin
         held = held && clock_held_slot[now] == hold_slot && hold_reads < 4;
       end else begin
@@ -813,9 +828,11 @@ module tb_recov_gate;
           hold_reads = 1;
           hold_target = value[TARGET_LSB+:35];
           hold_fir = value[FIR_LSB+:160];
+          hold_lba = desc_lba[index];
         end
       end
-      expect_result(clock_done_tag[now], OP_READ, clock_done_code[now], held);
+      expect_result(clock_done_tag[now], OP_READ, clock_done_code[now], held,
+                    clock_done_lost[now]);
       result_at[index] = now;
     end
 
@@ -865,6 +882,7 @@ module tb_recov_gate;
   // Take this clock's gate rises ahead of the checks
   task automatic model_rise();
     int index;
+    logic other;
     logic [PSET_BITS-1:0] value;
     write_popped = 1'b0;
     start_sync = 1'b0;
@@ -882,15 +900,19 @@ module tb_recov_gate;
       end
     end
 
-    // A combining read joins the held slot only by the state at its rise
+    // A combining read joins the held slot of its own sector only by the state at its rise, and
+    // a combining read of another sector releases that slot in the next clock
     if (start_rise()) begin
       index = read_queue[read_head];
       value = set_of(desc_set[index]);
+      other = desc_combine[index] && !desc_split[index] && hold_active && clock_held[now] &&
+          !merging && desc_lba[index] != hold_lba;
       read_join[index] = desc_combine[index] && !desc_split[index] && hold_active &&
-          clock_held[now] && hold_reads < 4 && !merging &&
+          clock_held[now] && hold_reads < 4 && !merging && desc_lba[index] == hold_lba &&
           value[TARGET_LSB+:35] == hold_target && value[FIR_LSB+:160] == hold_fir;
       read_combine[index] = desc_combine[index] && !desc_split[index] &&
-          (!hold_active || read_join[index]);
+          (!hold_active || read_join[index] || other);
+      if (other) release_due = now + 1;
     end
 
     // Write gate rise pairs with the oldest write unless it continues a split sector
@@ -930,7 +952,7 @@ module tb_recov_gate;
     combine_done = clock_merge_done[now];
     done_valid = clock_done[now];
     status_done = clock_done[now];
-    done = {1'(clock_done_tag[now]), 8'(clock_done_tag[now]), OP_READ, clock_done_code[now], 1'b0};
+    done = {clock_done_lost[now], 8'(clock_done_tag[now]), OP_READ, clock_done_code[now], 1'b0};
     wr_done_valid = clock_wr_done[now];
     wr_done = {1'b0, 8'(clock_wr_done_tag[now]), OP_WRITE, SC_WRITTEN, 1'b0};
 
@@ -1037,6 +1059,8 @@ module tb_recov_gate;
     hold_reads = 0;
     hold_target = '0;
     hold_fir = '0;
+    hold_lba = '0;
+    release_due = NONE;
     merging = 1'b0;
     merge_reader = 0;
     result_head = 0;

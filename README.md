@@ -183,7 +183,6 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Fixed-point loss | The full run (3,000 sectors at each of 17.3 to 17.7 dB) was not made. A reduced run of 20 sectors at each of 17.2, 17.4 and 17.6 dB (`make fixed-point-loss MODEL_JOBS=1 FIXED_POINT_ARGS="--sectors 20 --chunk-sectors 10 --snr 17.2 17.4 17.6"`, head 827b0c7, seeds 1 and 2) gave failure rates of 60, 10 and 0 % in fixed point against 55, 5 and 0 % in floating point. These points do not resolve the 1 % failure rate of the target, so the target is not measured |
 | Recovery rate | The SNR of each build was set from earlier scans rather than found by the run's own scan, so the failure rates are 14.0 % (large, 17.37 dB) and 11.5 % (small, 17.6 dB) against one in ten. One sector of each build's 100 was not recovered (large seed 409 sector 1, small seed 351 sector 6). The read model takes about 2.6 s of processor time a sector at 17.4 dB with the front ends of 20 sectors read at once (`scripts/fixed_point_loss.py --batch`), and the loop and the re-reads still read one sector at a time |
 | Lock monitor | In every model run so far the frequency limit judged the reads that lost lock, and the mean-error rule never fired first. The rule has been checked on the unit-test split reads but not on split reads of the read model at the failure SNR, and the lock-loss figures come from reduced runs (Measured results). A reset limit of 768 left reads that slip a bit cell unflagged at F of 635 to 702, so the limit stays at 512 |
-| `held` after a hardware release | `jh_recov_combine` sets `held` in a formatter result by matching the held slot's number. If a merged retry that lost lock frees the held slot, and a later sector's failed read is held in a slot of the same number before the retry's own result comes out, the retry could be reported with `held` = 1. Found by reading, with no test |
 | Throughput at the edge of the load condition | The younger sector of the active pair now keeps the full budget, which removed every budget stop of `make throughput-model`, but three sectors of 12 in 240,000 were still forced to stop after 11 iterations (large edge chunk 144, small edge chunk 49), because each waits about a gate period to join the pair behind a 7 and a 3 and then runs beside the 7. A solo mode for the older sector in the timeline left one such stop in the large build and was not built. `make throughput` has run chunks 0 and 1 of each build (42 sectors) on earlier heads against the 200 a build of the target |
 | `slot_fill` scenario | With the full budget for the younger sector of the active pair, the six stuck sectors of `slot_fill` keep every slot, and the oldest is forced to stop after 10 iterations instead of reaching its budget of 12 as the last slot fills. `test_model_scenarios.py::test_slot_fill` is a strict xfail until the scenario's gate rise is found again, and the top-level `slot_fill` run has not been repeated under the new rule |
 | 5,000-sector overload | `make overload` is built (`doc/verification.rst`), but 9 chunks of 21 sectors a build ran on head 35266d6, 189 sectors in each build against 5,000, so its total test fails on the sector count. In those chunks (17.32 to 17.70 dB, every window of three over the load condition) every chunk passed, the RTL and the model gave the same code and data for every sector, 86 (large) and 50 (small) sectors ended `SC_OK`, and none of them was delivered with data that differ from the data written, in the RTL or in the model. The 4,811 sectors a build that are left are about 230 chunks, which took 3 to 11 minutes each with two jobs on the shared machine. Most sectors end `SC_FAILED` under this load, because the scheduler halves budgets and stops older sectors early (113 and 123 forced stops), so fewer than half the sectors reach the check of good data. No overrun occurred, so those chunks do not cover the overrun path. The mixed chunks from 256 on do: chunk 256 ended 13 of 21 sectors `SC_OK` with 5 overruns in the large build, the RTL equal to the model (head 1990326) |
