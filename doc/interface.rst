@@ -1441,8 +1441,8 @@ decoded from its own samples with ``reads`` = 0 and held if it fails. A
 combining read of another LBA whose gate rises while a combining read is being
 merged or decoded is decoded alone and is never held. Any other combining
 read, including one whose gate rises before the held read's result, is decoded
-alone and is held if it fails while no slot is held. A read with ``combine`` =
-0 never joins or releases the held slot.
+alone and is held if it fails while no slot is held. A read with
+``combine`` = 0 never joins or releases the held slot.
 A read with ``split`` = 1 combines like any other. Each fragment of a split
 retry is merged at its own origin, so the bits before ``split_bit`` come from
 its first fragment and the rest from its second, and a fragment in which no
