@@ -315,22 +315,22 @@ module jh_wenc
   logic [LANE_W-1:0] frame_consume;
   logic frame_start;
   logic fragment;
-  logic drop_ready_buffer;
+  logic drop_buffer;
   logic [POS_W-1:0] start_preamble_end;
   logic [POS_W-1:0] start_primary_end;
   logic [POS_W-1:0] start_first_end;
   logic [POS_W-1:0] start_secondary_end;
   logic [POS_W-1:0] start_second_end;
 
-  // An underrun sector gives up its finished buffer
-  assign drop_ready_buffer = gate_underrun && entry_has_buffer_q[match_entry] &&
-      buffer_state_q[match_buffer] == BUF_READY;
+  // An underrun sector gives up its finished buffer, or the buffer of its first fragment
+  assign drop_buffer = gate_underrun && entry_has_buffer_q[match_entry] &&
+      (buffer_state_q[match_buffer] == BUF_READY || buffer_state_q[match_buffer] == BUF_WRITE);
 
   always_comb begin
     for (int unsigned buffer = 0; buffer < BUFFERS; buffer++) begin
       feed_prime[buffer] = (buffer_state_q[buffer] == BUF_READY);
       feed_release[buffer] = flush_i || (end_sector && gate_buffer_q == buffer[0]) ||
-          (drop_ready_buffer && match_buffer == buffer[0]);
+          (drop_buffer && match_buffer == buffer[0]);
       feed_consume[buffer] = (gate_mode_q == GATE_WRITE && gate_buffer_q == buffer[0]) ?
           frame_consume : '0;
     end
@@ -560,7 +560,7 @@ module jh_wenc
             gate_mode_q <= GATE_UNDERRUN;
             entry_underrun_q[match_entry] <= 1'b1;
             entry_has_buffer_q[match_entry] <= 1'b0;
-            if (drop_ready_buffer) buffer_state_q[match_buffer] <= BUF_FREE;
+            if (drop_buffer) buffer_state_q[match_buffer] <= BUF_FREE;
           end else begin
             gate_mode_q <= GATE_PATTERN;
           end

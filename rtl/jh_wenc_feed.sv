@@ -193,7 +193,8 @@ module jh_wenc_feed
     written_q <= written_d;
   end
 
-  assign primed_o  = filling_q && (written_count_q >= WRITTEN_W'(2 * L));
+  // A short second fragment can start with fewer bits than two chunks once all are generated
+  assign primed_o  = filling_q && (written_count_q >= WRITTEN_W'(2 * L) || generated_all_q);
   assign written_o = written_q;
   assign count_o   = written_count_q;
 

@@ -520,3 +520,32 @@ def test_split_sector(split_bit):
     written = case.sectors[30]["model"]["written"]
     assert np.array_equal(first[head:head + min(split_bit, 17664)], written[:min(split_bit, 17664)])
     assert second.size > head2
+
+
+@pytest.mark.parametrize("build,split_bit", [("large", 1), ("large", 35320), ("large", 35326),
+                                             ("large", 35327), ("small", 35327)])
+def test_split_short_fragments(build, split_bit):
+    """Two split sectors with a fragment of a few bits, then two whole sectors.
+
+    Every gate rises long after T_READY, so none may underrun and the write path must go on.
+    """
+    rng = np.random.default_rng(82)
+    case = Case(f"split_short_{split_bit}", build)
+    tags = [30, 31, 32, 33]
+    for index, tag in enumerate(tags):
+        data, lba = random_data(rng), 0xABC00 + index
+        split = split_bit if index < 2 else None
+        case.sector(tag, data, lba, split_bit=split)
+        case.desc(tag, lba, split_bit=split)
+        case.packet(data, lba & 0xFFFF)
+    for index, tag in enumerate(tags[:2]):
+        when = {"start": FIRST_GATE} if index == 0 else {"gap": 3000}
+        case.write_gate(tag, extra=0, fragment=0, **when)
+        case.write_gate(tag, fragment=1, gap=40)
+        case.expect_status(tag, WRITTEN)
+    # The packets of the whole sectors wait for a free buffer, then need T_READY to encode
+    for tag in tags[2:]:
+        case.write_gate(tag, gap=3000)
+        case.expect_status(tag, WRITTEN)
+    gates = case.run()
+    check_gates(case, gates, tags[2:])
