@@ -472,7 +472,7 @@ Descriptor FIFO and gate pairing
 The descriptor FIFO holds 8 descriptors, counting every accepted descriptor
 whose gate has not yet risen. ``desc_ready_o`` is high when fewer than 8 are
 held, the block is armed, no flush is in progress and the block is out of
-reset.
+reset. It does not depend on ``desc_i``, and the 8 can be of either op.
 
 A gate rise is taken in a cycle in which the gate is high and was low in the
 previous cycle. It pairs with the oldest queued descriptor of its own op, even

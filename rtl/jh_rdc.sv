@@ -74,9 +74,9 @@ module jh_rdc
 
   // Sequencing
   logic                                              wdesc_valid;
-  logic                                              wdesc_ready;
   jh_write_sector_t                                  wdesc;
   logic                                              wr_start;
+  logic                                              wr_fragment;
   jh_tag_t                                           wr_tag;
   logic                                              wr_gate;
   logic                                              wr_done_valid;
@@ -258,9 +258,9 @@ module jh_rdc
       .fmt_status_valid_o (fmt_status_valid_o),
       .fmt_status_o       (fmt_status_o),
       .wdesc_valid_o      (wdesc_valid),
-      .wdesc_ready_i      (wdesc_ready),
       .wdesc_o            (wdesc),
       .wr_start_o         (wr_start),
+      .wr_fragment_o      (wr_fragment),
       .wr_tag_o           (wr_tag),
       .wr_gate_o          (wr_gate),
       .wr_done_valid_i    (wr_done_valid),
@@ -308,9 +308,9 @@ module jh_rdc
       .s_wr_tlast_i   (s_wr_tlast_i),
       .s_wr_tuser_i   (s_wr_tuser_i),
       .wdesc_valid_i  (wdesc_valid),
-      .wdesc_ready_o  (wdesc_ready),
       .wdesc_i        (wdesc),
       .wr_start_i     (wr_start),
+      .wr_fragment_i  (wr_fragment),
       .wr_tag_i       (wr_tag),
       .wr_gate_i      (wr_gate),
       .wr_done_valid_o(wr_done_valid),

@@ -24,9 +24,9 @@ module jh_recov
 
     // Write path
     output logic             wdesc_valid_o,
-    input  logic             wdesc_ready_i,
     output jh_write_sector_t wdesc_o,
     output logic             wr_start_o,
+    output logic             wr_fragment_o,
     output jh_tag_t          wr_tag_o,
     output logic             wr_gate_o,
     input  logic             wr_done_valid_i,
@@ -193,13 +193,11 @@ module jh_recov
   end
 
   // Accept a descriptor only while armed, and hand writes on at once
-  assign desc_ready_o = rst_ni & armed_q & ~flush_i & (total_count != QUEUE_FULL) &
-      ((desc_i.op == OP_READ) | wdesc_ready_i);
+  assign desc_ready_o = rst_ni & armed_q & ~flush_i & (total_count != QUEUE_FULL);
   assign push = desc_valid_i & desc_ready_o;
   assign push_read = push & (desc_i.op == OP_READ);
   assign push_write = push & (desc_i.op == OP_WRITE);
-  assign wdesc_valid_o = desc_valid_i & rst_ni & armed_q & ~flush_i &
-      (total_count != QUEUE_FULL) & (desc_i.op == OP_WRITE);
+  assign wdesc_valid_o = push_write;
   assign wdesc_o = '{
           tag: next_tag_q,
           lba: desc_i.lba,
@@ -410,6 +408,7 @@ module jh_recov
   );
 
   assign wr_start_o = wr.take | wr.second;
+  assign wr_fragment_o = wr.second;
   assign wr_tag_o   = wr.take ? write_head.tag : wr_tag_q;
   assign wr_gate_o  = wr_gate_i & (wr_active_q | wr.take | wr.second) & ~flush_i;
 
@@ -574,7 +573,6 @@ module jh_recov
   `JH_ASSERT(write_take_has_entry, clk_i, rst_ni, !(wr.take && write_count_q == '0))
   `JH_ASSERT(status_no_overflow, clk_i, rst_ni, status_count_q <= STATUS_FULL)
   `JH_ASSERT(one_gate_take, clk_i, rst_ni, !(rd.take && wr.take))
-  `JH_ASSERT(write_forward_taken, clk_i, rst_ni, !(push_write && !wdesc_ready_i))
   `JH_ASSERT(no_accept_disarmed, clk_i, rst_ni, !(push && !armed_q))
 
 endmodule

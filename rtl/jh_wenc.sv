@@ -23,9 +23,9 @@ module jh_wenc
 
     // Descriptors and gate
     input  logic             wdesc_valid_i,
-    output logic             wdesc_ready_o,
     input  jh_write_sector_t wdesc_i,
     input  logic             wr_start_i,
+    input  logic             wr_fragment_i,
     input  jh_tag_t          wr_tag_i,
     input  logic             wr_gate_i,
     output logic             wr_done_valid_o,
@@ -40,7 +40,7 @@ module jh_wenc
 
   `include "jh_assert.svh"
 
-  localparam int unsigned QUEUE = 4;
+  localparam int unsigned QUEUE = 8;
   localparam int unsigned QUEUE_W = $clog2(QUEUE);
   localparam int unsigned BUFFERS = 2;
   localparam int unsigned ADDR_W = 10;
@@ -70,18 +70,17 @@ module jh_wenc
     jh_code_e code;
   } status_t;
 
-  // Descriptor queue
+  // Descriptors whose gate has not yet risen, in the order of the recovery unit's write queue
   jh_write_sector_t entry_desc_q[QUEUE];
   logic [QUEUE-1:0] entry_valid_q;
   logic [QUEUE-1:0] entry_packet_done_q;
   logic [QUEUE-1:0] entry_reported_q;
-  logic [QUEUE-1:0] entry_underrun_q;
   logic [QUEUE-1:0] entry_has_buffer_q;
   logic [QUEUE-1:0] entry_buffer_q;
-  logic [QUEUE-1:0] entry_first_done_q;
   logic [QUEUE_W-1:0] head_q;
   logic [QUEUE_W-1:0] tail_q;
   logic [QUEUE_W-1:0] packet_q;
+  logic [QUEUE_W:0] queue_count_q;
 
   // Buffers, encoder and framer ownership
   buf_state_e buffer_state_q[BUFFERS];
@@ -89,32 +88,37 @@ module jh_wenc
   logic encoder_buffer_q;
   logic [QUEUE_W-1:0] encoder_entry_q;
 
-  // Stream position and packets owed to flushed descriptors
+  // Stream position and packets owed to descriptors that left the queue without one
   logic [BEAT_W-1:0] beat_q;
   logic [OWED_W-1:0] owed_q;
 
-  // Gate
+  // Sector of the current or last gate, held across the gap of a split sector
   logic [L-1:0] frame_nrz;
   logic gate_q;
   gate_mode_e gate_mode_q;
-  logic [QUEUE_W-1:0] gate_entry_q;
+  jh_tag_t gate_tag_q;
   logic gate_buffer_q;
+  logic gate_split_q;
+  logic gate_second_q;
+  logic gate_reported_q;
+  logic split_wait_q;
 
   // Stream decisions for the packet at the head of the packet order
   logic owed_mode;
   logic packet_entry_valid;
   logic packet_drop;
   logic packet_encode;
+  logic packet_finish;
   logic encoder_beat_ready;
   logic beat_take;
   logic beat_bad;
+  logic stream_error;
   jh_write_sector_t packet_desc;
 
   assign packet_desc = entry_desc_q[packet_q];
   assign owed_mode = (owed_q != '0);
   assign packet_entry_valid = entry_valid_q[packet_q] && !entry_packet_done_q[packet_q];
-  assign packet_drop = !owed_mode && packet_entry_valid &&
-      (entry_underrun_q[packet_q] || entry_reported_q[packet_q]);
+  assign packet_drop = !owed_mode && packet_entry_valid && entry_reported_q[packet_q];
   assign packet_encode = !owed_mode && packet_entry_valid && !packet_drop && encoder_valid_q &&
       (encoder_entry_q == packet_q);
   assign s_wr_tready_o = !flush_i && (owed_mode || packet_drop ||
@@ -122,6 +126,55 @@ module jh_wenc
   assign beat_take = s_wr_tvalid_i && s_wr_tready_o;
   assign beat_bad = (s_wr_tuser_i != packet_desc.lba[LBA_TAG_W-1:0]) ||
       (s_wr_tlast_i != (beat_q == LAST_BEAT));
+  assign packet_finish = beat_take && !owed_mode && s_wr_tlast_i;
+  assign stream_error = packet_encode && beat_take && beat_bad;
+
+  // Gate rise: the first fragment takes the queue head, the second returns to the held sector
+  logic [BUFFERS-1:0] primed;
+  logic gate_rise;
+  logic gate_fall;
+  logic gate_take;
+  logic gate_second;
+  jh_tag_t head_tag;
+  logic head_split;
+  logic head_buffer;
+  logic head_ready;
+  logic second_ready;
+  logic write_buffer;
+
+  assign gate_rise = wr_gate_i && !gate_q && !flush_i;
+  assign gate_fall = gate_q && !wr_gate_i;
+  assign head_tag = entry_desc_q[head_q].tag;
+  assign head_split = entry_desc_q[head_q].split;
+  assign head_buffer = entry_buffer_q[head_q];
+  assign gate_take = gate_rise && wr_start_i && !wr_fragment_i && entry_valid_q[head_q] &&
+      head_tag == wr_tag_i;
+  assign gate_second = gate_rise && wr_start_i && wr_fragment_i && split_wait_q;
+  assign head_ready = entry_has_buffer_q[head_q] && buffer_state_q[head_buffer] == BUF_READY &&
+      primed[head_buffer];
+  assign second_ready = buffer_state_q[gate_buffer_q] == BUF_WRITE && primed[gate_buffer_q];
+  assign write_buffer = gate_second ? gate_buffer_q : head_buffer;
+
+  logic gate_write;
+  logic gate_underrun;
+  logic take_underrun;
+  logic owe_packet;
+  logic end_write;
+  logic end_first;
+  logic end_sector;
+  logic end_underrun;
+
+  // A head whose packet was bad has reported already and writes the pattern
+  assign take_underrun = gate_take && !entry_reported_q[head_q] && !head_ready;
+  assign gate_write = (gate_take && !entry_reported_q[head_q] && head_ready) ||
+      (gate_second && second_ready);
+  assign gate_underrun = take_underrun || (gate_second && !second_ready);
+  // The rest of a packet that has not finished is dropped as an owed packet
+  assign owe_packet = gate_take && !entry_packet_done_q[head_q] && !packet_finish;
+  assign end_write = gate_fall && (gate_mode_q == GATE_WRITE);
+  assign end_first = end_write && gate_split_q && !gate_second_q;
+  assign end_sector = end_write && !end_first;
+  assign end_underrun = gate_fall && (gate_mode_q == GATE_UNDERRUN);
 
   // Arm the encoder for the next packet once a buffer is free
   logic free_buffer_found;
@@ -144,51 +197,8 @@ module jh_wenc
   end
 
   assign arm = !flush_i && !owed_mode && packet_entry_valid && !packet_drop && !encoder_valid_q &&
-      free_buffer_found;
+      free_buffer_found && !owe_packet;
   assign arm_pset = psets_i[packet_desc.pset];
-
-  // Gate rise: find the oldest open descriptor with this tag
-  logic [BUFFERS-1:0] primed;
-  logic gate_rise;
-  logic gate_fall;
-  logic match_found;
-  logic [QUEUE_W-1:0] match_entry;
-  logic match_ready;
-  logic match_buffer;
-
-  assign gate_rise = wr_gate_i && !gate_q && !flush_i;
-  assign gate_fall = gate_q && !wr_gate_i;
-
-  always_comb begin
-    logic [QUEUE_W-1:0] index;
-    match_found = 1'b0;
-    match_entry = '0;
-    for (int unsigned age = 0; age < QUEUE; age++) begin
-      index = head_q + QUEUE_W'(age);
-      if (!match_found && entry_valid_q[index] && !entry_reported_q[index] &&
-          !entry_underrun_q[index] && entry_desc_q[index].tag == wr_tag_i) begin
-        match_found = 1'b1;
-        match_entry = index;
-      end
-    end
-    match_buffer = entry_buffer_q[match_entry];
-    match_ready = entry_has_buffer_q[match_entry] &&
-        (buffer_state_q[match_buffer] == BUF_READY || buffer_state_q[match_buffer] == BUF_WRITE) &&
-        primed[match_buffer];
-  end
-
-  logic gate_write;
-  logic gate_underrun;
-  logic end_write;
-  logic end_sector;
-  logic end_underrun;
-
-  assign gate_write = gate_rise && wr_start_i && match_found && match_ready;
-  assign gate_underrun = gate_rise && wr_start_i && match_found && !match_ready;
-  assign end_write = gate_fall && (gate_mode_q == GATE_WRITE);
-  assign end_sector = end_write && !(entry_desc_q[gate_entry_q].split &&
-                                     !entry_first_done_q[gate_entry_q]);
-  assign end_underrun = gate_fall && (gate_mode_q == GATE_UNDERRUN);
 
   // Encoder
   logic encoder_done;
@@ -207,8 +217,7 @@ module jh_wenc
 
   // Drop the encode when its sector underruns or its packet is bad
   assign encoder_drop = encoder_valid_q &&
-      ((gate_underrun && match_entry == encoder_entry_q) ||
-       (packet_encode && beat_take && beat_bad));
+      ((take_underrun && head_q == encoder_entry_q) || stream_error);
   assign encoder_abort = flush_i || encoder_drop;
 
   jh_wenc_enc u_enc (
@@ -316,28 +325,32 @@ module jh_wenc
   logic frame_start;
   logic fragment;
   logic drop_buffer;
+  logic drop_index;
   logic [POS_W-1:0] start_preamble_end;
   logic [POS_W-1:0] start_primary_end;
   logic [POS_W-1:0] start_first_end;
   logic [POS_W-1:0] start_secondary_end;
   logic [POS_W-1:0] start_second_end;
 
-  // An underrun sector gives up its finished buffer, or the buffer of its first fragment
-  assign drop_buffer = gate_underrun && entry_has_buffer_q[match_entry] &&
-      (buffer_state_q[match_buffer] == BUF_READY || buffer_state_q[match_buffer] == BUF_WRITE);
+  // An underrun sector gives up its finished buffer, or the buffer of its first fragment. The
+  // encoder drop frees a buffer that is still filling.
+  assign drop_buffer = (take_underrun && entry_has_buffer_q[head_q] &&
+                        buffer_state_q[head_buffer] == BUF_READY) ||
+      (gate_second && !second_ready);
+  assign drop_index = gate_second ? gate_buffer_q : head_buffer;
 
   always_comb begin
     for (int unsigned buffer = 0; buffer < BUFFERS; buffer++) begin
       feed_prime[buffer] = (buffer_state_q[buffer] == BUF_READY);
       feed_release[buffer] = flush_i || (end_sector && gate_buffer_q == buffer[0]) ||
-          (drop_buffer && match_buffer == buffer[0]);
+          (drop_buffer && drop_index == buffer[0]);
       feed_consume[buffer] = (gate_mode_q == GATE_WRITE && gate_buffer_q == buffer[0]) ?
           frame_consume : '0;
     end
   end
 
   assign frame_start = gate_rise;
-  assign fragment = entry_first_done_q[match_entry];
+  assign fragment = gate_second;
 
   always_comb begin
     start_preamble_end = '0;
@@ -346,11 +359,11 @@ module jh_wenc
     start_secondary_end = '0;
     start_second_end = '0;
     if (gate_write) begin
-      start_preamble_end = layout_preamble_end[match_buffer][fragment];
-      start_primary_end = layout_primary_end[match_buffer][fragment];
-      start_first_end = layout_first_end[match_buffer][fragment];
-      start_secondary_end = layout_secondary_end[match_buffer][fragment];
-      start_second_end = layout_second_end[match_buffer][fragment];
+      start_preamble_end = layout_preamble_end[write_buffer][fragment];
+      start_primary_end = layout_primary_end[write_buffer][fragment];
+      start_first_end = layout_first_end[write_buffer][fragment];
+      start_secondary_end = layout_secondary_end[write_buffer][fragment];
+      start_second_end = layout_second_end[write_buffer][fragment];
     end
   end
 
@@ -366,9 +379,9 @@ module jh_wenc
       .first_end_i     (start_first_end),
       .secondary_end_i (start_secondary_end),
       .second_end_i    (start_second_end),
-      .mark_primary_i  (ctx_mark_primary_q[match_buffer]),
-      .mark_secondary_i(ctx_mark_secondary_q[match_buffer]),
-      .mark_len_i      (ctx_mark_len_q[match_buffer]),
+      .mark_primary_i  (ctx_mark_primary_q[write_buffer]),
+      .mark_secondary_i(ctx_mark_secondary_q[write_buffer]),
+      .mark_len_i      (ctx_mark_len_q[write_buffer]),
       .written_i       (feed_written[gate_buffer_q]),
       .consume_o       (frame_consume),
       .nrz_o           (frame_nrz)
@@ -427,35 +440,31 @@ module jh_wenc
   logic push_stream;
   status_t gate_status;
   status_t stream_status;
-  logic stream_error;
 
-  assign stream_error = packet_encode && beat_take && beat_bad;
   // A packet found bad in the clock of its underrun has already reported
-  assign push_gate = (end_sector || end_underrun) && !flush_i && !entry_reported_q[gate_entry_q];
+  assign push_gate = (end_sector || end_underrun) && !flush_i && !gate_reported_q;
   assign push_stream = stream_error && !flush_i;
-  assign gate_status.tag = entry_desc_q[gate_entry_q].tag;
+  assign gate_status.tag = gate_tag_q;
   assign gate_status.code = end_underrun ? SC_UNDERRUN : SC_WRITTEN;
   assign stream_status.tag = packet_desc.tag;
   assign stream_status.code = SC_WRITE_ERROR;
 
   // Descriptor, buffer and gate bookkeeping
   logic desc_take;
-  logic head_retire;
-  logic [QUEUE_W:0] queue_count_q;
+  logic [QUEUE_W:0] open_packets;
+  logic [OWED_W-1:0] owed_next;
   logic [OWED_W-1:0] owed_flush;
 
-  // Accept from the first clock after reset
-  assign wdesc_ready_o = rst_ni && !flush_i && (queue_count_q < (QUEUE_W + 1)'(QUEUE));
-  assign desc_take = wdesc_valid_i && wdesc_ready_o;
-  assign head_retire = entry_valid_q[head_q] && entry_packet_done_q[head_q] &&
-      entry_reported_q[head_q];
+  assign desc_take = wdesc_valid_i && !flush_i;
 
+  // Count the packets still owed to the queue when it is emptied
   always_comb begin
-    owed_flush = owed_q;
+    open_packets = '0;
     for (int unsigned index = 0; index < QUEUE; index++) begin
-      if (entry_valid_q[index] && !entry_packet_done_q[index]) owed_flush = owed_flush + 1'b1;
+      if (entry_valid_q[index] && !entry_packet_done_q[index]) open_packets = open_packets + 1'b1;
     end
-    if (owed_mode && beat_take && s_wr_tlast_i) owed_flush = owed_flush - 1'b1;
+    owed_next = owed_q + OWED_W'(owe_packet) - OWED_W'(owed_mode && beat_take && s_wr_tlast_i);
+    owed_flush = owed_next + OWED_W'(open_packets) - OWED_W'(packet_finish);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -463,10 +472,8 @@ module jh_wenc
       entry_valid_q <= '0;
       entry_packet_done_q <= '0;
       entry_reported_q <= '0;
-      entry_underrun_q <= '0;
       entry_has_buffer_q <= '0;
       entry_buffer_q <= '0;
-      entry_first_done_q <= '0;
       for (int unsigned index = 0; index < QUEUE; index++) entry_desc_q[index] <= '0;
       head_q <= '0;
       tail_q <= '0;
@@ -480,8 +487,12 @@ module jh_wenc
       owed_q <= '0;
       gate_q <= 1'b0;
       gate_mode_q <= GATE_IDLE;
-      gate_entry_q <= '0;
+      gate_tag_q <= '0;
       gate_buffer_q <= 1'b0;
+      gate_split_q <= 1'b0;
+      gate_second_q <= 1'b0;
+      gate_reported_q <= 1'b0;
+      split_wait_q <= 1'b0;
     end else begin
       gate_q <= wr_gate_i;
 
@@ -498,26 +509,24 @@ module jh_wenc
         encoder_valid_q <= 1'b0;
         owed_q <= owed_flush;
         gate_mode_q <= GATE_IDLE;
+        split_wait_q <= 1'b0;
       end else begin
-        // Owed packets
-        if (owed_mode && beat_take && s_wr_tlast_i) owed_q <= owed_q - 1'b1;
+        owed_q <= owed_next;
 
-        // Accept and retire descriptors
+        // Accept descriptors and hand the head to its gate
         if (desc_take) begin
           entry_desc_q[tail_q] <= wdesc_i;
           entry_valid_q[tail_q] <= 1'b1;
           entry_packet_done_q[tail_q] <= 1'b0;
           entry_reported_q[tail_q] <= 1'b0;
-          entry_underrun_q[tail_q] <= 1'b0;
           entry_has_buffer_q[tail_q] <= 1'b0;
-          entry_first_done_q[tail_q] <= 1'b0;
           tail_q <= tail_q + 1'b1;
         end
-        if (head_retire) begin
+        if (gate_take) begin
           entry_valid_q[head_q] <= 1'b0;
           head_q <= head_q + 1'b1;
         end
-        queue_count_q <= queue_count_q + (QUEUE_W + 1)'(desc_take) - (QUEUE_W + 1)'(head_retire);
+        queue_count_q <= queue_count_q + (QUEUE_W + 1)'(desc_take) - (QUEUE_W + 1)'(gate_take);
 
         // Start an encode
         if (arm) begin
@@ -529,11 +538,9 @@ module jh_wenc
           entry_buffer_q[packet_q] <= free_buffer;
         end
 
-        // Finish or discard packets
-        if (beat_take && !owed_mode && s_wr_tlast_i) begin
-          entry_packet_done_q[packet_q] <= 1'b1;
-          packet_q <= packet_q + 1'b1;
-        end
+        // Finish, discard or give up packets
+        if (packet_finish) entry_packet_done_q[packet_q] <= 1'b1;
+        if (packet_finish || owe_packet) packet_q <= packet_q + 1'b1;
         if (stream_error) begin
           entry_reported_q[packet_q]   <= 1'b1;
           entry_has_buffer_q[packet_q] <= 1'b0;
@@ -551,16 +558,22 @@ module jh_wenc
 
         // Gate rise
         if (gate_rise) begin
-          gate_entry_q  <= match_entry;
-          gate_buffer_q <= match_buffer;
+          if (gate_take) begin
+            gate_tag_q <= wr_tag_i;
+            gate_split_q <= head_split;
+            gate_second_q <= 1'b0;
+            gate_reported_q <= stream_error && packet_q == head_q;
+          end else if (gate_second) begin
+            gate_second_q <= 1'b1;
+            split_wait_q  <= 1'b0;
+          end
+          gate_buffer_q <= write_buffer;
           if (gate_write) begin
             gate_mode_q <= GATE_WRITE;
-            buffer_state_q[match_buffer] <= BUF_WRITE;
+            buffer_state_q[write_buffer] <= BUF_WRITE;
           end else if (gate_underrun) begin
             gate_mode_q <= GATE_UNDERRUN;
-            entry_underrun_q[match_entry] <= 1'b1;
-            entry_has_buffer_q[match_entry] <= 1'b0;
-            if (drop_buffer) buffer_state_q[match_buffer] <= BUF_FREE;
+            if (drop_buffer) buffer_state_q[drop_index] <= BUF_FREE;
           end else begin
             gate_mode_q <= GATE_PATTERN;
           end
@@ -569,13 +582,8 @@ module jh_wenc
         // Gate fall
         if (gate_fall) begin
           gate_mode_q <= GATE_IDLE;
-          if (end_write && !end_sector) entry_first_done_q[gate_entry_q] <= 1'b1;
-          if (end_sector) begin
-            entry_reported_q[gate_entry_q] <= 1'b1;
-            entry_has_buffer_q[gate_entry_q] <= 1'b0;
-            buffer_state_q[gate_buffer_q] <= BUF_FREE;
-          end
-          if (end_underrun) entry_reported_q[gate_entry_q] <= 1'b1;
+          if (end_first) split_wait_q <= 1'b1;
+          if (end_sector) buffer_state_q[gate_buffer_q] <= BUF_FREE;
         end
       end
     end
@@ -622,15 +630,14 @@ module jh_wenc
   `JH_ASSERT(host_holds_beat_a, clk_i, rst_ni,
              s_wr_tvalid_i && !s_wr_tready_o |=> s_wr_tvalid_i && $stable(s_wr_tdata_i) && $stable
              (s_wr_tlast_i) && $stable(s_wr_tuser_i))
-  `JH_ASSERT(formatter_holds_desc_a, clk_i, rst_ni,
-             wdesc_valid_i && !wdesc_ready_o |=> wdesc_valid_i && $stable(wdesc_i))
-  `JH_ASSERT_NEVER(tready_in_flush_a, clk_i, rst_ni, flush_i && (s_wr_tready_o || wdesc_ready_o))
+  `JH_ASSERT_NEVER(tready_in_flush_a, clk_i, rst_ni, flush_i && s_wr_tready_o)
+  `JH_ASSERT_NEVER(desc_in_flush_a, clk_i, rst_ni, flush_i && wdesc_valid_i)
   `JH_ASSERT_NEVER(report_twice_a, clk_i, rst_ni, push_stream && entry_reported_q[packet_q])
-  `JH_ASSERT_NEVER(written_after_report_a, clk_i, rst_ni,
-                   end_sector && entry_reported_q[gate_entry_q])
-  `JH_ASSERT_NEVER(two_reports_one_entry_a, clk_i, rst_ni,
-                   push_gate && push_stream && gate_entry_q == packet_q)
-  `JH_ASSERT_NEVER(queue_overflow_a, clk_i, rst_ni, queue_count_q > (QUEUE_W + 1)'(QUEUE))
+  `JH_ASSERT_NEVER(written_after_report_a, clk_i, rst_ni, end_sector && gate_reported_q)
+  `JH_ASSERT_NEVER(queue_overflow_a, clk_i, rst_ni,
+                   desc_take && !gate_take && queue_count_q == (QUEUE_W + 1)'(QUEUE))
+  `JH_ASSERT_NEVER(owed_overflow_a, clk_i, rst_ni, owe_packet && owed_q == '1)
+  `JH_ASSERT_NEVER(owed_not_packet_head_a, clk_i, rst_ni, owe_packet && packet_q != head_q)
   `JH_ASSERT_NEVER(
       frame_starved_a, clk_i, rst_ni,
       gate_mode_q == GATE_WRITE && FEED_COUNT_W'(frame_consume) > feed_count[gate_buffer_q])
@@ -640,15 +647,15 @@ module jh_wenc
   // Write errors and soft resets
   `JH_COVER(underrun_c, clk_i, rst_ni, gate_underrun)
   `JH_COVER(underrun_encoding_c, clk_i, rst_ni,
-            gate_underrun && encoder_valid_q && match_entry == encoder_entry_q)
-  `JH_COVER(underrun_packet_dropped_c, clk_i, rst_ni,
-            packet_drop && beat_take && entry_underrun_q[packet_q])
+            take_underrun && encoder_valid_q && head_q == encoder_entry_q)
+  `JH_COVER(underrun_packet_owed_c, clk_i, rst_ni, owe_packet && !entry_reported_q[head_q])
+  `JH_COVER(second_underrun_c, clk_i, rst_ni, gate_second && !second_ready)
   `JH_COVER(tag_mismatch_c, clk_i, rst_ni,
             stream_error && s_wr_tuser_i != packet_desc.lba[LBA_TAG_W-1:0])
   `JH_COVER(tlast_misplaced_c, clk_i, rst_ni,
             stream_error && s_wr_tlast_i != (beat_q == LAST_BEAT))
   `JH_COVER(pattern_gate_c, clk_i, rst_ni, gate_rise && !gate_write && !gate_underrun)
-  `JH_COVER(split_first_fragment_c, clk_i, rst_ni, end_write && !end_sector)
+  `JH_COVER(split_first_fragment_c, clk_i, rst_ni, end_first)
   `JH_COVER(flush_mid_packet_c, clk_i, rst_ni, flush_i && beat_q != '0)
   `JH_COVER(flush_gate_high_c, clk_i, rst_ni, flush_i && gate_mode_q == GATE_WRITE)
   `JH_COVER(owed_beat_taken_c, clk_i, rst_ni, owed_mode && beat_take)

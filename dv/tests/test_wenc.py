@@ -86,11 +86,11 @@ class Case:
             if beat == last_at:
                 break
 
-    def gate(self, tag, length, expected, start=None, gap=None, words=None):
+    def gate(self, tag, length, expected, start=None, gap=None, words=None, second=False):
         """A gate at an absolute clock or after a gap; expected is the bit stream it writes.
 
         words is the number of clocks with nrz_enable_o high, the gate length unless a soft
-        reset cuts the gate short.
+        reset cuts the gate short. second marks the gate of a second fragment.
         """
         relative = 0 if start is not None else 1
         when = start if start is not None else gap
@@ -99,13 +99,13 @@ class Case:
         total = words * self.lanes
         if bits.size < total:
             bits = np.concatenate([bits, jh_write.two_t_pattern(total - bits.size)])
-        self.gates.append((relative, when, tag, length, bits[:total]))
+        self.gates.append((relative, when, tag, length, int(second), bits[:total]))
 
     def write_gate(self, tag, extra=8, fragment=None, **when):
         """A gate that writes a finished sector, followed by the continuing 2T pattern."""
         core = self.core_bits(tag, fragment)
         length = -(-core.size // self.lanes) + extra
-        self.gate(tag, length, core, **when)
+        self.gate(tag, length, core, second=fragment == 1, **when)
         return length
 
     def core_bits(self, tag, fragment=None):
@@ -141,8 +141,8 @@ class Case:
                 f.write(f"{not_before} {idle} {last} {user:x} {word:016x}\n")
         words = []
         with open(folder / "gates.txt", "w") as f:
-            for relative, when, tag, length, bits in self.gates:
-                f.write(f"{relative} {when} {tag} {length}\n")
+            for relative, when, tag, length, second, bits in self.gates:
+                f.write(f"{relative} {when} {tag} {length} {second}\n")
                 weights = 1 << np.arange(self.lanes)
                 words.extend((bits.reshape(-1, self.lanes) * weights).sum(axis=1).tolist())
         with open(folder / "flushes.txt", "w") as f:
@@ -172,7 +172,7 @@ class Case:
         words = [int(line, 16) for line in (folder / "out_nrz.txt").read_text().split()]
         gates = []
         position = 0
-        for _, _, tag, _, expected in self.gates:
+        for _, _, tag, _, _, expected in self.gates:
             count = expected.size // self.lanes
             chunk = np.asarray(words[position:position + count], dtype=np.int64)
             bits = ((chunk[:, None] >> np.arange(self.lanes)) & 1).astype(np.uint8).reshape(-1)
@@ -549,3 +549,19 @@ def test_split_short_fragments(build, split_bit):
         case.expect_status(tag, WRITTEN)
     gates = case.run()
     check_gates(case, gates, tags[2:])
+
+
+# The write path behind the recovery unit's descriptor FIFO and gate pairing
+
+RECOV_RTL = ["jh_recov_combine.sv", "jh_recov_abort.sv", "jh_recov_flush.sv", "jh_recov.sv"]
+PAIR_SOURCES = (SOURCES[:-1] + [str(ROOT / "rtl" / name) for name in RECOV_RTL]
+                + [str(ROOT / "dv" / "tb" / "wenc" / "tb_wenc_recov.sv")])
+PAIR_SCENARIOS = ["fifo", "underrun_refill"]
+
+
+@pytest.mark.parametrize("scenario", PAIR_SCENARIOS)
+def test_wenc_recov(scenario):
+    print(f"[wenc_recov] scenario {scenario}", flush=True)
+    binary_path = simrun.build("wenc_recov_large", "tb_wenc_recov", PAIR_SOURCES,
+                               parameters={"BUILD": 0})
+    simrun.run(binary_path, [f"+scenario={scenario}"])

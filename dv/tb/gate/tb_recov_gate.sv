@@ -69,9 +69,9 @@ module tb_recov_gate;
   logic                       fmt_status_valid;
   logic [               14:0] fmt_status;
   logic                       wdesc_valid;
-  logic                       wdesc_ready;
   logic [               74:0] wdesc;
   logic                       wr_start;
+  logic                       wr_fragment;
   logic [                7:0] wr_tag;
   logic                       wr_gate_out;
   logic                       wr_done_valid;
@@ -131,9 +131,9 @@ module tb_recov_gate;
       .fmt_status_valid_o (fmt_status_valid),
       .fmt_status_o       (fmt_status),
       .wdesc_valid_o      (wdesc_valid),
-      .wdesc_ready_i      (wdesc_ready),
       .wdesc_o            (wdesc),
       .wr_start_o         (wr_start),
+      .wr_fragment_o      (wr_fragment),
       .wr_tag_o           (wr_tag),
       .wr_gate_o          (wr_gate_out),
       .wr_done_valid_i    (wr_done_valid),
@@ -646,7 +646,7 @@ module tb_recov_gate;
 
     // Forwarded write descriptors, in order, the one being accepted included
     forwarded_now = 1'b0;
-    if (wdesc_valid === 1'b1 && wdesc_ready === 1'b1) begin
+    if (wdesc_valid === 1'b1) begin
       index = NONE;
       if (forward_head < forward_tail) begin
         index = forward_queue[forward_head];
@@ -975,7 +975,6 @@ module tb_recov_gate;
 `endif
     flush = 1'b0;
     servo_gate = 1'b0;
-    wdesc_ready = 1'b1;
     rd_tvalid = 1'b0;
     rd_tready = 1'b0;
     rd_tlast = 1'b0;

@@ -39,7 +39,7 @@ module tb_recov;
       if (rd_start) read_starts++;
       if (rd_fragment) fragments++;
       if (wr_start) started_writes.push_back(wr_tag);
-      if (wdesc_valid && wdesc_ready) forwarded.push_back(wdesc);
+      if (wdesc_valid) forwarded.push_back(wdesc);
       if (fmt_status_valid) statuses.push_back(fmt_status);
     end
   end
@@ -344,7 +344,6 @@ module tb_recov;
     servo_gate    = 1'b0;
     desc_valid    = 1'b0;
     desc          = '0;
-    wdesc_ready   = 1'b1;
     wr_done_valid = 1'b0;
     wr_done       = '0;
     done_valid    = 1'b0;

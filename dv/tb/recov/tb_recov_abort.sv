@@ -16,7 +16,6 @@ module tb_recov_abort #(
   assign flush = 1'b0;
   assign wr_gate = 1'b0;
   assign servo_gate = 1'b0;
-  assign wdesc_ready = 1'b1;
   assign wr_done_valid = 1'b0;
   assign wr_done = '0;
   assign fe_store = 1'b0;

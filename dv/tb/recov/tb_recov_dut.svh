@@ -18,9 +18,9 @@
   logic             fmt_status_valid;
   jh_fmt_status_t   fmt_status;
   logic             wdesc_valid;
-  logic             wdesc_ready;
   jh_write_sector_t wdesc;
   logic             wr_start;
+  logic             wr_fragment;
   jh_tag_t          wr_tag;
   logic             wr_gate_q;
   logic             wr_done_valid;
@@ -72,9 +72,9 @@
       .fmt_status_valid_o (fmt_status_valid),
       .fmt_status_o       (fmt_status),
       .wdesc_valid_o      (wdesc_valid),
-      .wdesc_ready_i      (wdesc_ready),
       .wdesc_o            (wdesc),
       .wr_start_o         (wr_start),
+      .wr_fragment_o      (wr_fragment),
       .wr_tag_o           (wr_tag),
       .wr_gate_o          (wr_gate_q),
       .wr_done_valid_i    (wr_done_valid),

@@ -19,9 +19,9 @@ module tb_wenc
   logic s_last = 1'b0;
   logic [LBA_TAG_W-1:0] s_user = '0;
   logic desc_valid = 1'b0;
-  logic desc_ready;
   jh_write_sector_t desc = '0;
   logic wr_start = 1'b0;
+  logic wr_fragment = 1'b0;
   jh_tag_t wr_tag = '0;
   logic wr_gate = 1'b0;
   logic done_valid;
@@ -43,9 +43,9 @@ module tb_wenc
       .s_wr_tlast_i   (s_last),
       .s_wr_tuser_i   (s_user),
       .wdesc_valid_i  (desc_valid),
-      .wdesc_ready_o  (desc_ready),
       .wdesc_i        (desc),
       .wr_start_i     (wr_start),
+      .wr_fragment_i  (wr_fragment),
       .wr_tag_i       (wr_tag),
       .wr_gate_i      (wr_gate),
       .wr_done_valid_o(done_valid),
@@ -124,7 +124,7 @@ module tb_wenc
     end while (!taken);
   endtask
 
-  // Descriptors, each not before its clock
+  // Descriptors, each not before its clock and for one clock, as the write path takes every one
   task automatic drive_descriptors();
     int handle;
     int unsigned not_before, tag, pset, split, split_bit;
@@ -140,7 +140,7 @@ module tb_wenc
       desc.pset = jh_pset_id_t'(pset);
       desc.split = split[0];
       desc.split_bit = jh_index_t'(split_bit);
-      wait_handshake(desc_ready);
+      @(negedge clk);
       desc_valid = 1'b0;
     end
     $fclose(handle);
@@ -173,11 +173,11 @@ module tb_wenc
 
   task automatic drive_gates();
     int handle;
-    int unsigned relative, start, tag, length;
+    int unsigned relative, start, tag, length, fragment;
     handle = open_file("gates.txt", "r");
     while ($fscanf(
-        handle, "%d %d %d %d", relative, start, tag, length
-    ) == 4) begin
+        handle, "%d %d %d %d %d", relative, start, tag, length, fragment
+    ) == 5) begin
       if (relative != 0) begin
         repeat (start) @(negedge clk);
       end else begin
@@ -185,9 +185,11 @@ module tb_wenc
       end
       wr_gate  = 1'b1;
       wr_start = 1'b1;
+      wr_fragment = fragment[0];
       wr_tag   = jh_tag_t'(tag);
       @(negedge clk);
       wr_start = 1'b0;
+      wr_fragment = 1'b0;
       repeat (length - 1) @(negedge clk);
       wr_gate = 1'b0;
       @(negedge clk);
@@ -213,7 +215,6 @@ module tb_wenc
       // Check the first clock after the pulse
       #1;
       check(!nrz_enable, "nrz_enable_o low in the first clock after a soft reset");
-      check(desc_ready, "descriptor ready in the first clock after a soft reset");
     end
     $fclose(handle);
   endtask
@@ -231,12 +232,11 @@ module tb_wenc
       // No port takes a transfer while the unit is in reset
       repeat (3) begin
         #1;
-        check(!desc_ready && !s_ready && !done_valid && !nrz_enable, "ports quiet in reset");
+        check(!s_ready && !done_valid && !nrz_enable, "ports quiet in reset");
         @(negedge clk);
       end
       rst_n = 1'b1;
       #1;
-      check(desc_ready, "descriptor ready in the first clock after reset");
       check(!s_ready, "stream not ready before a descriptor is taken");
     end
     $fclose(handle);
@@ -315,8 +315,8 @@ module tb_wenc
         $display("[trace] %0d encoder state %0d", cycle, dut.u_enc.state_d);
       end
       if (dut.gate_rise) begin
-        $display("[trace] %0d gate tag %0d found %0d ready %0d write %0d primed %0d", cycle,
-                 wr_tag, dut.match_found, dut.match_ready, dut.gate_write, dut.primed);
+        $display("[trace] %0d gate tag %0d take %0d second %0d write %0d primed %0d", cycle,
+                 wr_tag, dut.gate_take, dut.gate_second, dut.gate_write, dut.primed);
       end
     end
   end
@@ -327,7 +327,7 @@ module tb_wenc
 
   always @(negedge clk) begin
     if (rst_n && flush) begin
-      check(!s_ready && !desc_ready, "ready low during flush");
+      check(!s_ready, "stream ready low during flush");
     end
     if (rst_n && !flush && s_valid && !s_ready && packet_beat != 0) begin
       inner_stalls++;
