@@ -512,7 +512,10 @@ and the 2T pattern is written for the whole gate.
 
 ``s_wr_tready_o`` is low while no accepted write descriptor is owed a packet,
 while both write buffers hold sectors not yet written, in reset and in the
-soft reset pulse cycle. It is high while a packet is being discarded.
+soft reset pulse cycle. It is high while a packet is being discarded. The
+packets of descriptors discarded by a gate error or a soft reset are discarded
+in the same way, the rest of a packet in progress included, and the write
+buffers that held their sectors are freed.
 
 A write sector is ready once its packet has been received and encoded, which
 is at most T_READY = 2,048 clocks after the cycle in which its TLAST beat

@@ -77,6 +77,7 @@ module jh_rdc
   jh_write_sector_t                                  wdesc;
   logic                                              wr_start;
   logic                                              wr_fragment;
+  logic                                              wr_discard;
   jh_tag_t                                           wr_tag;
   logic                                              wr_gate;
   logic                                              wr_done_valid;
@@ -261,6 +262,7 @@ module jh_rdc
       .wdesc_o            (wdesc),
       .wr_start_o         (wr_start),
       .wr_fragment_o      (wr_fragment),
+      .wr_discard_o       (wr_discard),
       .wr_tag_o           (wr_tag),
       .wr_gate_o          (wr_gate),
       .wr_done_valid_i    (wr_done_valid),
@@ -311,6 +313,7 @@ module jh_rdc
       .wdesc_i        (wdesc),
       .wr_start_i     (wr_start),
       .wr_fragment_i  (wr_fragment),
+      .wr_discard_i   (wr_discard),
       .wr_tag_i       (wr_tag),
       .wr_gate_i      (wr_gate),
       .wr_done_valid_o(wr_done_valid),

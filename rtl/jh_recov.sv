@@ -27,6 +27,7 @@ module jh_recov
     output jh_write_sector_t wdesc_o,
     output logic             wr_start_o,
     output logic             wr_fragment_o,
+    output logic             wr_discard_o,
     output jh_tag_t          wr_tag_o,
     output logic             wr_gate_o,
     input  logic             wr_done_valid_i,
@@ -407,8 +408,10 @@ module jh_recov
       .wr_result_o   (wr_result)
   );
 
+  // Empty the write path's queue along with this one on a gate error
   assign wr_start_o = wr.take | wr.second;
   assign wr_fragment_o = wr.second;
+  assign wr_discard_o = rd.error | wr.error;
   assign wr_tag_o   = wr.take ? write_head.tag : wr_tag_q;
   assign wr_gate_o  = wr_gate_i & (wr_active_q | wr.take | wr.second) & ~flush_i;
 

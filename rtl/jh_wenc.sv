@@ -26,6 +26,7 @@ module jh_wenc
     input  jh_write_sector_t wdesc_i,
     input  logic             wr_start_i,
     input  logic             wr_fragment_i,
+    input  logic             wr_discard_i,
     input  jh_tag_t          wr_tag_i,
     input  logic             wr_gate_i,
     output logic             wr_done_valid_o,
@@ -196,8 +197,8 @@ module jh_wenc
     end
   end
 
-  assign arm = !flush_i && !owed_mode && packet_entry_valid && !packet_drop && !encoder_valid_q &&
-      free_buffer_found && !owe_packet;
+  assign arm = !flush_i && !wr_discard_i && !owed_mode && packet_entry_valid && !packet_drop &&
+      !encoder_valid_q && free_buffer_found && !owe_packet;
   assign arm_pset = psets_i[packet_desc.pset];
 
   // Encoder
@@ -215,10 +216,10 @@ module jh_wenc
   assign crc_preset = packet_desc.lba[CRC_W-1:0] ^
       {packet_desc.lba[LBA_W-1:CRC_W], {(2 * CRC_W - LBA_W) {1'b0}}};
 
-  // Drop the encode when its sector underruns or its packet is bad
+  // Drop the encode when its sector underruns, its packet is bad or a gate error discards it
   assign encoder_drop = encoder_valid_q &&
       ((take_underrun && head_q == encoder_entry_q) || stream_error);
-  assign encoder_abort = flush_i || encoder_drop;
+  assign encoder_abort = flush_i || wr_discard_i || encoder_drop;
 
   jh_wenc_enc u_enc (
       .clk_i           (clk_i),
@@ -343,7 +344,8 @@ module jh_wenc
     for (int unsigned buffer = 0; buffer < BUFFERS; buffer++) begin
       feed_prime[buffer] = (buffer_state_q[buffer] == BUF_READY);
       feed_release[buffer] = flush_i || (end_sector && gate_buffer_q == buffer[0]) ||
-          (drop_buffer && drop_index == buffer[0]);
+          (drop_buffer && drop_index == buffer[0]) ||
+          (wr_discard_i && buffer_state_q[buffer] == BUF_READY);
       feed_consume[buffer] = (gate_mode_q == GATE_WRITE && gate_buffer_q == buffer[0]) ?
           frame_consume : '0;
     end
@@ -443,7 +445,7 @@ module jh_wenc
 
   // A packet found bad in the clock of its underrun has already reported
   assign push_gate = (end_sector || end_underrun) && !flush_i && !gate_reported_q;
-  assign push_stream = stream_error && !flush_i;
+  assign push_stream = stream_error && !flush_i && !wr_discard_i;
   assign gate_status.tag = gate_tag_q;
   assign gate_status.code = end_underrun ? SC_UNDERRUN : SC_WRITTEN;
   assign stream_status.tag = packet_desc.tag;
@@ -453,7 +455,7 @@ module jh_wenc
   logic desc_take;
   logic [QUEUE_W:0] open_packets;
   logic [OWED_W-1:0] owed_next;
-  logic [OWED_W-1:0] owed_flush;
+  logic [OWED_W-1:0] owed_discard;
 
   assign desc_take = wdesc_valid_i && !flush_i;
 
@@ -464,7 +466,8 @@ module jh_wenc
       if (entry_valid_q[index] && !entry_packet_done_q[index]) open_packets = open_packets + 1'b1;
     end
     owed_next = owed_q + OWED_W'(owe_packet) - OWED_W'(owed_mode && beat_take && s_wr_tlast_i);
-    owed_flush = owed_next + OWED_W'(open_packets) - OWED_W'(packet_finish);
+    owed_discard = owed_next + OWED_W'(open_packets) - OWED_W'(packet_finish) +
+        OWED_W'(wr_discard_i && desc_take);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -507,9 +510,26 @@ module jh_wenc
         queue_count_q <= '0;
         for (int unsigned index = 0; index < BUFFERS; index++) buffer_state_q[index] <= BUF_FREE;
         encoder_valid_q <= 1'b0;
-        owed_q <= owed_flush;
+        owed_q <= owed_discard;
         gate_mode_q <= GATE_IDLE;
         split_wait_q <= 1'b0;
+      end else if (wr_discard_i) begin
+        // Empty the queue and its buffers, and leave the sector at the gate alone
+        entry_valid_q <= '0;
+        head_q <= '0;
+        tail_q <= '0;
+        packet_q <= '0;
+        queue_count_q <= '0;
+        for (int unsigned index = 0; index < BUFFERS; index++) begin
+          if (buffer_state_q[index] != BUF_WRITE) buffer_state_q[index] <= BUF_FREE;
+        end
+        encoder_valid_q <= 1'b0;
+        owed_q <= owed_discard;
+        if (gate_fall) begin
+          gate_mode_q <= GATE_IDLE;
+          if (end_first) split_wait_q <= 1'b1;
+          if (end_sector) buffer_state_q[gate_buffer_q] <= BUF_FREE;
+        end
       end else begin
         owed_q <= owed_next;
 
@@ -638,13 +658,14 @@ module jh_wenc
                    desc_take && !gate_take && queue_count_q == (QUEUE_W + 1)'(QUEUE))
   `JH_ASSERT_NEVER(owed_overflow_a, clk_i, rst_ni, owe_packet && owed_q == '1)
   `JH_ASSERT_NEVER(owed_not_packet_head_a, clk_i, rst_ni, owe_packet && packet_q != head_q)
+  `JH_ASSERT_NEVER(discard_at_take_a, clk_i, rst_ni, wr_discard_i && (gate_take || gate_second))
   `JH_ASSERT_NEVER(
       frame_starved_a, clk_i, rst_ni,
       gate_mode_q == GATE_WRITE && FEED_COUNT_W'(frame_consume) > feed_count[gate_buffer_q])
   `JH_ASSERT(encoder_owner_busy_a, clk_i, rst_ni, encoder_valid_q |-> encoder_busy || encoder_done)
   `JH_ASSERT_KNOWN(tready_known_a, clk_i, rst_ni, s_wr_tready_o)
 
-  // Write errors and soft resets
+  // Write errors, gate errors and soft resets
   `JH_COVER(underrun_c, clk_i, rst_ni, gate_underrun)
   `JH_COVER(underrun_encoding_c, clk_i, rst_ni,
             take_underrun && encoder_valid_q && head_q == encoder_entry_q)
@@ -658,6 +679,11 @@ module jh_wenc
   `JH_COVER(split_first_fragment_c, clk_i, rst_ni, end_first)
   `JH_COVER(flush_mid_packet_c, clk_i, rst_ni, flush_i && beat_q != '0)
   `JH_COVER(flush_gate_high_c, clk_i, rst_ni, flush_i && gate_mode_q == GATE_WRITE)
+  `JH_COVER(discard_mid_packet_c, clk_i, rst_ni, wr_discard_i && beat_q != '0)
+  `JH_COVER(discard_encoding_c, clk_i, rst_ni, wr_discard_i && encoder_valid_q)
+  `JH_COVER(discard_ready_c, clk_i, rst_ni,
+            wr_discard_i && (buffer_state_q[0] == BUF_READY || buffer_state_q[1] == BUF_READY))
+  `JH_COVER(discard_split_wait_c, clk_i, rst_ni, wr_discard_i && split_wait_q)
   `JH_COVER(owed_beat_taken_c, clk_i, rst_ni, owed_mode && beat_take)
 
 endmodule

@@ -556,7 +556,8 @@ def test_split_short_fragments(build, split_bit):
 RECOV_RTL = ["jh_recov_combine.sv", "jh_recov_abort.sv", "jh_recov_flush.sv", "jh_recov.sv"]
 PAIR_SOURCES = (SOURCES[:-1] + [str(ROOT / "rtl" / name) for name in RECOV_RTL]
                 + [str(ROOT / "dv" / "tb" / "wenc" / "tb_wenc_recov.sv")])
-PAIR_SCENARIOS = ["fifo", "underrun_refill"]
+PAIR_SCENARIOS = ["fifo", "underrun_refill", "gate_error_repeat", "gate_error_bad_packet",
+                  "gate_error_started", "discard_states"]
 
 
 @pytest.mark.parametrize("scenario", PAIR_SCENARIOS)

@@ -72,6 +72,7 @@ module tb_recov_gate;
   logic [               74:0] wdesc;
   logic                       wr_start;
   logic                       wr_fragment;
+  logic                       wr_discard;
   logic [                7:0] wr_tag;
   logic                       wr_gate_out;
   logic                       wr_done_valid;
@@ -134,6 +135,7 @@ module tb_recov_gate;
       .wdesc_o            (wdesc),
       .wr_start_o         (wr_start),
       .wr_fragment_o      (wr_fragment),
+      .wr_discard_o       (wr_discard),
       .wr_tag_o           (wr_tag),
       .wr_gate_o          (wr_gate_out),
       .wr_done_valid_i    (wr_done_valid),

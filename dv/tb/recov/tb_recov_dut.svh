@@ -21,6 +21,7 @@
   jh_write_sector_t wdesc;
   logic             wr_start;
   logic             wr_fragment;
+  logic             wr_discard;
   jh_tag_t          wr_tag;
   logic             wr_gate_q;
   logic             wr_done_valid;
@@ -75,6 +76,7 @@
       .wdesc_o            (wdesc),
       .wr_start_o         (wr_start),
       .wr_fragment_o      (wr_fragment),
+      .wr_discard_o       (wr_discard),
       .wr_tag_o           (wr_tag),
       .wr_gate_o          (wr_gate_q),
       .wr_done_valid_i    (wr_done_valid),

@@ -185,6 +185,7 @@ module tb_pset_traffic
       .wdesc_o            (wdesc),
       .wr_start_o         (wr_start),
       .wr_fragment_o      (),
+      .wr_discard_o       (),
       .wr_tag_o           (wr_tag),
       .wr_gate_o          (wr_gate_seen),
       .wr_done_valid_i    (wr_done_valid),

@@ -46,6 +46,7 @@ module tb_wenc
       .wdesc_i        (desc),
       .wr_start_i     (wr_start),
       .wr_fragment_i  (wr_fragment),
+      .wr_discard_i   (1'b0),
       .wr_tag_i       (wr_tag),
       .wr_gate_i      (wr_gate),
       .wr_done_valid_o(done_valid),

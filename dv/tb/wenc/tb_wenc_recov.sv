@@ -50,6 +50,7 @@ module tb_wenc_recov
   jh_write_sector_t wdesc;
   logic wr_start;
   logic wr_fragment;
+  logic wr_discard;
   jh_tag_t wr_tag;
   logic wr_gate_inner;
   logic wr_done_valid;
@@ -87,6 +88,7 @@ module tb_wenc_recov
       .wdesc_o            (wdesc),
       .wr_start_o         (wr_start),
       .wr_fragment_o      (wr_fragment),
+      .wr_discard_o       (wr_discard),
       .wr_tag_o           (wr_tag),
       .wr_gate_o          (wr_gate_inner),
       .wr_done_valid_i    (wr_done_valid),
@@ -137,6 +139,7 @@ module tb_wenc_recov
       .wdesc_i        (wdesc),
       .wr_start_i     (wr_start),
       .wr_fragment_i  (wr_fragment),
+      .wr_discard_i   (wr_discard),
       .wr_tag_i       (wr_tag),
       .wr_gate_i      (wr_gate_inner),
       .wr_done_valid_o(wr_done_valid),
