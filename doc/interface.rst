@@ -473,7 +473,7 @@ Descriptor FIFO and gate pairing
 The descriptor FIFO holds 8 descriptors, counting every accepted descriptor
 whose gate has not yet risen. ``desc_ready_o`` is high when fewer than 8 are
 held, the block is armed, no flush is in progress and the block is out of
-reset.
+reset. It does not depend on ``desc_i``, and the 8 can be of either op.
 
 A gate rise is taken in a cycle in which the gate is high and was low in the
 previous cycle. It pairs with the oldest queued descriptor of its own op, even
@@ -516,7 +516,10 @@ and the 2T pattern is written for the whole gate.
 
 ``s_wr_tready_o`` is low while no accepted write descriptor is owed a packet,
 while both write buffers hold sectors not yet written, in reset and in the
-soft reset pulse cycle. It is high while a packet is being discarded.
+soft reset pulse cycle. It is high while a packet is being discarded. The
+packets of descriptors discarded by a gate error or a soft reset are discarded
+in the same way, the rest of a packet in progress included, and the write
+buffers that held their sectors are freed.
 
 A write sector is ready once its packet has been received and encoded, which
 is at most T_READY = 2,048 clocks after the cycle in which its TLAST beat

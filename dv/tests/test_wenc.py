@@ -86,11 +86,11 @@ class Case:
             if beat == last_at:
                 break
 
-    def gate(self, tag, length, expected, start=None, gap=None, words=None):
+    def gate(self, tag, length, expected, start=None, gap=None, words=None, second=False):
         """A gate at an absolute clock or after a gap; expected is the bit stream it writes.
 
         words is the number of clocks with nrz_enable_o high, the gate length unless a soft
-        reset cuts the gate short.
+        reset cuts the gate short. second marks the gate of a second fragment.
         """
         relative = 0 if start is not None else 1
         when = start if start is not None else gap
@@ -99,13 +99,13 @@ class Case:
         total = words * self.lanes
         if bits.size < total:
             bits = np.concatenate([bits, jh_write.two_t_pattern(total - bits.size)])
-        self.gates.append((relative, when, tag, length, bits[:total]))
+        self.gates.append((relative, when, tag, length, int(second), bits[:total]))
 
     def write_gate(self, tag, extra=8, fragment=None, **when):
         """A gate that writes a finished sector, followed by the continuing 2T pattern."""
         core = self.core_bits(tag, fragment)
         length = -(-core.size // self.lanes) + extra
-        self.gate(tag, length, core, **when)
+        self.gate(tag, length, core, second=fragment == 1, **when)
         return length
 
     def core_bits(self, tag, fragment=None):
@@ -141,8 +141,8 @@ class Case:
                 f.write(f"{not_before} {idle} {last} {user:x} {word:016x}\n")
         words = []
         with open(folder / "gates.txt", "w") as f:
-            for relative, when, tag, length, bits in self.gates:
-                f.write(f"{relative} {when} {tag} {length}\n")
+            for relative, when, tag, length, second, bits in self.gates:
+                f.write(f"{relative} {when} {tag} {length} {second}\n")
                 weights = 1 << np.arange(self.lanes)
                 words.extend((bits.reshape(-1, self.lanes) * weights).sum(axis=1).tolist())
         with open(folder / "flushes.txt", "w") as f:
@@ -172,7 +172,7 @@ class Case:
         words = [int(line, 16) for line in (folder / "out_nrz.txt").read_text().split()]
         gates = []
         position = 0
-        for _, _, tag, _, expected in self.gates:
+        for _, _, tag, _, _, expected in self.gates:
             count = expected.size // self.lanes
             chunk = np.asarray(words[position:position + count], dtype=np.int64)
             bits = ((chunk[:, None] >> np.arange(self.lanes)) & 1).astype(np.uint8).reshape(-1)
@@ -520,3 +520,49 @@ def test_split_sector(split_bit):
     written = case.sectors[30]["model"]["written"]
     assert np.array_equal(first[head:head + min(split_bit, 17664)], written[:min(split_bit, 17664)])
     assert second.size > head2
+
+
+@pytest.mark.parametrize("build,split_bit", [("large", 1), ("large", 35320), ("large", 35326),
+                                             ("large", 35327), ("small", 35327)])
+def test_split_short_fragments(build, split_bit):
+    """Two split sectors with a fragment of a few bits, then two whole sectors.
+
+    Every gate rises long after T_READY, so none may underrun and the write path must go on.
+    """
+    rng = np.random.default_rng(82)
+    case = Case(f"split_short_{split_bit}", build)
+    tags = [30, 31, 32, 33]
+    for index, tag in enumerate(tags):
+        data, lba = random_data(rng), 0xABC00 + index
+        split = split_bit if index < 2 else None
+        case.sector(tag, data, lba, split_bit=split)
+        case.desc(tag, lba, split_bit=split)
+        case.packet(data, lba & 0xFFFF)
+    for index, tag in enumerate(tags[:2]):
+        when = {"start": FIRST_GATE} if index == 0 else {"gap": 3000}
+        case.write_gate(tag, extra=0, fragment=0, **when)
+        case.write_gate(tag, fragment=1, gap=40)
+        case.expect_status(tag, WRITTEN)
+    # The packets of the whole sectors wait for a free buffer, then need T_READY to encode
+    for tag in tags[2:]:
+        case.write_gate(tag, gap=3000)
+        case.expect_status(tag, WRITTEN)
+    gates = case.run()
+    check_gates(case, gates, tags[2:])
+
+
+# The write path behind the recovery unit's descriptor FIFO and gate pairing
+
+RECOV_RTL = ["jh_recov_combine.sv", "jh_recov_abort.sv", "jh_recov_flush.sv", "jh_recov.sv"]
+PAIR_SOURCES = (SOURCES[:-1] + [str(ROOT / "rtl" / name) for name in RECOV_RTL]
+                + [str(ROOT / "dv" / "tb" / "wenc" / "tb_wenc_recov.sv")])
+PAIR_SCENARIOS = ["fifo", "underrun_refill", "gate_error_repeat", "gate_error_bad_packet",
+                  "gate_error_started", "discard_states"]
+
+
+@pytest.mark.parametrize("scenario", PAIR_SCENARIOS)
+def test_wenc_recov(scenario):
+    print(f"[wenc_recov] scenario {scenario}", flush=True)
+    binary_path = simrun.build("wenc_recov_large", "tb_wenc_recov", PAIR_SOURCES,
+                               parameters={"BUILD": 0})
+    simrun.run(binary_path, [f"+scenario={scenario}"])
