@@ -9,7 +9,7 @@ JOBS ?= $(CORES)
 TOP_JOBS ?= 2
 # Top-level scenarios of make test, each for both builds or as build-scenario for one. The
 # three large-build ones load the loop at full rate, combine reads and split a sector.
-TOP_SCENARIOS ?= base,large-fullrate,large-combine,large-split
+TOP_SCENARIOS ?= base,large-fullrate,large-combine,large-split,reset_outputs,gate_error_tuser
 export TMPDIR ?= /tmp
 
 RTL_FILES := $(shell grep -v '^//' rtl/jh_rdc.f)

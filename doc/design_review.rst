@@ -408,6 +408,4 @@ last run, and the whole list has not been run on one head. The ``bursty`` and
      - ``test_recov.py`` (gates 1, 4 and 9 clocks after a short read's fall,
        184 cases a build), ``test_tr.py::test_tr_previous_blocks_dropped``,
        the ``gate_gap``, ``gate_gap_wide`` and ``gate_gap_mark`` scenarios
-     - Passes in CI. ``gate_gap_wide`` passes in both builds. ``gate_gap``
-       and ``gate_gap_mark`` are xfail, because the read model does not yet
-       follow the judgement (known issue)
+     - Passes in CI. The three scenarios pass in both builds

@@ -69,8 +69,9 @@ Running the tests
 -----------------
 
 You run the unit tests, the model cross-checks, the ``base`` top-level
-scenario in both builds and the ``fullrate``, ``combine`` and ``split``
-scenarios in the large build with ``make test`` (its ``TOP_SCENARIOS`` sets the
+scenario and the ``reset_outputs`` and ``gate_error_tuser`` directed checks in
+both builds, and the ``fullrate``, ``combine`` and ``split`` scenarios in the
+large build with ``make test`` (its ``TOP_SCENARIOS`` sets the
 list). ``make test-top-long`` runs every
 top-level scenario, and ``JH_TOP_SCENARIOS`` picks some of them for
 ``dv/tests/test_top.py`` (for example ``JH_TOP_SCENARIOS=secondary,asperity``).
@@ -79,7 +80,11 @@ alone, and a name that is not a scenario stops the collection.
 The scenarios are defined in ``dv/model/jh_model.py`` and
 ``dv/model/jh_scenarios.py``. A test named below as ``file::test`` is a pytest
 test under ``dv/tests/``, and a scenario name stands for the runs of
-``test_top.py`` with that scenario in both builds.
+``test_top.py`` with that scenario in both builds. A directed check
+(``DIRECTED_NAMES`` in ``dv/model/jh_scenarios.py``) is named the same way, but
+``tb_top`` runs it alone with ``+directed=<name>`` on a case folder that holds
+only its parameter sets and write sectors (``directed.txt``), and only
+``test_top.py::test_top`` judges it, by the testbench's own checks.
 
 A test that fails stays in the suite, marked xfail with its reason. The README
 lists those cases among its known issues.
@@ -1118,10 +1123,18 @@ These cases have a test that still fails, marked xfail:
   12.5 rms after the 64-bit split preamble
   (``test_tr.py::test_tr_split_restarts_loop`` and
   ``test_tr_split_short_preamble_tracks``, large build),
-* the ``gate_gap`` and ``gate_gap_mark`` scenarios, whose read
-  model cannot end a read's stream when the next gate rises within
-  ``FE_LATENCY`` clocks of its fall, and gives ``SC_SYNC_MISSED`` where the
-  design aborts a read whose next gate rises before its sync result,
+* the defect scenarios of ``test_top.py``, whose failing tests are strict
+  xfail with the rule they break: the directed checks ``split_short`` (split
+  write with a one-bit second fragment), ``gate_error_write`` and
+  ``gate_error_tuser`` (write descriptors discarded by a gate error),
+  ``desc_fifo`` (eight descriptors of either op) and ``reset_outputs``
+  (``m_st_tdata_o`` in reset), and the read model scenarios ``odd_parity``
+  (``rs_parity`` 41 written and read back), ``fullrate_gap`` (gates low 12
+  clocks at full rate with the window at block 0), ``split_tiny`` (a split
+  with 4 bits in its first fragment behind a full-rate sector),
+  ``held_other_sector`` (another sector's read after a held slot was left by
+  four reads) and ``lost_lock_held`` (the held bit of a merged retry that lost
+  lock),
 * three sectors of 12 forced to stop after 11 iterations in 240,000 sectors at
   the edge of the load condition, for which ``make throughput-model`` fails.
 

@@ -323,7 +323,8 @@ def build_case(folder, lanes, name="base", seed=1):
 
     # Recovery bits per read, then whether a slot is still held after the reads
     for r in reads:
-        lines.append(f"{r.get('combine', 0)} {r.get('extended', 0)} {r['result']['held']}")
+        combine = r.get("combine_bit", r.get("combine", 0))
+        lines.append(f"{combine} {r.get('extended', 0)} {r['result']['held']}")
     lines.append(f"{1 if scheduler.held is not None else 0}")
     (folder / "case.txt").write_text("\n".join(lines) + "\n")
     jh_scenarios.write_zones(folder, settings)

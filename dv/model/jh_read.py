@@ -38,6 +38,8 @@ TAIL_BITS = 4
 
 # Clocks from the formatter's gate rise to rd_start of the front end
 GATE_DELAY = 0
+# Clocks from the last block of a gate that closed before its window to its missed result
+MISSED_EARLY_DELAY = 3
 
 # Completion codes, exit reasons and causes
 SC_OK = 0
@@ -291,6 +293,17 @@ class ReadFront:
         self.lost_clock = None
 
 
+def loop_state(fe, tr):
+    return {"taps": [w >> jh_frontend.TAP_FRACTION for w in fe.taps], "gain": fe.gain,
+            "base": fe.base, "freq": tr.freq, "phi": tr.phi}
+
+
+def end_stream(front, clock, loops):
+    front.end_clock = clock
+    front.detector.end()
+    front.loops_end = loops
+
+
 def run_front(wave, reads, lanes, gain=1, shift=8, tail_clocks=200):
     """Run ADC, front end and timing loop clock by clock over every read of a scenario.
 
@@ -319,6 +332,12 @@ def run_front(wave, reads, lanes, gain=1, shift=8, tail_clocks=200):
                 unit.pset = current.pset
                 unit.target = target_of(current.pset)
 
+        # A start before the earlier stream ended ends it after the block of the start clock,
+        # which the earlier window still takes. The blocks after it are dropped.
+        cut = (start and previous is not None and previous.window_clock is not None
+               and previous.end_clock is None)
+        loops = loop_state(fe, tr) if cut else None
+
         # The second fragment of a split read continues its sector without a read start
         fragment = start and current.read.get("fragment", False)
         rd_start = start and not fragment
@@ -343,6 +362,14 @@ def run_front(wave, reads, lanes, gain=1, shift=8, tail_clocks=200):
         if y is not None and current is not None:
             current.eq.extend(y)
             current.eq_clocks.append(n)
+        if cut:
+            if y is not None:
+                previous.blocks.append(list(y))
+                previous.block_clocks.append(n)
+                previous.block_flags.append(fe.asperity)
+                previous.detector.push(y)
+                previous.dropped_early += 1
+            end_stream(previous, n, loops)
 
         # An asperity flag in the clock of a read start still counts for the read before
         if fe.asperity:
@@ -373,11 +400,7 @@ def run_front(wave, reads, lanes, gain=1, shift=8, tail_clocks=200):
             current.block_flags.append(fe.asperity)
             current.detector.push(y)
         if current is not None and tr.ended and not ended_before and current.end_clock is None:
-            current.end_clock = n
-            current.detector.end()
-            current.loops_end = {"taps": [w >> jh_frontend.TAP_FRACTION for w in fe.taps],
-                                 "gain": fe.gain, "base": fe.base, "freq": tr.freq,
-                                 "phi": tr.phi}
+            end_stream(current, n, loop_state(fe, tr))
         if sync is not None and current is not None and current.sync is None:
             current.sync = sync
             current.sync_clock = n
@@ -1200,6 +1223,17 @@ class Scheduler:
             self.leave_slot(sector, close)
 
 
+def sync_result_clock(front):
+    """Clock of a fragment's sync result, None when the next read start cut it off.
+
+    A gate that falls before its window opens gives its missed result three clocks after its last
+    equalized block.
+    """
+    if front.sync_clock is None and front.window_clock is None:
+        return (front.eq_clocks[-1] if front.eq_clocks else front.gate_end) + MISSED_EARLY_DELAY
+    return front.sync_clock
+
+
 def model_reads(wave, reads, lanes, gain=1, shift=8):
     """Expected results of every read of a scenario.
 
@@ -1246,10 +1280,11 @@ def model_reads(wave, reads, lanes, gain=1, shift=8):
             aborted = detection.kind != "missed" and read["gate"] < needed
             last = front
 
-        # A read start before the clock of the judgement drops it
-        if aborted and next_start is not None and last.sync_clock is not None:
-            if next_start < max(last.gate_end, last.sync_clock) + 1:
-                aborted = False
+        # A sync result after the next read start is lost, so the read is aborted at that start
+        result_clock = sync_result_clock(last)
+        cut = next_start is not None and (result_clock is None or result_clock > next_start)
+        if cut:
+            aborted = True
         front.index = len(sectors)
         asperity = any(f.asperity for f in getattr(detection, "fronts", [front]))
         kinds = [part.kind for part in getattr(detection, "parts", [detection])]
@@ -1261,7 +1296,8 @@ def model_reads(wave, reads, lanes, gain=1, shift=8):
             "front": front, "detection": detection, "asperity": asperity,
             "timing_lost": front.timing_lost, "lost_clock": front.lost_clock,
             "unmarked_fragment": len(kinds) > 1 and "missed" in kinds,
-            "sync_missed": detection.kind == "missed", "secondary": detection.kind == "secondary",
+            "sync_missed": detection.kind == "missed" and not cut,
+            "secondary": detection.kind == "secondary",
             "clean": detection.clean, "aborted": aborted, "loop": None,
         }
         if not detection.clean and detection.kind != "missed" and not aborted:

@@ -1,5 +1,7 @@
 """Top-level corner-case scenarios"""
 
+from pathlib import Path
+
 import numpy as np
 
 import jh_pset
@@ -278,6 +280,8 @@ def scenario(name, lanes, period, first, read_set):
         return stream_scenario(int(name[len(STREAM_PREFIX):]), lanes, first, read_set)
     if name in GAP_CLOCKS:
         return gate_gap_scenario(name, lanes, period, first, read_set)
+    if name in DEFECT_NAMES:
+        return defect_scenario(name, lanes, period, first, read_set)
     raise ValueError(f"unknown scenario {name}")
 
 
@@ -751,6 +755,8 @@ def shape_read(reads, options, segments, lanes):
     """Give the newest read its combine bit, its re-read sector and its split fragments."""
     read = reads[-1]
     read["combine"] = options.get("combine", 0)
+    if options.get("combine_bit"):
+        read["combine_bit"] = options["combine_bit"]
     read["extended"] = options.get("extended", 0)
     if options.get("read_hold"):
         read["read_hold"] = options["read_hold"]
@@ -767,6 +773,12 @@ def shape_read(reads, options, segments, lanes):
             pset = read["pset"]
             nrz = damage_mark(earlier["nrz"], int(pset["preamble_bits"]), pset,
                               options["damage_primary"])
+            read["nrz"] = nrz
+            segments[-1] = (segments[-1][0], nrz)
+        if options.get("damage_secondary") and not options.get("split"):
+            pset = read["pset"]
+            start = int(pset["preamble_bits"]) + int(pset["mark_len"]) + int(pset["secondary_offset"])
+            nrz = damage_mark(read["nrz"], start, pset, options["damage_secondary"])
             read["nrz"] = nrz
             segments[-1] = (segments[-1][0], nrz)
 
@@ -799,7 +811,7 @@ def shape_read(reads, options, segments, lanes):
     # The first fragment's 2T pattern runs on until its gate falls, as the write side leaves it
     gate = -(-first.size // lanes) + FRAGMENT_EXTRA_CLOCKS
     first = np.concatenate([first, jh_write.two_t_pattern(gate * lanes - first.size)])
-    rise2 = read["rise"] + gate + WEDGE_CLOCKS
+    rise2 = read["rise"] + gate + options.get("wedge", WEDGE_CLOCKS)
     read.update(gate=gate, split=split_bit, rise2=rise2,
                 gate2=-(-second.size // lanes) + FRAGMENT_EXTRA_CLOCKS)
     segments += [(rise, first.astype(np.uint8)), (rise2 * lanes, second)]
@@ -1196,3 +1208,136 @@ def lock_scenario(name, lanes, period, first, read_set):
         raise ValueError(f"unknown scenario {name}")
     settings["reads"] = reads
     return settings
+
+
+# Scenarios of open defects, each failing on a rule that the design breaks
+
+DEFECT_NAMES = ["odd_parity", "fullrate_gap", "split_tiny", "held_other_sector", "lost_lock_held"]
+NAMES += DEFECT_NAMES
+
+# An odd rs_parity, used as 40
+ODD_PARITY = 41
+ODD_PARITY_SET = 1
+
+# Exact target with the window at block 0, gates that fall 12 clocks before the next rise
+EXACT_TARGET = [12, 40, 12, 0, 0]
+FULLRATE_SEARCH_WINDOW = 640
+FULLRATE_LOW_CLOCKS = 12
+FULLRATE_READS = 3
+
+# A split whose first fragment holds a few codeword bits, behind a whole sector at full rate,
+# its second gate rising 32 clocks after its first
+TINY_SPLIT_BIT = 4
+TINY_PREAMBLE_BITS = 128
+TINY_POSTAMBLE_BITS = 255
+TINY_SET = 1
+TINY_WEDGE_CLOCKS = 9
+
+# Lock loss forced by a frequency limit of 0, in a set that a held slot can still join
+LOST_LOCK_SET = 1
+
+
+def defect_scenario(name, lanes, period, first, read_set):
+    """Settings of a defect scenario, in the form of jh_model.scenario()."""
+    full = jh_read.GATE_CLOCKS[lanes]
+    settings = {"writes": False, "soft_reset_read": False, "ready": (100, 100)}
+    if name == "odd_parity":
+        # Write 1 uses the odd set, and is read back with it beside a fresh sector of that set
+        settings.update(writes=True, soft_reset_read=True,
+                        psets={ODD_PARITY_SET: tuned_pset(rs_parity=ODD_PARITY)})
+        settings["reads"] = [("write 1", ODD_PARITY_SET, first, None, None),
+                             ("random", ODD_PARITY_SET, first + period, 0x9A0, None)]
+    elif name == "fullrate_gap":
+        pset = tuned_pset(target=EXACT_TARGET, search_window=FULLRATE_SEARCH_WINDOW)
+        settings["psets"] = {read_set: pset}
+        settings["reads"] = [("random", read_set, first + k * full, 0x9B0 + k, None,
+                              {"gate": full - FULLRATE_LOW_CLOCKS})
+                             for k in range(FULLRATE_READS)]
+    elif name == "split_tiny":
+        settings["psets"] = {TINY_SET: tuned_pset(preamble_bits=TINY_PREAMBLE_BITS,
+                                                  postamble_bits=TINY_POSTAMBLE_BITS)}
+        rise = first + full
+        settings["reads"] = [("random", TINY_SET, first, 0x9C0, None),
+                             ("random", TINY_SET, rise, 0x9C1, None,
+                              {"split": TINY_SPLIT_BIT, "wedge": TINY_WEDGE_CLOCKS}),
+                             ("random", TINY_SET, rise + split_span(TINY_SPLIT_BIT, lanes) + period,
+                              0x9C2, None)]
+    elif name == "held_other_sector":
+        # Sector A fails, is held and joined by two retries, and its fourth read finds no mark.
+        # B is another sector with combine set, which the spec decodes from its own samples, so
+        # the model reads it as a read that joins nothing.
+        spacing = COMBINE_SPACING * period
+        settings["psets"] = {COMBINE_SET: combine_pset()}
+        reads = []
+        rise = group(reads, first, 0x9D0, [None] * 3, spacing,
+                     extra={0: {"flips": [(HOPELESS_FLIPS, 4)]}})
+        unmarked = {"combine": 1, "again": 0, "damage_primary": MARK_DAMAGE_BITS,
+                    "damage_secondary": MARK_DAMAGE_BITS}
+        reads.append(("random", COMBINE_SET, rise, 0x9D0, None, unmarked))
+        reads.append(("random", COMBINE_SET, rise + spacing, 0x9D1, ALONE_SNR,
+                      {"combine_bit": 1}))
+        settings["reads"] = reads
+    elif name == "lost_lock_held":
+        # A is held. The stream is held back while R, a merged retry that loses lock, releases
+        # the slot, and S fails and takes the same slot before R leaves.
+        spacing = COMBINE_SPACING * period
+        settings["psets"] = {COMBINE_SET: combine_pset(),
+                             LOST_LOCK_SET: combine_pset(timing_freq_limit=0)}
+        hopeless = {"flips": [(HOPELESS_FLIPS, 5)]}
+        rise = first + spacing
+        hold = (rise, rise + 3 * period + spacing)
+        settings["read_hold"] = hold
+        settings["reads"] = [
+            ("random", COMBINE_SET, first, 0x9E0, HELD_SNR, {"combine": 1}),
+            ("random", LOST_LOCK_SET, rise, 0x9E1, None,
+             {"combine": 1, "read_hold": hold} | hopeless),
+            ("random", COMBINE_SET, rise + 2 * period, 0x9E2, None, {"combine": 1} | hopeless)]
+    else:
+        raise ValueError(f"unknown scenario {name}")
+    return settings
+
+
+# Directed top-level checks, which the testbench runs alone without a read model case
+
+DIRECTED_NAMES = ["split_short", "gate_error_write", "gate_error_tuser", "desc_fifo",
+                  "reset_outputs"]
+
+# Largest split bit, which leaves one written bit to the second fragment
+SHORT_SPLIT_BIT = jh_write.CW_BITS - 1
+
+# Writes of each directed check, by split bit (0 for a whole sector)
+DIRECTED_WRITES = {"split_short": [SHORT_SPLIT_BIT, SHORT_SPLIT_BIT, 0, 0],
+                   "gate_error_write": [0, 0, 0, 0], "gate_error_tuser": [0],
+                   "desc_fifo": [], "reset_outputs": []}
+DIRECTED_LBA = 0x0000_0000_0A00
+
+
+def directed_case(folder, lanes, name, seed=1):
+    """Write the sets, write sectors and expected NRZ of a directed check for the testbench."""
+    import jh_model
+    folder = Path(folder)
+    folder.mkdir(parents=True, exist_ok=True)
+    rng = np.random.default_rng(seed)
+    pset = jh_pset.defaults()
+    lines = ["0", f"{len(DIRECTED_WRITES[name])}"]
+    for index, split in enumerate(DIRECTED_WRITES[name]):
+        lba = DIRECTED_LBA + index
+        data = rng.integers(0, 256, jh_write.DATA_BYTES, dtype=np.uint8).tobytes()
+        encoded = jh_write.encode_sector(data, lba, pset)
+        jh_model.write_beats(folder / f"w{index}_beats.hex", data)
+
+        # The fragments' gates cover their frames, and only whole sectors are compared
+        if split:
+            first, second = jh_write.frame_split(encoded["written"], pset, split)
+            gates = [-(-first.size // lanes), -(-second.size // lanes) + jh_model.WRITE_EXTRA_CLOCKS]
+            compare = 0
+        else:
+            nrz = encoded["nrz"]
+            gates = [-(-nrz.size // lanes) + jh_model.WRITE_EXTRA_CLOCKS, 0]
+            jh_model.write_bits(folder / f"w{index}_f0.bin", jh_model.continue_pattern(
+                nrz, gates[0] * lanes, int(pset["postamble_bits"])))
+            compare = 1
+        lines.append(f"{lba:012x} 0 {1 if split else 0} {split} {gates[0]} {gates[1]} "
+                     f"{jh_model.SC_WRITTEN} {compare}")
+    (folder / "directed.txt").write_text("\n".join(lines) + "\n")
+    return {"name": name, "lanes": lanes, "writes": DIRECTED_WRITES[name]}

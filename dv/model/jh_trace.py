@@ -54,14 +54,10 @@ def parse(path):
 
 
 def hard_by_read(trace, reads, lanes):
-    """Deal the hard pulses out in order, each read taking as many as its model window holds."""
-    counts = [read["result"]["sector"]["detection"].final.size // lanes for read in reads]
+    """Hard pulses by the read that the testbench gave them, the one whose window they follow."""
     hard = defaultdict(list)
-    read = 0
-    for clock, _, bits in trace["H"]:
-        while read < len(counts) and len(hard[read]) >= counts[read]:
-            read += 1
-        hard[read].append((clock, bits))
+    for clock, read, bits in trace["H"]:
+        hard[min(read, len(reads))].append((clock, bits))
     return hard
 
 

@@ -539,3 +539,83 @@ def test_split_combine(lanes):
     assert decoded(reads[4]) and decoded(reads[5])
     assert result["scheduler"].held is None
     assert column(result, "timing_lost") == [0] * len(reads)
+
+
+def test_gate_gap_judgement():
+    """A read whose next gate rises soon after its fall: its stream, its abort and the next read."""
+    result = case("gate_gap", 8)
+    report(result)
+    reads = result["reads"]
+    codes = column(result, "code")
+    print(f"[scenario] gate_gap codes {codes}", flush=True)
+    assert codes[1::2][:3] == [jh_read.SC_ABORTED] * 3
+
+    # A gap of 1 cuts the stream at the next read start, which still gives its block to the
+    # earlier window, while the blocks of the FE_LATENCY - 1 clocks after it are dropped
+    cut = reads[1]["result"]["sector"]["front"]
+    following = reads[2]["result"]["sector"]["front"]
+    assert following.start - cut.gate_end == 1
+    assert cut.end_clock == following.start
+    assert cut.block_clocks[-1] == following.start
+    assert len(cut.early) + cut.dropped_early * 8 == len(cut.blocks) * 8
+
+    # A gap past FE_LATENCY leaves the stream to end on its own
+    wide = reads[5]["result"]["sector"]["front"]
+    assert wide.end_clock < reads[6]["result"]["sector"]["front"].start
+    assert all(decoded(reads[k]) for k in (0, 6, 7))
+
+
+def test_gate_gap_mark_judgement():
+    """A next gate before the sync result aborts the read, a sync result before it is judged."""
+    result = case("gate_gap_mark", 8)
+    report(result)
+    reads = result["reads"]
+    first = reads[1]["result"]["sector"]["front"]
+    second = reads[3]["result"]["sector"]["front"]
+    following = [reads[k]["result"]["sector"]["front"].start for k in (2, 4)]
+    print(f"[scenario] sync results {first.sync_clock} and {second.sync_clock}, next starts "
+          f"{following}", flush=True)
+
+    # The gap of 9 comes before the sync result, so the read is aborted with no mark judged
+    assert first.sync_clock is None and first.gate_end + 9 == following[0]
+    assert reads[1]["result"]["status"]["code"] == jh_read.SC_ABORTED
+    assert not reads[1]["result"]["sector"]["sync_missed"]
+
+    # The gap of 40 leaves the sync result before the next start, and its gate is judged short
+    assert second.gate_end < second.sync_clock <= following[1]
+    assert reads[3]["result"]["status"]["code"] == jh_read.SC_ABORTED
+    assert all(decoded(reads[k]) for k in (0, 2, 4, 5))
+
+
+def test_defect_scenarios():
+    """Each defect scenario gives the model results that its top-level check relies on."""
+    # Every read of the odd set and of the exact-target reads at full rate decodes clean
+    assert all(decoded(read) for read in case("odd_parity", 8)["reads"])
+    fullrate = case("fullrate_gap", 8)
+    assert all(decoded(read) for read in fullrate["reads"])
+    rises = [read["rise"] for read in fullrate["reads"]]
+    assert {b - a for a, b in zip(rises, rises[1:])} == {jh_read.GATE_CLOCKS[8]}
+    assert all(read["gate"] == jh_read.GATE_CLOCKS[8] - jh_scenarios.FULLRATE_LOW_CLOCKS
+               for read in fullrate["reads"])
+    assert jh_read.window_block(fullrate["reads"][0]["pset"], 8) == 0
+
+    # The split with four bits in its first fragment decodes behind a whole sector
+    tiny = case("split_tiny", 8)
+    assert tiny["reads"][1]["split"] == jh_scenarios.TINY_SPLIT_BIT
+    assert all(decoded(read) for read in tiny["reads"])
+
+    # Sector A is held through three reads and a fourth with no mark, and B decodes alone
+    other = case("held_other_sector", 8)
+    reads = other["reads"]
+    assert column(other, "code")[:4] == [jh_read.SC_FAILED] * 3 + [jh_read.SC_SYNC_MISSED]
+    assert [read["result"]["held"] for read in reads[:3]] == [1, 1, 1]
+    assert column(other, "reads")[:3] == [0, 1, 2]
+    assert decoded(reads[4]) and reads[4]["result"]["status"]["reads"] == 0
+    assert reads[4]["lba"] != reads[0]["lba"] and reads[4]["combine_bit"] == 1
+
+    # The merged retry that lost lock is not held, and the read after it is
+    lost = case("lost_lock_held", 8)
+    reads = lost["reads"]
+    assert column(lost, "timing_lost") == [0, 1, 0]
+    assert [read["result"]["held"] for read in reads] == [1, 0, 1]
+    assert column(lost, "code") == [jh_read.SC_FAILED] * 3

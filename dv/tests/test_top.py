@@ -25,6 +25,10 @@ ALL_SCENARIOS = ["base", "noisy", "fullrate", "backpressure", "recovery", "overl
 ALL_SCENARIOS += [name for name in jh_model.jh_scenarios.RECOVERY_NAMES if name not in ALL_SCENARIOS]
 ALL_SCENARIOS += ["gate_gap", "gate_gap_wide", "gate_gap_mark"]
 ALL_SCENARIOS += jh_model.jh_scenarios.LOCK_NAMES
+# Open defects: read model scenarios, and directed checks that the testbench runs alone
+ALL_SCENARIOS += jh_model.jh_scenarios.DEFECT_NAMES
+DIRECTED_NAMES = jh_model.jh_scenarios.DIRECTED_NAMES
+ALL_SCENARIOS += DIRECTED_NAMES
 # Throughput chunks run under make throughput and are left out of "all"
 STREAM_NAMES = [name for name in jh_model.jh_scenarios.NAMES
                 if name.startswith(jh_model.jh_scenarios.STREAM_PREFIX)]
@@ -36,6 +40,7 @@ ERROR_LIMIT = "+verilator+error+limit+1000"
 # base run already covers the reset phases, so those runs end after the reads
 READS_ONLY = "+stop_after_reads"
 ASSERTION_FAILED = "Assertion failed"
+DESIGN_SCOPE = "tb_top.u_dut."
 
 _binaries = {}
 _runs = {}
@@ -112,6 +117,16 @@ def simulate(build, scenario):
     result = {"case": None, "folder": folder, "error": None, "findings": None,
               "trace_error": None, "setup_error": None}
 
+    # A directed check has no model case, and the testbench's own checks judge it
+    if scenario in DIRECTED_NAMES:
+        print(f"[top] writing the {build} {scenario} directed check to {folder}", flush=True)
+        result["case"] = jh_model.jh_scenarios.directed_case(folder, lanes, scenario)
+        try:
+            result["output"] = bench_run(build, folder, [f"+directed={scenario}"])
+        except (AssertionError, subprocess.TimeoutExpired) as error:
+            result["error"] = error
+        return result
+
     # Write the case and the model's results
     print(f"[top] writing the {build} {scenario} scenario to {folder}", flush=True)
     try:
@@ -130,10 +145,7 @@ def simulate(build, scenario):
 
     # Keep running past a failed design assertion so that the trace covers every read
     try:
-        output = simrun.run(binary(build), [f"+case={folder}", ERROR_LIMIT], timeout=RUN_TIMEOUT)
-        result["output"] = output
-        if ASSERTION_FAILED in output:
-            raise AssertionError(f"{output.count(ASSERTION_FAILED)} design assertions failed")
+        result["output"] = bench_run(build, folder)
     except (AssertionError, subprocess.TimeoutExpired) as error:
         result["error"] = error
 
@@ -156,6 +168,37 @@ def simulate(build, scenario):
     return result
 
 
+def bench_run(build, folder, plusargs=()):
+    """Run the testbench on a case, and fail on a failed check, design assertion or exit code.
+
+    The run goes on past failed checks, so that its design assertions are counted as well.
+    """
+    command = [str(binary(build)), "+verilator+seed+1", "+verilator+rand+reset+2",
+               f"+case={folder}", ERROR_LIMIT, *plusargs] + simrun.coverage_file(binary(build))
+    print(f"[top] running the testbench in {folder}", flush=True)
+    start = time.monotonic()
+    process = subprocess.run(command, capture_output=True, text=True, timeout=RUN_TIMEOUT,
+                             cwd=str(simrun.ROOT))
+    output = process.stdout + process.stderr
+    print(f"[top] {time.monotonic() - start:.1f} s", flush=True)
+    print(output[-3000:], flush=True)
+    failures = [line for line in output.splitlines() if "[tb] FAIL" in line]
+    counts = simrun.RESULT_LINE.findall(output)
+    # The testbench's own $fatal reads as a failed assertion of tb_top, outside the design
+    assertions = [line for line in output.splitlines()
+                  if ASSERTION_FAILED in line and f"{ASSERTION_FAILED} in {DESIGN_SCOPE}" in line]
+    if assertions:
+        raise AssertionError(f"{len(assertions)} design assertions failed: {assertions[0]}")
+    if not counts:
+        raise AssertionError("the testbench printed no 'N passed, N failed' line")
+    passed, failed = (int(value) for value in counts[-1])
+    if failed or passed == 0:
+        raise AssertionError(f"{failed} checks failed: " + "; ".join(failures[:5]))
+    if process.returncode != 0:
+        raise AssertionError(f"the testbench exited with {process.returncode}")
+    return output
+
+
 def timing_notes(case):
     return [note for read in case["reads"] for note in read["result"]["sector"]["notes"]]
 
@@ -172,42 +215,84 @@ def test_adc_model(build):
 
 # Scenarios that fail every check of their run, not only the testbench's own
 OPEN_CASES = {}
-# Gaps that the read model cannot run, and a read cut before its sync result
-OPEN_CASES["gate_gap"] = ("the read model cannot end a read's stream when the next gate rises "
-                          "within FE_LATENCY clocks of its fall")
-OPEN_CASES["gate_gap_mark"] = ("the read model gives SC_SYNC_MISSED for a read whose next gate "
-                               "rises before its sync result, which the design aborts")
+# Open defects, by test and then by scenario or (build, scenario), each a strict expected failure
+# whose reason names the rule that the design breaks
+SPLIT_SHORT = ("a split_bit of 1 .. 35,327 is written, and a write gate rise T_READY or more "
+               "clocks after the TLAST transfer never underruns, so two split writes with a "
+               "one-bit second fragment end SC_WRITTEN and the write path keeps working")
+GATE_ERROR_WRITE = ("every accepted write descriptor consumes exactly one packet, also when a "
+                    "gate error discards it, so the third packet after three gate errors is taken")
+GATE_ERROR_TUSER = ("descriptors discarded by a gate error have no result, so the bad packet of a "
+                    "discarded write gives no SC_WRITE_ERROR and no EV_WRITE_ERROR")
+DESC_FIFO = ("the descriptor FIFO holds 8 descriptors of either op, and desc_ready_o depends on "
+             "the FIFO state alone")
+RESET_OUTPUTS = "a hardware reset drives every output to 0, m_st_tdata_o among them"
+ODD_PARITY = ("an odd rs_parity is used as min(rs_parity with bit 0 cleared, 64), so rs_parity 41 "
+              "writes 40 parity symbols")
+FULLRATE_GAP = ("every read sector whose gate rise was taken leaves exactly once, clean, also with "
+                "the gate low 12 clocks at full rate and the search window at block 0")
+SPLIT_TINY = ("every read sector leaves exactly once and clean, also a split with 4 bits in its "
+              "first fragment, its second gate 32 clocks after its first, behind a whole sector "
+              "at full rate")
+HELD_OTHER_SECTOR = ("a read of another sector does not join the held slot, so it is decoded from "
+                     "its own samples with reads = 0")
+LOST_LOCK_HELD = ("a merged retry that lost lock releases the held slot, so its formatter result "
+                  "has held = 0")
+DEFECT_XFAIL = {
+    "test_top": {"split_short": SPLIT_SHORT, "gate_error_write": GATE_ERROR_WRITE,
+                 "gate_error_tuser": GATE_ERROR_TUSER, "desc_fifo": DESC_FIFO,
+                 "reset_outputs": RESET_OUTPUTS, "odd_parity": ODD_PARITY,
+                 "fullrate_gap": FULLRATE_GAP, "split_tiny": SPLIT_TINY,
+                 "held_other_sector": HELD_OTHER_SECTOR, "lost_lock_held": LOST_LOCK_HELD},
+    "test_top_trace": {"fullrate_gap": FULLRATE_GAP, "split_tiny": SPLIT_TINY,
+                       "held_other_sector": HELD_OTHER_SECTOR},
+    "test_top_statistics": {"fullrate_gap": FULLRATE_GAP, "split_tiny": SPLIT_TINY,
+                            "held_other_sector": HELD_OTHER_SECTOR},
+    "test_top_interrupts": {"fullrate_gap": FULLRATE_GAP},
+}
 # Expected failures of the recovery scenarios, by scenario or (build, scenario)
 RECOVERY_XFAIL = {}
 RECOVERY_TRACE_XFAIL = {}
 
 
-def cases(reasons):
+def cases(reasons, test=None):
     """Every build and scenario, with an expected failure where reasons names one.
 
-    A key of reasons is a scenario, or a (build, scenario) pair for one build alone.
+    A key of reasons is a scenario, or a (build, scenario) pair for one build alone. The open
+    defects of the named test are strict expected failures. Directed checks run in test_top
+    alone, because they have no model case.
     """
     params = []
     reasons = {**OPEN_CASES, **reasons}
+    defects = DEFECT_XFAIL.get(test, {})
     for build, scenario in SELECTED_CASES:
+        if scenario in DIRECTED_NAMES and test != "test_top":
+            continue
         reason = reasons.get((build, scenario), reasons.get(scenario))
         marks = [pytest.mark.xfail(reason=reason, strict=False)] if reason else []
+        defect = defects.get((build, scenario), defects.get(scenario))
+        if defect:
+            marks.append(pytest.mark.xfail(reason=defect, strict=True))
         # Keep every test of one case folder on one worker under make test-top-long
         marks.append(pytest.mark.xdist_group(f"{build}-{scenario}"))
         params.append(pytest.param(build, scenario, marks=marks, id=f"{build}-{scenario}"))
     return params
 
 
-@pytest.mark.parametrize("build,scenario", cases(RECOVERY_XFAIL))
+@pytest.mark.parametrize("build,scenario", cases(RECOVERY_XFAIL, "test_top"))
 def test_top(build, scenario):
     """Every testbench check: data, status fields, formatter results, decisions, latency."""
     result = run(build, scenario)
+    if scenario in DIRECTED_NAMES:
+        if result["error"] is not None:
+            raise result["error"]
+        return
     assert not timing_notes(result["case"]), "the model's iteration counts depend on timing here"
     if result["error"] is not None:
         raise result["error"]
 
 
-@pytest.mark.parametrize("build,scenario", cases(RECOVERY_TRACE_XFAIL))
+@pytest.mark.parametrize("build,scenario", cases(RECOVERY_TRACE_XFAIL, "test_top_trace"))
 def test_top_trace(build, scenario):
     """Probe trace against the model: PI codes, samples, sync, decisions, passes, releases."""
     result = run(build, scenario)
@@ -231,7 +316,7 @@ def scoreboard(build, scenario):
     return result, board
 
 
-@pytest.mark.parametrize("build,scenario", cases({}))
+@pytest.mark.parametrize("build,scenario", cases({}, "test_top_statistics"))
 def test_top_statistics(build, scenario):
     """Every counter against the records seen and the model, clear on write, clear beside an increment."""
     result, board = scoreboard(build, scenario)
@@ -247,7 +332,7 @@ def test_top_statistics(build, scenario):
         assert expected["STAT_OVERRUNS"] > 0, "the model predicts no overrun"
 
 
-@pytest.mark.parametrize("build,scenario", cases({}))
+@pytest.mark.parametrize("build,scenario", cases({}, "test_top_interrupts"))
 def test_top_interrupts(build, scenario):
     """IRQ_STATUS from every source, masking by IRQ_ENABLE, W1C, and an event beside its clear."""
     result, board = scoreboard(build, scenario)
@@ -269,7 +354,7 @@ def test_top_interrupts(build, scenario):
         assert "EV_OVERRUN" in sources, "EV_OVERRUN was never seen pending"
 
 
-@pytest.mark.parametrize("build,scenario", cases({}))
+@pytest.mark.parametrize("build,scenario", cases({}, "test_top_races"))
 def test_top_races(build, scenario):
     """A W1C beside the event it clears: the last record's events and EV_COMMIT_DONE."""
     _, board = scoreboard(build, scenario)
@@ -278,7 +363,7 @@ def test_top_races(build, scenario):
     assert not board.failures("races"), board.report("races")
 
 
-@pytest.mark.parametrize("build,scenario", cases({}))
+@pytest.mark.parametrize("build,scenario", cases({}, "test_top_commit"))
 def test_top_commit(build, scenario):
     """Commits wait for every sector that holds their set and copy the shadow words exactly."""
     result, board = scoreboard(build, scenario)

@@ -683,6 +683,7 @@ module tb_top
   int hard_bad[MAX_READS];
   int hard_first_bad[MAX_READS];
   int hard_read = 0;
+  int window_reads[$];
   int hard_extra = 0;
   int early_seen[MAX_READS];
   int early_bad[MAX_READS];
@@ -721,6 +722,8 @@ module tb_top
       // Decisions of the window that belongs to each read
       if (u_dut.u_vit.eq_valid_i && u_dut.u_vit.window_start_i) begin
         window_read = gate_read;
+        if (window_reads.size() == 0 || window_reads[$] != window_read)
+          window_reads.push_back(window_read);
         $fwrite(trace_fd, "W %0d %0d\n", now, window_read);
       end
       if (u_dut.u_vit.early_valid_o && window_read >= 0 && window_read < int'(read_count)) begin
@@ -732,11 +735,10 @@ module tb_top
         early_seen[window_read]++;
         $fwrite(trace_fd, "E %0d %0d %h\n", now, window_read, u_dut.u_vit.early_bits_o);
       end
-      // Count hard pulses out to the reads, because a window drains after the next one starts
-      if (u_dut.u_vit.hard_valid_o) begin
-        while (hard_read < int'(read_count) && hard_seen[hard_read] >= read_pulses[hard_read]) begin
-          hard_read++;
-        end
+      // Give each sector's hard pulses to the read whose window they follow, because a window
+      // drains after the next one starts and a cut read can leave another count than the model's
+      if (u_dut.u_vit.hard_valid_o && u_dut.u_vit.hard_first_o) begin
+        hard_read = window_reads.size() > 0 ? window_reads.pop_front() : int'(read_count);
       end
       if (u_dut.u_vit.hard_valid_o && hard_read < int'(read_count)) begin
         automatic int index = hard_seen[hard_read];
@@ -1405,6 +1407,7 @@ module tb_top
   endtask
 
 `include "top/tb_top_score.svh"
+`include "top/tb_top_directed.svh"
 
   // Directed register checks once the scenario's traffic is done
   task automatic phase_scoreboard();
@@ -1429,6 +1432,17 @@ module tb_top
     adc_logging = 1'b0;
     // Keep the waveform away until the read phase places it
     wave_base_points = 64'sh4000_0000_0000_0000;
+
+    // A directed check runs alone, on a case folder of its own
+    if ($value$plusargs("directed=%s", directed_name)) begin
+      if (!$value$plusargs("case=%s", case_dir)) $fatal(1, "no +case= directory");
+      run_directed();
+    end else begin
+      run_case();
+    end
+  end
+
+  task automatic run_case();
     load_case();
     u_adc.open_wave({case_dir, "/wave.bin"}, wave_points);
     secded_mode = $test$plusargs("secded");
@@ -1489,7 +1503,7 @@ module tb_top
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "%0d checks failed", failed);
     $finish;
-  end
+  endtask
 
 endmodule
 /* verilator coverage_on */

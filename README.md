@@ -109,7 +109,7 @@ Every figure below was printed by the test named beside it, which `make test` ru
 
 Front-end and timing figures for asperity runs and split reads are in `doc/front_end.rst`.
 
-At the top level, `test_top.py` writes each scenario with the closed-loop read model (`dv/model/jh_read.py`), runs it through `tb_top` and compares every read against the model. The testbench checks the data beats, every status-record field, the formatter results, the decisions and the latency. `jh_trace.py` then compares the probe trace: PI codes, equalized samples, sync results, decisions, pass boundaries, soft values and releases. A register scoreboard (`tb_top_score.svh`, `dv/model/jh_scoreboard.py`) predicts every statistics counter and interrupt bit from the records and results seen, drives clears and W1C writes beside the events they race, checks each parameter-set commit against the sectors that hold its set, places SECDED errors in the buffer RAMs, and preloads every statistics counter two below all-ones from the testbench (`+saturate`) to check that it holds there. `make test` runs the base scenario in both builds: a noise-free sector that needs one outer iteration, a clean sector, in the small build a sector with 20 flipped written bits that needs three (the small build reads both written sectors clean, and the SECDED runs need a read that iterates), a sync-missed empty gate, soft and hardware resets in mid-traffic and accesses in the first cycle after each reset, then its SECDED and saturation runs, which end after the read phase (`+stop_after_reads`). It also runs the `fullrate`, `combine` and `split` scenarios of the large build (`TOP_SCENARIOS` sets the list).
+At the top level, `test_top.py` writes each scenario with the closed-loop read model (`dv/model/jh_read.py`), runs it through `tb_top` and compares every read against the model. The testbench checks the data beats, every status-record field, the formatter results, the decisions and the latency. `jh_trace.py` then compares the probe trace: PI codes, equalized samples, sync results, decisions, pass boundaries, soft values and releases. A register scoreboard (`tb_top_score.svh`, `dv/model/jh_scoreboard.py`) predicts every statistics counter and interrupt bit from the records and results seen, drives clears and W1C writes beside the events they race, checks each parameter-set commit against the sectors that hold its set, places SECDED errors in the buffer RAMs, and preloads every statistics counter two below all-ones from the testbench (`+saturate`) to check that it holds there. `make test` runs the base scenario in both builds: a noise-free sector that needs one outer iteration, a clean sector, in the small build a sector with 20 flipped written bits that needs three (the small build reads both written sectors clean, and the SECDED runs need a read that iterates), a sync-missed empty gate, soft and hardware resets in mid-traffic and accesses in the first cycle after each reset, then its SECDED and saturation runs, which end after the read phase (`+stop_after_reads`). It also runs the `fullrate`, `combine` and `split` scenarios of the large build and the `reset_outputs` and `gate_error_tuser` directed checks of both builds (`TOP_SCENARIOS` sets the list).
 
 The scenarios of `make test-top-long` and their last results. Each run covered `test_top`, the trace and the statistics, interrupt, race and commit checks of its scenario. The RTL changed under several rows after their run (module splits with behaviour unchanged, the split placement, the scheduler's gate completion, the merge pace, and since then the known pad bits, the timing-loop restart, the placed gate rule, the SECDED report of slot and context words, and the buffer's RAM layout, the hard path's write pairing module and the decoder's gather rewrite). With the RTL and testbench of head a8ff900, `fullrate`, `combine` and `split` passed in both builds (the large build in the two-core `.ci/run`, the small build by `JH_TOP_SCENARIOS`), and so did `late_gate` and `lock_loss` in the small build. The other rows ran on earlier heads, and the whole list has not been run on one head. `test_zone_fields_matter` (six minutes a build, model only) runs with the `zones` scenario alone and is not collected under `make test`.
 
@@ -130,7 +130,7 @@ The scenarios of `make test-top-long` and their last results. Each run covered `
 | lock_loss | a read at 15.5 dB on which the timing loop loses lock, then at once a clean read that must decode clean | pass in both builds, on the present RTL, the clean read decoding as it does alone |
 | lock_retry | a first read at 4,000 ppm that loses lock and its retry (decoded alone), a held read followed by a retry that loses lock and is aborted (slot released, `reads` = 0), and a held read followed by a retry that loses lock and then a clean retry (slot released, the clean retry decoded alone), with the lock flag in every status record and formatter result, `STAT_TIMING_LOST` and `EV_TIMING_LOST` | pass in both builds, head be1438d with the test's expected failure removed |
 | split_combine | a held split read with its second fragment unmarked followed by a retry that finds both marks (decoded alone), and a failed split sector combined with split retries, one placed by its secondary mark in the fragment whose primary is damaged | pass in both builds, head be1438d |
-| gate_gap, gate_gap_wide, gate_gap_mark | reads cut short in the codeword or just past the primary mark, each followed by a gate 1, 4, 9, 12 or 40 clocks after its fall | `gate_gap_wide` passes in both builds (small build on head be1438d). `gate_gap` and `gate_gap_mark` are xfail, because the read model does not yet follow the gate judgement (known issues) |
+| gate_gap, gate_gap_wide, gate_gap_mark | reads cut short in the codeword or just past the primary mark, each followed by a gate 1, 4, 9, 12 or 40 clocks after its fall | all three pass in both builds |
 
 Post-synthesis timing on ASAP7 at the slow corner and a 3,125 ps clock, from `make synth-unit UNIT=<unit>` (synthesis and static timing only, no placement, so no net is buffered). Every unit was synthesized on its own with the one config and SDC of `syn/`, because the whole design has not finished synthesis on this machine (see the known issues). Every row but `jh_recov` was run hierarchically. The `jh_recov` row was run flat on an earlier head, before synthesis was made hierarchical, and `jh_sbuf` has no row. "On the present RTL" below means the RTL before the lock and split-combining change (head ba256a9), which has since changed `jh_tr` (frequency limit, lock monitor, dropped blocks), `jh_isched` (lock flag, held-slot rules, budget), `jh_regs` (a counter and a parameter-set word), `jh_rsdec` and `jh_wenc` (one status field), `jh_recov` (gate judgement, split combining) and `jh_sbuf` (split merge, L_d banks, flop arrays). The rows of those units are therefore from the earlier head, and `jh_siso`, `jh_fe`, `jh_vit`, `jh_ldpc` and the two leaves are unchanged.
 
@@ -175,7 +175,8 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Item | Reason |
 | --- | --- |
 | Split merge | A split retry is merged only after its second fragment's sync result, so its merge can end up to 2,065 clocks after its last sample in the large build and 3,628 in the small one, and a combined split sector reaches the loop later than a whole one. The buffer takes both slots' layout at the request and relies on `jh_recov` raising it after the second sync. The 7-clock hold before each merge piece matched the rule on 72 split merges of `test_sbuf.py::test_sbuf_merge_split_reads` but is not proven for every stream phase |
-| Gate judgement at the next read | `jh_recov_abort` judges a sync result that comes in the clock of the next read start in that clock, and aborts a fallen read with no sync result by then (`test_recov.py`, gaps of 1, 4 and 9 clocks), and `jh_tr` drops the blocks that reach it within `FE_LATENCY` clocks of a read start (`test_tr.py::test_tr_previous_blocks_dropped`). The read model does not follow yet: it cannot end a read's stream when the next gate rises within `FE_LATENCY` clocks of its fall, and gives `SC_SYNC_MISSED` where the design aborts a read whose next gate rises before its sync result, so the `gate_gap` and `gate_gap_mark` scenarios are xfail (`gate_gap_wide`, with gaps of 9 and 12, passes in both builds). `rd_aborted_o` now has a combinational path (an add and a compare) from the sync result into the scheduler's row update in the rise clock, which has not been through synthesis. A read whose gate falls before its search window opens, with the next gate 1 to 3 clocks later, is now `SC_ABORTED` rather than `SC_SYNC_MISSED`, and no top-level scenario has that case |
+| Defect scenarios | The directed checks `split_short`, `gate_error_write`, `gate_error_tuser`, `desc_fifo` and `reset_outputs` and the read model scenarios `odd_parity`, `fullrate_gap`, `split_tiny`, `held_other_sector` and `lost_lock_held` of `test_top.py` fail on the present RTL in both builds, and their failing tests are strict xfail with the rule each breaks (split writes with a one-bit second fragment, write descriptors discarded by a gate error, the descriptor FIFO depth, `m_st_tdata_o` in reset, odd `rs_parity`, full-rate windows at block 0, another sector joining a held slot, and the held bit of a merged retry that lost lock) |
+| Gate judgement at the next read | `jh_recov_abort` judges a sync result that comes in the clock of the next read start in that clock, and aborts a fallen read with no sync result by then (`test_recov.py`, gaps of 1, 4 and 9 clocks), and `jh_tr` drops the blocks that reach it within `FE_LATENCY` clocks of a read start (`test_tr.py::test_tr_previous_blocks_dropped`). The read model follows both rules, and the `gate_gap`, `gate_gap_wide` and `gate_gap_mark` scenarios pass in both builds. `rd_aborted_o` now has a combinational path (an add and a compare) from the sync result into the scheduler's row update in the rise clock, which has not been through synthesis. A read whose gate falls before its search window opens, with the next gate 1 to 3 clocks later, is now `SC_ABORTED` rather than `SC_SYNC_MISSED`, and no top-level scenario has that case |
 | Second fragment of a split read | The second fragment keeps the first fragment's frequency, and in the large build its loop then rings with a period of about 300 clocks: 13.5 PI steps off at the end of a 255-bit split preamble at 300 ppm against the bound of 10, 29.5 worst and 18.9 rms while tracking, and 26.0 worst and 12.5 rms after the 64-bit split preamble. Starting from F = 0 gave 12.4 worst and 6.4 rms in the same case. `test_tr.py::test_tr_split_restarts_loop` and `test_tr_split_short_preamble_tracks` are strict xfail in the large build and pass in the small one. The lock flag stays low in both. The tracking gains or the plant delay of the large build need another look |
 | Event clocks | The register scoreboard clears every status record's events with a W1C in the clock after its transfer and checks them there, except the first record and the `SC_FLUSHED` record. The specification states no earliest clock for the per-record events, and no clock for `EV_WRITE_DONE`, `EV_UNDERRUN` and `EV_WRITE_ERROR` against `fmt_status_valid_o`, `EV_GATE_ERROR` against the gate rise or the `EV_SECDED_*` events |
 | Decoder memory | 749 kbit against about 710 kbit in the plan, after the decoder's own L_s store (212 kbit) was replaced by a second L_s read of the buffer at each column's last touch. A first-touch read that would meet such a read waits and counts as a stall, but the generated schedule never brings the two together, so no test reaches that wait |
