@@ -217,15 +217,6 @@ def test_adc_model(build):
 OPEN_CASES = {}
 # Open defects, by test and then by scenario or (build, scenario), each a strict expected failure
 # whose reason names the rule that the design breaks
-SPLIT_SHORT = ("a split_bit of 1 .. 35,327 is written, and a write gate rise T_READY or more "
-               "clocks after the TLAST transfer never underruns, so two split writes with a "
-               "one-bit second fragment end SC_WRITTEN and the write path keeps working")
-GATE_ERROR_WRITE = ("every accepted write descriptor consumes exactly one packet, also when a "
-                    "gate error discards it, so the third packet after three gate errors is taken")
-GATE_ERROR_TUSER = ("descriptors discarded by a gate error have no result, so the bad packet of a "
-                    "discarded write gives no SC_WRITE_ERROR and no EV_WRITE_ERROR")
-DESC_FIFO = ("the descriptor FIFO holds 8 descriptors of either op, and desc_ready_o depends on "
-             "the FIFO state alone")
 RESET_OUTPUTS = "a hardware reset drives every output to 0, m_st_tdata_o among them"
 ODD_PARITY = ("an odd rs_parity is used as min(rs_parity with bit 0 cleared, 64), so rs_parity 41 "
               "writes 40 parity symbols")
@@ -234,20 +225,11 @@ FULLRATE_GAP = ("every read sector whose gate rise was taken leaves exactly once
 SPLIT_TINY = ("every read sector leaves exactly once and clean, also a split with 4 bits in its "
               "first fragment, its second gate 32 clocks after its first, behind a whole sector "
               "at full rate")
-HELD_OTHER_SECTOR = ("a read of another sector does not join the held slot, so it is decoded from "
-                     "its own samples with reads = 0")
-LOST_LOCK_HELD = ("a merged retry that lost lock releases the held slot, so its formatter result "
-                  "has held = 0")
 DEFECT_XFAIL = {
-    "test_top": {"split_short": SPLIT_SHORT, "gate_error_write": GATE_ERROR_WRITE,
-                 "gate_error_tuser": GATE_ERROR_TUSER, "desc_fifo": DESC_FIFO,
-                 "reset_outputs": RESET_OUTPUTS, "odd_parity": ODD_PARITY,
-                 "fullrate_gap": FULLRATE_GAP, "split_tiny": SPLIT_TINY,
-                 "held_other_sector": HELD_OTHER_SECTOR, "lost_lock_held": LOST_LOCK_HELD},
-    "test_top_trace": {"fullrate_gap": FULLRATE_GAP, "split_tiny": SPLIT_TINY,
-                       "held_other_sector": HELD_OTHER_SECTOR},
-    "test_top_statistics": {"fullrate_gap": FULLRATE_GAP, "split_tiny": SPLIT_TINY,
-                            "held_other_sector": HELD_OTHER_SECTOR},
+    "test_top": {"reset_outputs": RESET_OUTPUTS, "odd_parity": ODD_PARITY,
+                 "fullrate_gap": FULLRATE_GAP, "split_tiny": SPLIT_TINY},
+    "test_top_trace": {"fullrate_gap": FULLRATE_GAP, "split_tiny": SPLIT_TINY},
+    "test_top_statistics": {"fullrate_gap": FULLRATE_GAP, "split_tiny": SPLIT_TINY},
     "test_top_interrupts": {"fullrate_gap": FULLRATE_GAP},
 }
 # Expected failures of the recovery scenarios, by scenario or (build, scenario)
