@@ -865,9 +865,10 @@ The rows follow the Errors table of the specification.
      - ``jh_isched.Overrun_C``, ``jh_rsdec_stream.rd_overrun``
    * - Write data not ready at the write gate rise
      - ``test_wenc.py::test_underrun_and_late_packet``,
-       ``test_underrun_during_encode``
+       ``test_underrun_during_encode``, ``test_split_second_underrun`` (a
+       second fragment after a gate low for one clock)
      - ``jh_wenc.underrun_c``, ``jh_wenc.underrun_encoding_c``,
-       ``jh_wenc.underrun_packet_dropped_c``
+       ``jh_wenc.underrun_packet_owed_c``, ``jh_wenc.second_underrun_c``
    * - Write packet tag mismatch or TLAST not on beat 511
      - ``test_wenc.py::test_bad_packet``
      - ``jh_wenc.tag_mismatch_c``, ``jh_wenc.tlast_misplaced_c``,

@@ -551,6 +551,42 @@ def test_split_short_fragments(build, split_bit):
     check_gates(case, gates, tags[2:])
 
 
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_split_second_underrun(build):
+    """A second fragment whose gate was low for one clock only, far below the 32 of the rule.
+
+    With a 321-bit preamble the codeword starts one bit into a chunk, so the feed holds
+    L + 1 written bits while the first fragment is written. Its last chunk takes two of them,
+    and one clock of refill leaves fewer than 2 L, so the second rise finds the buffer unprimed.
+    The sector underruns, its buffer is freed, and the two whole sectors after it are written.
+    """
+    rng = np.random.default_rng(83)
+    case = Case("split_second_underrun", build, [pset(preamble_bits=321)])
+    split_bit = 10001
+    tags = [34, 35, 36]
+    for index, tag in enumerate(tags):
+        data, lba = random_data(rng), 0xABD00 + index
+        split = split_bit if index == 0 else None
+        case.sector(tag, data, lba, split_bit=split)
+        case.desc(tag, lba, split_bit=split)
+        case.packet(data, lba & 0xFFFF)
+
+    # Write the first fragment, then the 2T pattern for the whole second gate
+    case.write_gate(tags[0], extra=0, fragment=0, start=FIRST_GATE)
+    second = case.core_bits(tags[0], fragment=1)
+    length = -(-second.size // case.lanes) + 8
+    case.gate(tags[0], length, np.zeros(0, dtype=np.uint8), gap=0, second=True)
+    case.expect_status(tags[0], UNDERRUN)
+
+    # Write the whole sectors, the last one encoded into the freed buffer
+    for tag in tags[1:]:
+        case.write_gate(tag, gap=3000)
+        case.expect_status(tag, WRITTEN)
+    gates = case.run()
+    assert len(gates) == 4
+    check_gates(case, gates, tags[1:])
+
+
 # The write path behind the recovery unit's descriptor FIFO and gate pairing
 
 RECOV_RTL = ["jh_recov_combine.sv", "jh_recov_abort.sv", "jh_recov_flush.sv", "jh_recov.sv"]
