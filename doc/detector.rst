@@ -265,7 +265,9 @@ Timing
 
 The latencies are counted from the clock in which the block is presented to
 the clock in which its decisions are on the output, and they hold when
-``eq_valid_i`` is high every clock. Gaps in ``eq_valid_i`` hold the early
+``eq_valid_i`` is high every clock. A stream that starts soon after the
+previous one can have its final decisions later, as given under
+`Reads at full rate`_. Gaps in ``eq_valid_i`` hold the early
 pipeline, so its latency then grows by the gaps. The unit accepts a block
 every clock and has no back-pressure.
 
@@ -274,50 +276,57 @@ Reads at full rate
 
 The last final decisions of a window leave up to 78 (75) clocks after its
 last block, so at full rate they are still in flight when the next read
-starts. The unit lets that window drain while the next one fills, and the
-previous window ends as it would with no read after it. Its final
-decisions, info words and syndrome pulse keep their values and latencies.
+starts. Every stream carries its own tag through the matched filter, the
+engines and the decision path, so a window start never drops the work of an
+earlier stream, whatever the gap to it. Up to three streams can be in
+flight: a read that still drains and both fragments of a split read whose
+first fragment is short. Each stream ends as it would with no read after it,
+and its final decisions, info words and syndrome pulse keep their values.
 
 ``rd_start_i`` drops the early decisions that are not yet out. An early
 decision due in the clock of ``rd_start_i`` still leaves, and none of the
-previous window leaves after it. The unit keeps its own copy of the
-detector terms of the parameter set for the window in flight, and the
-framing (``mark_len`` and ``secondary_offset``) of every window is taken at
-its window start, so ``pset_i`` can change with ``rd_start_i``.
+previous window leaves after it. The window start of a second fragment drops
+the early decisions of the first fragment in the same way. The unit keeps its
+own copy of the sample filter and of the detector terms of the parameter set
+for the streams in flight, and the framing (``mark_len`` and
+``secondary_offset``) of every window is taken at its window start, so
+``pset_i`` can change with ``rd_start_i``. This holds also when
+``rd_start_i`` comes with the last block of the previous stream.
 
-A window start keeps the previous window draining when two conditions hold:
+A window can start in any clock after the previous stream ended. The zero
+blocks that finish the previous stream in the matched filter go through in
+the clocks that the new stream leaves free, so the early decisions of the new
+window still leave exactly ``EARLY_LATENCY`` clocks after each block. The
+streams never interleave on the outputs. The first final decision and the
+first info word of a stream follow the last ones of the previous stream, and
+the previous stream's syndrome pulse comes no later than the first
+``hard_valid_o`` pulse of the next one.
 
-* the previous stream ended at least ``DRAIN_GAP`` clocks before the window
-  start, counted from the clock in which ``window_active_i`` was first low;
-* no older window is still draining.
+An engine needs 64 clocks for a window, and at full rate the windows of one
+stream keep every engine busy. A window whose engine still runs a window of
+the previous stream waits for it, and the final decisions of its stream then
+leave D clocks later than the timing table gives, with
 
-The new window then behaves as if it were alone. Its early decisions leave
-exactly ``EARLY_LATENCY`` clocks after each block, and its final decisions
-keep the latency of the timing table. The two windows never interleave on
-the outputs: the first final decision and the first info word of the new
-window follow the last ones of the previous window, and the previous
-window's syndrome pulse comes no later than the first ``hard_valid_o``
-pulse of the new one.
+  D = max(0, W - r - g + D')
 
-If a window start breaks either condition, or ``rd_start_i`` comes while an
-older window than the current one is still draining, the unit drops every
-final decision, info word and syndrome pulse in flight, as ``flush_i``
-does, and starts the new window clean.
+where W = 64 / L is the number of blocks that a window decides (8 large, 16
+small), r is the number of blocks in the last window of the previous stream
+(1 to W), g is the number of clocks from the end of the previous stream to the
+window start, and D' is the delay of the previous stream. Note that the delay
+carries over to the next read only when that read also starts this soon. The
+delays of such reads add up, and a delay of more than 15 (30) clocks lets a
+stream overwrite metrics that a waiting engine still needs, so the unit keeps
+up only while the sum stays below that.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Constant
-     - Large
-     - Small
-   * - ``DRAIN_GAP``
-     - 13 clocks
-     - 15 clocks
-
-At full rate the read gate falls 12 clocks before the next rise, and the
-timing loop opens the window (``preamble_bits`` - ``search_window`` / 2) / L
-blocks after the first equalized block, so the gap is at least 12 clocks
-plus that offset. With the default set (320 and 64) it is 48 (84) clocks.
+With the read gate low for G clocks, the previous stream ends in the clock
+after ``rd_start_i`` or 4 clocks after the fall, whichever comes first, and
+the timing loop opens the window b_W = (``preamble_bits`` -
+``search_window`` / 2) / L blocks after the first equalized block, which
+comes 4 clocks after ``rd_start_i``. The gap g is therefore max(G, 3) + b_W
+clocks. With the default set (320 and 64), b_W is 36 (72), so no stream
+waits. With b_W = 0 and the gate low for 12 clocks, a large-build stream never
+waits and a small-build stream waits at most 3 clocks longer than the
+previous one.
 
 Split sectors
 ~~~~~~~~~~~~~

@@ -1252,7 +1252,8 @@ sector is clean. It frees its slot at once and goes to RS decoding with zero
 iterations. Otherwise it joins the iteration loop. A sector keeps its slot and
 entry until it has arrived, even when the next read gate rises first, because
 its last Viterbi decisions reach the buffer up to 78 (75) clocks after its
-last sample.
+last sample, or a few clocks more when its window opens right after the
+previous stream (doc/detector.rst, Reads at full rate).
 
 The two oldest sectors that have arrived and not yet left the loop are the
 active pair, and each holds an LLR context. The SISO works on one while the

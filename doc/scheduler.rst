@@ -113,8 +113,9 @@ low, the row is complete at once with ``SC_OVERRUN`` and ``stored = 0``, and
 ``EV_OVERRUN`` pulses.
 
 The detector's last hard blocks and info words of a sector come up to 78 (75)
-clocks after its last sample, so at full rate they still arrive after the next
-``rd_start_i``. The decisions therefore have targets of their own, which follow
+clocks after its last sample, later by the wait given in the detector document
+when its window opens soon after the previous stream ends, so at full rate they
+still arrive after the next ``rd_start_i``. The decisions therefore have targets of their own, which follow
 the detector output instead of the gate. Each moves to the sample target
 (``fe_store_o``, ``fe_slot_o`` and ``fe_entry_o`` as registered) at the first
 hard block or first info word of a sector, and that block or word is already

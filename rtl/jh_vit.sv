@@ -64,8 +64,8 @@ module jh_vit
   localparam int unsigned WIN_SHIFT = $clog2(WIN_DATA);
   localparam int unsigned HARD_DELAY = 7;
   localparam int unsigned MF_LOOK = (MF_TAPS + L - 2) / L;
-  localparam int unsigned PAD_DONE = MF_LOOK + 2;
-  localparam int unsigned DRAIN_GAP = (L == 8) ? 13 : 15;
+  localparam int unsigned MF_PADS = MF_LOOK + 1;
+  localparam int unsigned TAIL_W = 2;
   localparam int unsigned SINCE_W = 7;
 
   typedef enum logic [1:0] {
@@ -74,23 +74,18 @@ module jh_vit
     STREAM_PAD
   } stream_e;
 
-  // Decide what a read start and a window start keep
+  // Give each window start the next stream tag. Older streams drain beside it.
   logic start;
-  logic current_q;
-  logic other;
+  jh_vit_stream_t current_q;
+  jh_vit_stream_t next_stream;
   logic [STREAMS-1:0] live_q;
-  logic keep;
-  logic drop;
   logic clear;
   stream_e stream_q;
   logic [SINCE_W-1:0] since_end_q;
 
   assign start = eq_valid_i && window_start_i;
-  assign other = ~current_q;
-  assign keep = !live_q[other] &&
-      (!live_q[current_q] || ((stream_q != STREAM_RUN) && (since_end_q >= SINCE_W'(DRAIN_GAP))));
-  assign drop = (start && !keep) || (rd_start_i && live_q[other]);
-  assign clear = flush_i || drop;
+  assign next_stream = current_q + 1'b1;
+  assign clear = flush_i;
 
   // Start, end and pad the sample stream
   logic take;
@@ -104,21 +99,21 @@ module jh_vit
   assign take = start ? !flush_i :
       (eq_valid_i && window_active_i && (stream_q == STREAM_RUN) && !clear);
   assign stream_end = (stream_q == STREAM_RUN) && !window_active_i && !start;
-  assign pad_done = (since_end_q >= SINCE_W'(PAD_DONE)) &&
+  assign pad_done = (since_end_q >= SINCE_W'(MF_PADS)) &&
       (!early_on || (early_count == blocks_q[current_q]));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stream_q    <= STREAM_IDLE;
-      current_q   <= 1'b0;
+      current_q   <= '0;
       ended_q     <= '0;
       blocks_q    <= '0;
       since_end_q <= '0;
     end else if (start && !flush_i) begin
       stream_q        <= STREAM_RUN;
-      current_q       <= other;
-      ended_q[other]  <= 1'b0;
-      blocks_q[other] <= jh_vit_pos_t'(1);
+      current_q       <= next_stream;
+      ended_q[next_stream]  <= 1'b0;
+      blocks_q[next_stream] <= jh_vit_pos_t'(1);
       since_end_q     <= '0;
     end else if (clear) begin
       stream_q    <= STREAM_IDLE;
@@ -147,7 +142,7 @@ module jh_vit
   // of their last window
   logic decision_valid;
   logic decision_end;
-  logic decision_stream;
+  jh_vit_stream_t decision_stream;
   logic stream_done;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -160,7 +155,7 @@ module jh_vit
         live_q[decision_stream] <= 1'b0;
       end
       if (start && !flush_i) begin
-        live_q[other] <= 1'b1;
+        live_q[next_stream] <= 1'b1;
       end
     end
   end
@@ -176,9 +171,11 @@ module jh_vit
     if (!rst_ni) begin
       base_q <= '0;
     end else if (start && !flush_i) begin
-      base_q[other] <= keep ? base_next : '0;
+      base_q[next_stream] <= base_next;
     end
   end
+
+  logic [STREAMS-1:0] hold_q;
 
   // Frame each stream, a split sector's two fragments as one codeword
   logic [MARK_LEN_W-1:0] frame_mark_len;
@@ -200,7 +197,7 @@ module jh_vit
       .rd_sector_i       (rd_sector_i),
       .pset_i            (pset_i),
       .start_i           (start && !flush_i),
-      .start_stream_i    (other),
+      .start_stream_i    (next_stream),
       .select_i          (decision_stream),
       .mark_len_o        (frame_mark_len),
       .secondary_offset_o(frame_secondary_offset),
@@ -213,39 +210,45 @@ module jh_vit
       .fragment_o        (frame_fragment)
   );
 
-  // Feed the block, or zeros in the pad
+  // Feed the block, or zeros in the pad from the clock in which the stream ends.
+  // A window start inside the pad leaves the pads still owed to the matched filter.
   logic in_valid;
-  logic in_stream;
+  jh_vit_stream_t in_stream;
   jh_eq_t [L-1:0] in_sample;
+  logic [TAIL_W-1:0] tail;
 
-  assign in_valid  = take || ((stream_q == STREAM_PAD) && !clear && !pad_done);
-  assign in_stream = start ? other : current_q;
+  assign in_valid = take || ((stream_end || ((stream_q == STREAM_PAD) && !pad_done)) && !clear);
+  assign in_stream = start ? next_stream : current_q;
   assign in_sample = take ? eq_sample_i : '0;
+  assign tail = ((stream_q == STREAM_PAD) && (since_end_q < SINCE_W'(MF_PADS))) ?
+      TAIL_W'(SINCE_W'(MF_PADS) - since_end_q) : '0;
 
   // Matched filter
   logic metric_valid;
-  logic metric_stream;
+  jh_vit_stream_t metric_stream;
   jh_vit_m_t [L-1:0] metric;
   jh_vit_k_table_t k;
 
   jh_vit_mf #(
       .L(L)
   ) u_mf (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .clear_i (clear),
-      .target_i(pset_i.target),
-      .vit_a_i (pset_i.vit_a),
-      .vit_b_i (pset_i.vit_b),
-      .freeze_i(stream_q == STREAM_PAD),
-      .valid_i (in_valid),
-      .start_i (start),
-      .stream_i(in_stream),
-      .sample_i(in_sample),
-      .valid_o (metric_valid),
-      .stream_o(metric_stream),
-      .metric_o(metric),
-      .k_o     (k)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear),
+      .target_i     (pset_i.target),
+      .vit_a_i      (pset_i.vit_a),
+      .vit_b_i      (pset_i.vit_b),
+      .held_i       (hold_q[current_q] && !start),
+      .valid_i      (in_valid),
+      .start_i      (start),
+      .stream_i     (in_stream),
+      .sample_i     (in_sample),
+      .tail_i       (tail),
+      .tail_stream_i(current_q),
+      .valid_o      (metric_valid),
+      .stream_o     (metric_stream),
+      .metric_o     (metric),
+      .k_o          (k)
   );
 
   // Count the metric blocks of each stream
@@ -264,7 +267,7 @@ module jh_vit
         metric_blocks_q[metric_stream] <= metric_blocks_q[metric_stream] + 1'b1;
       end
       if (start) begin
-        metric_blocks_q[other] <= '0;
+        metric_blocks_q[next_stream] <= '0;
       end
     end
   end
@@ -277,11 +280,10 @@ module jh_vit
     end
   end
 
-  // Hold the state terms of a stream whose read has ended. The set on pset_i
+  // Hold the state terms of the streams whose read has ended. The set on pset_i
   // changes with rd_start_i, and k follows it some clocks later, so the copy
-  // taken at rd_start_i still belongs to the stream in flight.
+  // taken at rd_start_i still belongs to the streams in flight.
   jh_vit_k_table_t k_hold_q;
-  logic [STREAMS-1:0] hold_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -292,21 +294,22 @@ module jh_vit
     end else begin
       if (rd_start_i && !start) begin
         k_hold_q          <= k;
+        hold_q            <= hold_q | live_q;
         hold_q[current_q] <= 1'b1;
       end
       if (start) begin
-        hold_q[other] <= 1'b0;
+        hold_q[next_stream] <= 1'b0;
       end
     end
   end
 
   // Final-decision engines
   logic [ENGINES-1:0] done_valid;
-  logic [ENGINES-1:0] done_stream;
+  jh_vit_stream_t [ENGINES-1:0] done_stream;
   jh_vit_pos_t [ENGINES-1:0] done_window;
   logic [ENGINES-1:0][WIN_DATA-1:0] done_bits;
   logic [ENGINES-1:0] busy;
-  logic [ENGINES-1:0] busy_stream;
+  jh_vit_stream_t [ENGINES-1:0] busy_stream;
 
   for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine
     jh_vit_engine #(
@@ -340,10 +343,10 @@ module jh_vit
 
   // Queue finished windows in order and serialize them
   logic result_pop;
-  logic pop_stream;
+  jh_vit_stream_t pop_stream;
   jh_vit_pos_t pop_window;
   logic serial_active;
-  logic serial_stream;
+  jh_vit_stream_t serial_stream;
   logic [L-1:0] serial_bits;
   jh_vit_pos_t serial_block;
   logic serial_last_beat;
@@ -382,7 +385,7 @@ module jh_vit
         next_window_q[pop_stream] <= next_window_q[pop_stream] + 1'b1;
       end
       if (start) begin
-        next_window_q[other] <= '0;
+        next_window_q[next_stream] <= '0;
       end
     end
   end
@@ -418,7 +421,7 @@ module jh_vit
         hard_count_q[decision_stream] <= hard_count_q[decision_stream] + 1'b1;
       end
       if (start) begin
-        hard_count_q[other] <= '0;
+        hard_count_q[next_stream] <= '0;
       end
     end
   end
@@ -485,8 +488,8 @@ module jh_vit
       origin_valid_q <= '0;
       origin_q       <= '0;
     end else if (start && !flush_i) begin
-      sync_seen_q[other]    <= 1'b0;
-      origin_valid_q[other] <= 1'b0;
+      sync_seen_q[next_stream]    <= 1'b0;
+      origin_valid_q[next_stream] <= 1'b0;
     end else if (clear) begin
       sync_seen_q    <= '0;
       origin_valid_q <= '0;
@@ -567,25 +570,39 @@ module jh_vit
   assign syndrome_zero_o  = syndrome_valid && syndrome_zero;
   assign events_o         = '0;
 
+  // Every window of a stream leaves before the first one of the next
+  jh_vit_stream_t pop_previous;
+  logic [ENGINES-1:0] stray;
+
+  assign pop_previous = pop_stream - 1'b1;
+
+  always_comb begin
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      stray[engine] = busy[engine] && !live_q[busy_stream[engine]] &&
+          (busy_stream[engine] != current_q);
+    end
+  end
+
   `JH_ASSERT_NEVER(a_result_order, clk_i, rst_ni,
                    result_pop && (pop_window != next_window_q[pop_stream]))
-  // Every window of the draining stream leaves before the first one of the next
-  `JH_ASSERT_NEVER(
-      a_stream_order, clk_i, rst_ni,
-      result_pop && (pop_stream == current_q) && live_q[other] && (next_window_q[other] <= ((blocks_q[other] - 1'b1) >> (WIN_SHIFT - LANE_SHIFT))))
+  `JH_ASSERT_NEVER(a_stream_order, clk_i, rst_ni,
+                   result_pop && live_q[pop_previous] &&
+                   !(stream_done && (decision_stream == pop_previous)))
+  `JH_ASSERT_NEVER(a_start_running, clk_i, rst_ni, start && (stream_q == STREAM_RUN))
+  `JH_ASSERT_NEVER(a_stream_reuse, clk_i, rst_ni, start && live_q[next_stream])
   `JH_ASSERT_NEVER(
       a_hard_ahead, clk_i, rst_ni,
       ended_q[decision_stream] && (hard_count_q[decision_stream] > blocks_q[decision_stream]))
-  `JH_ASSERT_NEVER(a_engine_owner, clk_i, rst_ni,
-                   |(busy & (busy_stream ^{ENGINES{current_q}})) && !live_q[other])
+  `JH_ASSERT_NEVER(a_engine_owner, clk_i, rst_ni, |stray)
   `JH_ASSERT_NEVER(a_hard_first_alone, clk_i, rst_ni, hard_first_o && !hard_valid_o)
   `JH_ASSERT_NEVER(a_info_first_alone, clk_i, rst_ni, info_first_o && !info_valid_o)
   `JH_ASSERT_KNOWN(a_hard_valid_known, clk_i, rst_ni, hard_valid_o)
   `JH_ASSERT_KNOWN(a_syndrome_valid_known, clk_i, rst_ni, syndrome_valid_o)
   `JH_COVER(c_clean_sector, clk_i, rst_ni, syndrome_valid_o && syndrome_zero_o)
-  `JH_COVER(c_drain, clk_i, rst_ni, start && keep && live_q[current_q])
-  `JH_COVER(c_drain_dropped, clk_i, rst_ni, start && !keep)
-  `JH_COVER(c_drain_read_start, clk_i, rst_ni, rd_start_i && live_q[current_q] && !live_q[other])
+  `JH_COVER(c_drain, clk_i, rst_ni, start && live_q[current_q])
+  `JH_COVER(c_drain_in_pad, clk_i, rst_ni, start && (tail != '0))
+  `JH_COVER(c_drain_two, clk_i, rst_ni, start && live_q[current_q] && live_q[current_q-1'b1])
+  `JH_COVER(c_drain_read_start, clk_i, rst_ni, rd_start_i && live_q[current_q])
   `JH_COVER(c_split_second_window, clk_i, rst_ni, decision_resume)
   `JH_COVER(c_late_origin, clk_i, rst_ni,
             sync_seen_q[decision_stream] && !origin_valid_q[decision_stream] && decision_end)

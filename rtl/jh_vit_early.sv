@@ -31,6 +31,7 @@ module jh_vit_early
   localparam int VIEW = (HISTORY_BLOCKS + 1) * L;
   localparam int COUNT_W = 6;
   localparam int COUNT_MAX = (1 << COUNT_W) - 1;
+  localparam int BEST_DELAY = 2;
 
   // Offset of stage i's first position from the current block
   function automatic int stage_offset(int stage);
@@ -166,7 +167,21 @@ module jh_vit_early
       .state_o(best_state)
   );
 
-  assign valid_o = best_valid && !clear_i;
+  // Mask a search still in flight at a clear, because a second fragment can start
+  // while the first one still decides its last blocks
+  logic [BEST_DELAY-1:0] best_pending_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      best_pending_q <= '0;
+    end else if (clear_i) begin
+      best_pending_q <= '0;
+    end else begin
+      best_pending_q <= {best_pending_q[BEST_DELAY-2:0], finished_q};
+    end
+  end
+
+  assign valid_o = best_valid && best_pending_q[BEST_DELAY-1] && !clear_i;
   assign bits_o  = survivor_out_q[best_state];
 
   `JH_ASSERT_KNOWN(a_valid_known, clk_i, rst_ni, valid_o)

@@ -16,7 +16,7 @@ module jh_vit_engine
 
     // Metric blocks, with the stream they belong to and its first engine
     input logic                              write_valid_i,
-    input logic                              write_stream_i,
+    input jh_vit_stream_t                    write_stream_i,
     input logic        [$clog2(ENGINES)-1:0] write_base_i,
     input jh_vit_pos_t                       write_block_i,
     input jh_vit_m_t   [              L-1:0] metric_i,
@@ -34,13 +34,13 @@ module jh_vit_engine
 
     // Decided window
     output logic                       done_valid_o,
-    output logic                       done_stream_o,
+    output jh_vit_stream_t             done_stream_o,
     output jh_vit_pos_t                done_window_o,
     output logic        [WIN_DATA-1:0] done_bits_o,
 
     // A window is in flight
     output logic busy_o,
-    output logic busy_stream_o
+    output jh_vit_stream_t busy_stream_o
 );
 
   `include "jh_assert.svh"
@@ -49,6 +49,7 @@ module jh_vit_engine
   localparam int unsigned ENGINE_W = $clog2(ENGINES);
   localparam int unsigned WIN_SHIFT = $clog2(WIN_DATA);
   localparam int unsigned BEST_DELAY = 2;
+  localparam int unsigned FIRST_STEP = WIN_WARM / L;
 
   localparam int unsigned BLOCKS = WIN_SPAN / L;
   localparam int unsigned BLOCK_W = $clog2(BLOCKS);
@@ -105,14 +106,58 @@ module jh_vit_engine
   // Fetch two positions a step once they are written. Past the end of an ended
   // stream every metric is zero, so those positions are not waited for.
   logic active_q;
-  logic stream_q;
+  jh_vit_stream_t stream_q;
   jh_vit_pos_t window_q;
   step_t step_q;
   logic fetch;
   logic fetch_zero;
   logic beyond_end;
+  logic finishing;
   pair_t fetch_pair;
   jh_vit_pos_t fetch_end;
+
+  // Hold a window that arrives while the engine still runs another. At a read
+  // boundary the next stream's windows can come a few clocks before their
+  // engines are free, and their blocks already go into the buffer slots that
+  // the running window has passed.
+  logic arriving;
+  logic free;
+  logic take_arrival;
+  logic launch;
+  logic launch_first;
+  jh_vit_stream_t launch_stream;
+  jh_vit_pos_t launch_window;
+  logic pending_q;
+  logic pending_first_q;
+  jh_vit_stream_t pending_stream_q;
+  jh_vit_pos_t pending_window_q;
+
+  assign finishing = fetch && (step_q == step_t'(WIN_STEPS - 1));
+  assign free = !active_q || finishing || beyond_end;
+  assign arriving = start_window || start_first;
+  assign take_arrival = arriving && free && !pending_q;
+  assign launch = take_arrival || (pending_q && free);
+  assign launch_first = pending_q ? pending_first_q : start_first;
+  assign launch_stream = pending_q ? pending_stream_q : write_stream_i;
+  assign launch_window = pending_q ? pending_window_q : (start_first ? '0 : covering);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q        <= 1'b0;
+      pending_first_q  <= 1'b0;
+      pending_stream_q <= '0;
+      pending_window_q <= '0;
+    end else if (clear_i) begin
+      pending_q <= 1'b0;
+    end else if (arriving && !take_arrival) begin
+      pending_q        <= 1'b1;
+      pending_first_q  <= start_first;
+      pending_stream_q <= write_stream_i;
+      pending_window_q <= start_first ? '0 : covering;
+    end else if (launch) begin
+      pending_q <= 1'b0;
+    end
+  end
 
   assign fetch_end = (window_q << WIN_SHIFT) + jh_vit_pos_t'({step_q, 1'b1});
   assign fetch = active_q && !beyond_end &&
@@ -127,25 +172,22 @@ module jh_vit_engine
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= 1'b0;
-      stream_q <= 1'b0;
+      stream_q <= '0;
       window_q <= '0;
       step_q   <= '0;
     end else if (clear_i) begin
       active_q <= 1'b0;
       window_q <= '0;
       step_q   <= '0;
+    end else if (launch) begin
+      // Window 0 runs dummy steps ahead of position 0, so that it finishes on the
+      // same grid as the later windows and after the last window of the previous stream
+      active_q <= 1'b1;
+      stream_q <= launch_stream;
+      window_q <= launch_window;
+      step_q   <= launch_first ? step_t'(FIRST_STEP) : '0;
     end else if (beyond_end) begin
       active_q <= 1'b0;
-    end else if (start_first) begin
-      active_q <= 1'b1;
-      stream_q <= write_stream_i;
-      window_q <= '0;
-      step_q   <= step_t'(WIN_FIRST_DATA_STEP);
-    end else if (start_window) begin
-      active_q <= 1'b1;
-      stream_q <= write_stream_i;
-      window_q <= covering;
-      step_q   <= '0;
     end else if (fetch) begin
       step_q <= step_q + 1'b1;
       if (step_q == step_t'(WIN_STEPS - 1)) begin
@@ -157,7 +199,7 @@ module jh_vit_engine
   logic fetch_valid_q;
   logic fetch_first_q;
   logic fetch_last_q;
-  logic fetch_stream_q;
+  jh_vit_stream_t fetch_stream_q;
   step_t fetch_step_q;
   jh_vit_m_t metric0_q;
   jh_vit_m_t metric1_q;
@@ -167,7 +209,7 @@ module jh_vit_engine
       fetch_valid_q  <= 1'b0;
       fetch_first_q  <= 1'b0;
       fetch_last_q   <= 1'b0;
-      fetch_stream_q <= 1'b0;
+      fetch_stream_q <= '0;
       fetch_step_q   <= '0;
       metric0_q      <= '0;
       metric1_q      <= '0;
@@ -220,7 +262,7 @@ module jh_vit_engine
   logic [STATES-1:0][STEP_BITS-1:0] select;
   logic [STATES-1:0][WIN_DATA-1:0] survivor_q;
   logic finished_q;
-  logic finished_stream_q;
+  jh_vit_stream_t finished_stream_q;
   jh_vit_pos_t finished_window_q;
 
   jh_vit_acs u_acs (
@@ -259,11 +301,11 @@ module jh_vit_engine
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       finished_q        <= 1'b0;
-      finished_stream_q <= 1'b0;
+      finished_stream_q <= '0;
       finished_window_q <= '0;
     end else begin
       finished_q <= branch_valid_q && branch_last_q && !clear_i;
-      if (fetch && (step_q == step_t'(WIN_STEPS - 1))) begin
+      if (finishing) begin
         finished_stream_q <= stream_q;
         finished_window_q <= window_q;
       end
@@ -301,19 +343,18 @@ module jh_vit_engine
     end
   end
 
-  assign busy_o = active_q || fetch_valid_q || branch_valid_q || finished_q || (|best_pending_q);
+  assign busy_o = active_q || pending_q || fetch_valid_q || branch_valid_q || finished_q || (|best_pending_q);
   // A window dropped past the end of its stream can still have a step in
   // flight, so the stream comes from the last fetch and not from a finish
   assign busy_stream_o = active_q ? stream_q : fetch_stream_q;
 
-  `JH_ASSERT_NEVER(
-      a_start_busy, clk_i, rst_ni,
-      (start_window || start_first) && active_q && !(fetch && (step_q == step_t'(WIN_STEPS - 1))))
-  // A first window changes the survivors at once, so the engine must be empty
-  `JH_ASSERT_NEVER(a_first_busy, clk_i, rst_ni, start_first && busy_o)
-  `JH_ASSERT_NEVER(a_write_other_stream, clk_i, rst_ni,
-                   write_here && active_q && (stream_q != write_stream_i) &&
-                   !(fetch && (step_q == step_t'(WIN_STEPS - 1))))
+  `JH_ASSERT_NEVER(a_start_pending, clk_i, rst_ni, arriving && pending_q)
+  // A held window must start before its blocks reach a slot that the running window still reads
+  block_t running_slot;
+  assign running_slot = write_slot - block_t'(window_q[0] ? BLOCKS / 2 : 0);
+  `JH_ASSERT_NEVER(a_pending_overrun, clk_i, rst_ni,
+                   pending_q && active_q && write_here && !clear_i &&
+                   ((int'(running_slot) + 1) * (L / STEP_BITS) > int'(step_q) + 1))
   `JH_ASSERT_KNOWN(a_done_known, clk_i, rst_ni, done_valid_o)
 
 endmodule

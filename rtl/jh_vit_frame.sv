@@ -18,11 +18,11 @@ module jh_vit_frame
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Window start of a stream
-    input logic start_i,
-    input logic start_stream_i,
+    input logic           start_i,
+    input jh_vit_stream_t start_stream_i,
 
     // Framing of the selected stream
-    input  logic                        select_i,
+    input  jh_vit_stream_t              select_i,
     output logic       [MARK_LEN_W-1:0] mark_len_o,
     output jh_index_t                   secondary_offset_o,
     output jh_index_t                   written_base_o,

@@ -4,7 +4,8 @@ module jh_vit_mf
   import jh_pkg::*;
   import jh_vit_pkg::*;
 #(
-    parameter int unsigned L = 8
+    parameter int unsigned L = 8,
+    localparam int unsigned TAIL_W = 2
 ) (
     input logic clk_i,
     // The flops take this reset asynchronously and the assertions sample it
@@ -18,19 +19,24 @@ module jh_vit_mf
     input logic signed [            3:0]               vit_a_i,
     input logic signed [            3:0]               vit_b_i,
 
-    // Keep the filter taps while a stream pads, because the next read can
-    // change the parameter set before the last blocks are filtered
-    input logic freeze_i,
+    // Keep the sample filter of a stream whose read has ended, because the next
+    // read changes the parameter set before the last blocks are filtered
+    input logic held_i,
 
     // Sample blocks, the first one of a stream with start_i
-    input logic           valid_i,
-    input logic           start_i,
-    input logic           stream_i,
-    input jh_eq_t [L-1:0] sample_i,
+    input logic                 valid_i,
+    input logic                 start_i,
+    input jh_vit_stream_t       stream_i,
+    input jh_eq_t         [L-1:0] sample_i,
+
+    // Pad blocks the previous stream still owes at start_i, filtered in the
+    // clocks that the new stream leaves free
+    input logic           [TAIL_W-1:0] tail_i,
+    input jh_vit_stream_t              tail_stream_i,
 
     // Metric input blocks, one per sample block after a lookahead of LOOK blocks
     output logic                    valid_o,
-    output logic                    stream_o,
+    output jh_vit_stream_t          stream_o,
     output jh_vit_m_t       [L-1:0] metric_o,
     output jh_vit_k_table_t         k_o
 );
@@ -73,7 +79,7 @@ module jh_vit_mf
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       h_q <= '0;
-    end else if (!freeze_i) begin
+    end else begin
       for (int i = 0; i < MF_TAPS; i++) begin
         h_q[i] <= (target_tap(i) <<< WHITEN_SHIFT) + h_t'(vit_a_i) * target_tap(i - 1) +
             h_t'(vit_b_i) * target_tap(i - 2);
@@ -85,7 +91,7 @@ module jh_vit_mf
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       f_q <= '0;
-    end else if (!freeze_i) begin
+    end else if (!held_i) begin
       for (int k = 0; k < SAMPLE_TAPS; k++) begin
         f_q[k] <= (detector_tap(k - BEHIND) <<< WHITEN_SHIFT) + f_t'(vit_a_i) *
             detector_tap(k - BEHIND + 1) + f_t'(vit_b_i) * detector_tap(k - BEHIND + 2);
@@ -216,23 +222,65 @@ module jh_vit_mf
   // The block LOOK blocks back becomes computable with this one
   assign ready = valid_i && !clear_i && !start_i && (seen_q == LOOK_W'(LOOK));
 
+  // Keep the previous stream's history and filter for its pad blocks. The new
+  // stream computes nothing in its first LOOK blocks, and the previous stream
+  // owes at most that many pads when the new one starts.
+  jh_eq_t [HIST-L-1:0] tail_q;
+  f_t [SAMPLE_TAPS-1:0] tail_f_q;
+  jh_vit_stream_t tail_stream_q;
+  logic [TAIL_W-1:0] tail_owed_q;
+  logic tail_now;
+  logic tail_fire;
+  jh_eq_t [HIST-1:0] tail_window;
+
+  assign tail_now = valid_i && start_i && !clear_i && (tail_i != '0);
+  assign tail_fire = tail_now || (!ready && !clear_i && (tail_owed_q != '0));
+  assign tail_window = {{L{jh_eq_t'(0)}}, tail_now ? history_q : tail_q};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_q        <= '0;
+      tail_f_q      <= '0;
+      tail_stream_q <= '0;
+      tail_owed_q   <= '0;
+    end else if (clear_i) begin
+      tail_owed_q <= '0;
+    end else begin
+      if (tail_now) begin
+        tail_f_q      <= f_q;
+        tail_stream_q <= tail_stream_i;
+        tail_owed_q   <= tail_i - 1'b1;
+      end else if (tail_fire) begin
+        tail_owed_q <= tail_owed_q - 1'b1;
+      end
+      if (tail_fire) begin
+        tail_q <= tail_window[HIST-1:L];
+      end
+    end
+  end
+
   // Multiply the samples by the folded filter
   mf_t [L-1:0][SAMPLE_TAPS-1:0] product_q;
   logic product_valid_q;
-  logic product_stream_q;
+  jh_vit_stream_t product_stream_q;
+  jh_eq_t [HIST-1:0] product_window;
+  f_t [SAMPLE_TAPS-1:0] product_f;
+
+  assign product_window = ready ? window : tail_window;
+  assign product_f = (ready || tail_now) ? f_q : tail_f_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       product_valid_q  <= 1'b0;
-      product_stream_q <= 1'b0;
+      product_stream_q <= '0;
       product_q        <= '0;
     end else begin
-      product_valid_q <= ready;
-      if (ready) begin
-        product_stream_q <= stream_i;
+      product_valid_q <= ready || tail_fire;
+      if (ready || tail_fire) begin
+        product_stream_q <= ready ? stream_i : (tail_now ? tail_stream_i : tail_stream_q);
         for (int lane = 0; lane < L; lane++) begin
           for (int k = 0; k < SAMPLE_TAPS; k++) begin
-            product_q[lane][k] <= mf_t'(f_q[k]) * mf_t'(window[lane+k]);
+            product_q[lane][k] <= mf_t'(product_f[k]) * mf_t'(product_window[lane+k]);
           end
         end
       end
@@ -242,12 +290,12 @@ module jh_vit_mf
   // Add the products three at a time
   mf_t [L-1:0][PARTIALS-1:0] partial_q;
   logic partial_valid_q;
-  logic partial_stream_q;
+  jh_vit_stream_t partial_stream_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       partial_valid_q  <= 1'b0;
-      partial_stream_q <= 1'b0;
+      partial_stream_q <= '0;
       partial_q        <= '0;
     end else begin
       partial_valid_q <= product_valid_q && !clear_i;
@@ -267,7 +315,7 @@ module jh_vit_mf
   jh_vit_m_t [L-1:0] metric_d;
   jh_vit_m_t [L-1:0] metric_q;
   logic metric_valid_q;
-  logic metric_stream_q;
+  jh_vit_stream_t metric_stream_q;
 
   always_comb begin
     for (int lane = 0; lane < L; lane++) begin
@@ -291,7 +339,7 @@ module jh_vit_mf
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       metric_valid_q  <= 1'b0;
-      metric_stream_q <= 1'b0;
+      metric_stream_q <= '0;
       metric_q        <= '0;
     end else begin
       metric_valid_q <= partial_valid_q && !clear_i;
@@ -308,5 +356,7 @@ module jh_vit_mf
 
   `JH_ASSERT_KNOWN(a_valid_known, clk_i, rst_ni, valid_o)
   `JH_ASSERT_NEVER(a_seen_range, clk_i, rst_ni, seen_q > LOOK_W'(LOOK))
+  `JH_ASSERT_NEVER(a_tail_collision, clk_i, rst_ni, ready && (tail_owed_q != '0))
+  `JH_ASSERT_NEVER(a_tail_owed, clk_i, rst_ni, tail_now && (tail_owed_q != '0))
 
 endmodule

@@ -53,8 +53,10 @@ package jh_vit_pkg;
   localparam int unsigned EARLY_WARM = 16;
   localparam int unsigned EARLY_TAIL = 8;
 
-  // A draining window and the current one
-  localparam int unsigned STREAMS = 2;
+  // Streams in flight: a draining read, both fragments of a split read, and a spare
+  localparam int unsigned STREAMS = 4;
+  localparam int unsigned STREAM_W = $clog2(STREAMS);
+  typedef logic [STREAM_W-1:0] jh_vit_stream_t;
 
   // Block columns of the code
   localparam int unsigned COLUMN_W = 8;

@@ -12,18 +12,18 @@ module jh_vit_serial
 
     // Finished windows, at most one engine a clock
     input logic        [ENGINES-1:0]               done_valid_i,
-    input logic        [ENGINES-1:0]               done_stream_i,
+    input jh_vit_stream_t [ENGINES-1:0]            done_stream_i,
     input jh_vit_pos_t [ENGINES-1:0]               done_window_i,
     input logic        [ENGINES-1:0][WIN_DATA-1:0] done_bits_i,
 
     // Window leaving the queue
     output logic        pop_o,
-    output logic        pop_stream_o,
+    output jh_vit_stream_t pop_stream_o,
     output jh_vit_pos_t pop_window_o,
 
     // Decisions, L a clock
     output logic                active_o,
-    output logic                stream_o,
+    output jh_vit_stream_t      stream_o,
     output logic        [L-1:0] bits_o,
     output jh_vit_pos_t         block_o,
     output logic                last_beat_o
@@ -40,13 +40,13 @@ module jh_vit_serial
 
   // Queue finished windows in order
   logic result_push;
-  logic result_stream;
+  jh_vit_stream_t result_stream;
   jh_vit_pos_t result_window;
   logic [WIN_DATA-1:0] result_bits;
 
   always_comb begin
     result_push   = 1'b0;
-    result_stream = 1'b0;
+    result_stream = '0;
     result_window = '0;
     result_bits   = '0;
     for (int engine = 0; engine < ENGINES; engine++) begin
@@ -60,7 +60,7 @@ module jh_vit_serial
   end
 
   logic [RESULTS-1:0][WIN_DATA-1:0] result_bits_q;
-  logic [RESULTS-1:0] result_stream_q;
+  jh_vit_stream_t [RESULTS-1:0] result_stream_q;
   jh_vit_pos_t [RESULTS-1:0] result_window_q;
   logic [RESULT_COUNT_W-1:0] result_count_q;
   logic result_read_q;
@@ -95,12 +95,12 @@ module jh_vit_serial
 
   // Serialize L decisions a clock
   logic serial_active_q;
-  logic serial_stream_q;
+  jh_vit_stream_t serial_stream_q;
   logic [WIN_DATA-1:0] serial_bits_q;
   logic [SERIAL_W-1:0] serial_beat_q;
   jh_vit_pos_t serial_block_q;
   logic serial_last_beat;
-  logic pop_stream;
+  jh_vit_stream_t pop_stream;
 
   assign serial_last_beat = serial_active_q && (serial_beat_q == SERIAL_W'(BEATS_PER_WINDOW - 1));
   assign result_pop = (result_count_q != '0) && (!serial_active_q || serial_last_beat);
@@ -109,7 +109,7 @@ module jh_vit_serial
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       serial_active_q <= 1'b0;
-      serial_stream_q <= 1'b0;
+      serial_stream_q <= '0;
       serial_bits_q   <= '0;
       serial_beat_q   <= '0;
       serial_block_q  <= '0;

@@ -151,15 +151,23 @@ def expected_window(build, samples, target, a, b, origin=-1, sync_block=-1, expe
             "syndrome": syndrome, "row": row}
 
 
-def run_windows(tmp_path, build, windows, gaps=0, restart=0, idle=0, start=0, drop=False,
-                seed=1, split=0):
-    """Write a case of one or two windows, run the testbench and return its output."""
+def run_windows(tmp_path, build, windows, gaps=0, restart=0, idle=0, start=0, spacing=None,
+                seed=1, split=0, split_window=1):
+    """Write a case of up to three windows, run the testbench and return its output.
+
+    Window w > 0 has its read start idle clocks after the end of window w - 1, or with that
+    window's last block when idle is -1, and its window start the given clocks after its read
+    start. spacing lists (idle, start) per window from window 1, or idle and start hold for all.
+    """
     _, lanes = BUILDS[build]
     case = tmp_path / f"case_{build}"
     case.mkdir(parents=True, exist_ok=True)
-    config = [" ".join(str(int(v)) for v in [len(windows), gaps, restart, idle, start, drop,
-                                             split])]
-    config += [" ".join(str(int(v)) for v in window["row"]) for window in windows]
+    if spacing is None:
+        spacing = [(idle, start)] * (len(windows) - 1)
+    spacing = [(0, 0)] + list(spacing)
+    config = [" ".join(str(int(v)) for v in [len(windows), gaps, restart, split, split_window])]
+    config += [" ".join(str(int(v)) for v in window["row"][:6] + list(gap) + window["row"][6:])
+               for window, gap in zip(windows, spacing)]
     (case / "config.txt").write_text("\n".join(config) + "\n")
     samples = np.concatenate([window["samples"] for window in windows])
     np.savetxt(case / "samples.txt", samples.reshape(-1, lanes), fmt="%d")
@@ -338,6 +346,7 @@ GATE_CLOCKS = {"large": 4480, "small": 8960}
 GATE_FALL = 12
 FE_LATENCY = 4
 DRAIN_GAP = {"large": 13, "small": 15}
+GATE_HIGH = {"large": 4468, "small": 8948}
 PSET_B = dict(PSET, preamble_bits=160, postamble_bits=40, mark_len=20, mark_primary=0x0F0F3,
               mark_secondary=0x0E8B5, secondary_offset=20000)
 SEARCH_WINDOW = 64
@@ -383,7 +392,7 @@ def test_full_rate_drain(tmp_path, build):
 
 @pytest.mark.parametrize("build", ["large", "small"])
 def test_drain_at_shortest_gap(tmp_path, build):
-    """A window start DRAIN_GAP clocks after the end drains the first window at every alignment."""
+    """A window start 13 (15) clocks after the end drains the first window at every alignment."""
     rng = np.random.default_rng(31)
     _, lanes = BUILDS[build]
     per_window = 64 // lanes
@@ -398,23 +407,94 @@ def test_drain_at_shortest_gap(tmp_path, build):
                     seed=extra + 1)
 
 
+def gate_spacing(gate_low, window_block):
+    """Read start and window start of the next read, for its gate low gate_low clocks.
+
+    The timing loop drops the blocks that reach it less than FE_LATENCY clocks after the read
+    start, so with the gate low for at most 3 clocks the previous stream ends in the clock after
+    the read start.
+    """
+    idle = gate_low - FE_LATENCY if gate_low >= FE_LATENCY else -1
+    return idle, FE_LATENCY + window_block
+
+
 @pytest.mark.parametrize("build", ["large", "small"])
-def test_drain_too_soon(tmp_path, build):
-    """A window start a clock short of DRAIN_GAP drops the first window's tail and runs the next."""
+def test_drain_any_gap(tmp_path, build):
+    """A window start at any gap after the end drains the first window, which then leaves whole."""
     rng = np.random.default_rng(37)
     _, lanes = BUILDS[build]
-    first = expected_window(build, equalize(random_stream(rng, 300, lanes), TARGET, 4.0, rng),
-                            TARGET, 0, 0, sync_block=5)
-    second = expected_window(build, equalize(random_stream(rng, 200, lanes), SHORT_TARGET, 4.0,
-                                             rng), SHORT_TARGET, 2, -2, sync_block=5)
-    print(f"[vit] start {DRAIN_GAP[build] - 1} clocks after the end, {build}", flush=True)
-    run_windows(tmp_path, build, [first, second], idle=2, start=DRAIN_GAP[build] - 3, drop=True)
+    per_window = 64 // lanes
+    for gate_low in (1, 3, 4, 9, 12):
+        for window_block in (0, 2):
+            for extra in (1, per_window // 2 + 1, 0):
+                blocks = 12 * per_window + extra
+                first = expected_window(build, equalize(random_stream(rng, blocks, lanes), TARGET,
+                                                        4.0, rng), TARGET, 0, 0, sync_block=5)
+                second = expected_window(build, equalize(random_stream(rng, 120, lanes),
+                                                         SHORT_TARGET, 4.0, rng),
+                                         SHORT_TARGET, 2, -2, sync_block=5)
+                idle, start = gate_spacing(gate_low, window_block)
+                print(f"[vit] {build}: gate low {gate_low}, window block {window_block}, first "
+                      f"window {blocks} blocks", flush=True)
+                run_windows(tmp_path, build, [first, second], idle=idle, start=start,
+                            seed=extra + 1)
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_full_rate_window_at_block_zero(tmp_path, build):
+    """Three clean sectors GATE_CLOCKS apart with the window at block 0 all leave whole."""
+    rng = np.random.default_rng(53)
+    _, lanes = BUILDS[build]
+    pset = dict(PSET, preamble_bits=320)
+    target = [12, 40, 12, 0, 0]
+    idle, start = gate_spacing(GATE_CLOCKS[build] - GATE_HIGH[build], 0)
+    windows = []
+    for _ in range(3):
+        nrz, origin, code = sector(rng, pset)
+        samples = equalize(stream_of(nrz, GATE_HIGH[build], lanes), target, 2.0, rng)
+        window = expected_window(build, samples, target, 0, 0, origin=origin,
+                                 sync_block=(origin + 40) // lanes, pset=pset, code=code)
+        assert window["syndrome"] == 1, "the model sector must be clean"
+        windows.append(window)
+    print(f"[vit] full rate {build}: three reads of {GATE_HIGH[build]} blocks, the next read "
+          f"{idle} clocks after each end, its window {start} clocks later", flush=True)
+    output = run_windows(tmp_path, build, windows, idle=idle, start=start)
+    for window in range(3):
+        assert f"[tb] window {window}: 1 first hard blocks, 1 first info words" in output
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+@pytest.mark.parametrize("split_bit", [1, 8])
+def test_short_fragment_after_full_rate(tmp_path, build, split_bit):
+    """A split sector whose first fragment holds a few codeword bits, right behind a whole sector
+    at full rate, leaves whole while that sector still drains."""
+    rng = np.random.default_rng(59 + split_bit)
+    _, lanes = BUILDS[build]
+    pset = dict(PSET, preamble_bits=128, postamble_bits=255)
+    nrz, origin, code = sector(rng, pset)
+    first = expected_window(build, equalize(pad_to_blocks(nrz, lanes), TARGET, 2.0, rng),
+                            TARGET, 0, 0, origin=origin, sync_block=(origin + 40) // lanes,
+                            pset=pset, code=code)
+    assert first["syndrome"] == 1, "the model sector must be clean"
+    fragments, _, _ = split_case(build, split_bit)
+    assert fragments[1]["syndrome"] == 1, "the model split sector must be clean"
+    blocks = fragments[0]["row"][0]
+    # The sync result of so short a fragment comes with its last block
+    fragments[0]["row"][1] = min(fragments[0]["row"][1], blocks - 1)
+    spacing = [gate_spacing(GATE_CLOCKS[build] - first["row"][0], 0),
+               (FRAGMENT_GATE - FE_LATENCY - blocks, FE_LATENCY)]
+    print(f"[vit] {build}: split at written bit {split_bit} behind a whole sector, first "
+          f"fragment {blocks} blocks, spacing {spacing}", flush=True)
+    output = run_windows(tmp_path, build, [first] + fragments, spacing=spacing,
+                         split=split_bit, split_window=2)
+    assert "[tb] window 2: 0 first hard blocks" in output
 
 
 # Split reads: the gate stays low for GATE_LOW clocks between the fragments, and the second
 # fragment's window opens SPLIT_WINDOW clocks after its start
 GATE_LOW = 40
 SPLIT_WINDOW = 4
+FRAGMENT_GATE = 32
 SPLIT_PREAMBLE = 64
 FRAGMENT_TAIL = 24
 

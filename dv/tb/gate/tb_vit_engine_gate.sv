@@ -8,7 +8,8 @@ module tb_vit_engine_gate;
   localparam int L = 8;
   localparam int STATES = 16;
   localparam int RADIX = 4;
-  localparam int STREAMS = 2;
+  localparam int STREAMS = 4;
+  localparam int STREAM_W = 2;
   localparam int M_W = 18;
   localparam int K_W = 21;
   localparam int POS_W = 20;
@@ -22,7 +23,7 @@ module tb_vit_engine_gate;
   logic                              rst_n;
   logic                              clear;
   logic                              write_valid;
-  logic                              write_stream;
+  logic [              STREAM_W-1:0] write_stream;
   logic [                       2:0] write_base;
   logic [                 POS_W-1:0] write_block;
   logic [                 L*M_W-1:0] metric;
@@ -34,11 +35,11 @@ module tb_vit_engine_gate;
   logic [STATES*RADIX*K_W-1:0]       k_hold;
   logic [               STREAMS-1:0] hold;
   logic                              done_valid;
-  logic                              done_stream;
+  logic [              STREAM_W-1:0] done_stream;
   logic [                 POS_W-1:0] done_window;
   logic [              WIN_DATA-1:0] done_bits;
   logic                              busy;
-  logic                              busy_stream;
+  logic [              STREAM_W-1:0] busy_stream;
 
   jh_vit_engine u_dut (
       .clk_i         (clk),
@@ -193,7 +194,7 @@ module tb_vit_engine_gate;
   endtask
 
   // Write metric blocks first to last of one stream, raising its written count
-  task automatic write_blocks(input logic stream, input int first, input int last);
+  task automatic write_blocks(input logic [STREAM_W-1:0] stream, input int first, input int last);
     for (int block = first; block <= last; block++) begin
       @(negedge clk);
       write_valid = 1'b1;
@@ -209,7 +210,8 @@ module tb_vit_engine_gate;
   endtask
 
   // Wait for the decided window and compare it with the model
-  task automatic check_done(input string name, input logic stream, input int window);
+  task automatic check_done(input string name, input logic [STREAM_W-1:0] stream,
+                            input int window);
     int waited;
     waited = 0;
     while (done_valid !== 1'b1 && waited < DONE_WAIT) begin
@@ -246,7 +248,7 @@ module tb_vit_engine_gate;
     rst_n = 1'b1;
     clear = 1'b0;
     write_valid = 1'b0;
-    write_stream = 1'b0;
+    write_stream = '0;
     write_base = '0;
     write_block = '0;
     metric = '0;
@@ -279,15 +281,15 @@ module tb_vit_engine_gate;
     repeat (2) @(posedge clk);
     #0.1;
     check("decision flag and busy low after reset",
-          done_valid === 1'b0 && busy === 1'b0 && busy_stream === 1'b0);
+          done_valid === 1'b0 && busy === 1'b0 && busy_stream === '0);
 
     // Decide window 0 of stream 0, positions 0 to 95, with no warm-up
     $display("[gate] window 0 of stream 0");
     draw_window(0, WIN_DATA + WIN_TAIL);
     model_window(0, WIN_DATA + WIN_TAIL, 0);
     k_live = k_table();
-    write_blocks(1'b0, 0, (WIN_DATA + WIN_TAIL) / L - 1);
-    check_done("window 0", 1'b0, 0);
+    write_blocks(2'd0, 0, (WIN_DATA + WIN_TAIL) / L - 1);
+    check_done("window 0", 2'd0, 0);
 
     // Decide window 8 of stream 1, positions 480 to 607, from the held terms
     $display("[gate] window 8 of stream 1 on held terms");
@@ -296,9 +298,9 @@ module tb_vit_engine_gate;
     held_table = k_table();
     k_hold = held_table;
     k_live = ~held_table;
-    hold = 2'b10;
-    write_blocks(1'b1, (8 * WIN_DATA - WIN_WARM) / L, (9 * WIN_DATA + WIN_TAIL) / L - 1);
-    check_done("window 8", 1'b1, 8);
+    hold = 4'b0010;
+    write_blocks(2'd1, (8 * WIN_DATA - WIN_WARM) / L, (9 * WIN_DATA + WIN_TAIL) / L - 1);
+    check_done("window 8", 2'd1, 8);
 
     $display("gate: %0d passed, %0d failed over %0d clocks", checks - errors, errors, clocks);
     if (errors != 0) $fatal(1, "[gate] FAIL with %0d errors", errors);

@@ -7,9 +7,9 @@ module tb_vit
 );
 
   localparam int unsigned L = lanes(BUILD);
-  localparam int unsigned MAX_BLOCKS = 24576;
-  localparam int unsigned MAX_WORDS = 1100;
-  localparam int unsigned WINDOWS = 2;
+  localparam int unsigned MAX_BLOCKS = 27648;
+  localparam int unsigned MAX_WORDS = 1600;
+  localparam int unsigned WINDOWS = 3;
   localparam int unsigned WATCHDOG_SLACK = 4000;
   localparam int EARLY_LATENCY = (L == 8) ? 23 : 20;
   localparam int FINAL_LATENCY = (L == 8) ? 78 : 75;
@@ -81,13 +81,13 @@ module tb_vit
   int expect_syndrome[WINDOWS];
   int expect_words[WINDOWS];
   int last_block[WINDOWS];
+  int idle_clocks[WINDOWS];
+  int start_clocks[WINDOWS];
   jh_pset_t window_pset[WINDOWS];
   int gap_percent;
   int restart_block;
-  int idle_clocks;
-  int start_clocks;
-  int drop;
   int split_bit;
+  int split_window;
   int first_block[WINDOWS];
   int total_blocks;
   int total_words;
@@ -101,7 +101,8 @@ module tb_vit
   int failed = 0;
   longint cycle = 0;
   longint block_cycle[MAX_BLOCKS];
-  longint rd_start_cycle = -1;
+  longint rd_start_cycle[WINDOWS];
+  longint start_cycle[WINDOWS];
   int hard_count[WINDOWS];
   int early_count[WINDOWS];
   int early_expected[WINDOWS];
@@ -109,7 +110,6 @@ module tb_vit
   int hard_first_count[WINDOWS];
   int info_first_count[WINDOWS];
   int syndrome_count[WINDOWS];
-  longint second_start_cycle = -1;
   int hard_latency_max[WINDOWS];
   int early_latency_max = 0;
   longint last_codeword_cycle[WINDOWS];
@@ -131,27 +131,47 @@ module tb_vit
     end
   endfunction
 
-  // Outputs belong to the first window until it is complete, or in a dropping
-  // case up to the clock in which the second window starts
-  function automatic bit first_window_open();
-    return !(drop != 0 && second_start_cycle >= 0 && cycle > second_start_cycle);
+  // In a split case window split_window is the second fragment of the sector before it
+  function automatic bit fragment_window(int w);
+    return split_bit > 0 && w == split_window;
   endfunction
 
-  // The second window of a split case is the second fragment of the first sector
-  function automatic bit fragment_window(int w);
-    return split_bit > 0 && w == 1;
+  function automatic bit first_fragment(int w);
+    return split_bit > 0 && w == split_window - 1;
   endfunction
 
   function automatic int sector_info_count(int w);
-    return fragment_window(w) ? info_count[0] + info_count[1] : info_count[w];
+    return fragment_window(w) ? info_count[w-1] + info_count[w] : info_count[w];
   endfunction
 
-  // Note the clock of the second window start as the output checks count it
-  always @(posedge clk) begin
-    if (running && driving == 1 && eq_valid && window_start && second_start_cycle < 0) begin
-      second_start_cycle = cycle;
-    end
-  end
+  // Outputs leave in stream order, so each belongs to the first window not yet complete
+  function automatic int hard_window();
+    int w;
+    w = 0;
+    while (w < windows - 1 && hard_count[w] >= blocks[w]) w++;
+    return w;
+  endfunction
+
+  function automatic int info_window();
+    int w;
+    w = 0;
+    while (w < windows - 1 && info_count[w] >= expect_words[w]) w++;
+    return w;
+  endfunction
+
+  function automatic int syndrome_window();
+    int w;
+    w = 0;
+    while (w < windows - 1 && (syndrome_count[w] > 0 || first_fragment(w))) w++;
+    return w;
+  endfunction
+
+  function automatic int words_before(int w);
+    int count;
+    count = 0;
+    for (int v = 0; v < w; v++) count += expect_words[v];
+    return count;
+  endfunction
 
   task automatic read_pset(int file, int w);
     int value;
@@ -178,30 +198,23 @@ module tb_vit
     end
     file = $fopen({path, "/config.txt"}, "r");
     if (file == 0) $fatal(1, "cannot open %s/config.txt", path);
-    void'($fscanf(
-        file,
-        "%d %d %d %d %d %d %d",
-        windows,
-        gap_percent,
-        restart_block,
-        idle_clocks,
-        start_clocks,
-        drop,
-        split_bit
-    ));
+    void'($fscanf(file, "%d %d %d %d %d", windows, gap_percent, restart_block, split_bit,
+                  split_window));
     if (windows < 1 || windows > WINDOWS) $fatal(1, "bad window count %0d", windows);
     total_blocks = 0;
     total_words  = 0;
     for (int w = 0; w < windows; w++) begin
       void'($fscanf(
           file,
-          "%d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d",
           blocks[w],
           sync_block[w],
           origin[w],
           expect_syndrome[w],
           expect_words[w],
-          last_block[w]
+          last_block[w],
+          idle_clocks[w],
+          start_clocks[w]
       ));
       read_pset(file, w);
       first_block[w] = total_blocks;
@@ -230,24 +243,33 @@ module tb_vit
     for (int w = 0; w < windows; w++) begin
       $display("[tb] case %s window %0d: %0d blocks of %0d, sync at block %0d, origin %0d", path,
                w, blocks[w], L, sync_block[w], origin[w]);
+      if (w > 0) begin
+        $display("[tb] window %0d: its start %0d clocks after the previous end, window %0d later",
+                 w, idle_clocks[w], start_clocks[w]);
+      end
     end
-    $display("[tb] gaps %0d%%, next read %0d clocks after the end, window %0d clocks later%s",
-             gap_percent, idle_clocks, start_clocks, (drop != 0) ? ", first window dropped" : "");
+    $display("[tb] gaps %0d%%", gap_percent);
     if (split_bit > 0) begin
-      $display("[tb] one sector split at written bit %0d, the second window its second fragment",
-               split_bit);
+      $display("[tb] one sector split at written bit %0d, window %0d its second fragment",
+               split_bit, split_window);
     end
   endtask
 
   // Count cycles
   always @(posedge clk) cycle <= cycle + 1;
 
+
   // Check the early decisions, each at its block's fixed latency
   always @(posedge clk) begin
     if (running && early_valid) begin
       int w;
       int n;
-      w = (driving >= 1) ? 1 : 0;
+      // A decision in or before the clock that clears the early path belongs to the window before
+      w = (driving < 0) ? 0 : driving;
+      while (w > 0 && (rd_start_cycle[w] < 0 || cycle <= (fragment_window(w) ? start_cycle[w] :
+                                                          rd_start_cycle[w]))) begin
+        w--;
+      end
       n = first_block[w] + early_count[w];
       if (early_count[w] < blocks[w]) begin
         check(int'(early_bits) == expect_early[n], $sformatf(
@@ -277,7 +299,7 @@ module tb_vit
   always @(posedge clk) begin
     if (running && hard_valid) begin
       int w;
-      w = (hard_count[0] < blocks[0] && first_window_open()) ? 0 : windows - 1;
+      w = hard_window();
       if (hard_count[w] < blocks[w]) begin
         int n;
         int latency;
@@ -315,10 +337,10 @@ module tb_vit
   always @(posedge clk) begin
     if (running && info_valid) begin
       int w;
-      w = (info_count[0] < expect_words[0] && first_window_open()) ? 0 : windows - 1;
+      w = info_window();
       if (info_count[w] < expect_words[w]) begin
         int k;
-        k = ((w == 0) ? 0 : expect_words[0]) + info_count[w];
+        k = words_before(w) + info_count[w];
         check(info_first == (sector_info_count(w) == 0), $sformatf(
               "info word %0d of window %0d with first flag %0d", info_count[w], w, info_first));
         if (info_first) begin
@@ -343,8 +365,8 @@ module tb_vit
     end
     if (running && syndrome_valid) begin
       int w;
-      w = (syndrome_count[0] == 0 && first_window_open() && split_bit == 0) ? 0 : windows - 1;
-      if (syndrome_count[w] == 0) begin
+      w = syndrome_window();
+      if (syndrome_count[w] == 0 && !first_fragment(w)) begin
         syndrome_cycle[w] = cycle;
         check(int'(syndrome_zero) == expect_syndrome[w], $sformatf(
               "window %0d syndrome zero %0d expected %0d", w, syndrome_zero, expect_syndrome[w]));
@@ -360,9 +382,12 @@ module tb_vit
     end
   end
 
-  // Drive one window of blocks, with optional gaps
+  // Drive one window of blocks, with optional gaps. The next read can start with
+  // the last block, as it does when its gate rises soon after the fall.
   task automatic drive_window(int w, int count, bit close);
-    pset = window_pset[w];
+    if (!fragment_window(w)) begin
+      pset = window_pset[w];
+    end
     driving = w;
     for (int i = 0; i < count; i++) begin
       int n;
@@ -387,7 +412,17 @@ module tb_vit
       sync.found_secondary <= 1'b0;
       sync.origin <= jh_index_t'((origin[w] < 0) ? 0 : origin[w]);
       block_cycle[n] = cycle + 1;
-      @(posedge clk);
+      if (i == 0) begin
+        start_cycle[w] = cycle + 1;
+      end
+      if (close && i == count - 1 && w + 1 < windows && idle_clocks[w+1] < 0) begin
+        begin_read(w + 1);
+        @(posedge clk);
+        rd_start <= 1'b0;
+        rd_fragment <= 1'b0;
+      end else begin
+        @(posedge clk);
+      end
     end
     window_start <= 1'b0;
     sync_valid   <= 1'b0;
@@ -399,16 +434,20 @@ module tb_vit
 
   // Pulse the read start, which also brings the read's parameter set, or the
   // fragment start of a split sector
-  task automatic start_read(int w);
+  task automatic begin_read(int w);
+    rd_start_cycle[w] = cycle + 1;
     if (fragment_window(w)) begin
       rd_fragment <= 1'b1;
     end else begin
       rd_start <= 1'b1;
       pset <= window_pset[w];
-      rd_sector.split <= (split_bit > 0);
+      rd_sector.split <= (split_bit > 0 && w == split_window - 1);
       rd_sector.split_bit <= jh_index_t'(split_bit);
-      rd_start_cycle = cycle + 1;
     end
+  endtask
+
+  task automatic start_read(int w);
+    begin_read(w);
     @(posedge clk);
     rd_start <= 1'b0;
     rd_fragment <= 1'b0;
@@ -416,6 +455,7 @@ module tb_vit
 
   initial begin
     int watchdog;
+    int delay;
     pset = '0;
     rd_sector = '0;
     eq_sample = '0;
@@ -434,6 +474,8 @@ module tb_vit
       syndrome_cycle[w] = -1;
       first_block[w] = 0;
       blocks[w] = 0;
+      rd_start_cycle[w] = -1;
+      start_cycle[w] = -1;
     end
     load_case();
     pset = window_pset[0];
@@ -461,14 +503,18 @@ module tb_vit
     drive_window(0, blocks[0], 1'b1);
     $display("[tb] stream ended at cycle %0d", cycle);
 
-    // Start the next read while the first window drains
-    if (windows > 1) begin
-      repeat (idle_clocks) @(posedge clk);
-      start_read(1);
-      repeat (start_clocks - 1) @(posedge clk);
-      $display("[tb] second window starts at cycle %0d", cycle + 1);
-      drive_window(1, blocks[1], 1'b1);
-      $display("[tb] second stream ended at cycle %0d", cycle);
+    // Start the next reads while the earlier windows drain
+    for (int w = 1; w < windows; w++) begin
+      if (idle_clocks[w] >= 0) begin
+        repeat (idle_clocks[w]) @(posedge clk);
+        start_read(w);
+        repeat (start_clocks[w] - 1) @(posedge clk);
+      end else begin
+        repeat (start_clocks[w] - 1) @(posedge clk);
+      end
+      $display("[tb] window %0d starts at cycle %0d", w, cycle + 1);
+      drive_window(w, blocks[w], 1'b1);
+      $display("[tb] stream %0d ended at cycle %0d", w, cycle);
     end
 
     // Wait for the syndrome pulses and the last decisions
@@ -480,17 +526,17 @@ module tb_vit
     end
     repeat (50) @(posedge clk);
 
-    // The first window's early decisions stop at the next read start
-    early_expected[0] = blocks[0];
-    early_expected[windows-1] = blocks[windows-1];
-    if (windows > 1 && split_bit == 0) begin
-      early_expected[0] = 0;
-      for (int n = 0; n < blocks[0]; n++) begin
-        if (block_cycle[n] + EARLY_LATENCY <= rd_start_cycle) begin
-          early_expected[0]++;
+    // A window's early decisions stop at the next read start, or at the window
+    // start of a second fragment
+    for (int w = 0; w < windows; w++) begin
+      early_expected[w] = 0;
+      for (int n = first_block[w]; n < first_block[w] + blocks[w]; n++) begin
+        if (w == windows - 1 ||
+            block_cycle[n] + EARLY_LATENCY <= (fragment_window(w + 1) ? start_cycle[w+1] :
+                                               rd_start_cycle[w+1])) begin
+          early_expected[w]++;
         end
       end
-      early_expected[1] = blocks[1];
     end
 
     check(watchdog < WATCHDOG_SLACK, "watchdog expired before the windows closed");
@@ -506,42 +552,42 @@ module tb_vit
             "window %0d raised the first info flag %0d times", w, info_first_count[w]));
       check(early_count[w] == early_expected[w], $sformatf(
             "window %0d early blocks %0d of %0d", w, early_count[w], early_expected[w]));
-      if (split_bit > 0) begin
-        // Both fragments leave every decision, and only the second closes the sector
-        check(hard_count[w] == blocks[w], $sformatf(
-              "fragment %0d hard blocks %0d of %0d", w, hard_count[w], blocks[w]));
-        check(info_count[w] == expect_words[w], $sformatf(
-              "fragment %0d info words %0d of %0d", w, info_count[w], expect_words[w]));
-        check(syndrome_count[w] == w, $sformatf(
-              "fragment %0d syndrome pulses %0d", w, syndrome_count[w]));
-      end else if (w == 0 && drop != 0) begin
-        // A dropped window leaves a prefix of its decisions and no syndrome pulse
-        check(hard_count[w] < blocks[w], $sformatf(
-              "dropped window left all its %0d final blocks", hard_count[w]));
-        check(syndrome_count[w] == 0, $sformatf(
-              "dropped window gave %0d syndrome pulses", syndrome_count[w]));
-      end else begin
-        check(hard_count[w] == blocks[w], $sformatf(
-              "window %0d hard blocks %0d of %0d", w, hard_count[w], blocks[w]));
-        check(info_count[w] == expect_words[w], $sformatf(
-              "window %0d info words %0d of %0d", w, info_count[w], expect_words[w]));
-        check(syndrome_count[w] == 1, $sformatf(
-              "window %0d syndrome pulses %0d", w, syndrome_count[w]));
-      end
+      // Every window leaves every decision, and only the last fragment closes its sector
+      check(hard_count[w] == blocks[w], $sformatf(
+            "window %0d hard blocks %0d of %0d", w, hard_count[w], blocks[w]));
+      check(info_count[w] == expect_words[w], $sformatf(
+            "window %0d info words %0d of %0d", w, info_count[w], expect_words[w]));
+      check(syndrome_count[w] == (first_fragment(w) ? 0 : 1), $sformatf(
+            "window %0d syndrome pulses %0d", w, syndrome_count[w]));
     end
 
-    // The draining window closes before the next one shows its first decision
-    if (windows > 1 && drop == 0 && split_bit == 0) begin
-      check(syndrome_cycle[0] >= 0 && syndrome_cycle[0] <= first_hard_cycle[1], $sformatf(
-            "first syndrome at cycle %0d, second window's first decision at %0d",
-            syndrome_cycle[0], first_hard_cycle[1]));
+    // A draining sector closes before the next one shows its first decision
+    for (int w = 0; w + 1 < windows; w++) begin
+      if (!first_fragment(w)) begin
+        check(syndrome_cycle[w] >= 0 && syndrome_cycle[w] <= first_hard_cycle[w+1], $sformatf(
+              "window %0d syndrome at cycle %0d, window %0d's first decision at %0d", w,
+              syndrome_cycle[w], w + 1, first_hard_cycle[w+1]));
+      end
     end
     $display("[tb] latency: early %0d clocks", early_latency_max);
+    // A stream that starts less than a window's blocks after the previous end
+    // finds its engines busy and waits for them, and the wait carries on
+    delay = 0;
     for (int w = 0; w < windows; w++) begin
+      if (w > 0) begin
+        int rest;
+        int gap;
+        rest = blocks[w-1] % (64 / L);
+        rest = (rest == 0) ? 64 / L : rest;
+        gap = int'(start_cycle[w] - block_cycle[first_block[w-1]+blocks[w-1]-1]) - 1;
+        delay = delay + 64 / L - rest - gap;
+        delay = (delay < 0) ? 0 : delay;
+      end
       check(hard_latency_max[w] <= FINAL_LATENCY_MAX, "final decisions later than the budget");
       if (gap_percent == 0) begin
-        check(hard_latency_max[w] <= FINAL_LATENCY, $sformatf(
-              "window %0d final latency %0d, at most %0d", w, hard_latency_max[w], FINAL_LATENCY));
+        check(hard_latency_max[w] <= FINAL_LATENCY + delay, $sformatf(
+              "window %0d final latency %0d, at most %0d", w, hard_latency_max[w],
+              FINAL_LATENCY + delay));
       end
     end
     if (gap_percent == 0) begin
