@@ -110,11 +110,11 @@ module jh_vit
       blocks_q    <= '0;
       since_end_q <= '0;
     end else if (start && !flush_i) begin
-      stream_q        <= STREAM_RUN;
-      current_q       <= next_stream;
+      stream_q              <= STREAM_RUN;
+      current_q             <= next_stream;
       ended_q[next_stream]  <= 1'b0;
       blocks_q[next_stream] <= jh_vit_pos_t'(1);
-      since_end_q     <= '0;
+      since_end_q           <= '0;
     end else if (clear) begin
       stream_q    <= STREAM_IDLE;
       ended_q     <= '0;
@@ -494,8 +494,8 @@ module jh_vit
       sync_seen_q    <= '0;
       origin_valid_q <= '0;
     end else if (sync_valid_i && !sync_i.missed && !sync_seen_q[current_q]) begin
-      sync_seen_q[current_q]    <= 1'b1;
-      origin_q[current_q]       <= jh_vit_pos_t'(sync_i.origin);
+      sync_seen_q[current_q] <= 1'b1;
+      origin_q[current_q] <= jh_vit_pos_t'(sync_i.origin);
       origin_valid_q[current_q] <= sync_i.found_primary &&
           (jh_vit_pos_t'(sync_i.origin) >= released);
     end
@@ -585,11 +585,13 @@ module jh_vit
 
   `JH_ASSERT_NEVER(a_result_order, clk_i, rst_ni,
                    result_pop && (pop_window != next_window_q[pop_stream]))
-  `JH_ASSERT_NEVER(a_stream_order, clk_i, rst_ni,
-                   result_pop && live_q[pop_previous] &&
-                   !(stream_done && (decision_stream == pop_previous)))
+  `JH_ASSERT_NEVER(
+      a_stream_order, clk_i, rst_ni,
+      result_pop && live_q[pop_previous] && !(stream_done && (decision_stream == pop_previous)))
   `JH_ASSERT_NEVER(a_start_running, clk_i, rst_ni, start && (stream_q == STREAM_RUN))
   `JH_ASSERT_NEVER(a_stream_reuse, clk_i, rst_ni, start && live_q[next_stream])
+  // One copy of the held terms serves every stream that drains
+  `JH_ASSERT_NEVER(a_hold_reused, clk_i, rst_ni, rd_start_i && |(hold_q & live_q))
   `JH_ASSERT_NEVER(
       a_hard_ahead, clk_i, rst_ni,
       ended_q[decision_stream] && (hard_count_q[decision_stream] > blocks_q[decision_stream]))

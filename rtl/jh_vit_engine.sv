@@ -15,11 +15,11 @@ module jh_vit_engine
     input logic clear_i,
 
     // Metric blocks, with the stream they belong to and its first engine
-    input logic                              write_valid_i,
-    input jh_vit_stream_t                    write_stream_i,
-    input logic        [$clog2(ENGINES)-1:0] write_base_i,
-    input jh_vit_pos_t                       write_block_i,
-    input jh_vit_m_t   [              L-1:0] metric_i,
+    input logic                                 write_valid_i,
+    input jh_vit_stream_t                       write_stream_i,
+    input logic           [$clog2(ENGINES)-1:0] write_base_i,
+    input jh_vit_pos_t                          write_block_i,
+    input jh_vit_m_t      [              L-1:0] metric_i,
 
     // Progress and end of each stream
     input jh_vit_pos_t [STREAMS-1:0] written_i,
@@ -33,10 +33,10 @@ module jh_vit_engine
     input logic            [STREAMS-1:0] hold_i,
 
     // Decided window
-    output logic                       done_valid_o,
-    output jh_vit_stream_t             done_stream_o,
-    output jh_vit_pos_t                done_window_o,
-    output logic        [WIN_DATA-1:0] done_bits_o,
+    output logic                          done_valid_o,
+    output jh_vit_stream_t                done_stream_o,
+    output jh_vit_pos_t                   done_window_o,
+    output logic           [WIN_DATA-1:0] done_bits_o,
 
     // A window is in flight
     output logic busy_o,
@@ -352,9 +352,9 @@ module jh_vit_engine
   // A held window must start before its blocks reach a slot that the running window still reads
   block_t running_slot;
   assign running_slot = write_slot - block_t'(window_q[0] ? BLOCKS / 2 : 0);
-  `JH_ASSERT_NEVER(a_pending_overrun, clk_i, rst_ni,
-                   pending_q && active_q && write_here && !clear_i &&
-                   ((int'(running_slot) + 1) * (L / STEP_BITS) > int'(step_q) + 1))
+  `JH_ASSERT_NEVER(
+      a_pending_overrun, clk_i, rst_ni,
+      pending_q && active_q && write_here && !clear_i && ((int'(running_slot) + 1) * (L / STEP_BITS) > int'(step_q) + 1))
   `JH_ASSERT_KNOWN(a_done_known, clk_i, rst_ni, done_valid_o)
 
 endmodule

@@ -24,9 +24,9 @@ module jh_vit_mf
     input logic held_i,
 
     // Sample blocks, the first one of a stream with start_i
-    input logic                 valid_i,
-    input logic                 start_i,
-    input jh_vit_stream_t       stream_i,
+    input logic                   valid_i,
+    input logic                   start_i,
+    input jh_vit_stream_t         stream_i,
     input jh_eq_t         [L-1:0] sample_i,
 
     // Pad blocks the previous stream still owes at start_i, filtered in the

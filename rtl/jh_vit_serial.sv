@@ -11,22 +11,22 @@ module jh_vit_serial
     input logic clear_i,
 
     // Finished windows, at most one engine a clock
-    input logic        [ENGINES-1:0]               done_valid_i,
-    input jh_vit_stream_t [ENGINES-1:0]            done_stream_i,
-    input jh_vit_pos_t [ENGINES-1:0]               done_window_i,
-    input logic        [ENGINES-1:0][WIN_DATA-1:0] done_bits_i,
+    input logic           [ENGINES-1:0]               done_valid_i,
+    input jh_vit_stream_t [ENGINES-1:0]               done_stream_i,
+    input jh_vit_pos_t    [ENGINES-1:0]               done_window_i,
+    input logic           [ENGINES-1:0][WIN_DATA-1:0] done_bits_i,
 
     // Window leaving the queue
-    output logic        pop_o,
+    output logic           pop_o,
     output jh_vit_stream_t pop_stream_o,
-    output jh_vit_pos_t pop_window_o,
+    output jh_vit_pos_t    pop_window_o,
 
     // Decisions, L a clock
-    output logic                active_o,
-    output jh_vit_stream_t      stream_o,
-    output logic        [L-1:0] bits_o,
-    output jh_vit_pos_t         block_o,
-    output logic                last_beat_o
+    output logic                   active_o,
+    output jh_vit_stream_t         stream_o,
+    output logic           [L-1:0] bits_o,
+    output jh_vit_pos_t            block_o,
+    output logic                   last_beat_o
 );
 
   `include "jh_assert.svh"

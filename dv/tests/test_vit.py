@@ -345,7 +345,7 @@ def test_restart_and_short_stream(tmp_path, build):
 GATE_CLOCKS = {"large": 4480, "small": 8960}
 GATE_FALL = 12
 FE_LATENCY = 4
-DRAIN_GAP = {"large": 13, "small": 15}
+SHORT_GAP = {"large": 13, "small": 15}
 GATE_HIGH = {"large": 4468, "small": 8948}
 PSET_B = dict(PSET, preamble_bits=160, postamble_bits=40, mark_len=20, mark_primary=0x0F0F3,
               mark_secondary=0x0E8B5, secondary_offset=20000)
@@ -403,7 +403,7 @@ def test_drain_at_shortest_gap(tmp_path, build):
         second = expected_window(build, equalize(random_stream(rng, 150, lanes), SHORT_TARGET, 4.0,
                                                  rng), SHORT_TARGET, 2, -2, sync_block=5)
         print(f"[vit] shortest gap {build}: first window {blocks} blocks", flush=True)
-        run_windows(tmp_path, build, [first, second], idle=2, start=DRAIN_GAP[build] - 2,
+        run_windows(tmp_path, build, [first, second], idle=2, start=SHORT_GAP[build] - 2,
                     seed=extra + 1)
 
 
