@@ -711,6 +711,32 @@ def test_edge_of_load(build, name, needs):
                                "forced stops or overruns")
 
 
+# A sector of 12 (11 in the small build) behind a 10 and a 7, with a 7 and short sectors after it
+HEAVY_BEHIND_SEVEN = {"large": [10, 0, 0, 7, 12, 0, 7, 2, 1, 7, 2],
+                      "small": [10, 0, 0, 7, 11, 0, 7, 2, 1, 7, 2]}
+
+
+@pytest.mark.xfail(strict=True, raises=AssertionError,
+                   reason="the forced-stop rule stops the sector of 12 (11) after 10 iterations: "
+                          "it runs beside the 7 behind it while the sectors of 1 and 2 take the "
+                          "last slots")
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_heavy_behind_seven(build):
+    """Every sector of the stream reaches its need with no forced stop or budget stop."""
+    needs = HEAVY_BEHIND_SEVEN[build]
+    sectors = stream(build, needs)
+    releases, events = run_case(f"heavy_seven_{build}", build, sectors)
+    heavy = releases[4]
+    print(f"[isched] heavy_seven_{build}: sector 4 leaves after {heavy[6]} iterations at clock "
+          f"{heavy[1]}", flush=True)
+    stops = [e for e in events if e[0] in ("forced", "overrun")]
+    assert not stops, stops
+    assert [e[2] for e in releases] == list(range(len(needs)))
+    for e in releases:
+        want = EXIT_CLEAN if needs[e[2]] == 0 else EXIT_CONVERGED
+        assert e[4] == SC_OK and e[5] == want and e[6] == needs[e[2]] and e[7] == 0, e
+
+
 @pytest.mark.parametrize("build", ["large", "small"])
 def test_timeline_skip_idle(build):
     """The jump over idle clocks leaves every event where the clock-by-clock timeline has it."""
