@@ -1300,6 +1300,14 @@ a model that follows it reproduces every iteration count and exit reason.
      - 1,208
      - 3,388
      - ``SLOT_STOP_AGE`` - ``DRAIN_CLOCKS``
+   * - ``ALONE_SLOT_STOP_AGE``
+     - 2,658
+     - 5,328
+     - ``GATE_CLOCKS`` - (``SISO_CLOCKS`` + 2) - (``DEC_CLOCKS`` + 2) - 8
+   * - ``ALONE_ENTRY_STOP_AGE``
+     - 1,698
+     - 4,368
+     - ``ALONE_SLOT_STOP_AGE`` - ``DRAIN_CLOCKS``
 
 ``GATE_CLOCKS`` is the codeword time plus 64 (128) clocks for the shortest
 preamble, marks and postamble a parameter set may program. The formatter must
@@ -1372,6 +1380,13 @@ pass end frees anything:
 * no entry is free and age > ``ENTRY_STOP_AGE``, which leaves
   ``DRAIN_CLOCKS`` for the RS decoder to release the stopped sector's entry
   before that gate.
+
+From n = 8 on, ``ALONE_SLOT_STOP_AGE`` and ``ALONE_ENTRY_STOP_AGE`` take the
+place of the two ages, because the last iteration of such a sector runs its
+decoder pass alone. The scheduler also runs the older sector's decoder pass
+alone, holding the younger sector's SISO pass, when only that brings the older
+sector to its budget before the pools run out. The scheduler document gives
+both rules exactly.
 
 A shortage that clears before the pass end (a clean arrival, a leaving sector
 or the RS decoder freeing an entry) cancels the stop. The entry rule assumes

@@ -59,6 +59,16 @@ Build constants
      - 3,388
      - 0
      - ``SLOT_STOP_AGE - DRAIN_CLOCKS``, floored at zero
+   * - ``ALONE_SLOT_STOP_AGE``
+     - 2,658
+     - 5,328
+     - 2
+     - ``GATE_CLOCKS - (SISO_CLOCKS + 2) - (DEC_CLOCKS + 2) - 8``, floored at zero
+   * - ``ALONE_ENTRY_STOP_AGE``
+     - 1,698
+     - 4,368
+     - 0
+     - ``ALONE_SLOT_STOP_AGE - DRAIN_CLOCKS``, floored at zero
    * - slots, LLR contexts, entries
      - 6, 2, 8
      - 6, 2, 8
@@ -263,8 +273,9 @@ Open
    At an open cycle ``o``, if fewer than two sectors are active and a sector is
    waiting, the oldest waiting sector joins and takes the lower-numbered free
    LLR context. Then the older active sector gets its next pass. The younger
-   active sector gets its next pass too if that pass is on the other unit, and
-   otherwise it sits out the phase. If no pass is issued, the controller stays
+   active sector gets its next pass too if that pass is on the other unit and
+   is not held out (see Running alone), and otherwise it sits out the phase.
+   If no pass is issued, the controller stays
    in open, so the first cycle at which a newly arrived sector can join is one
    cycle after its ``arrival_valid_i``.
 
@@ -338,7 +349,8 @@ to ``n`` and the first matching rule applies:
    * - forced stop
      - the sector is the older active one, and either no slot is free and
        ``age > SLOT_STOP_AGE``, or no entry is free and
-       ``age > ENTRY_STOP_AGE``
+       ``age > ENTRY_STOP_AGE``. From ``n = 8`` on, ``ALONE_SLOT_STOP_AGE``
+       and ``ALONE_ENTRY_STOP_AGE`` apply instead
      - ``EXIT_STOPPED``, ``EV_FORCED_STOP``
    * - none
      - otherwise
@@ -375,11 +387,44 @@ When entries are short the stop comes ``DRAIN_CLOCKS`` earlier, so that the RS
 decoder can release the stopped sector's entry before the gate. The decision
 write is already part of the decoder pass.
 
+From its eighth decoder pass on, the older sector is checked against one more
+iteration run alone (``SISO_CLOCKS + 2`` and ``DEC_CLOCKS + 2``), because the
+rule below keeps the younger sector's SISO pass out of that iteration's decoder
+phase whenever a paired phase would end past the deadline.
+
 The younger active sector is never forced to stop, and it keeps its full
 budget. Its row is released after the older one, so stopping it early would
 free no entry sooner, and the older sector's stop already leaves a slot for
 the next gate. When the older sector leaves, the younger one becomes the older
 sector and the stop applies to it from its next iteration end.
+
+Running alone
+~~~~~~~~~~~~~
+
+In an open cycle in which the older sector's next pass is its decoder pass and
+the younger sector's next pass is a SISO pass, the younger pass is held out, so
+the phase lasts ``DEC_CLOCKS`` and the older sector frees its slot sooner. The
+scheduler cannot know a sector's need, so the rule bounds it by the load
+condition. Let ``n_o`` and ``n_y`` be the iteration counts of the older and the
+younger sector, ``b`` the older sector's budget, ``S = SISO_CLOCKS + 2`` and
+``D = DEC_CLOCKS + 2``. The deadline ``T`` is counted from the latest
+``rd_start_i`` and is the earliest gate that can find a pool empty, taken from
+the free counts ``f_s`` and ``f_e`` of this cycle:
+``T = (f_e + 1) GATE_CLOCKS - DRAIN_CLOCKS - 8`` when ``f_e <= f_s``, and
+``T = (f_s + 1) GATE_CLOCKS - 8`` otherwise. The younger pass is held out when
+``n_o < b`` and either of these holds:
+
+* ``n_o >= 7`` and ``age + S > T``, so the older sector's last iteration ends
+  before the deadline;
+* ``n_y >= 2``, ``age + D + k (S + D) <= T < age + S + 2 k S`` with
+  ``k = b - n_o - 1``, so only a run alone brings the older sector to its budget
+  in time, and ``age + 2 S max(7 - a - n_y, 0) > T``, where ``a`` is the
+  iteration count of the sector ahead of the younger one in tag order, passing
+  over the older one (0 before the first release after a reset or flush).
+
+The second rule waits for two passes of the younger sector, because sectors of
+1 or 2 would otherwise hold their slots behind it. The bound ``7 - a`` is the
+largest need beside a sector of 12 that the load condition allows.
 
 Release
 -------

@@ -91,6 +91,7 @@ module jh_isched
   row_count_t                count_q;
   row_count_t                count_d;
   logic       [    ROWS-1:0] row_live;
+  logic                      release_taken;
 
   // Owners
   jh_owner_e                 slot_owner_q       [   SLOTS];
@@ -368,7 +369,7 @@ module jh_isched
     merge_owed_d     = merge_owed_arrived;
 
     // Hand the head sector to the RS decoder
-    if (release_valid_o && release_ready_i) begin
+    if (release_taken) begin
       head_d  = head_q + 1'b1;
       count_d = count_d - 1'b1;
       if (rows_q[head_q].stored) begin
@@ -537,6 +538,9 @@ module jh_isched
       .psets_i         (psets_i),
       .rows_i          (rows_q),
       .count_i         (count_q),
+      .row_live_i      (row_live),
+      .release_i       (release_taken),
+      .release_iterations_i(rows_q[head_q].iterations),
       .waiting_found_i (waiting_found),
       .waiting_row_i   (waiting_row),
       .free_slots_i    (free_slots),
@@ -574,6 +578,7 @@ module jh_isched
   assign events_o = events_q;
 
   assign release_valid_o = (count_q != '0) && (rows_q[head_q].state == ROW_DONE);
+  assign release_taken = release_valid_o && release_ready_i;
   always_comb begin
     release_o                = '0;
     release_o.tag            = rows_q[head_q].tag;

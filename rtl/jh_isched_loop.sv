@@ -17,6 +17,9 @@ module jh_isched_loop
     // Sector table as registered
     input jh_row_t              rows_i         [ROWS],
     input logic    [  RIDX_W:0] count_i,
+    input logic    [    ROWS-1:0] row_live_i,
+    input logic                 release_i,
+    input jh_iter_t             release_iterations_i,
     input logic                 waiting_found_i,
     input logic    [RIDX_W-1:0] waiting_row_i,
     input logic    [  SLOT_W:0] free_slots_i,
@@ -64,9 +67,17 @@ module jh_isched_loop
   localparam int unsigned DEC_LENGTH = dec_clocks(BUILD);
   localparam int unsigned SLOT_AGE = slot_stop_age(BUILD);
   localparam int unsigned ENTRY_AGE = entry_stop_age(BUILD);
+  localparam int unsigned ALONE_SLOT_AGE = alone_slot_stop_age(BUILD);
+  localparam int unsigned ALONE_ENTRY_AGE = alone_entry_stop_age(BUILD);
+  localparam int unsigned SISO_SPAN = SISO_LENGTH + BOUNDARY_CLOCKS;
+  localparam int unsigned DEC_SPAN = DEC_LENGTH + BOUNDARY_CLOCKS;
+  localparam int unsigned GATE_LENGTH = gate_clocks(BUILD);
+  localparam int unsigned DRAIN_LENGTH = drain_clocks(BUILD);
+  localparam int unsigned CLOCKS_W = 18;
 
   typedef logic [RIDX_W-1:0] row_index_t;
   typedef logic [ITER_W:0] budget_t;
+  typedef logic [CLOCKS_W-1:0] clocks_t;
 
   // Active pair, older first
   logic           [    PAIR-1:0] active_q;
@@ -76,6 +87,9 @@ module jh_isched_loop
   jh_owner_e                     context_owner_q [CONTEXTS];
   jh_owner_e                     context_owner_d [CONTEXTS];
   logic           [CONTEXTS-1:0] context_free;
+
+  // Iterations of the last sector handed to the RS decoder
+  jh_iter_t                      released_iterations_q;
 
   // Phase state
   jh_loop_state_e                loop_state_q;
@@ -129,6 +143,46 @@ module jh_isched_loop
     return full;
   endfunction
 
+  // Whether the younger sector's SISO pass stays out of the older sector's decoder phase. The
+  // deadline is the earliest gate that can find no slot, or no entry DRAIN_LENGTH earlier. The
+  // younger sector's need is bounded as beside a sector of 12 under the load condition.
+  function automatic logic hold_younger(budget_t budget, jh_iter_t older_iterations,
+                                        jh_iter_t younger_iterations, jh_iter_t ahead,
+                                        logic [SLOT_W:0] free_slots,
+                                        logic [ENTRY_W:0] free_entries, logic [AGE_W-1:0] age);
+    clocks_t deadline;
+    clocks_t remaining;
+    clocks_t younger_left;
+    clocks_t alone;
+    clocks_t paired;
+    clocks_t younger;
+    logic    last;
+    logic    budget_alone;
+
+    // Earliest gate that finds a pool empty
+    if (free_entries <= (ENTRY_W + 1)'(free_slots)) begin
+      deadline = (clocks_t'(free_entries) + 1'b1) * clocks_t'(GATE_LENGTH) -
+          clocks_t'(DRAIN_LENGTH + STOP_MARGIN);
+    end else begin
+      deadline = (clocks_t'(free_slots) + 1'b1) * clocks_t'(GATE_LENGTH) - clocks_t'(STOP_MARGIN);
+    end
+
+    // Last passes of a long sector
+    last = (budget_t'(older_iterations) + 1'b1 >= budget_t'(SOLO_FROM)) &&
+        (clocks_t'(age) + clocks_t'(SISO_SPAN) > deadline);
+
+    // Budget of the older sector that only a run alone reaches
+    remaining = clocks_t'(budget) - clocks_t'(older_iterations) - 1'b1;
+    alone = clocks_t'(age) + clocks_t'(DEC_SPAN) + remaining * clocks_t'(SISO_SPAN + DEC_SPAN);
+    paired = clocks_t'(age) + clocks_t'(SISO_SPAN) + remaining * clocks_t'(2 * SISO_SPAN);
+    younger_left = (clocks_t'(ahead) + clocks_t'(younger_iterations) >= clocks_t'(BESIDE_HEAVY)) ?
+        '0 : clocks_t'(BESIDE_HEAVY) - clocks_t'(ahead) - clocks_t'(younger_iterations);
+    younger = clocks_t'(age) + younger_left * clocks_t'(2 * SISO_SPAN);
+    budget_alone = (younger_iterations >= jh_iter_t'(PROBE_ITERATIONS)) &&
+        (alone <= deadline) && (paired > deadline) && (younger > deadline);
+    return (budget > budget_t'(older_iterations)) && (last || budget_alone);
+  endfunction
+
   always_comb begin
     row_index_t            row;
     logic       [PAIR-1:0] pair;
@@ -144,6 +198,10 @@ module jh_isched_loop
     budget_t               budget;
     budget_t               passes;
     logic                  older;
+    row_index_t            ahead_row;
+    jh_iter_t              ahead_iterations;
+    budget_t               older_budget;
+    logic                  alone_stop;
 
     active_d         = active_q;
     active_row_d     = active_row_q;
@@ -187,6 +245,10 @@ module jh_isched_loop
     budget           = '0;
     passes           = '0;
     older            = 1'b0;
+    ahead_row        = '0;
+    ahead_iterations = '0;
+    older_budget     = '0;
+    alone_stop       = 1'b0;
     for (int unsigned index = 0; index < PAIR; index++) begin
       pair_iterations[index] = '0;
       pair_context[index] = '0;
@@ -231,11 +293,32 @@ module jh_isched_loop
         active_d = pair;
         active_row_d = pair_row;
 
-        // Older sector first, younger on the other unit
+        // Row ahead of the younger sector, passing over the older one
+        ahead_row = pair_row[1] - 1'b1;
+        if (ahead_row == pair_row[0]) begin
+          ahead_row = ahead_row - 1'b1;
+        end
+        ahead_iterations = row_live_i[ahead_row] ? rows_i[ahead_row].iterations :
+            released_iterations_q;
+        older_budget = sector_budget(
+          psets_i[rows_i[pair_row[0]].pset].max_iterations,
+          rows_i[pair_row[0]].extended && count_i == (RIDX_W + 1)'(1)
+        );
+
+        // Older sector first, younger on the other unit unless held out
         if (pair[0]) begin
           issue_siso = !pair_next_dec[0];
           issue_dec  = pair_next_dec[0];
-          if (pair[1] && pair_next_dec[1] != pair_next_dec[0]) begin
+          if (pair[1] && pair_next_dec[1] != pair_next_dec[0] && !(pair_next_dec[0] &&
+              hold_younger(
+              older_budget,
+              pair_iterations[0],
+              pair_iterations[1],
+              ahead_iterations,
+              free_slots_i,
+              free_entries_i,
+              age_i
+          ))) begin
             issue_siso = 1'b1;
             issue_dec = 1'b1;
             siso_at = pair_next_dec[0];
@@ -305,6 +388,7 @@ module jh_isched_loop
           );
           dec_close_o = 1'b1;
           dec_close_row_o = row;
+          alone_stop = (passes >= budget_t'(SOLO_FROM));
           iterations_o = (passes > budget_t'(EXTENDED_BUDGET)) ?
               jh_iter_t'(EXTENDED_BUDGET) : jh_iter_t'(passes);
           unsatisfied_o = result_q.unsatisfied;
@@ -317,8 +401,10 @@ module jh_isched_loop
           end else if (passes >= budget) begin
             exit_reason_o = EXIT_STOPPED;
             budget_hit_o  = 1'b1;
-          end else if (older && ((free_slots_i == '0 && age_i > AGE_W'(SLOT_AGE)) ||
-                                 (free_entries_i == '0 && age_i > AGE_W'(ENTRY_AGE)))) begin
+          end else if (older && ((free_slots_i == '0 &&
+                                  age_i > AGE_W'(alone_stop ? ALONE_SLOT_AGE : SLOT_AGE)) ||
+                                 (free_entries_i == '0 &&
+                                  age_i > AGE_W'(alone_stop ? ALONE_ENTRY_AGE : ENTRY_AGE)))) begin
             exit_reason_o = EXIT_STOPPED;
             forced_stop_o = 1'b1;
           end else begin
@@ -357,6 +443,16 @@ module jh_isched_loop
       dec_pending_d = 1'b0;
       siso_valid_d = 1'b0;
       dec_valid_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      released_iterations_q <= '0;
+    end else if (flush_i) begin
+      released_iterations_q <= '0;
+    end else if (release_i) begin
+      released_iterations_q <= release_iterations_i;
     end
   end
 

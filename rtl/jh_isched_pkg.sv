@@ -9,6 +9,9 @@ package jh_isched_pkg;
   localparam int unsigned AGE_MAX = (1 << AGE_W) - 1;
   localparam int unsigned STOP_MARGIN = 8;
   localparam int unsigned BOUNDARY_CLOCKS = 2;
+  localparam int unsigned SOLO_FROM = 8;
+  localparam int unsigned PROBE_ITERATIONS = 2;
+  localparam int unsigned BESIDE_HEAVY = 7;
   localparam int unsigned EXTENDED_BUDGET = (1 << ITER_W) - 1;
   localparam int unsigned MAX_ROWS = 16;
 
@@ -58,6 +61,20 @@ package jh_isched_pkg;
   function automatic int unsigned entry_stop_age(jh_build_e build);
     int signed age;
     age = int'(slot_stop_age(build)) - int'(drain_clocks(build));
+    return (age > 0) ? age : 0;
+  endfunction
+
+  // Stop ages of a pass that can run alone
+  function automatic int unsigned alone_slot_stop_age(jh_build_e build);
+    int signed age;
+    age = int'(gate_clocks(build)) - int'(siso_clocks(build) + dec_clocks(build)) -
+        int'(2 * BOUNDARY_CLOCKS + STOP_MARGIN);
+    return (age > 0) ? age : 0;
+  endfunction
+
+  function automatic int unsigned alone_entry_stop_age(jh_build_e build);
+    int signed age;
+    age = int'(alone_slot_stop_age(build)) - int'(drain_clocks(build));
     return (age > 0) ? age : 0;
   endfunction
 

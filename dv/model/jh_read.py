@@ -19,6 +19,13 @@ DEC_CLOCKS = {8: 660, 4: 1320}
 GATE_CLOCKS = {8: 4480, 4: 8960}
 FINAL_LATENCY = {8: 78, 4: 75}
 DRAIN_CLOCKS = 960
+STOP_MARGIN = 8
+# Decoder pass from which the older sector's last pass may run alone
+SOLO_FROM = 8
+# Passes the younger sector runs before the older one may keep the loop for its budget
+PROBE_ITERATIONS = 2
+# Largest need beside a sector of 12 under the load condition, less its other neighbour's
+BESIDE_HEAVY = 7
 SLOTS = 6
 ENTRIES = 8
 CONTEXTS = 2
@@ -871,8 +878,11 @@ class Scheduler:
         self.siso_clocks = SISO_CLOCKS[lanes]
         self.dec_clocks = DEC_CLOCKS[lanes]
         span = 2 * (self.siso_clocks + 2)
-        self.slot_stop_age = max(GATE_CLOCKS[lanes] - span - 8, 0)
+        self.slot_stop_age = max(GATE_CLOCKS[lanes] - span - STOP_MARGIN, 0)
         self.entry_stop_age = max(self.slot_stop_age - DRAIN_CLOCKS, 0)
+        alone = self.siso_clocks + self.dec_clocks + 4
+        self.alone_slot_stop_age = max(GATE_CLOCKS[lanes] - alone - STOP_MARGIN, 0)
+        self.alone_entry_stop_age = max(self.alone_slot_stop_age - DRAIN_CLOCKS, 0)
         self.slots = Pool(SLOTS)
         self.entries = Pool(ENTRIES)
         self.contexts = Pool(CONTEXTS)
@@ -1116,7 +1126,9 @@ class Scheduler:
             issued = []
             if self.active:
                 issued.append(self.active[0])
-                if len(self.active) > 1 and self.active[1]["next"] != self.active[0]["next"]:
+                if (len(self.active) > 1 and self.active[1]["next"] != self.active[0]["next"]
+                        and not (self.active[0]["next"] == "dec"
+                                 and self.hold_younger(clock))):
                     issued.append(self.active[1])
             if not issued:
                 upcoming = [item[0] for item in self.inputs if item[0] >= clock]
@@ -1135,6 +1147,48 @@ class Scheduler:
             self.active = [s for s in self.active if s["complete"] is None]
             clock = close + 1
         raise AssertionError("scheduler model does not progress")
+
+    def budget_at(self, sector, clock):
+        rows = [s for s in self.sectors if s["start"] < clock and
+                (s["released"] is None or s["released"] >= clock)]
+        if sector.get("extended") and len(rows) == 1:
+            return EXTENDED_BUDGET
+        return max(int(sector["pset"]["max_iterations"]), 1)
+
+    def hold_younger(self, clock):
+        """Whether the older sector runs its decoder pass alone at this open cycle, keeping the
+        younger sector's SISO pass out, by the rule of the scheduler document."""
+        older, younger = self.active[0], self.active[1]
+        budget = self.budget_at(older, clock)
+        if older["iterations"] >= budget:
+            return False
+        free_slots = len(self.slots.free(clock))
+        free_entries = len(self.entries.free(clock))
+        rises = [r for r in self.rises if r < clock]
+        age = min(clock - rises[-1], AGE_MAX) if rises else AGE_MAX
+        gate = GATE_CLOCKS[self.lanes]
+        if free_entries <= free_slots:
+            deadline = (free_entries + 1) * gate - DRAIN_CLOCKS - STOP_MARGIN
+        else:
+            deadline = (free_slots + 1) * gate - STOP_MARGIN
+        siso, dec = self.siso_clocks + 2, self.dec_clocks + 2
+
+        # Last passes of a long sector
+        if older["iterations"] + 1 >= SOLO_FROM and age + siso > deadline:
+            return True
+
+        # Budget of the older sector that only a run alone reaches
+        if younger["iterations"] < PROBE_ITERATIONS:
+            return False
+        index = self.sectors.index(younger) - 1
+        if index >= 0 and self.sectors[index] is older:
+            index -= 1
+        ahead = self.sectors[index]["iterations"] if index >= 0 else 0
+        left = budget - older["iterations"] - 1
+        alone = age + dec + left * (siso + dec)
+        paired = age + siso + left * 2 * siso
+        bound = age + max(BESIDE_HEAVY - ahead - younger["iterations"], 0) * 2 * siso
+        return alone <= deadline < paired and bound > deadline
 
     def close(self, sector, older, start, close):
         if sector["next"] == "siso":
@@ -1157,6 +1211,10 @@ class Scheduler:
             budget = EXTENDED_BUDGET
         else:
             budget = maximum
+        if n >= SOLO_FROM:
+            slot_stop_age, entry_stop_age = self.alone_slot_stop_age, self.alone_entry_stop_age
+        else:
+            slot_stop_age, entry_stop_age = self.slot_stop_age, self.entry_stop_age
         before = [r for r in self.rises if r < close]
         age = min(close - before[-1], AGE_MAX) if before else AGE_MAX
         leave = None
@@ -1166,8 +1224,8 @@ class Scheduler:
             leave = (EXIT_STALLED, 0)
         elif n >= budget:
             leave = (EXIT_STOPPED, 1)
-        elif older and ((slots_free == 0 and age > self.slot_stop_age)
-                        or (entries_free == 0 and age > self.entry_stop_age)):
+        elif older and ((slots_free == 0 and age > slot_stop_age)
+                        or (entries_free == 0 and age > entry_stop_age)):
             leave = (EXIT_STOPPED, 0)
             sector["forced_stop"] = True
         sector["budget"] = budget
@@ -1176,10 +1234,10 @@ class Scheduler:
         if not checkpoint["converged"] and leave != (EXIT_STALLED, 0):
             slot_exposed = ((not older and slots_free in (1, 2) and slots_free <= entries_free)
                             or (older and slots_free in (0, 1)
-                                and age > self.slot_stop_age - TIMING_MARGIN))
+                                and age > slot_stop_age - TIMING_MARGIN))
             entry_exposed = ((not older and entries_free in (1, 2) and entries_free <= slots_free)
                              or (older and entries_free in (0, 1)
-                                 and age > self.entry_stop_age - TIMING_MARGIN))
+                                 and age > entry_stop_age - TIMING_MARGIN))
             near = min([abs(close - r) for r in self.rises] +
                        [abs(close - s["arrival"]) for s in self.sectors if s["stored"]])
             if (slot_exposed or entry_exposed) and near < TIMING_MARGIN:
@@ -1189,9 +1247,9 @@ class Scheduler:
             if entry_exposed and frees and min(frees) < RS_MARGIN:
                 sector["notes"].append(f"pass {n} closes near an entry free with "
                                        f"{entries_free} entries free")
-            if older and slots_free == 0 and abs(age - self.slot_stop_age) < TIMING_MARGIN:
+            if older and slots_free == 0 and abs(age - slot_stop_age) < TIMING_MARGIN:
                 sector["notes"].append(f"pass {n} age {age} near the slot stop age")
-            if older and entries_free == 0 and abs(age - self.entry_stop_age) < TIMING_MARGIN:
+            if older and entries_free == 0 and abs(age - entry_stop_age) < TIMING_MARGIN:
                 sector["notes"].append(f"pass {n} age {age} near the entry stop age")
         if leave is not None:
             sector["exit_reason"], sector["budget_hit"] = leave
