@@ -353,14 +353,17 @@ useful gain. The frequency steps themselves stay out of M, since a steady
 frequency offset moves the written bits at the same rate and would otherwise
 bias the error.
 
-In a clock without an error, u = 0 and Phi = Phi + F. In the clock that
-applies the zero-phase jump, the jump adds to the loop update, and M = M + 256 J
-with J signed as computed. Errors of blocks sampled before the jump then see it
-in S and do not correct it a second time, which matters when tracking starts
-before the jump (a short preamble). With a preamble long enough for
-acquisition, the first error comes D clocks after the jump, so the term has
-left S by then and changes nothing. The loop runs from the first error of the
-read until it stops.
+In a clock without an error, u = 0 and Phi = Phi + F once the loop runs. In
+the clock that applies the zero-phase jump, the jump adds to the loop update,
+and at a read start M = M + 256 J with J signed as computed. Errors of blocks
+sampled before the jump then see it in S and do not correct it a second time,
+which matters when tracking starts before the jump (a short preamble). With a
+preamble long enough for acquisition, the first error comes D clocks after the
+jump, so the term has left S by then and changes nothing. The jump of a second
+fragment stays out of M, because that fragment uses no error of a block
+sampled before its jump (see split sectors). The loop runs from the first
+error of a read, and from the clock after the start of a second fragment,
+until it stops.
 
 Loop start and stop
 ~~~~~~~~~~~~~~~~~~~
@@ -390,7 +393,10 @@ following state.
    * - Block number, window, zero-phase sums and CORDIC steps
      - 0, the zero-phase start runs again on the new preamble
    * - Mode, previous samples of the error detector, errors in the pipeline
-     - Cleared, the loop waits for the first error of the new read
+     - Cleared
+   * - Loop running (Phi = Phi + F without an error)
+     - Off at ``rd_start_i`` and ``flush_i``, so the loop waits for the first
+       error of the new read. On at ``rd_fragment_i``
    * - Decision history, mark search and sync result
      - Cleared
 
@@ -500,9 +506,10 @@ read whose F stays inside the limit.
 A retry can name a parameter set with another limit. F of every read starts
 from 0 whatever the limit, and a set is only changed by a commit, which takes
 effect from the next read that uses the set. Note that the threshold must stay
-above the error of a locked read at the start of tracking and after the
-zero-phase jump of a 64-bit split preamble, which lands after tracking has
-started. A false judgement there would drop a good read from combining.
+above the error of a locked read at the start of tracking, where a false
+judgement would drop a good read from combining. A second fragment gives no
+tracking error before its jump has reached the samples, so its jump does not
+reach A.
 
 Search window
 ~~~~~~~~~~~~~
@@ -619,26 +626,38 @@ Timing loop
 
 In the second fragment, b counts the blocks from the fragment start, and
 every rule of timing recovery applies with ``split_preamble_bits`` in place
-of ``preamble_bits``. The zero-phase start measures gate positions
-``ZPS_FIRST`` to ``ZPS_LAST`` of the fragment and adds its jump to Phi. The
-acquisition blocks are those with b >= b_J + ``plant_delay`` + 4 and
-b L + L + 4 <= ``split_preamble_bits``, with the acquisition gains, and
-tracking follows from the first block with early decisions.
+of ``preamble_bits``, with the three changes below. The zero-phase start
+measures gate positions ``ZPS_FIRST`` to ``ZPS_LAST`` of the fragment and adds
+its jump to Phi. The acquisition blocks are those with
+b >= b_J + ``plant_delay`` + 4 and b L + L + 4 <= ``split_preamble_bits``,
+with the acquisition gains, and tracking follows from the first block with
+early decisions.
 
 The loop starts from Phi = 0 and the F that the first fragment ended with,
 because the spindle speed is the same on both sides of the wedge. If the first
 fragment was judged out of lock, the loop starts from F = 0 as at a read start.
-Phi does not move until the first error of the fragment. The first fragment's
-loop has stopped, with Phi = 0, well before the fragment start, because the
-gate stays low for at least 32 clocks. The loop stops at the end of the second
-fragment as it does at the end of a read.
+The first fragment's loop has stopped, with Phi = 0, well before the fragment
+start, because the gate stays low for at least 32 clocks. The loop stops at the
+end of the second fragment as it does at the end of a read.
 
-Note that with the reset ``split_preamble_bits`` of 64, the zero-phase jump
-lands in the data after tracking has started, and no block is in acquisition.
-Phi stays 0 until the first tracking error, the jump term in M keeps the
-tracking errors from undoing the jump, and tracking does the rest. With the largest
-split preamble of 255 bits, 7 blocks (large build) or 32 blocks (small build)
-are in acquisition.
+The second fragment differs from a read start as follows:
+
+* The loop runs from the clock after the fragment start, so Phi = Phi + F in
+  every clock without an error. The phase then follows the frequency offset
+  from the first sample on, and the zero-phase start measures the phase step
+  alone.
+* A tracking block with b < b_J + ``plant_delay`` + 4 was sampled before the
+  jump reached the samples, and its error is dropped as that of a flagged block
+  is (no loop update, no update of A, and the next block pairs its lane 0 with
+  zeros). It raises no ``hold_o``.
+* The jump is not added to M.
+
+With the reset ``split_preamble_bits`` of 64, the zero-phase jump lands in the
+data after tracking has started, and no block is in acquisition. The loop
+coasts on the kept F through the jump and takes its first tracking error from
+block b_J + ``plant_delay`` + 4 (24 in the large build, 30 in the small build).
+With the largest split preamble of 255 bits, 7 blocks (large build) or 32
+blocks (small build) are in acquisition.
 
 Sync results
 ~~~~~~~~~~~~
@@ -729,7 +748,10 @@ split tests cut the sector at written bit 1,000, which leaves the secondary
 mark in the second fragment, at bit 1,500, where the secondary mark starts,
 or at bit 2,000, which leaves it in the first.
 The second fragment is written at its own phase, 0.35 T from the first in the
-clean case.
+clean case. The offset tests write it 0.4 T from the first at the rated 400 ppm
+of either sign and with longer split preambles, and the asperity split test
+flags 400 bits and a 24-block tail from 800 bits into the second fragment
+while a bump of 41 ADC steps sits on the samples.
 
 The timing tests run with the reset lock fields and compare ``timing_lost_o``
 with the model in every clock. The lost-read test above must also be judged
@@ -801,18 +823,30 @@ from 0 after a judgement.
    * - Second fragment with the kept F, phase error at the end of a 255-bit
        split preamble, then worst and rms while tracking, 300 ppm
      - 10, then 20 and 8 PI steps
-     - 13.5, then 29.5 and 18.9 (expected failure)
-     - 3.1, then 9.3 and 4.6
+     - 0.9, then 10.5 and 5.4
+     - 4.1, then 10.8 and 4.8
    * - Second fragment after a 64-bit split preamble, worst phase error while
        tracking (rms in brackets), 200 ppm
      - 20 PI steps, not judged out of lock
-     - 18.5 (10.2)
-     - 16.2 (7.5)
+     - 11.7 (5.7)
+     - 5.2 (3.0)
    * - Second fragment after a 64-bit split preamble, worst and rms phase error
        while tracking, 300 ppm
      - 20 and 8 PI steps, not judged out of lock
-     - 26.0 and 12.5 (expected failure)
-     - 13.3 and 6.4
+     - 10.6 and 6.0
+     - 11.7 and 5.4
+   * - Second fragment after 64 bits at +400 and -400 ppm, 128 bits at -300 ppm
+       and 255 bits at -400 ppm, worst phase error while tracking, and the
+       largest A >> (w + 6) of the read
+     - 20 and 8 PI steps, A below T / 2, not judged out of lock
+     - 9.0, 9.3, 10.4 and 10.5, A up to 12
+     - 13.1, 3.4, 11.2 and 3.2, A up to 15
+   * - Second fragment with an asperity 800 bits in, after a 64-bit split
+       preamble at 300 ppm, worst phase error under the flags and over 200
+       clocks after them
+     - 20 PI steps, ``hold_o`` for every flagged block
+     - 9.7 and 4.2
+     - 7.3 and 8.2
    * - Locked read at 400 ppm
      - never judged out of lock
      - pass

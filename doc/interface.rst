@@ -417,8 +417,9 @@ fragment finds a mark.
 
 The read gate must stay low for at least 32 clocks between the two
 fragments. The second fragment's preamble is used for a new zero-phase start
-and acquisition, and its timing loop starts from the same state as a read. The
-equalizer loops carry over from the first fragment.
+and acquisition, and its timing loop starts from zero phase with the frequency
+of the first fragment (see ``doc/front_end.rst``). The equalizer loops carry
+over from the first fragment.
 
 Descriptors and gates
 ---------------------

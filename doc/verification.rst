@@ -617,12 +617,15 @@ Features
        ``test_tr_negative_phase_and_tolerance``, ``test_tr_zero_in_phase_sum``,
        ``test_fe_model_xcheck.py::test_tr_primary``
      - none
-   * - Timing loop reset to Phi = F = M = 0 at every read start, fragment
-       start and flush, and stopped with Phi parked at 0 when the gate falls
+   * - Timing loop reset to Phi = F = M = 0 at every read start and flush, a
+       fragment start that keeps F and runs on it, and stopped with Phi parked
+       at 0 when the gate falls
      - ``test_tr.py::test_tr_lost_read_leaves_no_trace``,
-       ``test_tr_short_gate_parks_phase``, ``test_tr_split_restarts_loop``
-       (xfail in the large build), ``test_tr_split_at_secondary``,
+       ``test_tr_short_gate_parks_phase``, ``test_tr_split_restarts_loop``,
+       ``test_tr_split_tracks_offsets``, ``test_tr_split_asperity_in_second``,
+       ``test_tr_split_at_secondary``,
        ``test_tr_gate_sequence_on_rtl`` (read start, flush and gate fall),
+       ``test_model_frontend.py::test_split_asperity_decodes_as_whole``,
        ``lock_loss`` scenario
      - none
    * - Viterbi detector, early decisions, windows that drain across the next
@@ -1111,13 +1114,6 @@ Open cases
 
 These cases have a test that still fails, marked xfail:
 
-* the second fragment of a split read in the large build, whose loop rings
-  with a period of about 300 clocks once it keeps the first fragment's F: 13.5
-  PI steps off at the end of a 255-bit split preamble at 300 ppm against a
-  bound of 10, then 29.5 worst and 18.9 rms while tracking, and 26.0 worst and
-  12.5 rms after the 64-bit split preamble
-  (``test_tr.py::test_tr_split_restarts_loop`` and
-  ``test_tr_split_short_preamble_tracks``, large build),
 * the ``gate_gap`` and ``gate_gap_mark`` scenarios, whose read
   model cannot end a read's stream when the next gate rises within
   ``FE_LATENCY`` clocks of its fall, and gives ``SC_SYNC_MISSED`` where the

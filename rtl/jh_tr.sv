@@ -280,11 +280,18 @@ module jh_tr
   typedef struct packed {
     logic valid;
     logic asperity;
+    logic before_jump;
     jh_eq_t [L-1:0] y;
   } line_t;
 
   line_t [EARLY_LATENCY-1:0] line_q;
   line_t tail;
+  wide_t acq_first;
+  logic before_jump;
+
+  // A second fragment's blocks sampled before its jump give no tracking error
+  assign acq_first = wide_t'(JUMP_BLOCK + FE_LATENCY) + wide_t'(pset_i.plant_delay);
+  assign before_jump = second_q & (wide_t'(block_q) < acq_first);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -292,7 +299,12 @@ module jh_tr
     end else if (clear) begin
       line_q <= '0;
     end else begin
-      line_q[0] <= '{valid: in_sector, asperity: asperity_i & own_block, y: eq_sample_i};
+      line_q[0] <= '{
+          valid: in_sector,
+          asperity: asperity_i & own_block,
+          before_jump: before_jump,
+          y: eq_sample_i
+      };
       for (int stage = 1; stage < EARLY_LATENCY; stage++) begin
         line_q[stage] <= line_q[stage-1];
       end
@@ -347,17 +359,15 @@ module jh_tr
   end
 
   // Pick the detector input of this clock
-  logic  acq_block;
-  logic  track_block;
-  logic  flagged;
-  logic  tracking_q;
-  wide_t acq_first;
+  logic acq_block;
+  logic track_block;
+  logic flagged;
+  logic tracking_q;
 
-  assign acq_first = wide_t'(JUMP_BLOCK + FE_LATENCY) + wide_t'(pset_i.plant_delay);
   assign acq_block = in_sector && !tracking_q && (wide_t'(block_q) >= acq_first)
       && ((wide_t'(block_q) << LANE_SHIFT) + wide_t'(L + PREAMBLE_GUARD) <= wide_t'(preamble));
   assign track_block = early_valid_i & tail.valid & sector_q;
-  assign flagged = track_block ? tail.asperity : asperity_i;
+  assign flagged = track_block ? (tail.asperity | tail.before_jump) : asperity_i;
 
   logic t1_valid_q;
   logic t1_track_q;
@@ -502,9 +512,9 @@ module jh_tr
   assign kp = t3_track_q ? wide_t'(pset_i.timing_kp_track) : wide_t'(pset_i.timing_kp_acq);
   assign ki = t3_track_q ? wide_t'(pset_i.timing_ki_track) : wide_t'(pset_i.timing_ki_acq);
   assign correction = error_valid ? PLANT_W'(-(compensated >>> kp)) : '0;
-  // Count the jump as a correction, so that errors of blocks sampled before it
-  // do not correct it again when tracking has started ahead of the jump.
-  assign jump_plant = jump ? PLANT_W'(jump_signed) <<< PHASE_FRAC : '0;
+  // Count the jump of a read as a correction, so that errors of blocks sampled
+  // before it do not correct it again when tracking has started ahead of the jump.
+  assign jump_plant = (jump && !second_q) ? PLANT_W'(jump_signed) <<< PHASE_FRAC : '0;
 
   // Clamp the frequency step
   always_comb begin
@@ -550,12 +560,12 @@ module jh_tr
       recent_q     <= '0;
       running_q    <= 1'b0;
     end else if (restart) begin
-      // A second fragment keeps F unless its read has lost lock
+      // A second fragment keeps F unless its read has lost lock, and runs on it at once
       freq_q       <= (fragment && !lost_q) ? freq_q : '0;
       plant_q      <= '0;
       plant_line_q <= '0;
       recent_q     <= '0;
-      running_q    <= 1'b0;
+      running_q    <= fragment;
     end else begin
       plant_line_q <= {plant_line_q[PLANT_DEPTH-2:0], plant_q};
       recent_q     <= plant_base + PLANT_W'(correction) + jump_plant;

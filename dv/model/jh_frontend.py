@@ -274,6 +274,7 @@ class TimingRecovery:
         self.sector = False
         self.start_clock = None
         self.timing_lost = False
+        self.second = False
         self._clear()
 
     def _clear(self):
@@ -324,13 +325,15 @@ class TimingRecovery:
         pi_code = self.phi >> PHASE_CODE_SHIFT
         self.clock_number += 1
         self.holds.discard(n)
-        # Read and fragment starts load the same loop state, but a fragment keeps F
+        # Read and fragment starts load the same loop state, but a fragment keeps F and runs on it
         if rd_start or fragment:
-            kept = self.freq if fragment and not rd_start and not self.timing_lost else 0
+            self.second = fragment and not rd_start
+            kept = self.freq if self.second and not self.timing_lost else 0
             self.sector = True
             self._clear()
             self.freq = kept
             self.phi = 0
+            self.running = self.second
             if rd_start:
                 self.start_clock = n
                 self.timing_lost = False
@@ -347,8 +350,10 @@ class TimingRecovery:
         window_active = in_sector and (self.window_open or window_start)
         stop_now = self.sector and not self.stopped and self.block > 0 and not eq_valid
         stopping = self.stopped or stop_now
+        # A second fragment's blocks sampled before its jump give no tracking error
         if window_active:
-            self.samples[n + self.latency] = (list(eq), flagged)
+            early = self.second and self.block < self.acq_first
+            self.samples[n + self.latency] = (list(eq), flagged or early)
 
         # Zero-phase start sums over the front of the preamble
         if in_sector and self.block * self.lanes <= ZPS_LAST:
@@ -426,10 +431,12 @@ class TimingRecovery:
                     self.timing_lost = True
         elif self.running and not stopping:
             self.phi = (self.phi + self.freq) % (1 << PHASE_BITS)
-        # The jump enters the plant model too, so errors of blocks sampled before it keep it
+        # The jump of a read enters the plant model too, so errors of blocks sampled before it
+        # keep it
         if jump and not stopping:
             self.phi = (self.phi + 256 * jump) % (1 << PHASE_BITS)
-            self.plant = (self.plant + 256 * jump) % (1 << PLANT_BITS)
+            if not self.second:
+                self.plant = (self.plant + 256 * jump) % (1 << PLANT_BITS)
 
         # Stop once the gate has fallen, with Phi at 0 until the next start
         if stop_now:
@@ -690,6 +697,7 @@ class TimingRecoveryBatch:
         self.sector = False
         self.start_clock = None
         self.timing_lost = np.zeros(batch, dtype=bool)
+        self.second = False
         self._clear()
 
     def _clear(self):
@@ -741,12 +749,14 @@ class TimingRecoveryBatch:
         self.clock_number += 1
         self.holds.pop(n, None)
         if rd_start or fragment:
-            keep = fragment and not rd_start
-            kept = np.where(self.timing_lost, 0, self.freq) if keep else np.zeros_like(self.freq)
+            self.second = fragment and not rd_start
+            kept = (np.where(self.timing_lost, 0, self.freq) if self.second
+                    else np.zeros_like(self.freq))
             self.sector = True
             self._clear()
             self.freq = kept
             self.phi = np.zeros(self.batch, dtype=np.int64)
+            self.running = np.full(self.batch, self.second)
             if rd_start:
                 self.start_clock = n
                 self.timing_lost = np.zeros(self.batch, dtype=bool)
@@ -767,7 +777,8 @@ class TimingRecoveryBatch:
         stop_now = self.sector and not self.stopped and self.block > 0 and not eq_valid
         stopping = self.stopped or stop_now
         if window_active:
-            self.samples[n + self.latency] = (np.asarray(eq, dtype=np.int64), flagged)
+            early = self.second and self.block < self.acq_first
+            self.samples[n + self.latency] = (np.asarray(eq, dtype=np.int64), flagged | early)
 
         # Zero-phase start sums
         if in_sector and self.block * self.lanes <= ZPS_LAST:
@@ -860,7 +871,8 @@ class TimingRecoveryBatch:
             self.phi = np.where(idle, (self.phi + self.freq) % (1 << PHASE_BITS), self.phi)
         if jump is not None and not stopping:
             self.phi = (self.phi + 256 * jump) % (1 << PHASE_BITS)
-            self.plant = (self.plant + 256 * jump) % (1 << PLANT_BITS)
+            if not self.second:
+                self.plant = (self.plant + 256 * jump) % (1 << PLANT_BITS)
 
         # Stop once the gate has fallen
         if stop_now:

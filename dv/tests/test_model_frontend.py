@@ -5,6 +5,10 @@ import pytest
 
 import jh_adc
 import jh_frontend
+import jh_model
+import jh_read
+import jh_scenarios
+import jh_write
 
 ISI = [0.08, 0.38, 0.62, 0.42, 0.16, 0.04]
 TARGET = [16, 32, 16, 0, 0]
@@ -325,3 +329,79 @@ def test_previous_blocks_not_counted(lanes):
         window[extra] = opened
     print(f"[fe-model] L={lanes}: window of the second read at clock {window}", flush=True)
     assert window[False] is not None and window[False] == window[True]
+
+
+# Asperity of the split read test, as (bits into the second fragment, length in bits, height
+# in transition peaks of 16 ADC steps)
+SPLIT_ASPERITY = (2400, 400, 41 / 16)
+
+
+def asperity_read(lanes, split_bit, ppm, split):
+    """A noise-free read of one sector, split at split_bit or whole, with SPLIT_ASPERITY on the
+    same written bits. Returns the read, its result and the unwrapped phase of every clock."""
+    pset = jh_model.tuned_pset()
+    rng = np.random.default_rng(split_bit)
+    data = rng.integers(0, 256, jh_write.DATA_BYTES, dtype=np.uint8).tobytes()
+    lba = 0x8640
+    nrz = jh_write.encode_sector(data, lba, pset)["nrz"]
+    rise = jh_model.READ_FIRST_GATE
+    read = {"tag": 0, "lba": lba, "pset": pset, "pset_id": jh_model.READ_SET, "rise": rise,
+            "gate": -(-nrz.size // lanes) + jh_model.GATE_EXTRA_CLOCKS, "written": data,
+            "snr_db": None, "ppm": ppm}
+    segments = [(rise * lanes, nrz)]
+    start, length, height = SPLIT_ASPERITY
+    mark_len = int(pset["mark_len"])
+    assert split_bit > int(pset["secondary_offset"]), "the secondary mark must be in the first"
+    if split:
+        jh_scenarios.shape_read([read], {"split": split_bit}, segments, lanes)
+        at = (read["rise2"] - rise) * lanes + start
+        end = read["rise2"] + read["gate2"]
+    else:
+        written = split_bit + start - int(pset["split_preamble_bits"]) - mark_len
+        at = int(pset["preamble_bits"]) + 2 * mark_len + written
+        end = rise + read["gate"]
+    read["asperities"] = [(at, length, height)]
+    wave = jh_model.read_waveform([read], segments, (end + 300) * lanes, lanes, seed=7)
+    codes, results, _ = jh_read.model_reads(wave, [read], lanes)
+    restarts = np.zeros(len(codes), dtype=bool)
+    restarts[[rise] + ([read["rise2"]] if split else [])] = True
+    return read, results[0], jh_adc.phases(codes, restarts)
+
+
+@pytest.mark.parametrize("lanes", [8, 4])
+@pytest.mark.parametrize("ppm", [300.0, -300.0])
+def test_split_asperity_decodes_as_whole(lanes, ppm):
+    """A 400-bit asperity of 41 ADC steps 2,400 bits into the second fragment of a split read
+    after the reset split preamble: the split sector decodes as the whole sector with the same
+    asperity does, and its second fragment follows the whole read's phase on the same written
+    bits within the tracking bound."""
+    split_bit = 19000
+    read, split_result, split_phase = asperity_read(lanes, split_bit, ppm, True)
+    whole, whole_result, whole_phase = asperity_read(lanes, split_bit, ppm, False)
+    codes = [r["status"]["code"] for r in (split_result, whole_result)]
+    lost = [r["status"]["timing_lost"] for r in (split_result, whole_result)]
+
+    # Both reads place written bit j at the same clock offset from their own gate rises, apart
+    # from the marks and preambles before it
+    pset = read["pset"]
+    mark_len = int(pset["mark_len"])
+    second_lead = int(pset["split_preamble_bits"]) + mark_len
+    whole_lead = int(pset["preamble_bits"]) + 2 * mark_len + split_bit
+    settle = (second_lead + 400) // lanes
+    difference = []
+    for clock in range(read["rise2"] + settle, read["rise2"] + read["gate2"] - 8):
+        position = (clock - read["rise2"]) * lanes - second_lead + whole_lead
+        if position % lanes == 0:
+            difference.append(split_phase[clock] - whole_phase[whole["rise"] + position // lanes])
+    difference = np.array(difference)
+    centre = int(np.median(difference))
+    spread = np.abs((difference - centre + 64) % 128 - 64).max()
+    print(f"[fe-model] L={lanes} {ppm:+.0f} ppm: codes split {codes[0]} whole {codes[1]}, "
+          f"unsatisfied {split_result['status']['unsatisfied']} and "
+          f"{whole_result['status']['unsatisfied']}, lost {lost}, second fragment "
+          f"{spread} PI steps worst off the whole read", flush=True)
+    assert codes[1] == jh_read.SC_OK, "the whole sector does not decode with the asperity"
+    assert codes[0] == codes[1] and split_result["data"] == whole_result["data"] == whole[
+        "written"], "the split sector does not decode as the whole sector"
+    assert lost == [0, 0], "a locked read was judged out of lock"
+    assert spread <= 20, "the second fragment wanders off the phase of the whole read"

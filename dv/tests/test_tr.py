@@ -103,9 +103,9 @@ def tr_model(wave, decisions, lanes, clocks, blocks, asperity=None, drop=True, s
     rather than a fragment. parked, when given, collects the Phi that each loop stop sets
     back to 0. discard and handover False count the previous read's late blocks and start a
     fragment from F = 0, to show that those rules matter. trace, when given, collects F at
-    the end of every clock and the mode of every loop update. Returns the PI code of every
-    clock, its hold_o with timing_lost_o in bit 1, and the zero-phase sums of the last read
-    or fragment.
+    the end of every clock, the mode of every loop update and the lock monitor's mean after
+    every tracking update. Returns the PI code of every clock, its hold_o with timing_lost_o
+    in bit 1, and the zero-phase sums of the last read or fragment.
     """
     p = pset or PSET
     limit = p["freq_limit"]
@@ -139,6 +139,7 @@ def tr_model(wave, decisions, lanes, clocks, blocks, asperity=None, drop=True, s
     lost = False
     lock_sum = 0
     start = None
+    second = False
     symbol = lambda d: 1 if d else -1
     for n in range(clocks):
         holds.append(int(n in hold_at) | int(lost) << 1)
@@ -165,7 +166,7 @@ def tr_model(wave, decisions, lanes, clocks, blocks, asperity=None, drop=True, s
         stopping = ended or (block > 0 and not eq_valid)
         flagged = (own and asperity is not None
                    and asperity[0] <= gate_clock <= asperity[1])
-        line[n] = (in_sector, eq, flagged)
+        line[n] = (in_sector, eq, flagged, block)
         if flagged:
             hold_at.add(n + early_latency + 3)
         if window_active:
@@ -178,15 +179,15 @@ def tr_model(wave, decisions, lanes, clocks, blocks, asperity=None, drop=True, s
             phi, freq, plant, plant_history = 0, 0, 0, {}
             history, last_load, errors = [0, 0, 0, 0], None, {}
             hold_at = {h for h in hold_at if h > n + early_latency + 3}
-            lost, lock_sum, start = False, 0, n
+            lost, lock_sum, start, second = False, 0, n, False
             if trace is not None:
                 trace.setdefault("freq", []).append(freq)
             continue
         if split is not None and n == split["gate"]:
-            # Second fragment: the loop starts again from Phi = 0 with the F of the first fragment
+            # Second fragment: the loop runs again from Phi = 0 on the F of the first fragment
             preamble = split["preamble"]
             window_block = max(preamble - p["search_window"] // 2, 0) >> shift
-            ended, window_open, running, tracking = False, False, False, False
+            ended, window_open, running, tracking, second = False, False, True, False, True
             block, i_sum, q_sum, zps_last = 0, 0, 0, None
             phi, plant, plant_history = 0, 0, {}
             freq = 0 if lost or not handover else freq
@@ -241,17 +242,21 @@ def tr_model(wave, decisions, lanes, clocks, blocks, asperity=None, drop=True, s
             ideal = [sum(TARGET[i] * symbol(window[4 + k - i]) for i in range(5))
                      for k in range(lanes)]
             history = window[-4:]
-        tail_valid, tail_eq, tail_flag = line.get(n - early_latency, (False, None, False))
+        tail_valid, tail_eq, tail_flag, tail_block = line.get(n - early_latency,
+                                                              (False, None, False, 0))
         load = None
+        early = False
         if ideal is not None and tail_valid and sector:
             load = (True, tail_eq, ideal)
             tracking = True
             load_flag = tail_flag
+            # The second fragment drops the errors of blocks sampled before its jump
+            early = second and tail_block < acq_first
         elif (in_sector and not tracking and block >= acq_first
               and block * lanes + lanes + 4 <= preamble):
             load = (False, eq, [-32 if v < 0 else 32 for v in eq])
             load_flag = flagged
-        if load is not None and load_flag and drop:
+        if load is not None and (load_flag and drop or early):
             # A flagged block gives no error, and the next block pairs with zeros
             last_load = None
         elif load is not None:
@@ -284,7 +289,8 @@ def tr_model(wave, decisions, lanes, clocks, blocks, asperity=None, drop=True, s
             phi = (phi + freq + correction) % 32768
         if jump:
             phi = (phi + 256 * jump) % 32768
-            plant = (plant + 256 * jump) % PLANT_MOD
+            if not second:
+                plant = (plant + 256 * jump) % PLANT_MOD
 
         # The loop parks Phi at 0 when it stops, dropping a late jump
         if stopping:
@@ -302,6 +308,8 @@ def tr_model(wave, decisions, lanes, clocks, blocks, asperity=None, drop=True, s
             if mode:
                 window = p["lock_window"]
                 lock_sum = lock_sum - (lock_sum >> window) + min(abs(e), 65535)
+                if trace is not None:
+                    trace.setdefault("lock", []).append((n, lock_sum >> (window + 6)))
                 if abs(freq) == limit or lock_sum >> (window + 6) >= p["lock_threshold"]:
                     lost = True
         if stopping:
@@ -572,13 +580,15 @@ def mark_result(flips, suffix, has_secondary):
 
 
 def run_split_case(build, name, split_bit, preamble2, offset, offset2, frequency, flips=None,
-                   seed=11, slip=False, result=None):
+                   seed=11, slip=False, result=None, asperity=None, bump=None):
     """Model and simulate a split read whose second fragment is written offset2 - offset
     of a bit away from the first; returns the phase error of every clock, the gates and
     the lanes.
 
     slip returns the first fragment's decisions one bit late after its primary mark, and
-    result, when given, receives the flags, the model trace and the second gate."""
+    result, when given, receives the flags, the model trace and the second gate. asperity is
+    the first and last block of the second fragment flagged on asperity_i, and bump the first
+    block, length in blocks and height in ADC steps of a baseline shift under the flags."""
     _, lanes = BUILDS[build]
     flips = flips or {}
     p = PSET
@@ -591,6 +601,18 @@ def run_split_case(build, name, split_bit, preamble2, offset, offset2, frequency
     wave_second = waveform(bits[wedge_bit:], offset2, frequency, noise=0.01, seed=seed + 2)
     cut = (wedge_bit + WEDGE * lanes // 2) * OS
     wave = np.concatenate([wave_first[:cut], wave_second[cut - wedge_bit * OS:]])
+    if bump is not None:
+        first, length, height = bump
+        begin = (gate2 + first) * lanes * OS
+        end = min(begin + length * lanes * OS, len(wave))
+        t = np.arange(end - begin) / (lanes * OS)
+        shape = height * 512 * (1.0 - np.exp(-t / 2.0)) * np.exp(-t / (length / 3.0))
+        wave[begin:end] = np.clip(wave[begin:end] + shape.astype(np.int64), -32768, 32767)
+
+    # Flags count gated blocks from the first gate, as the testbench does
+    flagged = None
+    if asperity is not None:
+        flagged = (gate2 - GATE + asperity[0], gate2 - GATE + asperity[1])
 
     # Window streams of both fragments, in the order jh_vit returns them
     shift = lanes.bit_length() - 1
@@ -619,9 +641,9 @@ def run_split_case(build, name, split_bit, preamble2, offset, offset2, frequency
         decisions = (decisions[:keep] + decisions[keep - 1:first_stream - 1]
                      + decisions[first_stream:])
     trace = {}
-    codes, holds, fold = tr_model(wave, decisions, lanes, clocks, blocks1, split=split,
+    codes, holds, fold = tr_model(wave, decisions, lanes, clocks, blocks1, flagged, split=split,
                                   trace=trace)
-    other, _, _ = tr_model(wave, garbled, lanes, clocks, blocks1, split=split)
+    other, _, _ = tr_model(wave, garbled, lanes, clocks, blocks1, flagged, split=split)
     assert other[:gate2] != codes[:gate2], "garbled decisions do not change the first fragment"
 
     # The second fragment starts from the F that the first one left
@@ -631,7 +653,7 @@ def run_split_case(build, name, split_bit, preamble2, offset, offset2, frequency
           f"{bool(holds[gate2] >> 1)}", flush=True)
     assert handed == (0 if holds[gate2] >> 1 else trace["freq"][gate2 - 1])
     if handed != 0:
-        reset, _, _ = tr_model(wave, decisions, lanes, clocks, blocks1, split=split,
+        reset, _, _ = tr_model(wave, decisions, lanes, clocks, blocks1, flagged, split=split,
                                handover=False)
         assert reset[gate2:] != codes[gate2:], "the kept F has no effect on the model"
 
@@ -639,9 +661,13 @@ def run_split_case(build, name, split_bit, preamble2, offset, offset2, frequency
               p["mark_len"], p["mark_primary"], p["mark_secondary"], p["mark_tolerance"],
               p["secondary_offset"], p["plant_delay"], p["kp_acq"], p["ki_acq"],
               p["kp_track"], p["ki_track"], KIND[expected[0][0]], expected[0][1], 1, 8]
-    config += TARGET + [CONFIG_ABSENT, CONFIG_ABSENT, split_bit, gate2, blocks2, preamble2,
-                        KIND[expected[1][0]], expected[1][1]]
+    config += TARGET + list(flagged or (CONFIG_ABSENT, CONFIG_ABSENT))
+    config += [split_bit, gate2, blocks2, preamble2, KIND[expected[1][0]], expected[1][1]]
     got, flags, _ = simulate(build, name, wave, decisions, codes, holds, config)
+    if flagged is not None:
+        loose, _, _ = tr_model(wave, decisions, lanes, clocks, blocks1, flagged, drop=False,
+                               split=split)
+        assert loose != codes, "the flags have no effect on the model"
     if result is not None:
         result.update(flags=flags, trace=trace, clocks=clocks, gate2=gate2)
 
@@ -661,16 +687,13 @@ def run_split_case(build, name, split_bit, preamble2, offset, offset2, frequency
     return error, (gate2, blocks2, cells), lanes
 
 
-# In the large build the tracking loop rings after a second fragment starts with F near the
-# offset, so the kept F leaves it further off than a start from F = 0 did
-RINGING = ("large build: with the F of the first fragment kept, the second fragment's loop rings "
-           "at about 300 clocks a period, 13.5 PI steps off at the end of a 255-bit split "
-           "preamble and 29.5 worst, 18.9 rms while tracking (26.0 and 12.5 after 64 bits)")
+def lock_peak(result, first, last):
+    """Largest mean of the lock monitor over the tracking updates in clocks first to last."""
+    means = [mean for n, mean in result["trace"].get("lock", []) if first <= n <= last]
+    return max(means) if means else 0
 
 
-@pytest.mark.parametrize("build", [
-    pytest.param("large", marks=pytest.mark.xfail(reason=RINGING, strict=True)),
-    "small"])
+@pytest.mark.parametrize("build", ["large", "small"])
 def test_tr_split_restarts_loop(build):
     """The second fragment acquires on the split preamble from Phi = 0 and the F that the
     first fragment left, and both fragments find their primary marks."""
@@ -737,9 +760,7 @@ def test_tr_split_secondary_in_first(build):
     assert worst <= 20, "tracking error too large after a short split preamble"
 
 
-@pytest.mark.parametrize("build", [
-    pytest.param("large", marks=pytest.mark.xfail(reason=RINGING, strict=True)),
-    "small"])
+@pytest.mark.parametrize("build", ["large", "small"])
 def test_tr_split_short_preamble_tracks(build):
     """After the reset split preamble of 64 bits at 300 ppm, the second fragment tracks within
     the bounds of an unsplit read, and the zero-phase jump after the tracking start does not
@@ -757,6 +778,65 @@ def test_tr_split_short_preamble_tracks(build):
           f"{rms:.1f} rms while tracking", flush=True)
     assert cells == 0, "the second fragment settled on other bit cells"
     assert worst <= 20 and rms <= 8, "tracking error too large after a short split preamble"
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+@pytest.mark.parametrize("preamble2,frequency", [(64, 400e-6), (64, -400e-6), (128, -300e-6),
+                                                  (255, -400e-6)])
+def test_tr_split_tracks_offsets(build, preamble2, frequency):
+    """The second fragment tracks within the bounds of an unsplit read at the rated offsets of
+    either sign, after the reset split preamble and longer ones, and the lock monitor's mean
+    stays under half the threshold in both fragments."""
+    result = {}
+    error, (gate2, blocks2, cells), lanes = run_split_case(
+        build, f"split_{preamble2}_{round(frequency * 1e6)}", split_bit=1000,
+        preamble2=preamble2, offset=-0.1, offset2=0.3, frequency=frequency, seed=17,
+        result=result)
+    tracking = gate2 + FE_LATENCY + (preamble2 + 400) // lanes
+    span = error[tracking:gate2 + FE_LATENCY + blocks2]
+    worst = np.abs(span).max()
+    rms = float(np.sqrt(np.mean(span ** 2)))
+    peaks = (lock_peak(result, 0, gate2), lock_peak(result, gate2, result["clocks"]))
+    print(f"[tr] {build}: second fragment after {preamble2} bits at {frequency * 1e6:.0f} ppm, "
+          f"{worst:.1f} steps worst and {rms:.1f} rms while tracking, lock mean peaks {peaks} "
+          f"against {PSET['lock_threshold']}", flush=True)
+    assert not any(flag >> 1 for flag in result["flags"]), "a locked split read was judged lost"
+    assert max(peaks) < PSET["lock_threshold"] // 2, "the lock monitor came near its threshold"
+    assert cells == 0, "the second fragment settled on other bit cells"
+    assert worst <= 20 and rms <= 8, "tracking error too large in the second fragment"
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_tr_split_asperity_in_second(build):
+    """An asperity 800 bits into the second fragment after the reset split preamble: the
+    loop coasts under the flags on the kept F, hold_o follows them, and the fragment tracks
+    within the bound under the flags and after them."""
+    _, lanes = BUILDS[build]
+    first = 800 // lanes
+    length = 400 // lanes
+    tail = 24
+    result = {}
+    error, (gate2, blocks2, cells), lanes = run_split_case(
+        build, "split_asperity", split_bit=1000, preamble2=64, offset=0.2, offset2=-0.15,
+        frequency=300e-6, result=result, asperity=(first, first + length + tail),
+        bump=(first, length, 41))
+    holds = sum(flag & 1 for flag in result["flags"][gate2:])
+    begin = gate2 + FE_LATENCY + first
+    resume = gate2 + FE_LATENCY + first + length + tail + 1
+    last = gate2 + FE_LATENCY + blocks2
+    assert resume + 200 <= last, "the asperity leaves no 200 clocks of the fragment after it"
+    during = np.abs(error[begin:resume]).max()
+    after = np.abs(error[resume:resume + 200]).max()
+    tracking = gate2 + FE_LATENCY + (64 + 400) // lanes
+    worst = np.abs(error[tracking:last]).max()
+    print(f"[tr] {build}: {holds} hold clocks in the second fragment, phase error {during:.1f} "
+          f"steps under the flags, {after:.1f} over 200 clocks after them, {worst:.1f} worst "
+          f"while tracking", flush=True)
+    assert holds == length + tail + 1, "hold_o does not follow the flags"
+    assert not any(flag >> 1 for flag in result["flags"]), "a locked split read was judged lost"
+    assert cells == 0, "the second fragment settled on other bit cells"
+    assert during <= 20, "the loop drifted while it coasted"
+    assert after <= 20 and worst <= 20, "tracking error too large in the second fragment"
 
 
 @pytest.mark.parametrize("build", ["large", "small"])

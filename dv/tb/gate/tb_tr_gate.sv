@@ -178,6 +178,7 @@ module tb_tr_gate;
   int plant_history[CLOCKS];
   int plant_cleared;
   logic running;
+  logic second;
   logic tracking;
   logic previous_loaded;
   logic previous_track;
@@ -189,6 +190,7 @@ module tb_tr_gate;
   logic error_track[CLOCKS];
   logic line_valid[CLOCKS];
   logic line_flag[CLOCKS];
+  logic line_before_jump[CLOCKS];
   logic [L*8-1:0] line_sample[CLOCKS];
   int line_cleared;
   logic hold_due[CLOCKS];
@@ -204,6 +206,7 @@ module tb_tr_gate;
   int mismatches[READS];
   int jump_seen[READS];
   int read_jump[READS];
+  int jump_phase[READS];
   int holds_seen[READS];
   int window_starts[READS];
   int sync_seen_at[READS];
@@ -579,7 +582,9 @@ module tb_tr_gate;
     if (clear) lost = 1'b0;
     plant = 0;
     plant_cleared = now;
-    running = 1'b0;
+    // A second fragment runs on its kept F from the start
+    second = !clear;
+    running = !clear;
     tracking = 1'b0;
     previous_loaded = 1'b0;
     previous_track = 1'b0;
@@ -699,6 +704,7 @@ module tb_tr_gate;
     logic restart;
     logic tail_valid;
     logic tail_flag;
+    logic tail_before_jump;
     logic track_block;
     logic acq_block;
     logic flagged;
@@ -737,15 +743,18 @@ module tb_tr_gate;
     // Block that meets its early decisions
     line_valid[now] = in_sector;
     line_flag[now] = clock_asperity[now] & own;
+    line_before_jump[now] = second && model_block < JUMP_BLOCK + PLANT_DELAY + 4;
     line_sample[now] = clock_sample[now];
     tail_valid = now - EARLY_LATENCY > line_cleared && line_valid[now-EARLY_LATENCY];
     tail_flag = tail_valid && line_flag[now-EARLY_LATENCY];
+    tail_before_jump = tail_valid && line_before_jump[now-EARLY_LATENCY];
 
     // Timing error of a tracking or acquisition block
     track_block = clock_early[now] & tail_valid & model_sector;
     acq_block = in_sector && !tracking && model_block >= JUMP_BLOCK + PLANT_DELAY + 4 &&
         model_block * L + L + PREAMBLE_GUARD <= preamble;
-    flagged = track_block ? tail_flag : clock_asperity[now];
+    // The second fragment drops the tracking errors of blocks sampled before its jump
+    flagged = track_block ? (tail_flag || tail_before_jump) : clock_asperity[now];
     decisions = {clock_bits[now], decision_history};
     if (!restart && (track_block || acq_block)) begin
       for (int k = 0; k < L; k++) begin
@@ -798,7 +807,8 @@ module tb_tr_gate;
     if (run) phi = phi + freq + correction;
     if (now == jump_at) begin
       phi = phi + 256 * jump_steps;
-      plant = plant + 256 * jump_steps;
+      if (!second) plant = plant + 256 * jump_steps;
+      jump_phase[current] = phi & 16'h7FFF;
     end
     phi = phi & 16'h7FFF;
     if (stopping) phi = 0;
@@ -878,6 +888,7 @@ module tb_tr_gate;
       mismatches[index] = 0;
       jump_seen[index] = NONE;
       read_jump[index] = NONE;
+      jump_phase[index] = NONE;
       holds_seen[index] = 0;
       window_starts[index] = 0;
       sync_seen_at[index] = NONE;
@@ -950,6 +961,7 @@ module tb_tr_gate;
     plant = 0;
     plant_cleared = 0;
     running = 1'b0;
+    second = 1'b0;
     tracking = 1'b0;
     previous_loaded = 1'b0;
     previous_track = 1'b0;
@@ -968,6 +980,7 @@ module tb_tr_gate;
       hold_due[c] = 1'b0;
       line_valid[c] = 1'b0;
       line_flag[c] = 1'b0;
+      line_before_jump[c] = 1'b0;
       line_sample[c] = '0;
       plant_history[c] = 0;
     end
@@ -1009,8 +1022,9 @@ module tb_tr_gate;
     check("read 3 no window start and no hold", window_starts[3] == 0 && holds_seen[3] == 0);
     check("split sector, hold of the first fragment before the second starts",
           holds_seen[4] == 1 && holds_seen[5] == 1);
-    check($sformatf("second fragment restarted from zero phase, jump of %0d PI steps",
-                    read_jump[5]), jump_seen[5] == (read_jump[5] & 7'h7F));
+    check($sformatf("second fragment restarted from zero phase on the kept F, jump of %0d PI steps",
+                    read_jump[5]), jump_seen[5] == 7'(jump_phase[5] >>> 8) &&
+          jump_phase[5] != ((256 * read_jump[5]) & 16'h7FFF));
     check("pi_code 0 after the last read", pi_code === '0);
     check("outputs known at the end", outputs_known());
 
