@@ -370,9 +370,9 @@ Loop start and stop
 
 Every read starts the timing loop from the same state, so a read on which the
 loop loses lock cannot shift or slow down the reads after it. A second fragment
-starts from the same state except for F. At the end of a clock with
-``rd_start_i``, ``rd_fragment_i`` or ``flush_i``, ``jh_tr`` loads the
-following state.
+starts from the same state except that it keeps F and runs on it at once. At
+the end of a clock with ``rd_start_i``, ``rd_fragment_i`` or ``flush_i``,
+``jh_tr`` loads the following state.
 
 .. list-table::
    :header-rows: 1
