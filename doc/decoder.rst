@@ -189,7 +189,7 @@ converged, so a converged sector is decoded errors-only.
 
 The map depends on these values of ``psets_i[cmd.pset]``:
 
-* p = min(``rs_parity`` with bit 0 cleared, 64), the parity symbols 2t, and
+* p = ``rs_parity``, the parity symbols 2t, even and at most 64 as committed, and
   n = 2,747 + p, the RS codeword length in symbols;
 * the cap C = min(``erase_cap``, p - 2), or C = 0 when p = 0;
 * ``erase_policy``, whose bit 0 enables the check class and bit 1 the

@@ -334,7 +334,9 @@ first.
 
 2t is ``rs_parity`` of the sector's parameter set. It must be even and at most
 64. An odd value or a value above 64 is used as min(rs_parity with bit 0
-cleared, 64). With 2t = 0 the codeword is the message.
+cleared, 64). The commit applies this rule, so the active copy and every unit
+of the datapath hold the legal value, while the shadow reads back the value
+you wrote. With 2t = 0 the codeword is the message.
 
 In ``reedsolo`` this is ``RSCodec(nsym=2t, c_exp=12, prim=0x1053, fcr=1,
 generator=2)``. In ``galois`` it is ``ReedSolomon(k + 2t, k,
@@ -1192,7 +1194,8 @@ both the shadow and the active copy.
      - 14:8
      - ``rs_parity``
      - 40
-     - RS parity symbols 2t
+     - RS parity symbols 2t. The active copy holds min(value with bit 0
+       cleared, 64), and the shadow holds the written value
    * - 8
      - 17:16
      - ``erase_policy``

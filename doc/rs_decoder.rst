@@ -47,8 +47,8 @@ once the flag count passes the cap. The two kinds of read are interleaved, so
 the buffer must not assume any order between them. Info bits past the end of
 the codeword are ignored.
 
-The decoder takes ``rs_parity`` of the sector's parameter set with bit 0
-cleared and capped at 64.
+The decoder takes ``rs_parity`` of the sector's parameter set, which the
+commit has already made even and at most 64.
 
 Decoding procedure
 ------------------

@@ -185,10 +185,7 @@ module jh_ldpc_erase
   logic [    COUNT_W-1:0] codeword_symbols;
 
   always_comb begin
-    parity = parity_i & ~RS_PARITY_W'(1);
-    if (parity > RS_PARITY_W'(RS_PARITY_MAX)) begin
-      parity = RS_PARITY_W'(RS_PARITY_MAX);
-    end
+    parity = parity_i;
     parity_limit = (parity >= RS_PARITY_W'(2)) ? parity - RS_PARITY_W'(2) : '0;
     cap = (cap_i < parity_limit) ? cap_i : parity_limit;
     codeword_symbols = COUNT_W'(RS_K) + COUNT_W'(parity);
@@ -623,6 +620,8 @@ module jh_ldpc_erase
     $error("erasure map: the symbol words do not tile the info columns");
   end
 
+  `JH_ASSERT(erase_parity_legal, clk_i, rst_ni,
+             start_i |-> !parity_i[0] && (parity_i <= RS_PARITY_W'(RS_PARITY_MAX)))
   `JH_ASSERT_NEVER(erase_restart, clk_i, rst_ni, start_i && (scan_q || select_q))
   `JH_ASSERT_NEVER(erase_verdict_late, clk_i, rst_ni, total_done_q && !converged_seen_q)
   `JH_ASSERT_NEVER(erase_ram_overlap, clk_i, rst_ni, level_valid_q && select_q)

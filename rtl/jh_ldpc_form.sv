@@ -75,19 +75,12 @@ module jh_ldpc_form
   localparam int unsigned LANE_W = $clog2(LANES);
   localparam int unsigned PAD_COL_W = PAD_W - LANE_W;
 
-  logic [RS_PARITY_W-1:0] pad_parity;
   logic [      PAD_W-1:0] pad_start;
   logic [  PAD_COL_W-1:0] pad_column_q;
   logic [     LANE_W-1:0] pad_lane_q;
   logic [      LANES-1:0] pad_lanes_q;
 
-  always_comb begin
-    pad_parity = parity_i & ~RS_PARITY_W'(1);
-    if (pad_parity > RS_PARITY_W'(RS_PARITY_MAX)) begin
-      pad_parity = RS_PARITY_W'(RS_PARITY_MAX);
-    end
-    pad_start = PAD_W'(SYM_W * RS_K) + PAD_W'(pad_parity) * PAD_W'(SYM_W);
-  end
+  assign pad_start = PAD_W'(SYM_W * RS_K) + PAD_W'(parity_i) * PAD_W'(SYM_W);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -144,6 +137,8 @@ module jh_ldpc_form
     end
   end
 
+  `JH_ASSERT(form_parity_legal, clk_i, rst_ni,
+             load_i |-> !parity_i[0] && (parity_i <= RS_PARITY_W'(RS_PARITY_MAX)))
   `JH_ASSERT(form_read_latency, clk_i, rst_ni, read_valid_i == read_pipe_q[1])
 
 endmodule

@@ -260,6 +260,9 @@ module jh_ldpc_pass
     end
   end
 
+  `JH_ASSERT(ldpc_parity_legal, clk_i, rst_ni,
+             accept_o |-> !psets_i[cmd_i.pset].rs_parity[0] &&
+                 (psets_i[cmd_i.pset].rs_parity <= RS_PARITY_W'(RS_PARITY_MAX)))
   `JH_ASSERT_NEVER(ldpc_accept_busy, clk_i, rst_ni, accept_o && busy_pass)
   `JH_ASSERT_NEVER(ldpc_done_once, clk_i, rst_ni, done_o && !outstanding_q)
   `JH_ASSERT_NEVER(ldpc_accept_outstanding, clk_i, rst_ni, accept_o && outstanding_q && !done_o)

@@ -250,6 +250,16 @@ module jh_regs_pset
     return result;
   endfunction
 
+  // Use an odd or oversized rs_parity as min(rs_parity with bit 0 cleared, 64)
+  function automatic jh_pset_t legal_set(jh_pset_t set);
+    jh_pset_t                   result;
+    logic     [RS_PARITY_W-1:0] parity;
+    result = set;
+    parity = set.rs_parity & ~RS_PARITY_W'(1);
+    result.rs_parity = (parity > RS_PARITY_W'(RS_PARITY_MAX)) ? RS_PARITY_W'(RS_PARITY_MAX) : parity;
+    return result;
+  endfunction
+
   jh_pset_t                  shadow_d;
   jh_pset_t                  shadow_q;
   jh_pset_t                  active_q;
@@ -266,7 +276,7 @@ module jh_regs_pset
     shadow_d = write_i ? unpack_word(shadow_q, word_i, merged) : shadow_q;
   end
 
-  // Copy the shadow as it stood before this clock's write
+  // Copy the shadow as it stood before this clock's write, with its legal rs_parity
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       shadow_q <= RESET_VALUE;
@@ -274,7 +284,7 @@ module jh_regs_pset
     end else begin
       shadow_q <= shadow_d;
       if (commit_i) begin
-        active_q <= shadow_q;
+        active_q <= legal_set(shadow_q);
       end
     end
   end
@@ -285,5 +295,7 @@ module jh_regs_pset
 
   `JH_ASSERT(word_in_window, clk_i, rst_ni, !write_i || (word_i < WORD_W'(WORDS)))
   `JH_ASSERT_KNOWN(active_known, clk_i, rst_ni, active_q)
+  `JH_ASSERT(active_parity_legal, clk_i, rst_ni,
+             !active_q.rs_parity[0] && (active_q.rs_parity <= RS_PARITY_W'(RS_PARITY_MAX)))
 
 endmodule

@@ -94,7 +94,7 @@ module jh_rsdec
   logic [RS_PARITY_W-1:0] erase_cap;
   logic erase_enable;
   assign release_pset = psets_i[release_i.pset];
-  assign release_parity = legal_parity(release_pset.rs_parity);
+  assign release_parity = release_pset.rs_parity;
   assign erase_limit = (release_parity >= RS_PARITY_W'(2)) ? release_parity - RS_PARITY_W'(2) : '0;
   assign erase_cap = (release_pset.erase_cap < erase_limit) ? release_pset.erase_cap : erase_limit;
   assign erase_enable = erase_cap != '0 && release_i.exit_reason != EXIT_CLEAN &&
@@ -408,6 +408,8 @@ module jh_rsdec
   `JH_ASSERT_NEVER(
       rsdec_tag_order, clk_i, rst_ni,
       done_valid_o && tag_seen_q && done_o.code != SC_FLUSHED && (tag_step == '0 || tag_step[TAG_W-1]))
+  `JH_ASSERT(rsdec_parity_legal, clk_i, rst_ni,
+             !release_take || (!release_parity[0] && release_parity <= RS_PARITY_W'(RS_PARITY_MAX)))
   `JH_ASSERT_NEVER(rsdec_status_without_done, clk_i, rst_ni,
                    done_valid_o && !(m_rd_tvalid_o && m_rd_tready_i && m_rd_tlast_o))
   `JH_ASSERT_NEVER(rsdec_bank_double, clk_i, rst_ni, read_start && bank_busy_q[bank_pick])

@@ -222,13 +222,6 @@ package jh_rsdec_gf_pkg;
     return value;
   endfunction
 
-  // Odd counts lose bit 0 and large ones are capped at the longest code
-  function automatic logic [RS_PARITY_W-1:0] legal_parity(logic [RS_PARITY_W-1:0] parity);
-    logic [RS_PARITY_W-1:0] value;
-    value = parity & ~RS_PARITY_W'(1);
-    return (value > RS_PARITY_W'(RS_PARITY_MAX)) ? RS_PARITY_W'(RS_PARITY_MAX) : value;
-  endfunction
-
   // Reverse a symbol taken from the bit stream, first bit is the MSB
   function automatic gf_t symbol_from_stream(logic [GF_W-1:0] bits);
     gf_t value;

@@ -426,6 +426,9 @@ module jh_siso
   // Command handshake and pass protocol
   `JH_ASSERT(cmd_held, clk_i, rst_ni,
              cmd_valid_i && !cmd_ready_o && !flush_i |=> flush_i || cmd_valid_i && $stable(cmd_i))
+  `JH_ASSERT(parity_legal, clk_i, rst_ni,
+             accept |-> !psets_i[cmd_i.pset].rs_parity[0] &&
+                 (psets_i[cmd_i.pset].rs_parity <= RS_PARITY_W'(RS_PARITY_MAX)))
   `JH_ASSERT(done_single, clk_i, rst_ni, done_o |=> !done_o)
   `JH_ASSERT(done_after_drain, clk_i, rst_ni, done_o |-> $past(state_q) == SISO_DRAIN)
   `JH_ASSERT(read_latency, clk_i, rst_ni, read_valid_i |-> $past(read_o, 2))

@@ -47,6 +47,17 @@ FIELDS = [
 ]
 
 WORDS = 19
+RS_PARITY_MAX = 64
+
+
+def legal_parity(rs_parity):
+    """An odd or oversized rs_parity is used as min(rs_parity with bit 0 cleared, 64)."""
+    return min(int(rs_parity) & ~1, RS_PARITY_MAX)
+
+
+def committed(pset):
+    """The set as a commit hands it to the datapath, with its legal rs_parity."""
+    return dict(pset, rs_parity=legal_parity(pset["rs_parity"]))
 
 
 def defaults():

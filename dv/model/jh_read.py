@@ -6,6 +6,7 @@ import jh_crc
 import jh_decoder
 import jh_frontend
 import jh_ldpc_code
+import jh_pset
 import jh_rs
 import jh_siso
 import jh_viterbi
@@ -1209,6 +1210,7 @@ def model_reads(wave, reads, lanes, gain=1, shift=8):
     dicts, scheduler).
     """
     code = jh_ldpc_code.tables()
+    reads = [dict(read, pset=jh_pset.committed(read["pset"])) for read in reads]
     windows = []
     for read in reads:
         if read.get("split"):

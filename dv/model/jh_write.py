@@ -30,8 +30,7 @@ def pset_defaults(**overrides):
 
 
 def effective_parity(rs_parity):
-    """An odd or oversized rs_parity is used as min(rs_parity with bit 0 clear, 64)."""
-    return min(int(rs_parity) & ~1, 64)
+    return jh_pset.legal_parity(rs_parity)
 
 
 def two_t_pattern(count, phase=0):
@@ -68,8 +67,8 @@ def info_field(rs_codeword):
 
 def encode_sector(data, lba, pset=None):
     """Encode one 4 KiB sector into every intermediate form and its framed NRZ."""
-    pset = pset_defaults() if pset is None else pset_defaults(**pset)
-    parity = effective_parity(pset["rs_parity"])
+    pset = jh_pset.committed(pset_defaults() if pset is None else pset_defaults(**pset))
+    parity = pset["rs_parity"]
 
     ubits = user_bits(data, lba)
     symbols = [int(s) for s in bits_to_words(ubits, SYM_BITS)]

@@ -9,6 +9,7 @@ import pytest
 import jh_code
 import jh_decoder
 import jh_ldpc_code
+import jh_pset
 import simrun
 
 ROOT = simrun.ROOT
@@ -144,8 +145,9 @@ class Scenario:
 
         images = [np.where(flags, ASPERITY_FLAG, 0) | (values & 0x3F)
                   for values, flags in zip(self.images, self.asperity)]
-        psets = [offset | (stall << 3) | (parity << 7) | (policy << 14) | (cap << 16)
-                 for offset, stall, parity, policy, cap in PSETS]
+        # Give the decoder rs_parity as a commit hands it on
+        psets = [offset | (stall << 3) | (jh_pset.legal_parity(parity) << 7) | (policy << 14)
+                 | (cap << 16) for offset, stall, parity, policy, cap in PSETS]
         (folder / "commands.hex").write_text(lines([c["word"] for c in self.commands], 8))
         (folder / "expected.hex").write_text(lines([c["expected"] for c in self.commands], 8))
         (folder / "images.hex").write_text(lines(np.concatenate(images), 2))

@@ -7,6 +7,7 @@ import subprocess
 
 import pytest
 
+import jh_pset
 import regs_doc
 import simrun
 
@@ -15,6 +16,10 @@ LINE_REGISTER = 1
 LINE_UNMAPPED = 2
 LINE_FIELD = 3
 LINE_MISALIGNED = 4
+LINE_PARITY = 5
+
+# Written rs_parity values whose committed value the testbench checks
+PARITY_WRITES = [41, 25, 85, 0, 1, 40, 64, 65, 127]
 
 # Access codes of the register table
 ACCESS_RO = 0
@@ -120,6 +125,15 @@ def pset_words():
     return reset, mask
 
 
+def committed_words(words):
+    """Set words as a commit copies them, with the rs_parity rule applied."""
+    _, word, low, width, _ = next(field for field in FIELDS if field[0] == "rs_parity")
+    field = mask(low, width)
+    result = list(words)
+    result[word] = result[word] & ~field | jh_pset.legal_parity((words[word] & field) >> low) << low
+    return result
+
+
 def register_table(build):
     """List every mapped register with its expected reset value."""
     rows = []
@@ -152,6 +166,8 @@ def write_table(path, build):
     picker = random.Random(7)
     for offset in picker.sample(sorted(mapped), 12):
         lines.append((LINE_MISALIGNED, offset + picker.choice((1, 2, 3)), 0, 0, 0, 0))
+    for written in PARITY_WRITES:
+        lines.append((LINE_PARITY, written, jh_pset.legal_parity(written), 0, 0, 0))
     with open(path, "w") as handle:
         for line in lines:
             handle.write(" ".join(f"{value:x}" for value in line) + "\n")
@@ -335,6 +351,25 @@ def test_regs(build):
                           parameters={"BUILD_ID": BUILDS[build]})
     output = simrun.run(binary, plusargs=[f"+table={table}"], timeout=120)
     assert "reset values" in output
+
+
+def test_rs_parity_committed_by_the_rule():
+    """Odd and oversized rs_parity values reach psets_o and the active copy as the rule gives."""
+    root = simrun.ROOT
+    folder = simrun.BUILD / "sim" / "regs_parity"
+    folder.mkdir(parents=True, exist_ok=True)
+    table = folder / "regs_table.txt"
+    write_table(table, BUILDS["large"])
+    for written in PARITY_WRITES:
+        print(f"[parity] rs_parity {written} commits as {jh_pset.legal_parity(written)}", flush=True)
+    assert [jh_pset.legal_parity(value) for value in (41, 25, 85)] == [40, 24, 64]
+    sources = [str(root / "rtl" / name) for name in (
+        "jh_pkg.sv", "jh_sync.sv", "jh_rst_sync.sv", "jh_regs_pset.sv", "jh_regs.sv")]
+    sources += simrun.bfm_sources("tb_apb_master")
+    sources.append(str(root / "dv" / "tb" / "regs" / "tb_regs.sv"))
+    binary = simrun.build("regs_parity", "tb_regs", sources, parameters={"BUILD_ID": 0})
+    output = simrun.run(binary, plusargs=[f"+table={table}", "+parity_only"], timeout=120)
+    assert f"{len(PARITY_WRITES)} rs_parity values committed by the rule" in output
 
 
 def test_pset_commit_traffic():
@@ -548,7 +583,7 @@ class RegisterModel:
         # Commits copy the shadow as it was before this clock's write
         for pset in range(self.sets):
             if commit >> pset & 1:
-                self.active[pset] = list(self.shadow[pset])
+                self.active[pset] = committed_words(self.shadow[pset])
         self.pending &= ~commit
         if written == "COMMIT":
             self.pending |= bits & ((1 << self.sets) - 1)

@@ -18,6 +18,7 @@ module tb_regs
   localparam int LINE_UNMAPPED = 2;
   localparam int LINE_FIELD = 3;
   localparam int LINE_MISALIGNED = 4;
+  localparam int LINE_PARITY = 5;
   localparam int ACCESS_RO = 0;
   localparam int ACCESS_ACTIVE = 8;
 
@@ -36,6 +37,11 @@ module tb_regs
   localparam logic [11:0] ACTIVE_BASE = 12'h400;
   localparam int unsigned STRIDE = 'h80;
   localparam int unsigned SET_WORDS = 19;
+  localparam int unsigned PARITY_WORD = 8;
+  localparam int unsigned PARITY_LOW = 8;
+  localparam int unsigned PARITY_LANE = 1;
+  localparam logic [31:0] PARITY_MASK = 32'h7F << PARITY_LOW;
+  localparam logic [31:0] PARITY_MAX = 32'd64;
   localparam logic [31:0] CTRL_READ_ENABLE = 32'h1;
   localparam logic [31:0] CTRL_WRITE_ENABLE = 32'h2;
   localparam logic [31:0] CTRL_SOFT_RESET = 32'h4;
@@ -63,6 +69,8 @@ module tb_regs
   logic            [          31:0] reg_mask          [          $];
   int unsigned                      unmapped          [          $];
   int unsigned                      misaligned        [          $];
+  int unsigned                      parity_written    [          $];
+  int unsigned                      parity_expected   [          $];
   int unsigned                      field_word        [FIELD_COUNT];
   int unsigned                      field_low         [FIELD_COUNT];
   int unsigned                      field_width       [FIELD_COUNT];
@@ -161,6 +169,10 @@ module tb_regs
         end
         LINE_UNMAPPED: unmapped.push_back(first);
         LINE_MISALIGNED: misaligned.push_back(first);
+        LINE_PARITY: begin
+          parity_written.push_back(first);
+          parity_expected.push_back(second);
+        end
         LINE_FIELD: begin
           field_word[first]  = second;
           field_low[first]   = third;
@@ -182,6 +194,21 @@ module tb_regs
     $display("[table] %0d registers, %0d unmapped, %0d misaligned, %0d fields", reg_offset.size(),
              unmapped.size(), misaligned.size(), FIELD_COUNT);
   endtask
+
+  // Apply the documented rs_parity rule to the words of a committed set
+  typedef logic [31:0] set_words_t[SET_WORDS];
+
+  function automatic set_words_t committed_words(input logic [31:0] words[SET_WORDS]);
+    set_words_t  result;
+    logic [31:0] parity;
+    result = words;
+    parity = ((words[PARITY_WORD] & PARITY_MASK) >> PARITY_LOW) & ~32'h1;
+    if (parity > PARITY_MAX) begin
+      parity = PARITY_MAX;
+    end
+    result[PARITY_WORD] = (words[PARITY_WORD] & ~PARITY_MASK) | (parity << PARITY_LOW);
+    return result;
+  endfunction
 
   // Field of a set by its documented index
   function automatic logic [31:0] field_of(jh_pset_t set, int index);
@@ -387,6 +414,7 @@ module tb_regs
   // Commit waits for the set to go idle
   task automatic test_commit(input logic [31:0] shadow[PSETS][SET_WORDS]);
     logic [31:0] data;
+    set_words_t  committed;
     for (int set = 0; set < PSETS; set++) begin
       apb_write(IRQ_STATUS, IRQ_ALL);
       @(negedge clk);
@@ -405,16 +433,40 @@ module tb_regs
       @(negedge clk);
       pset_busy = '0;
       @(negedge clk);
-      check_set_fields(set, shadow[set], "outputs one clock after busy drops");
+      committed = committed_words(shadow[set]);
+      check_set_fields(set, committed, "outputs one clock after busy drops");
       expect_read(COMMIT, 32'h0, $sformatf("set %0d commit done", set));
       apb_read(IRQ_STATUS, data);
       check(data[IRQ_COMMIT_DONE] === 1'b1, "commit event raised");
       for (int word = 0; word < SET_WORDS; word++) begin
-        expect_read(ACTIVE_BASE + 12'(STRIDE * set + 4 * word), shadow[set][word], $sformatf(
+        expect_read(ACTIVE_BASE + 12'(STRIDE * set + 4 * word), committed[word], $sformatf(
                     "active %0d word %0d after commit", set, word));
       end
     end
     $display("[test] commit blocked by pset_busy_i and done when it drops, all sets");
+  endtask
+
+  // Committed rs_parity of each written value in the table
+  task automatic test_parity_rule();
+    int unsigned set;
+    logic [31:0] data;
+    foreach (parity_written[index]) begin
+      set = index % PSETS;
+      apb_write(SHADOW_BASE + 12'(STRIDE * set + 4 * PARITY_WORD),
+                parity_written[index] << PARITY_LOW, 4'(1 << PARITY_LANE));
+      apb_write(COMMIT, 32'(1 << set));
+      repeat (3) @(negedge clk);
+      expect_read(COMMIT, 32'h0, $sformatf("set %0d committed", set));
+      check_value(32'(psets[set].rs_parity), parity_expected[index], $sformatf(
+                  "set %0d rs_parity %0d on psets_o", set, parity_written[index]));
+      apb_read(SHADOW_BASE + 12'(STRIDE * set + 4 * PARITY_WORD), data);
+      check_value((data & PARITY_MASK) >> PARITY_LOW, parity_written[index], $sformatf(
+                  "set %0d shadow reads back rs_parity %0d", set, parity_written[index]));
+      apb_read(ACTIVE_BASE + 12'(STRIDE * set + 4 * PARITY_WORD), data);
+      check_value((data & PARITY_MASK) >> PARITY_LOW, parity_expected[index], $sformatf(
+                  "set %0d active copy of rs_parity %0d", set, parity_written[index]));
+    end
+    $display("[test] %0d rs_parity values committed by the rule", parity_written.size());
   endtask
 
   // Commit copy against a shadow write and a new request
@@ -1048,10 +1100,19 @@ module tb_regs
     wait (rst_n === 1'b1);
 
     test_reset_values();
+    if ($test$plusargs("parity_only")) begin
+      test_parity_rule();
+      $display("%0d passed, %0d failed", passed, failed);
+      if (failed != 0) begin
+        $fatal(1, "register test failed");
+      end
+      $finish;
+    end
     test_errors();
     test_shadow_words(shadow);
     test_commit(shadow);
     test_commit_races(shadow);
+    test_parity_rule();
     test_interrupts();
     test_counters();
     test_control();
