@@ -74,7 +74,8 @@ module jh_sbuf_entry
   assign fe_write = info_valid_i && info_store_i;
   assign fe_commit = fe_write && info_index_i[0];
   assign fe_ram_index = info_index_i >> 1;
-  assign fe_word = encode_word({info_word_i, fe_even_data_q});
+  // Pair a first word that is odd with zeros, since its even word lies in a missing fragment
+  assign fe_word = encode_word({info_word_i, info_first_i ? '0 : fe_even_data_q});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -254,7 +255,8 @@ module jh_sbuf_entry
     `JH_ASSERT(OnePortPerEntry_A, clk_i, rst_ni, users[entry] <= 2'd1)
   end
   `JH_ASSERT(EvenBeforeOdd_A, clk_i, rst_ni,
-             fe_commit |-> fe_even_valid_q && (fe_even_index_q >> 1) == fe_ram_index)
+             fe_commit && !info_first_i |->
+                 fe_even_valid_q && (fe_even_index_q >> 1) == fe_ram_index)
   `JH_ASSERT(DecoderInRange_A, clk_i, rst_ni,
              dec_entry_write_i |-> dec_entry_index_i < jh_index_t'(INFO_GROUPS + ERASE_GROUPS))
   `JH_ASSERT(ReadInRange_A, clk_i, rst_ni, rs_read_i |-> rs_in_range)

@@ -178,6 +178,16 @@ def test_sbuf_round_trips_and_secded(build):
     assert "[tb_sbuf] LLR round trips" in output
 
 
+@pytest.mark.parametrize("first_word", [141, 77])
+def test_sbuf_entry_split_without_first_fragment(first_word):
+    """The first info word of a split read is odd when its first fragment gave none."""
+    sources = [str(simrun.ROOT / name) for name in SOURCES + ["dv/tb/sbuf/tb_sbuf.sv"]]
+    print(f"[sbuf] first fragment missing, info words from odd word {first_word}", flush=True)
+    binary = simrun.build("sbuf_0", "tb_sbuf", sources, parameters={"BUILD": 0})
+    output = simrun.run(binary, plusargs=[f"+split_first={first_word}"], seed=5)
+    assert "[tb_sbuf] info words of a split read without its first fragment" in output
+
+
 @pytest.mark.parametrize("build", [0, 1])
 def test_sbuf_first_pass_over_random_ram(build):
     sources = [str(simrun.ROOT / name) for name in SOURCES + ["dv/tb/sbuf/tb_sbuf.sv"]]

@@ -233,6 +233,46 @@ module tb_sbuf
     end
   endtask
 
+  // Fill an entry from the second fragment of a split read whose first fragment gave no info
+  // words, so the first word that leaves is first_word and the words below it are zeros
+  task automatic fill_split_from_viterbi(input int entry, input int first_word);
+    fe_store <= 1'b1;
+    fe_entry <= jh_entry_t'(entry);
+    info_store <= 1'b1;
+    info_entry <= jh_entry_t'(entry);
+    for (int word = 0; word < int'(INFO_WORDS); word++) begin
+      entry_model[entry][word] = (word < first_word) ? '0 : {$urandom, $urandom};
+    end
+    for (int word = first_word; word < int'(INFO_WORDS); word++) begin
+      info_valid <= 1'b1;
+      info_first <= word == first_word;
+      info_index <= jh_index_t'(word);
+      info_word  <= entry_model[entry][word];
+      @(negedge clk);
+    end
+    info_valid <= 1'b0;
+    info_first <= 1'b0;
+    fe_store <= 1'b0;
+    info_store <= 1'b0;
+    @(negedge clk);
+  endtask
+
+  // Read the info RAM words of an entry from first_pair on and compare them
+  task automatic read_info_from(input int entry, input int first_pair);
+    for (int index = first_pair; index < int'(INFO_WORDS / 2); index++) begin
+      rs_read <= 1'b1;
+      rs_entry <= jh_entry_t'(entry);
+      rs_read_index <= jh_index_t'(index);
+      @(negedge clk);
+      rs_read <= 1'b0;
+      @(negedge clk);
+      check(rs_read_valid && rs_read_data ==
+            {entry_model[entry][2*index+1], entry_model[entry][2*index]}, $sformatf(
+            "entry %0d info word %0d after a missing first fragment: got %h", entry, index,
+            rs_read_data));
+    end
+  endtask
+
   // Fill an entry through the decoder port, info groups in a shuffled order as
   // their last touches come, then the map groups
   task automatic fill_from_decoder(input int entry, input bit erasures);
@@ -393,6 +433,7 @@ module tb_sbuf
 
   initial begin
     int single_before;
+    int split_first;
     int double_before;
     int corrected_before;
     int main_address;
@@ -428,6 +469,16 @@ module tb_sbuf
           "one single event on the first pass (%0d, %0d)", singles, doubles));
     clear_extrinsic();
     if (plusarg_first_only()) begin
+      $display("%0d passed, %0d failed", passed, failed);
+      if (failed != 0) $fatal(1, "sector buffer checks failed");
+      $finish;
+    end
+    if ($value$plusargs("split_first=%d", split_first)) begin
+      $display("[tb_sbuf] missing first fragment, info words from %0d", split_first);
+      fill_from_viterbi(0);
+      fill_split_from_viterbi(1, split_first);
+      read_info_from(1, split_first / 2);
+      $display("[tb_sbuf] info words of a split read without its first fragment");
       $display("%0d passed, %0d failed", passed, failed);
       if (failed != 0) $fatal(1, "sector buffer checks failed");
       $finish;
