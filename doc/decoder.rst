@@ -442,7 +442,8 @@ Flush
 -----
 
 ``flush_i`` abandons the command in progress within one clock, with no
-``done_o``, and returns the decoder to idle. The stored check messages of
+``done_o``, and returns the decoder to idle. The buffer drops the answers of
+reads still in flight, and the decoder expects none of them. The stored check messages of
 both contexts are undefined afterwards, so the next pass of every sector must
 have ``first = 1``.
 

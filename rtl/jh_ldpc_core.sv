@@ -353,6 +353,7 @@ module jh_ldpc_core
   ) u_form (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
+      .flush_i       (flush_i),
       .load_i        (pass_load),
       .parity_i      (pass_parity),
       .read_i        (read_o),

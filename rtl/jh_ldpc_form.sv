@@ -13,6 +13,7 @@ module jh_ldpc_form
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic flush_i,
 
     // RS parity of the pass, steady from the clock after the accept
     input logic                   load_i,
@@ -40,6 +41,7 @@ module jh_ldpc_form
   localparam int unsigned KNOWN_LLR = 255;
 
   // Track which half each answer carries
+  // Drop the reads in flight on a flush, as the buffer drops their answers.
   logic [1:0]             read_pipe_q;
   logic [1:0][HALF_W-1:0] read_half_q;
 
@@ -48,7 +50,7 @@ module jh_ldpc_form
       read_pipe_q <= '0;
       read_half_q <= '0;
     end else begin
-      read_pipe_q <= {read_pipe_q[0], read_i};
+      read_pipe_q <= flush_i ? '0 : {read_pipe_q[0], read_i};
       read_half_q <= {read_half_q[0], read_half_i};
     end
   end

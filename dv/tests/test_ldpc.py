@@ -25,6 +25,9 @@ PAD_SECTOR_PASSES = 12
 # Passes of a stuck sector, one more than it takes its unchanged count to reach 15
 STUCK_PASSES = 17
 
+# Clocks into a first pass at which a flush meets its first-touch reads
+FLUSH_DELAYS = range(20, 112, 4)
+
 # Offset, stall_iterations, rs_parity, erase_policy and erase_cap of each parameter set
 PSETS = [
     (1, 3, 40, 3, 38),
@@ -373,6 +376,20 @@ def build_scenario(code, alone=False):
     return scenario
 
 
+def build_flush_scenario(code):
+    """Flushes that meet first-touch reads in flight, each followed by a clean pass."""
+    rng = np.random.default_rng(20261223)
+    scenario = Scenario(code)
+    noise_image = scenario.image(rng.integers(-20, 21, code.n))
+    strong_word = padded_word(rng, code, 0)
+    strong_image = scenario.image(np.where(strong_word == 0, 31, -32))
+    for delay in FLUSH_DELAYS:
+        scenario.flush(f"flush at {delay}", 0, noise_image, delay)
+        result = scenario.run(f"strong after {delay}", 0, strong_image, 0, 1, True, True)
+        assert result["converged"]
+    return scenario
+
+
 def run_build(name, scenario, label):
     select, budget = BUILDS[name]
     folder = simrun.BUILD / "ldpc_cases" / f"{label}_{name}"
@@ -423,6 +440,17 @@ def test_decoder_passes(code, name):
               for words in lengths + [line.split() for line in alone.values() if "clocks" in line]]
     print(f"[ldpc] {name} build: {sum(stalls)} stall clocks over {len(stalls)} passes", flush=True)
     assert not any(stalls), f"stall clocks by pass: {stalls}"
+
+
+@pytest.mark.parametrize("name", ["large", "small"])
+def test_flush_drops_reads_in_flight(code, name):
+    print(f"[ldpc] {name} build: a flush at {len(FLUSH_DELAYS)} points of a first pass, "
+          f"each followed by a clean pass", flush=True)
+    observed = run_build(name, build_flush_scenario(code), "flush")
+    for delay in FLUSH_DELAYS:
+        line = observed[f"strong after {delay}"]
+        print(f"[ldpc] pass after the flush at {delay}: {strip_timing(line)}", flush=True)
+        assert "converged 1" in line
 
 
 @pytest.mark.parametrize("name", ["large", "small"])

@@ -111,8 +111,9 @@ module tb_ldpc;
   int unsigned                  last_info_cycle;
   int unsigned                  done_count;
 
+  // Drop the answers in flight on a flush, as the sample buffer does
   always_ff @(posedge clk) begin
-    read_pipe            <= {read_pipe[0], read};
+    read_pipe            <= flush ? '0 : {read_pipe[0], read};
     ls_read_pipe         <= {ls_read_pipe[0], ls_read};
     for (int unsigned row = 0; row < R; row++) begin
       noise[row] <= LS_W'($urandom);
