@@ -244,7 +244,8 @@ is the earliest sample or bit of the clock.
    * - ``m_st_tdata_o``
      - out
      - 128
-     - Status record (``jh_status_t`` in bits 100:0, upper bits zero)
+     - Status record (``jh_status_t`` in bits 100:0, upper bits zero), 0 while
+       ``m_st_tvalid_o`` is low
    * - ``psel_i``, ``penable_i``, ``pwrite_i``
      - in
      - 1 each

@@ -205,7 +205,12 @@ end its decode while an older sector's search still runs, so entries are not
 always freed in tag order. ``done_valid_o`` pulses in the clock in which the
 last beat of a sector is accepted, with the same code as the status record.
 The status record is queued at that moment, so every record follows its data,
-records are in tag order and there is exactly one per sector.
+records are in tag order and there is exactly one per sector. A rearm
+(``rearm_i``, the ``CTRL.REARM`` pulse) restarts the tags at 0, so the first
+record of the new sequence can carry a lower tag than the record before it,
+while the records of older sectors still in flight keep their order.
+``done_o`` and ``m_st_tdata_o`` are 0 while their valid is low, and
+``release_ready_o`` is low in reset.
 
 The decoder pulses these events: ``EV_READ_DONE`` for SC_OK, ``EV_READ_FAILED``
 for SC_FAILED and SC_MEM_ERROR, ``EV_CORRECTED`` for SC_OK with a nonzero count,

@@ -591,6 +591,7 @@ module jh_rdc
       .clk_i              (clk_i),
       .rst_ni             (rst_n),
       .flush_i            (flush),
+      .rearm_i            (ctrl.rearm),
       .psets_i            (psets),
       .release_valid_i    (release_valid),
       .release_ready_o    (release_ready),

@@ -9,6 +9,7 @@ module jh_rsdec
     input logic     clk_i,
     input logic     rst_ni,
     input logic     flush_i,
+    input logic     rearm_i,
     input jh_pset_t psets_i[PSETS],
 
     // Sectors in tag order
@@ -78,8 +79,19 @@ module jh_rsdec
     end
   end
 
+  // Hold the release port low in reset, since the read step is idle and would offer ready
+  logic running_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
   logic closing;
-  assign release_ready_o = !read_busy_q && !closing && !flush_i &&
+  assign release_ready_o = running_q && !read_busy_q && !closing && !flush_i &&
       (bank_available || !release_i.stored);
   assign release_take = release_valid_i && release_ready_o;
   assign read_start = release_take && release_i.stored;
@@ -386,28 +398,43 @@ module jh_rsdec
   end
 
   // Tags leave in order, one record per sector
-  // Reads and writes share the tag sequence, so read tags may skip values.
+  // Reads and writes share the tag sequence, so read tags may skip values. A rearm restarts the
+  // sequence at 0 while sectors of the old one may still be ahead, so after a rearm the first
+  // record that does not step forward is taken as the start of the new sequence.
   jh_tag_t last_tag_q;
   jh_tag_t tag_step;
   logic tag_seen_q;
+  logic tag_restart_q;
+  logic tag_backward;
+  logic tag_counted;
 
   assign tag_step = done_o.tag - last_tag_q;
+  assign tag_backward = tag_step == '0 || tag_step[TAG_W-1];
+  assign tag_counted = done_valid_o && done_o.code != SC_FLUSHED;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      last_tag_q <= '0;
-      tag_seen_q <= 1'b0;
+      last_tag_q    <= '0;
+      tag_seen_q    <= 1'b0;
+      tag_restart_q <= 1'b0;
     end else if (flush_i) begin
-      tag_seen_q <= 1'b0;
-    end else if (done_valid_o && done_o.code != SC_FLUSHED) begin
-      last_tag_q <= done_o.tag;
-      tag_seen_q <= 1'b1;
+      tag_seen_q    <= 1'b0;
+      tag_restart_q <= 1'b0;
+    end else begin
+      if (tag_counted) begin
+        last_tag_q <= done_o.tag;
+        tag_seen_q <= 1'b1;
+      end
+      if (rearm_i) begin
+        tag_restart_q <= 1'b1;
+      end else if (tag_counted && tag_backward) begin
+        tag_restart_q <= 1'b0;
+      end
     end
   end
 
-  `JH_ASSERT_NEVER(
-      rsdec_tag_order, clk_i, rst_ni,
-      done_valid_o && tag_seen_q && done_o.code != SC_FLUSHED && (tag_step == '0 || tag_step[TAG_W-1]))
+  `JH_ASSERT_NEVER(rsdec_tag_order, clk_i, rst_ni,
+                   tag_counted && tag_seen_q && !tag_restart_q && tag_backward)
   `JH_ASSERT(rsdec_parity_legal, clk_i, rst_ni,
              !release_take || (!release_parity[0] && release_parity <= RS_PARITY_W'(RS_PARITY_MAX)))
   `JH_ASSERT_NEVER(rsdec_status_without_done, clk_i, rst_ni,

@@ -574,11 +574,22 @@ module jh_rsdec_stream
   assign m_rd_tuser_o = tuser_q;
 
   assign m_st_tvalid_o = (status_write_q != status_read_q);
-  assign m_st_tdata_o = STATUS_W'(status_fifo_q[status_read_q[0]]);
+  // Gate the unreset FIFO storage, so that the record reads 0 in reset and while none is valid
+  assign m_st_tdata_o = m_st_tvalid_o ? STATUS_W'(status_fifo_q[status_read_q[0]]) : '0;
 
   assign done_valid_o = status_push;
-  assign done_o = '{timing_lost: status_value.timing_lost, tag: status_value.tag, op: OP_READ,
-                    code: status_value.code, held: 1'b0};
+
+  // Give the completion only with its push
+  always_comb begin
+    done_o = '0;
+    if (status_push) begin
+      done_o.timing_lost = status_value.timing_lost;
+      done_o.tag         = status_value.tag;
+      done_o.op          = OP_READ;
+      done_o.code        = status_value.code;
+    end
+  end
+
   assign closing_o = closing_q;
 
   // Events for statistics

@@ -399,7 +399,7 @@ def binary(request):
 
 
 def run_case(binary, name, sectors, psets, ready=100, status_ready=100, gap=0,
-             flush_sector=-1, flush_beat=-1, status_hold=0):
+             flush_sector=-1, flush_beat=-1, status_hold=0, rearm_before=-1):
     folder = simrun.BUILD / "rsdec_cases"
     folder.mkdir(parents=True, exist_ok=True)
     path = folder / f"{name}_{binary.parent.parent.name}.txt"
@@ -409,7 +409,8 @@ def run_case(binary, name, sectors, psets, ready=100, status_ready=100, gap=0,
         lines += sector.lines()
     path.write_text("\n".join(lines) + "\n")
     print(f"[case] {name}: {len(sectors)} sectors", flush=True)
-    output = simrun.run(binary, [f"+case={path}", f"+status_hold={status_hold}"], timeout=300)
+    output = simrun.run(binary, [f"+case={path}", f"+status_hold={status_hold}",
+                                 f"+rearm_before={rearm_before}"], timeout=300)
     latencies = {int(k): int(v) for k, v in re.findall(r"^latency (\d+) (\d+)", output, re.M)}
     gaps = {int(k): int(v) for k, v in re.findall(r"^gap (\d+) (\d+)", output, re.M)}
     return latencies, gaps
@@ -425,6 +426,22 @@ def find_sector(rng, wanted, tag, parity, tries=200, **options):
         if wanted(sector):
             return sector
     raise AssertionError(f"no sector of tag {tag} met the condition in {tries} draws")
+
+
+def test_outputs_zero_in_reset(binary):
+    """Hold reset for eight clocks and check every output of jh_rsdec is 0."""
+    print("[case] reset held for eight clocks", flush=True)
+    output = simrun.run(binary, ["+reset_hold"], timeout=300)
+    assert "every output checked over 8 clocks in reset" in output
+
+
+@pytest.mark.parametrize("tags", [(0, 0), (3, 4, 0, 1)], ids=["restart", "old_ahead"])
+def test_rearm_restarts_tags(binary, tags):
+    """A rearm before the second sector restarts tags at 0, with old tags allowed ahead of it."""
+    rng = random.Random(61)
+    sectors = [Sector(rng, tag, 16, pset=0, errors=index % 3) for index, tag in enumerate(tags)]
+    print(f"[case] tags {list(tags)}, rearm before the second sector", flush=True)
+    run_case(binary, f"rearm_{len(tags)}", sectors, PSETS, gap=-2, rearm_before=1)
 
 
 def test_clean(binary):

@@ -14,6 +14,8 @@ module tb_rsdec #(
   logic clk;
   logic rst_n;
   logic flush;
+  logic rearm;
+  int rearm_before;
   jh_pset_t psets[PSETS];
 
   logic release_valid;
@@ -48,6 +50,7 @@ module tb_rsdec #(
       .clk_i              (clk),
       .rst_ni             (rst_n),
       .flush_i            (flush),
+      .rearm_i            (rearm),
       .psets_i            (psets),
       .release_valid_i    (release_valid),
       .release_ready_o    (release_ready),
@@ -437,6 +440,12 @@ module tb_rsdec #(
       repeat (4) @(negedge clk);
     end
     repeat (gap) @(negedge clk);
+    if (k == rearm_before) begin
+      rearm = 1'b1;
+      @(negedge clk);
+      rearm = 1'b0;
+      $display("[tb] rearm before sector %0d at cycle %0d", k, cycle);
+    end
     if (after_flush[k] != 0) begin
       while (!flush_done) @(negedge clk);
     end
@@ -453,6 +462,28 @@ module tb_rsdec #(
     release_valid = 1'b0;
   endtask
 
+  // Hold reset with both streams ready and check that every output is 0
+  task automatic hold_reset(int clocks);
+    rst_n     = 1'b0;
+    rd_tready = 1'b1;
+    st_tready = 1'b1;
+    for (int clock = 0; clock < clocks; clock++) begin
+      @(negedge clk);
+      check(release_ready === 1'b0, "release_ready_o is 0 in reset");
+      check(rs_read === 1'b0 && rs_entry === '0 && rs_read_index === '0,
+            "entry read outputs are 0 in reset");
+      check(entry_free_valid === 1'b0 && entry_free === '0, "entry free outputs are 0 in reset");
+      check(rs_success === 1'b0, "rs_success_o is 0 in reset");
+      check(rd_tvalid === 1'b0 && rd_tdata === '0 && rd_tlast === 1'b0 && rd_tuser === '0,
+            "read stream outputs are 0 in reset");
+      check(st_tvalid === 1'b0, "m_st_tvalid_o is 0 in reset");
+      check(st_tdata === '0, $sformatf("m_st_tdata_o is 0 in reset, got %0h", st_tdata));
+      check(done_valid === 1'b0 && done === '0, "completion outputs are 0 in reset");
+      check(events === '0, "events_o is 0 in reset");
+    end
+    $display("[tb] every output checked over %0d clocks in reset", clocks);
+  endtask
+
   initial begin
     string path;
     int expected_sectors;
@@ -461,6 +492,8 @@ module tb_rsdec #(
     failed = 0;
     cycle = 0;
     flush = 1'b0;
+    rearm = 1'b0;
+    if (!$value$plusargs("rearm_before=%d", rearm_before)) rearm_before = -1;
     flush_done = 1'b0;
     flush_countdown = 0;
     release_valid = 1'b0;
@@ -478,6 +511,14 @@ module tb_rsdec #(
       last_beat_cycle[k] = 0;
       freed[k]           = 1'b0;
       released[k]        = 1'b0;
+    end
+    if ($test$plusargs("reset_hold")) begin
+      hold_reset(8);
+      $display("%0d passed, %0d failed", passed, failed);
+      if (failed != 0) begin
+        $fatal(1, "%0d checks failed", failed);
+      end
+      $finish;
     end
     if (!$value$plusargs("status_hold=%d", status_hold_clocks)) status_hold_clocks = 0;
     if (!$value$plusargs("case=%s", path)) begin
