@@ -47,8 +47,8 @@ once the flag count passes the cap. The two kinds of read are interleaved, so
 the buffer must not assume any order between them. Info bits past the end of
 the codeword are ignored.
 
-The decoder takes ``rs_parity`` of the sector's parameter set with bit 0
-cleared and capped at 64.
+The decoder takes ``rs_parity`` of the sector's parameter set, which the
+commit has already made even and at most 64.
 
 Decoding procedure
 ------------------
@@ -205,7 +205,12 @@ end its decode while an older sector's search still runs, so entries are not
 always freed in tag order. ``done_valid_o`` pulses in the clock in which the
 last beat of a sector is accepted, with the same code as the status record.
 The status record is queued at that moment, so every record follows its data,
-records are in tag order and there is exactly one per sector.
+records are in tag order and there is exactly one per sector. A rearm
+(``rearm_i``, the ``CTRL.REARM`` pulse) restarts the tags at 0, so the first
+record of the new sequence can carry a lower tag than the record before it,
+while the records of older sectors still in flight keep their order.
+``done_o`` and ``m_st_tdata_o`` are 0 while their valid is low, and
+``release_ready_o`` is low in reset.
 
 The decoder raises the per-record events of each status record, and
 ``EV_FLUSHED`` for a closed packet, as the interface's event table gives them.
