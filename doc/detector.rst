@@ -240,7 +240,10 @@ is used only if ``sync_valid_i`` arrives before the final decision of
 position o enters the info gatherer. The gatherer sees a decision 7 clocks
 before it shows on ``hard_valid_o``, which is about 70 clocks after its
 sample arrived. That holds for a primary mark found by the
-early decisions. A sector found only on its secondary mark (or a missed sync)
+early decisions, so the read gate needs no time past a fragment's primary
+mark for its info words to be gathered. Even when the gate falls one clock
+after the last mark bit reaches the ADC input, the sync result comes at least
+16 clocks before the final decision of position o. A sector found only on its secondary mark (or a missed sync)
 gives no info words and a syndrome pulse with ``syndrome_zero_o`` low at the
 end of the stream, which sends it to the iterative loop. Only the first
 ``sync_valid_i`` of a window with ``missed`` low is taken, and only a primary

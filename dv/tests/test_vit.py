@@ -608,6 +608,35 @@ def test_split_fragment_missed(tmp_path, build, found):
     assert "[tb] window 1: 0 first hard blocks" in output
 
 
+EARLY_LATENCY = {"large": 23, "small": 20}
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_gate_just_past_mark(tmp_path, build):
+    """A first fragment whose gate falls a few blocks after its primary mark still gives its bits,
+    because the sync result comes two clocks after the mark's early decisions. A result well
+    after the fragment's final decisions gives none."""
+    _, lanes = BUILDS[build]
+    fragments, _, _ = split_case(build, 1)
+    mark_block = (fragments[0]["origin"] - 1) // lanes
+    assert fragments[0]["row"][0] - 1 - mark_block <= FRAGMENT_TAIL // lanes + 2
+    assert fragments[1]["syndrome"] == 1, "the model split sector must be clean"
+    fragments[0]["row"][1] = mark_block + EARLY_LATENCY[build] + 2
+    print(f"[vit] {build}: gate {fragments[0]['row'][0] - 1 - mark_block} blocks past the mark, "
+          f"sync at block "
+          f"{fragments[0]['row'][1]}", flush=True)
+    run_windows(tmp_path, build, fragments, idle=GATE_LOW, start=SPLIT_WINDOW, split=1)
+
+    # Expect the words of a fragment without its origin when the result comes too late
+    late, _, _ = split_case(build, 1, found=(False, True))
+    late[0]["row"][2] = fragments[0]["origin"]
+    late[0]["row"][1] = mark_block + EARLY_LATENCY[build] + 2 + 32
+    assert late[1]["syndrome"] == 0
+    print(f"[vit] {build}: sync at block {late[0]['row'][1]}, after the final decisions",
+          flush=True)
+    run_windows(tmp_path, build, late, idle=GATE_LOW, start=SPLIT_WINDOW, split=1)
+
+
 @pytest.mark.parametrize("build", ["large", "small"])
 def test_short_streams(tmp_path, build):
     """A gate that falls just after the window opens closes its stream with a non-zero syndrome."""

@@ -430,6 +430,26 @@ module tb_vit
       eq_valid <= 1'b0;
       window_active <= 1'b0;
     end
+    if (close && sync_block[w] >= count) begin
+      late_sync(w, sync_block[w] - count);
+    end
+  endtask
+
+  // Pulse a sync result that comes after the last block, in the clock block
+  // sync_block would have had
+  task automatic late_sync(int w, int wait_clocks);
+    fork
+      begin
+        repeat (wait_clocks) @(posedge clk);
+        sync_valid <= 1'b1;
+        sync.missed <= (origin[w] < 0);
+        sync.found_primary <= (origin[w] >= 0);
+        sync.found_secondary <= 1'b0;
+        sync.origin <= jh_index_t'((origin[w] < 0) ? 0 : origin[w]);
+        @(posedge clk);
+        sync_valid <= 1'b0;
+      end
+    join_none
   endtask
 
   // Pulse the read start, which also brings the read's parameter set, or the
