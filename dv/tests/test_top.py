@@ -217,20 +217,13 @@ def test_adc_model(build):
 OPEN_CASES = {}
 # Open defects, by test and then by scenario or (build, scenario), each a strict expected failure
 # whose reason names the rule that the design breaks
-RESET_OUTPUTS = "a hardware reset drives every output to 0, m_st_tdata_o among them"
-ODD_PARITY = ("an odd rs_parity is used as min(rs_parity with bit 0 cleared, 64), so rs_parity 41 "
-              "writes 40 parity symbols")
-FULLRATE_GAP = ("every read sector whose gate rise was taken leaves exactly once, clean, also with "
-                "the gate low 12 clocks at full rate and the search window at block 0")
 SPLIT_TINY = ("every read sector leaves exactly once and clean, also a split with 4 bits in its "
               "first fragment, its second gate 32 clocks after its first, behind a whole sector "
               "at full rate")
 DEFECT_XFAIL = {
-    "test_top": {"reset_outputs": RESET_OUTPUTS, "odd_parity": ODD_PARITY,
-                 "fullrate_gap": FULLRATE_GAP, "split_tiny": SPLIT_TINY},
-    "test_top_trace": {"fullrate_gap": FULLRATE_GAP, "split_tiny": SPLIT_TINY},
-    "test_top_statistics": {"fullrate_gap": FULLRATE_GAP, "split_tiny": SPLIT_TINY},
-    "test_top_interrupts": {"fullrate_gap": FULLRATE_GAP},
+    "test_top": {"split_tiny": SPLIT_TINY},
+    "test_top_trace": {"split_tiny": SPLIT_TINY},
+    "test_top_statistics": {"split_tiny": SPLIT_TINY},
 }
 # Expected failures of the recovery scenarios, by scenario or (build, scenario)
 RECOVERY_XFAIL = {}
