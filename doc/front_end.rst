@@ -509,7 +509,9 @@ effect from the next read that uses the set. Note that the threshold must stay
 above the error of a locked read at the start of tracking, where a false
 judgement would drop a good read from combining. A second fragment gives no
 tracking error before its jump has reached the samples, so its jump does not
-reach A.
+reach A. With the reset lock fields, set the search window to open at or after
+the zero-phase jump (b_W >= b_J), because a clean read whose window opens
+earlier can be judged out of lock.
 
 Search window
 ~~~~~~~~~~~~~

@@ -402,7 +402,9 @@ A descriptor with ``split`` = 1 describes a sector that a servo wedge cuts into
 two fragments, each with its own gate pulse. The first fragment is written as
 above but ends after written codeword bit split_bit-1 (marks are not counted),
 and the 2T pattern follows until the gate falls. The phase of that pattern
-after the last codeword bit is not specified. The second fragment starts at the next rise of the same gate with
+after the last codeword bit is not specified. The write gate must stay low for
+at least 2 clocks between the fragments, or the second fragment can underrun.
+The second fragment starts at the next rise of the same gate with
 ``split_preamble_bits`` bits of 2T preamble, the primary mark, and written
 codeword bits split_bit onwards. The secondary mark stays at its own offset in
 whichever fragment holds it, and the postamble ends the second fragment.

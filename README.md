@@ -56,7 +56,7 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with y
 | `make elab` | Yosys reads the design with its hierarchy kept and checks every module for latches, combinational loops, undriven and multiply driven nets, then checks the combinational paths between module ports in one flattened remainder; slang rejects an instance input left open |
 | `make test` | every unit test, the model cross-checks, the base top-level scenario in both builds and the `fullrate`, `combine` and `split` scenarios in the large build, with the register scoreboard (pytest, in parallel) |
 | `make formal` | the SymbiYosys proofs, each with the Verilator run of the same properties as concurrent SVA |
-| `make test COVERAGE=1`, then `make coverage` | the same tests with Verilator line, branch and user coverage, then the RTL line and branch figures per unit against the 90 % target and the hits of every `JH_COVER` cover point, those of the test plan included. A cover point never hit makes the step miss its target, and a cover point of the test plan missing from the data stops it |
+| `make test COVERAGE=1`, then `make coverage` | the same tests with Verilator line, branch and user coverage, then the RTL line and branch figures per unit against the 90 % target and the hits of every `JH_COVER` cover point, those of the test plan included. A unit or a total under 90 %, or a cover point never hit, fails the step (and CI), and so does a cover point of the test plan missing from the data |
 | `make test-top-long` | every top-level scenario against the read model, outside CI (`TOP_JOBS` workers, 2 by default) |
 | `make throughput` | the throughput run: chunks of 21 sectors at full rate in both builds, each repeating needs of 4, 3, 3, 5, 5, 0, 10, 0, 0, 2, 4, 4 or a random triple so that every window of three needs exactly 10 outer iterations, with one sector of 12 and data and written-bit flips of its own searched with the read model, then the totals over the chunks of the present commit, which fail under 200 sectors a build or on any overrun (outside CI, `THROUGHPUT_CHUNKS`, `THROUGHPUT_FIRST` and `THROUGHPUT_JOBS`) |
 | `make throughput-model` | the scheduler timeline of `test_isched.py` alone over 100,000 sectors a build at the edge of the load condition (the five families of `make throughput`, a sector of 12 every 32 to 40 sectors) and 20,000 of the design review's patterns, in seeded chunks of 500 on `THROUGHPUT_JOBS` jobs with a row each in `build/throughput_model.jsonl`. It fails on any overrun, forced stop, budget stop or sector that leaves short of its need (outside CI, `THROUGHPUT_MODEL_ARGS` passes `--sectors`, `--review-sectors` and `--seed`) |
@@ -68,8 +68,8 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with y
 | `make macros` | the RAM macros of every unit as the wrappers map them for ASAP7, from the slang elaboration, with the bits stored against the macro bits; it fails while the block is over 400 macros or under 60 % fill (outside CI) |
 | `make mutants` | every row of the mutant table (deliberate test bugs): each test row applied to a copy and run against its test, each proof row proved in both builds, then one line of counts (rows, killed, proven equivalent, waived, not settled); it fails when any row is not settled |
 | `python3 scripts/mutants.py prove [ID ...]` | the proof rows (every enabled one, or those named) proved equivalent in both builds by Yosys `equiv_simple` and `equiv_induct` on the module of the row's file, with its submodules turned into ports, and the prover controls, killed rows that must fail the same flow |
-| `make synth-unit UNIT=<unit>`, `make synth` | hierarchical synthesis and post-synthesis timing of one unit, or of the whole design, on ASAP7 through the OpenROAD flow (outside CI, `FLOW_HOME` names the flow). `UNIT` can also name a layout leaf of `syn/leaf` (`jh_ldpc_slice`) |
-| `make pnr UNIT=<unit>` | floorplan, placement, clock tree, routing and post-route timing of one unit, then a report of DRC, open nets, cells, macros, die, utilization, and setup slack, hold slack and power at both corners, which fails when a section is missing (outside CI) |
+| `make synth-unit UNIT=<unit>`, `make synth` | hierarchical synthesis and post-synthesis timing of one unit, or of the whole design, on ASAP7 through the OpenROAD flow (outside CI, `FLOW_HOME` names the flow, `FLOW_BUILD=large` or `small` the build, large by default). `UNIT` can also name a layout leaf of `syn/leaf` (`jh_ldpc_slice`) or `jh_vit_engine`, which have no build parameter and are taken in the large build only |
+| `make pnr UNIT=<unit>` | floorplan, placement, clock tree, routing and post-route timing of one unit, then a report of DRC, open nets, cells, macros, die, utilization, and setup slack, hold slack and power at both corners, which fails on any open net, router DRC violation or negative setup or hold slack at either corner, and when a section is missing (outside CI, `FLOW_BUILD` as for synthesis) |
 
 The test command is `make lint elab test formal`. CI runs `bash .ci/run`, which installs the Python packages and runs the same targets with `COVERAGE=1`, then `make coverage` and the enabled mutants, and prints the time of each step.
 
@@ -101,7 +101,7 @@ Every figure below was printed by the test named beside it, which `make test` ru
 | Decoder model, `rs_parity` 16 against 64 at the same noise (20 sectors, sigma 0.415) | 14 of 20 against 11 of 20 converge | | `test_model_decoder.py -k short_parity` |
 | Recovery rate with the plain retry procedure of `doc/interface.rst` (retries with `combine` = 1 up to four reads, no host release), reads that lost lock kept out of the held slot by the block: first reads failing, and of those recovered by combining with erasure RS (target 90 %), with the reset `erase_cap` of 24 | at 17.37 dB, 101 of 720 first reads failed (14.0 %), 5 of them not held because they lost lock, and 100 of 101 recovered (99.0 %): 98 with two reads and 2 with three. At 17.33 dB, 102 of 530 failed (19.2 %) and 102 of 102 were recovered | at 17.60 dB, 100 of 870 first reads failed (11.5 %), 21 of them not held because they lost lock, and 99 of 100 recovered (99.0 %): 97 with two reads, 1 with three and 1 with four | `scripts/recovery_rate.py` as `make recovery-rate` runs it, model only, head a952ec0 (whose model is that of the README's head): `--lanes 8 --snr 17.37 --seed 400` on two jobs (seeds 400 to 471, 1,207 s), `--lanes 8 --snr 17.33 --seed 300` on one job (seeds 300 to 352, 1,958 s) and `--lanes 4 --snr 17.6 --seed 300` on two jobs (seeds 300 to 386, 1,803 s) |
 | Throughput at the edge of the load condition: chunks of 21 sectors at full rate, every window of three at exactly 10 outer iterations away from one sector of 12 (needs 4, 3, 3 in chunk 0 and 5, 5, 0 in chunk 1), each sector with data of its own | 42 sectors, no overrun, 42 of 42 released once and in order, equal to the model, mean window load 3.33 | same, 42 sectors, 42 of 42 in order | `make throughput` chunks 0 and 1, each run alone by the target's test command (heads 61eab89, 1990326 and e2067c9), 16 to 20 minutes a chunk on the loaded machine, about 11 of them in the search for the sectors. The 200-sector figure has not been run |
-| Throughput, scheduler timeline alone: 100,000 sectors a build at the edge of the load condition and 20,000 of the design review's patterns | No overrun and no budget stop, 1 forced stop (a sector of 12 stopped after 11 iterations, known issues) | No overrun and no budget stop, 2 forced stops (the same case) | `make throughput-model THROUGHPUT_JOBS=2` (seed 1, head 1b2b77a, whose scheduler and timeline are those of be1438d) |
+| Throughput, scheduler timeline alone: 100,000 sectors a build at the edge of the load condition and 20,000 of the design review's patterns | No overrun and no budget stop, 1 forced stop (a sector of 12 stopped after 11 iterations, known issues) | No overrun, no budget stop and no forced stop | `make throughput-model THROUGHPUT_JOBS=2` (seed 1, head 4fcb07e, whose scheduler and timeline are the present ones) |
 | Lock judgement against lost lock (written bits wrong above 4,000, or the frequency register above 400 at a missed mark), first reads of the lock-loss run | small build, 17.6 dB, seeds 1 to 5: 3 of 50 reads lost lock at gains 4 and 9 and 5 of 50 at 5 and 11, every one flagged and no locked read flagged, and none of 16 reads at +-400 ppm lost lock or was flagged (largest F of a locked read 321, largest lock mean 102 against the threshold of 128). Large build, 17.33 dB, seeds 16 to 19: 2 of 40 lost lock, both flagged, none of 8 at +-400 ppm (largest F 356, lock mean 62) | | `make lock-loss MODEL_JOBS=2 LOCK_LOSS_ARGS="--lanes 4 --snr 17.6 --gains 4,9 5,11 --seed 1 --chunks 5 --ppm 400 -400 --ppm-snr 17.6 --ppm-sectors 4"` and `LOCK_LOSS_ARGS="--lanes 8 --snr 17.33 --gains 4,9 --seed 16 --chunks 4 --ppm 400 -400 --ppm-snr 17.33 --ppm-sectors 4"` (model only, head 4964672, whose timing model is that of be1438d), reduced runs |
 | Latency, last sample of a clean sector to its last data beat (limit 1,500) | 872 clocks | 869 clocks | `latency` scenario of `make test-top-long` (`JH_TOP_SCENARIOS=latency`, head 5a3688e) |
 | CI, `.ci/run` from a clean clone with an empty HOME (aim 5,400 s on two cores, limit 7,200 s) | eight cores, with three model jobs beside it: 3,045 s, install 2 s, lint 59, elab 213, test 2,232 (8,010 s of processor time, 2,740 of them in `test_top.py`), formal 107, coverage 9 and mutants 423 (33 rows, 30 killed, 3 proven equivalent) | | head 19bfce4 (the README's head but for this file). Not measured on two cores since head a8ff900, where it took 4,312 s with a test step of 5,784 s of processor time. The test step now takes 8,010 s of processor time, so a two-core run is estimated at about 5,500 to 6,000 s, past the aim (known issues) |
@@ -155,7 +155,7 @@ Every port of a unit keeps 30 % of the period outside it. The slice has its own 
 
 `make gate` passes on both synthesized netlists, started from X: 14 checks over 132 clocks for `jh_vit_engine` and 41 checks for `jh_ldpc_slice`, whose twelve layers (2 to 69 edges, offsets 0 to 7, one layer of equal magnitudes) are compared in every lane.
 
-Layout with `make pnr UNIT=<unit>` on the stock flow with the one config and SDC, at both corners. The `jh_regs`, `jh_tr` and `jh_isched` rows were routed before the lock and split-combining change, and `jh_ldpc_slice` is unchanged by it.
+Layout with `make pnr UNIT=<unit>` on the stock flow with the one config and SDC, at both corners, in the large build. Every row below was routed with the earlier SDC, which had no clock uncertainty, no port driving cell and no output load, and with a `make pnr` that checked open nets alone. The SDC now has 62 ps of setup and 20 ps of hold uncertainty, a BUFx2 driving every input and 4 fF on every output, each with its reason in `syn/constraint.sdc`, and `make pnr` fails on any router DRC violation or negative slack. The `jh_regs`, `jh_tr` and `jh_isched` rows were also routed before the lock and split-combining change and before the present defect mends, which changed all three (known issues). `jh_ldpc_slice` is unchanged in RTL. Its re-run with the present SDC (head 1834cda) passed clock tree synthesis (658 hold buffers) and global routing with +470.5 ps of setup slack at the slow corner, and was stopped in the second detailed-routing iteration, with the machine shared with the tests, so it has no routed figure under the present SDC.
 
 | Unit | Die | Core utilization | Cells | Macros | Setup slack, slow and fast corner | Hold slack, slow and fast corner | Router DRC, open nets | Power, slow and fast corner |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -175,7 +175,7 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Item | Reason |
 | --- | --- |
 | Split merge | A split retry is merged only after its second fragment's sync result, so its merge can end up to 2,065 clocks after its last sample in the large build and 3,628 in the small one, and a combined split sector reaches the loop later than a whole one. The buffer takes both slots' layout at the request and relies on `jh_recov` raising it after the second sync. The 7-clock hold before each merge piece matched the rule on 72 split merges of `test_sbuf.py::test_sbuf_merge_split_reads` but is not proven for every stream phase |
-| Defect scenarios | The directed checks `split_short`, `gate_error_write`, `gate_error_tuser`, `desc_fifo` and `reset_outputs` and the read model scenarios `odd_parity`, `fullrate_gap`, `split_tiny`, `held_other_sector` and `lost_lock_held` of `test_top.py` fail on the present RTL in both builds, and their failing tests are strict xfail with the rule each breaks (split writes with a one-bit second fragment, write descriptors discarded by a gate error, the descriptor FIFO depth, `m_st_tdata_o` in reset, odd `rs_parity`, full-rate windows at block 0, another sector joining a held slot, and the held bit of a merged retry that lost lock) |
+| Split behind a full-rate sector | The `split_tiny` scenario of `test_top.py` (a split read with 4 bits in its first fragment, its second gate rising 32 clocks after its first, behind a whole sector at full rate) fails and is strict xfail: the split sector ends `SC_FAILED` with the lock flag set, and the early decisions differ from the model. This gate rise leaves the gate low for 9 clocks between the fragments, below the 32 clocks that the interface requires, so the scenario is outside the formatter's rule and the model's expectation there is not established. With the gate low 32 clocks the same reads pass in both builds, and `test_vit.py::test_short_fragment_after_full_rate` checks the detector side |
 | Gate judgement at the next read | `jh_recov_abort` judges a sync result that comes in the clock of the next read start in that clock, and aborts a fallen read with no sync result by then (`test_recov.py`, gaps of 1, 4 and 9 clocks), and `jh_tr` drops the blocks that reach it within `FE_LATENCY` clocks of a read start (`test_tr.py::test_tr_previous_blocks_dropped`). The read model follows both rules, and the `gate_gap`, `gate_gap_wide` and `gate_gap_mark` scenarios pass in both builds. `rd_aborted_o` now has a combinational path (an add and a compare) from the sync result into the scheduler's row update in the rise clock, which has not been through synthesis. A read whose gate falls before its search window opens, with the next gate 1 to 3 clocks later, is now `SC_ABORTED` rather than `SC_SYNC_MISSED`, and no top-level scenario has that case |
 | Event clocks | The register scoreboard clears every status record's events with a W1C in the clock after its transfer and checks them there, except the first record and the `SC_FLUSHED` record. The specification states no earliest clock for the per-record events, and no clock for `EV_WRITE_DONE`, `EV_UNDERRUN` and `EV_WRITE_ERROR` against `fmt_status_valid_o`, `EV_GATE_ERROR` against the gate rise or the `EV_SECDED_*` events |
 | Decoder memory | 749 kbit against about 710 kbit in the plan, after the decoder's own L_s store (212 kbit) was replaced by a second L_s read of the buffer at each column's last touch. A first-touch read that would meet such a read waits and counts as a stall, but the generated schedule never brings the two together, so no test reaches that wait |
@@ -183,15 +183,21 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Fixed-point loss | The full run (3,000 sectors at each of 17.3 to 17.7 dB) was not made. A reduced run of 20 sectors at each of 17.2, 17.4 and 17.6 dB (`make fixed-point-loss MODEL_JOBS=1 FIXED_POINT_ARGS="--sectors 20 --chunk-sectors 10 --snr 17.2 17.4 17.6"`, head 827b0c7, seeds 1 and 2) gave failure rates of 60, 10 and 0 % in fixed point against 55, 5 and 0 % in floating point. These points do not resolve the 1 % failure rate of the target, so the target is not measured |
 | Recovery rate | The SNR of each build was set from earlier scans rather than found by the run's own scan, so the failure rates are 14.0 % (large, 17.37 dB) and 11.5 % (small, 17.6 dB) against one in ten. One sector of each build's 100 was not recovered (large seed 409 sector 1, small seed 351 sector 6). The read model takes about 2.6 s of processor time a sector at 17.4 dB with the front ends of 20 sectors read at once (`scripts/fixed_point_loss.py --batch`), and the loop and the re-reads still read one sector at a time |
 | Lock monitor | In every model run so far the frequency limit judged the reads that lost lock, and the mean-error rule never fired first. The rule has been checked on the unit-test split reads but not on split reads of the read model at the failure SNR, and the lock-loss figures come from reduced runs (Measured results). A reset limit of 768 left reads that slip a bit cell unflagged at F of 635 to 702, so the limit stays at 512 |
-| Throughput at the edge of the load condition | The younger sector of the active pair now keeps the full budget, which removed every budget stop of `make throughput-model`, but three sectors of 12 in 240,000 were still forced to stop after 11 iterations (large edge chunk 144, small edge chunk 49), because each waits about a gate period to join the pair behind a 7 and a 3 and then runs beside the 7. A solo mode for the older sector in the timeline left one such stop in the large build and was not built. `make throughput` has run chunks 0 and 1 of each build (42 sectors) on earlier heads against the 200 a build of the target |
+| Throughput at the edge of the load condition | The scheduler now runs the older sector's decoder pass alone when that brings it to its need before the deadline (`doc/scheduler.rst`, Running alone), so the needs 10 0 0 7 V 0 7 2 1 7 2 (V = 12 large, 11 small) reach every count (`test_isched.py::test_heavy_behind_seven`). One sector of 12 in 120,000 of the large build is still forced to stop after 11 iterations in `make throughput-model` (edge chunk 144, needs ... 3 7 0 3 12 0 3 7 ...), and the small build has none. The rule's thresholds (from the eighth decoder pass, after two passes of the younger sector, and the load condition's bound of 7 beside a sector of 12) were found with the timeline model, not derived, and streams whose windows average under the condition without repeating still give a few stops. The hold decision puts small constant multiplies, adds and compares in series in one clock and has not been through synthesis. `make throughput` has run chunks 0 and 1 of each build (42 sectors) on earlier heads against the 200 a build of the target |
 | `slot_fill` scenario | With the full budget for the younger sector of the active pair, the six stuck sectors of `slot_fill` keep every slot, and the oldest is forced to stop after 10 iterations instead of reaching its budget of 12 as the last slot fills. `test_model_scenarios.py::test_slot_fill` is a strict xfail until the scenario's gate rise is found again, and the top-level `slot_fill` run has not been repeated under the new rule |
 | 5,000-sector overload | `make overload` is built (`doc/verification.rst`), but 9 chunks of 21 sectors a build ran on head 35266d6, 189 sectors in each build against 5,000, so its total test fails on the sector count. In those chunks (17.32 to 17.70 dB, every window of three over the load condition) every chunk passed, the RTL and the model gave the same code and data for every sector, 86 (large) and 50 (small) sectors ended `SC_OK`, and none of them was delivered with data that differ from the data written, in the RTL or in the model. The 4,811 sectors a build that are left are about 230 chunks, which took 3 to 11 minutes each with two jobs on the shared machine. Most sectors end `SC_FAILED` under this load, because the scheduler halves budgets and stops older sectors early (113 and 123 forced stops), so fewer than half the sectors reach the check of good data. No overrun occurred, so those chunks do not cover the overrun path. The mixed chunks from 256 on do: chunk 256 ended 13 of 21 sectors `SC_OK` with 5 overruns in the large build, the RTL equal to the model (head 1990326) |
 | Testbench length | The ADC model (`dv/tb/top/tb_adc_model.sv`) streams `wave.bin` through a 2^22-point ring and the expected results are loaded one read at a time, so a scenario is limited to 256 reads (the 8-bit tag), about 1.15 M clocks at full rate in the large build, and `wave.bin` must stay under 2 GB for the seek offset. `test_model_scenarios.py` still checks the former 2^25-point waveform limit |
 | Viterbi whitening | The lag-5 and lag-6 terms are left out to stay at 16 states |
 | Whole-design synthesis | `make synth` passes the flow's canonicalize step, but the whole design has not finished synthesis on this machine, flat or hierarchical |
 | Timing of units | `jh_vit` now has a figure (above), from its fourth attempt, which ran with the machine's memory free; the early-decision stage takes 86,800 um2 of its 187,972 um2 and the eight window engines about 9,200 um2 each. `jh_siso`, `jh_fe`, `jh_rsdec` and `jh_wenc` were synthesized on the present RTL (head ba256a9), one after the other on two cores, in 11 to 24 min each, and meet setup and hold at both corners. `jh_sbuf` has not been synthesized on the present RTL (its run on the same head was still in synthesis after 1 h 12 min and was stopped to leave the machine to the CI check), and `jh_recov`'s figure is from a flat run of an earlier head, so the table above is not yet one head's for every unit, and no whole-block timing table exists. `jh_ldpc` on head 06f4225, with its L_s store gone, has one failing path group: the stored column's index (`post_write_column`) drives an unbuffered inverter with a fanout of 78 (2,340 ps) into the decode that clears each column's busy flag, so every busy flag misses by up to 437.1 ps. The decode is now registered a clock ahead of the store (`jh_ldpc_pass.sv`, checked against the old form by an assertion in every decoder test), and the decoder meets the clock with +669.2 ps (above). Its worst path now ends at the posterior store's register-file macros. The fast corner's -1.5 ps hold is before any hold repair, which synthesis does not do. The record-RAM address copies brought the former -3,290 ps path within the clock |
-| Layout | `jh_regs`, `jh_tr` and `jh_isched` are routed on the present RTL with no DRC and setup and hold met at both corners (above). `jh_recov` has no routed figure. Its third layout, on the present RTL, passed global routing and was in its first detailed-routing iteration when this was written. The second had stopped in global routing with 20,588 overflows in one corner of the die, where the placer had put 602 of the 1,732 pins of `psets_i`. `syn/io_jh_recov.tcl` now places the four parameter sets on the top and bottom edges in field order, the four copies of each bit side by side, and the overflow is gone. Each detailed router needs 8 to 11 GB, so two routers and CI fill this machine. The large units (`jh_siso`, `jh_ldpc`, `jh_sbuf`, `jh_vit`, `jh_rsdec`, `jh_fe`, `jh_wenc`) are not routed. Of their two replicated leaves, `jh_ldpc_slice` is routed with no DRC and setup and hold met at both corners (above), on its third run. The first `make pnr UNIT=jh_ldpc_slice SYNTH_CORES=2` stopped in clock tree synthesis: hold repair found 2,281 endpoints with hold violations (worst -268.7 ps, total -155,520 ps), inserted 6,578 hold buffers and stopped at the flow's buffer limit with -133.5 ps left, because the 40 ps minimum input delay was counted from an ideal clock edge while the slice's own flops see the whole insertion delay of its tree. With the insertion of the driving flops counted (above), hold repair inserted 399 buffers and clock tree synthesis passed. `jh_vit_engine` (75,344 cells, above the 40,000 a layout here allows) is synthesized and passes `make gate` on the synthesized netlist, but has no routed figure. The first `jh_vit_engine` layout met the same hold problem (7,170 endpoints, worst -356.1 ps) and was stopped in clock tree synthesis. The second, with the new budget (`make pnr UNIT=jh_vit_engine SYNTH_CORES=2`, head 311e590, whose engine RTL is the present one), passed clock tree synthesis (3,941 hold endpoints repaired with 4,410 buffers, then none left) and global routing with +560.9 ps of setup slack at the slow corner, and was stopped 18 minutes into the first detailed-routing iteration, at 30 % with 4,688 violations and 15.1 GB, because the router's memory was still climbing and the machine was needed for the tests. On this machine the engine has no routed figure after two attempts |
-| Module size | `jh_sbuf_slot.sv` is still past the split size at 683 lines with its comments, after the hard path's write-back and line pairing were moved to `jh_sbuf_pair.sv` (190 lines). The front end's write side (sample and hard writes and the framing of the stored read, about 220 lines) is the next boundary, but its ports would carry the layout of every slot. `jh_sbuf_llr.sv` (668), `jh_isched.sv` (666), `jh_wenc.sv` (656), `jh_rsdec_stream.sv` (639) and `jh_ldpc_erase.sv` (630) are near or just past it |
+| Logic not yet synthesized | The present defect mends add logic that has not been through synthesis: the 2-bit stream tag, the held stream and the sample-filter mux in front of the matched filter's multiplier, and the engines' pending start in `jh_vit`; the running-alone decision of `jh_isched_loop`; the per-slot LBA store (about 430 flops) and a 48-bit LBA compare beside the FIR compare at the gate rise in `jh_recov_combine`; the write queue of eight descriptors in `jh_wenc`, which also copies what the descriptor FIFO of `jh_recov` holds (about 57 bits by 8, a saving left for later); and the second-fragment loop start of `jh_tr` |
+| Viterbi engine capacity | A window whose engine is still busy with the previous read's last window waits for it, so its final decisions leave D clocks late (`doc/detector.rst`, Reads at full rate). D is 0 with the reset parameter set and at most 3 clocks with the window at block 0 and the gate low 12 clocks. Reads that keep their gate high to within a few clocks of the next rise, open their window at block 0 and are spaced at a count of clocks that is not a multiple of 64 / L can add a few clocks to D at every read. Past about 15 (large) or 30 (small) clocks a stream would overwrite metrics that a waiting engine still needs, which the assertion `a_pending_overrun` reports. Found by reasoning, with no test that runs that many reads, and it needs more engine capacity or a shorter last window. The read model does not add D to the syndrome time |
+| Write of a first fragment cut short | A split write whose first fragment's gate falls before its split bit keeps the feed's position, so the second fragment would write the wrong bits with `SC_WRITTEN`. The interface does not cover a first fragment that ends early, and no test drives it. Found by reading |
+| Second fragment under an asperity | The second fragment now tracks within 3.2 to 13.1 PI steps at 64 to 255 preamble bits and up to 400 ppm (`test_tr.py::test_tr_split_tracks_offsets`). Under asperity flags the loop coasts on a frequency register that ripples about its mean (25 to 85 where 39 is needed, small build, 300 ppm), so a coast of 125 clocks can drift 22 to 26 PI steps, for first fragments and whole reads alike. The model test of a split sector with an asperity in its second fragment reads at 300 ppm, because at 400 ppm the small build's split read ends 33 PI steps off the whole read. A 400-bit asperity of 41 ADC steps 8,400 bits into the second fragment of a sector split at 19,000 fails the sector, but the whole sector with the asperity on the same written bits fails the same way, so that loss is of the burst and not of the split |
+| Tag order after a rearm | `jh_rsdec` restarts its tag-order assertion on the `CTRL.REARM` pulse itself, so a rearm written while armed, which restarts nothing, lets one backward tag step go unchecked |
+| `held` of a read that arrives clean | A combining read that is not merged, arrives clean and then fails its CRC could be reported with `held` = 1 if a later sector's failed read is held in a slot of its number before its result. Found by reading, with no test |
+| Layout | No unit has a routed figure under the present SDC and the present RTL. `jh_regs` (the `rs_parity` rule), `jh_tr` (second fragment), `jh_isched` (running alone) and `jh_recov` (write discard, FIFO, join by sector) have changed since their layouts, and the `jh_vit_engine` netlist is stale since its stream tag widened to 2 bits. A `jh_regs` layout on the present RTL and SDC was started and stopped in placement to leave the machine to the tests. Earlier figures, with the earlier SDC and RTL: `jh_regs`, `jh_tr` and `jh_isched` routed with no DRC and setup and hold met at both corners (above). `jh_recov` has no routed figure. Its third layout, on the present RTL, passed global routing and was in its first detailed-routing iteration when this was written. The second had stopped in global routing with 20,588 overflows in one corner of the die, where the placer had put 602 of the 1,732 pins of `psets_i`. `syn/io_jh_recov.tcl` now places the four parameter sets on the top and bottom edges in field order, the four copies of each bit side by side, and the overflow is gone. Each detailed router needs 8 to 11 GB, so two routers and CI fill this machine. The large units (`jh_siso`, `jh_ldpc`, `jh_sbuf`, `jh_vit`, `jh_rsdec`, `jh_fe`, `jh_wenc`) are not routed. Of their two replicated leaves, `jh_ldpc_slice` is routed with no DRC and setup and hold met at both corners (above), on its third run. The first `make pnr UNIT=jh_ldpc_slice SYNTH_CORES=2` stopped in clock tree synthesis: hold repair found 2,281 endpoints with hold violations (worst -268.7 ps, total -155,520 ps), inserted 6,578 hold buffers and stopped at the flow's buffer limit with -133.5 ps left, because the 40 ps minimum input delay was counted from an ideal clock edge while the slice's own flops see the whole insertion delay of its tree. With the insertion of the driving flops counted (above), hold repair inserted 399 buffers and clock tree synthesis passed. `jh_vit_engine` (75,344 cells, above the 40,000 a layout here allows) is synthesized and passes `make gate` on the synthesized netlist, but has no routed figure. The first `jh_vit_engine` layout met the same hold problem (7,170 endpoints, worst -356.1 ps) and was stopped in clock tree synthesis. The second, with the new budget (`make pnr UNIT=jh_vit_engine SYNTH_CORES=2`, head 311e590, whose engine RTL is the present one), passed clock tree synthesis (3,941 hold endpoints repaired with 4,410 buffers, then none left) and global routing with +560.9 ps of setup slack at the slow corner, and was stopped 18 minutes into the first detailed-routing iteration, at 30 % with 4,688 violations and 15.1 GB, because the router's memory was still climbing and the machine was needed for the tests. On this machine the engine has no routed figure after two attempts |
+| Module size | `jh_sbuf_slot.sv` is still past the split size at 683 lines with its comments, after the hard path's write-back and line pairing were moved to `jh_sbuf_pair.sv` (190 lines). The front end's write side (sample and hard writes and the framing of the stored read, about 220 lines) is the next boundary, but its ports would carry the layout of every slot. `jh_sbuf_llr.sv` (743), `jh_wenc.sv` (689), `jh_isched.sv` (682), `jh_tr.sv` (663), `jh_rsdec_stream.sv` (651), `jh_ldpc_erase.sv` (629) and `jh_vit.sv` (612) are near or just past it, counted with their comments |
 | Proof harnesses | The formal harnesses of the scheduler and the decoder read internal registers by name, and the decoder's hard-codes the proof core's pipeline depths. The scheduler's release-bound invariants are written for the proof build's budget of 2 iterations and its stand-in timing, so a change to the loop's phase timing or to the harness must update them |
 | LDPC code | The parity inverse has 50 circulant terms against a floor of 18, and the in-row proximity cycles that in-order filling creates are not reduced. A second search was tried and not taken: its best parity part had 48 terms, and its shifts lowered the proximity 4-cycles from 3,272,542 to 3,271,986 but raised the 6-cycles from 116,736 to 122,880 and the cross-row proximity cycles from 1,053 to 1,315. The in-row cycles come from in-order filling and cannot be removed by shifts, only by interleaving the written order inside each group |
 | Mutants | `dv/mutants.tsv` has 33 rows: 30 test rows and 3 proof rows (M016, M025, M027), and none is waived. The whole table ran on head a8ff900 in 875 s on two cores: `mutants: 33 rows, 30 killed, 3 proven equivalent, 0 waived, 0 not settled`, with the prover controls M032 and M007 rejected. The prover control runs in the large build only, and it is a killed row near the proof row rather than a wrong variant of the proof row's own line. `mutants.py check --follow` takes the nearest line with the old text, which can be the wrong one where a line repeats (`if (!rst_ni) begin`), so a followed row must be checked by eye |
