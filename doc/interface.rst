@@ -1437,8 +1437,8 @@ Combining
 When a read with ``combine`` = 1 fails, its slot is held for combining instead
 of being freed. Its formatter result has ``held`` = 1 only when the slot is
 still held in the clock of that result, so a ``RELEASE_HELD`` that frees it
-earlier gives ``held`` = 0. At most one slot is held. A later read with ``combine`` = 1 lands in a free slot like any read,
-and once its data origin is known it is merged into the held slot, and the
+earlier gives ``held`` = 0. At most one slot is held. A later read with
+``combine`` = 1 lands in a free slot like any read, and once its data origin is known it is merged into the held slot, and the
 combined sector is decoded with ``reads`` one higher. The SISO weights each
 error event's energy and bias terms by the read counts of the bits the event
 covers, and leaves filter taps and prior costs unscaled. The held slot is
