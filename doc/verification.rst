@@ -1122,20 +1122,13 @@ Open cases
 
 These cases have a test that still fails, marked xfail:
 
-* the defect scenarios of ``test_top.py``, whose failing tests are strict
-  xfail with the rule they break: the directed checks ``split_short`` (split
-  write with a one-bit second fragment), ``gate_error_write`` and
-  ``gate_error_tuser`` (write descriptors discarded by a gate error),
-  ``desc_fifo`` (eight descriptors of either op) and ``reset_outputs``
-  (``m_st_tdata_o`` in reset), and the read model scenarios ``odd_parity``
-  (``rs_parity`` 41 written and read back), ``fullrate_gap`` (gates low 12
-  clocks at full rate with the window at block 0), ``split_tiny`` (a split
-  with 4 bits in its first fragment behind a full-rate sector),
-  ``held_other_sector`` (another sector's read after a held slot was left by
-  four reads) and ``lost_lock_held`` (the held bit of a merged retry that lost
-  lock),
-* three sectors of 12 forced to stop after 11 iterations in 240,000 sectors at
-  the edge of the load condition, for which ``make throughput-model`` fails.
+* the ``split_tiny`` scenario of ``test_top.py`` (a split read with 4 bits in
+  its first fragment and its gate low 9 clocks between the fragments, behind a
+  full-rate sector), strict xfail in ``test_top``, the trace and the
+  statistics,
+* one sector of 12 forced to stop after 11 iterations in 120,000 sectors of the
+  large build at the edge of the load condition, for which
+  ``make throughput-model`` fails.
 
 The total test of ``make overload`` fails on its sector count, because 189
 sectors of each build have run on one commit against the 5,000 it needs.

@@ -1264,8 +1264,8 @@ def defect_scenario(name, lanes, period, first, read_set):
                               0x9C2, None)]
     elif name == "held_other_sector":
         # Sector A fails, is held and joined by two retries, and its fourth read finds no mark.
-        # B is another sector with combine set, which the spec decodes from its own samples, so
-        # the model reads it as a read that joins nothing.
+        # B is another sector with combine set, which releases A's slot and is decoded from its
+        # own samples.
         spacing = COMBINE_SPACING * period
         settings["psets"] = {COMBINE_SET: combine_pset()}
         reads = []
@@ -1274,8 +1274,7 @@ def defect_scenario(name, lanes, period, first, read_set):
         unmarked = {"combine": 1, "again": 0, "damage_primary": MARK_DAMAGE_BITS,
                     "damage_secondary": MARK_DAMAGE_BITS}
         reads.append(("random", COMBINE_SET, rise, 0x9D0, None, unmarked))
-        reads.append(("random", COMBINE_SET, rise + spacing, 0x9D1, ALONE_SNR,
-                      {"combine_bit": 1}))
+        reads.append(("random", COMBINE_SET, rise + spacing, 0x9D1, ALONE_SNR, {"combine": 1}))
         settings["reads"] = reads
     elif name == "lost_lock_held":
         # A is held. The stream is held back while R, a merged retry that loses lock, releases

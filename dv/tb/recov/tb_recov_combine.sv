@@ -24,6 +24,8 @@ module tb_recov_combine;
   logic             fmt_status_valid;
   jh_fmt_status_t   fmt_status;
   logic             wdesc_valid;
+  logic             wr_fragment;
+  logic             wr_discard;
   jh_write_sector_t wdesc;
   logic             wr_start;
   jh_tag_t          wr_tag;
@@ -69,9 +71,10 @@ module tb_recov_combine;
       .fmt_status_valid_o (fmt_status_valid),
       .fmt_status_o       (fmt_status),
       .wdesc_valid_o      (wdesc_valid),
-      .wdesc_ready_i      (1'b1),
       .wdesc_o            (wdesc),
       .wr_start_o         (wr_start),
+      .wr_fragment_o      (wr_fragment),
+      .wr_discard_o       (wr_discard),
       .wr_tag_o           (wr_tag),
       .wr_gate_o          (wr_gate_out),
       .wr_done_valid_i    (1'b0),

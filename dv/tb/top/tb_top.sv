@@ -679,6 +679,7 @@ module tb_top
   int trace_fd;
   int gate_read = -1;
   int window_read = -1;
+  int window_queued = -1;
   int hard_seen[MAX_READS];
   int hard_bad[MAX_READS];
   int hard_first_bad[MAX_READS];
@@ -722,8 +723,11 @@ module tb_top
       // Decisions of the window that belongs to each read
       if (u_dut.u_vit.eq_valid_i && u_dut.u_vit.window_start_i) begin
         window_read = gate_read;
-        if (window_reads.size() == 0 || window_reads[$] != window_read)
+        // Queue each read once, since a split read opens a window for each fragment
+        if (window_read != window_queued) begin
           window_reads.push_back(window_read);
+          window_queued = window_read;
+        end
         $fwrite(trace_fd, "W %0d %0d\n", now, window_read);
       end
       if (u_dut.u_vit.early_valid_o && window_read >= 0 && window_read < int'(read_count)) begin
@@ -994,7 +998,8 @@ module tb_top
     apb_access(1'b0, 12'h201, '0, 4'h0, data, error);
     check(error, "unaligned read gives PSLVERR");
 
-    // Program the scenario's sets and commit them together
+    // Program the scenario's sets and commit them together, reading back the active copies
+    // with rs_parity under its rule
     apb_write(REG_IRQ_ENABLE, 32'((1 << EVENTS) - 1));
     for (int k = 0; k < pset_count; k++) begin
       for (int w = 0; w < PSET_WORDS; w++)
@@ -1008,7 +1013,7 @@ module tb_top
     for (int k = 0; k < pset_count; k++) begin
       for (int w = 0; w < PSET_WORDS; w++) begin
         apb_expect(REG_PSET_ACTIVE + 12'(128 * pset_index[k] + 4 * w), 32'hFFFF_FFFF,
-                   pset_words[k][w], $sformatf(
+                   active_word(w, pset_words[k][w]), $sformatf(
                    "PSET_ACTIVE[%0d] word %0d after commit", pset_index[k], w));
       end
     end
@@ -1276,6 +1281,16 @@ module tb_top
     u_read_sink.ready_percent = 70;
     u_status_sink.ready_percent = 70;
   endtask
+
+  // Give a shadow word as the active copy holds it, rs_parity as min(rs_parity & ~1, 64)
+  function automatic logic [31:0] active_word(int unsigned index, logic [31:0] word);
+    logic [6:0] parity;
+    active_word = word;
+    if (index == 8) begin
+      parity = word[14:8] & 7'h7E;
+      active_word[14:8] = (parity > 7'd64) ? 7'd64 : parity;
+    end
+  endfunction
 
   // Compare STATUS.HELD with the model
   task automatic check_held_slot(input bit expected, input string name);

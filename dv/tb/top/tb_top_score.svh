@@ -539,7 +539,7 @@
     if (32'(p.max_iterations) != 32'(w[7][23:20])) out = {out, " max_iterations"};
     if (32'(p.stall_iterations) != 32'(w[7][27:24])) out = {out, " stall_iterations"};
     if (32'(p.event_enable) != 32'(w[8][7:0])) out = {out, " event_enable"};
-    if (32'(p.rs_parity) != 32'(w[8][14:8])) out = {out, " rs_parity"};
+    if (32'(p.rs_parity) != ((active_word(8, w[8]) >> 8) & 32'h7F)) out = {out, " rs_parity"};
     if (32'(p.erase_policy) != 32'(w[8][17:16])) out = {out, " erase_policy"};
     if (32'(p.erase_cap) != 32'(w[8][30:24])) out = {out, " erase_cap"};
     for (int i = 0; i < EVENT_FILTERS; i++) begin
@@ -634,7 +634,7 @@
                 "set %0d copied once after read 0 left (%0d copies, %0d clocks after)", set,
                 commit_copies[set] - copies, waited));
     apb_read(REG_PSET_ACTIVE + 12'(128 * set + 4 * 8), data);
-    score_check("commit", data == (original ^ 32'h0000_1000), $sformatf(
+    score_check("commit", data == active_word(8, original ^ 32'h0000_1000), $sformatf(
                 "PSET_ACTIVE[%0d] word 8 reads the new value 0x%08h", set, data));
 
     // Put the set back before the next read of it starts
@@ -642,7 +642,7 @@
     apb_write(REG_COMMIT, 32'(1) << set);
     wait_commit_done(set, 30000, waited);
     apb_read(REG_PSET_ACTIVE + 12'(128 * set + 4 * 8), data);
-    score_check("commit", data == original, $sformatf(
+    score_check("commit", data == active_word(8, original), $sformatf(
                 "set %0d restored before its next read (0x%08h, gates risen %0d)", set, data,
                 gates_risen));
     score_value("commit.restored_before_gate", gates_risen);
