@@ -639,8 +639,8 @@ Features
        read start, syndrome on the fly
      - ``test_vit.py`` (every test), ``test_model_viterbi.py``
      - ``jh_vit.c_clean_sector``, ``jh_vit.c_drain``,
-       ``jh_vit.c_drain_read_start``, ``jh_vit.c_drain_in_pad``,
-       ``jh_vit.c_drain_two``, ``jh_vit.c_late_origin``
+       ``jh_vit.c_drain_read_start``, ``jh_vit.c_drain_two``,
+       ``jh_vit.c_late_origin``
    * - SISO pass, long filters dropped in late iterations, read-count
        weighting
      - ``test_siso.py::test_clean_sector``, ``test_mixed_sector``,

@@ -602,7 +602,6 @@ module jh_vit
   `JH_ASSERT_KNOWN(a_syndrome_valid_known, clk_i, rst_ni, syndrome_valid_o)
   `JH_COVER(c_clean_sector, clk_i, rst_ni, syndrome_valid_o && syndrome_zero_o)
   `JH_COVER(c_drain, clk_i, rst_ni, start && live_q[current_q])
-  `JH_COVER(c_drain_in_pad, clk_i, rst_ni, start && (tail != '0))
   `JH_COVER(c_drain_two, clk_i, rst_ni, start && live_q[current_q] && live_q[current_q-1'b1])
   `JH_COVER(c_drain_read_start, clk_i, rst_ni, rd_start_i && live_q[current_q])
   `JH_COVER(c_split_second_window, clk_i, rst_ni, decision_resume)

@@ -65,9 +65,12 @@ module jh_ldpc_dec_proof
     end
   end
 
-  // Answer every buffer read two clocks later
+  // Answer every buffer read two clocks later, dropping the answers in flight on a flush as
+  // the sample buffer does
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      read_pipe_q <= '0;
+    end else if (flush_i) begin
       read_pipe_q <= '0;
     end else begin
       read_pipe_q <= {read_pipe_q[0], read};

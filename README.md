@@ -104,7 +104,7 @@ Every figure below was printed by the test named beside it, which `make test` ru
 | Throughput, scheduler timeline alone: 100,000 sectors a build at the edge of the load condition and 20,000 of the design review's patterns | No overrun and no budget stop, 1 forced stop (a sector of 12 stopped after 11 iterations, known issues) | No overrun, no budget stop and no forced stop | `make throughput-model THROUGHPUT_JOBS=2` (seed 1, head 4fcb07e, whose scheduler and timeline are the present ones) |
 | Lock judgement against lost lock (written bits wrong above 4,000, or the frequency register above 400 at a missed mark), first reads of the lock-loss run | small build, 17.6 dB, seeds 1 to 5: 3 of 50 reads lost lock at gains 4 and 9 and 5 of 50 at 5 and 11, every one flagged and no locked read flagged, and none of 16 reads at +-400 ppm lost lock or was flagged (largest F of a locked read 321, largest lock mean 102 against the threshold of 128). Large build, 17.33 dB, seeds 16 to 19: 2 of 40 lost lock, both flagged, none of 8 at +-400 ppm (largest F 356, lock mean 62) | | `make lock-loss MODEL_JOBS=2 LOCK_LOSS_ARGS="--lanes 4 --snr 17.6 --gains 4,9 5,11 --seed 1 --chunks 5 --ppm 400 -400 --ppm-snr 17.6 --ppm-sectors 4"` and `LOCK_LOSS_ARGS="--lanes 8 --snr 17.33 --gains 4,9 --seed 16 --chunks 4 --ppm 400 -400 --ppm-snr 17.33 --ppm-sectors 4"` (model only, head 4964672, whose timing model is that of be1438d), reduced runs |
 | Latency, last sample of a clean sector to its last data beat (limit 1,500) | 872 clocks | 869 clocks | `latency` scenario of `make test-top-long` (`JH_TOP_SCENARIOS=latency`, head 5a3688e) |
-| CI, `.ci/run` from a clean clone with an empty HOME (aim 5,400 s on two cores, limit 7,200 s) | eight cores, with three model jobs beside it: 3,045 s, install 2 s, lint 59, elab 213, test 2,232 (8,010 s of processor time, 2,740 of them in `test_top.py`), formal 107, coverage 9 and mutants 423 (33 rows, 30 killed, 3 proven equivalent) | | head 19bfce4 (the README's head but for this file). Not measured on two cores since head a8ff900, where it took 4,312 s with a test step of 5,784 s of processor time. The test step now takes 8,010 s of processor time, so a two-core run is estimated at about 5,500 to 6,000 s, past the aim (known issues) |
+| CI, `.ci/run` from a clean clone with an empty HOME (aim 5,400 s on two cores, limit 7,200 s) | two cores (`taskset -c 0,1`) on a machine loaded with other builds and a layout run (load 9 to 18 on eight cores): lint 131 s, elab 311 s, test 6,690 s (7,701 s of processor time, 2,670 of them in `test_top.py` and 1,571 in `test_sbuf.py`), formal 140 s, coverage met, and the mutants step stopped after 19 of 33 rows, so about 7,300 s before the mutants, past the aim (known issues). Eight cores, with other tests beside it: the test step took 1,968 s | | two cores on head c671f5e, eight cores on head 6ea76d2 |
 | RTL coverage, Verilator line and branch points, both builds together (target 90 %), and the test plan's cover points | 99.0 % of 7,429 lines, 98.8 % of 8,891 branches, 115 of 115 cover points hit (110 of them named in the test plan) | | `make test COVERAGE=1` with `make formal COVERAGE=1`, then `make coverage`, in the `.ci/run` of head 19bfce4 (lowest unit: jh_vit 97.3 % and 97.1 %) |
 
 Front-end and timing figures for asperity runs and split reads are in `doc/front_end.rst`.
@@ -191,6 +191,7 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Whole-design synthesis | `make synth` passes the flow's canonicalize step, but the whole design has not finished synthesis on this machine, flat or hierarchical |
 | Timing of units | `jh_vit` now has a figure (above), from its fourth attempt, which ran with the machine's memory free; the early-decision stage takes 86,800 um2 of its 187,972 um2 and the eight window engines about 9,200 um2 each. `jh_siso`, `jh_fe`, `jh_rsdec` and `jh_wenc` were synthesized on the present RTL (head ba256a9), one after the other on two cores, in 11 to 24 min each, and meet setup and hold at both corners. `jh_sbuf` has not been synthesized on the present RTL (its run on the same head was still in synthesis after 1 h 12 min and was stopped to leave the machine to the CI check), and `jh_recov`'s figure is from a flat run of an earlier head, so the table above is not yet one head's for every unit, and no whole-block timing table exists. `jh_ldpc` on head 06f4225, with its L_s store gone, has one failing path group: the stored column's index (`post_write_column`) drives an unbuffered inverter with a fanout of 78 (2,340 ps) into the decode that clears each column's busy flag, so every busy flag misses by up to 437.1 ps. The decode is now registered a clock ahead of the store (`jh_ldpc_pass.sv`, checked against the old form by an assertion in every decoder test), and the decoder meets the clock with +669.2 ps (above). Its worst path now ends at the posterior store's register-file macros. The fast corner's -1.5 ps hold is before any hold repair, which synthesis does not do. The record-RAM address copies brought the former -3,290 ps path within the clock |
 | Logic not yet synthesized | The present defect mends add logic that has not been through synthesis: the 2-bit stream tag, the held stream and the sample-filter mux in front of the matched filter's multiplier, and the engines' pending start in `jh_vit`; the running-alone decision of `jh_isched_loop`; the per-slot LBA store (about 430 flops) and a 48-bit LBA compare beside the FIR compare at the gate rise in `jh_recov_combine`; the write queue of eight descriptors in `jh_wenc`, which also copies what the descriptor FIFO of `jh_recov` holds (about 57 bits by 8, a saving left for later); and the second-fragment loop start of `jh_tr` |
+| Window start inside the pad | No test starts a Viterbi window while the previous stream's matched-filter pad is still being computed (the first few clocks after a stream ends), so that case of the drain has no cover point and is not exercised. |
 | Viterbi engine capacity | A window whose engine is still busy with the previous read's last window waits for it, so its final decisions leave D clocks late (`doc/detector.rst`, Reads at full rate). D is 0 with the reset parameter set and at most 3 clocks with the window at block 0 and the gate low 12 clocks. Reads that keep their gate high to within a few clocks of the next rise, open their window at block 0 and are spaced at a count of clocks that is not a multiple of 64 / L can add a few clocks to D at every read. Past about 15 (large) or 30 (small) clocks a stream would overwrite metrics that a waiting engine still needs, which the assertion `a_pending_overrun` reports. Found by reasoning, with no test that runs that many reads, and it needs more engine capacity or a shorter last window. The read model does not add D to the syndrome time |
 | Write of a first fragment cut short | A split write whose first fragment's gate falls before its split bit keeps the feed's position, so the second fragment would write the wrong bits with `SC_WRITTEN`. The interface does not cover a first fragment that ends early, and no test drives it. Found by reading |
 | Second fragment under an asperity | The second fragment now tracks within 3.2 to 13.1 PI steps at 64 to 255 preamble bits and up to 400 ppm (`test_tr.py::test_tr_split_tracks_offsets`). Under asperity flags the loop coasts on a frequency register that ripples about its mean (25 to 85 where 39 is needed, small build, 300 ppm), so a coast of 125 clocks can drift 22 to 26 PI steps, for first fragments and whole reads alike. The model test of a split sector with an asperity in its second fragment reads at 300 ppm, because at 400 ppm the small build's split read ends 33 PI steps off the whole read. A 400-bit asperity of 41 ADC steps 8,400 bits into the second fragment of a sector split at 19,000 fails the sector, but the whole sector with the asperity on the same written bits fails the same way, so that loss is of the burst and not of the split |
@@ -202,6 +203,6 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | LDPC code | The parity inverse has 50 circulant terms against a floor of 18, and the in-row proximity cycles that in-order filling creates are not reduced. A second search was tried and not taken: its best parity part had 48 terms, and its shifts lowered the proximity 4-cycles from 3,272,542 to 3,271,986 but raised the 6-cycles from 116,736 to 122,880 and the cross-row proximity cycles from 1,053 to 1,315. The in-row cycles come from in-order filling and cannot be removed by shifts, only by interleaving the written order inside each group |
 | Mutants | `dv/mutants.tsv` has 33 rows: 30 test rows and 3 proof rows (M016, M025, M027), and none is waived. The whole table ran on head a8ff900 in 875 s on two cores: `mutants: 33 rows, 30 killed, 3 proven equivalent, 0 waived, 0 not settled`, with the prover controls M032 and M007 rejected. The prover control runs in the large build only, and it is a killed row near the proof row rather than a wrong variant of the proof row's own line. `mutants.py check --follow` takes the nearest line with the old text, which can be the wrong one where a line repeats (`if (!rst_ni) begin`), so a followed row must be checked by eye |
 | Elaboration check | Yosys with slang reports no latch for an `always_comb` block with a missing default (only an `always @*` or `always_latch` block), and ties a variable with no driver to x instead of reporting it, so `make elab` misses both. Verilator's `-Wall` lint reports the first |
-| CI time | `.ci/run` has not been measured on two cores since the lock and split-combining change. Its test step grew from 5,784 to 8,010 s of processor time (the small build's SECDED runs now iterate, and the buffer, scheduler and recovery tests grew), which puts a two-core run at about 5,500 to 6,000 s by estimate, past the aim of 5,400 s and inside the limit of 7,200 s. `test_top.py` (2,740 s) and `test_sbuf.py` (1,596 s) are the largest |
+| CI time | On two cores of a loaded machine `.ci/run` took about 7,300 s before its mutants step (Measured results), past the aim of 5,400 s and the limit of 7,200 s. Its test step needs about 7,700 s of processor time, so an unloaded two-core run is estimated at 5,500 to 6,000 s with the mutants, but that has not been measured. `test_top.py` and `test_sbuf.py` are the largest, and `test_recov.py::test_recov_gate_abort` and `test_top.py::test_adc_model` are the longest single tests |
 | Testbench structure | The APB master, the write stream source, the read and status stream sinks and the formatter model are modules of their own under `dv/tb/bfm/`, the ADC model is `dv/tb/top/tb_adc_model.sv`, and the unit families share their set-up through `tb_regs_dut.svh`, `tb_recov_dut.svh` and `tb_sbuf_dut.svh`. `tb_top` reads the sinks' packet and record queues by hierarchical name (`u_read_sink.packet_tag`), because Verilator 5.052 copies a queue passed through a `ref` port. `tb_recov.sv`, `tb_recov_abort.sv` and `tb_pset_traffic.sv` keep their own rising-edge descriptor tasks, and `tb_sbuf.sv` keeps its own `jh_sbuf` instance. The gate-level testbenches repeat the port lists of the unit testbenches, because Icarus does not read the packages they use. Run with `-n 2` and no `--dist loadfile`, the scoreboard tests of one build can read a scoreboard that another worker is still writing |
 | Trace replay | The replay diagnostic of `jh_trace.py` reports front-end sample differences of a few codes "on the DUT's ADC samples" where the main comparison of PI codes and samples matches |
