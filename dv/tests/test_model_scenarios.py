@@ -611,7 +611,7 @@ def test_defect_scenarios():
     assert [read["result"]["held"] for read in reads[:3]] == [1, 1, 1]
     assert column(other, "reads")[:3] == [0, 1, 2]
     assert decoded(reads[4]) and reads[4]["result"]["status"]["reads"] == 0
-    assert reads[4]["lba"] != reads[0]["lba"] and reads[4]["combine_bit"] == 1
+    assert reads[4]["lba"] != reads[0]["lba"] and reads[4]["combine"] == 1
 
     # The merged retry that lost lock is not held, and the read after it is
     lost = case("lost_lock_held", 8)
