@@ -44,15 +44,23 @@ back-to-back APB accesses. You add a model to a testbench with
    * - ``tb_formatter``
      - Descriptors, idle gates and the queue of formatter results
      - ``tb_top``
+   * - ``tb_axis_sink``
+     - Read stream packets with their tags and framing errors, ready at
+       random (``ready_percent``) or held by the test (``hold``)
+     - ``tb_top``
+   * - ``tb_status_sink``
+     - Status records, ready at random, held or forced by the test
+     - ``tb_top``
 
 Every model drives on the falling edge and samples on the rising edge. A task
 reports a handshake that ran out of time (``ready``, ``accepted`` or
 ``found``) and leaves the check to the testbench.
 
-The read and status stream sinks stay in ``tb_top``. Both ready patterns draw
-from one random sequence in a fixed order, and ``tb_top_score.svh`` pops the
-packet queues by name. Verilator copies a queue passed through a ``ref`` port,
-so a sink model would lose those pops. ``tb_recov``, ``tb_recov_abort`` and
+The sinks keep their packet and record queues inside the model, and
+``tb_top`` and ``tb_top_score.svh`` read and pop them by hierarchical name
+(``u_read_sink.packet_tag``). Verilator copies a queue passed through a
+``ref`` port, so a queue handed to the testbench that way would lose those
+pops. ``tb_recov``, ``tb_recov_abort`` and
 ``tb_pset_traffic`` keep their own descriptor tasks, because they offer
 descriptors from the rising edge, back to back or with a random LBA drawn in
 the offering clock, which the formatter model cannot reproduce.
@@ -68,26 +76,100 @@ task, the reset and the watchdog.
 Running the tests
 -----------------
 
-You run the unit tests, the model cross-checks, the ``base`` top-level
-scenario and the ``reset_outputs`` and ``gate_error_tuser`` directed checks in
-both builds, and the ``fullrate``, ``combine`` and ``split`` scenarios in the
-large build with ``make test`` (its ``TOP_SCENARIOS`` sets the
-list). ``make test-top-long`` runs every
-top-level scenario, and ``JH_TOP_SCENARIOS`` picks some of them for
-``dv/tests/test_top.py`` (for example ``JH_TOP_SCENARIOS=secondary,asperity``).
-A name with a build in front of it (``large-fullrate``) runs in that build
-alone, and a name that is not a scenario stops the collection.
+You run the unit tests, the model tests and the top-level scenarios of CI
+with ``make test``. It collects every ``dv/tests/test_*.py`` except the
+``*_formal.py`` files, which ``make formal`` runs, so every unit and model
+test named in this document runs in CI unless its row says otherwise. The
+top-level scenarios of ``make test`` are those of the Makefile's
+``TOP_SCENARIOS``: the ``base`` scenario and the ``reset_outputs`` and
+``gate_error_tuser`` directed checks in both builds, and the ``fullrate``,
+``combine`` and ``split`` scenarios in the large build. ``test_adc_model``,
+``test_top_secded`` and ``test_top_saturation`` run on the ``base`` case
+folder of each build.
+
+``make test-top-long`` runs every top-level scenario outside CI, and
+``JH_TOP_SCENARIOS`` picks some of them for ``dv/tests/test_top.py`` (for
+example ``JH_TOP_SCENARIOS=secondary,asperity``). A name with a build in front
+of it (``large-fullrate``) runs in that build alone, and a name that is not a
+scenario stops the collection. ``test_zone_fields_matter`` (about six minutes
+a build, model only) runs only when the ``zones`` scenario is selected. The
+throughput, overload, recovery-rate, lock-loss, fixed-point and gate-level
+runs below are long runs outside CI as well.
+
 The scenarios are defined in ``dv/model/jh_model.py`` and
-``dv/model/jh_scenarios.py``. A test named below as ``file::test`` is a pytest
-test under ``dv/tests/``, and a scenario name stands for the runs of
-``test_top.py`` with that scenario in both builds. A directed check
-(``DIRECTED_NAMES`` in ``dv/model/jh_scenarios.py``) is named the same way, but
-``tb_top`` runs it alone with ``+directed=<name>`` on a case folder that holds
-only its parameter sets and write sectors (``directed.txt``), and only
-``test_top.py::test_top`` judges it, by the testbench's own checks.
+``dv/model/jh_scenarios.py`` (``NAMES``). A test named below as
+``file::test`` is a pytest test under ``dv/tests/``, and a scenario name
+stands for the runs of ``test_top.py`` with that scenario in both builds. A
+directed check (``DIRECTED_NAMES`` in ``dv/model/jh_scenarios.py``) is named
+the same way, but ``tb_top`` runs it alone with ``+directed=<name>`` on a case
+folder that holds only its parameter sets and write sectors
+(``directed.txt``), and only ``test_top.py::test_top`` judges it, by the
+testbench's own checks.
 
 A test that fails stays in the suite, marked xfail with its reason. The README
 lists those cases among its known issues.
+
+Directed checks and defect scenarios
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The directed checks hold cases that the read model does not describe, and the
+testbench judges them by the rules of ``interface.rst``. The defect scenarios
+are read model cases like the others, each built on a rule that the design
+once broke, and every ``test_top.py`` test of a scenario judges them against
+the model. ``test_model_scenarios.py::test_defect_scenarios`` checks in CI
+that each defect scenario's case holds the situation it is named for.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 56 24
+
+   * - Name
+     - What it checks
+     - Run
+   * - ``reset_outputs``
+     - Every output of ``jh_rdc`` is 0 in the 8 clocks of power-up reset
+       (directed)
+     - CI, both builds
+   * - ``gate_error_tuser``
+     - A write descriptor discarded by a gate error while its packet, with a
+       wrong TUSER at beat 500, is still arriving gives no formatter result,
+       raises ``EV_GATE_ERROR`` and no ``EV_WRITE_ERROR`` (directed)
+     - CI, both builds
+   * - ``split_short``
+     - Two split writes whose second fragment holds one written bit, then two
+       whole writes, each whole sector's NRZ compared with the write model
+       (directed)
+     - ``make test-top-long``
+   * - ``gate_error_write``
+     - Three write descriptors, each with its packet sent, discarded by a gate
+       error. Each disarms the block with no formatter result, and after the
+       rearm a write is written with its tags restarted at 0 (directed)
+     - ``make test-top-long``
+   * - ``desc_fifo``
+     - Ten write descriptors with no gate: the FIFO takes exactly 8, and
+       ``desc_ready_o`` is the same for either op on ``desc_i`` (directed)
+     - ``make test-top-long``
+   * - ``odd_parity``
+     - A sector written and read back with ``rs_parity`` 41, which commits
+       as 40, beside a fresh sector of that set
+     - ``make test-top-long``
+   * - ``fullrate_gap``
+     - Three reads at full rate with their gates low 12 clocks and the search
+       window at block 0
+     - ``make test-top-long``
+   * - ``held_other_sector``
+     - A held sector left after four reads, then another sector's combining
+       read, which releases the slot and is decoded from its own samples
+     - ``make test-top-long``
+   * - ``lost_lock_held``
+     - The ``held`` bit of a merged retry that loses lock while another
+       sector's failed read takes the released slot before its result
+     - ``make test-top-long``
+   * - ``split_tiny``
+     - A split read with 4 bits in its first fragment and its gate low 9
+       clocks between the fragments, behind a full-rate sector. Strict xfail
+       in ``test_top``, the trace and the statistics (Open cases)
+     - ``make test-top-long``
 
 Testbench length
 ----------------
@@ -178,7 +260,7 @@ The chunks with 2, 4, 4, 10, 0, 0 and random triples have not run. The
 scheduler timeline leaves every sector of chunks 0 to 11 at its need in both
 builds, because none of them holds a sector of 7 or more right behind the
 sector of 12, or enough sectors of 10 ahead of it (next section), so these
-chunks do not reach the budget stops that the timeline run found.
+chunks do not reach the forced stop that the timeline run found.
 
 .. list-table::
    :header-rows: 1
@@ -241,18 +323,19 @@ by clock, and the two must give the same events, as they must on a random
 stream with forced stops in ``test_isched.py::test_timeline_skip_idle``. ``THROUGHPUT_MODEL_ARGS``
 passes ``--sectors``, ``--review-sectors`` and ``--seed``.
 
-The run of seed 1 (``make throughput-model THROUGHPUT_JOBS=2``) gave the
-results below with the budget rule of ``doc/scheduler.rst``, in which the
-younger sector of the active pair keeps the full budget. No sector overran or
-hit its budget. Three sectors of 12 were forced to stop after 11 iterations: one
-in large-build edge chunk 144 (a random triple 0, 3, 7) and two in small-build
-edge chunk 49 (3, 7, 0). Each waits about a gate period to join the pair behind
-a 7 and a 3 and then runs beside the 7, so that by the time the entries run out
-after the next gate, one more iteration would miss the deadline. The review
-streams and the other edge families left every sector at its need. The run
-before the budget change (head dee4e78, younger sector halved to 6 while fewer
-than two slots or entries were free) gave 43 budget stops and 34 forced stops in
-the large build and 35 budget stops in the small build.
+The run of seed 1 (``make throughput-model THROUGHPUT_JOBS=2``, head
+4fcb07e) gave the results below with the rules of ``doc/scheduler.rst``, in
+which the younger sector of the active pair keeps the full budget and the
+older sector runs its decoder pass alone when the pools are about to run out
+(Running alone). No sector overran or hit its budget. One sector of 12, in
+large-build edge chunk 144 (needs ... 3 7 0 3 12 0 3 7 ...), was forced to
+stop after 11 iterations, and the small build had no forced stop. The review
+streams and the other edge families left every sector at its need. Before
+the running-alone rule the same run gave three such stops, one in that chunk
+and two in small-build edge chunk 49, and before the budget change (head
+dee4e78, younger sector halved to 6 while fewer than two slots or entries
+were free) it gave 43 budget stops and 34 forced stops in the large build and
+35 budget stops in the small build.
 
 .. list-table::
    :header-rows: 1
@@ -275,13 +358,18 @@ the large build and 35 budget stops in the small build.
      - 2,992
      - 0
      - 0
-     - 2
+     - 0
 
 ``test_isched.py::test_edge_of_load`` runs the shortest streams that the old
 rule cut short on ``jh_isched``: 0, 3, 7 repeated with a 12 in place of the
 second 3 in both builds, and nine 10, 0, 0 ahead of a 12 in the large build.
 The RTL gives the same events as the timeline, and every sector reaches its
 need.
+``test_isched.py::test_heavy_behind_seven`` runs 10, 0, 0, 7, V, 0, 7, 2, 1,
+7, 2 at full rate (V is 12 in the large build and 11 in the small one), the
+stream that the running-alone rule was made for. Every sector must leave in
+order with ``SC_OK`` at exactly its need, with no forced stop, budget stop or
+overrun, and ``jh_isched`` must give the timeline's events.
 
 Overload run
 ~~~~~~~~~~~~
@@ -420,14 +508,14 @@ equal to the model in every code and packet.
 Coverage
 --------
 
-Run ``make test COVERAGE=1`` and then ``make coverage``. The tests are built
-with Verilator line, branch and user coverage, and every run writes its counts
-under the build folder. ``scripts/coverage.py`` merges them, applies the
-exclusions of ``dv/coverage_exclusions.tsv`` (each with its reason) and prints
-the line and branch figures of every unit against the 90 % target, which each
-unit must meet as well as the totals. CI fails on any miss. It then
-prints the hit count of every cover point of the RTL, summed over all runs
-and over every instance of its module. The ``tb_top`` sources and the
+Run ``make test COVERAGE=1`` and ``make formal COVERAGE=1``, and then
+``make coverage``, as ``.ci/run`` does. The tests are built with Verilator
+line, branch and user coverage, and every run writes its counts under the
+build folder. ``scripts/coverage.py`` merges them, applies the exclusions of
+``dv/coverage_exclusions.tsv`` (each with its reason) and prints the line and
+branch figures of every unit against the 90 % target, which each unit must
+meet as well as the totals. It then prints the hit count of every cover point
+of the RTL, summed over all runs and over every instance of its module. The ``tb_top`` sources and the
 bus-functional models are placed between ``coverage_off`` and ``coverage_on``
 metacomments, because only the RTL is reported and every counted testbench
 statement slows the longest runs.
@@ -439,8 +527,10 @@ here as ``module.label``. The report fails as follows:
   missing from the coverage data, for example after a rename.
 * It exits with 1 (target missed) when the line or branch figure of any unit,
   or either total, is under 90 %, or when a cover point of the RTL was never
-  hit. A cover point of a module
-  that no run built counts as never hit.
+  hit. A cover point of a module that no run built counts as never hit.
+
+``.ci/run`` runs ``make coverage`` as a step of its own, so either exit status
+fails CI.
 
 Mutants
 -------
@@ -635,9 +725,28 @@ Features
        ``test_model_frontend.py::test_split_asperity_decodes_as_whole``,
        ``lock_loss`` scenario
      - none
+   * - Frequency limit in every mode and the lock monitor, whose judgement
+       holds for the whole read
+     - ``test_tr.py::test_tr_freq_limit_clamps`` (a limit 40 below the F that
+       400 ppm needs, F held there and the read judged at the first tracking
+       update), ``test_tr_split_lost_first_fragment`` (a first fragment that
+       slips a bit is judged, the flag holds through the second fragment and
+       that fragment starts from F = 0),
+       ``test_tr_split_short_preamble_tracks`` (no judgement after the 64-bit
+       split preamble at 300 ppm),
+       ``test_model_frontend.py::test_lock_judgement_batch_equals_scalar``,
+       ``lock_loss`` and ``lock_retry`` scenarios, ``make lock-loss``
+     - none
    * - Viterbi detector, early decisions, windows that drain across the next
        read start, syndrome on the fly
-     - ``test_vit.py`` (every test), ``test_model_viterbi.py``
+     - ``test_vit.py`` (every test, against the bit-exact model and a
+       full-length Viterbi), among them ``test_drain_any_gap`` (gates low 1 to
+       12 clocks, windows at blocks 0 and 2), ``test_full_rate_window_at_block_zero``
+       (three sectors ``GATE_CLOCKS`` apart), ``test_short_fragment_after_full_rate``
+       (a first fragment of 1 or 8 bits behind a draining sector) and
+       ``test_gate_just_past_mark`` (a fragment that ends a few blocks past its
+       primary mark keeps its bits), ``test_isched.py::test_decision_target_follows_stream``,
+       ``test_model_viterbi.py``
      - ``jh_vit.c_clean_sector``, ``jh_vit.c_drain``,
        ``jh_vit.c_drain_read_start``, ``jh_vit.c_drain_two``,
        ``jh_vit.c_late_origin``
@@ -668,12 +777,14 @@ Features
      - ``test_sbuf.py::test_sbuf_round_trips_and_secded``,
        ``test_sbuf_first_pass_over_random_ram``, ``test_sbuf_slot_and_siso_port``
      - ``jh_sbuf_entry.ErasureWordRead_C``,
-       ``jh_sbuf_entry.ErasureWordBlank_C``
+       ``jh_sbuf_entry.ErasureWordBlank_C``, ``jh_sbuf_llr.ExtrinsicHeld_C``
    * - Scheduler ping-pong, budget, stall exit, in-order release under
        back-pressure
      - ``test_isched.py::test_small_patterns_no_forced_stop``,
        ``test_budget_and_stall``, ``test_clean_shortcut``,
-       ``test_release_backpressure``, ``test_isched_formal.py`` (ownership,
+       ``test_release_backpressure``, ``test_reports_kept_per_sector`` (sync
+       results and asperities of a sector that arrives while the one before
+       still arrives), ``test_isched_formal.py`` (ownership,
        order, status, iteration properties and the release within 66 clocks,
        unbounded by k-induction of depth 2 with twelve invariants)
      - ``jh_isched_loop.PairBusy_C``
@@ -692,14 +803,29 @@ Features
        ``jh_rsdec_stream.rd_erasures_ok``, ``jh_rsdec_stream.rd_data_held``,
        ``jh_rsdec_stream.rd_status_held``
    * - Descriptors, tags, gate pairing and formatter status
-     - ``test_recov.py::test_recov``
-     - none
+     - ``test_recov.py::test_recov``, ``test_wenc.py::test_wenc_recov`` (the
+       write path behind ``jh_recov``: a FIFO of 8 filled with writes and
+       with a mix of ops, underruns that free FIFO places while their packets
+       are owed, and gate errors and soft resets in every state of the write
+       pipeline, judged by the interface rules), ``desc_fifo`` directed check
+     - ``jh_wenc.discard_mid_packet_c``, ``jh_wenc.discard_encoding_c``,
+       ``jh_wenc.discard_ready_c``, ``jh_wenc.discard_split_wait_c``
    * - Re-read combining, held slot and merge
      - ``test_recov.py::test_recov``,
-       ``test_isched.py::test_held_slot_merge_and_release`` and the other
-       ``test_held_*`` tests, ``test_sbuf.py::test_sbuf_merge_*``,
-       ``combine``, ``combine_retry``, ``combine_cycle`` and ``combine_pset``
-       scenarios
+       ``test_recov_combine.py::test_recov_combine_by_sector`` (join and
+       release by sector, and the ``held`` bit of a retry whose slot was
+       released, against the rules of ``interface.rst`` with a scheduler
+       stand-in), ``test_isched.py::test_held_slot_merge_and_release`` and the
+       other ``test_held_*`` tests, ``test_lost_first_read_not_held``,
+       ``test_lost_merged_retry_releases``,
+       ``test_lost_aborted_retry_releases``,
+       ``test_split_read_held_unless_unmarked``,
+       ``test_late_release_frees_new_hold``, ``test_sbuf.py::test_sbuf_merge_*``,
+       ``test_model_combine.py`` (the merge table, the merge end and the lock
+       and other-sector rules in the read model), ``combine``,
+       ``combine_retry``, ``combine_cycle``, ``combine_pset``,
+       ``split_combine``, ``lock_retry``, ``held_other_sector`` and
+       ``lost_lock_held`` scenarios
      - ``jh_isched.HeldFreedByRs_C``, ``jh_isched.HeldFreedByFourthRead_C``,
        ``jh_isched.HeldFreedByRequest_C``, ``jh_isched.HeldReleasedBusy_C``,
        ``jh_isched.HeldFreedAfterMerge_C``,
@@ -708,13 +834,19 @@ Features
        ``jh_recov_combine.release_during_merge``,
        ``jh_recov_combine.fourth_read_merged``,
        ``jh_recov_combine.retry_cannot_join``,
-       ``jh_sbuf_merge.MergeCatchesStream_C``, ``jh_siso.four_read_bits``
+       ``jh_recov_combine.other_sector_releases``,
+       ``jh_recov_combine.merged_retry_released``,
+       ``jh_isched.HeldFreedByLostRetry_C``,
+       ``jh_sbuf_merge.MergeCatchesStream_C``,
+       ``jh_sbuf_merge.MergeNextPiece_C``,
+       ``jh_sbuf_merge.MergePieceSkipped_C``, ``jh_siso.four_read_bits``
    * - Extended mode and erasure policies at the top level
      - ``extended``, ``erasure`` and ``erasure_cap`` scenarios
      - none
    * - Parameter sets committed only when no sector uses them
      - ``test_regs.py::test_regs``, ``test_pset_commit_traffic``,
-       ``test_top.py::test_top_commit`` (every scenario), ``zones`` scenario
+       ``test_top.py::test_top_commit`` (every scenario),
+       ``test_zone_fields_matter``, ``zones`` scenario
      - ``jh_regs.commit_waited``
    * - Statistics and interrupts from the status records
      - ``test_regs.py::test_regs``, ``test_top.py::test_top_statistics``,
@@ -723,7 +855,8 @@ Features
    * - Throughput at full rate and under bursts
      - ``fullrate``, ``bursty`` scenarios, ``make throughput``,
        ``make throughput-model``,
-       ``test_isched.py::test_one_sector_of_twelve``, ``test_edge_of_load``
+       ``test_isched.py::test_one_sector_of_twelve``, ``test_edge_of_load``,
+       ``test_heavy_behind_seven``
      - none
    * - Latency of a clean sector
      - ``test_top.py::test_top`` (``base`` and ``latency`` scenarios),
@@ -743,15 +876,20 @@ These are the five corner cases of the requirements.
      - Test
      - Cover points
    * - A sector split by a servo wedge
-     - ``test_wenc.py::test_split_sector``,
+     - ``test_wenc.py::test_split_sector``, ``test_split_short_fragments``
+       (a first fragment of 1 written bit or a second one of 1 to 8, with no
+       underrun, and the whole writes after them against the write model),
+       ``split_short`` directed check,
        ``test_fe.py::test_fe_split_keeps_loops``, the ``test_tr_split_*``
        tests of ``test_tr.py``, ``test_vit.py::test_split_sector``,
        ``test_split_fragment_missed``,
        ``test_isched.py::test_split_fragment_results``,
        ``test_sbuf.py::test_sbuf_split_sector`` (three of its cases end the
        first fragment 5, 700 and 3,000 positions before B),
-       ``test_sbuf_split_in_first_block`` (split bits 3 and 30), ``split``
-       scenario
+       ``test_sbuf_split_in_first_block`` (split bits 3 and 30),
+       ``test_sbuf_entry_split_without_first_fragment`` (a read whose first
+       fragment gave no info word, so its first info word is odd, 77 or 141),
+       ``test_model_scenarios.py::test_split_placement``, ``split`` scenario
      - ``jh_wenc.split_first_fragment_c``, ``jh_fe.fe_second_fragment_c``,
        ``jh_vit.c_split_second_window``, ``jh_sbuf_fetch.SeamFromHead_C``,
        ``jh_sbuf_slot.SeamStraddle_C``,
@@ -854,16 +992,25 @@ The rows follow the Errors table of the specification.
        ``jh_rsdec_stream.rd_memory_error``
    * - Read gate falls before the last codeword bit
      - ``test_recov.py::test_recov`` (read gate abort),
-       ``test_recov_gate_abort`` (120 cases a build, whole and split sectors
-       placed early, on time and late),
+       ``test_recov_gate_abort`` (196 cases a build against the gate limit
+       of ``interface.rst``: whole and split sectors placed early, on time and
+       late, and reads cut short with the next gate 1, 4 or 9 clocks after
+       their fall), ``test_rule_moves_with_the_data`` (the limit that the
+       test computes moves one clock for every L bits of late data),
+       ``test_tr.py::test_tr_previous_blocks_dropped``,
        ``test_rsdec.py::test_release_flags_and_unstored``,
-       ``test_vit.py::test_restart_and_short_stream``,
+       ``test_vit.py::test_restart_and_short_stream``, ``test_short_streams``,
        ``test_isched.py::test_sync_missed_and_aborted``,
        ``test_gate_without_window``,
-       ``test_gate_without_window_first_fragment``, ``read_abort``,
-       ``short_gate`` and ``late_gate`` scenarios
+       ``test_gate_without_window_first_fragment``,
+       ``test_model_scenarios.py::test_gate_gap_judgement``,
+       ``test_gate_gap_mark_judgement``, ``read_abort``, ``short_gate``,
+       ``late_gate``, ``gate_gap``, ``gate_gap_wide`` and ``gate_gap_mark``
+       scenarios
      - ``jh_recov_abort.abort_judged_at_sync``,
-       ``jh_recov_abort.abort_judged_at_fall``, ``jh_rsdec_stream.rd_aborted``,
+       ``jh_recov_abort.abort_judged_at_fall``,
+       ``jh_recov_abort.abort_judged_at_start``,
+       ``jh_recov_abort.abort_cut_at_start``, ``jh_rsdec_stream.rd_aborted``,
        ``jh_isched_arrive.GateWithoutWindow_C``
    * - No slot or entry free at a read gate rise
      - ``test_isched.py::test_overrun_when_no_slot``,
@@ -874,7 +1021,8 @@ The rows follow the Errors table of the specification.
    * - Write data not ready at the write gate rise
      - ``test_wenc.py::test_underrun_and_late_packet``,
        ``test_underrun_during_encode``, ``test_split_second_underrun`` (a
-       second fragment after a gate low for one clock)
+       second fragment after a gate low for one clock, whose buffer is not
+       yet primed), ``test_wenc_recov`` (underruns that free FIFO places)
      - ``jh_wenc.underrun_c``, ``jh_wenc.underrun_encoding_c``,
        ``jh_wenc.underrun_packet_owed_c``, ``jh_wenc.second_underrun_c``
    * - Write packet tag mismatch or TLAST not on beat 511
@@ -887,7 +1035,10 @@ The rows follow the Errors table of the specification.
      - none
    * - Gate without a descriptor, with its op disabled, during servo, against
        the other gate or past 16 reads in flight
-     - ``test_recov.py::test_recov`` (gate error conditions, read limit)
+     - ``test_recov.py::test_recov`` (gate error conditions, read limit),
+       ``test_wenc.py::test_wenc_recov`` (queued, packet, encoding and ready
+       writes discarded), ``gate_error_write`` and ``gate_error_tuser``
+       directed checks
      - ``jh_regs.gate_error_disarms``
    * - Datapath soft reset
      - see Resets
@@ -905,7 +1056,10 @@ Resets
      - Cover points
    * - Hardware reset, every port idle while it is held and an APB access and
        a descriptor in the first cycle after it
-     - ``test_top.py::test_top`` (``base``), ``test_regs.py::test_regs``
+     - ``test_top.py::test_top`` (``base``), ``test_regs.py::test_regs``,
+       ``test_rsdec.py::test_outputs_zero_in_reset`` (every output of
+       ``jh_rsdec`` 0 over 8 clocks of reset), ``reset_outputs`` directed
+       check
      - ``jh_regs.apb_access_after_reset``
    * - Hardware reset in mid-access
      - ``test_regs.py::test_regs``
@@ -921,19 +1075,24 @@ Resets
        ``jh_rsdec_stream.rd_packet_closed``
    * - Soft reset during a write packet and while the NRZ is going out
      - ``test_wenc.py::test_flush_mid_packet``, ``test_flush_during_write``,
-       ``test_top.py::test_top`` (``base``)
+       ``test_wenc_recov`` (a soft reset in every state of the write
+       pipeline), ``test_top.py::test_top`` (``base``)
      - ``jh_wenc.flush_mid_packet_c``, ``jh_wenc.owed_beat_taken_c``,
        ``jh_wenc.flush_gate_high_c``
    * - Soft reset with sectors in the loop and a slot held
      - ``test_isched.py::test_flush_mid_traffic``, ``test_held_flush``,
        ``test_fe.py::test_fe_flush_in_flight``,
        ``test_siso.py::test_mixed_sector`` (a soft reset and a hardware reset
-       in mid-pass), ``combine_cycle`` scenario
+       in mid-pass), ``test_ldpc.py::test_flush_drops_reads_in_flight`` (a
+       flush at 23 points of a first pass, each followed by a clean pass that
+       must converge), ``combine_cycle`` scenario
      - ``jh_siso.pass_flushed``, ``jh_ldpc.c_flush_in_pass``,
        ``jh_fe.fe_flush_in_flight_c``, ``jh_isched.HeldFreedByFlush_C``
    * - ``SOFT_RESET`` written during a flush, ``REARM`` while armed, during a
        flush or with ``SOFT_RESET``
-     - ``test_regs.py::test_regs`` (control pulses, arming and flushing)
+     - ``test_regs.py::test_regs`` (control pulses, arming and flushing),
+       ``test_rsdec.py::test_rearm_restarts_tags`` (tags from 0 after a
+       rearm, with older tags still ahead of them)
      - ``jh_regs.soft_reset_while_flushing``, ``jh_regs.rearm_taken``,
        ``jh_regs.rearm_ignored``
 
@@ -949,9 +1108,17 @@ Register access rules
      - Cover points
    * - Reset values, ``pslverr_o`` on an unmapped or misaligned address and on
        a write to a read-only register
-     - ``test_regs.py::test_regs``, ``test_header_matches_map``
+     - ``test_regs.py::test_regs``, ``test_header_matches_map``,
+       ``test_table_matches_word_count`` and ``test_fields_match_document``
+       (the testbench's field table against the tables of ``interface.rst``)
      - ``jh_regs.apb_unaligned``, ``jh_regs.apb_unmapped``,
        ``jh_regs.apb_read_only_write``
+   * - An odd or oversized ``rs_parity`` committed as the rule gives
+     - ``test_regs.py::test_rs_parity_committed_by_the_rule`` (nine values
+       from 0 to 127, each read back from ``psets_o`` and the active copy
+       against ``legal_parity`` of the model), ``test_model_pset.py``,
+       ``odd_parity`` scenario
+     - none
    * - Byte strobes on every shadow word, ``pprot_i`` ignored
      - ``test_regs.py::test_regs``, ``test_access_against_events``
      - ``jh_regs.apb_partial_strobe``
@@ -981,9 +1148,13 @@ Register access rules
 Gate-level runs
 ---------------
 
-``make gate UNIT=<unit>`` runs a unit's netlist from ``make synth-unit`` in
-Icarus with the ASAP7 cell models, starting from X. It runs outside CI, and
-only the units below have a gate-level testbench.
+``make gate UNIT=<unit>`` runs a unit's routed netlist from ``make pnr``, or
+its synthesized netlist from ``make synth-unit`` when it has not been routed,
+in Icarus with the ASAP7 cell models, starting from X. It runs outside CI, and
+only the units below have a gate-level testbench. The netlists of
+``jh_regs``, ``jh_tr``, ``jh_isched``, ``jh_recov`` and ``jh_vit_engine``
+were made before their present RTL, so their last results are of earlier
+heads.
 
 .. list-table::
    :header-rows: 1
@@ -994,14 +1165,14 @@ only the units below have a gate-level testbench.
      - Last result
    * - ``jh_regs``
      - ``dv/tb/gate/tb_regs_gate.sv``
-     - passes
+     - passes on the routed netlist, 15 checks
    * - ``jh_isched``
      - ``dv/tb/gate/tb_isched_gate.sv``
-     - passes, 21 checks over 4,371 clocks
+     - passes on the routed netlist, 26 checks over 4,371 clocks
    * - ``jh_tr``
      - ``dv/tb/gate/tb_tr_gate.sv``
-     - passes on the synthesized netlist of the large build, 32 checks over
-       734 clocks
+     - passes on the synthesized and routed netlists of the large build, 32
+       checks over 734 clocks
    * - ``jh_recov``
      - ``dv/tb/gate/tb_recov_gate.sv``
      - 17 of 18 checks over 24,800 clocks of the large build passed on a
@@ -1012,7 +1183,7 @@ only the units below have a gate-level testbench.
      - passes on the synthesized netlist, 14 checks over 132 clocks
    * - ``jh_ldpc_slice``
      - ``dv/tb/gate/tb_ldpc_slice_gate.sv``
-     - passes on the synthesized netlist, 41 checks
+     - passes on the synthesized and routed netlists, 41 checks
 
 The timing-recovery testbench runs five reads of the large build. The first
 has a 256-bit preamble, so it acquires and then tracks, and its primary mark
@@ -1098,6 +1269,71 @@ one edge are not run, because the document does not define m2 for them.
 ``test_ldpc.py::test_ldpc_slice_gate_sequence_on_rtl`` run both testbenches
 on the RTL in the same way, skipping the checks of unknown outputs.
 
+Model tests
+-----------
+
+The reference model is itself checked, so that an expected value of a unit or
+top-level test never rests on the model alone. Every file below runs under
+``make test``, each against the reference named beside it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 50 24
+
+   * - File
+     - What it checks
+     - Reference
+   * - ``test_model_write.py``
+     - CRC preset and detection, RS encoder, mask code and its 228-candidate
+       bound, LDPC encoding, parity-pair placement, framing and split
+       fragments
+     - bitwise CRC, reedsolo, galois, H c = 0
+   * - ``test_code_tables.py``
+     - Sizes, weights, layer schedule, no 4-cycles, full rank, the parity
+       inverse and the placement of the generated code packages
+     - NumPy over GF(2)
+   * - ``test_model_rs.py``
+     - Errors and erasures within the bound, no silent miscorrection beyond
+       it, the counts of located errors and erasures
+     - reedsolo and galois decoders
+   * - ``test_model_decoder.py``, ``test_model_erasure.py``
+     - Layered min-sum passes, exact L_d sums, known pad bits, the stall rule
+       and the ranked and capped erasure map
+     - a scalar reading of ``decoder.rst``, a dense H
+   * - ``test_model_viterbi.py``, ``test_model_siso.py``
+     - Early and final decisions, event energies, known and asperity bits,
+       the floating-point twin
+     - a scalar reading of ``detector.rst``, a full-length Viterbi
+   * - ``test_model_frontend.py``, ``test_model_asperity.py``,
+       ``test_model_channel.py``
+     - Equalizer, timing loop, mark search, lock judgement, asperity
+       detector and hold, the channel waveform and the ADC
+     - the rules of ``front_end.rst`` and of the channel
+   * - ``test_model_read.py``, ``test_model_batch.py``,
+       ``test_model_overrun.py``
+     - The closed-loop read model's parts, its batched front end and its
+       overrun path
+     - independent readings of ``scheduler.rst`` and ``interface.rst``
+   * - ``test_model_combine.py``
+     - The merge of a combining retry by the position table, the merge end
+       in closed form, reads that lost lock kept out of the held slot or
+       releasing it, and another sector's read decoded from its own samples
+       or holding its own failed read
+     - the rules of ``scheduler.rst`` and ``interface.rst``
+   * - ``test_model_pset.py``
+     - The parameter-set layout, its reset words and the ``rs_parity`` rule
+       at the commit
+     - the register table of ``interface.rst``
+   * - ``test_model_scenarios.py``
+     - Every scenario's case holds what it is named for: gate lengths, marks,
+       loads, splits, combining, lock loss, gate gaps and the defect
+       scenarios. ``test_slot_fill`` is a strict xfail (Open cases)
+     - the scenario's own intent
+   * - ``test_recovery_rate.py``
+     - The host retry procedure of ``make recovery-rate``: releases, the held
+       slot of a clean merged retry and reads that lost lock
+     - the retry procedure of ``interface.rst``
+
 Batched read model
 ------------------
 
@@ -1126,12 +1362,16 @@ These cases have a test that still fails, marked xfail:
   its first fragment and its gate low 9 clocks between the fragments, behind a
   full-rate sector), strict xfail in ``test_top``, the trace and the
   statistics,
-* one sector of 12 forced to stop after 11 iterations in 120,000 sectors of the
-  large build at the edge of the load condition, for which
-  ``make throughput-model`` fails.
+* ``test_model_scenarios.py::test_slot_fill``, strict xfail, because with the
+  full budget for the younger sector of the active pair the oldest sector of
+  ``slot_fill`` is forced to stop after 10 iterations before the last slot
+  fills, so the scenario's gate rise must be found again.
 
-The total test of ``make overload`` fails on its sector count, because 189
-sectors of each build have run on one commit against the 5,000 it needs.
+Two long runs outside CI fail. ``make throughput-model`` fails on one sector
+of 12 forced to stop after 11 iterations in 120,000 sectors of the large
+build at the edge of the load condition, and the total test of
+``make overload`` fails on its sector count, because 189 sectors of each
+build have run on one commit against the 5,000 it needs.
 
 These cases have no test:
 
@@ -1139,15 +1379,24 @@ These cases have no test:
   outside CI and which no test checks,
 * the recovery-rate target, which ``make recovery-rate`` measures outside CI
   with the host retry procedure, while ``test_recovery_rate.py`` checks only
-  the procedure's release of the held slot and the merge of a clean retry,
+  the procedure's release of the held slot, the merge of a clean retry and
+  the reads that lost lock,
+* a Viterbi window that starts while the previous stream's matched-filter
+  pad is still being computed (the first few clocks after a stream ends),
+  which no test reaches, so that case of the drain has no cover point,
 * ``CTRL.READ_ENABLE`` cleared while a read sector is in flight,
 * a descriptor transfer in the clock of a gate rise of its op,
+* a split write whose first fragment's gate falls before its split bit,
+* a combining read that is not merged, arrives clean and then fails its CRC
+  while a later sector's failed read is held in a slot of its number,
+* a ``CTRL.REARM`` written while armed, after which the tag-order assertion
+  of ``jh_rsdec`` lets one backward tag step go unchecked,
 * a W1C of the events of the first status record of a run, or of a flushed
   record, in the clock after its transfer,
 * the gate-level run of the whole synthesized design, because only the
   ``jh_regs``, ``jh_isched``, ``jh_tr``, ``jh_recov``, ``jh_vit_engine`` and
   ``jh_ldpc_slice`` netlists run under ``make gate``,
-* the routed netlists of ``jh_vit_engine`` and ``jh_ldpc_slice``, which have
-  not finished layout,
+* the routed netlist of ``jh_vit_engine``, which has not finished layout,
+  and every routed netlist under the present SDC and RTL,
 * timing recovery in the small build at gate level, because
   ``tb_tr_gate.sv`` has the port widths and latencies of the large build.
