@@ -11,13 +11,15 @@ slot, split reads and the gate judgement. Test names are pytest tests under
 
 The Result column gives the state of each row's tests. "Passes in CI" means
 that every test named runs under ``make test`` or ``make formal`` with no
-xfail mark. ``make test`` runs the ``base`` scenario in both builds and the
-``fullrate``, ``combine`` and ``split`` scenarios in the large build. Every
-other top-level scenario, and those three in the small build, run only under
-``make test-top-long``, outside CI, and their result is the last run listed in
-the README. The RTL has changed under several of those scenarios since their
-last run, and the whole list has not been run on one head. The ``bursty`` and
-``combine`` scenarios were retuned for the known pad bits after their last run.
+xfail mark. ``make test`` runs the ``base`` scenario and the
+``reset_outputs`` and ``gate_error_tuser`` directed checks in both builds, and
+the ``fullrate``, ``combine`` and ``split`` scenarios in the large build (the
+Makefile's ``TOP_SCENARIOS``). Every other top-level scenario, and those three
+in the small build, run only under ``make test-top-long``, outside CI, and
+their result is the last run listed in the README. The RTL has changed under
+several of those scenarios since their last run, and the whole list has not
+been run on one head. The ``bursty`` scenario was retuned for the known pad
+bits after its last run.
 
 .. list-table::
    :header-rows: 1
@@ -41,7 +43,12 @@ last run, and the whole list has not been run on one head. The ``bursty`` and
        and 6,3,1), and the top-level ``slot_fill`` scenario of
        ``make test-top-long`` (the oldest sector at its limit as the last
        slot fills, both builds).
-     - Passes in CI. ``slot_fill`` last run passed in both builds
+     - Passes in CI. ``slot_fill`` last run passed in both builds, before the
+       younger sector of the active pair kept the full budget. Under that rule
+       the oldest sector of the scenario is forced to stop after 10
+       iterations before the last slot fills
+       (``test_model_scenarios.py::test_slot_fill``, strict xfail, known
+       issue), and the top-level run has not been repeated
    * - DR-02
      - One sector needing 12 iterations among neighbours at about 3.5 needs
        five to six slots. In the small build 1, 1, 12, 1, .. fills six
@@ -186,7 +193,7 @@ last run, and the whole list has not been run on one head. The ``bursty`` and
        ``test_tr.py::test_tr_split_missed_first``,
        ``test_tr_split_secondary_in_first``,
        ``test_tr_split_secondary_in_second`` and ``test_tr_split_at_secondary``
-       (a missed mark placed back only within its fragment), ``test_sbuf.py::test_sbuf_split_sector`` (eleven
+       (a missed mark placed back only within its fragment), ``test_sbuf.py::test_sbuf_split_sector`` (fourteen
        placements of the second fragment against a model of the rule, both
        builds), ``test_isched.py::test_split_fragment_results`` (sync missed
        only when both fragments miss), ``test_recov.py::test_recov`` (the gate
@@ -341,10 +348,8 @@ last run, and the whole list has not been run on one head. The ``bursty`` and
        stays above the error of a locked 64-bit second fragment.
      - ``test_tr.py::test_tr_split_short_preamble_tracks`` (no flag in
        either build), ``make lock-loss``
-     - Passes in CI in the small build. In the large build the flag stays
-       low, but the test is a strict xfail because the kept F makes the
-       second fragment's loop ring (known issue). ``make lock-loss`` flagged
-       every read that lost lock and no locked read (README)
+     - Passes in CI in both builds. ``make lock-loss`` flagged every read that
+       lost lock and no locked read (README)
    * - DR-25
      - Near the failure SNR the frequency register of a few reads runs away
        to 827 to 5,676 against at most 209 on a locked read, and 2,000 to
@@ -380,8 +385,7 @@ last run, and the whole list has not been run on one head. The ``bursty`` and
        A read gate start and a flush load F = 0.
      - ``test_tr.py::test_tr_split_restarts_loop`` and
        ``test_tr_split_short_preamble_tracks``
-     - Passes in CI in the small build. Strict xfail in the large build,
-       where the second fragment's loop rings with the kept F (known issue)
+     - Passes in CI in both builds
    * - DR-28
      - A split read is never combined, because the merge follows one origin
        a slot, so a split sector that fails is recovered only by plain
@@ -406,6 +410,6 @@ last run, and the whole list has not been run on one head. The ``bursty`` and
        there. ``jh_tr`` drops blocks that reach it within ``FE_LATENCY``
        clocks of a read start.
      - ``test_recov.py`` (gates 1, 4 and 9 clocks after a short read's fall,
-       184 cases a build), ``test_tr.py::test_tr_previous_blocks_dropped``,
+       196 cases a build), ``test_tr.py::test_tr_previous_blocks_dropped``,
        the ``gate_gap``, ``gate_gap_wide`` and ``gate_gap_mark`` scenarios
      - Passes in CI. The three scenarios pass in both builds

@@ -114,8 +114,8 @@ Directed checks and defect scenarios
 
 The directed checks hold cases that the read model does not describe, and the
 testbench judges them by the rules of ``interface.rst``. The defect scenarios
-are read model cases like the others, each built on a rule that the design
-once broke, and every ``test_top.py`` test of a scenario judges them against
+are read model cases like the others, each at the edge of one rule of the
+interface, and every ``test_top.py`` test of a scenario judges them against
 the model. ``test_model_scenarios.py::test_defect_scenarios`` checks in CI
 that each defect scenario's case holds the situation it is named for.
 
