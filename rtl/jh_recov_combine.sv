@@ -70,7 +70,9 @@ module jh_recov_combine
   jh_tag_t                         take_tag_q;
   logic         [     LBA_W-1:0]   take_lba_q;
   logic         [     LBA_W-1:0]   slot_lba_q         [SLOTS];
+  jh_tag_t                         slot_tag_q         [SLOTS];
   logic                            done_read;
+  logic                            done_owns_held;
 
   // Held slot as seen by this unit
   logic                             hold_known_q;
@@ -147,21 +149,26 @@ module jh_recov_combine
       stored_q[take_tag_q]  <= 1'b1;
       slot_q[take_tag_q]    <= fe_slot_i;
       slot_lba_q[fe_slot_i] <= take_lba_q;
+      slot_tag_q[fe_slot_i] <= take_tag_q;
     end
   end
 
   // Flag a failed combining read that owns the held slot in its formatter result
   // A read that lost lock is never held, and a merged retry is not either once the slot it
   // joined has been released, because a later sector can hold a slot of the same number.
+  // A read that arrives clean gives its slot back before its result, and a read that was not
+  // merged owns the held slot only while it is the last read stored there.
   assign done_read  = done_valid_i && done_code_i != SC_FLUSHED;
   assign done_retry = retry_state_q != RETRY_IDLE && done_tag_i == retry_tag_q;
+  assign done_owns_held = (done_retry && retry_merged_q) ||
+      slot_tag_q[held_slot_i] == done_tag_i;
 
   always_comb begin
     jh_slot_t decode_slot;
     decode_slot = (done_retry && retry_merged_q) ? retry_target_q : slot_q[done_tag_i];
     done_held_o = done_read && (done_code_i == SC_FAILED || done_code_i == SC_MEM_ERROR) &&
         combine_q[done_tag_i] &&
-        stored_q[done_tag_i] && held_valid_i && held_slot_i == decode_slot &&
+        stored_q[done_tag_i] && held_valid_i && held_slot_i == decode_slot && done_owns_held &&
         !done_lost_i &&
         !(done_retry && retry_merged_q && (hold_reads_q == READS_LAST || retry_released_q));
   end
@@ -346,5 +353,9 @@ module jh_recov_combine
   `JH_COVER(merged_retry_released, clk_i, rst_ni,
             done_read && done_retry && retry_merged_q && retry_released_q && held_valid_i &&
             held_slot_i == retry_target_q)
+  `JH_COVER(freed_slot_held_by_later_read, clk_i, rst_ni,
+            done_read && done_code_i == SC_FAILED && combine_q[done_tag_i] &&
+            stored_q[done_tag_i] && held_valid_i && held_slot_i == slot_q[done_tag_i] &&
+            !done_owns_held)
 
 endmodule

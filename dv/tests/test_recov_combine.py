@@ -1,5 +1,6 @@
 """Recovery unit: which held slot a combining read joins or releases, and the held flag of a
-merged retry whose slot is released before its result."""
+merged retry whose slot is released before its result, and of a clean read whose slot number a
+later sector holds."""
 
 import simrun
 

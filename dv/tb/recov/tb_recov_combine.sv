@@ -370,6 +370,31 @@ module tb_recov_combine;
     check(seen.tag == 8'd5 && !seen.held, "first read that lost lock is not held");
     hold(1'b0);
 
+    // A read that arrives clean frees its slot, and a later sector held in a slot of the same
+    // number before its result neither makes it held nor lets the next read of that sector join
+    $display("[recov_combine] a clean read whose slot number a later sector holds");
+    combine_read(LBA_A, 2'd1, 1'b1, 3'd2);
+    combine_read(LBA_B, 2'd1, 1'b1, 3'd2);
+    check(start_sector.combine && !held_valid, "read S of B keeps its flag in R's freed slot");
+    hold(1'b1, 3'd2);
+    expect_result(8'd6, SC_FAILED, 1'b0, "read R of A that arrived clean and failed is not held");
+    merges_before = merges;
+    releases_before = releases;
+    combine_read(LBA_B, 2'd1, 1'b1, 3'd3);
+    check(start_sector.combine && merges == merges_before && releases == releases_before &&
+          held_valid, "retry of B before S's result is decoded alone and releases nothing");
+    expect_result(8'd7, SC_FAILED, 1'b1, "S holds its own slot");
+    expect_result(8'd8, SC_FAILED, 1'b0, "retry of B decoded alone is not held");
+    combine_read(LBA_B, 2'd1, 1'b1, 3'd4);
+    check(merges == merges_before + 1 && merge_target == 3'd2, "next retry of B merged");
+    expect_result(8'd9, SC_FAILED, 1'b1, "merged retry of B stays held");
+    combine_read(LBA_A, 2'd1, 1'b1, 3'd5);
+    check(merges == merges_before + 1 && releases == releases_before + 1 && !held_valid,
+          "retry of A is not merged into S's slot and releases it");
+    hold(1'b1, 3'd5);
+    expect_result(8'd10, SC_FAILED, 1'b1, "retry of A holds its own slot");
+    hold(1'b0);
+
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "checks failed");
     $finish;
