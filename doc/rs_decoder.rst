@@ -205,10 +205,13 @@ end its decode while an older sector's search still runs, so entries are not
 always freed in tag order. ``done_valid_o`` pulses in the clock in which the
 last beat of a sector is accepted, with the same code as the status record.
 The status record is queued at that moment, so every record follows its data,
-records are in tag order and there is exactly one per sector. A rearm
-(``rearm_i``, the ``CTRL.REARM`` pulse) restarts the tags at 0, so the first
-record of the new sequence can carry a lower tag than the record before it,
-while the records of older sectors still in flight keep their order.
+records are in tag order and there is exactly one per sector. A taken rearm
+restarts the tags at 0, so the first record of the new sequence can carry a
+lower tag than the record before it, while the records of older sectors still
+in flight keep their order. ``rearm_taken_i`` pulses in the clock in which the
+recovery unit takes the rearm, so the next tag it gives is 0. A ``CTRL.REARM``
+write that is ignored (while armed or flushing) does not pulse it, and the order
+check goes on.
 ``done_o`` and ``m_st_tdata_o`` are 0 while their valid is low, and
 ``release_ready_o`` is low in reset.
 

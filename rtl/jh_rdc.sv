@@ -143,6 +143,7 @@ module jh_rdc
   logic                                              held_valid;
   jh_slot_t                                          held_slot;
   logic                                              release_held;
+  logic                                              rearm_taken;
 
   // SISO to buffer
   logic                                              siso_read;
@@ -293,6 +294,7 @@ module jh_rdc
       .combine_target_o   (combine_target),
       .combine_done_i     (combine_done),
       .release_held_o     (release_held),
+      .rearm_taken_o      (rearm_taken),
       .flush_range_valid_o(flush_range_valid),
       .flush_first_o      (flush_first),
       .flush_last_o       (flush_last),
@@ -596,7 +598,7 @@ module jh_rdc
       .clk_i              (clk_i),
       .rst_ni             (rst_n),
       .flush_i            (flush),
-      .rearm_i            (ctrl.rearm),
+      .rearm_taken_i      (rearm_taken),
       .psets_i            (psets),
       .release_valid_i    (release_valid),
       .release_ready_o    (release_ready),

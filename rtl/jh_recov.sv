@@ -63,6 +63,7 @@ module jh_recov
     output jh_slot_t       combine_target_o,
     input  logic           combine_done_i,
     output logic           release_held_o,
+    output logic           rearm_taken_o,
 
     // Registers
     output logic                 flush_range_valid_o,
@@ -212,6 +213,7 @@ module jh_recov
   // Disarm on a soft reset or a gate error, rearm on request
   assign disarm = flush_i | rd.error | wr.error;
   assign rearm = ctrl_i.rearm & ~armed_q & ~flush_i;
+  assign rearm_taken_o = rearm;
 
   always_comb begin
     armed_d = armed_q;

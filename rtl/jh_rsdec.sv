@@ -9,7 +9,7 @@ module jh_rsdec
     input logic     clk_i,
     input logic     rst_ni,
     input logic     flush_i,
-    input logic     rearm_i,
+    input logic     rearm_taken_i,
     input jh_pset_t psets_i[PSETS],
 
     // Sectors in tag order
@@ -398,8 +398,8 @@ module jh_rsdec
   end
 
   // Tags leave in order, one record per sector
-  // Reads and writes share the tag sequence, so read tags may skip values. A rearm restarts the
-  // sequence at 0 while sectors of the old one may still be ahead, so after a rearm the first
+  // Reads and writes share the tag sequence, so read tags may skip values. A taken rearm restarts
+  // the sequence at 0 while sectors of the old one may still be ahead, so after it the first
   // record that does not step forward is taken as the start of the new sequence.
   jh_tag_t last_tag_q;
   jh_tag_t tag_step;
@@ -425,7 +425,7 @@ module jh_rsdec
         last_tag_q <= done_o.tag;
         tag_seen_q <= 1'b1;
       end
-      if (rearm_i) begin
+      if (rearm_taken_i) begin
         tag_restart_q <= 1'b1;
       end else if (tag_counted && tag_backward) begin
         tag_restart_q <= 1'b0;

@@ -3,6 +3,7 @@
 import os
 import random
 import re
+import subprocess
 
 import numpy as np
 import pytest
@@ -28,6 +29,7 @@ ERASE_INDEXES = 22
 BEATS = 512
 LATENCY_LIMIT = 950
 BUILDS = {"large": 0, "small": 1}
+ASSERTION_LINE = re.compile(r"assertion (\w+) failed")
 
 SC_OK, SC_FAILED, SC_OVERRUN, SC_SYNC_MISSED, SC_ABORTED, SC_FLUSHED, SC_MEM_ERROR = range(7)
 CAUSE_NONE, CAUSE_RS, CAUSE_CRC, CAUSE_LBA = 0, 1, 2, 3
@@ -398,8 +400,7 @@ def binary(request):
                         parameters={"BUILD_ID": BUILDS[build]})
 
 
-def run_case(binary, name, sectors, psets, ready=100, status_ready=100, gap=0,
-             flush_sector=-1, flush_beat=-1, status_hold=0, rearm_before=-1):
+def write_case(binary, name, sectors, psets, ready, status_ready, gap, flush_sector, flush_beat):
     folder = simrun.BUILD / "rsdec_cases"
     folder.mkdir(parents=True, exist_ok=True)
     path = folder / f"{name}_{binary.parent.parent.name}.txt"
@@ -409,8 +410,16 @@ def run_case(binary, name, sectors, psets, ready=100, status_ready=100, gap=0,
         lines += sector.lines()
     path.write_text("\n".join(lines) + "\n")
     print(f"[case] {name}: {len(sectors)} sectors", flush=True)
-    output = simrun.run(binary, [f"+case={path}", f"+status_hold={status_hold}",
-                                 f"+rearm_before={rearm_before}"], timeout=300)
+    return path
+
+
+def run_case(binary, name, sectors, psets, ready=100, status_ready=100, gap=0,
+             flush_sector=-1, flush_beat=-1, status_hold=0, rearm_before=-1, rearm_armed=False):
+    path = write_case(binary, name, sectors, psets, ready, status_ready, gap, flush_sector,
+                      flush_beat)
+    plusargs = [f"+case={path}", f"+status_hold={status_hold}", f"+rearm_before={rearm_before}"]
+    plusargs += ["+rearm_armed"] if rearm_armed else []
+    output = simrun.run(binary, plusargs, timeout=300)
     latencies = {int(k): int(v) for k, v in re.findall(r"^latency (\d+) (\d+)", output, re.M)}
     gaps = {int(k): int(v) for k, v in re.findall(r"^gap (\d+) (\d+)", output, re.M)}
     return latencies, gaps
@@ -435,13 +444,51 @@ def test_outputs_zero_in_reset(binary):
     assert "every output checked over 8 clocks in reset" in output
 
 
-@pytest.mark.parametrize("tags", [(0, 0), (3, 4, 0, 1)], ids=["restart", "old_ahead"])
+@pytest.mark.parametrize("tags", [(0, 0), (3, 4, 0, 1), (6, 2), (3, 7)],
+                         ids=["restart", "old_ahead", "restart_lower", "restart_higher"])
 def test_rearm_restarts_tags(binary, tags):
-    """A rearm before the second sector restarts tags at 0, with old tags allowed ahead of it."""
+    """A taken rearm before the second sector restarts tags at any value, old tags ahead of it."""
     rng = random.Random(61)
     sectors = [Sector(rng, tag, 16, pset=0, errors=index % 3) for index, tag in enumerate(tags)]
     print(f"[case] tags {list(tags)}, rearm before the second sector", flush=True)
-    run_case(binary, f"rearm_{len(tags)}", sectors, PSETS, gap=-2, rearm_before=1)
+    name = "rearm_" + "_".join(str(tag) for tag in tags)
+    run_case(binary, name, sectors, PSETS, gap=-2, rearm_before=1)
+
+
+@pytest.mark.parametrize("tags", [(3, 0), (6, 2)], ids=["to_zero", "to_lower"])
+def test_rearm_while_armed_keeps_order_check(binary, tags):
+    """A rearm written while armed restarts nothing, so a backward tag step fires the check."""
+    rng = random.Random(67)
+    sectors = [Sector(rng, tag, 16, pset=0) for tag in tags]
+    path = write_case(binary, f"rearm_armed_{tags[1]}", sectors, PSETS, 100, 100, -2, -1, -1)
+    print(f"[case] tags {list(tags)}, rearm written while armed before the second sector",
+          flush=True)
+
+    # Let the run go on past the design assertion, so that the testbench's own checks count too
+    command = [str(binary), "+verilator+seed+1", "+verilator+rand+reset+2",
+               "+verilator+error+limit+100", f"+case={path}", "+rearm_before=1", "+rearm_armed"]
+    command += simrun.coverage_file(binary)
+    print(f"[run] {' '.join(command[1:])}", flush=True)
+    result = subprocess.run(command, capture_output=True, text=True, timeout=300,
+                            cwd=str(simrun.ROOT))
+    output = result.stdout + result.stderr
+    print(output[-3000:], flush=True)
+    fired = ASSERTION_LINE.findall(output)
+    print(f"[check] design assertions fired: {fired}", flush=True)
+    assert fired == ["rsdec_tag_order"], f"expected rsdec_tag_order alone to fire, got {fired}"
+    counts = simrun.RESULT_LINE.findall(output)
+    assert counts, "testbench printed no 'N passed, N failed' line"
+    passed, failed = (int(value) for value in counts[-1])
+    assert failed == 0 and passed > 0, f"testbench checks: {passed} passed, {failed} failed"
+
+
+def test_rearm_while_armed_forward(binary):
+    """A rearm written while armed, with tags that keep stepping forward, passes."""
+    rng = random.Random(71)
+    sectors = [Sector(rng, tag, 16, pset=0) for tag in (3, 4)]
+    print("[case] tags [3, 4], rearm written while armed before the second sector", flush=True)
+    run_case(binary, "rearm_armed_forward", sectors, PSETS, gap=-2, rearm_before=1,
+             rearm_armed=True)
 
 
 def test_clean(binary):

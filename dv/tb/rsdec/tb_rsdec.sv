@@ -14,7 +14,9 @@ module tb_rsdec #(
   logic clk;
   logic rst_n;
   logic flush;
-  logic rearm;
+  logic rearm_write;
+  logic rearm_taken;
+  logic armed;
   int rearm_before;
   jh_pset_t psets[PSETS];
 
@@ -44,13 +46,16 @@ module tb_rsdec #(
   jh_fmt_status_t done;
   logic [EVENTS-1:0] events;
 
+  // Take a rearm only while disarmed, as the recovery unit does
+  assign rearm_taken = rearm_write & ~armed;
+
   jh_rsdec #(
       .BUILD(jh_build_e'(BUILD_ID))
   ) dut (
       .clk_i              (clk),
       .rst_ni             (rst_n),
       .flush_i            (flush),
-      .rearm_i            (rearm),
+      .rearm_taken_i      (rearm_taken),
       .psets_i            (psets),
       .release_valid_i    (release_valid),
       .release_ready_o    (release_ready),
@@ -441,10 +446,11 @@ module tb_rsdec #(
     end
     repeat (gap) @(negedge clk);
     if (k == rearm_before) begin
-      rearm = 1'b1;
+      rearm_write = 1'b1;
       @(negedge clk);
-      rearm = 1'b0;
-      $display("[tb] rearm before sector %0d at cycle %0d", k, cycle);
+      rearm_write = 1'b0;
+      $display("[tb] rearm written before sector %0d at cycle %0d, %s", k, cycle,
+               armed ? "ignored while armed" : "taken");
     end
     if (after_flush[k] != 0) begin
       while (!flush_done) @(negedge clk);
@@ -492,7 +498,8 @@ module tb_rsdec #(
     failed = 0;
     cycle = 0;
     flush = 1'b0;
-    rearm = 1'b0;
+    rearm_write = 1'b0;
+    armed = $test$plusargs("rearm_armed");
     if (!$value$plusargs("rearm_before=%d", rearm_before)) rearm_before = -1;
     flush_done = 1'b0;
     flush_countdown = 0;

@@ -197,7 +197,6 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Viterbi engine capacity | A window whose engine is still busy with the previous read's last window waits for it, so its final decisions leave D clocks late (`doc/detector.rst`, Reads at full rate). D is 0 with the reset parameter set and at most 3 clocks with the window at block 0 and the gate low 12 clocks. Reads that keep their gate high to within a few clocks of the next rise, open their window at block 0 and are spaced at a count of clocks that is not a multiple of 64 / L can add a few clocks to D at every read. Past about 15 (large) or 30 (small) clocks a stream would overwrite metrics that a waiting engine still needs, which the assertion `a_pending_overrun` reports. Found by reasoning, with no test that runs that many reads, and it needs more engine capacity or a shorter last window. The read model does not add D to the syndrome time |
 | Write of a first fragment cut short | A split write whose first fragment's gate falls before its split bit keeps the feed's position, so the second fragment would write the wrong bits with `SC_WRITTEN`. The interface does not cover a first fragment that ends early, and no test drives it. Found by reading |
 | Second fragment under an asperity | The second fragment now tracks within 3.2 to 13.1 PI steps at 64 to 255 preamble bits and up to 400 ppm (`test_tr.py::test_tr_split_tracks_offsets`). Under asperity flags the loop coasts on a frequency register that ripples about its mean (25 to 85 where 39 is needed, small build, 300 ppm), so a coast of 125 clocks can drift 22 to 26 PI steps, for first fragments and whole reads alike. The model test of a split sector with an asperity in its second fragment reads at 300 ppm, because at 400 ppm the small build's split read ends 33 PI steps off the whole read. A 400-bit asperity of 41 ADC steps 8,400 bits into the second fragment of a sector split at 19,000 fails the sector, but the whole sector with the asperity on the same written bits fails the same way, so that loss is of the burst and not of the split |
-| Tag order after a rearm | `jh_rsdec` restarts its tag-order assertion on the `CTRL.REARM` pulse itself, so a rearm written while armed, which restarts nothing, lets one backward tag step go unchecked |
 | `held` of a read that arrives clean | A combining read that is not merged, arrives clean and then fails its CRC could be reported with `held` = 1 if a later sector's failed read is held in a slot of its number before its result. Found by reading, with no test |
 | Layout | No unit has a routed figure under the present SDC and the present RTL. `jh_regs` (the `rs_parity` rule), `jh_tr` (second fragment), `jh_isched` (running alone) and `jh_recov` (write discard, FIFO, join by sector) have changed since their layouts, and the `jh_vit_engine` netlist is stale since its stream tag widened to 2 bits. A `jh_regs` layout on the present RTL and SDC was started and stopped in placement to leave the machine to the tests. Earlier figures, with the earlier SDC and RTL: `jh_regs`, `jh_tr` and `jh_isched` routed with no DRC and setup and hold met at both corners (above). `jh_recov` has no routed figure. Its third layout, on the present RTL, passed global routing and was in its first detailed-routing iteration when this was written. The second had stopped in global routing with 20,588 overflows in one corner of the die, where the placer had put 602 of the 1,732 pins of `psets_i`. `syn/io_jh_recov.tcl` now places the four parameter sets on the top and bottom edges in field order, the four copies of each bit side by side, and the overflow is gone. Each detailed router needs 8 to 11 GB, so two routers and CI fill this machine. The large units (`jh_siso`, `jh_ldpc`, `jh_sbuf`, `jh_vit`, `jh_rsdec`, `jh_fe`, `jh_wenc`) are not routed. Of their two replicated leaves, `jh_ldpc_slice` is routed with no DRC and setup and hold met at both corners (above), on its third run. The first `make pnr UNIT=jh_ldpc_slice SYNTH_CORES=2` stopped in clock tree synthesis: hold repair found 2,281 endpoints with hold violations (worst -268.7 ps, total -155,520 ps), inserted 6,578 hold buffers and stopped at the flow's buffer limit with -133.5 ps left, because the 40 ps minimum input delay was counted from an ideal clock edge while the slice's own flops see the whole insertion delay of its tree. With the insertion of the driving flops counted (above), hold repair inserted 399 buffers and clock tree synthesis passed. `jh_vit_engine` (75,344 cells, above the 40,000 a layout here allows) is synthesized and passes `make gate` on the synthesized netlist, but has no routed figure. The first `jh_vit_engine` layout met the same hold problem (7,170 endpoints, worst -356.1 ps) and was stopped in clock tree synthesis. The second, with the new budget (`make pnr UNIT=jh_vit_engine SYNTH_CORES=2`, head 311e590, whose engine RTL is the present one), passed clock tree synthesis (3,941 hold endpoints repaired with 4,410 buffers, then none left) and global routing with +560.9 ps of setup slack at the slow corner, and was stopped 18 minutes into the first detailed-routing iteration, at 30 % with 4,688 violations and 15.1 GB, because the router's memory was still climbing and the machine was needed for the tests. On this machine the engine has no routed figure after two attempts |
 | Module size | `jh_sbuf_slot.sv` is still past the split size at 683 lines with its comments, after the hard path's write-back and line pairing were moved to `jh_sbuf_pair.sv` (190 lines). The front end's write side (sample and hard writes and the framing of the stored read, about 220 lines) is the next boundary, but its ports would carry the layout of every slot. `jh_sbuf_llr.sv` (743), `jh_wenc.sv` (689), `jh_isched.sv` (682), `jh_tr.sv` (663), `jh_rsdec_stream.sv` (651), `jh_ldpc_erase.sv` (629) and `jh_vit.sv` (612) are near or just past it, counted with their comments |
