@@ -402,8 +402,11 @@ A descriptor with ``split`` = 1 describes a sector that a servo wedge cuts into
 two fragments, each with its own gate pulse. The first fragment is written as
 above but ends after written codeword bit split_bit-1 (marks are not counted),
 and the 2T pattern follows until the gate falls. The phase of that pattern
-after the last codeword bit is not specified. The write gate must stay low for
-at least 2 clocks between the fragments, or the second fragment can underrun.
+after the last codeword bit is not specified. If the first gate falls before
+bit split_bit-1 has been written, the sector is aborted at that fall, as given
+under Write packets, and the next rise of the gate starts a new sector. The
+write gate must stay low for at least 2 clocks between the fragments, or the
+second fragment can underrun.
 The second fragment starts at the next rise of the same gate with
 ``split_preamble_bits`` bits of 2T preamble, the primary mark, and written
 codeword bits split_bit onwards. The secondary mark stays at its own offset in
@@ -542,7 +545,14 @@ gate. It is ``SC_UNDERRUN`` for an underrun. Otherwise it is ``SC_ABORTED`` when
 the last gate is high for fewer than ceil(B / L) clocks, counting the clock of
 its rise, where B is the number of bits that gate writes (preamble, marks,
 codeword bits and postamble), and ``SC_WRITTEN`` when it is high for at least
-that many. A fall at the split of a split sector is not an abort.
+that many. The first gate of a split sector ends at the split when it is high
+for at least ceil(B1 / L) clocks, where B1 is the number of bits up to and
+including codeword bit split_bit-1 (preamble, primary mark, the secondary mark
+when ``secondary_offset`` < split_bit, and split_bit codeword bits). A first
+gate that is high for fewer clocks ends the sector with ``SC_ABORTED``, given
+in the cycle after ``nrz_enable_o`` falls at the end of that gate. Its buffer
+is freed and its packet counts as consumed, and the next write gate rise takes
+the next write descriptor, or is a gate error when none is queued.
 
 A ``SC_WRITE_ERROR`` result is given as soon as the packet is found bad, which
 can be before the gate rises. A write whose packet is found bad before its gate
@@ -1668,7 +1678,9 @@ Errors
    * - Write packet tag mismatch or TLAST not on beat 511
      - Sector not written (postamble pattern), packet discarded
      - ``SC_WRITE_ERROR``, interrupt
-   * - Write gate falls before the last postamble bit (not at a split)
+   * - Write gate falls before the last postamble bit, or a split sector's first
+       gate falls before codeword bit split_bit-1 is written (a later first fall
+       is at the split)
      - The sector ends
      - ``SC_ABORTED`` to the formatter
    * - Gate without a descriptor, with its op disabled, during servo,

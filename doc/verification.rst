@@ -881,10 +881,12 @@ The rows follow the Errors table of the specification.
      - ``test_wenc.py::test_bad_packet``
      - ``jh_wenc.tag_mismatch_c``, ``jh_wenc.tlast_misplaced_c``,
        ``jh_wenc.pattern_gate_c``
-   * - Write gate falls before the last postamble bit
+   * - Write gate falls before the last postamble bit, or a first fragment's
+       gate before codeword bit split_bit-1
      - ``test_recov.py::test_recov`` (write gate abort), ``write_abort``
-       scenario
-     - none
+       scenario, ``test_wenc.py::test_split_first_fragment_cut``,
+       ``test_wenc_recov[split_cut]``
+     - ``jh_wenc.split_first_cut_c``
    * - Gate without a descriptor, with its op disabled, during servo, against
        the other gate or past 16 reads in flight
      - ``test_recov.py::test_recov`` (gate error conditions, read limit)

@@ -151,6 +151,8 @@ module jh_recov
   logic                               rd_last_fall;
   logic                               wr_fall;
   logic                               wr_last_fall;
+  logic                               wr_first_short;
+  logic                               wr_first_cut;
   jh_fmt_status_t                     wr_result;
 
   // Disarm report
@@ -369,7 +371,7 @@ module jh_recov
       wr_fragment_seen_q <= 1'b1;
     end else if (wr_fall) begin
       wr_active_q     <= 1'b0;
-      wr_split_wait_q <= wr_split_q & ~wr_fragment_seen_q;
+      wr_split_wait_q <= wr_split_q & ~wr_fragment_seen_q & ~wr_first_cut;
     end
   end
 
@@ -378,7 +380,9 @@ module jh_recov
   assign rd_fall = ~rd_gate_i & rd_gate_q & rd_active_q;
   assign rd_last_fall = rd_fall & ~(rd_sector_q.split & ~rd_fragment_seen_q) & ~flush_i;
   assign wr_fall = ~wr_gate_i & wr_gate_q & wr_active_q;
-  assign wr_last_fall = wr_fall & ~(wr_split_q & ~wr_fragment_seen_q) & ~flush_i;
+  // A first fragment that falls before bit split_bit-1 is written ends its sector there
+  assign wr_first_cut = wr_fall & wr_split_q & ~wr_fragment_seen_q & wr_first_short;
+  assign wr_last_fall = wr_fall & (~(wr_split_q & ~wr_fragment_seen_q) | wr_first_cut) & ~flush_i;
 
   jh_recov_abort #(
       .BUILD(BUILD)
@@ -404,9 +408,11 @@ module jh_recov
       .wr_last_fall_i(wr_last_fall),
       .wr_set_i      (write_set),
       .wr_split_bit_i(wr_split_bit_q),
+      .wr_start_bit_i(write_head.desc.split_bit),
       .wr_start_tag_i(write_head.tag),
       .wr_tag_i      (wr_tag_q),
       .wr_done_i     (wr_done_i),
+      .wr_first_cut_o(wr_first_short),
       .wr_result_o   (wr_result)
   );
 

@@ -34,9 +34,11 @@ module jh_recov_abort
     input  logic           wr_gate_i,
     input  logic           wr_last_fall_i,
     input  jh_index_t      wr_split_bit_i,
+    input  jh_index_t      wr_start_bit_i,
     input  jh_tag_t        wr_start_tag_i,
     input  jh_tag_t        wr_tag_i,
     input  jh_fmt_status_t wr_done_i,
+    output logic           wr_first_cut_o,
     output jh_fmt_status_t wr_result_o
 );
 
@@ -61,6 +63,15 @@ module jh_recov_abort
     if (offset >= span_t'(first_bit) && offset <= span_t'(CW_BITS)) begin
       span += span_t'(mark_len);
     end
+    return span;
+  endfunction
+
+  // Bits from a write gate rise to codeword bit split_bit-1 of a first fragment
+  function automatic span_t first_span(logic [11:0] preamble, logic [MARK_LEN_W-1:0] mark_len,
+                                       jh_index_t secondary_offset, jh_index_t split_bit);
+    span_t span;
+    span = span_t'(preamble) + span_t'(mark_len) + span_t'(split_bit);
+    if (secondary_offset < split_bit) span += span_t'(mark_len);
     return span;
   endfunction
 
@@ -104,6 +115,7 @@ module jh_recov_abort
   // Write gate length against the nominal span
   logic  [GATE_W-1:0] wr_clocks_q;
   span_t              wr_span_q;
+  span_t              wr_first_span_q;
   logic  [  TAGS-1:0] wr_aborted_q;
 
   // Judge the last fragment once both its gate fall and its sync result are in. A sync result
@@ -137,6 +149,7 @@ module jh_recov_abort
       rd_aborted_q     <= 1'b0;
       wr_clocks_q      <= '0;
       wr_span_q        <= '0;
+      wr_first_span_q  <= '0;
       wr_aborted_q     <= '0;
     end else begin
       rd_aborted_q <= rd_short && !rd_take_i;
@@ -194,6 +207,9 @@ module jh_recov_abort
         wr_clocks_q <= wr_clocks_q + 1'b1;
       end
       if (wr_take_i) begin
+        wr_first_span_q <= first_span(
+            wr_set_i.preamble_bits, wr_set_i.mark_len, wr_set_i.secondary_offset, wr_start_bit_i
+        );
         wr_span_q <= fragment_span(
             wr_set_i.preamble_bits,
             wr_set_i.mark_len,
@@ -230,6 +246,9 @@ module jh_recov_abort
       wr_result_o.code = SC_ABORTED;
     end
   end
+
+  // A first fragment whose gate falls in this clock has not written bit split_bit-1
+  assign wr_first_cut_o = (span_t'(wr_clocks_q) << LANE_SHIFT) < wr_first_span_q;
 
   `JH_ASSERT(abort_after_fall, clk_i, rst_ni, rd_aborted_q |-> $past(rd_fell))
   `JH_ASSERT(abort_after_sync, clk_i, rst_ni, rd_aborted_q |-> $past(rd_synced && rd_found))

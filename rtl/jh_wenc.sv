@@ -162,6 +162,8 @@ module jh_wenc
   logic owe_packet;
   logic end_write;
   logic end_first;
+  logic first_cut;
+  logic frame_reached;
   logic end_sector;
   logic end_underrun;
 
@@ -173,7 +175,9 @@ module jh_wenc
   // The rest of a packet that has not finished is dropped as an owed packet
   assign owe_packet = gate_take && !entry_packet_done_q[head_q] && !packet_finish;
   assign end_write = gate_fall && (gate_mode_q == GATE_WRITE);
-  assign end_first = end_write && gate_split_q && !gate_second_q;
+  // A first fragment that falls before its last codeword bit is written ends its sector
+  assign end_first = end_write && gate_split_q && !gate_second_q && frame_reached;
+  assign first_cut = end_write && gate_split_q && !gate_second_q && !frame_reached;
   assign end_sector = end_write && !end_first;
   assign end_underrun = gate_fall && (gate_mode_q == GATE_UNDERRUN);
 
@@ -386,7 +390,8 @@ module jh_wenc
       .mark_len_i      (ctx_mark_len_q[write_buffer]),
       .written_i       (feed_written[gate_buffer_q]),
       .consume_o       (frame_consume),
-      .nrz_o           (frame_nrz)
+      .nrz_o           (frame_nrz),
+      .reached_o       (frame_reached)
   );
 
   // Codeword buffers, each driven by the encoder while it fills and by the framer after
@@ -447,7 +452,7 @@ module jh_wenc
   assign push_gate = (end_sector || end_underrun) && !flush_i && !gate_reported_q;
   assign push_stream = stream_error && !flush_i && !wr_discard_i;
   assign gate_status.tag = gate_tag_q;
-  assign gate_status.code = end_underrun ? SC_UNDERRUN : SC_WRITTEN;
+  assign gate_status.code = end_underrun ? SC_UNDERRUN : (first_cut ? SC_ABORTED : SC_WRITTEN);
   assign stream_status.tag = packet_desc.tag;
   assign stream_status.code = SC_WRITE_ERROR;
 
@@ -677,6 +682,7 @@ module jh_wenc
             stream_error && s_wr_tlast_i != (beat_q == LAST_BEAT))
   `JH_COVER(pattern_gate_c, clk_i, rst_ni, gate_rise && !gate_write && !gate_underrun)
   `JH_COVER(split_first_fragment_c, clk_i, rst_ni, end_first)
+  `JH_COVER(split_first_cut_c, clk_i, rst_ni, first_cut)
   `JH_COVER(flush_mid_packet_c, clk_i, rst_ni, flush_i && beat_q != '0)
   `JH_COVER(flush_gate_high_c, clk_i, rst_ni, flush_i && gate_mode_q == GATE_WRITE)
   `JH_COVER(discard_mid_packet_c, clk_i, rst_ni, wr_discard_i && beat_q != '0)

@@ -27,12 +27,15 @@ module jh_wenc_frame
     input  logic [WRITTEN-1:0] written_i,
     output logic [ LANE_W-1:0] consume_o,
 
-    output logic [L-1:0] nrz_o
+    output logic [L-1:0] nrz_o,
+    // The chunk of this clock holds the fragment's last codeword bit or a later one
+    output logic         reached_o
 );
 
   localparam int unsigned WRITTEN_IDX_W = $clog2(WRITTEN);
 
   logic active_q;
+  logic reached_q;
   logic [POS_W-1:0] position_q;
   logic [POS_W-1:0] preamble_end_q, primary_end_q, first_end_q, secondary_end_q, second_end_q;
   logic [MARK_MAX-1:0] mark_primary_q, mark_secondary_q;
@@ -72,10 +75,12 @@ module jh_wenc_frame
   end
 
   assign consume_o = consumed;
+  assign reached_o = reached_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= 1'b0;
+      reached_q <= 1'b0;
       position_q <= '0;
       preamble_end_q <= '0;
       primary_end_q <= '0;
@@ -90,9 +95,11 @@ module jh_wenc_frame
       active_q <= gate_i;
       nrz_o <= frame_bits;
 
-      // Hold the position once every lane is in the tail pattern
+      // Hold the position once every lane is in the tail pattern. Look one chunk ahead for
+      // the end of the codeword bits, so that the gate fall sees a flop.
       if (start_i) begin
         position_q <= '0;
+        reached_q <= (POS_W'(L) >= second_end_i);
         preamble_end_q <= preamble_end_i;
         primary_end_q <= primary_end_i;
         first_end_q <= first_end_i;
@@ -103,6 +110,7 @@ module jh_wenc_frame
         mark_len_q <= mark_len_i;
       end else if (active_q && position_q < second_end_q) begin
         position_q <= position_q + POS_W'(L);
+        reached_q  <= (position_q + POS_W'(2 * L) >= second_end_q);
       end
     end
   end

@@ -112,6 +112,20 @@ def frame_split(written, pset, split_bit):
     return first, second
 
 
+def first_fragment_bits(pset, split_bit):
+    """Bits of a split sector's first gate up to and including codeword bit split_bit-1."""
+    length = int(pset["mark_len"])
+    bits = int(pset["preamble_bits"]) + length + split_bit
+    if int(pset["secondary_offset"]) < split_bit:
+        bits += length
+    return bits
+
+
+def first_fragment_complete(pset, split_bit, gate_clocks, lanes):
+    """A first gate ends at the split when it writes bit split_bit-1, else it aborts the sector."""
+    return gate_clocks * lanes >= first_fragment_bits(pset, split_bit)
+
+
 # Read-side inverses
 
 

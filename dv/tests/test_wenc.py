@@ -21,7 +21,7 @@ RTL = ["jh_pkg.sv", "jh_code_main_pkg.sv", "jh_code_proof_pkg.sv", "jh_ram_sp.sv
        "jh_wenc_status.sv", "jh_wenc.sv"]
 SOURCES = [str(ROOT / "rtl" / name) for name in RTL] + [str(ROOT / "dv" / "tb" / "wenc" / "tb_wenc.sv")]
 BUILDS = {"large": (0, 8), "small": (1, 4)}
-WRITTEN, UNDERRUN, WRITE_ERROR = 8, 9, 10
+ABORTED, WRITTEN, UNDERRUN, WRITE_ERROR = 4, 8, 9, 10
 FIRST_GATE = 7000
 
 _binaries = {}
@@ -587,13 +587,72 @@ def test_split_second_underrun(build):
     check_gates(case, gates, tags[1:])
 
 
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_split_first_fragment_cut(build):
+    """A first fragment whose gate falls before it writes bit split_bit-1 aborts its sector.
+
+    With split_bit 20,001 the first fragment holds 320 + 16 + 20,001 + 16 bits, one more than a
+    whole number of clocks, so a gate one clock short of the full fragment misses bit
+    split_bit-1 alone, and the full gate writes that bit alone in its last clock. Each cut
+    sector ends at its fall, and the next rise takes the next descriptor.
+    """
+    rng = np.random.default_rng(84)
+    case = Case("split_cut", build)
+    split_bit = 20001
+    splits = {50: split_bit, 51: None, 52: split_bit, 53: split_bit, 54: None}
+    for tag, split in splits.items():
+        data, lba = random_data(rng), 0xABE00 + tag
+        case.sector(tag, data, lba, split_bit=split)
+        case.desc(tag, lba, split_bit=split)
+        case.packet(data, lba & 0xFFFF)
+
+    # Check the boundary arithmetic of the chosen split
+    ps = case.psets[0]
+    first_bits = jh_write.first_fragment_bits(ps, split_bit)
+    assert first_bits == case.core_bits(50, fragment=0).size
+    assert first_bits % case.lanes == 1, "the last codeword bit must start a clock"
+    full = -(-first_bits // case.lanes)
+
+    def first_gate(tag, clocks, **when):
+        """A first gate of the given length, and the sector's result if it aborts."""
+        bits = case.core_bits(tag, fragment=0)
+        case.gate(tag, clocks, bits[:clocks * case.lanes], **when)
+        complete = jh_write.first_fragment_complete(ps, split_bit, clocks, case.lanes)
+        if not complete:
+            case.expect_status(tag, ABORTED)
+        return complete
+
+    # Cut the first fragment far from its split, then write a whole sector
+    assert not first_gate(50, 1000, start=FIRST_GATE)
+    case.write_gate(51, gap=3000)
+    case.expect_status(51, WRITTEN)
+
+    # Fall just after bit split_bit-1, which is a split
+    assert first_gate(52, full, gap=3000)
+    case.write_gate(52, fragment=1, gap=40)
+    case.expect_status(52, WRITTEN)
+
+    # Fall one bit before it, which is an abort
+    assert not first_gate(53, full - 1, gap=3000)
+    case.write_gate(54, gap=3000)
+    case.expect_status(54, WRITTEN)
+
+    gates = case.run()
+    assert [tag for tag, _ in gates] == [50, 51, 52, 52, 53, 54]
+    written = case.sectors[52]["model"]["written"]
+    head = int(ps["preamble_bits"]) + int(ps["mark_len"])
+    assert np.array_equal(gates[2][1][head:head + 17664], written[:17664])
+    check_gates(case, gates, [51, 54])
+
+
 # The write path behind the recovery unit's descriptor FIFO and gate pairing
 
 RECOV_RTL = ["jh_recov_combine.sv", "jh_recov_abort.sv", "jh_recov_flush.sv", "jh_recov.sv"]
 PAIR_SOURCES = (SOURCES[:-1] + [str(ROOT / "rtl" / name) for name in RECOV_RTL]
                 + [str(ROOT / "dv" / "tb" / "wenc" / "tb_wenc_recov.sv")])
 PAIR_SCENARIOS = ["fifo", "underrun_refill", "gate_error_repeat", "gate_error_bad_packet",
-                  "gate_error_started", "discard_states"]
+                  "gate_error_started", "discard_states", "split_cut"]
 
 
 @pytest.mark.parametrize("scenario", PAIR_SCENARIOS)

@@ -42,9 +42,11 @@ module tb_recov_gate;
   localparam int MARK_LEN = 16;
   localparam int SECONDARY = 17664;
   localparam int SPLIT_BIT = 35000;
+  localparam int FIRST_CLOCKS = (PREAMBLE + 2 * MARK_LEN + SPLIT_BIT + L - 1) / L;
 
-  // Plan
-  localparam int CLOCKS = 24800;
+  // Plan, with the gates after each split write's first gate moved on by its extra length
+  localparam int LATER = FIRST_CLOCKS - 100;
+  localparam int CLOCKS = 24800 + 2 * LATER;
   localparam int DESCRIPTORS = 10;
   localparam int SYNC_DELAY = 60;
   localparam int ARRIVAL_DELAY = 80;
@@ -490,57 +492,57 @@ module tb_recov_gate;
     add_descriptor(6, OP_READ, 48'h200, 2, 1'b1, 1'b0, 2);
     add_descriptor(7, OP_WRITE, 48'h102, 3, 1'b0, 1'b0, 2);
     add_descriptor(8, OP_WRITE, 48'h103, 3, 1'b0, 1'b1, 2);
-    add_descriptor(9, OP_READ, 48'h400, 0, 1'b0, 1'b1, 20000);
+    add_descriptor(9, OP_READ, 48'h400, 0, 1'b0, 1'b1, 20000 + 2 * LATER);
 
     // Tag 1: combining read over the whole codeword that fails and holds slot 2
     rise = 100;
     plan_read(rise, read_limit(80), 80, 2);
-    plan_hold(4600, 24410, 2);
+    plan_hold(4600, 24410 + 2 * LATER, 2);
     plan_result(4650, 1, SC_FAILED);
 
     // Tag 0: split write, the second fragment exactly as long as it must be
-    plan_write(4700, 100);
-    plan_write(4840, write_limit(1'b1));
-    plan_write_result(4840 + write_limit(1'b1) + 3, 0);
+    plan_write(4700, FIRST_CLOCKS);
+    plan_write(4840 + LATER, write_limit(1'b1));
+    plan_write_result(4840 + LATER + write_limit(1'b1) + 3, 0);
 
     // Tag 3: write gate that falls early
-    plan_write(5000, 300);
-    plan_write_result(5303, 3);
+    plan_write(5000 + LATER, 300);
+    plan_write_result(5303 + LATER, 3);
 
     // Tag 2: retry on set 2, merged into the held slot, fails again
-    rise = 5400;
+    rise = 5400 + LATER;
     plan_read(rise, read_limit(80), 80, 4);
     clock_merge_done[rise+SYNC_DELAY+1+MERGE_CLOCKS] = 1'b1;
     plan_result(rise + read_limit(80) + 200, 2, SC_FAILED);
 
     // Tag 4: retry on set 0, whose FIR taps differ, aborted and decoded alone
-    rise = 10200;
+    rise = 10200 + LATER;
     plan_read(rise, 200, 80, 0);
     plan_result(rise + 400, 4, SC_ABORTED, 1'b1);
 
     // Tag 7: whole write gate exactly as long as the sector
-    plan_write(10700, write_limit(1'b0));
-    plan_write_result(10700 + write_limit(1'b0) + 3, 7);
+    plan_write(10700 + LATER, write_limit(1'b0));
+    plan_write_result(10700 + LATER + write_limit(1'b0) + 3, 7);
 
     // Tag 5: third read of the held slot, merged and then aborted
-    rise = 15300;
+    rise = 15300 + LATER;
     plan_read(rise, 200, 96, 1);
     clock_merge_done[rise+SYNC_DELAY+1+MERGE_CLOCKS] = 1'b1;
     plan_result(rise + 400, 5, SC_ABORTED, 1'b1);
 
     // Tag 8: split write whose second fragment is one clock short
-    plan_write(15800, 100);
-    plan_write(15940, write_limit(1'b1) - 1);
-    plan_write_result(15940 + write_limit(1'b1) - 1 + 3, 8);
+    plan_write(15800 + LATER, FIRST_CLOCKS);
+    plan_write(15940 + 2 * LATER, write_limit(1'b1) - 1);
+    plan_write_result(15940 + 2 * LATER + write_limit(1'b1) - 1 + 3, 8);
 
     // Tag 6: fourth read, which frees the held slot when it leaves the loop
-    rise = 19800;
+    rise = 19800 + 2 * LATER;
     plan_read(rise, read_limit(72), 72, 3);
     clock_merge_done[rise+SYNC_DELAY+1+MERGE_CLOCKS] = 1'b1;
     plan_result(rise + read_limit(72) + 200, 6, SC_FAILED);
 
     // Tag 9: split read whose second fragment just covers its codeword bits
-    rise = 24300;
+    rise = 24300 + 2 * LATER;
     plan_read(rise, 100, 80, 5);
     plan_read(rise + 140, read_limit(80, 1'b1), 80, 5);
     plan_result(rise + 140 + read_limit(80, 1'b1) + 200, 9, SC_OK, 1'b1);
@@ -1109,7 +1111,7 @@ module tb_recov_gate;
     check($sformatf("six read starts, the first paired past the older write (%0d)", read_starts),
           read_starts == 6 && started_at[1] == 100 && started_at[0] > 100);
     check($sformatf("split read continued by one fragment start (%0d)", fragments_seen),
-          fragments_seen == 1 && started_at[9] == 24300);
+          fragments_seen == 1 && started_at[9] == 24300 + 2 * LATER);
     check($sformatf("four writes forwarded in order (%0d)", forwards_seen), forwards_seen == 4);
     check($sformatf("two aborted reads, none at the gates that cover the codeword (%0d)",
                     aborts_seen), aborts_seen == 2);

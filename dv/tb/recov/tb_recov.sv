@@ -606,7 +606,8 @@ module tb_recov;
     begin
       // Set 1: 35,680 + 32 = 35,712 bits, 4,464 clocks
       // Set 2: 35,528 + 40 = 35,568 bits, 4,446 clocks
-      // Split at 1,000, set 1: 34,424 + 32 = 34,456 bits, 4,307 clocks
+      // Split at 1,000, set 1: 34,424 + 32 = 34,456 bits, 4,307 clocks, after a first gate of
+      // 1,336 bits, 167 clocks
       jh_fmt_status_t seen;
       push(OP_WRITE, 48'hA00, 1'b0, 2'd1);
       write_sector(4464, SC_WRITTEN, seen);
@@ -626,11 +627,11 @@ module tb_recov;
       write_sector(100, SC_UNDERRUN, seen);
       check(seen.code == SC_UNDERRUN, "an underrun stays an underrun on a short gate");
       push(OP_WRITE, 48'hA05, 1'b1, 2'd1);
-      gate(1, 100);
+      gate(1, 167);
       write_sector(4307, SC_WRITTEN, seen);
       check(seen.code == SC_WRITTEN, "a split write whose second gate covers 4,307 clocks");
       push(OP_WRITE, 48'hA06, 1'b1, 2'd1);
-      gate(1, 100);
+      gate(1, 167);
       write_sector(4306, SC_WRITTEN, seen);
       check(seen.code == SC_ABORTED, "a split write whose second gate falls one clock early");
       check(pset_busy == 4'b0111, "started reads hold their sets, finished writes do not");

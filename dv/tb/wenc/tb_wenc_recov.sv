@@ -170,9 +170,17 @@ module tb_wenc_recov
   int unsigned gate_errors = 0;
   int unsigned flush_ranges = 0;
 
+  // Clocks from the last enabled NRZ word to the newest result
+  int unsigned enable_last = 0;
+  int unsigned last_delay = 0;
+
   always @(posedge clk) begin
     if (rst_n) begin
-      if (fmt_status_valid) results.push_back(fmt_status);
+      if (nrz_enable) enable_last = cycle;
+      if (fmt_status_valid) begin
+        results.push_back(fmt_status);
+        last_delay = cycle - enable_last;
+      end
       if (events_wenc[EV_WRITE_ERROR] || events_recov[EV_WRITE_ERROR]) write_errors++;
       if (events_recov[EV_GATE_ERROR]) gate_errors++;
       if (flush_range_valid) flush_ranges++;
@@ -531,6 +539,62 @@ module tb_wenc_recov
     write_sector(48'h7100, "write after a gate error between fragments");
   endtask
 
+  // A split write whose first gate falls before bit split_bit-1 is written ends at that fall
+  task automatic scenario_split_cut();
+    localparam int unsigned SPLIT_BIT = 20001;
+    localparam int unsigned FIRST_BITS = PREAMBLE + 2 * MARK_LEN + SPLIT_BIT;
+    localparam int unsigned FIRST_CLOCKS = (FIRST_BITS + L - 1) / L;
+    int tag;
+    int cut;
+    int whole;
+    int none[$];
+    jh_code_e no_codes[$];
+    int unsigned written_delay;
+    int unsigned errors_before;
+    $display("[wenc_recov] split writes whose first gate falls before the split");
+    check(FIRST_BITS % L == 1, "bit split_bit-1 starts a clock of the first fragment");
+
+    // Take the result delay of a whole sector
+    write_sector(48'h8000, "write before the cut fragments");
+    written_delay = last_delay;
+
+    // Cut the first fragment far from its split
+    push_write(48'h8100, cut, 1'b1, 20000);
+    send_packet(48'h8100);
+    push_write(48'h8101, whole);
+    send_packet(48'h8101);
+    wait_ready();
+    gate(wr_gate, 1000);
+    expect_results('{cut}, '{SC_ABORTED}, "first gate of 1,000 clocks");
+    check(last_delay == written_delay, $sformatf(
+          "abort %0d clocks after the last word, a written result %0d", last_delay, written_delay
+          ));
+    gate(wr_gate, SECTOR_CLOCKS);
+    expect_results('{whole}, '{SC_WRITTEN}, "whole write after a cut first fragment");
+
+    // Fall just after bit split_bit-1, which is a split
+    push_write(48'h8200, tag, 1'b1, SPLIT_BIT);
+    send_packet(48'h8200);
+    wait_ready();
+    gate(wr_gate, FIRST_CLOCKS);
+    expect_results(none, no_codes, "first fragment up to bit split_bit-1");
+    gate(wr_gate, SECTOR_CLOCKS);
+    expect_results('{tag}, '{SC_WRITTEN}, "split after bit split_bit-1");
+
+    // Fall one bit before it, with no write queued behind
+    push_write(48'h8300, tag, 1'b1, SPLIT_BIT);
+    send_packet(48'h8300);
+    wait_ready();
+    gate(wr_gate, FIRST_CLOCKS - 1);
+    expect_results('{tag}, '{SC_ABORTED}, "first gate one bit short of the split");
+    errors_before = gate_errors;
+    gate(wr_gate, 20);
+    check(gate_errors == errors_before + 1, "next write gate with no write queued is a gate error");
+    expect_results(none, no_codes, "gate error behind a cut first fragment");
+    rearm();
+    write_sector(48'h8400, "write after a cut first fragment and a gate error");
+  endtask
+
   initial begin
     string scenario;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "all";
@@ -557,6 +621,7 @@ module tb_wenc_recov
     if (scenario == "gate_error_repeat") scenario_gate_error_repeat();
     if (scenario == "gate_error_bad_packet") scenario_gate_error_bad_packet();
     if (scenario == "gate_error_started") scenario_gate_error_started();
+    if (scenario == "split_cut") scenario_split_cut();
     if (scenario == "discard_states") begin
       string states[4] = '{"queued", "mid-packet", "encoding", "ready"};
       for (int by_flush = 0; by_flush < 2; by_flush++) begin
