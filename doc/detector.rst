@@ -317,9 +317,18 @@ small), r is the number of blocks in the last window of the previous stream
 (1 to W), g is the number of clocks from the end of the previous stream to the
 window start, and D' is the delay of the previous stream. Note that the delay
 carries over to the next read only when that read also starts this soon. The
-delays of such reads add up, and a delay of more than 15 (30) clocks lets a
-stream overwrite metrics that a waiting engine still needs, so the unit keeps
-up only while the sum stays below that.
+delays of such reads add up, and the unit keeps its decisions only for a
+delay that does not carry over, so you must space the reads so that no two
+reads in a row wait.
+A few reads into a run of waiting reads a stream overwrites metrics that a
+waiting engine still needs, or gives an engine a window while another one
+waits (the assertions ``a_pending_overrun`` and ``a_start_pending``). In the
+large build this can come with D as small as 4 clocks.
+
+The engines have no spare capacity for such a run, whatever the order in
+which they take the windows. Every window takes 64 clocks of an engine and
+window 0 takes 48, so a run of reads that all give the same r and g falls
+behind at every read when L (r + g) < 48.
 
 With the read gate low for G clocks, the previous stream ends in the clock
 after ``rd_start_i`` or 4 clocks after the fall, whichever comes first, and
@@ -328,8 +337,9 @@ the timing loop opens the window b_W = (``preamble_bits`` -
 comes 4 clocks after ``rd_start_i``. The gap g is therefore max(G, 3) + b_W
 clocks. With the default set (320 and 64), b_W is 36 (72), so no stream
 waits. With b_W = 0 and the gate low for 12 clocks, a large-build stream never
-waits and a small-build stream waits at most 3 clocks longer than the
-previous one.
+waits, but a small-build stream waits up to 3 clocks longer than the previous
+one, so a run of such reads in the small build is outside what the unit keeps
+up with.
 
 Split sectors
 ~~~~~~~~~~~~~

@@ -1,6 +1,7 @@
 """Viterbi detector unit tests against the bit-exact model and a full-length Viterbi."""
 
 import os
+import re
 from pathlib import Path
 
 import numpy as np
@@ -153,7 +154,7 @@ def expected_window(build, samples, target, a, b, origin=-1, sync_block=-1, expe
 
 def run_windows(tmp_path, build, windows, gaps=0, restart=0, idle=0, start=0, spacing=None,
                 seed=1, split=0, split_window=1):
-    """Write a case of up to three windows, run the testbench and return its output.
+    """Write a case of up to 48 windows, run the testbench and return its output.
 
     Window w > 0 has its read start idle clocks after the end of window w - 1, or with that
     window's last block when idle is -1, and its window start the given clocks after its read
@@ -350,6 +351,7 @@ GATE_HIGH = {"large": 4468, "small": 8948}
 PSET_B = dict(PSET, preamble_bits=160, postamble_bits=40, mark_len=20, mark_primary=0x0F0F3,
               mark_secondary=0x0E8B5, secondary_offset=20000)
 SEARCH_WINDOW = 64
+FINAL_LATENCY = {"large": 78, "small": 75}
 
 
 def stream_of(nrz, blocks, lanes):
@@ -461,6 +463,61 @@ def test_full_rate_window_at_block_zero(tmp_path, build):
     output = run_windows(tmp_path, build, windows, idle=idle, start=start)
     for window in range(3):
         assert f"[tb] window {window}: 1 first hard blocks, 1 first info words" in output
+
+
+# A long run of reads spaced a few clocks past GATE_CLOCKS, so that every stream ends one or
+# two blocks into its last window
+RUN_READS = 40
+RUN_SPACING_EXTRA = 2
+
+
+@pytest.mark.xfail(strict=True, reason="A window whose engine still runs the previous stream's "
+                   "last window waits for it, and at this spacing the wait grows at every read "
+                   "until a stream overruns the metrics of a waiting engine. A window takes 64 "
+                   "engine clocks (window 0 takes 48), so no order of the L engines keeps up "
+                   "when L (r + g) < 48")
+@pytest.mark.parametrize("build,gate_low", [("large", 1), ("small", 1), ("small", GATE_FALL)])
+def test_full_rate_long_run(tmp_path, build, gate_low):
+    """Forty clean sectors with the window at block 0 and the gate low for one clock, or for
+    12, spaced at a count of clocks that is not a multiple of 64 / L, all leave whole and in
+    time."""
+    rng = np.random.default_rng(61 + gate_low)
+    _, lanes = BUILDS[build]
+    per_window = 64 // lanes
+    pset = dict(PSET, preamble_bits=320)
+    target = [12, 40, 12, 0, 0]
+    spacing = GATE_CLOCKS[build] + gate_low + RUN_SPACING_EXTRA
+    blocks = spacing - gate_low
+    idle, start = gate_spacing(gate_low, 0)
+    gap = max(gate_low, 3)
+    rest = blocks % per_window or per_window
+    growth = max(0, per_window - rest - gap)
+    assert spacing % per_window != 0
+    assert growth * (RUN_READS - 1) > (15 if build == "large" else 30), \
+        "the delay of the rule must grow past 15 (30) clocks over the run"
+    print(f"[vit] long run {build}: {RUN_READS} reads of {blocks} blocks, {spacing} clocks "
+          f"apart, gate low {gate_low}, the rule adds {growth} clocks of delay a read",
+          flush=True)
+    windows = []
+    for read in range(RUN_READS):
+        nrz, origin, code = sector(rng, pset)
+        samples = equalize(stream_of(nrz, blocks, lanes), target, 2.0, rng)
+        window = expected_window(build, samples, target, 0, 0, origin=origin,
+                                 sync_block=(origin + 40) // lanes, pset=pset, code=code)
+        assert window["syndrome"] == 1, "the model sector must be clean"
+        windows.append(window)
+        if read % 10 == 9:
+            print(f"[vit] long run {build}: {read + 1} model sectors", flush=True)
+    output = run_windows(tmp_path, build, windows, idle=idle, start=start)
+
+    # Hold every stream within one read's delay of the table, so that the delay cannot add up
+    latencies = [int(v) for v in re.findall(r"info words, latency (\d+)", output)]
+    assert len(latencies) == RUN_READS
+    print(f"[vit] long run {build}: final latency {min(latencies)} to {max(latencies)} clocks",
+          flush=True)
+    for window in range(RUN_READS):
+        assert f"[tb] window {window}: 1 first hard blocks, 1 first info words" in output
+    assert max(latencies) <= FINAL_LATENCY[build] + per_window
 
 
 @pytest.mark.parametrize("build", ["large", "small"])

@@ -7,9 +7,9 @@ module tb_vit
 );
 
   localparam int unsigned L = lanes(BUILD);
-  localparam int unsigned MAX_BLOCKS = 27648;
-  localparam int unsigned MAX_WORDS = 1600;
-  localparam int unsigned WINDOWS = 3;
+  localparam int unsigned MAX_BLOCKS = 368640;
+  localparam int unsigned MAX_WORDS = 24000;
+  localparam int unsigned WINDOWS = 48;
   localparam int unsigned WATCHDOG_SLACK = 4000;
   localparam int EARLY_LATENCY = (L == 8) ? 23 : 20;
   localparam int FINAL_LATENCY = (L == 8) ? 78 : 75;
