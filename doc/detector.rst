@@ -177,8 +177,10 @@ Window k (k = 0, 1, 2, ...) decides positions 64k to 64k+63. It runs radix-4
 steps from position max(0, 64k-32) up to position 64k+95 (the last step
 decides 64k+94 and 64k+95), so it has a warm-up of 32 positions (none for
 window 0) and a tail of 32 positions. Only the 64 middle decisions leave the
-window. Windows go to L engines in turn (window k to engine k mod L), and
-each engine takes one radix-4 step a clock.
+window. Windows go to L + 1 engines in turn, and the turn carries on from one
+stream to the next, so the first window of a stream goes to the engine after
+the one that took the last window of the previous stream. Each engine takes
+one radix-4 step a clock.
 
 The overlap makes the windows almost invisible. With noise that gives a
 full-length Viterbi about one error in 100 bits, the final decisions differ
@@ -306,40 +308,13 @@ the previous stream's syndrome pulse comes no later than the first
 ``hard_valid_o`` pulse of the next one.
 
 An engine needs 64 clocks for a window, and at full rate the windows of one
-stream keep every engine busy. A window whose engine still runs a window of
-the previous stream waits for it, and the final decisions of its stream then
-leave D clocks later than the timing table gives, with
-
-  D = max(0, W - r - g + D')
-
-where W = 64 / L is the number of blocks that a window decides (8 large, 16
-small), r is the number of blocks in the last window of the previous stream
-(1 to W), g is the number of clocks from the end of the previous stream to the
-window start, and D' is the delay of the previous stream. Note that the delay
-carries over to the next read only when that read also starts this soon. The
-delays of such reads add up, and the unit keeps its decisions only for a
-delay that does not carry over, so you must space the reads so that no two
-reads in a row wait.
-A few reads into a run of waiting reads a stream overwrites metrics that a
-waiting engine still needs, or gives an engine a window while another one
-waits (the assertions ``a_pending_overrun`` and ``a_start_pending``). In the
-large build this can come with D as small as 4 clocks.
-
-The engines have no spare capacity for such a run, whatever the order in
-which they take the windows. Every window takes 64 clocks of an engine and
-window 0 takes 48, so a run of reads that all give the same r and g falls
-behind at every read when L (r + g) < 48.
-
-With the read gate low for G clocks, the previous stream ends in the clock
-after ``rd_start_i`` or 4 clocks after the fall, whichever comes first, and
-the timing loop opens the window b_W = (``preamble_bits`` -
-``search_window`` / 2) / L blocks after the first equalized block, which
-comes 4 clocks after ``rd_start_i``. The gap g is therefore max(G, 3) + b_W
-clocks. With the default set (320 and 64), b_W is 36 (72), so no stream
-waits. With b_W = 0 and the gate low for 12 clocks, a large-build stream never
-waits, but a small-build stream waits up to 3 clocks longer than the previous
-one, so a run of such reads in the small build is outside what the unit keeps
-up with.
+stream keep L engines busy. The unit has L + 1 engines (9 large, 5 small), so
+every engine is free again at least 64 / L clocks before its next window
+arrives, also when that window belongs to the next stream. The outputs stop
+the last window of a stream at the stream's last block, so they keep up as
+well. No window waits, and the final decisions of every read leave within the
+latency of the timing table for any gap and any window setting, however many
+reads follow one another at full rate.
 
 Split sectors
 ~~~~~~~~~~~~~

@@ -58,15 +58,22 @@ module jh_vit
 
   `include "jh_assert.svh"
 
-  localparam int unsigned ENGINES = L;
+  // One engine more than the L that one stream at full rate keeps busy, so that
+  // every engine is free again before a window of the next stream reaches it
+  localparam int unsigned ENGINES = L + 1;
   localparam int unsigned ENGINE_W = $clog2(ENGINES);
   localparam int unsigned LANE_SHIFT = $clog2(L);
   localparam int unsigned WIN_SHIFT = $clog2(WIN_DATA);
+  localparam int unsigned BLOCK_SHIFT = WIN_SHIFT - LANE_SHIFT;
   localparam int unsigned HARD_DELAY = 7;
   localparam int unsigned MF_LOOK = (MF_TAPS + L - 2) / L;
   localparam int unsigned MF_PADS = MF_LOOK + 1;
   localparam int unsigned TAIL_W = 2;
   localparam int unsigned SINCE_W = 7;
+
+  function automatic logic [ENGINE_W-1:0] next_engine(logic [ENGINE_W-1:0] engine);
+    return (engine == ENGINE_W'(ENGINES - 1)) ? '0 : engine + 1'b1;
+  endfunction
 
   typedef enum logic [1:0] {
     STREAM_IDLE,
@@ -160,18 +167,24 @@ module jh_vit
     end
   end
 
-  // Keep each stream's first engine
+  // Give the windows to the engines in turn, carrying the turn from one stream to
+  // the next. The first engine of the next stream is the one after the last
+  // window that the input has begun.
   logic [STREAMS-1:0][ENGINE_W-1:0] base_q;
-  logic [ENGINE_W-1:0] base_next;
+  logic [ENGINE_W-1:0] next_base_q;
+  logic window_begins;
 
-  assign base_next = base_q[current_q] +
-      ENGINE_W'(((blocks_q[current_q] << LANE_SHIFT) + jh_vit_pos_t'(WIN_DATA - 1)) >> WIN_SHIFT);
+  assign window_begins = take && !start && (blocks_q[current_q][BLOCK_SHIFT-1:0] == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      base_q <= '0;
+      base_q      <= '0;
+      next_base_q <= '0;
     end else if (start && !flush_i) begin
-      base_q[next_stream] <= base_next;
+      base_q[next_stream] <= next_base_q;
+      next_base_q         <= next_engine(next_base_q);
+    end else if (window_begins) begin
+      next_base_q <= next_engine(next_base_q);
     end
   end
 
@@ -303,6 +316,37 @@ module jh_vit
     end
   end
 
+  // Name the engine of the window that each metric block reaches and of the
+  // window before it. The metric blocks of one stream all come before those of
+  // the next, so one turn serves every stream.
+  jh_vit_pos_t write_block;
+  logic write_first;
+  logic write_boundary;
+  logic [ENGINE_W-1:0] write_owner;
+  logic [ENGINE_W-1:0] write_previous;
+  logic [ENGINE_W-1:0] owner_q;
+  logic [ENGINE_W-1:0] previous_q;
+  jh_vit_stream_t write_stream_q;
+
+  assign write_block = metric_blocks_q[metric_stream];
+  assign write_first = (write_block == '0);
+  assign write_boundary = (write_block[BLOCK_SHIFT-1:0] == BLOCK_SHIFT'(WIN_WARM / L));
+  assign write_owner = write_first ? base_q[metric_stream] :
+      (write_boundary ? next_engine(owner_q) : owner_q);
+  assign write_previous = write_boundary ? owner_q : previous_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owner_q        <= '0;
+      previous_q     <= '0;
+      write_stream_q <= '0;
+    end else if (metric_valid) begin
+      owner_q        <= write_owner;
+      previous_q     <= write_previous;
+      write_stream_q <= metric_stream;
+    end
+  end
+
   // Final-decision engines
   logic [ENGINES-1:0] done_valid;
   jh_vit_stream_t [ENGINES-1:0] done_stream;
@@ -322,8 +366,9 @@ module jh_vit
         .clear_i       (clear),
         .write_valid_i (metric_valid),
         .write_stream_i(metric_stream),
-        .write_base_i  (base_q[metric_stream]),
-        .write_block_i (metric_blocks_q[metric_stream]),
+        .write_owner_i   (write_owner),
+        .write_previous_i(write_previous),
+        .write_block_i   (write_block),
         .metric_i      (metric),
         .written_i     (written),
         .complete_i    (complete),
@@ -362,6 +407,7 @@ module jh_vit
       .done_stream_i(done_stream),
       .done_window_i(done_window),
       .done_bits_i  (done_bits),
+      .stream_end_i (decision_end),
       .pop_o        (result_pop),
       .pop_stream_o (pop_stream),
       .pop_window_o (pop_window),
@@ -596,6 +642,8 @@ module jh_vit
       a_hard_ahead, clk_i, rst_ni,
       ended_q[decision_stream] && (hard_count_q[decision_stream] > blocks_q[decision_stream]))
   `JH_ASSERT_NEVER(a_engine_owner, clk_i, rst_ni, |stray)
+  `JH_ASSERT_NEVER(a_write_interleave, clk_i, rst_ni,
+                   metric_valid && !write_first && (metric_stream != write_stream_q))
   `JH_ASSERT_NEVER(a_hard_first_alone, clk_i, rst_ni, hard_first_o && !hard_valid_o)
   `JH_ASSERT_NEVER(a_info_first_alone, clk_i, rst_ni, info_first_o && !info_valid_o)
   `JH_ASSERT_KNOWN(a_hard_valid_known, clk_i, rst_ni, hard_valid_o)

@@ -4,7 +4,7 @@ module jh_vit_engine
   import jh_vit_pkg::*;
 #(
     parameter int unsigned L       = 8,
-    parameter int unsigned ENGINES = 8,
+    parameter int unsigned ENGINES = 9,
     parameter int unsigned ENGINE  = 0
 ) (
     input logic clk_i,
@@ -14,10 +14,12 @@ module jh_vit_engine
     /* verilator lint_on SYNCASYNCNET */
     input logic clear_i,
 
-    // Metric blocks, with the stream they belong to and its first engine
+    // Metric blocks, with the stream they belong to and the engines of the two
+    // windows that cover them
     input logic                                 write_valid_i,
     input jh_vit_stream_t                       write_stream_i,
-    input logic           [$clog2(ENGINES)-1:0] write_base_i,
+    input logic           [$clog2(ENGINES)-1:0] write_owner_i,
+    input logic           [$clog2(ENGINES)-1:0] write_previous_i,
     input jh_vit_pos_t                          write_block_i,
     input jh_vit_m_t      [              L-1:0] metric_i,
 
@@ -60,9 +62,7 @@ module jh_vit_engine
   typedef logic [BLOCK_W-1:0] block_t;
   typedef logic [PAIR_W-1:0] pair_t;
 
-  // Place the block in the windows that cover it. The engine count is a power of
-  // two, so the low bits of a window number, offset by the stream's first engine,
-  // name its engine.
+  // Place the block in the windows that cover it
   jh_vit_pos_t block_position;
   jh_vit_pos_t covering;
   logic [ENGINE_W-1:0] owner_now;
@@ -74,8 +74,8 @@ module jh_vit_engine
 
   assign block_position = write_block_i << $clog2(L);
   assign covering = (block_position + jh_vit_pos_t'(WIN_WARM)) >> WIN_SHIFT;
-  assign owner_now = ENGINE_W'(covering) + write_base_i;
-  assign owner_before = ENGINE_W'(covering - 1'b1) + write_base_i;
+  assign owner_now = write_owner_i;
+  assign owner_before = write_previous_i;
   assign write_here = write_valid_i &&
       ((owner_now == ENGINE_W'(ENGINE)) || ((covering != '0) && (owner_before == ENGINE_W'(ENGINE))));
   assign write_slot = block_t'(write_block_i + jh_vit_pos_t'(WIN_WARM / L));

@@ -16,6 +16,9 @@ module jh_vit_serial
     input jh_vit_pos_t    [ENGINES-1:0]               done_window_i,
     input logic           [ENGINES-1:0][WIN_DATA-1:0] done_bits_i,
 
+    // The beat on the outputs holds the last block of its stream
+    input logic stream_end_i,
+
     // Window leaving the queue
     output logic           pop_o,
     output jh_vit_stream_t pop_stream_o,
@@ -93,7 +96,9 @@ module jh_vit_serial
     end
   end
 
-  // Serialize L decisions a clock
+  // Serialize L decisions a clock. Stop the last window of a stream at the
+  // stream's last block, because beats past it would be dropped anyway, and at
+  // full rate they would delay the next stream's windows at every read.
   logic serial_active_q;
   jh_vit_stream_t serial_stream_q;
   logic [WIN_DATA-1:0] serial_bits_q;
@@ -102,7 +107,8 @@ module jh_vit_serial
   logic serial_last_beat;
   jh_vit_stream_t pop_stream;
 
-  assign serial_last_beat = serial_active_q && (serial_beat_q == SERIAL_W'(BEATS_PER_WINDOW - 1));
+  assign serial_last_beat = serial_active_q &&
+      ((serial_beat_q == SERIAL_W'(BEATS_PER_WINDOW - 1)) || stream_end_i);
   assign result_pop = (result_count_q != '0) && (!serial_active_q || serial_last_beat);
   assign pop_stream = result_stream_q[result_read_q];
 

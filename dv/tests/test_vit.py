@@ -471,16 +471,11 @@ RUN_READS = 40
 RUN_SPACING_EXTRA = 2
 
 
-@pytest.mark.xfail(strict=True, reason="A window whose engine still runs the previous stream's "
-                   "last window waits for it, and at this spacing the wait grows at every read "
-                   "until a stream overruns the metrics of a waiting engine. A window takes 64 "
-                   "engine clocks (window 0 takes 48), so no order of the L engines keeps up "
-                   "when L (r + g) < 48")
 @pytest.mark.parametrize("build,gate_low", [("large", 1), ("small", 1), ("small", GATE_FALL)])
 def test_full_rate_long_run(tmp_path, build, gate_low):
     """Forty clean sectors with the window at block 0 and the gate low for one clock, or for
-    12, spaced at a count of clocks that is not a multiple of 64 / L, all leave whole and in
-    time."""
+    12, spaced at a count of clocks that is not a multiple of 64 / L, all leave whole and at the
+    table's final latency."""
     rng = np.random.default_rng(61 + gate_low)
     _, lanes = BUILDS[build]
     per_window = 64 // lanes
@@ -493,10 +488,12 @@ def test_full_rate_long_run(tmp_path, build, gate_low):
     rest = blocks % per_window or per_window
     growth = max(0, per_window - rest - gap)
     assert spacing % per_window != 0
+    # Pick a spacing at which L engines, or whole last windows on the outputs, would fall behind
+    # at every read
     assert growth * (RUN_READS - 1) > (15 if build == "large" else 30), \
-        "the delay of the rule must grow past 15 (30) clocks over the run"
+        "the spacing must leave less than a window's clocks after each last window"
     print(f"[vit] long run {build}: {RUN_READS} reads of {blocks} blocks, {spacing} clocks "
-          f"apart, gate low {gate_low}, the rule adds {growth} clocks of delay a read",
+          f"apart, gate low {gate_low}, {growth} clocks short of a window after each end",
           flush=True)
     windows = []
     for read in range(RUN_READS):
@@ -510,14 +507,14 @@ def test_full_rate_long_run(tmp_path, build, gate_low):
             print(f"[vit] long run {build}: {read + 1} model sectors", flush=True)
     output = run_windows(tmp_path, build, windows, idle=idle, start=start)
 
-    # Hold every stream within one read's delay of the table, so that the delay cannot add up
+    # Hold every stream to the table, so that no delay can add up
     latencies = [int(v) for v in re.findall(r"info words, latency (\d+)", output)]
     assert len(latencies) == RUN_READS
     print(f"[vit] long run {build}: final latency {min(latencies)} to {max(latencies)} clocks",
           flush=True)
     for window in range(RUN_READS):
         assert f"[tb] window {window}: 1 first hard blocks, 1 first info words" in output
-    assert max(latencies) <= FINAL_LATENCY[build] + per_window
+    assert max(latencies) <= FINAL_LATENCY[build]
 
 
 @pytest.mark.parametrize("build", ["large", "small"])

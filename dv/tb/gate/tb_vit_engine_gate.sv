@@ -4,8 +4,10 @@
 
 module tb_vit_engine_gate;
 
-  // Large build, engine 0 of eight
+  // Large build, engine 0 of nine
   localparam int L = 8;
+  localparam int ENGINES = 9;
+  localparam int ENGINE_W = 4;
   localparam int STATES = 16;
   localparam int RADIX = 4;
   localparam int STREAMS = 4;
@@ -24,7 +26,8 @@ module tb_vit_engine_gate;
   logic                              clear;
   logic                              write_valid;
   logic [              STREAM_W-1:0] write_stream;
-  logic [                       2:0] write_base;
+  logic [              ENGINE_W-1:0] write_owner;
+  logic [              ENGINE_W-1:0] write_previous;
   logic [                 POS_W-1:0] write_block;
   logic [                 L*M_W-1:0] metric;
   logic [         STREAMS*POS_W-1:0] written;
@@ -47,8 +50,9 @@ module tb_vit_engine_gate;
       .clear_i       (clear),
       .write_valid_i (write_valid),
       .write_stream_i(write_stream),
-      .write_base_i  (write_base),
-      .write_block_i (write_block),
+      .write_owner_i   (write_owner),
+      .write_previous_i(write_previous),
+      .write_block_i   (write_block),
       .metric_i      (metric),
       .written_i     (written),
       .complete_i    (complete),
@@ -193,12 +197,18 @@ module tb_vit_engine_gate;
     end
   endtask
 
-  // Write metric blocks first to last of one stream, raising its written count
-  task automatic write_blocks(input logic [STREAM_W-1:0] stream, input int first, input int last);
+  // Write metric blocks first to last of one stream, raising its written count. Window k
+  // of a stream whose first engine is base belongs to engine (base + k) mod ENGINES.
+  task automatic write_blocks(input logic [STREAM_W-1:0] stream, input int base, input int first,
+                              input int last);
     for (int block = first; block <= last; block++) begin
+      int covering;
+      covering = (block * L + WIN_WARM) / WIN_DATA;
       @(negedge clk);
       write_valid = 1'b1;
       write_stream = stream;
+      write_owner = ENGINE_W'((base + covering) % ENGINES);
+      write_previous = ENGINE_W'((base + covering + ENGINES - 1) % ENGINES);
       write_block = POS_W'(block);
       for (int lane = 0; lane < L; lane++) begin
         metric[lane*M_W+:M_W] = M_W'(metric_at[block*L+lane]);
@@ -249,7 +259,8 @@ module tb_vit_engine_gate;
     clear = 1'b0;
     write_valid = 1'b0;
     write_stream = '0;
-    write_base = '0;
+    write_owner = '0;
+    write_previous = '0;
     write_block = '0;
     metric = '0;
     written = '0;
@@ -288,10 +299,11 @@ module tb_vit_engine_gate;
     draw_window(0, WIN_DATA + WIN_TAIL);
     model_window(0, WIN_DATA + WIN_TAIL, 0);
     k_live = k_table();
-    write_blocks(2'd0, 0, (WIN_DATA + WIN_TAIL) / L - 1);
+    write_blocks(2'd0, 0, 0, (WIN_DATA + WIN_TAIL) / L - 1);
     check_done("window 0", 2'd0, 0);
 
-    // Decide window 8 of stream 1, positions 480 to 607, from the held terms
+    // Decide window 8 of stream 1, positions 480 to 607, from the held terms, with
+    // the stream's first engine 1 so that window 8 is engine 0's
     $display("[gate] window 8 of stream 1 on held terms");
     draw_window(8 * WIN_DATA - WIN_WARM, 9 * WIN_DATA + WIN_TAIL);
     model_window(8 * WIN_DATA - WIN_WARM, 9 * WIN_DATA + WIN_TAIL, 8 * WIN_DATA);
@@ -299,7 +311,7 @@ module tb_vit_engine_gate;
     k_hold = held_table;
     k_live = ~held_table;
     hold = 4'b0010;
-    write_blocks(2'd1, (8 * WIN_DATA - WIN_WARM) / L, (9 * WIN_DATA + WIN_TAIL) / L - 1);
+    write_blocks(2'd1, 1, (8 * WIN_DATA - WIN_WARM) / L, (9 * WIN_DATA + WIN_TAIL) / L - 1);
     check_done("window 8", 2'd1, 8);
 
     $display("gate: %0d passed, %0d failed over %0d clocks", checks - errors, errors, clocks);

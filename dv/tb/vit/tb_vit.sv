@@ -475,7 +475,6 @@ module tb_vit
 
   initial begin
     int watchdog;
-    int delay;
     pset = '0;
     rd_sector = '0;
     eq_sample = '0;
@@ -590,24 +589,12 @@ module tb_vit
       end
     end
     $display("[tb] latency: early %0d clocks", early_latency_max);
-    // A stream that starts less than a window's blocks after the previous end
-    // finds its engines busy and waits for them, and the wait carries on
-    delay = 0;
+    // Hold every stream to the table's final latency, whatever the gap before it
     for (int w = 0; w < windows; w++) begin
-      if (w > 0) begin
-        int rest;
-        int gap;
-        rest = blocks[w-1] % (64 / L);
-        rest = (rest == 0) ? 64 / L : rest;
-        gap = int'(start_cycle[w] - block_cycle[first_block[w-1]+blocks[w-1]-1]) - 1;
-        delay = delay + 64 / L - rest - gap;
-        delay = (delay < 0) ? 0 : delay;
-      end
       check(hard_latency_max[w] <= FINAL_LATENCY_MAX, "final decisions later than the budget");
       if (gap_percent == 0) begin
-        check(hard_latency_max[w] <= FINAL_LATENCY + delay, $sformatf(
-              "window %0d final latency %0d, at most %0d", w, hard_latency_max[w],
-              FINAL_LATENCY + delay));
+        check(hard_latency_max[w] <= FINAL_LATENCY, $sformatf(
+              "window %0d final latency %0d, at most %0d", w, hard_latency_max[w], FINAL_LATENCY));
       end
     end
     if (gap_percent == 0) begin

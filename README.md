@@ -148,12 +148,12 @@ Post-synthesis timing on ASAP7 at the slow corner and a 3,125 ps clock, from `ma
 | jh_rsdec | 234,130 (hierarchical, 37,718.4 um2, 2 macros of 131,072 bits and 5,586 um2, on the present RTL) | +984.4 ps, hold +32.6 ps (fast corner +1,134.2 ps and +1.1 ps) |
 | jh_ldpc | 162,106.8 um2 of standard cells, 139 macros (1,687,552 macro bits, 85,997 um2), hierarchical, 58 min on a loaded machine, on the present RTL | +669.2 ps, hold +30.5 ps (fast corner +1,153.6 ps and -1.5 ps before any hold repair). The run before the busy-flag decode was registered (head 06f4225) gave -437.1 ps |
 | jh_vit | 1,580,641 (hierarchical, 187,972.0 um2, no macro, on the present RTL, 2 h 5 min at a peak of 6.0 GB) | +326.1 ps, hold +32.6 ps (fast corner +1,301.0 ps and +18.5 ps) |
-| jh_vit_engine, one of the eight window engines of jh_vit | 75,344 (hierarchical, 9,005.3 um2, no macro, on the present RTL) | +1,116.4 ps, hold +50.6 ps (fast corner +1,184.9 ps and +20.0 ps) |
+| jh_vit_engine, one of the nine window engines of jh_vit | 75,344 (hierarchical, 9,005.3 um2, no macro, with its earlier write ports) | +1,116.4 ps, hold +50.6 ps (fast corner +1,184.9 ps and +20.0 ps) |
 | jh_ldpc_slice, the decoder's input rotator and check-node unit on 64 lanes | 31,620 (hierarchical, 4,267.5 um2, no macro, on the present RTL) | +834.3 ps, hold +22.6 ps (fast corner +890.2 ps and +18.5 ps), register to register +2,157.9 ps |
 
-Two replicated leaves are prepared as hard blocks for layout. `jh_vit_engine` is taken as it is, with its default parameters (engine 0 of eight, large build). The decoder slice `jh_ldpc_slice` (`syn/leaf/jh_ldpc_slice.sv`) is the rotator that aligns a column to the check rows, feeding the check-node unit, as `jh_ldpc_core` instantiates them (`u_rotate_in` and the `u_cnu` of `jh_ldpc_check`). At the full Z of 256 lanes it is well over the 40,000 cells that a layout on this machine allows, because the same slice on 128 lanes synthesized to 68,153 cells (46,933 in the check-node unit and 21,220 in the rotator). The slice therefore has 64 lanes, and its rotator turns modulo 64 with two stages of three shift levels, where the product's has two stages of four. It leaves out the subtraction of the old messages and its register (the rotator's output register feeds the check-node unit directly, which keeps one register to register stage of the same depth), the layer buffer and its message update, the record packing and the return rotator. The wrapper is read by the flow only when `UNIT` names it (`syn/config.mk`), and `rtl/jh_rdc.f` does not list it.
+Two replicated leaves are prepared as hard blocks for layout. `jh_vit_engine` is taken as it is, with its default parameters (engine 0 of nine, large build). The decoder slice `jh_ldpc_slice` (`syn/leaf/jh_ldpc_slice.sv`) is the rotator that aligns a column to the check rows, feeding the check-node unit, as `jh_ldpc_core` instantiates them (`u_rotate_in` and the `u_cnu` of `jh_ldpc_check`). At the full Z of 256 lanes it is well over the 40,000 cells that a layout on this machine allows, because the same slice on 128 lanes synthesized to 68,153 cells (46,933 in the check-node unit and 21,220 in the rotator). The slice therefore has 64 lanes, and its rotator turns modulo 64 with two stages of three shift levels, where the product's has two stages of four. It leaves out the subtraction of the old messages and its register (the rotator's output register feeds the check-node unit directly, which keeps one register to register stage of the same depth), the layer buffer and its message update, the record packing and the return rotator. The wrapper is read by the flow only when `UNIT` names it (`syn/config.mk`), and `rtl/jh_rdc.f` does not list it.
 
-Every port of a unit keeps 30 % of the period outside it. The slice has its own budget in `syn/constraint.sdc`, selected by its design name. Its inputs are driven straight from the core's pipeline flops (the formed column, the edge fields and the pass offset), so 10 % is left outside them for clock-to-Q and the wire across the decoder. Its outputs leave from the check-node flops and feed the layer update and the record write in the core, so 70 % is left outside them. `flush_i` and `rst_ni` keep 30 %. The Viterbi engine keeps 30 % on every port, because `jh_vit` selects its base and block count by stream before they reach it, and the serializer picks its decisions out of the eight engines' outputs. The earliest arrival on every input of either leaf is the common 40 ps plus 160 ps for the clock tree of the driving flops in the unit, because those flops sit behind a tree like the leaf's own (four buffer levels in the slice).
+Every port of a unit keeps 30 % of the period outside it. The slice has its own budget in `syn/constraint.sdc`, selected by its design name. Its inputs are driven straight from the core's pipeline flops (the formed column, the edge fields and the pass offset), so 10 % is left outside them for clock-to-Q and the wire across the decoder. Its outputs leave from the check-node flops and feed the layer update and the record write in the core, so 70 % is left outside them. `flush_i` and `rst_ni` keep 30 %. The Viterbi engine keeps 30 % on every port, because `jh_vit` selects the window owners and the block count by stream before they reach it, and the serializer picks its decisions out of the nine engines' outputs. The earliest arrival on every input of either leaf is the common 40 ps plus 160 ps for the clock tree of the driving flops in the unit, because those flops sit behind a tree like the leaf's own (four buffer levels in the slice).
 
 `make gate` passes on both synthesized netlists, started from X: 14 checks over 132 clocks for `jh_vit_engine` and 41 checks for `jh_ldpc_slice`, whose twelve layers (2 to 69 edges, offsets 0 to 7, one layer of equal magnitudes) are compared in every lane.
 
@@ -191,10 +191,9 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Testbench length | The ADC model (`dv/tb/top/tb_adc_model.sv`) streams `wave.bin` through a 2^22-point ring and the expected results are loaded one read at a time, so a scenario is limited to 256 reads (the 8-bit tag), about 1.15 M clocks at full rate in the large build, and `wave.bin` must stay under 2 GB for the seek offset. `test_model_scenarios.py` still checks the former 2^25-point waveform limit |
 | Viterbi whitening | The lag-5 and lag-6 terms are left out to stay at 16 states |
 | Whole-design synthesis | `make synth` passes the flow's canonicalize step, but the whole design has not finished synthesis on this machine, flat or hierarchical |
-| Timing of units | `jh_vit` now has a figure (above), from its fourth attempt, which ran with the machine's memory free; the early-decision stage takes 86,800 um2 of its 187,972 um2 and the eight window engines about 9,200 um2 each. `jh_siso`, `jh_fe`, `jh_rsdec` and `jh_wenc` were synthesized on the present RTL (head ba256a9), one after the other on two cores, in 11 to 24 min each, and meet setup and hold at both corners. `jh_sbuf` has not been synthesized on the present RTL (its run on the same head was still in synthesis after 1 h 12 min and was stopped to leave the machine to the CI check), and `jh_recov`'s figure is from a flat run of an earlier head, so the table above is not yet one head's for every unit, and no whole-block timing table exists. `jh_ldpc` on head 06f4225, with its L_s store gone, has one failing path group: the stored column's index (`post_write_column`) drives an unbuffered inverter with a fanout of 78 (2,340 ps) into the decode that clears each column's busy flag, so every busy flag misses by up to 437.1 ps. The decode is now registered a clock ahead of the store (`jh_ldpc_pass.sv`, checked against the old form by an assertion in every decoder test), and the decoder meets the clock with +669.2 ps (above). Its worst path now ends at the posterior store's register-file macros. The fast corner's -1.5 ps hold is before any hold repair, which synthesis does not do. The record-RAM address copies brought the former -3,290 ps path within the clock |
-| Logic not yet synthesized | The present defect mends add logic that has not been through synthesis: the 2-bit stream tag, the held stream and the sample-filter mux in front of the matched filter's multiplier, and the engines' pending start in `jh_vit`; the running-alone decision of `jh_isched_loop`; the per-slot LBA store (about 430 flops) and a 48-bit LBA compare beside the FIR compare at the gate rise in `jh_recov_combine`; the write queue of eight descriptors in `jh_wenc`, which also copies what the descriptor FIFO of `jh_recov` holds (about 57 bits by 8, a saving left for later); and the second-fragment loop start of `jh_tr` |
+| Timing of units | `jh_vit` now has a figure (above), from its fourth attempt, which ran with the machine's memory free; the early-decision stage takes 86,800 um2 of its 187,972 um2 and each window engine about 9,200 um2 (eight engines in that run, nine in the present RTL). `jh_siso`, `jh_fe`, `jh_rsdec` and `jh_wenc` were synthesized on the present RTL (head ba256a9), one after the other on two cores, in 11 to 24 min each, and meet setup and hold at both corners. `jh_sbuf` has not been synthesized on the present RTL (its run on the same head was still in synthesis after 1 h 12 min and was stopped to leave the machine to the CI check), and `jh_recov`'s figure is from a flat run of an earlier head, so the table above is not yet one head's for every unit, and no whole-block timing table exists. `jh_ldpc` on head 06f4225, with its L_s store gone, has one failing path group: the stored column's index (`post_write_column`) drives an unbuffered inverter with a fanout of 78 (2,340 ps) into the decode that clears each column's busy flag, so every busy flag misses by up to 437.1 ps. The decode is now registered a clock ahead of the store (`jh_ldpc_pass.sv`, checked against the old form by an assertion in every decoder test), and the decoder meets the clock with +669.2 ps (above). Its worst path now ends at the posterior store's register-file macros. The fast corner's -1.5 ps hold is before any hold repair, which synthesis does not do. The record-RAM address copies brought the former -3,290 ps path within the clock |
+| Logic not yet synthesized | The present defect mends add logic that has not been through synthesis: the 2-bit stream tag, the held stream and the sample-filter mux in front of the matched filter's multiplier, and the engines' pending start in `jh_vit`; the ninth window engine of the large build (about 9,200 um2) and the fifth of the small one, with the owner turn that names each window's engine in `jh_vit` and the stop at the stream's last block in `jh_vit_serial` (the engine now takes its window owners as ports, so `make gate UNIT=jh_vit_engine` needs a new netlist); the running-alone decision of `jh_isched_loop`; the per-slot LBA store (about 430 flops) and a 48-bit LBA compare beside the FIR compare at the gate rise in `jh_recov_combine`; the write queue of eight descriptors in `jh_wenc`, which also copies what the descriptor FIFO of `jh_recov` holds (about 57 bits by 8, a saving left for later); and the second-fragment loop start of `jh_tr` |
 | Window start inside the pad | No test starts a Viterbi window while the previous stream's matched-filter pad is still being computed (the first few clocks after a stream ends), so that case of the drain has no cover point and is not exercised. |
-| Viterbi engine capacity | A window whose engine is still busy with the previous read's last window waits for it, so its final decisions leave D clocks late (`doc/detector.rst`, Reads at full rate). D is 0 with the reset parameter set. With the window at block 0, reads whose gate stays high to within a few clocks of the next rise (or, in the small build, to within 12 clocks) and whose spacing is not a multiple of 64 / L add to D at every read, and a few reads into such a run a stream overwrites metrics that a waiting engine still needs (`a_pending_overrun`, or `a_start_pending`), in the large build with D as small as 4 clocks. `test_vit.py::test_full_rate_long_run` runs 40 such reads and is a strict xfail. The engines have no spare capacity: a window takes 64 engine clocks and window 0 takes 48, so no order of the L engines keeps up when L (r + g) < 48. A mend needs more engine capacity, a ninth engine in the large build (about 9,200 um2) and a fifth in the small one. A last window cut short at the stream end would change the decisions that the specification gives, and it still falls short in the small build at the shortest gap. The read model does not add D to the syndrome time or to the decision-time bound of the trace comparison |
 | Write of a first fragment cut short | A split write whose first fragment's gate falls before its split bit keeps the feed's position, so the second fragment would write the wrong bits with `SC_WRITTEN`. The interface does not cover a first fragment that ends early, and no test drives it. Found by reading |
 | Second fragment under an asperity | The second fragment now tracks within 3.2 to 13.1 PI steps at 64 to 255 preamble bits and up to 400 ppm (`test_tr.py::test_tr_split_tracks_offsets`). Under asperity flags the loop coasts on a frequency register that ripples about its mean (25 to 85 where 39 is needed, small build, 300 ppm), so a coast of 125 clocks can drift 22 to 26 PI steps, for first fragments and whole reads alike. The model test of a split sector with an asperity in its second fragment reads at 300 ppm, because at 400 ppm the small build's split read ends 33 PI steps off the whole read. A 400-bit asperity of 41 ADC steps 8,400 bits into the second fragment of a sector split at 19,000 fails the sector, but the whole sector with the asperity on the same written bits fails the same way, so that loss is of the burst and not of the split |
 | Tag order after a rearm | `jh_rsdec` restarts its tag-order assertion on the `CTRL.REARM` pulse itself, so a rearm written while armed, which restarts nothing, lets one backward tag step go unchecked |
