@@ -116,48 +116,16 @@ module jh_vit_engine
   pair_t fetch_pair;
   jh_vit_pos_t fetch_end;
 
-  // Hold a window that arrives while the engine still runs another. At a read
-  // boundary the next stream's windows can come a few clocks before their
-  // engines are free, and their blocks already go into the buffer slots that
-  // the running window has passed.
+  // Start a window with its first block. With one engine more than a stream at
+  // full rate keeps busy, the engine has finished its previous window by then.
   logic arriving;
   logic free;
-  logic take_arrival;
-  logic launch;
-  logic launch_first;
-  jh_vit_stream_t launch_stream;
   jh_vit_pos_t launch_window;
-  logic pending_q;
-  logic pending_first_q;
-  jh_vit_stream_t pending_stream_q;
-  jh_vit_pos_t pending_window_q;
 
   assign finishing = fetch && (step_q == step_t'(WIN_STEPS - 1));
   assign free = !active_q || finishing || beyond_end;
   assign arriving = start_window || start_first;
-  assign take_arrival = arriving && free && !pending_q;
-  assign launch = take_arrival || (pending_q && free);
-  assign launch_first = pending_q ? pending_first_q : start_first;
-  assign launch_stream = pending_q ? pending_stream_q : write_stream_i;
-  assign launch_window = pending_q ? pending_window_q : (start_first ? '0 : covering);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pending_q        <= 1'b0;
-      pending_first_q  <= 1'b0;
-      pending_stream_q <= '0;
-      pending_window_q <= '0;
-    end else if (clear_i) begin
-      pending_q <= 1'b0;
-    end else if (arriving && !take_arrival) begin
-      pending_q        <= 1'b1;
-      pending_first_q  <= start_first;
-      pending_stream_q <= write_stream_i;
-      pending_window_q <= start_first ? '0 : covering;
-    end else if (launch) begin
-      pending_q <= 1'b0;
-    end
-  end
+  assign launch_window = start_first ? '0 : covering;
 
   assign fetch_end = (window_q << WIN_SHIFT) + jh_vit_pos_t'({step_q, 1'b1});
   assign fetch = active_q && !beyond_end &&
@@ -179,13 +147,13 @@ module jh_vit_engine
       active_q <= 1'b0;
       window_q <= '0;
       step_q   <= '0;
-    end else if (launch) begin
+    end else if (arriving) begin
       // Window 0 runs dummy steps ahead of position 0, so that it finishes on the
       // same grid as the later windows and after the last window of the previous stream
       active_q <= 1'b1;
-      stream_q <= launch_stream;
+      stream_q <= write_stream_i;
       window_q <= launch_window;
-      step_q   <= launch_first ? step_t'(FIRST_STEP) : '0;
+      step_q   <= start_first ? step_t'(FIRST_STEP) : '0;
     end else if (beyond_end) begin
       active_q <= 1'b0;
     end else if (fetch) begin
@@ -343,18 +311,12 @@ module jh_vit_engine
     end
   end
 
-  assign busy_o = active_q || pending_q || fetch_valid_q || branch_valid_q || finished_q || (|best_pending_q);
+  assign busy_o = active_q || fetch_valid_q || branch_valid_q || finished_q || (|best_pending_q);
   // A window dropped past the end of its stream can still have a step in
   // flight, so the stream comes from the last fetch and not from a finish
   assign busy_stream_o = active_q ? stream_q : fetch_stream_q;
 
-  `JH_ASSERT_NEVER(a_start_pending, clk_i, rst_ni, arriving && pending_q)
-  // A held window must start before its blocks reach a slot that the running window still reads
-  block_t running_slot;
-  assign running_slot = write_slot - block_t'(window_q[0] ? BLOCKS / 2 : 0);
-  `JH_ASSERT_NEVER(
-      a_pending_overrun, clk_i, rst_ni,
-      pending_q && active_q && write_here && !clear_i && ((int'(running_slot) + 1) * (L / STEP_BITS) > int'(step_q) + 1))
+  `JH_ASSERT_NEVER(a_start_busy, clk_i, rst_ni, arriving && !free && !clear_i)
   `JH_ASSERT_KNOWN(a_done_known, clk_i, rst_ni, done_valid_o)
 
 endmodule
