@@ -148,12 +148,12 @@ Post-synthesis timing on ASAP7 at the slow corner and a 3,125 ps clock, from `ma
 | jh_rsdec | 234,130 (hierarchical, 37,718.4 um2, 2 macros of 131,072 bits and 5,586 um2, on the present RTL) | +984.4 ps, hold +32.6 ps (fast corner +1,134.2 ps and +1.1 ps) |
 | jh_ldpc | 162,106.8 um2 of standard cells, 139 macros (1,687,552 macro bits, 85,997 um2), hierarchical, 58 min on a loaded machine, on the present RTL | +669.2 ps, hold +30.5 ps (fast corner +1,153.6 ps and -1.5 ps before any hold repair). The run before the busy-flag decode was registered (head 06f4225) gave -437.1 ps |
 | jh_vit | 1,580,641 (hierarchical, 187,972.0 um2, no macro, on the present RTL, 2 h 5 min at a peak of 6.0 GB) | +326.1 ps, hold +32.6 ps (fast corner +1,301.0 ps and +18.5 ps) |
-| jh_vit_engine, one of the eight window engines of jh_vit | 75,344 (hierarchical, 9,005.3 um2, no macro, on the present RTL) | +1,116.4 ps, hold +50.6 ps (fast corner +1,184.9 ps and +20.0 ps) |
+| jh_vit_engine, one of the nine window engines of jh_vit | 75,344 (hierarchical, 9,005.3 um2, no macro, with its earlier write ports) | +1,116.4 ps, hold +50.6 ps (fast corner +1,184.9 ps and +20.0 ps) |
 | jh_ldpc_slice, the decoder's input rotator and check-node unit on 64 lanes | 31,620 (hierarchical, 4,267.5 um2, no macro, on the present RTL) | +834.3 ps, hold +22.6 ps (fast corner +890.2 ps and +18.5 ps), register to register +2,157.9 ps |
 
-Two replicated leaves are prepared as hard blocks for layout. `jh_vit_engine` is taken as it is, with its default parameters (engine 0 of eight, large build). The decoder slice `jh_ldpc_slice` (`syn/leaf/jh_ldpc_slice.sv`) is the rotator that aligns a column to the check rows, feeding the check-node unit, as `jh_ldpc_core` instantiates them (`u_rotate_in` and the `u_cnu` of `jh_ldpc_check`). At the full Z of 256 lanes it is well over the 40,000 cells that a layout on this machine allows, because the same slice on 128 lanes synthesized to 68,153 cells (46,933 in the check-node unit and 21,220 in the rotator). The slice therefore has 64 lanes, and its rotator turns modulo 64 with two stages of three shift levels, where the product's has two stages of four. It leaves out the subtraction of the old messages and its register (the rotator's output register feeds the check-node unit directly, which keeps one register to register stage of the same depth), the layer buffer and its message update, the record packing and the return rotator. The wrapper is read by the flow only when `UNIT` names it (`syn/config.mk`), and `rtl/jh_rdc.f` does not list it.
+Two replicated leaves are prepared as hard blocks for layout. `jh_vit_engine` is taken as it is, with its default parameters (engine 0 of nine, large build). The decoder slice `jh_ldpc_slice` (`syn/leaf/jh_ldpc_slice.sv`) is the rotator that aligns a column to the check rows, feeding the check-node unit, as `jh_ldpc_core` instantiates them (`u_rotate_in` and the `u_cnu` of `jh_ldpc_check`). At the full Z of 256 lanes it is well over the 40,000 cells that a layout on this machine allows, because the same slice on 128 lanes synthesized to 68,153 cells (46,933 in the check-node unit and 21,220 in the rotator). The slice therefore has 64 lanes, and its rotator turns modulo 64 with two stages of three shift levels, where the product's has two stages of four. It leaves out the subtraction of the old messages and its register (the rotator's output register feeds the check-node unit directly, which keeps one register to register stage of the same depth), the layer buffer and its message update, the record packing and the return rotator. The wrapper is read by the flow only when `UNIT` names it (`syn/config.mk`), and `rtl/jh_rdc.f` does not list it.
 
-Every port of a unit keeps 30 % of the period outside it. The slice has its own budget in `syn/constraint.sdc`, selected by its design name. Its inputs are driven straight from the core's pipeline flops (the formed column, the edge fields and the pass offset), so 10 % is left outside them for clock-to-Q and the wire across the decoder. Its outputs leave from the check-node flops and feed the layer update and the record write in the core, so 70 % is left outside them. `flush_i` and `rst_ni` keep 30 %. The Viterbi engine keeps 30 % on every port, because `jh_vit` selects its base and block count by stream before they reach it, and the serializer picks its decisions out of the eight engines' outputs. The earliest arrival on every input of either leaf is the common 40 ps plus 160 ps for the clock tree of the driving flops in the unit, because those flops sit behind a tree like the leaf's own (four buffer levels in the slice).
+Every port of a unit keeps 30 % of the period outside it. The slice has its own budget in `syn/constraint.sdc`, selected by its design name. Its inputs are driven straight from the core's pipeline flops (the formed column, the edge fields and the pass offset), so 10 % is left outside them for clock-to-Q and the wire across the decoder. Its outputs leave from the check-node flops and feed the layer update and the record write in the core, so 70 % is left outside them. `flush_i` and `rst_ni` keep 30 %. The Viterbi engine keeps 30 % on every port, because `jh_vit` selects the window owners and the block count by stream before they reach it, and the serializer picks its decisions out of the nine engines' outputs. The earliest arrival on every input of either leaf is the common 40 ps plus 160 ps for the clock tree of the driving flops in the unit, because those flops sit behind a tree like the leaf's own (four buffer levels in the slice).
 
 `make gate` passes on both synthesized netlists, started from X: 14 checks over 132 clocks for `jh_vit_engine` and 41 checks for `jh_ldpc_slice`, whose twelve layers (2 to 69 edges, offsets 0 to 7, one layer of equal magnitudes) are compared in every lane.
 
@@ -191,10 +191,9 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Testbench length | The ADC model (`dv/tb/top/tb_adc_model.sv`) streams `wave.bin` through a 2^22-point ring and the expected results are loaded one read at a time, so a scenario is limited to 256 reads (the 8-bit tag), about 1.15 M clocks at full rate in the large build, and `wave.bin` must stay under 2 GB for the seek offset. `test_model_scenarios.py` and `test_model_overrun.py` still check the former 2^25-point waveform limit |
 | Viterbi whitening | The lag-5 and lag-6 terms are left out to stay at 16 states |
 | Whole-design synthesis | `make synth` passes the flow's canonicalize step, but the whole design has not finished synthesis on this machine, flat or hierarchical |
-| Timing of units | `jh_vit` now has a figure (above), from its fourth attempt, which ran with the machine's memory free; the early-decision stage takes 86,800 um2 of its 187,972 um2 and the eight window engines about 9,200 um2 each. `jh_siso`, `jh_fe`, `jh_rsdec` and `jh_wenc` were synthesized on the present RTL (head ba256a9), one after the other on two cores, in 11 to 24 min each, and meet setup and hold at both corners. `jh_sbuf` has not been synthesized on the present RTL (its run on the same head was still in synthesis after 1 h 12 min and was stopped to leave the machine to the CI check), and `jh_recov`'s figure is from a flat run of an earlier head, so the table above is not yet one head's for every unit, and no whole-block timing table exists. `jh_ldpc` on head 06f4225, with its L_s store gone, has one failing path group: the stored column's index (`post_write_column`) drives an unbuffered inverter with a fanout of 78 (2,340 ps) into the decode that clears each column's busy flag, so every busy flag misses by up to 437.1 ps. The decode is now registered a clock ahead of the store (`jh_ldpc_pass.sv`, checked against the old form by an assertion in every decoder test), and the decoder meets the clock with +669.2 ps (above). Its worst path now ends at the posterior store's register-file macros. The fast corner's -1.5 ps hold is before any hold repair, which synthesis does not do. The record-RAM address copies brought the former -3,290 ps path within the clock |
-| Logic not yet synthesized | The present defect mends add logic that has not been through synthesis: the 2-bit stream tag, the held stream and the sample-filter mux in front of the matched filter's multiplier, and the engines' pending start in `jh_vit`; the running-alone decision of `jh_isched_loop`; the per-slot LBA store (about 430 flops) and a 48-bit LBA compare beside the FIR compare at the gate rise, and the per-slot tag store (64 flops) with its 8-bit compare for `held`, in `jh_recov_combine`; the write queue of eight descriptors in `jh_wenc`, which also copies what the descriptor FIFO of `jh_recov` holds (about 57 bits by 8, a saving left for later); and the second-fragment loop start of `jh_tr` |
+| Timing of units | `jh_vit` now has a figure (above), from its fourth attempt, which ran with the machine's memory free; the early-decision stage takes 86,800 um2 of its 187,972 um2 and each window engine about 9,200 um2 (eight engines in that run, nine in the present RTL). `jh_siso`, `jh_fe`, `jh_rsdec` and `jh_wenc` were synthesized on the present RTL (head ba256a9), one after the other on two cores, in 11 to 24 min each, and meet setup and hold at both corners. `jh_sbuf` has not been synthesized on the present RTL (its run on the same head was still in synthesis after 1 h 12 min and was stopped to leave the machine to the CI check), and `jh_recov`'s figure is from a flat run of an earlier head, so the table above is not yet one head's for every unit, and no whole-block timing table exists. `jh_ldpc` on head 06f4225, with its L_s store gone, has one failing path group: the stored column's index (`post_write_column`) drives an unbuffered inverter with a fanout of 78 (2,340 ps) into the decode that clears each column's busy flag, so every busy flag misses by up to 437.1 ps. The decode is now registered a clock ahead of the store (`jh_ldpc_pass.sv`, checked against the old form by an assertion in every decoder test), and the decoder meets the clock with +669.2 ps (above). Its worst path now ends at the posterior store's register-file macros. The fast corner's -1.5 ps hold is before any hold repair, which synthesis does not do. The record-RAM address copies brought the former -3,290 ps path within the clock |
+| Logic not yet synthesized | The present defect mends add logic that has not been through synthesis: the 2-bit stream tag, the held stream and the sample-filter mux in front of the matched filter's multiplier, in `jh_vit`; the ninth window engine of the large build (about 9,200 um2) and the fifth of the small one, with the owner turn that names each window's engine in `jh_vit` and the stop at the stream's last block in `jh_vit_serial` (the engine now takes its window owners as ports, so `make gate UNIT=jh_vit_engine` needs a new netlist); the running-alone decision of `jh_isched_loop`; the per-slot LBA store (about 430 flops) and a 48-bit LBA compare beside the FIR compare at the gate rise, and the per-slot tag store (64 flops) with its 8-bit compare for `held`, in `jh_recov_combine`; the first fragment's span (an add at the take and a compare at the fall) in `jh_recov_abort`; the write queue of eight descriptors in `jh_wenc`, which also copies what the descriptor FIFO of `jh_recov` holds (about 57 bits by 8, a saving left for later); and the second-fragment loop start of `jh_tr` |
 | Window start inside the pad | No test starts a Viterbi window while the previous stream's matched-filter pad is still being computed (the first few clocks after a stream ends), so that case of the drain has no cover point and is not exercised |
-| Viterbi engine capacity | A window whose engine is still busy with the previous read's last window waits for it, so its final decisions leave D clocks late (`doc/detector.rst`, Reads at full rate). D is 0 with the reset parameter set and at most 3 clocks with the window at block 0 and the gate low 12 clocks. Reads that keep their gate high to within a few clocks of the next rise, open their window at block 0 and are spaced at a count of clocks that is not a multiple of 64 / L can add a few clocks to D at every read. Past about 15 (large) or 30 (small) clocks a stream would overwrite metrics that a waiting engine still needs, which the assertion `a_pending_overrun` reports. Found by reasoning, with no test that runs that many reads, and it needs more engine capacity or a shorter last window. The read model does not add D to the syndrome time |
 | Second fragment under an asperity | The second fragment now tracks within 3.2 to 13.1 PI steps at 64 to 255 preamble bits and up to 400 ppm (`test_tr.py::test_tr_split_tracks_offsets`). Under asperity flags the loop coasts on a frequency register that ripples about its mean (25 to 85 where 39 is needed, small build, 300 ppm), so a coast of 125 clocks can drift 22 to 26 PI steps, for first fragments and whole reads alike. The model test of a split sector with an asperity in its second fragment reads at 300 ppm, because at 400 ppm the small build's split read ends 33 PI steps off the whole read. A 400-bit asperity of 41 ADC steps 8,400 bits into the second fragment of a sector split at 19,000 fails the sector, but the whole sector with the asperity on the same written bits fails the same way, so that loss is of the burst and not of the split |
 | Tag order after a rearm | `jh_rsdec` restarts its tag-order assertion on a taken rearm (`rearm_taken_i`, the pulse that restarts the tag counter of `jh_recov`) and takes the first record that does not step forward as the start of the new sequence. When the new sequence's first tag is ahead of the old sequence's last one, that window stays open, so one later backward step goes unchecked. Closing it needs the count of sectors in flight at the rearm. Found by reading, with no test |
 | Layout | No unit has a routed figure under the present SDC and the present RTL. `jh_regs` (the `rs_parity` rule), `jh_tr` (second fragment), `jh_isched` (running alone) and `jh_recov` (write discard, FIFO, join by sector) have changed since their layouts, and the `jh_vit_engine` netlist is stale since its stream tag widened to 2 bits. A `jh_regs` layout on the present RTL and SDC was started and stopped in placement to leave the machine to the tests. Earlier figures, with the earlier SDC and RTL: `jh_regs`, `jh_tr` and `jh_isched` routed with no DRC and setup and hold met at both corners (above). `jh_recov` has no routed figure. Its third layout, on the present RTL, passed global routing and was in its first detailed-routing iteration when this was written. The second had stopped in global routing with 20,588 overflows in one corner of the die, where the placer had put 602 of the 1,732 pins of `psets_i`. `syn/io_jh_recov.tcl` now places the four parameter sets on the top and bottom edges in field order, the four copies of each bit side by side, and the overflow is gone. Each detailed router needs 8 to 11 GB, so two routers and CI fill this machine. The large units (`jh_siso`, `jh_ldpc`, `jh_sbuf`, `jh_vit`, `jh_rsdec`, `jh_fe`, `jh_wenc`) are not routed. Of their two replicated leaves, `jh_ldpc_slice` is routed with no DRC and setup and hold met at both corners (above), on its third run. The first `make pnr UNIT=jh_ldpc_slice SYNTH_CORES=2` stopped in clock tree synthesis: hold repair found 2,281 endpoints with hold violations (worst -268.7 ps, total -155,520 ps), inserted 6,578 hold buffers and stopped at the flow's buffer limit with -133.5 ps left, because the 40 ps minimum input delay was counted from an ideal clock edge while the slice's own flops see the whole insertion delay of its tree. With the insertion of the driving flops counted (above), hold repair inserted 399 buffers and clock tree synthesis passed. `jh_vit_engine` (75,344 cells, above the 40,000 a layout here allows) is synthesized and passes `make gate` on the synthesized netlist, but has no routed figure. The first `jh_vit_engine` layout met the same hold problem (7,170 endpoints, worst -356.1 ps) and was stopped in clock tree synthesis. The second, with the new budget (`make pnr UNIT=jh_vit_engine SYNTH_CORES=2`, head 311e590, whose engine RTL is the present one), passed clock tree synthesis (3,941 hold endpoints repaired with 4,410 buffers, then none left) and global routing with +560.9 ps of setup slack at the slow corner, and was stopped 18 minutes into the first detailed-routing iteration, at 30 % with 4,688 violations and 15.1 GB, because the router's memory was still climbing and the machine was needed for the tests. On this machine the engine has no routed figure after two attempts |
