@@ -745,7 +745,10 @@ Features
        (three sectors ``GATE_CLOCKS`` apart), ``test_short_fragment_after_full_rate``
        (a first fragment of 1 or 8 bits behind a draining sector) and
        ``test_gate_just_past_mark`` (a fragment that ends a few blocks past its
-       primary mark keeps its bits), ``test_isched.py::test_decision_target_follows_stream``,
+       primary mark keeps its bits), ``test_full_rate_long_run`` (40 sectors
+       with the window at block 0, gates low 1 or 12 clocks and a spacing that
+       is not a multiple of 64 / L, every final decision within the timing
+       table), ``test_isched.py::test_decision_target_follows_stream``,
        ``test_model_viterbi.py``
      - ``jh_vit.c_clean_sector``, ``jh_vit.c_drain``,
        ``jh_vit.c_drain_read_start``, ``jh_vit.c_drain_two``,
@@ -815,7 +818,8 @@ Features
        ``test_recov_combine.py::test_recov_combine_by_sector`` (join and
        release by sector, and the ``held`` bit of a retry whose slot was
        released, against the rules of ``interface.rst`` with a scheduler
-       stand-in), ``test_isched.py::test_held_slot_merge_and_release`` and the
+       stand-in, and ``held`` = 0 for a read that arrived clean when a later
+       sector is held in its former slot), ``test_isched.py::test_held_slot_merge_and_release`` and the
        other ``test_held_*`` tests, ``test_lost_first_read_not_held``,
        ``test_lost_merged_retry_releases``,
        ``test_lost_aborted_retry_releases``,
@@ -836,6 +840,7 @@ Features
        ``jh_recov_combine.retry_cannot_join``,
        ``jh_recov_combine.other_sector_releases``,
        ``jh_recov_combine.merged_retry_released``,
+       ``jh_recov_combine.freed_slot_held_by_later_read``,
        ``jh_isched.HeldFreedByLostRetry_C``,
        ``jh_sbuf_merge.MergeCatchesStream_C``,
        ``jh_sbuf_merge.MergeNextPiece_C``,
@@ -1094,7 +1099,10 @@ Resets
        flush or with ``SOFT_RESET``
      - ``test_regs.py::test_regs`` (control pulses, arming and flushing),
        ``test_rsdec.py::test_rearm_restarts_tags`` (tags from 0 after a
-       rearm, with older tags still ahead of them)
+       rearm, with older tags still ahead of them),
+       ``test_rsdec.py::test_rearm_while_armed_keeps_order_check`` (a rearm
+       written while armed restarts nothing, so a backward tag step after it
+       fires ``rsdec_tag_order``)
      - ``jh_regs.soft_reset_while_flushing``, ``jh_regs.rearm_taken``,
        ``jh_regs.rearm_ignored``
 
