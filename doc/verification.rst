@@ -745,7 +745,7 @@ Features
        (three sectors ``GATE_CLOCKS`` apart), ``test_short_fragment_after_full_rate``
        (a first fragment of 1 or 8 bits behind a draining sector) and
        ``test_gate_just_past_mark`` (a fragment that ends a few blocks past its
-       primary mark keeps its bits), ``test_full_rate_long_run`` (40 sectors
+       primary mark keeps its bits), ``test_full_rate_long_run`` (17 sectors
        with the window at block 0, gates low 1 or 12 clocks and a spacing that
        is not a multiple of 64 / L, every final decision within the timing
        table), ``test_isched.py::test_decision_target_follows_stream``,

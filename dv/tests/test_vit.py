@@ -466,14 +466,16 @@ def test_full_rate_window_at_block_zero(tmp_path, build):
 
 
 # A long run of reads spaced a few clocks past GATE_CLOCKS, so that every stream ends one or
-# two blocks into its last window
-RUN_READS = 40
+# two blocks into its last window. Every stream is held to the table's final latency, so a window
+# that waits fails at its own read, and 17 reads carry a delay that grows at every read past the
+# 15 (30) clocks at which a waiting engine's metrics would be overwritten.
+RUN_READS = 17
 RUN_SPACING_EXTRA = 2
 
 
 @pytest.mark.parametrize("build,gate_low", [("large", 1), ("small", 1), ("small", GATE_FALL)])
 def test_full_rate_long_run(tmp_path, build, gate_low):
-    """Forty clean sectors with the window at block 0 and the gate low for one clock, or for
+    """Seventeen clean sectors with the window at block 0 and the gate low for one clock, or for
     12, spaced at a count of clocks that is not a multiple of 64 / L, all leave whole and at the
     table's final latency."""
     rng = np.random.default_rng(61 + gate_low)
