@@ -104,8 +104,8 @@ Every figure below was printed by the test named beside it, which `make test` ru
 | Throughput, scheduler timeline alone: 100,000 sectors a build at the edge of the load condition and 20,000 of the design review's patterns | No overrun and no budget stop, 1 forced stop (a sector of 12 stopped after 11 iterations, known issues) | No overrun, no budget stop and no forced stop | `make throughput-model THROUGHPUT_JOBS=2` (seed 1, head 4fcb07e, whose scheduler and timeline are the present ones) |
 | Lock judgement against lost lock (written bits wrong above 4,000, or the frequency register above 400 at a missed mark), first reads of the lock-loss run | small build, 17.6 dB, seeds 1 to 5: 3 of 50 reads lost lock at gains 4 and 9 and 5 of 50 at 5 and 11, every one flagged and no locked read flagged, and none of 16 reads at +-400 ppm lost lock or was flagged (largest F of a locked read 321, largest lock mean 102 against the threshold of 128). Large build, 17.33 dB, seeds 16 to 19: 2 of 40 lost lock, both flagged, none of 8 at +-400 ppm (largest F 356, lock mean 62) | | `make lock-loss MODEL_JOBS=2 LOCK_LOSS_ARGS="--lanes 4 --snr 17.6 --gains 4,9 5,11 --seed 1 --chunks 5 --ppm 400 -400 --ppm-snr 17.6 --ppm-sectors 4"` and `LOCK_LOSS_ARGS="--lanes 8 --snr 17.33 --gains 4,9 --seed 16 --chunks 4 --ppm 400 -400 --ppm-snr 17.33 --ppm-sectors 4"` (model only, head 4964672, whose timing model is that of be1438d), reduced runs |
 | Latency, last sample of a clean sector to its last data beat (limit 1,500) | 872 clocks | 869 clocks | `latency` scenario of `make test-top-long` (`JH_TOP_SCENARIOS=latency`, head 5a3688e) |
-| CI, `.ci/run` from a clean clone with an empty HOME (aim 5,400 s on two cores, limit 7,200 s) | two cores (`taskset -c 6,7`) beside two layout runs and the unit tests on the other six cores: lint and elab clean (the large build took 55 s in Verilator lint and 242 s in elaboration), and the test step passed (647 passed, 2 expected failures) in 4,844 s, with 9,276 s of processor time (3,043 of them in `test_top.py` and 1,723 in `test_sbuf.py`). That run was stopped in its formal step to leave the cores to the final run, so its formal, coverage and mutants steps have no two-core time. Earlier two-core runs gave about 140 s for formal and 875 s for the mutants | | head 92fbacd |
-| RTL coverage, Verilator line and branch points, both builds together (target 90 %), and the test plan's cover points | 99.0 % of 7,429 lines, 98.8 % of 8,891 branches, 115 of 115 cover points hit (110 of them named in the test plan) | | `make test COVERAGE=1` with `make formal COVERAGE=1`, then `make coverage`, in the `.ci/run` of head 19bfce4 (lowest unit: jh_vit 97.3 % and 97.1 %) |
+| CI, `.ci/run` from a clean clone with an empty HOME (aim 5,400 s on two cores, limit 7,200 s) | two cores (`taskset -c 6,7`) beside two layout runs and the unit tests on the other six cores: lint and elab clean (the large build took 55 s in Verilator lint and 242 s in elaboration), and the test step passed (647 passed, 2 expected failures) in 4,844 s, with 9,276 s of processor time (3,043 of them in `test_top.py` and 1,723 in `test_sbuf.py`). That run was stopped in its formal step to leave the cores to the final run, so its formal, coverage and mutants steps have no two-core time. Earlier two-core runs gave about 140 s for formal and 875 s for the mutants. The `.ci/run` of head 682854c on six cores (`taskset -c 2-7`) beside two layout runs passed in 3,610 s: lint 83 s, elab 287 s, test 2,597 s (663 passed, 2 expected failures, 10,075 s of processor time), formal 110 s, coverage 9 s and mutants 518 s. The long full-rate detector test then went from 40 reads to 17 (1,330 s to 415 s of processor time) | | heads 92fbacd and 682854c |
+| RTL coverage, Verilator line and branch points, both builds together (target 90 %), and the test plan's cover points | 98.9 % of 7,580 lines, 98.7 % of 9,089 branches, 124 of 124 cover points hit, every unit over 90 % | | `make test COVERAGE=1` with `make formal COVERAGE=1`, then `make coverage`, in the `.ci/run` of head 682854c (lowest unit: jh_vit 96.8 % and 96.4 %) |
 
 Front-end and timing figures for asperity runs and split reads are in `doc/front_end.rst`.
 
@@ -134,7 +134,7 @@ The scenarios of `make test-top-long` and their last results. Each run covered `
 | split_short, gate_error_write, gate_error_tuser, desc_fifo, reset_outputs, odd_parity, fullrate_gap, held_other_sector, lost_lock_held | a split write with a one-bit second fragment, write descriptors discarded by gate errors (with a bad packet), ten write descriptors with no gate, the outputs in reset, `rs_parity` 41 written and read back, gates low 12 clocks at full rate with the window at block 0, another sector's read after four reads left a slot held, and the held bit of a merged retry that lost lock | pass in both builds, on the present RTL |
 | split_tiny | a split read with 4 bits in its first fragment and its gate low 9 clocks between the fragments, behind a full-rate sector | strict xfail (known issues) |
 
-Post-synthesis timing on ASAP7 at the slow corner and a 3,125 ps clock, from `make synth-unit UNIT=<unit>` (synthesis and static timing only, no placement, so no net is buffered). Every unit was synthesized on its own with the one config and SDC of `syn/`, because the whole design has not finished synthesis on this machine (see the known issues). Every row but `jh_recov` was run hierarchically. The `jh_recov` row was run flat on an earlier head, before synthesis was made hierarchical, and `jh_sbuf` has no row. "On the present RTL" below means the RTL before the lock and split-combining change (head ba256a9), which has since changed `jh_tr` (frequency limit, lock monitor, dropped blocks), `jh_isched` (lock flag, held-slot rules, budget), `jh_regs` (a counter and a parameter-set word), `jh_rsdec` and `jh_wenc` (one status field), `jh_recov` (gate judgement, split combining) and `jh_sbuf` (split merge, L_d banks, flop arrays). The rows of those units are therefore from the earlier head, and `jh_siso`, `jh_fe`, `jh_vit`, `jh_ldpc` and the two leaves are unchanged.
+Post-synthesis timing on ASAP7 at the slow corner and a 3,125 ps clock, from `make synth-unit UNIT=<unit>` (synthesis and static timing only, no placement, so no net is buffered). Every unit was synthesized on its own with the one config and SDC of `syn/`, because the whole design has not finished synthesis on this machine (see the known issues). Every row but `jh_recov` was run hierarchically. The `jh_recov` row was run flat on an earlier head, before synthesis was made hierarchical, and `jh_sbuf` has no row. "On the present RTL" below means the RTL before the lock and split-combining change (head ba256a9), which has since changed `jh_tr` (frequency limit, lock monitor, dropped blocks), `jh_isched` (lock flag, held-slot rules, budget), `jh_regs` (a counter and a parameter-set word), `jh_rsdec` and `jh_wenc` (one status field), `jh_recov` (gate judgement, split combining) and `jh_sbuf` (split merge, L_d banks, flop arrays). The rows of those units are therefore from the earlier head. The defect mends since then have also changed `jh_vit` (stream tags, a ninth window engine, the serializer's stop at a stream's last block), `jh_vit_engine` (window owner ports), `jh_siso` and `jh_ldpc` (a few lines each) and the package, so only the `jh_fe` and `jh_ldpc_slice` rows have their own RTL files unchanged. The `jh_tr` layout below synthesized its unit on the present RTL.
 
 | Unit | Cells | Worst setup slack |
 | --- | --- | --- |
@@ -200,8 +200,8 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Module size | `jh_sbuf_slot.sv` is still past the split size at 683 lines with its comments, after the hard path's write-back and line pairing were moved to `jh_sbuf_pair.sv` (190 lines). The front end's write side (sample and hard writes and the framing of the stored read, about 220 lines) is the next boundary, but its ports would carry the layout of every slot. `jh_sbuf_llr.sv` (743), `jh_wenc.sv` (689), `jh_isched.sv` (682), `jh_tr.sv` (663), `jh_rsdec_stream.sv` (651), `jh_ldpc_erase.sv` (629) and `jh_vit.sv` (612) are near or just past it, counted with their comments |
 | Proof harnesses | The formal harnesses of the scheduler and the decoder read internal registers by name, and the decoder's hard-codes the proof core's pipeline depths. The scheduler's release-bound invariants are written for the proof build's budget of 2 iterations and its stand-in timing, so a change to the loop's phase timing or to the harness must update them |
 | LDPC code | The parity inverse has 50 circulant terms against a floor of 18, and the in-row proximity cycles that in-order filling creates are not reduced. A second search was tried and not taken: its best parity part had 48 terms, and its shifts lowered the proximity 4-cycles from 3,272,542 to 3,271,986 but raised the 6-cycles from 116,736 to 122,880 and the cross-row proximity cycles from 1,053 to 1,315. The in-row cycles come from in-order filling and cannot be removed by shifts, only by interleaving the written order inside each group |
-| Mutants | `dv/mutants.tsv` has 33 rows: 30 test rows and 3 proof rows (M016, M025, M027), and none is waived. The whole table ran on head a8ff900 in 875 s on two cores: `mutants: 33 rows, 30 killed, 3 proven equivalent, 0 waived, 0 not settled`, with the prover controls M032 and M007 rejected. The prover control runs in the large build only, and it is a killed row near the proof row rather than a wrong variant of the proof row's own line. `mutants.py check --follow` takes the nearest line with the old text, which can be the wrong one where a line repeats (`if (!rst_ni) begin`), so a followed row must be checked by eye |
+| Mutants | `dv/mutants.tsv` has 33 rows: 30 test rows and 3 proof rows (M016, M025, M027), and none is waived. The whole table ran on head a8ff900 in 875 s on two cores, and in the `.ci/run` of head 682854c in 518 s on six loaded cores, each time with the result `mutants: 33 rows, 30 killed, 3 proven equivalent, 0 waived, 0 not settled`, with the prover controls M032 and M007 rejected. The prover control runs in the large build only, and it is a killed row near the proof row rather than a wrong variant of the proof row's own line. `mutants.py check --follow` takes the nearest line with the old text, which can be the wrong one where a line repeats (`if (!rst_ni) begin`), so a followed row must be checked by eye |
 | Elaboration check | Yosys with slang reports no latch for an `always_comb` block with a missing default (only an `always @*` or `always_latch` block), and ties a variable with no driver to x instead of reporting it, so `make elab` misses both. Verilator's `-Wall` lint reports the first |
-| CI time | The two-core test step took 4,844 s on a loaded machine (Measured results). With lint, elab, formal (about 140 s) and the mutants (875 s on an earlier head) a two-core `.ci/run` comes to about 6,300 s, inside the 7,200 s limit but past the aim of 5,400 s, and the whole run has not been timed on two cores on one head. `test_top.py` and `test_sbuf.py` are the largest files, and `test_top.py::test_adc_model` (the first run of each build's base case, its build included) and `test_recov.py::test_recov_gate_abort` are the longest single tests |
+| CI time | The two-core test step took 4,844 s on a loaded machine (Measured results). With lint, elab, formal (about 140 s) and the mutants (875 s on an earlier head) a two-core `.ci/run` of that head comes to about 6,300 s. The tests added since (the long full-rate detector test at 17 reads, the rearm, cut-fragment and held cases) add a few hundred seconds of processor time, so the estimate for the present head is about 6,600 s, inside the 7,200 s limit but past the aim of 5,400 s. The whole run has not been timed on two cores on one head. `test_top.py` and `test_sbuf.py` are the largest files, and `test_top.py::test_adc_model` (the first run of each build's base case, its build included) and `test_recov.py::test_recov_gate_abort` are the longest single tests |
 | Testbench structure | The APB master, the write stream source, the read and status stream sinks and the formatter model are modules of their own under `dv/tb/bfm/`, the ADC model is `dv/tb/top/tb_adc_model.sv`, and the unit families share their set-up through `tb_regs_dut.svh`, `tb_recov_dut.svh` and `tb_sbuf_dut.svh`. `tb_top` reads the sinks' packet and record queues by hierarchical name (`u_read_sink.packet_tag`), because Verilator 5.052 copies a queue passed through a `ref` port. `tb_recov.sv`, `tb_recov_abort.sv` and `tb_pset_traffic.sv` keep their own rising-edge descriptor tasks, and `tb_sbuf.sv` keeps its own `jh_sbuf` instance. The gate-level testbenches repeat the port lists of the unit testbenches, because Icarus does not read the packages they use. Run with `-n 2` and no `--dist loadfile`, the scoreboard tests of one build can read a scoreboard that another worker is still writing |
 | Trace replay | The replay diagnostic of `jh_trace.py` reports front-end sample differences of a few codes "on the DUT's ADC samples" where the main comparison of PI codes and samples matches |
