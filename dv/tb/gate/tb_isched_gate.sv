@@ -5,7 +5,7 @@
 module tb_isched_gate;
 
   localparam int unsigned PSETS = 4;
-  localparam int unsigned PSET_BITS = 433;
+  localparam int unsigned PSET_BITS = 457;
   localparam int unsigned MAX_ITERATIONS_LSB = 20;
   localparam int unsigned EVENTS = 17;
   localparam int unsigned SLOTS = 6;

@@ -8,7 +8,7 @@ module tb_recov_gate;
   localparam int L = 8;
   localparam int CW_BITS = 35328;
   localparam int PSETS = 4;
-  localparam int PSET_BITS = 433;
+  localparam int PSET_BITS = 457;
   localparam int EVENTS = 17;
   localparam int EV_FLUSHED = 8;
   localparam int EV_GATE_ERROR = 11;

@@ -4,7 +4,7 @@
 
 module tb_regs_gate;
 
-  localparam int unsigned PSET_W = 1732;
+  localparam int unsigned PSET_W = 1828;
   localparam int unsigned STATUS_W = 100;
   localparam int unsigned FMT_STATUS_W = 14;
   localparam int unsigned EV_FLUSHED = 8;

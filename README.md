@@ -157,16 +157,16 @@ Every port of a unit keeps 30 % of the period outside it. The slice has its own 
 
 `make gate` passes on both synthesized netlists, started from X: 14 checks over 132 clocks for `jh_vit_engine` and 41 checks for `jh_ldpc_slice`, whose twelve layers (2 to 69 edges, offsets 0 to 7, one layer of equal magnitudes) are compared in every lane.
 
-Layout with `make pnr UNIT=<unit>` on the stock flow with the one config and SDC, at both corners, in the large build. Every row below was routed with the earlier SDC, which had no clock uncertainty, no port driving cell and no output load, and with a `make pnr` that checked open nets alone. The SDC now has 62 ps of setup and 20 ps of hold uncertainty, a BUFx2 driving every input and 4 fF on every output, each with its reason in `syn/constraint.sdc`, and `make pnr` fails on any router DRC violation or negative slack. The `jh_regs`, `jh_tr` and `jh_isched` rows were also routed before the lock and split-combining change and before the present defect mends, which changed all three (known issues). `jh_ldpc_slice` is unchanged in RTL. Its re-run with the present SDC (head 1834cda) passed clock tree synthesis (658 hold buffers) and global routing with +470.5 ps of setup slack at the slow corner, and was stopped in the second detailed-routing iteration, with the machine shared with the tests, so it has no routed figure under the present SDC.
+Layout with `make pnr UNIT=<unit>` on the stock flow with the one config and SDC, at both corners, in the large build. The SDC has 62 ps of setup and 20 ps of hold uncertainty, a BUFx2 driving every input and 4 fF on every output, each with its reason in `syn/constraint.sdc`, and `make pnr` fails on any router DRC violation or negative slack. The `jh_tr` and `jh_isched` rows are of the present RTL and SDC. The `jh_regs` and `jh_ldpc_slice` rows were routed with the earlier SDC, which had no clock uncertainty, no port driving cell and no output load, and with a `make pnr` that checked open nets alone, and the `jh_regs` row also on earlier RTL (known issues). `jh_ldpc_slice` is unchanged in RTL. Its re-run with the present SDC (head 1834cda) passed clock tree synthesis (658 hold buffers) and global routing with +470.5 ps of setup slack at the slow corner, and was stopped in the second detailed-routing iteration, with the machine shared with the tests, so it has no routed figure under the present SDC.
 
 | Unit | Die | Core utilization | Cells | Macros | Setup slack, slow and fast corner | Hold slack, slow and fast corner | Router DRC, open nets | Power, slow and fast corner |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | jh_regs | 7,573.5 um2 | 43.8 % (3,156.7 um2 of cells) | 21,593 | 0 | +237.4 ps, +732.5 ps | +69.7 ps, +30.8 ps | 0, 0 of 25,267 | 2.490 mW, 3.940 mW |
-| jh_tr | 10,710.0 um2 | 41.5 % (4,257.0 um2 of cells) | 30,674 | 0 | +253.0 ps, +790.4 ps | +54.7 ps, +20.9 ps | 0, 0 of 33,843 | 3.370 mW, 5.430 mW |
-| jh_isched | 5,948.4 um2 | 39.1 % (2,192.6 um2 of cells) | 18,331 | 0 | +889.4 ps, +1,089.5 ps | +53.8 ps, +26.1 ps | 0, 0 of 20,212 | 1.340 mW, 2.100 mW |
+| jh_tr | 11,062.2 um2 | 41.8 % (4,429.8 um2 of cells) | 32,296 | 0 | +104.2 ps, +689.0 ps | +39.6 ps, +1.5 ps | 0, 0 of 35,552 | 3.430 mW, 5.530 mW |
+| jh_isched | 6,322.6 um2 | 39.1 % (2,340.8 um2 of cells) | 19,891 | 0 | +105.8 ps, +1,031.6 ps | +38.9 ps, +17.0 ps | 0, 0 of 21,795 | 3.670 mW, 5.890 mW |
 | jh_ldpc_slice | 11,085.8 um2 | 41.2 % (4,384.2 um2 of cells) | 31,749 | 0 | +578.4 ps, +738.7 ps | +68.9 ps, +47.7 ps | 0, 0 of 32,140 | 6.730 mW, 10.800 mW |
 
-The `jh_regs` and `jh_tr` runs were made on head f813d58, whose register and timing-recovery RTL is the present one, with the two routers sharing two cores for most of their detailed routing. Detailed routing of `jh_regs` took seven iterations (6,482, 623, 345, 8, 1, 1 and 0 violations) in 2 h 3 min with a peak of 8.1 GB, and that of `jh_tr` four iterations (6,752, 529, 287 and 0) in 1 h 52 min with a peak of 9.9 GB. `make gate` passes on both routed netlists: 15 checks for `jh_regs` and 32 checks over 734 clocks for `jh_tr` (large build), each started from X. The `jh_isched` run was made on head 296a21c, on four cores. Its detailed routing took five iterations (4,771, 598, 388, 13 and 0 violations) in 25 min with a peak of 6.9 GB, and `make gate UNIT=jh_isched` passes on its routed netlist (26 checks over 4,371 clocks, started from X), the two SECDED report inputs and each sector's `memory_corrected` flag included. The `jh_ldpc_slice` run (`make pnr UNIT=jh_ldpc_slice SYNTH_CORES=3`) was made on head ba256a9, on three cores. Clock tree synthesis inserted 399 hold buffers, detailed routing took 27 min with a peak of 10.5 GB, and `make gate UNIT=jh_ldpc_slice` passes on its routed netlist (41 checks, started from X). No other unit has been routed. The synthesized `jh_recov` netlist of head 0bb4cc5 ran under `make gate UNIT=jh_recov` over 24,800 clocks from X with 17 of 18 checks passing. The one that failed was the reset value of `fmt_status_o`, which the queue of formatter results left unknown until the first result, and `jh_recov` now gives zero outside a result.
+The `jh_tr` run (`make pnr UNIT=jh_tr SYNTH_CORES=3`, head 92fbacd, whose timing-recovery RTL is the present one) shared the machine with a second layout and the tests. Clock tree synthesis inserted 1,926 hold buffers, and detailed routing took four iterations (7,432, 583, 247 and 0 violations) in 1 h 16 min with a peak of 10.3 GB. `make gate UNIT=jh_tr` passes on its routed netlist, 32 checks over 734 clocks (large build), started from X. The `jh_regs` run was made on head f813d58, with two routers sharing two cores. Its detailed routing took seven iterations (6,482, 623, 345, 8, 1, 1 and 0 violations) in 2 h 3 min with a peak of 8.1 GB, and `make gate` passes on its routed netlist with 15 checks, started from X. The `jh_isched` run (`make pnr UNIT=jh_isched SYNTH_CORES=2`, head 1015526, whose scheduler RTL is the present one, the running-alone decision included) shared the machine with two other layouts and CI. Clock tree synthesis inserted 776 hold buffers, timing repair after global routing brought the loop's `siso_cmd_o` flops from -51.6 ps to +31.0 ps, and detailed routing took seven iterations (5,827, 682, 456, 14, 1, 1 and 0 violations) in 1 h 32 min with a peak of 6.4 GB. `make gate UNIT=jh_isched` passes on its routed netlist, 31 checks over 4,371 clocks, started from X, the two SECDED report inputs and each sector's `memory_corrected` flag included. The `jh_ldpc_slice` run (`make pnr UNIT=jh_ldpc_slice SYNTH_CORES=3`) was made on head ba256a9, on three cores. Clock tree synthesis inserted 399 hold buffers, detailed routing took 27 min with a peak of 10.5 GB, and `make gate UNIT=jh_ldpc_slice` passes on its routed netlist (41 checks, started from X). No other unit has been routed. The synthesized `jh_recov` netlist of head 0bb4cc5 ran under `make gate UNIT=jh_recov` over 24,800 clocks from X with 17 of 18 checks passing. The one that failed was the reset value of `fmt_status_o`, which the queue of formatter results left unknown until the first result, and `jh_recov` now gives zero outside a result.
 
 The formal proofs and their depths: the LDPC encoder core gives a zero syndrome for every encoded word (abc pdr, unbounded), the decoder core claims convergence only on a zero syndrome (unbounded, k-induction of depth 48 with two invariants of the core proven in the same run, the decision bits cut free so that the proof holds for any datapath values), and the scheduler's ownership (the held slot and the decision targets included), release order, status, iteration properties and release bound of 66 clocks hold without a bound (k-induction of depth 2 with twelve invariants proven in the same run, none assumed, about 35 s on one core in `make formal`). The random simulation of the same harness gives a longest wait of 37 to 38 clocks over seeds 1 to 8. Each property also runs as concurrent SVA in Verilator.
 
@@ -192,11 +192,11 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Viterbi whitening | The lag-5 and lag-6 terms are left out to stay at 16 states |
 | Whole-design synthesis | `make synth` passes the flow's canonicalize step, but the whole design has not finished synthesis on this machine, flat or hierarchical |
 | Timing of units | `jh_vit` now has a figure (above), from its fourth attempt, which ran with the machine's memory free; the early-decision stage takes 86,800 um2 of its 187,972 um2 and each window engine about 9,200 um2 (eight engines in that run, nine in the present RTL). `jh_siso`, `jh_fe`, `jh_rsdec` and `jh_wenc` were synthesized on the present RTL (head ba256a9), one after the other on two cores, in 11 to 24 min each, and meet setup and hold at both corners. `jh_sbuf` has not been synthesized on the present RTL (its run on the same head was still in synthesis after 1 h 12 min and was stopped to leave the machine to the CI check), and `jh_recov`'s figure is from a flat run of an earlier head, so the table above is not yet one head's for every unit, and no whole-block timing table exists. `jh_ldpc` on head 06f4225, with its L_s store gone, has one failing path group: the stored column's index (`post_write_column`) drives an unbuffered inverter with a fanout of 78 (2,340 ps) into the decode that clears each column's busy flag, so every busy flag misses by up to 437.1 ps. The decode is now registered a clock ahead of the store (`jh_ldpc_pass.sv`, checked against the old form by an assertion in every decoder test), and the decoder meets the clock with +669.2 ps (above). Its worst path now ends at the posterior store's register-file macros. The fast corner's -1.5 ps hold is before any hold repair, which synthesis does not do. The record-RAM address copies brought the former -3,290 ps path within the clock |
-| Logic not yet synthesized | The present defect mends add logic that has not been through synthesis: the 2-bit stream tag, the held stream and the sample-filter mux in front of the matched filter's multiplier, in `jh_vit`; the ninth window engine of the large build (about 9,200 um2) and the fifth of the small one, with the owner turn that names each window's engine in `jh_vit` and the stop at the stream's last block in `jh_vit_serial` (the engine now takes its window owners as ports, so `make gate UNIT=jh_vit_engine` needs a new netlist); the running-alone decision of `jh_isched_loop`; the per-slot LBA store (about 430 flops) and a 48-bit LBA compare beside the FIR compare at the gate rise, and the per-slot tag store (64 flops) with its 8-bit compare for `held`, in `jh_recov_combine`; the first fragment's span (an add at the take and a compare at the fall) in `jh_recov_abort`; the write queue of eight descriptors in `jh_wenc`, which also copies what the descriptor FIFO of `jh_recov` holds (about 57 bits by 8, a saving left for later); and the second-fragment loop start of `jh_tr` |
+| Logic not yet synthesized | Some of the present defect mends have not been through synthesis: the 2-bit stream tag, the held stream and the sample-filter mux in front of the matched filter's multiplier, the ninth window engine of the large build (about 9,200 um2) and the fifth of the small one, and the owner turn that names each window's engine, in `jh_vit`, with the stop at the stream's last block in `jh_vit_serial` (the engine now takes its window owners as ports, so `make gate UNIT=jh_vit_engine` needs a new netlist); the write queue of eight descriptors and the frame's look-ahead to the split in `jh_wenc`, whose queue also copies what the descriptor FIFO of `jh_recov` holds (about 57 bits by 8, a saving left for later). The running-alone decision of `jh_isched_loop` and the second-fragment loop start of `jh_tr` are in their routed layouts, which meet timing. The LBA and tag stores and compares of `jh_recov_combine` and the first fragment's span in `jh_recov_abort` are in the `jh_recov` layout, which misses setup on an input-to-output path (Layout) |
 | Window start inside the pad | No test starts a Viterbi window while the previous stream's matched-filter pad is still being computed (the first few clocks after a stream ends), so that case of the drain has no cover point and is not exercised |
 | Second fragment under an asperity | The second fragment now tracks within 3.2 to 13.1 PI steps at 64 to 255 preamble bits and up to 400 ppm (`test_tr.py::test_tr_split_tracks_offsets`). Under asperity flags the loop coasts on a frequency register that ripples about its mean (25 to 85 where 39 is needed, small build, 300 ppm), so a coast of 125 clocks can drift 22 to 26 PI steps, for first fragments and whole reads alike. The model test of a split sector with an asperity in its second fragment reads at 300 ppm, because at 400 ppm the small build's split read ends 33 PI steps off the whole read. A 400-bit asperity of 41 ADC steps 8,400 bits into the second fragment of a sector split at 19,000 fails the sector, but the whole sector with the asperity on the same written bits fails the same way, so that loss is of the burst and not of the split |
 | Tag order after a rearm | `jh_rsdec` restarts its tag-order assertion on a taken rearm (`rearm_taken_i`, the pulse that restarts the tag counter of `jh_recov`) and takes the first record that does not step forward as the start of the new sequence. When the new sequence's first tag is ahead of the old sequence's last one, that window stays open, so one later backward step goes unchecked. Closing it needs the count of sectors in flight at the rearm. Found by reading, with no test |
-| Layout | No unit has a routed figure under the present SDC and the present RTL. `jh_regs` (the `rs_parity` rule), `jh_tr` (second fragment), `jh_isched` (running alone) and `jh_recov` (write discard, FIFO, join by sector) have changed since their layouts, and the `jh_vit_engine` netlist is stale since its stream tag widened to 2 bits. A `jh_regs` layout on the present RTL and SDC was started and stopped in placement to leave the machine to the tests. Earlier figures, with the earlier SDC and RTL: `jh_regs`, `jh_tr` and `jh_isched` routed with no DRC and setup and hold met at both corners (above). `jh_recov` has no routed figure. Its third layout, on the present RTL, passed global routing and was in its first detailed-routing iteration when this was written. The second had stopped in global routing with 20,588 overflows in one corner of the die, where the placer had put 602 of the 1,732 pins of `psets_i`. `syn/io_jh_recov.tcl` now places the four parameter sets on the top and bottom edges in field order, the four copies of each bit side by side, and the overflow is gone. Each detailed router needs 8 to 11 GB, so two routers and CI fill this machine. The large units (`jh_siso`, `jh_ldpc`, `jh_sbuf`, `jh_vit`, `jh_rsdec`, `jh_fe`, `jh_wenc`) are not routed. Of their two replicated leaves, `jh_ldpc_slice` is routed with no DRC and setup and hold met at both corners (above), on its third run. The first `make pnr UNIT=jh_ldpc_slice SYNTH_CORES=2` stopped in clock tree synthesis: hold repair found 2,281 endpoints with hold violations (worst -268.7 ps, total -155,520 ps), inserted 6,578 hold buffers and stopped at the flow's buffer limit with -133.5 ps left, because the 40 ps minimum input delay was counted from an ideal clock edge while the slice's own flops see the whole insertion delay of its tree. With the insertion of the driving flops counted (above), hold repair inserted 399 buffers and clock tree synthesis passed. `jh_vit_engine` (75,344 cells, above the 40,000 a layout here allows) is synthesized and passes `make gate` on the synthesized netlist, but has no routed figure. The first `jh_vit_engine` layout met the same hold problem (7,170 endpoints, worst -356.1 ps) and was stopped in clock tree synthesis. The second, with the new budget (`make pnr UNIT=jh_vit_engine SYNTH_CORES=2`, head 311e590, whose engine RTL is the present one), passed clock tree synthesis (3,941 hold endpoints repaired with 4,410 buffers, then none left) and global routing with +560.9 ps of setup slack at the slow corner, and was stopped 18 minutes into the first detailed-routing iteration, at 30 % with 4,688 violations and 15.1 GB, because the router's memory was still climbing and the machine was needed for the tests. On this machine the engine has no routed figure after two attempts |
+| Layout | `jh_tr` and `jh_isched` are routed on the present RTL and SDC with no DRC and setup and hold met at both corners (above). `jh_recov` was laid out on head 1015526, whose recovery RTL is the present one, with 61,258 cells after placement, above the 40,000 that a layout here allows. Clock tree synthesis inserted 297 hold buffers, and after global routing and timing repair 47 output endpoints still missed setup at the slow corner, worst -46.0 ps at `rd_sector_o[18]`. The path runs from `psets_i` through the set mux and the equalizer compare of `jh_recov_combine` to the combine bit of `rd_sector_o`, an input-to-output path that takes both 30 % port budgets. Registering the compare a clock ahead of the gate rise, or budgeting `psets_i` as the register unit's flops that drive it, would close it, and neither is done. Its detailed routing was still running when this was written, and `make pnr` fails on negative slack, so `jh_recov` has no routed figure. `jh_regs` has not been laid out on its present RTL (the `rs_parity` rule of the commit copy) or under the present SDC. `jh_ldpc_slice` has no routed figure under the present SDC (above). `jh_vit_engine` (75,344 cells) has no routed figure after two attempts: the first stopped in clock tree synthesis on hold repair, and the second (head 311e590) passed clock tree synthesis and global routing with +560.9 ps of setup slack and was stopped in its first detailed-routing iteration at 15.1 GB. Its netlist is also stale since its window owner ports replaced the base input. The large units (`jh_siso`, `jh_ldpc`, `jh_sbuf`, `jh_vit`, `jh_rsdec`, `jh_fe`, `jh_wenc`) are not routed. Each detailed router needs 6 to 11 GB, so two routers and CI fill this machine |
 | Module size | `jh_sbuf_slot.sv` is still past the split size at 683 lines with its comments, after the hard path's write-back and line pairing were moved to `jh_sbuf_pair.sv` (190 lines). The front end's write side (sample and hard writes and the framing of the stored read, about 220 lines) is the next boundary, but its ports would carry the layout of every slot. `jh_sbuf_llr.sv` (743), `jh_wenc.sv` (689), `jh_isched.sv` (682), `jh_tr.sv` (663), `jh_rsdec_stream.sv` (651), `jh_ldpc_erase.sv` (629) and `jh_vit.sv` (612) are near or just past it, counted with their comments |
 | Proof harnesses | The formal harnesses of the scheduler and the decoder read internal registers by name, and the decoder's hard-codes the proof core's pipeline depths. The scheduler's release-bound invariants are written for the proof build's budget of 2 iterations and its stand-in timing, so a change to the loop's phase timing or to the harness must update them |
 | LDPC code | The parity inverse has 50 circulant terms against a floor of 18, and the in-row proximity cycles that in-order filling creates are not reduced. A second search was tried and not taken: its best parity part had 48 terms, and its shifts lowered the proximity 4-cycles from 3,272,542 to 3,271,986 but raised the 6-cycles from 116,736 to 122,880 and the cross-row proximity cycles from 1,053 to 1,315. The in-row cycles come from in-order filling and cannot be removed by shifts, only by interleaving the written order inside each group |
