@@ -185,14 +185,14 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Fixed-point loss | The full run (3,000 sectors at each of 17.3 to 17.7 dB) was not made. A reduced run of 20 sectors at each of 17.2, 17.4 and 17.6 dB (`make fixed-point-loss MODEL_JOBS=1 FIXED_POINT_ARGS="--sectors 20 --chunk-sectors 10 --snr 17.2 17.4 17.6"`, head 827b0c7, seeds 1 and 2) gave failure rates of 60, 10 and 0 % in fixed point against 55, 5 and 0 % in floating point. These points do not resolve the 1 % failure rate of the target, so the target is not measured |
 | Recovery rate | The SNR of each build was set from earlier scans rather than found by the run's own scan, so the failure rates are 14.0 % (large, 17.37 dB) and 11.5 % (small, 17.6 dB) against one in ten. One sector of each build's 100 was not recovered (large seed 409 sector 1, small seed 351 sector 6). The read model takes about 2.6 s of processor time a sector at 17.4 dB with the front ends of 20 sectors read at once (`scripts/fixed_point_loss.py --batch`), and the loop and the re-reads still read one sector at a time |
 | Lock monitor | In every model run so far the frequency limit judged the reads that lost lock, and the mean-error rule never fired first. The rule has been checked on the unit-test split reads but not on split reads of the read model at the failure SNR, and the lock-loss figures come from reduced runs (Measured results). A reset limit of 768 left reads that slip a bit cell unflagged at F of 635 to 702, so the limit stays at 512 |
-| Throughput at the edge of the load condition | The scheduler now runs the older sector's decoder pass alone when that brings it to its need before the deadline (`doc/scheduler.rst`, Running alone), so the needs 10 0 0 7 V 0 7 2 1 7 2 (V = 12 large, 11 small) reach every count (`test_isched.py::test_heavy_behind_seven`). One sector of 12 in 120,000 of the large build is still forced to stop after 11 iterations in `make throughput-model` (edge chunk 144, needs ... 3 7 0 3 12 0 3 7 ...), and the small build has none. The rule's thresholds (from the eighth decoder pass, after two passes of the younger sector, and the load condition's bound of 7 beside a sector of 12) were found with the timeline model, not derived, and streams whose windows average under the condition without repeating still give a few stops. The hold decision puts small constant multiplies, adds and compares in series in one clock, and the routed `jh_isched` meets the clock with it (Layout). `make throughput` has run chunks 0 and 1 of each build (42 sectors) on earlier heads against the 200 a build of the target |
+| Throughput at the edge of the load condition | The scheduler now runs the older sector's decoder pass alone when that brings it to its need before the deadline (`doc/scheduler.rst`, Running alone), so the needs 10 0 0 7 V 0 7 2 1 7 2 (V = 12 large, 11 small) reach every count (`test_isched.py::test_heavy_behind_seven`). One sector of 12 in 120,000 of the large build is still forced to stop after 11 iterations in `make throughput-model` (edge chunk 144, needs ... 3 7 0 3 12 0 3 7 ...), and the small build has none. The rule's thresholds (from the eighth decoder pass, after two passes of the younger sector, and the load condition's bound of 7 beside a sector of 12) were found with the timeline model, not derived, and streams whose windows average under the condition without repeating still give a few stops. The hold decision puts small constant multiplies, adds and compares in series in one clock, and the routed `jh_isched` meets the clock with it (Measured results). `make throughput` has run chunks 0 and 1 of each build (42 sectors) on earlier heads against the 200 a build of the target |
 | `slot_fill` scenario | With the full budget for the younger sector of the active pair, the six stuck sectors of `slot_fill` keep every slot, and the oldest is forced to stop after 10 iterations instead of reaching its budget of 12 as the last slot fills. `test_model_scenarios.py::test_slot_fill` is a strict xfail until the scenario's gate rise is found again, and the top-level `slot_fill` run has not been repeated under the new rule |
 | 5,000-sector overload | `make overload` is built (`doc/verification.rst`), but 9 chunks of 21 sectors a build ran on head 35266d6, 189 sectors in each build against 5,000, so its total test fails on the sector count. In those chunks (17.32 to 17.70 dB, every window of three over the load condition) every chunk passed, the RTL and the model gave the same code and data for every sector, 86 (large) and 50 (small) sectors ended `SC_OK`, and none of them was delivered with data that differ from the data written, in the RTL or in the model. The 4,811 sectors a build that are left are about 230 chunks, which took 3 to 11 minutes each with two jobs on the shared machine. Most sectors end `SC_FAILED` under this load, because the scheduler halves budgets and stops older sectors early (113 and 123 forced stops), so fewer than half the sectors reach the check of good data. No overrun occurred, so those chunks do not cover the overrun path. The mixed chunks from 256 on do: chunk 256 ended 13 of 21 sectors `SC_OK` with 5 overruns in the large build, the RTL equal to the model (head 1990326) |
 | Testbench length | The ADC model (`dv/tb/top/tb_adc_model.sv`) streams `wave.bin` through a 2^22-point ring and the expected results are loaded one read at a time, so a scenario is limited to 256 reads (the 8-bit tag), about 1.15 M clocks at full rate in the large build, and `wave.bin` must stay under 2 GB for the seek offset. `test_model_scenarios.py` and `test_model_overrun.py` still check the former 2^25-point waveform limit |
 | Viterbi whitening | The lag-5 and lag-6 terms are left out to stay at 16 states |
 | Whole-design synthesis | `make synth` passes the flow's canonicalize step, but the whole design has not finished synthesis on this machine, flat or hierarchical |
 | Timing of units | `jh_vit` now has a figure (above), from its fourth attempt, which ran with the machine's memory free; the early-decision stage takes 86,800 um2 of its 187,972 um2 and each window engine about 9,200 um2 (eight engines in that run, nine in the present RTL). `jh_siso`, `jh_fe`, `jh_rsdec` and `jh_wenc` were synthesized on the present RTL (head ba256a9), one after the other on two cores, in 11 to 24 min each, and meet setup and hold at both corners. `jh_sbuf` has not been synthesized on the present RTL (its run on the same head was still in synthesis after 1 h 12 min and was stopped to leave the machine to the CI check), and `jh_recov`'s figure is from a flat run of an earlier head, so the table above is not yet one head's for every unit, and no whole-block timing table exists. `jh_ldpc` on head 06f4225, with its L_s store gone, has one failing path group: the stored column's index (`post_write_column`) drives an unbuffered inverter with a fanout of 78 (2,340 ps) into the decode that clears each column's busy flag, so every busy flag misses by up to 437.1 ps. The decode is now registered a clock ahead of the store (`jh_ldpc_pass.sv`, checked against the old form by an assertion in every decoder test), and the decoder meets the clock with +669.2 ps (above). Its worst path now ends at the posterior store's register-file macros. The fast corner's -1.5 ps hold is before any hold repair, which synthesis does not do. The record-RAM address copies brought the former -3,290 ps path within the clock |
-| Logic not yet synthesized | Some of the present defect mends have not been through synthesis: the 2-bit stream tag, the held stream and the sample-filter mux in front of the matched filter's multiplier, the ninth window engine of the large build (about 9,200 um2) and the fifth of the small one, and the owner turn that names each window's engine, in `jh_vit`, with the stop at the stream's last block in `jh_vit_serial` (the engine now takes its window owners as ports, so `make gate UNIT=jh_vit_engine` needs a new netlist); the write queue of eight descriptors and the frame's look-ahead to the split in `jh_wenc`, whose queue also copies what the descriptor FIFO of `jh_recov` holds (about 57 bits by 8, a saving left for later). The running-alone decision of `jh_isched_loop` and the second-fragment loop start of `jh_tr` are in their routed layouts, which meet timing. The LBA and tag stores and compares of `jh_recov_combine` and the first fragment's span in `jh_recov_abort` are in the `jh_recov` layout, which misses setup on an input-to-output path (Layout) |
+| Logic not yet synthesized | Some of the present defect mends have not been through synthesis: the 2-bit stream tag, the held stream and the sample-filter mux in front of the matched filter's multiplier, the ninth window engine of the large build (about 9,200 um2) and the fifth of the small one, and the owner turn that names each window's engine, in `jh_vit`, with the stop at the stream's last block in `jh_vit_serial` (the engine now takes its window owners as ports, so `make gate UNIT=jh_vit_engine` needs a new netlist); the write queue of eight descriptors and the frame's look-ahead to the split in `jh_wenc`, whose queue also copies what the descriptor FIFO of `jh_recov` holds (about 57 bits by 8, a saving left for later). The running-alone decision of `jh_isched_loop` and the second-fragment loop start of `jh_tr` are in their routed layouts, which meet timing. The LBA and tag stores and compares of `jh_recov_combine` and the first fragment's span in `jh_recov_abort` are in the `jh_recov` layout, which misses setup on an input-to-output path (the Layout row below) |
 | Window start inside the pad | No test starts a Viterbi window while the previous stream's matched-filter pad is still being computed (the first few clocks after a stream ends), so that case of the drain has no cover point and is not exercised |
 | Second fragment under an asperity | The second fragment now tracks within 3.2 to 13.1 PI steps at 64 to 255 preamble bits and up to 400 ppm (`test_tr.py::test_tr_split_tracks_offsets`). Under asperity flags the loop coasts on a frequency register that ripples about its mean (25 to 85 where 39 is needed, small build, 300 ppm), so a coast of 125 clocks can drift 22 to 26 PI steps, for first fragments and whole reads alike. The model test of a split sector with an asperity in its second fragment reads at 300 ppm, because at 400 ppm the small build's split read ends 33 PI steps off the whole read. A 400-bit asperity of 41 ADC steps 8,400 bits into the second fragment of a sector split at 19,000 fails the sector, but the whole sector with the asperity on the same written bits fails the same way, so that loss is of the burst and not of the split |
 | Tag order after a rearm | `jh_rsdec` restarts its tag-order assertion on a taken rearm (`rearm_taken_i`, the pulse that restarts the tag counter of `jh_recov`) and takes the first record that does not step forward as the start of the new sequence. When the new sequence's first tag is ahead of the old sequence's last one, that window stays open, so one later backward step goes unchecked. Closing it needs the count of sectors in flight at the rearm. Found by reading, with no test |
