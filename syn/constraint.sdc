@@ -39,6 +39,31 @@ set_input_delay -min $input_min_delay -clock clk $data_inputs
 set_output_delay -max $io_max_delay -clock clk [all_outputs]
 set_output_delay -min $output_min_delay -clock clk [all_outputs]
 
+# The parameter sets leave the register unit straight from its active-set
+# flops and reach every unit with no logic between. A unit's psets_i is given
+# 15% of the cycle outside, for the register unit's clock tree, clock-to-Q and
+# the wire across the block, and the register unit's psets_o leaves the other
+# 85% to the unit that takes them.
+set pset_share 0.15
+set pset_inputs {}
+foreach port $data_inputs {
+  if {[string match {psets_i\[*} [get_name $port]]} {
+    lappend pset_inputs $port
+  }
+}
+if {[llength $pset_inputs] > 0} {
+  set_input_delay -max [expr {$pset_share * $clk_period}] -clock clk $pset_inputs
+}
+set pset_outputs {}
+foreach port [all_outputs] {
+  if {[string match {psets_o\[*} [get_name $port]]} {
+    lappend pset_outputs $port
+  }
+}
+if {[llength $pset_outputs] > 0} {
+  set_output_delay -max [expr {(1.0 - $pset_share) * $clk_period}] -clock clk $pset_outputs
+}
+
 # The decoder slice is driven by the core's pipeline flops and its outputs leave
 # from the check-node flops. Give its inputs 10% outside, for clock-to-Q and the
 # wire across the decoder, and its outputs 70%, for the layer update and record
