@@ -153,7 +153,7 @@ Post-synthesis timing on ASAP7 at the slow corner and a 3,125 ps clock, from `ma
 
 Two replicated leaves are prepared as hard blocks for layout. `jh_vit_engine` is taken as it is, with its default parameters (engine 0 of nine, large build). The decoder slice `jh_ldpc_slice` (`syn/leaf/jh_ldpc_slice.sv`) is the rotator that aligns a column to the check rows, feeding the check-node unit, as `jh_ldpc_core` instantiates them (`u_rotate_in` and the `u_cnu` of `jh_ldpc_check`). At the full Z of 256 lanes it is well over the 40,000 cells that a layout on this machine allows, because the same slice on 128 lanes synthesized to 68,153 cells (46,933 in the check-node unit and 21,220 in the rotator). The slice therefore has 64 lanes, and its rotator turns modulo 64 with two stages of three shift levels, where the product's has two stages of four. It leaves out the subtraction of the old messages and its register (the rotator's output register feeds the check-node unit directly, which keeps one register to register stage of the same depth), the layer buffer and its message update, the record packing and the return rotator. The wrapper is read by the flow only when `UNIT` names it (`syn/config.mk`), and `rtl/jh_rdc.f` does not list it.
 
-Every port of a unit keeps 30 % of the period outside it. The slice has its own budget in `syn/constraint.sdc`, selected by its design name. Its inputs are driven straight from the core's pipeline flops (the formed column, the edge fields and the pass offset), so 10 % is left outside them for clock-to-Q and the wire across the decoder. Its outputs leave from the check-node flops and feed the layer update and the record write in the core, so 70 % is left outside them. `flush_i` and `rst_ni` keep 30 %. The Viterbi engine keeps 30 % on every port, because `jh_vit` selects the window owners and the block count by stream before they reach it, and the serializer picks its decisions out of the nine engines' outputs. The earliest arrival on every input of either leaf is the common 40 ps plus 160 ps for the clock tree of the driving flops in the unit, because those flops sit behind a tree like the leaf's own (four buffer levels in the slice).
+Every port of a unit keeps 30 % of the period outside it, except the parameter sets. They leave the register unit straight from its active-set flops, so a unit's `psets_i` has 15 % outside it (the register unit's clock tree, clock-to-Q and the wire) and the register unit's `psets_o` leaves 85 % to the unit that takes them. The routed `jh_tr` and `jh_isched` layouts below were checked with 30 % on `psets_i` (the scheduler has the port and timing recovery takes the selected set from `jh_recov`), which is the stricter budget. The slice has its own budget in `syn/constraint.sdc`, selected by its design name. Its inputs are driven straight from the core's pipeline flops (the formed column, the edge fields and the pass offset), so 10 % is left outside them for clock-to-Q and the wire across the decoder. Its outputs leave from the check-node flops and feed the layer update and the record write in the core, so 70 % is left outside them. `flush_i` and `rst_ni` keep 30 %. The Viterbi engine keeps 30 % on every port, because `jh_vit` selects the window owners and the block count by stream before they reach it, and the serializer picks its decisions out of the nine engines' outputs. The earliest arrival on every input of either leaf is the common 40 ps plus 160 ps for the clock tree of the driving flops in the unit, because those flops sit behind a tree like the leaf's own (four buffer levels in the slice).
 
 `make gate` passes on both synthesized netlists, started from X: 14 checks over 132 clocks for `jh_vit_engine` and 41 checks for `jh_ldpc_slice`, whose twelve layers (2 to 69 edges, offsets 0 to 7, one layer of equal magnitudes) are compared in every lane.
 
