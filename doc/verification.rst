@@ -1337,7 +1337,7 @@ top-level test never rests on the model alone. Every file below runs under
    * - ``test_model_scenarios.py``
      - Every scenario's case holds what it is named for: gate lengths, marks,
        loads, splits, combining, lock loss, gate gaps and the defect
-       scenarios. ``test_slot_fill`` is a strict xfail (Open cases)
+       scenarios
      - the scenario's own intent
    * - ``test_recovery_rate.py``
      - The host retry procedure of ``make recovery-rate``: releases, the held
@@ -1366,16 +1366,10 @@ parameter sets of their own.
 Open cases
 ----------
 
-These cases have a test that still fails, marked xfail:
-
-* the ``split_tiny`` scenario of ``test_top.py`` (a split read with 4 bits in
-  its first fragment and its gate low 9 clocks between the fragments, behind a
-  full-rate sector), strict xfail in ``test_top``, the trace and the
-  statistics,
-* ``test_model_scenarios.py::test_slot_fill``, strict xfail, because with the
-  full budget for the younger sector of the active pair the oldest sector of
-  ``slot_fill`` is forced to stop after 10 iterations before the last slot
-  fills, so the scenario's gate rise must be found again.
+The ``split_tiny`` scenario of ``test_top.py`` (a split read with 4 bits in
+its first fragment and its gate low 9 clocks between the fragments, behind a
+full-rate sector) still fails, and it is marked as a strict xfail in
+``test_top``, the trace and the statistics.
 
 Two long runs outside CI fail. ``make throughput-model`` fails on one sector
 of 12 forced to stop after 11 iterations in 120,000 sectors of the large

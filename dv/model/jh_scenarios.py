@@ -693,12 +693,18 @@ def mark_edge_bits(pset):
 
 
 def slot_fill_reads(lanes, first, read_set):
-    """Sectors that never converge fill the slots, and the last slot fills as the oldest stops."""
+    """Sectors that never converge fill the slots, and the last slot fills as the oldest stops.
+
+    Five stuck sectors at full rate leave one slot free, so the oldest is never forced to stop
+    and runs its last passes alone. The sixth stuck sector's gate takes that slot a few clocks
+    before the oldest sector's twelfth decoder pass ends, and the read after it at full rate
+    finds the slot that the oldest frees at its budget.
+    """
     full = jh_read.GATE_CLOCKS[lanes]
-    rises = [first + k * full for k in range(6)]
+    rises = [first + k * full for k in range(SLOT_FILL_EARLY)]
     rises.append(SLOT_FILL_RISE[lanes])
     rises.append(rises[-1] + full)
-    counts = [STUCK_FLIPS] * 6 + [0, 1]
+    counts = [STUCK_FLIPS] * (SLOT_FILL_EARLY + 1) + [1]
     return [("random", read_set, rise, 0x840 + k, None, flips(count))
             for k, (rise, count) in enumerate(zip(rises, counts))]
 
@@ -706,9 +712,13 @@ def slot_fill_reads(lanes, first, read_set):
 # Written bit flips that keep a sector from converging and from stalling within its budget
 STUCK_FLIPS = 40
 
-# Gate rise that takes the last free slot a few clocks before the oldest sector's twelfth
-# decoder pass ends, from the model's timeline
-SLOT_FILL_RISE = {8: 31307, 4: 62385}
+# Stuck sectors at full rate ahead of the one that takes the last slot. A sixth one at full rate
+# would leave no slot free while the oldest still iterates, and it would be forced to stop.
+SLOT_FILL_EARLY = 5
+
+# Gate rise of the sixth stuck sector, 24 clocks before the oldest sector's twelfth decoder pass
+# ends (30,331 and 60,429) on the model's timeline
+SLOT_FILL_RISE = {8: 30307, 4: 60405}
 
 
 def shape_nrz(options, encoded, nrz, pset, seed):

@@ -203,10 +203,6 @@ def test_load_condition_refuses():
     assert not jh_scenarios.load_condition(twice)
 
 
-@pytest.mark.xfail(strict=True, reason="with the full budget for the younger sector of the active "
-                   "pair, the six stuck sectors keep every slot and the oldest is forced to stop "
-                   "after 10 iterations, so the scenario no longer reaches its budget as the last "
-                   "slot fills and its gate rise must be found again")
 @pytest.mark.parametrize("lanes", [8, 4])
 def test_slot_fill(lanes):
     result = case("slot_fill", lanes)
