@@ -1038,7 +1038,10 @@ The rows follow the Errors table of the specification.
        gate before codeword bit split_bit-1
      - ``test_recov.py::test_recov`` (write gate abort), ``write_abort``
        scenario, ``test_wenc.py::test_split_first_fragment_cut``,
-       ``test_wenc_recov[split_cut]``
+       ``test_wenc_recov[split_cut]`` (also a split bit that ends a clock).
+       In ``tb_wenc_recov`` and ``tb_top`` the checker ``tb_wenc_cut_check``
+       asserts that ``jh_wenc`` and ``jh_recov_abort`` give every split
+       write's first fragment the same verdict, paired by sector.
      - ``jh_wenc.split_first_cut_c``
    * - Gate without a descriptor, with its op disabled, during servo, against
        the other gate or past 16 reads in flight

@@ -63,7 +63,8 @@ def binary(build):
         sources = rtl_sources() + simrun.bfm_sources(
             "tb_apb_master", "tb_axis_source", "tb_axis_sink", "tb_status_sink",
             "tb_formatter")
-        sources += [str(bench / "tb_adc_model.sv"), str(bench / "tb_top.sv")]
+        sources += [str(simrun.ROOT / "dv" / "tb" / "wenc" / "tb_wenc_cut_check.sv"),
+                    str(bench / "tb_adc_model.sv"), str(bench / "tb_top.sv")]
         try:
             _binaries[build] = simrun.build(f"tb_top_{build}", "tb_top", sources,
                                             parameters={"BUILD_ID": build_id})

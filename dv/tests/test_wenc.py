@@ -650,7 +650,8 @@ def test_split_first_fragment_cut(build):
 
 RECOV_RTL = ["jh_recov_combine.sv", "jh_recov_abort.sv", "jh_recov_flush.sv", "jh_recov.sv"]
 PAIR_SOURCES = (SOURCES[:-1] + [str(ROOT / "rtl" / name) for name in RECOV_RTL]
-                + [str(ROOT / "dv" / "tb" / "wenc" / "tb_wenc_recov.sv")])
+                + [str(ROOT / "dv" / "tb" / "wenc" / name)
+                   for name in ("tb_wenc_cut_check.sv", "tb_wenc_recov.sv")])
 PAIR_SCENARIOS = ["fifo", "underrun_refill", "gate_error_repeat", "gate_error_bad_packet",
                   "gate_error_started", "discard_states", "split_cut"]
 

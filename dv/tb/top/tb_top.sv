@@ -144,6 +144,21 @@ module tb_top
       .irq_o             (irq_o)
   );
 
+  // Tie the two verdicts on every split write's first fragment
+  bind jh_rdc tb_wenc_cut_check u_cut_check (
+      .clk_i        (u_recov.clk_i),
+      .rst_ni       (u_recov.rst_ni),
+      .flush_i      (u_recov.flush_i),
+      .take_i       (u_recov.wr_start_o && !u_recov.wr_fragment_o),
+      .take_tag_i   (u_recov.wr_tag_o),
+      .recov_judge_i(u_recov.wr_fall && u_recov.wr_split_q && !u_recov.wr_fragment_seen_q),
+      .recov_cut_i  (u_recov.wr_first_cut),
+      .recov_tag_i  (u_recov.wr_tag_q),
+      .wenc_judge_i (u_wenc.end_first || u_wenc.first_cut),
+      .wenc_cut_i   (u_wenc.first_cut),
+      .wenc_tag_i   (u_wenc.gate_tag_q)
+  );
+
   int passed = 0;
   int failed = 0;
 

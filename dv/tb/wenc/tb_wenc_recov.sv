@@ -149,6 +149,21 @@ module tb_wenc_recov
       .events_o       (events_wenc)
   );
 
+  // Tie the two verdicts on every split write's first fragment
+  tb_wenc_cut_check u_cut_check (
+      .clk_i        (u_recov.clk_i),
+      .rst_ni       (u_recov.rst_ni),
+      .flush_i      (u_recov.flush_i),
+      .take_i       (u_recov.wr_start_o && !u_recov.wr_fragment_o),
+      .take_tag_i   (u_recov.wr_tag_o),
+      .recov_judge_i(u_recov.wr_fall && u_recov.wr_split_q && !u_recov.wr_fragment_seen_q),
+      .recov_cut_i  (u_recov.wr_first_cut),
+      .recov_tag_i  (u_recov.wr_tag_q),
+      .wenc_judge_i (u_wenc.end_first || u_wenc.first_cut),
+      .wenc_cut_i   (u_wenc.first_cut),
+      .wenc_tag_i   (u_wenc.gate_tag_q)
+  );
+
   int unsigned cycle = 0;
   int unsigned passed = 0;
   int unsigned failed = 0;
@@ -593,6 +608,20 @@ module tb_wenc_recov
     expect_results(none, no_codes, "gate error behind a cut first fragment");
     rearm();
     write_sector(48'h8400, "write after a cut first fragment and a gate error");
+
+    // Fall just after bit split_bit-1 where that bit is the last of a clock
+    push_write(48'h8500, tag, 1'b1, SPLIT_BIT - 1);
+    send_packet(48'h8500);
+    wait_ready();
+    gate(wr_gate, (FIRST_BITS - 1) / L);
+    expect_results(none, no_codes, "first fragment ending on bit split_bit-1");
+    gate(wr_gate, SECTOR_CLOCKS);
+    expect_results('{tag}, '{SC_WRITTEN}, "split where bit split_bit-1 ends a clock");
+
+    // Check that both units judged each of the four split sectors, two of them cut
+    check(u_cut_check.agreed == 4 && u_cut_check.agreed_cut == 2, $sformatf(
+          "%0d first fragments judged alike, %0d of them cut, expected 4 and 2",
+          u_cut_check.agreed, u_cut_check.agreed_cut));
   endtask
 
   initial begin
