@@ -148,14 +148,14 @@ Post-synthesis timing on ASAP7 at the slow corner and a 3,125 ps clock, from `ma
 | jh_rsdec | 234,130 (hierarchical, 37,718.4 um2, 2 macros of 131,072 bits and 5,586 um2, on the present RTL) | +984.4 ps, hold +32.6 ps (fast corner +1,134.2 ps and +1.1 ps) |
 | jh_ldpc | 162,106.8 um2 of standard cells, 139 macros (1,687,552 macro bits, 85,997 um2), hierarchical, 58 min on a loaded machine, on the present RTL | +669.2 ps, hold +30.5 ps (fast corner +1,153.6 ps and -1.5 ps before any hold repair). The run before the busy-flag decode was registered (head 06f4225) gave -437.1 ps |
 | jh_vit | 1,580,641 (hierarchical, 187,972.0 um2, no macro, on the present RTL, 2 h 5 min at a peak of 6.0 GB) | +326.1 ps, hold +32.6 ps (fast corner +1,301.0 ps and +18.5 ps) |
-| jh_vit_engine, one of the nine window engines of jh_vit | 75,344 (hierarchical, 9,005.3 um2, no macro, with its earlier write ports) | +1,116.4 ps, hold +50.6 ps (fast corner +1,184.9 ps and +20.0 ps) |
+| jh_vit_engine, one of the nine window engines of jh_vit | 76,114 (hierarchical, 9,093.0 um2, no macro, on the present RTL with its window owner ports, head cbec7b5) | +948.0 ps, hold +57.6 ps (fast corner +1,116.3 ps and +14.6 ps) |
 | jh_ldpc_slice, the decoder's input rotator and check-node unit on 64 lanes | 31,620 (hierarchical, 4,267.5 um2, no macro, on the present RTL) | +834.3 ps, hold +22.6 ps (fast corner +890.2 ps and +18.5 ps), register to register +2,157.9 ps |
 
 Two replicated leaves are prepared as hard blocks for layout. `jh_vit_engine` is taken as it is, with its default parameters (engine 0 of nine, large build). The decoder slice `jh_ldpc_slice` (`syn/leaf/jh_ldpc_slice.sv`) is the rotator that aligns a column to the check rows, feeding the check-node unit, as `jh_ldpc_core` instantiates them (`u_rotate_in` and the `u_cnu` of `jh_ldpc_check`). At the full Z of 256 lanes it is well over the 40,000 cells that a layout on this machine allows, because the same slice on 128 lanes synthesized to 68,153 cells (46,933 in the check-node unit and 21,220 in the rotator). The slice therefore has 64 lanes, and its rotator turns modulo 64 with two stages of three shift levels, where the product's has two stages of four. It leaves out the subtraction of the old messages and its register (the rotator's output register feeds the check-node unit directly, which keeps one register to register stage of the same depth), the layer buffer and its message update, the record packing and the return rotator. The wrapper is read by the flow only when `UNIT` names it (`syn/config.mk`), and `rtl/jh_rdc.f` does not list it.
 
 Every port of a unit keeps 30 % of the period outside it, except the parameter sets. They leave the register unit straight from its active-set flops, so a unit's `psets_i` has 15 % outside it (the register unit's clock tree, clock-to-Q and the wire) and the register unit's `psets_o` leaves 85 % to the unit that takes them. The routed `jh_tr` and `jh_isched` layouts below were checked with 30 % on `psets_i` (the scheduler has the port and timing recovery takes the selected set from `jh_recov`), which is the stricter budget. The slice has its own budget in `syn/constraint.sdc`, selected by its design name. Its inputs are driven straight from the core's pipeline flops (the formed column, the edge fields and the pass offset), so 10 % is left outside them for clock-to-Q and the wire across the decoder. Its outputs leave from the check-node flops and feed the layer update and the record write in the core, so 70 % is left outside them. `flush_i` and `rst_ni` keep 30 %. The Viterbi engine keeps 30 % on every port, because `jh_vit` selects the window owners and the block count by stream before they reach it, and the serializer picks its decisions out of the nine engines' outputs. The earliest arrival on every input of either leaf is the common 40 ps plus 160 ps for the clock tree of the driving flops in the unit, because those flops sit behind a tree like the leaf's own (four buffer levels in the slice).
 
-`make gate` passes on both synthesized netlists, started from X: 14 checks over 132 clocks for `jh_vit_engine` and 41 checks for `jh_ldpc_slice`, whose twelve layers (2 to 69 edges, offsets 0 to 7, one layer of equal magnitudes) are compared in every lane.
+`make gate` passes on both synthesized netlists, started from X: 14 checks over 144 clocks for `jh_vit_engine` (the netlist of head cbec7b5) and 41 checks for `jh_ldpc_slice`, whose twelve layers (2 to 69 edges, offsets 0 to 7, one layer of equal magnitudes) are compared in every lane.
 
 Layout with `make pnr UNIT=<unit>` on the stock flow with the one config and SDC, at both corners, in the large build. The SDC has 62 ps of setup and 20 ps of hold uncertainty, a BUFx2 driving every input and 4 fF on every output, each with its reason in `syn/constraint.sdc`, and `make pnr` fails on any router DRC violation or negative slack. The `jh_tr` and `jh_isched` rows are of the present RTL and SDC. The `jh_regs` and `jh_ldpc_slice` rows were routed with the earlier SDC, which had no clock uncertainty, no port driving cell and no output load, and with a `make pnr` that checked open nets alone, and the `jh_regs` row also on earlier RTL (known issues). `jh_ldpc_slice` is unchanged in RTL. Its re-run with the present SDC (head 1834cda) passed clock tree synthesis (658 hold buffers) and global routing with +470.5 ps of setup slack at the slow corner, and was stopped in the second detailed-routing iteration, with the machine shared with the tests, so it has no routed figure under the present SDC.
 
@@ -192,12 +192,12 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Viterbi whitening | The lag-5 and lag-6 terms are left out to stay at 16 states |
 | Whole-design synthesis | `make synth` passes the flow's canonicalize step, but the whole design has not finished synthesis on this machine, flat or hierarchical |
 | Timing of units | `jh_vit` now has a figure (above), from its fourth attempt, which ran with the machine's memory free; the early-decision stage takes 86,800 um2 of its 187,972 um2 and each window engine about 9,200 um2 (eight engines in that run, nine in the present RTL). `jh_siso`, `jh_fe`, `jh_rsdec` and `jh_wenc` were synthesized on the present RTL (head ba256a9), one after the other on two cores, in 11 to 24 min each, and meet setup and hold at both corners. `jh_sbuf` has not been synthesized on the present RTL (its run on the same head was still in synthesis after 1 h 12 min and was stopped to leave the machine to the CI check), and `jh_recov`'s figure is from a flat run of an earlier head, so the table above is not yet one head's for every unit, and no whole-block timing table exists. `jh_ldpc` on head 06f4225, with its L_s store gone, has one failing path group: the stored column's index (`post_write_column`) drives an unbuffered inverter with a fanout of 78 (2,340 ps) into the decode that clears each column's busy flag, so every busy flag misses by up to 437.1 ps. The decode is now registered a clock ahead of the store (`jh_ldpc_pass.sv`, checked against the old form by an assertion in every decoder test), and the decoder meets the clock with +669.2 ps (above). Its worst path now ends at the posterior store's register-file macros. The fast corner's -1.5 ps hold is before any hold repair, which synthesis does not do. The record-RAM address copies brought the former -3,290 ps path within the clock |
-| Logic not yet synthesized | Some of the present defect mends have not been through synthesis: the 2-bit stream tag, the held stream and the sample-filter mux in front of the matched filter's multiplier, the ninth window engine of the large build (about 9,200 um2) and the fifth of the small one, and the owner turn that names each window's engine, in `jh_vit`, with the stop at the stream's last block in `jh_vit_serial` (the engine now takes its window owners as ports, so `make gate UNIT=jh_vit_engine` needs a new netlist); the write queue of eight descriptors and the frame's look-ahead to the split in `jh_wenc`, whose queue also copies what the descriptor FIFO of `jh_recov` holds (about 57 bits by 8, a saving left for later). The running-alone decision of `jh_isched_loop` and the second-fragment loop start of `jh_tr` are in their routed layouts, which meet timing. The LBA and tag stores and compares of `jh_recov_combine` and the first fragment's span in `jh_recov_abort` are in the `jh_recov` layout, which misses setup on an input-to-output path (the Layout row below) |
+| Logic not yet synthesized | Some of the present defect mends have not been through synthesis: the 2-bit stream tag, the held stream and the sample-filter mux in front of the matched filter's multiplier, the ninth window engine of the large build (about 9,200 um2) and the fifth of the small one, and the owner turn that names each window's engine, in `jh_vit`, with the stop at the stream's last block in `jh_vit_serial` (the engine on its own, with its window owner ports, is synthesized and passes `make gate`, above); the write queue of eight descriptors and the frame's look-ahead to the split in `jh_wenc`, whose queue also copies what the descriptor FIFO of `jh_recov` holds (about 57 bits by 8, a saving left for later). The running-alone decision of `jh_isched_loop` and the second-fragment loop start of `jh_tr` are in their routed layouts, which meet timing. The LBA and tag stores and compares of `jh_recov_combine` and the first fragment's span in `jh_recov_abort` are in the `jh_recov` layout, which misses setup on an input-to-output path (the Layout row below) |
 | Window start inside the pad | No test starts a Viterbi window while the previous stream's matched-filter pad is still being computed (the first few clocks after a stream ends), so that case of the drain has no cover point and is not exercised |
 | Second fragment under an asperity | The second fragment now tracks within 3.2 to 13.1 PI steps at 64 to 255 preamble bits and up to 400 ppm (`test_tr.py::test_tr_split_tracks_offsets`). Under asperity flags the loop coasts on a frequency register that ripples about its mean (25 to 85 where 39 is needed, small build, 300 ppm), so a coast of 125 clocks can drift 22 to 26 PI steps, for first fragments and whole reads alike. The model test of a split sector with an asperity in its second fragment reads at 300 ppm, because at 400 ppm the small build's split read ends 33 PI steps off the whole read. A 400-bit asperity of 41 ADC steps 8,400 bits into the second fragment of a sector split at 19,000 fails the sector, but the whole sector with the asperity on the same written bits fails the same way, so that loss is of the burst and not of the split |
 | First fragment cut short | `jh_wenc` judges a split write's first fragment as cut from the framer's position, and `jh_recov_abort` from the gate's clock count against the span it registered at the take. The arithmetic is the same, and `test_wenc.py::test_split_first_fragment_cut` and `test_wenc_recov[split_cut]` check both sides of the boundary, but no assertion ties the two judgements together, because they sit in different units |
 | Tag order after a rearm | `jh_rsdec` restarts its tag-order assertion on a taken rearm (`rearm_taken_i`, the pulse that restarts the tag counter of `jh_recov`) and takes the first record that does not step forward as the start of the new sequence. When the new sequence's first tag is ahead of the old sequence's last one, that window stays open, so one later backward step goes unchecked. Closing it needs the count of sectors in flight at the rearm. Found by reading, with no test |
-| Layout | `jh_tr` and `jh_isched` are routed on the present RTL and SDC with no DRC and setup and hold met at both corners (above). `jh_recov` was laid out on head 1015526, whose recovery RTL is the present one, with 61,258 cells after placement, above the 40,000 that a layout here allows. Clock tree synthesis inserted 297 hold buffers, and after global routing and timing repair 47 output endpoints still missed setup at the slow corner, worst -46.0 ps at `rd_sector_o[18]`. The path runs from `psets_i` through the set mux and the equalizer compare of `jh_recov_combine` to the combine bit of `rd_sector_o`, an input-to-output path that takes both 30 % port budgets. Registering the compare a clock ahead of the gate rise, or budgeting `psets_i` as the register unit's flops that drive it, would close it, and neither is done. Its detailed routing was in its first iteration (at 80 %, with 14,239 violations) when this was written, and `make pnr` fails on negative slack, so `jh_recov` has no routed figure. `jh_regs` has not been laid out on its present RTL (the `rs_parity` rule of the commit copy) or under the present SDC. `jh_ldpc_slice` has no routed figure under the present SDC (above). `jh_vit_engine` (75,344 cells) has no routed figure after two attempts: the first stopped in clock tree synthesis on hold repair, and the second (head 311e590) passed clock tree synthesis and global routing with +560.9 ps of setup slack and was stopped in its first detailed-routing iteration at 15.1 GB. Its netlist is also stale since its window owner ports replaced the base input. The large units (`jh_siso`, `jh_ldpc`, `jh_sbuf`, `jh_vit`, `jh_rsdec`, `jh_fe`, `jh_wenc`) are not routed. Each detailed router needs 6 to 11 GB, so two routers and CI fill this machine. The register unit's gate testbench now checks every bit of the four 457-bit parameter sets, and it has not been run since, because there is no `jh_regs` netlist of the present RTL |
+| Layout | `jh_tr` and `jh_isched` are routed on the present RTL and SDC with no DRC and setup and hold met at both corners (above). `jh_recov` was laid out on head 1015526, whose recovery RTL is the present one, with 61,258 cells after placement, above the 40,000 that a layout here allows. Clock tree synthesis inserted 297 hold buffers, and after global routing and timing repair 47 output endpoints still missed setup at the slow corner, worst -46.0 ps at `rd_sector_o[18]`. The path runs from `psets_i` through the set mux and the equalizer compare of `jh_recov_combine` to the combine bit of `rd_sector_o`, an input-to-output path that takes both 30 % port budgets. Registering the compare a clock ahead of the gate rise, or budgeting `psets_i` as the register unit's flops that drive it, would close it, and neither is done. Its detailed routing was in its first iteration (at 80 %, with 14,239 violations) when this was written, and `make pnr` fails on negative slack, so `jh_recov` has no routed figure. `jh_regs` has not been laid out on its present RTL (the `rs_parity` rule of the commit copy) or under the present SDC. `jh_ldpc_slice` has no routed figure under the present SDC (above). `jh_vit_engine` (75,344 cells) has no routed figure after two attempts: the first stopped in clock tree synthesis on hold repair, and the second (head 311e590) passed clock tree synthesis and global routing with +560.9 ps of setup slack and was stopped in its first detailed-routing iteration at 15.1 GB. The large units (`jh_siso`, `jh_ldpc`, `jh_sbuf`, `jh_vit`, `jh_rsdec`, `jh_fe`, `jh_wenc`) are not routed. Each detailed router needs 6 to 11 GB, so two routers and CI fill this machine. The register unit's gate testbench now checks every bit of the four 457-bit parameter sets, and it has not been run since, because there is no `jh_regs` netlist of the present RTL |
 | Module size | `jh_sbuf_slot.sv` is still past the split size at 683 lines with its comments, after the hard path's write-back and line pairing were moved to `jh_sbuf_pair.sv` (190 lines). The front end's write side (sample and hard writes and the framing of the stored read, about 220 lines) is the next boundary, but its ports would carry the layout of every slot. `jh_sbuf_llr.sv` (743), `jh_wenc.sv` (689), `jh_isched.sv` (682), `jh_tr.sv` (663), `jh_rsdec_stream.sv` (651), `jh_ldpc_erase.sv` (629) and `jh_vit.sv` (612) are near or just past it, counted with their comments |
 | Proof harnesses | The formal harnesses of the scheduler and the decoder read internal registers by name, and the decoder's hard-codes the proof core's pipeline depths. The scheduler's release-bound invariants are written for the proof build's budget of 2 iterations and its stand-in timing, so a change to the loop's phase timing or to the harness must update them |
 | LDPC code | The parity inverse has 50 circulant terms against a floor of 18, and the in-row proximity cycles that in-order filling creates are not reduced. A second search was tried and not taken: its best parity part had 48 terms, and its shifts lowered the proximity 4-cycles from 3,272,542 to 3,271,986 but raised the 6-cycles from 116,736 to 122,880 and the cross-row proximity cycles from 1,053 to 1,315. The in-row cycles come from in-order filling and cannot be removed by shifts, only by interleaving the written order inside each group |
