@@ -43,12 +43,9 @@ bits after its last run.
        and 6,3,1), and the top-level ``slot_fill`` scenario of
        ``make test-top-long`` (the oldest sector at its limit as the last
        slot fills, both builds).
-     - Passes in CI. ``slot_fill`` last run passed in both builds, before the
-       younger sector of the active pair kept the full budget. Under that rule
-       the oldest sector of the scenario is forced to stop after 10
-       iterations before the last slot fills
-       (``test_model_scenarios.py::test_slot_fill``, strict xfail, known
-       issue), and the top-level run has not been repeated
+     - Passes in CI. ``slot_fill`` is timed for the present scheduling rule
+       (``test_model_scenarios.py::test_slot_fill``, both builds) and its
+       top-level run passed in both builds
    * - DR-02
      - One sector needing 12 iterations among neighbours at about 3.5 needs
        five to six slots. In the small build 1, 1, 12, 1, .. fills six

@@ -119,7 +119,7 @@ The scenarios of `make test-top-long` and their last results. Each run covered `
 | recovery, overload | stalls, budget stops with erasures, wrong LBA, corrupted written bits | pass in both builds |
 | overrun | the host holds the read stream while 13 sectors arrive at full rate, so two leave as `SC_OVERRUN` with zero data, in order, with `STAT_OVERRUNS` and `EV_OVERRUN` | pass in both builds |
 | fullrate, bursty | reads `GATE_CLOCKS` apart, bursts averaging 3.5 iterations with one sector of 12 | pass in both builds, no overrun, every sector once and in order |
-| slot_fill | the oldest sector at its limit as the last slot fills | pass in both builds |
+| slot_fill | the oldest sector at its limit as the last slot fills (five sectors that never converge at full rate, a sixth whose gate takes the last slot 24 clocks before the oldest's twelfth pass ends) | pass in both builds, head f6e1d51 with this timing |
 | write_abort, mark_edges, read_abort | a write gate that falls before the sector's last bit, errors next to both sync marks, read gates that fall in the preamble and inside the codeword | pass in both builds |
 | short_gate | a read gate that falls before its search window opens, then a clean sector | pass in both builds |
 | split | split reads at bits 300 to 35,000, a primary missed in either fragment and placed by its secondary, a fragment with no mark at either end, both fragments missed, errors beside the marks | pass in both builds |
@@ -186,7 +186,6 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Recovery rate | The SNR of each build was set from earlier scans rather than found by the run's own scan, so the failure rates are 14.0 % (large, 17.37 dB) and 11.5 % (small, 17.6 dB) against one in ten. One sector of each build's 100 was not recovered (large seed 409 sector 1, small seed 351 sector 6). The read model takes about 2.6 s of processor time a sector at 17.4 dB with the front ends of 20 sectors read at once (`scripts/fixed_point_loss.py --batch`), and the loop and the re-reads still read one sector at a time |
 | Lock monitor | In every model run so far the frequency limit judged the reads that lost lock, and the mean-error rule never fired first. The rule has been checked on the unit-test split reads but not on split reads of the read model at the failure SNR, and the lock-loss figures come from reduced runs (Measured results). A reset limit of 768 left reads that slip a bit cell unflagged at F of 635 to 702, so the limit stays at 512 |
 | Throughput at the edge of the load condition | The scheduler now runs the older sector's decoder pass alone when that brings it to its need before the deadline (`doc/scheduler.rst`, Running alone), so the needs 10 0 0 7 V 0 7 2 1 7 2 (V = 12 large, 11 small) reach every count (`test_isched.py::test_heavy_behind_seven`). One sector of 12 in 120,000 of the large build is still forced to stop after 11 iterations in `make throughput-model` (edge chunk 144, needs ... 3 7 0 3 12 0 3 7 ...), and the small build has none. The rule's thresholds (from the eighth decoder pass, after two passes of the younger sector, and the load condition's bound of 7 beside a sector of 12) were found with the timeline model, not derived, and streams whose windows average under the condition without repeating still give a few stops. The hold decision puts small constant multiplies, adds and compares in series in one clock, and the routed `jh_isched` meets the clock with it (Measured results). `make throughput` has run chunks 0 and 1 of each build (42 sectors) on earlier heads against the 200 a build of the target |
-| `slot_fill` scenario | With the full budget for the younger sector of the active pair, the six stuck sectors of `slot_fill` keep every slot, and the oldest is forced to stop after 10 iterations instead of reaching its budget of 12 as the last slot fills. `test_model_scenarios.py::test_slot_fill` is a strict xfail until the scenario's gate rise is found again, and the top-level `slot_fill` run has not been repeated under the new rule |
 | 5,000-sector overload | `make overload` is built (`doc/verification.rst`), but 9 chunks of 21 sectors a build ran on head 35266d6, 189 sectors in each build against 5,000, so its total test fails on the sector count. In those chunks (17.32 to 17.70 dB, every window of three over the load condition) every chunk passed, the RTL and the model gave the same code and data for every sector, 86 (large) and 50 (small) sectors ended `SC_OK`, and none of them was delivered with data that differ from the data written, in the RTL or in the model. The 4,811 sectors a build that are left are about 230 chunks, which took 3 to 11 minutes each with two jobs on the shared machine. Most sectors end `SC_FAILED` under this load, because the scheduler halves budgets and stops older sectors early (113 and 123 forced stops), so fewer than half the sectors reach the check of good data. No overrun occurred, so those chunks do not cover the overrun path. The mixed chunks from 256 on do: chunk 256 ended 13 of 21 sectors `SC_OK` with 5 overruns in the large build, the RTL equal to the model (head 1990326) |
 | Testbench length | The ADC model (`dv/tb/top/tb_adc_model.sv`) streams `wave.bin` through a 2^22-point ring and the expected results are loaded one read at a time, so a scenario is limited to 256 reads (the 8-bit tag), about 1.15 M clocks at full rate in the large build, and `wave.bin` must stay under 2 GB for the seek offset. `test_model_scenarios.py` and `test_model_overrun.py` still check the former 2^25-point waveform limit |
 | Viterbi whitening | The lag-5 and lag-6 terms are left out to stay at 16 states |
