@@ -215,6 +215,16 @@ check goes on.
 ``done_o`` and ``m_st_tdata_o`` are 0 while their valid is low, and
 ``release_ready_o`` is low in reset.
 
+The order check (``rsdec_tag_order``) counts the reads that have started
+(``rd_start_i``, which pulses when the recovery unit takes a read gate) and
+have no record yet. Every record must step forward from the one before it by 1
+to 127 tags, because writes take tags too. After a taken rearm, the record
+that follows the reads open at the rearm must step forward from tag 255, so it
+carries a tag from 0 to 126, and the records after it step forward again. A
+second rearm while older reads are still open marks its own restart point in
+the same way. The first record after a reset or a flush is not checked, unless
+it follows a rearm. ``rd_start_i`` is used only by the check.
+
 The decoder raises the per-record events of each status record, and
 ``EV_FLUSHED`` for a closed packet, as the interface's event table gives them.
 

@@ -1102,7 +1102,13 @@ Resets
        rearm, with older tags still ahead of them),
        ``test_rsdec.py::test_rearm_while_armed_keeps_order_check`` (a rearm
        written while armed restarts nothing, so a backward tag step after it
-       fires ``rsdec_tag_order``)
+       fires ``rsdec_tag_order``), ``test_rearm_order_legal`` (no, one or
+       several reads open at a rearm, old tags near 255) and
+       ``test_rearm_order_illegal`` (a backward step after the restart, a
+       restart before the old reads are done, a first tag far from 0, each
+       firing ``rsdec_tag_order``), ``test_rearm_nested_legal`` and
+       ``test_rearm_nested_illegal`` (a second rearm while reads of the first
+       sequence are still open)
      - ``jh_regs.soft_reset_while_flushing``, ``jh_regs.rearm_taken``,
        ``jh_regs.rearm_ignored``
 
@@ -1399,8 +1405,6 @@ These cases have no test:
 * a split write whose first fragment's gate falls before its split bit,
 * a combining read that is not merged, arrives clean and then fails its CRC
   while a later sector's failed read is held in a slot of its number,
-* a ``CTRL.REARM`` written while armed, after which the tag-order assertion
-  of ``jh_rsdec`` lets one backward tag step go unchecked,
 * a W1C of the events of the first status record of a run, or of a flushed
   record, in the clock after its transfer,
 * the gate-level run of the whole synthesized design, because only the

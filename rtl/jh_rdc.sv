@@ -599,6 +599,7 @@ module jh_rdc
       .rst_ni             (rst_n),
       .flush_i            (flush),
       .rearm_taken_i      (rearm_taken),
+      .rd_start_i         (rd_start),
       .psets_i            (psets),
       .release_valid_i    (release_valid),
       .release_ready_o    (release_ready),

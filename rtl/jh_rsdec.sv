@@ -10,6 +10,7 @@ module jh_rsdec
     input logic     rst_ni,
     input logic     flush_i,
     input logic     rearm_taken_i,
+    input logic     rd_start_i,
     input jh_pset_t psets_i[PSETS],
 
     // Sectors in tag order
@@ -399,42 +400,59 @@ module jh_rsdec
 
   // Tags leave in order, one record per sector
   // Reads and writes share the tag sequence, so read tags may skip values. A taken rearm restarts
-  // the sequence at 0 while sectors of the old one may still be ahead, so after it the first
-  // record that does not step forward is taken as the start of the new sequence.
+  // the tags behind the reads still open, so the record after the last of them is checked as a
+  // step from tag 255. One bit of tag_start_q per upcoming record keeps nested rearms exact.
+  localparam int unsigned READS_OPEN_MAX = 31;
+  localparam int unsigned READS_OPEN_W = $clog2(READS_OPEN_MAX + 1);
+
   jh_tag_t last_tag_q;
+  jh_tag_t tag_base;
   jh_tag_t tag_step;
   logic tag_seen_q;
-  logic tag_restart_q;
+  logic [READS_OPEN_W-1:0] reads_open_q;
+  logic [READS_OPEN_MAX:0] tag_start_q;
+  logic [READS_OPEN_MAX:0] tag_start;
   logic tag_backward;
   logic tag_counted;
 
-  assign tag_step = done_o.tag - last_tag_q;
-  assign tag_backward = tag_step == '0 || tag_step[TAG_W-1];
+  // Mark the record that follows the reads still open at a rearm
+  always_comb begin
+    tag_start = tag_start_q;
+    if (rearm_taken_i) begin
+      tag_start[reads_open_q] = 1'b1;
+    end
+  end
+
   assign tag_counted = done_valid_o && done_o.code != SC_FLUSHED;
+  assign tag_base = tag_start[0] ? '1 : last_tag_q;
+  assign tag_step = done_o.tag - tag_base;
+  assign tag_backward = tag_step == '0 || tag_step[TAG_W-1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      last_tag_q    <= '0;
-      tag_seen_q    <= 1'b0;
-      tag_restart_q <= 1'b0;
+      last_tag_q   <= '0;
+      tag_seen_q   <= 1'b0;
+      reads_open_q <= '0;
+      tag_start_q  <= '0;
     end else if (flush_i) begin
-      tag_seen_q    <= 1'b0;
-      tag_restart_q <= 1'b0;
+      tag_seen_q   <= 1'b0;
+      reads_open_q <= '0;
+      tag_start_q  <= '0;
     end else begin
       if (tag_counted) begin
         last_tag_q <= done_o.tag;
         tag_seen_q <= 1'b1;
       end
-      if (rearm_taken_i) begin
-        tag_restart_q <= 1'b1;
-      end else if (tag_counted && tag_backward) begin
-        tag_restart_q <= 1'b0;
-      end
+      reads_open_q <= reads_open_q + READS_OPEN_W'(rd_start_i) -
+          READS_OPEN_W'(tag_counted && reads_open_q != '0);
+      tag_start_q <= tag_counted ? tag_start >> 1 : tag_start;
     end
   end
 
   `JH_ASSERT_NEVER(rsdec_tag_order, clk_i, rst_ni,
-                   tag_counted && tag_seen_q && !tag_restart_q && tag_backward)
+                   tag_counted && (tag_seen_q || tag_start[0]) && tag_backward)
+  `JH_ASSERT_NEVER(rsdec_reads_open_wrap, clk_i, rst_ni,
+                   rd_start_i && !tag_counted && reads_open_q == '1)
   `JH_ASSERT(rsdec_parity_legal, clk_i, rst_ni,
              !release_take || (!release_parity[0] && release_parity <= RS_PARITY_W'(RS_PARITY_MAX)))
   `JH_ASSERT_NEVER(rsdec_status_without_done, clk_i, rst_ni,

@@ -414,15 +414,40 @@ def write_case(binary, name, sectors, psets, ready, status_ready, gap, flush_sec
 
 
 def run_case(binary, name, sectors, psets, ready=100, status_ready=100, gap=0,
-             flush_sector=-1, flush_beat=-1, status_hold=0, rearm_before=-1, rearm_armed=False):
+             flush_sector=-1, flush_beat=-1, status_hold=0, rearm_before=-1, rearm_armed=False,
+             rearm_new=-1, rearm_next=(-1, -1), output_lines=None):
     path = write_case(binary, name, sectors, psets, ready, status_ready, gap, flush_sector,
                       flush_beat)
-    plusargs = [f"+case={path}", f"+status_hold={status_hold}", f"+rearm_before={rearm_before}"]
+    plusargs = [f"+case={path}", f"+status_hold={status_hold}", f"+rearm_before={rearm_before}",
+                f"+rearm_new={rearm_new}", f"+rearm_next_before={rearm_next[0]}",
+                f"+rearm_next_new={rearm_next[1]}"]
     plusargs += ["+rearm_armed"] if rearm_armed else []
     output = simrun.run(binary, plusargs, timeout=300)
+    if output_lines is not None:
+        output_lines.extend(output.splitlines())
     latencies = {int(k): int(v) for k, v in re.findall(r"^latency (\d+) (\d+)", output, re.M)}
     gaps = {int(k): int(v) for k, v in re.findall(r"^gap (\d+) (\d+)", output, re.M)}
     return latencies, gaps
+
+
+def run_expect_tag_order(binary, path, plusargs):
+    """Run a case past its design assertions and check that rsdec_tag_order alone fires."""
+    # Let the run go on past the design assertion, so that the testbench's own checks count too
+    command = [str(binary), "+verilator+seed+1", "+verilator+rand+reset+2",
+               "+verilator+error+limit+100", f"+case={path}"] + plusargs
+    command += simrun.coverage_file(binary)
+    print(f"[run] {' '.join(command[1:])}", flush=True)
+    result = subprocess.run(command, capture_output=True, text=True, timeout=300,
+                            cwd=str(simrun.ROOT))
+    output = result.stdout + result.stderr
+    print(output[-3000:], flush=True)
+    fired = ASSERTION_LINE.findall(output)
+    print(f"[check] design assertions fired: {fired}", flush=True)
+    assert fired == ["rsdec_tag_order"], f"expected rsdec_tag_order alone to fire, got {fired}"
+    counts = simrun.RESULT_LINE.findall(output)
+    assert counts, "testbench printed no 'N passed, N failed' line"
+    passed, failed = (int(value) for value in counts[-1])
+    assert failed == 0 and passed > 0, f"testbench checks: {passed} passed, {failed} failed"
 
 
 PSETS = [(16, 14), (32, 30), (64, 62), (0, 0)]
@@ -444,15 +469,108 @@ def test_outputs_zero_in_reset(binary):
     assert "every output checked over 8 clocks in reset" in output
 
 
-@pytest.mark.parametrize("tags", [(0, 0), (3, 4, 0, 1), (6, 2), (3, 7)],
+@pytest.mark.parametrize("tags, new", [((0, 0), 1), ((3, 4, 0, 1), 2), ((6, 2), 1),
+                                       ((3, 7), 1)],
                          ids=["restart", "old_ahead", "restart_lower", "restart_higher"])
-def test_rearm_restarts_tags(binary, tags):
-    """A taken rearm before the second sector restarts tags at any value, old tags ahead of it."""
+def test_rearm_restarts_tags(binary, tags, new):
+    """A taken rearm before the second sector restarts tags, old tags ahead of the new ones."""
     rng = random.Random(61)
     sectors = [Sector(rng, tag, 16, pset=0, errors=index % 3) for index, tag in enumerate(tags)]
-    print(f"[case] tags {list(tags)}, rearm before the second sector", flush=True)
+    print(f"[case] tags {list(tags)}, rearm before the second sector, new sequence from sector "
+          f"{new}", flush=True)
     name = "rearm_" + "_".join(str(tag) for tag in tags)
-    run_case(binary, name, sectors, PSETS, gap=-2, rearm_before=1)
+    run_case(binary, name, sectors, PSETS, gap=-2, rearm_before=1, rearm_new=new)
+
+
+# Tags, sector before which the rearm is written, first sector of the new sequence, release gap
+# and the fewest reads that must still be open at the rearm
+REARM_LEGAL = {
+    "none_open_ahead": ((250, 0, 1, 2), 1, 1, -2, 0),
+    "one_open_ahead": ((250, 251, 0, 1), 1, 2, -2, 1),
+    "several_open_near_255": ((252, 253, 254, 255, 0, 2, 3), 3, 4, 0, 3),
+    "several_open_wrap": ((254, 255, 0, 1, 0, 1), 2, 4, 0, 3),
+    "several_open_behind": ((3, 4, 5, 6, 1, 2), 3, 4, 0, 3),
+    "open_before_first_record": ((0, 1, 0, 1), 1, 2, 0, 2),
+}
+
+@pytest.mark.parametrize("case", list(REARM_LEGAL))
+def test_rearm_order_legal(binary, case):
+    """Old reads still open at a taken rearm finish in order, then the tags restart from 0."""
+    tags, before, new, gap, fewest_open = REARM_LEGAL[case]
+    rng = random.Random(73)
+    sectors = [Sector(rng, tag, 16, pset=0, errors=index % 2) for index, tag in enumerate(tags)]
+    print(f"[case] tags {list(tags)}, rearm before sector {before}, new sequence from sector "
+          f"{new}", flush=True)
+    lines = []
+    run_case(binary, f"rearm_legal_{case}", sectors, PSETS, gap=gap, rearm_before=before,
+             rearm_new=new, output_lines=lines)
+    open_counts = [int(line.split()[-1]) for line in lines if line.startswith("rearm reads open")]
+    print(f"[check] reads open at the rearm: {open_counts}", flush=True)
+    assert len(open_counts) == 1 and open_counts[0] >= fewest_open, \
+        f"expected at least {fewest_open} reads open at the rearm, got {open_counts}"
+
+
+# Tags, sector before which the rearm is written and first sector of the new sequence
+REARM_ILLEGAL = {
+    "backward_after_restart": ((250, 0, 2, 1), 1, 1),
+    "restart_before_old_done": ((10, 0, 1), 1, 2),
+    "first_far_from_zero": ((250, 200, 201), 1, 1),
+}
+
+
+@pytest.mark.parametrize("case", list(REARM_ILLEGAL))
+def test_rearm_order_illegal(binary, case):
+    """A tag order that a taken rearm does not explain fires rsdec_tag_order."""
+    tags, before, new = REARM_ILLEGAL[case]
+    rng = random.Random(79)
+    sectors = [Sector(rng, tag, 16, pset=0) for tag in tags]
+    path = write_case(binary, f"rearm_illegal_{case}", sectors, PSETS, 100, 100, -2, -1, -1)
+    print(f"[case] tags {list(tags)}, rearm before sector {before}, new sequence from sector "
+          f"{new}", flush=True)
+    run_expect_tag_order(binary, path, [f"+rearm_before={before}", f"+rearm_new={new}"])
+
+
+# Tags, then the sector before which each of two rearms is written and the first sector of the
+# sequence it starts
+REARM_NESTED_LEGAL = {
+    "two_restarts_open": ((250, 251, 0, 1, 0, 1), (1, 2), (3, 4)),
+    "second_before_first_done": ((100, 101, 102, 0, 1, 0), (1, 3), (4, 5)),
+}
+REARM_NESTED_ILLEGAL = {
+    "backward_in_middle": ((250, 251, 0, 2, 1, 0), (1, 2), (4, 5)),
+    "late_restart": ((250, 251, 0, 1, 0, 1), (1, 2), (3, 3)),
+}
+
+
+@pytest.mark.parametrize("case", list(REARM_NESTED_LEGAL))
+def test_rearm_nested_legal(binary, case):
+    """A second rearm while reads of two sequences are open keeps both restart points."""
+    tags, first, second = REARM_NESTED_LEGAL[case]
+    rng = random.Random(83)
+    sectors = [Sector(rng, tag, 16, pset=0) for tag in tags]
+    print(f"[case] tags {list(tags)}, rearms before sectors {first[0]} and {second[0]}, new "
+          f"sequences from sectors {first[1]} and {second[1]}", flush=True)
+    lines = []
+    run_case(binary, f"rearm_nested_{case}", sectors, PSETS, gap=0, rearm_before=first[0],
+             rearm_new=first[1], rearm_next=second, output_lines=lines)
+    open_counts = [int(line.split()[-1]) for line in lines if line.startswith("rearm reads open")]
+    print(f"[check] reads open at the rearms: {open_counts}", flush=True)
+    assert len(open_counts) == 2 and open_counts[1] > second[1] - first[1], \
+        f"expected reads of the first sequence still open at the second rearm, got {open_counts}"
+
+
+@pytest.mark.parametrize("case", list(REARM_NESTED_ILLEGAL))
+def test_rearm_nested_illegal(binary, case):
+    """A tag order that two taken rearms do not explain fires rsdec_tag_order."""
+    tags, first, second = REARM_NESTED_ILLEGAL[case]
+    rng = random.Random(89)
+    sectors = [Sector(rng, tag, 16, pset=0) for tag in tags]
+    path = write_case(binary, f"rearm_nested_illegal_{case}", sectors, PSETS, 100, 100, 0, -1, -1)
+    print(f"[case] tags {list(tags)}, rearms before sectors {first[0]} and {second[0]}, new "
+          f"sequences from sectors {first[1]} and {second[1]}", flush=True)
+    run_expect_tag_order(binary, path, [f"+rearm_before={first[0]}", f"+rearm_new={first[1]}",
+                                        f"+rearm_next_before={second[0]}",
+                                        f"+rearm_next_new={second[1]}"])
 
 
 @pytest.mark.parametrize("tags", [(3, 0), (6, 2)], ids=["to_zero", "to_lower"])
@@ -463,23 +581,7 @@ def test_rearm_while_armed_keeps_order_check(binary, tags):
     path = write_case(binary, f"rearm_armed_{tags[1]}", sectors, PSETS, 100, 100, -2, -1, -1)
     print(f"[case] tags {list(tags)}, rearm written while armed before the second sector",
           flush=True)
-
-    # Let the run go on past the design assertion, so that the testbench's own checks count too
-    command = [str(binary), "+verilator+seed+1", "+verilator+rand+reset+2",
-               "+verilator+error+limit+100", f"+case={path}", "+rearm_before=1", "+rearm_armed"]
-    command += simrun.coverage_file(binary)
-    print(f"[run] {' '.join(command[1:])}", flush=True)
-    result = subprocess.run(command, capture_output=True, text=True, timeout=300,
-                            cwd=str(simrun.ROOT))
-    output = result.stdout + result.stderr
-    print(output[-3000:], flush=True)
-    fired = ASSERTION_LINE.findall(output)
-    print(f"[check] design assertions fired: {fired}", flush=True)
-    assert fired == ["rsdec_tag_order"], f"expected rsdec_tag_order alone to fire, got {fired}"
-    counts = simrun.RESULT_LINE.findall(output)
-    assert counts, "testbench printed no 'N passed, N failed' line"
-    passed, failed = (int(value) for value in counts[-1])
-    assert failed == 0 and passed > 0, f"testbench checks: {passed} passed, {failed} failed"
+    run_expect_tag_order(binary, path, ["+rearm_before=1", "+rearm_armed"])
 
 
 def test_rearm_while_armed_forward(binary):

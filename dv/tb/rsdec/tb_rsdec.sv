@@ -10,6 +10,7 @@ module tb_rsdec #(
   localparam int DATA_INDEXES = 264;
   localparam int WATCHDOG = 200000;
   localparam int READ_LATENCY = 2;
+  localparam int REARMS = 2;
 
   logic clk;
   logic rst_n;
@@ -17,7 +18,9 @@ module tb_rsdec #(
   logic rearm_write;
   logic rearm_taken;
   logic armed;
-  int rearm_before;
+  logic rd_start;
+  int rearm_before[REARMS];
+  int rearm_new[REARMS];
   jh_pset_t psets[PSETS];
 
   logic release_valid;
@@ -56,6 +59,7 @@ module tb_rsdec #(
       .rst_ni             (rst_n),
       .flush_i            (flush),
       .rearm_taken_i      (rearm_taken),
+      .rd_start_i         (rd_start),
       .psets_i            (psets),
       .release_valid_i    (release_valid),
       .release_ready_o    (release_ready),
@@ -415,6 +419,7 @@ module tb_rsdec #(
   int success_count;
   logic freed[MAX_SECTORS];
   logic released[MAX_SECTORS];
+  logic started[MAX_SECTORS];
   always @(posedge clk) begin
     int k;
     if (rst_n && entry_free_valid && flush_sector < 0) begin
@@ -435,8 +440,33 @@ module tb_rsdec #(
     end
   end
 
+  // Start the reads of the sectors below a count, one a clock
+  task automatic start_reads(int count);
+    for (int k = 0; k < count && k < sector_count; k++) begin
+      if (!started[k]) begin
+        started[k] = 1'b1;
+        rd_start   = 1'b1;
+        @(negedge clk);
+        rd_start = 1'b0;
+      end
+    end
+  endtask
+
+  // Count the started sectors whose completion has not been seen
+  function automatic int reads_open();
+    int open;
+    open = 0;
+    for (int k = done_sector; k < sector_count; k++) begin
+      if (started[k] && mode[k] == 0) begin
+        open++;
+      end
+    end
+    return open;
+  endfunction
+
   // Release sectors in order, driving and sampling at the falling edge
   // A gap of -1 draws 0 to 20 clocks, and -2 waits until the stream is idle
+  // Sectors below rearm_new belong to the older sequences, so their reads start before the rearm
   task automatic release_one(int k);
     int gap;
     gap = (release_gap == -1) ? $urandom_range(20) : ((release_gap < 0) ? 0 : release_gap);
@@ -445,13 +475,18 @@ module tb_rsdec #(
       repeat (4) @(negedge clk);
     end
     repeat (gap) @(negedge clk);
-    if (k == rearm_before) begin
-      rearm_write = 1'b1;
-      @(negedge clk);
-      rearm_write = 1'b0;
-      $display("[tb] rearm written before sector %0d at cycle %0d, %s", k, cycle,
-               armed ? "ignored while armed" : "taken");
+    for (int r = 0; r < REARMS; r++) begin
+      if (k == rearm_before[r]) begin
+        start_reads(rearm_new[r]);
+        rearm_write = 1'b1;
+        $display("[tb] rearm written before sector %0d at cycle %0d, %s", k, cycle,
+                 armed ? "ignored while armed" : "taken");
+        $display("rearm reads open %0d", reads_open());
+        @(negedge clk);
+        rearm_write = 1'b0;
+      end
     end
+    start_reads(k + 1);
     if (after_flush[k] != 0) begin
       while (!flush_done) @(negedge clk);
     end
@@ -499,8 +534,16 @@ module tb_rsdec #(
     cycle = 0;
     flush = 1'b0;
     rearm_write = 1'b0;
+    rd_start = 1'b0;
     armed = $test$plusargs("rearm_armed");
-    if (!$value$plusargs("rearm_before=%d", rearm_before)) rearm_before = -1;
+    if (!$value$plusargs("rearm_before=%d", rearm_before[0])) rearm_before[0] = -1;
+    if (!$value$plusargs("rearm_new=%d", rearm_new[0]) || rearm_new[0] < 0) begin
+      rearm_new[0] = rearm_before[0];
+    end
+    if (!$value$plusargs("rearm_next_before=%d", rearm_before[1])) rearm_before[1] = -1;
+    if (!$value$plusargs("rearm_next_new=%d", rearm_new[1]) || rearm_new[1] < 0) begin
+      rearm_new[1] = rearm_before[1];
+    end
     flush_done = 1'b0;
     flush_countdown = 0;
     release_valid = 1'b0;
@@ -518,6 +561,7 @@ module tb_rsdec #(
       last_beat_cycle[k] = 0;
       freed[k]           = 1'b0;
       released[k]        = 1'b0;
+      started[k]         = 1'b0;
     end
     if ($test$plusargs("reset_hold")) begin
       hold_reset(8);
