@@ -419,13 +419,19 @@ the free counts ``f_s`` and ``f_e`` of this cycle:
   before the deadline;
 * ``n_y >= 2``, ``age + D + k (S + D) <= T < age + S + 2 k S`` with
   ``k = b - n_o - 1``, so only a run alone brings the older sector to its budget
-  in time, and ``age + 2 S max(7 - a - n_y, 0) > T``, where ``a`` is the
-  iteration count of the sector ahead of the younger one in tag order, passing
-  over the older one (0 before the first release after a reset or flush).
+  in time, and ``age + 2 S max(v - n_y, 0) > T``, where ``v`` bounds the
+  younger sector's need (below).
 
 The second rule waits for two passes of the younger sector, because sectors of
-1 or 2 would otherwise hold their slots behind it. The bound ``7 - a`` is the
-largest need beside a sector of 12 that the load condition allows.
+1 or 2 would otherwise hold their slots behind it. The bound ``v`` is the
+largest need that the load condition allows the younger sector when the older
+one is the sector of 12. When the older sector is one of the two rows ahead of
+the younger one in tag order, they share a window and ``v = 7 - a``, where
+``a`` is the iteration count of the row ahead of the younger one, passing over
+the older one (0 before the first release after a reset or flush). Otherwise
+the younger sector's window holds no sector of 12 and ``v = 10 - a_1 - a_2``,
+from the iteration counts of the two rows ahead of it. Both bounds are floored
+at zero.
 
 Release
 -------

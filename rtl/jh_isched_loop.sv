@@ -144,10 +144,9 @@ module jh_isched_loop
   endfunction
 
   // Whether the younger sector's SISO pass stays out of the older sector's decoder phase. The
-  // deadline is the earliest gate that can find no slot, or no entry DRAIN_LENGTH earlier. The
-  // younger sector's need is bounded as beside a sector of 12 under the load condition.
+  // deadline is the earliest gate that can find no slot, or no entry DRAIN_LENGTH earlier.
   function automatic logic hold_younger(budget_t budget, jh_iter_t older_iterations,
-                                        jh_iter_t younger_iterations, jh_iter_t ahead,
+                                        jh_iter_t younger_iterations, budget_t younger_bound,
                                         logic [SLOT_W:0] free_slots,
                                         logic [ENTRY_W:0] free_entries, logic [AGE_W-1:0] age);
     clocks_t deadline;
@@ -175,8 +174,8 @@ module jh_isched_loop
     remaining = clocks_t'(budget) - clocks_t'(older_iterations) - 1'b1;
     alone = clocks_t'(age) + clocks_t'(DEC_SPAN) + remaining * clocks_t'(SISO_SPAN + DEC_SPAN);
     paired = clocks_t'(age) + clocks_t'(SISO_SPAN) + remaining * clocks_t'(2 * SISO_SPAN);
-    younger_left = (clocks_t'(ahead) + clocks_t'(younger_iterations) >= clocks_t'(BESIDE_HEAVY)) ?
-        '0 : clocks_t'(BESIDE_HEAVY) - clocks_t'(ahead) - clocks_t'(younger_iterations);
+    younger_left = (budget_t'(younger_iterations) >= younger_bound) ? '0 :
+        clocks_t'(younger_bound) - clocks_t'(younger_iterations);
     younger = clocks_t'(age) + younger_left * clocks_t'(2 * SISO_SPAN);
     budget_alone = (younger_iterations >= jh_iter_t'(PROBE_ITERATIONS)) &&
         (alone <= deadline) && (paired > deadline) && (younger > deadline);
@@ -199,56 +198,62 @@ module jh_isched_loop
     budget_t               passes;
     logic                  older;
     row_index_t            ahead_row;
+    row_index_t            further_row;
     jh_iter_t              ahead_iterations;
+    budget_t               window_iterations;
+    budget_t               younger_bound;
     budget_t               older_budget;
     logic                  alone_stop;
 
-    active_d         = active_q;
-    active_row_d     = active_row_q;
-    context_owner_d  = context_owner_q;
-    loop_state_d     = loop_state_q;
-    timer_d          = timer_q;
-    siso_run_d       = siso_run_q;
-    dec_run_d        = dec_run_q;
-    siso_position_d  = siso_position_q;
-    dec_position_d   = dec_position_q;
-    siso_pending_d   = siso_pending_q;
-    dec_pending_d    = dec_pending_q;
-    result_d         = result_q;
-    siso_valid_d     = siso_valid_q;
-    siso_cmd_d       = siso_cmd_q;
-    dec_valid_d      = dec_valid_q;
-    dec_cmd_d        = dec_cmd_q;
-    join_o           = 1'b0;
-    join_row_o       = '0;
-    join_context_o   = '0;
-    siso_close_o     = 1'b0;
-    siso_close_row_o = '0;
-    dec_close_o      = 1'b0;
-    dec_close_row_o  = '0;
-    leave_o          = 1'b0;
-    exit_reason_o    = EXIT_CLEAN;
-    budget_hit_o     = 1'b0;
-    iterations_o     = '0;
-    unsatisfied_o    = '0;
-    stalled_o        = 1'b0;
-    forced_stop_o    = 1'b0;
-    row              = '0;
-    pair             = active_q;
-    pair_row         = active_row_q;
-    pair_next_dec    = '0;
-    issue_siso       = 1'b0;
-    issue_dec        = 1'b0;
-    siso_at          = 1'b0;
-    dec_at           = 1'b0;
-    join_at          = 1'b0;
-    budget           = '0;
-    passes           = '0;
-    older            = 1'b0;
-    ahead_row        = '0;
-    ahead_iterations = '0;
-    older_budget     = '0;
-    alone_stop       = 1'b0;
+    active_d          = active_q;
+    active_row_d      = active_row_q;
+    context_owner_d   = context_owner_q;
+    loop_state_d      = loop_state_q;
+    timer_d           = timer_q;
+    siso_run_d        = siso_run_q;
+    dec_run_d         = dec_run_q;
+    siso_position_d   = siso_position_q;
+    dec_position_d    = dec_position_q;
+    siso_pending_d    = siso_pending_q;
+    dec_pending_d     = dec_pending_q;
+    result_d          = result_q;
+    siso_valid_d      = siso_valid_q;
+    siso_cmd_d        = siso_cmd_q;
+    dec_valid_d       = dec_valid_q;
+    dec_cmd_d         = dec_cmd_q;
+    join_o            = 1'b0;
+    join_row_o        = '0;
+    join_context_o    = '0;
+    siso_close_o      = 1'b0;
+    siso_close_row_o  = '0;
+    dec_close_o       = 1'b0;
+    dec_close_row_o   = '0;
+    leave_o           = 1'b0;
+    exit_reason_o     = EXIT_CLEAN;
+    budget_hit_o      = 1'b0;
+    iterations_o      = '0;
+    unsatisfied_o     = '0;
+    stalled_o         = 1'b0;
+    forced_stop_o     = 1'b0;
+    row               = '0;
+    pair              = active_q;
+    pair_row          = active_row_q;
+    pair_next_dec     = '0;
+    issue_siso        = 1'b0;
+    issue_dec         = 1'b0;
+    siso_at           = 1'b0;
+    dec_at            = 1'b0;
+    join_at           = 1'b0;
+    budget            = '0;
+    passes            = '0;
+    older             = 1'b0;
+    ahead_row         = '0;
+    further_row       = '0;
+    ahead_iterations  = '0;
+    window_iterations = '0;
+    younger_bound     = '0;
+    older_budget      = '0;
+    alone_stop        = 1'b0;
     for (int unsigned index = 0; index < PAIR; index++) begin
       pair_iterations[index] = '0;
       pair_context[index] = '0;
@@ -293,13 +298,25 @@ module jh_isched_loop
         active_d = pair;
         active_row_d = pair_row;
 
-        // Row ahead of the younger sector, passing over the older one
+        // Bound the younger sector's need, taking the older one as the sector of 12
         ahead_row = pair_row[1] - 1'b1;
-        if (ahead_row == pair_row[0]) begin
-          ahead_row = ahead_row - 1'b1;
+        further_row = pair_row[1] - row_index_t'(2);
+        if (row_index_t'(pair_row[1] - pair_row[0]) > row_index_t'(2)) begin
+          // Window of the younger sector and the two finished rows ahead of it
+          window_iterations = budget_t'(rows_i[ahead_row].iterations) +
+              budget_t'(rows_i[further_row].iterations);
+          younger_bound = (window_iterations >= budget_t'(WINDOW_LOAD)) ? '0 :
+              budget_t'(WINDOW_LOAD) - window_iterations;
+        end else begin
+          // Window of both sectors, with the row ahead passing over the older one
+          if (ahead_row == pair_row[0]) begin
+            ahead_row = further_row;
+          end
+          ahead_iterations = row_live_i[ahead_row] ? rows_i[ahead_row].iterations :
+              released_iterations_q;
+          younger_bound = (budget_t'(ahead_iterations) >= budget_t'(BESIDE_HEAVY)) ? '0 :
+              budget_t'(BESIDE_HEAVY) - budget_t'(ahead_iterations);
         end
-        ahead_iterations = row_live_i[ahead_row] ? rows_i[ahead_row].iterations :
-            released_iterations_q;
         older_budget = sector_budget(
           psets_i[rows_i[pair_row[0]].pset].max_iterations,
           rows_i[pair_row[0]].extended && count_i == (RIDX_W + 1)'(1)
@@ -314,7 +331,7 @@ module jh_isched_loop
               older_budget,
               pair_iterations[0],
               pair_iterations[1],
-              ahead_iterations,
+              younger_bound,
               free_slots_i,
               free_entries_i,
               age_i

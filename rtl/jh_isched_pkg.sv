@@ -12,6 +12,7 @@ package jh_isched_pkg;
   localparam int unsigned SOLO_FROM = 8;
   localparam int unsigned PROBE_ITERATIONS = 2;
   localparam int unsigned BESIDE_HEAVY = 7;
+  localparam int unsigned WINDOW_LOAD = 10;
   localparam int unsigned EXTENDED_BUDGET = (1 << ITER_W) - 1;
   localparam int unsigned MAX_ROWS = 16;
 

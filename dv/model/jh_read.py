@@ -25,8 +25,10 @@ STOP_MARGIN = 8
 SOLO_FROM = 8
 # Passes the younger sector runs before the older one may keep the loop for its budget
 PROBE_ITERATIONS = 2
-# Largest need beside a sector of 12 under the load condition, less its other neighbour's
+# Largest need of two sectors beside a sector of 12, and of three sectors in a row, under the
+# load condition
 BESIDE_HEAVY = 7
+WINDOW_LOAD = 10
 SLOTS = 6
 ENTRIES = 8
 CONTEXTS = 2
@@ -1213,14 +1215,19 @@ class Scheduler:
         # Budget of the older sector that only a run alone reaches
         if younger["iterations"] < PROBE_ITERATIONS:
             return False
-        index = self.sectors.index(younger) - 1
-        if index >= 0 and self.sectors[index] is older:
+        # Need of the younger sector with the older one taken as the sector of 12
+        index = self.sectors.index(younger)
+        if index - self.sectors.index(older) > 2:
+            need = WINDOW_LOAD - sum(s["iterations"] for s in self.sectors[index - 2:index])
+        else:
             index -= 1
-        ahead = self.sectors[index]["iterations"] if index >= 0 else 0
+            if index >= 0 and self.sectors[index] is older:
+                index -= 1
+            need = BESIDE_HEAVY - (self.sectors[index]["iterations"] if index >= 0 else 0)
         left = budget - older["iterations"] - 1
         alone = age + dec + left * (siso + dec)
         paired = age + siso + left * 2 * siso
-        bound = age + max(BESIDE_HEAVY - ahead - younger["iterations"], 0) * 2 * siso
+        bound = age + max(need - younger["iterations"], 0) * 2 * siso
         return alone <= deadline < paired and bound > deadline
 
     def close(self, sector, older, start, close):

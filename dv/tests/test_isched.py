@@ -24,8 +24,10 @@ STOP_MARGIN = 8
 SOLO_FROM = 8
 # Passes the younger sector runs before the older one may keep the loop for its budget
 PROBE_ITERATIONS = 2
-# Largest need beside a sector of 12 under the load condition, less its other neighbour's
+# Largest need of two sectors beside a sector of 12, and of three sectors in a row, under the
+# load condition
 BESIDE_HEAVY = 7
+WINDOW_LOAD = 10
 
 FREE, FE, SISO, DEC, RS, HELD, MERGE = range(7)
 ARRIVING, WAITING, ACTIVE, DONE, MERGING = range(5)
@@ -54,7 +56,7 @@ def stop_ages(c, alone=False):
     return slot_age, max(slot_age - c["drain"], 0)
 
 
-def hold_younger(c, budget, older_iterations, younger_iterations, ahead, free_slots,
+def hold_younger(c, budget, older_iterations, younger_iterations, bound, free_slots,
                  free_entries, age):
     """Whether the younger sector's SISO pass stays out of the older one's decoder phase."""
     siso, dec = c["siso"] + 2, c["dec"] + 2
@@ -75,7 +77,7 @@ def hold_younger(c, budget, older_iterations, younger_iterations, ahead, free_sl
     left = budget - older_iterations - 1
     alone = age + dec + left * (siso + dec)
     paired = age + siso + left * 2 * siso
-    younger = age + max(BESIDE_HEAVY - ahead - younger_iterations, 0) * 2 * siso
+    younger = age + max(bound - younger_iterations, 0) * 2 * siso
     return alone <= deadline < paired and younger > deadline
 
 
@@ -512,12 +514,19 @@ class Timeline:
         m = max(self.psets[r.pset], 1)
         return EXTENDED_BUDGET if r.extended and count == 1 else m
 
-    def ahead(self, younger, older):
-        """Iterations of the row ahead of the younger sector, passing over the older one."""
-        index = self.rows.index(younger) - 1
+    def younger_bound(self, younger, older):
+        """Largest need of the younger sector when the older one is the sector of 12."""
+        index = self.rows.index(younger)
+        if index - self.rows.index(older) > 2:
+            # Window of the younger sector and the two rows ahead, clear of the older one
+            return WINDOW_LOAD - self.rows[index - 1].iterations - self.rows[index - 2].iterations
+
+        # Window of the older and the younger sector, with the row ahead passing over the older
+        index -= 1
         if index >= 0 and self.rows[index] is older:
             index -= 1
-        return self.rows[index].iterations if index >= 0 else self.released_count
+        ahead = self.rows[index].iterations if index >= 0 else self.released_count
+        return BESIDE_HEAVY - ahead
 
     def step_loop(self, t, free_slots, free_entries, count, age, sectors, log, held_q):
         c = self.c
@@ -535,7 +544,8 @@ class Timeline:
                     younger = self.active[1]
                     if not (older.next_dec and hold_younger(
                             c, self.budget(older, count), older.iterations, younger.iterations,
-                            self.ahead(younger, older), free_slots, free_entries, age)):
+                            self.younger_bound(younger, older), free_slots, free_entries,
+                            age)):
                         issue.append(younger)
                 self.siso_row = next((r for r in issue if not r.next_dec), None)
                 self.dec_row = next((r for r in issue if r.next_dec), None)
@@ -775,6 +785,29 @@ def test_heavy_behind_seven(build):
     releases, events = run_case(f"heavy_seven_{build}", build, sectors)
     heavy = releases[4]
     print(f"[isched] heavy_seven_{build}: sector 4 leaves after {heavy[6]} iterations at clock "
+          f"{heavy[1]}", flush=True)
+    stops = [e for e in events if e[0] in ("forced", "overrun")]
+    assert not stops, stops
+    assert [e[2] for e in releases] == list(range(len(needs)))
+    for e in releases:
+        want = EXIT_CLEAN if needs[e[2]] == 0 else EXIT_CONVERGED
+        assert e[4] == SC_OK and e[5] == want and e[6] == needs[e[2]] and e[7] == 0, e
+
+
+# Sectors 196 to 245 of edge chunk 144 of the throughput model. The first 12 sets the phase of
+# the loop against the gates, and the second runs beside a 7 three rows behind it, clear of its
+# windows.
+HEAVY_CLEAR_OF_SEVEN = [12, 7] + [0, 3, 7] * 12 + [0, 3, 12] + [0, 3, 7] * 3
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_heavy_clear_of_seven(build):
+    """The sector of 12 reaches its need while the 7 behind it is held out of its last passes."""
+    needs = HEAVY_CLEAR_OF_SEVEN
+    sectors = stream(build, needs)
+    releases, events = run_case(f"heavy_clear_{build}", build, sectors)
+    heavy = releases[40]
+    print(f"[isched] heavy_clear_{build}: sector 40 leaves after {heavy[6]} iterations at clock "
           f"{heavy[1]}", flush=True)
     stops = [e for e in events if e[0] in ("forced", "overrun")]
     assert not stops, stops
