@@ -324,15 +324,17 @@ stream with forced stops in ``test_isched.py::test_timeline_skip_idle``. ``THROU
 passes ``--sectors``, ``--review-sectors`` and ``--seed``.
 
 The run of seed 1 (``make throughput-model THROUGHPUT_JOBS=2``, head
-4fcb07e) gave the results below with the rules of ``doc/scheduler.rst``, in
+83361f2) gave the results below with the rules of ``doc/scheduler.rst``, in
 which the younger sector of the active pair keeps the full budget and the
 older sector runs its decoder pass alone when the pools are about to run out
-(Running alone). No sector overran or hit its budget. One sector of 12, in
-large-build edge chunk 144 (needs ... 3 7 0 3 12 0 3 7 ...), was forced to
-stop after 11 iterations, and the small build had no forced stop. The review
-streams and the other edge families left every sector at its need. Before
-the running-alone rule the same run gave three such stops, one in that chunk
-and two in small-build edge chunk 49, and before the budget change (head
+(Running alone). No sector overran, hit its budget or was forced to stop in
+either build, and seeds 2 to 5 (up to 600,000 edge sectors a build) gave the
+same. With the younger sector's need bounded by ``7 - a`` alone, seeds 1 and 4
+gave four forced stops in the large build, each a sector of 12 stopped after
+11 iterations with a 7 three rows behind it (needs ... 3 7 0 3 12 0 3 7 ...).
+Before the running-alone rule the seed 1 run gave three forced stops, one in
+large-build edge chunk 144 and two in small-build edge chunk 49, and before
+the budget change (head
 dee4e78, younger sector halved to 6 while fewer than two slots or entries
 were free) it gave 43 budget stops and 34 forced stops in the large build and
 35 budget stops in the small build.
@@ -352,7 +354,7 @@ were free) it gave 43 budget stops and 34 forced stops in the large build and
      - 2,992
      - 0
      - 0
-     - 1
+     - 0
    * - Small
      - 120,000 (100,000)
      - 2,992
@@ -370,6 +372,9 @@ need.
 stream that the running-alone rule was made for. Every sector must leave in
 order with ``SC_OK`` at exactly its need, with no forced stop, budget stop or
 overrun, and ``jh_isched`` must give the timeline's events.
+``test_isched.py::test_heavy_clear_of_seven`` checks the same on sectors 196 to
+245 of large-build edge chunk 144, in which a 12 runs beside a 7 three rows
+behind it.
 
 Overload run
 ~~~~~~~~~~~~
@@ -861,7 +866,7 @@ Features
      - ``fullrate``, ``bursty`` scenarios, ``make throughput``,
        ``make throughput-model``,
        ``test_isched.py::test_one_sector_of_twelve``, ``test_edge_of_load``,
-       ``test_heavy_behind_seven``
+       ``test_heavy_behind_seven``, ``test_heavy_clear_of_seven``
      - none
    * - Latency of a clean sector
      - ``test_top.py::test_top`` (``base`` and ``latency`` scenarios),
@@ -1377,11 +1382,9 @@ These cases have a test that still fails, marked xfail:
   ``slot_fill`` is forced to stop after 10 iterations before the last slot
   fills, so the scenario's gate rise must be found again.
 
-Two long runs outside CI fail. ``make throughput-model`` fails on one sector
-of 12 forced to stop after 11 iterations in 120,000 sectors of the large
-build at the edge of the load condition, and the total test of
-``make overload`` fails on its sector count, because 189 sectors of each
-build have run on one commit against the 5,000 it needs.
+One long run outside CI fails. The total test of ``make overload`` fails on
+its sector count, because 189 sectors of each build have run on one commit
+against the 5,000 it needs.
 
 These cases have no test:
 
