@@ -329,15 +329,7 @@ which the younger sector of the active pair keeps the full budget and the
 older sector runs its decoder pass alone when the pools are about to run out
 (Running alone). No sector overran, hit its budget or was forced to stop in
 either build, and seeds 2 to 5 (up to 600,000 edge sectors a build) gave the
-same. With the younger sector's need bounded by ``7 - a`` alone, seeds 1 and 4
-gave four forced stops in the large build, each a sector of 12 stopped after
-11 iterations with a 7 three rows behind it (needs ... 3 7 0 3 12 0 3 7 ...).
-Before the running-alone rule the seed 1 run gave three forced stops, one in
-large-build edge chunk 144 and two in small-build edge chunk 49, and before
-the budget change (head
-dee4e78, younger sector halved to 6 while fewer than two slots or entries
-were free) it gave 43 budget stops and 34 forced stops in the large build and
-35 budget stops in the small build.
+same.
 
 .. list-table::
    :header-rows: 1

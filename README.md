@@ -101,7 +101,7 @@ Every figure below was printed by the test named beside it, which `make test` ru
 | Decoder model, `rs_parity` 16 against 64 at the same noise (20 sectors, sigma 0.415) | 14 of 20 against 11 of 20 converge | | `test_model_decoder.py -k short_parity` |
 | Recovery rate with the plain retry procedure of `doc/interface.rst` (retries with `combine` = 1 up to four reads, no host release), reads that lost lock kept out of the held slot by the block: first reads failing, and of those recovered by combining with erasure RS (target 90 %), with the reset `erase_cap` of 24 | at 17.37 dB, 101 of 720 first reads failed (14.0 %), 5 of them not held because they lost lock, and 100 of 101 recovered (99.0 %): 98 with two reads and 2 with three. At 17.33 dB, 102 of 530 failed (19.2 %) and 102 of 102 were recovered | at 17.60 dB, 100 of 870 first reads failed (11.5 %), 21 of them not held because they lost lock, and 99 of 100 recovered (99.0 %): 97 with two reads, 1 with three and 1 with four | `scripts/recovery_rate.py` as `make recovery-rate` runs it, model only, head a952ec0 (whose model is that of the README's head): `--lanes 8 --snr 17.37 --seed 400` on two jobs (seeds 400 to 471, 1,207 s), `--lanes 8 --snr 17.33 --seed 300` on one job (seeds 300 to 352, 1,958 s) and `--lanes 4 --snr 17.6 --seed 300` on two jobs (seeds 300 to 386, 1,803 s) |
 | Throughput at the edge of the load condition: chunks of 21 sectors at full rate, every window of three at exactly 10 outer iterations away from one sector of 12 (needs 4, 3, 3 in chunk 0 and 5, 5, 0 in chunk 1), each sector with data of its own | 42 sectors, no overrun, 42 of 42 released once and in order, equal to the model, mean window load 3.33 | same, 42 sectors, 42 of 42 in order | `make throughput` chunks 0 and 1, each run alone by the target's test command (heads 61eab89, 1990326 and e2067c9), 16 to 20 minutes a chunk on the loaded machine, about 11 of them in the search for the sectors. The 200-sector figure has not been run |
-| Throughput, scheduler timeline alone: 100,000 sectors a build at the edge of the load condition and 20,000 of the design review's patterns | No overrun and no budget stop, 1 forced stop (a sector of 12 stopped after 11 iterations, known issues) | No overrun, no budget stop and no forced stop | `make throughput-model THROUGHPUT_JOBS=2` (seed 1, head 4fcb07e, whose scheduler and timeline are the present ones) |
+| Throughput, scheduler timeline alone: 100,000 sectors a build at the edge of the load condition and 20,000 of the design review's patterns | No overrun, no budget stop and no forced stop | No overrun, no budget stop and no forced stop | `make throughput-model THROUGHPUT_JOBS=2` (seed 1, head 83361f2, whose scheduler and timeline are the present ones; seeds 2 to 5 with up to 600,000 edge sectors a build gave the same) |
 | Lock judgement against lost lock (written bits wrong above 4,000, or the frequency register above 400 at a missed mark), first reads of the lock-loss run | small build, 17.6 dB, seeds 1 to 5: 3 of 50 reads lost lock at gains 4 and 9 and 5 of 50 at 5 and 11, every one flagged and no locked read flagged, and none of 16 reads at +-400 ppm lost lock or was flagged (largest F of a locked read 321, largest lock mean 102 against the threshold of 128). Large build, 17.33 dB, seeds 16 to 19: 2 of 40 lost lock, both flagged, none of 8 at +-400 ppm (largest F 356, lock mean 62) | | `make lock-loss MODEL_JOBS=2 LOCK_LOSS_ARGS="--lanes 4 --snr 17.6 --gains 4,9 5,11 --seed 1 --chunks 5 --ppm 400 -400 --ppm-snr 17.6 --ppm-sectors 4"` and `LOCK_LOSS_ARGS="--lanes 8 --snr 17.33 --gains 4,9 --seed 16 --chunks 4 --ppm 400 -400 --ppm-snr 17.33 --ppm-sectors 4"` (model only, head 4964672, whose timing model is that of be1438d), reduced runs |
 | Latency, last sample of a clean sector to its last data beat (limit 1,500) | 872 clocks | 869 clocks | `latency` scenario of `make test-top-long` (`JH_TOP_SCENARIOS=latency`, head 5a3688e) |
 | CI, `.ci/run` from a clean clone with an empty HOME (aim 5,400 s on two cores, limit 7,200 s) | two cores (`taskset -c 6,7`) beside two layout runs and the unit tests on the other six cores: lint and elab clean (the large build took 55 s in Verilator lint and 242 s in elaboration), and the test step passed (647 passed, 2 expected failures) in 4,844 s, with 9,276 s of processor time (3,043 of them in `test_top.py` and 1,723 in `test_sbuf.py`). That run was stopped in its formal step to leave the cores to the final run, so its formal, coverage and mutants steps have no two-core time. Earlier two-core runs gave about 140 s for formal and 875 s for the mutants. The `.ci/run` of head 682854c on six cores (`taskset -c 2-7`) beside two layout runs passed in 3,610 s: lint 83 s, elab 287 s, test 2,597 s (663 passed, 2 expected failures, 10,075 s of processor time), formal 110 s, coverage 9 s and mutants 518 s. The long full-rate detector test then went from 40 reads to 17 (1,330 s to 415 s of processor time) | | heads 92fbacd and 682854c |
@@ -185,7 +185,7 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Fixed-point loss | The full run (3,000 sectors at each of 17.3 to 17.7 dB) was not made. A reduced run of 20 sectors at each of 17.2, 17.4 and 17.6 dB (`make fixed-point-loss MODEL_JOBS=1 FIXED_POINT_ARGS="--sectors 20 --chunk-sectors 10 --snr 17.2 17.4 17.6"`, head 827b0c7, seeds 1 and 2) gave failure rates of 60, 10 and 0 % in fixed point against 55, 5 and 0 % in floating point. These points do not resolve the 1 % failure rate of the target, so the target is not measured |
 | Recovery rate | The SNR of each build was set from earlier scans rather than found by the run's own scan, so the failure rates are 14.0 % (large, 17.37 dB) and 11.5 % (small, 17.6 dB) against one in ten. One sector of each build's 100 was not recovered (large seed 409 sector 1, small seed 351 sector 6). The read model takes about 2.6 s of processor time a sector at 17.4 dB with the front ends of 20 sectors read at once (`scripts/fixed_point_loss.py --batch`), and the loop and the re-reads still read one sector at a time |
 | Lock monitor | In every model run so far the frequency limit judged the reads that lost lock, and the mean-error rule never fired first. The rule has been checked on the unit-test split reads but not on split reads of the read model at the failure SNR, and the lock-loss figures come from reduced runs (Measured results). A reset limit of 768 left reads that slip a bit cell unflagged at F of 635 to 702, so the limit stays at 512 |
-| Throughput at the edge of the load condition | The scheduler now runs the older sector's decoder pass alone when that brings it to its need before the deadline (`doc/scheduler.rst`, Running alone), so the needs 10 0 0 7 V 0 7 2 1 7 2 (V = 12 large, 11 small) reach every count (`test_isched.py::test_heavy_behind_seven`). One sector of 12 in 120,000 of the large build is still forced to stop after 11 iterations in `make throughput-model` (edge chunk 144, needs ... 3 7 0 3 12 0 3 7 ...), and the small build has none. The rule's thresholds (from the eighth decoder pass, after two passes of the younger sector, and the load condition's bound of 7 beside a sector of 12) were found with the timeline model, not derived, and streams whose windows average under the condition without repeating still give a few stops. The hold decision puts small constant multiplies, adds and compares in series in one clock, and the routed `jh_isched` meets the clock with it (Measured results). `make throughput` has run chunks 0 and 1 of each build (42 sectors) on earlier heads against the 200 a build of the target |
+| Throughput at the edge of the load condition | The scheduler runs the older sector's decoder pass alone when that brings it to its need before the deadline (`doc/scheduler.rst`, Running alone). It bounds the younger sector's need with the older one taken as the sector of 12, as 7 less the row ahead when both share a window and 10 less the two rows ahead otherwise. `make throughput-model` gives no forced stop in either build (Measured results), and `test_isched.py::test_heavy_behind_seven` and `test_heavy_clear_of_seven` check such streams on `jh_isched`. The thresholds (from the eighth decoder pass, after two passes of the younger sector) were found with the timeline model, not derived. The bound of 10 less the two rows ahead is too low when a sector of 12 has already left as the younger sector while an older one still runs, and no model run reached that case. The hold decision puts small constant multiplies, adds and compares in series in one clock, and the bound adds a 5-bit add, compare and subtract in front of it (the `jh_isched` layout row). `make throughput` has run chunks 0 and 1 of each build (42 sectors) on earlier heads against the 200 a build of the target |
 | 5,000-sector overload | `make overload` is built (`doc/verification.rst`), but 9 chunks of 21 sectors a build ran on head 35266d6, 189 sectors in each build against 5,000, so its total test fails on the sector count. In those chunks (17.32 to 17.70 dB, every window of three over the load condition) every chunk passed, the RTL and the model gave the same code and data for every sector, 86 (large) and 50 (small) sectors ended `SC_OK`, and none of them was delivered with data that differ from the data written, in the RTL or in the model. The 4,811 sectors a build that are left are about 230 chunks, which took 3 to 11 minutes each with two jobs on the shared machine. Most sectors end `SC_FAILED` under this load, because the scheduler halves budgets and stops older sectors early (113 and 123 forced stops), so fewer than half the sectors reach the check of good data. No overrun occurred, so those chunks do not cover the overrun path. The mixed chunks from 256 on do: chunk 256 ended 13 of 21 sectors `SC_OK` with 5 overruns in the large build, the RTL equal to the model (head 1990326) |
 | Testbench length | The ADC model (`dv/tb/top/tb_adc_model.sv`) streams `wave.bin` through a 2^22-point ring and the expected results are loaded one read at a time, so a scenario is limited to 256 reads (the 8-bit tag), about 1.15 M clocks at full rate in the large build, and `wave.bin` must stay under 2 GB for the seek offset. `test_model_scenarios.py` and `test_model_overrun.py` still check the former 2^25-point waveform limit |
 | Viterbi whitening | The lag-5 and lag-6 terms are left out to stay at 16 states |
