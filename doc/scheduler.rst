@@ -114,7 +114,9 @@ Arrival
 -------
 
 At ``rd_start_i`` the scheduler appends a row to the sector table with the
-fields of ``rd_sector_i``. The lowest-numbered free slot and the
+fields of ``rd_sector_i``, except ``combine``, which it takes from
+``rd_sector_i`` in the next cycle because ``jh_recov`` decides the join in the
+gate's rise cycle and registers it. The lowest-numbered free slot and the
 lowest-numbered free entry are granted, as seen at that cycle. If both exist,
 ``fe_store_o`` is asserted with ``fe_slot_o`` and ``fe_entry_o`` from the next
 cycle until the sector's arrival or the next ``rd_start_i``, whichever comes

@@ -123,6 +123,9 @@ module jh_isched_arrive
   logic                      info_store_d;
   jh_entry_t                 info_entry_q;
 
+  // Gate rise of the clock before, whose combine flag comes now
+  logic                      start_q;
+
   assign newest_found_o = gate_open_q && (arrival_pending_q[1] ? arrival_recorded_q[1] :
       (arrival_pending_q[0] && arrival_recorded_q[0]));
   assign newest_row_o = arrival_pending_q[1] ? arrival_row_q[1] : arrival_row_q[0];
@@ -194,6 +197,11 @@ module jh_isched_arrive
       if (timing_lost_i) begin
         rows_o[newest_row_o].timing_lost = 1'b1;
       end
+    end
+
+    // Take the combine flag of the sector whose gate rose in the clock before
+    if (start_q && newest_found_o) begin
+      rows_o[newest_row_o].combine = rd_sector_i.combine;
     end
 
     // Follow the fragments and windows of the sector in its gate
@@ -341,7 +349,7 @@ module jh_isched_arrive
         rows_o[tail].lba = rd_sector_i.lba;
         rows_o[tail].pset = rd_sector_i.pset;
         rows_o[tail].extended = rd_sector_i.extended;
-        rows_o[tail].combine = rd_sector_i.combine;
+        rows_o[tail].combine = 1'b0;
         rows_o[tail].code = SC_OK;
         if (slot_found_i && entry_found_i) begin
           rows_o[tail].state = ROW_ARRIVING;
@@ -403,7 +411,9 @@ module jh_isched_arrive
       hard_slot_q   <= '0;
       info_store_q  <= 1'b0;
       info_entry_q  <= '0;
+      start_q       <= 1'b0;
     end else begin
+      start_q            <= rd_start_i && !flush_i;
       arrival_pending_q  <= flush_i ? '0 : arrival_pending_d;
       arrival_row_q      <= arrival_row_d;
       arrival_recorded_q <= arrival_recorded_d;

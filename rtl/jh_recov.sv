@@ -343,7 +343,13 @@ module jh_recov
   assign rd_start_o = rd.take;
   assign rd_fragment_o = rd.second;
   assign rd_gate_o = rd_gate_i & (rd_active_q | rd.take | rd.second) & ~flush_i;
-  assign rd_sector_o = rd.take ? start_sector : rd_sector_q;
+  // Give the combine flag from the clock after the gate rise. The join decision compares the
+  // queue head's LBA and the set's taps with the held slot's, too deep to reach the scheduler's
+  // row in the rise clock.
+  always_comb begin
+    rd_sector_o = rd.take ? start_sector : rd_sector_q;
+    rd_sector_o.combine = rd_sector_q.combine;
+  end
   assign rd_pset_o = rd.take ? head_set : rd_pset_q;
 
   // Follow the write sector through its fragments

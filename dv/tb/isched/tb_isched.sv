@@ -22,7 +22,7 @@ module tb_isched
   jh_pset_t psets[PSETS];
 
   logic rd_start;
-  jh_read_sector_t rd_sector;
+  jh_read_sector_t rd_sector = '0;
   logic rd_fragment;
   logic window_start;
   logic sync_valid;
@@ -271,7 +271,6 @@ module tb_isched
   // arrivals
   always_ff @(posedge clk) begin
     rd_start <= 1'b0;
-    rd_sector <= '0;
     rd_fragment <= 1'b0;
     window_start <= 1'b0;
     sync_valid <= 1'b0;
@@ -295,9 +294,12 @@ module tb_isched
         rd_sector.lba <= LBA_W'(1000 + index);
         rd_sector.pset <= jh_pset_id_t'(pset_of[index]);
         rd_sector.extended <= extended_of[index][0];
-        rd_sector.combine <= flags[index][5] | flags[index][7];
         rd_sector.split <= (fragment_at[index] >= 0);
       end
+
+      // Give the combine flag in the clock after the gate rise, as jh_recov does, and keep the
+      // sector until the next rise
+      if (start_at[index] == cycle) rd_sector.combine <= flags[index][5] | flags[index][7];
       if (fragment_at[index] == cycle + 1) rd_fragment <= 1'b1;
       if (window_at[index] == cycle + 1 || window2_at[index] == cycle + 1) window_start <= 1'b1;
       if (sync_at[index] == cycle + 1) begin
