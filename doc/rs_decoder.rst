@@ -215,15 +215,21 @@ check goes on.
 ``done_o`` and ``m_st_tdata_o`` are 0 while their valid is low, and
 ``release_ready_o`` is low in reset.
 
-The order check (``rsdec_tag_order``) counts the reads that have started
-(``rd_start_i``, which pulses when the recovery unit takes a read gate) and
-have no record yet. Every record must step forward from the one before it by 1
-to 127 tags, because writes take tags too. After a taken rearm, the record
-that follows the reads open at the rearm must step forward from tag 255, so it
-carries a tag from 0 to 126, and the records after it step forward again. A
-second rearm while older reads are still open marks its own restart point in
-the same way. The first record after a reset or a flush is not checked, unless
-it follows a rearm. ``rd_start_i`` is used only by the check.
+The order check (``rsdec_tag_order``) keeps the tags of the reads that have
+started and have no record yet in a FIFO of 16 entries, one for each read sector
+that can be in flight. A read start (``rd_start_i``, which pulses when the
+recovery unit takes a read gate) pushes the started sector's tag
+(``rd_start_tag_i``), and every record that does not close a flushed packet
+must carry the tag at the head and pops it. Writes take tags from the same
+sequence, so the check holds for any gap between read tags. A taken rearm needs
+no rule of its own, because the restarted tags queue behind the reads still
+open. A flush empties the FIFO and keeps the head's tag, and the
+``SC_FLUSHED`` record of the closed packet must carry it
+(``rsdec_flushed_tag``). The records of sectors whose TLAST transferred before
+the flush were checked when they left. ``rsdec_reads_open_overflow`` fires on a
+seventeenth open read, and ``rsdec_start_in_flush`` on a read start in the flush
+clock. ``rd_start_i``, ``rd_start_tag_i`` and ``rearm_taken_i`` are used only
+by these checks and a cover point.
 
 The decoder raises the per-record events of each status record, and
 ``EV_FLUSHED`` for a closed packet, as the interface's event table gives them.

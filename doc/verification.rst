@@ -1104,14 +1104,18 @@ Resets
        ``test_rsdec.py::test_rearm_restarts_tags`` (tags from 0 after a
        rearm, with older tags still ahead of them),
        ``test_rsdec.py::test_rearm_while_armed_keeps_order_check`` (a rearm
-       written while armed restarts nothing, so a backward tag step after it
-       fires ``rsdec_tag_order``), ``test_rearm_order_legal`` (no, one or
-       several reads open at a rearm, old tags near 255) and
-       ``test_rearm_order_illegal`` (a backward step after the restart, a
-       restart before the old reads are done, a first tag far from 0, each
-       firing ``rsdec_tag_order``), ``test_rearm_nested_legal`` and
-       ``test_rearm_nested_illegal`` (a second rearm while reads of the first
-       sequence are still open)
+       written while armed restarts nothing, so a record that is not the next
+       read start fires ``rsdec_tag_order``), ``test_rearm_order_legal`` (no,
+       one or several reads open at a rearm, old tags near 255, 200 write tags
+       before the first read) and ``test_rearm_order_illegal`` (a backward
+       step after the restart, a restart before the old reads are done, a
+       first tag that no read start carries, each firing ``rsdec_tag_order``),
+       ``test_rearm_nested_legal`` and ``test_rearm_nested_illegal`` (a second
+       rearm while reads of the first sequence are still open),
+       ``test_tag_order_writes_between`` (127 or more write tags between two
+       reads) and ``test_tag_order_start_mismatch`` (records that step forward
+       but leave out of start order or skip a started read, firing
+       ``rsdec_tag_order``)
      - ``jh_regs.soft_reset_while_flushing``, ``jh_regs.rearm_taken``,
        ``jh_regs.rearm_ignored``
 

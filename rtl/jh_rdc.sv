@@ -600,6 +600,7 @@ module jh_rdc
       .flush_i            (flush),
       .rearm_taken_i      (rearm_taken),
       .rd_start_i         (rd_start),
+      .rd_start_tag_i     (rd_sector.tag),
       .psets_i            (psets),
       .release_valid_i    (release_valid),
       .release_ready_o    (release_ready),

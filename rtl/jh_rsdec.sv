@@ -11,6 +11,7 @@ module jh_rsdec
     input logic     flush_i,
     input logic     rearm_taken_i,
     input logic     rd_start_i,
+    input jh_tag_t  rd_start_tag_i,
     input jh_pset_t psets_i[PSETS],
 
     // Sectors in tag order
@@ -398,61 +399,77 @@ module jh_rsdec
     end
   end
 
-  // Tags leave in order, one record per sector
-  // Reads and writes share the tag sequence, so read tags may skip values. A taken rearm restarts
-  // the tags behind the reads still open, so the record after the last of them is checked as a
-  // step from tag 255. One bit of tag_start_q per upcoming record keeps nested rearms exact.
-  localparam int unsigned READS_OPEN_MAX = 31;
-  localparam int unsigned READS_OPEN_W = $clog2(READS_OPEN_MAX + 1);
+  // Tags leave in start order, one record per sector
+  // The FIFO holds the tag of every read that has started and has no record yet. A rearm needs no
+  // rule of its own because the restarted tags queue behind the open ones. A flush empties the
+  // FIFO and keeps the head's tag for the SC_FLUSHED record of the packet it closes, so that record
+  // needs no entry. Reads never start in the flush clock, and records of sectors past TLAST have
+  // already been counted.
+  localparam int unsigned READS_IN_FLIGHT = 16;
+  localparam int unsigned START_PTR_W = $clog2(READS_IN_FLIGHT);
 
-  jh_tag_t last_tag_q;
-  jh_tag_t tag_base;
-  jh_tag_t tag_step;
-  logic tag_seen_q;
-  logic [READS_OPEN_W-1:0] reads_open_q;
-  logic [READS_OPEN_MAX:0] tag_start_q;
-  logic [READS_OPEN_MAX:0] tag_start;
-  logic tag_backward;
+  jh_tag_t start_tags_q[READS_IN_FLIGHT];
+  logic [START_PTR_W-1:0] start_write_q;
+  logic [START_PTR_W-1:0] start_read_q;
+  logic [START_PTR_W:0] reads_open_q;
+  jh_tag_t start_head;
+  jh_tag_t start_next;
+  jh_tag_t flushed_tag_q;
+  logic flushed_open_q;
   logic tag_counted;
+  logic tag_closed;
+  logic start_pop;
 
-  // Mark the record that follows the reads still open at a rearm
-  always_comb begin
-    tag_start = tag_start_q;
-    if (rearm_taken_i) begin
-      tag_start[reads_open_q] = 1'b1;
+  assign tag_counted = done_valid_o && !closing;
+  assign tag_closed  = done_valid_o && closing;
+  assign start_pop   = tag_counted && reads_open_q != '0;
+  assign start_head  = start_tags_q[start_read_q];
+  assign start_next  = start_tags_q[start_read_q+1'b1];
+
+  // Store the tag of each read start
+  always_ff @(posedge clk_i) begin
+    if (rd_start_i) begin
+      start_tags_q[start_write_q] <= rd_start_tag_i;
     end
   end
 
-  assign tag_counted = done_valid_o && done_o.code != SC_FLUSHED;
-  assign tag_base = tag_start[0] ? '1 : last_tag_q;
-  assign tag_step = done_o.tag - tag_base;
-  assign tag_backward = tag_step == '0 || tag_step[TAG_W-1];
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      last_tag_q   <= '0;
-      tag_seen_q   <= 1'b0;
-      reads_open_q <= '0;
-      tag_start_q  <= '0;
+      start_write_q  <= '0;
+      start_read_q   <= '0;
+      reads_open_q   <= '0;
+      flushed_tag_q  <= '0;
+      flushed_open_q <= 1'b0;
     end else if (flush_i) begin
-      tag_seen_q   <= 1'b0;
-      reads_open_q <= '0;
-      tag_start_q  <= '0;
-    end else begin
-      if (tag_counted) begin
-        last_tag_q <= done_o.tag;
-        tag_seen_q <= 1'b1;
+      start_write_q <= '0;
+      start_read_q  <= '0;
+      reads_open_q  <= '0;
+      if (!closing) begin
+        flushed_tag_q  <= start_pop ? start_next : start_head;
+        flushed_open_q <= reads_open_q > (START_PTR_W + 1)'(start_pop);
       end
-      reads_open_q <= reads_open_q + READS_OPEN_W'(rd_start_i) -
-          READS_OPEN_W'(tag_counted && reads_open_q != '0);
-      tag_start_q <= tag_counted ? tag_start >> 1 : tag_start;
+    end else begin
+      if (rd_start_i) begin
+        start_write_q <= start_write_q + 1'b1;
+      end
+      if (start_pop) begin
+        start_read_q <= start_read_q + 1'b1;
+      end
+      reads_open_q <= reads_open_q + (START_PTR_W + 1)'(rd_start_i) - (START_PTR_W + 1)'(start_pop);
+      if (tag_closed) begin
+        flushed_open_q <= 1'b0;
+      end
     end
   end
 
   `JH_ASSERT_NEVER(rsdec_tag_order, clk_i, rst_ni,
-                   tag_counted && (tag_seen_q || tag_start[0]) && tag_backward)
-  `JH_ASSERT_NEVER(rsdec_reads_open_wrap, clk_i, rst_ni,
-                   rd_start_i && !tag_counted && reads_open_q == '1)
+                   tag_counted && (reads_open_q == '0 || done_o.tag != start_head))
+  `JH_ASSERT_NEVER(rsdec_flushed_tag, clk_i, rst_ni,
+                   tag_closed && (!flushed_open_q || done_o.tag != flushed_tag_q))
+  `JH_ASSERT_NEVER(rsdec_reads_open_overflow, clk_i, rst_ni,
+                   rd_start_i && !start_pop && reads_open_q == (START_PTR_W + 1)'(READS_IN_FLIGHT))
+  `JH_ASSERT_NEVER(rsdec_start_in_flush, clk_i, rst_ni, rd_start_i && flush_i)
+  `JH_COVER(rsdec_rearm_reads_open, clk_i, rst_ni, rearm_taken_i && reads_open_q != '0)
   `JH_ASSERT(rsdec_parity_legal, clk_i, rst_ni,
              !release_take || (!release_parity[0] && release_parity <= RS_PARITY_W'(RS_PARITY_MAX)))
   `JH_ASSERT_NEVER(rsdec_status_without_done, clk_i, rst_ni,

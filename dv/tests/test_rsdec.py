@@ -413,15 +413,42 @@ def write_case(binary, name, sectors, psets, ready, status_ready, gap, flush_sec
     return path
 
 
+def write_starts(binary, name, tags):
+    """Write the tags that the read starts carry, in start order, and give the plusarg."""
+    folder = simrun.BUILD / "rsdec_cases"
+    folder.mkdir(parents=True, exist_ok=True)
+    path = folder / f"{name}_starts_{binary.parent.parent.name}.txt"
+    path.write_text("\n".join(str(tag) for tag in tags) + "\n")
+    print(f"[case] {name}: read starts carry tags {list(tags)}", flush=True)
+    return f"+starts={path}"
+
+
+def sequence_starts(tags, restarts=()):
+    """Tags that the shared sequence gives the reads when no write takes a tag between them.
+
+    The first read carries the first sector's tag, every read after it one more, and the read of
+    a sector in restarts (the first sector after a taken rearm) carries 0.
+    """
+    starts = []
+    tag = tags[0]
+    for index in range(len(tags)):
+        if index in restarts:
+            tag = 0
+        starts.append(tag)
+        tag = (tag + 1) % 256
+    return starts
+
+
 def run_case(binary, name, sectors, psets, ready=100, status_ready=100, gap=0,
              flush_sector=-1, flush_beat=-1, status_hold=0, rearm_before=-1, rearm_armed=False,
-             rearm_new=-1, rearm_next=(-1, -1), output_lines=None):
+             rearm_new=-1, rearm_next=(-1, -1), output_lines=None, starts=None):
     path = write_case(binary, name, sectors, psets, ready, status_ready, gap, flush_sector,
                       flush_beat)
     plusargs = [f"+case={path}", f"+status_hold={status_hold}", f"+rearm_before={rearm_before}",
                 f"+rearm_new={rearm_new}", f"+rearm_next_before={rearm_next[0]}",
                 f"+rearm_next_new={rearm_next[1]}"]
     plusargs += ["+rearm_armed"] if rearm_armed else []
+    plusargs += [write_starts(binary, name, starts)] if starts is not None else []
     output = simrun.run(binary, plusargs, timeout=300)
     if output_lines is not None:
         output_lines.extend(output.splitlines())
@@ -443,7 +470,8 @@ def run_expect_tag_order(binary, path, plusargs):
     print(output[-3000:], flush=True)
     fired = ASSERTION_LINE.findall(output)
     print(f"[check] design assertions fired: {fired}", flush=True)
-    assert fired == ["rsdec_tag_order"], f"expected rsdec_tag_order alone to fire, got {fired}"
+    assert fired and set(fired) == {"rsdec_tag_order"}, \
+        f"expected rsdec_tag_order alone to fire, got {fired}"
     counts = simrun.RESULT_LINE.findall(output)
     assert counts, "testbench printed no 'N passed, N failed' line"
     passed, failed = (int(value) for value in counts[-1])
@@ -491,6 +519,7 @@ REARM_LEGAL = {
     "several_open_wrap": ((254, 255, 0, 1, 0, 1), 2, 4, 0, 3),
     "several_open_behind": ((3, 4, 5, 6, 1, 2), 3, 4, 0, 3),
     "open_before_first_record": ((0, 1, 0, 1), 1, 2, 0, 2),
+    "writes_before_first_read": ((250, 200, 201), 1, 1, -2, 0),
 }
 
 @pytest.mark.parametrize("case", list(REARM_LEGAL))
@@ -527,7 +556,8 @@ def test_rearm_order_illegal(binary, case):
     path = write_case(binary, f"rearm_illegal_{case}", sectors, PSETS, 100, 100, -2, -1, -1)
     print(f"[case] tags {list(tags)}, rearm before sector {before}, new sequence from sector "
           f"{new}", flush=True)
-    run_expect_tag_order(binary, path, [f"+rearm_before={before}", f"+rearm_new={new}"])
+    starts = write_starts(binary, f"rearm_illegal_{case}", sequence_starts(tags, {new}))
+    run_expect_tag_order(binary, path, [f"+rearm_before={before}", f"+rearm_new={new}", starts])
 
 
 # Tags, then the sector before which each of two rearms is written and the first sector of the
@@ -568,9 +598,11 @@ def test_rearm_nested_illegal(binary, case):
     path = write_case(binary, f"rearm_nested_illegal_{case}", sectors, PSETS, 100, 100, 0, -1, -1)
     print(f"[case] tags {list(tags)}, rearms before sectors {first[0]} and {second[0]}, new "
           f"sequences from sectors {first[1]} and {second[1]}", flush=True)
+    starts = write_starts(binary, f"rearm_nested_illegal_{case}",
+                          sequence_starts(tags, {first[1], second[1]}))
     run_expect_tag_order(binary, path, [f"+rearm_before={first[0]}", f"+rearm_new={first[1]}",
                                         f"+rearm_next_before={second[0]}",
-                                        f"+rearm_next_new={second[1]}"])
+                                        f"+rearm_next_new={second[1]}", starts])
 
 
 @pytest.mark.parametrize("tags", [(3, 0), (6, 2)], ids=["to_zero", "to_lower"])
@@ -581,7 +613,8 @@ def test_rearm_while_armed_keeps_order_check(binary, tags):
     path = write_case(binary, f"rearm_armed_{tags[1]}", sectors, PSETS, 100, 100, -2, -1, -1)
     print(f"[case] tags {list(tags)}, rearm written while armed before the second sector",
           flush=True)
-    run_expect_tag_order(binary, path, ["+rearm_before=1", "+rearm_armed"])
+    starts = write_starts(binary, f"rearm_armed_{tags[1]}", sequence_starts(tags))
+    run_expect_tag_order(binary, path, ["+rearm_before=1", "+rearm_armed", starts])
 
 
 def test_rearm_while_armed_forward(binary):
@@ -591,6 +624,43 @@ def test_rearm_while_armed_forward(binary):
     print("[case] tags [3, 4], rearm written while armed before the second sector", flush=True)
     run_case(binary, "rearm_armed_forward", sectors, PSETS, gap=-2, rearm_before=1,
              rearm_armed=True)
+
+
+# Record tags, with the reads started in the same order
+TAG_ORDER_LEGAL = {
+    "writes_between": (10, 200, 201),
+    "writes_across_wrap": (100, 50, 51),
+    "skips_of_129": (1, 130, 3, 132),
+}
+
+
+@pytest.mark.parametrize("case", list(TAG_ORDER_LEGAL))
+def test_tag_order_writes_between(binary, case):
+    """Reads with 127 or more write tags between them leave in start order and pass."""
+    tags = TAG_ORDER_LEGAL[case]
+    rng = random.Random(97)
+    sectors = [Sector(rng, tag, 16, pset=0, errors=index % 2) for index, tag in enumerate(tags)]
+    print(f"[case] tags {list(tags)}, reads started in the same order", flush=True)
+    run_case(binary, f"tag_order_{case}", sectors, PSETS, gap=0)
+
+
+# Record tags and the tags of the read starts, in start order
+TAG_ORDER_ILLEGAL = {
+    "first_start_last": ((100, 201, 2), (2, 100, 201)),
+    "start_without_record": ((5, 7, 8), (5, 6, 7)),
+}
+
+
+@pytest.mark.parametrize("case", list(TAG_ORDER_ILLEGAL))
+def test_tag_order_start_mismatch(binary, case):
+    """Records that step forward but leave out of start order fire rsdec_tag_order."""
+    tags, start_tags = TAG_ORDER_ILLEGAL[case]
+    rng = random.Random(101)
+    sectors = [Sector(rng, tag, 16, pset=0) for tag in tags]
+    path = write_case(binary, f"tag_order_illegal_{case}", sectors, PSETS, 100, 100, 0, -1, -1)
+    print(f"[case] record tags {list(tags)}, start tags {list(start_tags)}", flush=True)
+    starts = write_starts(binary, f"tag_order_illegal_{case}", start_tags)
+    run_expect_tag_order(binary, path, [starts])
 
 
 def test_clean(binary):

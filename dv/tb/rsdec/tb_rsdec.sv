@@ -19,6 +19,9 @@ module tb_rsdec #(
   logic rearm_taken;
   logic armed;
   logic rd_start;
+  jh_tag_t rd_start_tag;
+  int start_count;
+  jh_tag_t start_tags[MAX_SECTORS];
   int rearm_before[REARMS];
   int rearm_new[REARMS];
   jh_pset_t psets[PSETS];
@@ -60,6 +63,7 @@ module tb_rsdec #(
       .flush_i            (flush),
       .rearm_taken_i      (rearm_taken),
       .rd_start_i         (rd_start),
+      .rd_start_tag_i     (rd_start_tag),
       .psets_i            (psets),
       .release_valid_i    (release_valid),
       .release_ready_o    (release_ready),
@@ -440,14 +444,43 @@ module tb_rsdec #(
     end
   end
 
+  // Read the tags of the read starts in start order, by default the sectors' own tags
+  task automatic load_starts();
+    string path;
+    int fd;
+    int count;
+    int value;
+    for (int k = 0; k < sector_count; k++) begin
+      start_tags[k] = sectors[k].tag;
+    end
+    if ($value$plusargs("starts=%s", path)) begin
+      fd = $fopen(path, "r");
+      if (fd == 0) begin
+        $fatal(1, "cannot open start file %s", path);
+      end
+      for (int k = 0; k < sector_count; k++) begin
+        count = $fscanf(fd, "%d", value);
+        if (count != 1) begin
+          $fatal(1, "start file %s ends early at start %0d", path, k);
+        end
+        start_tags[k] = jh_tag_t'(value);
+      end
+      $fclose(fd);
+      $display("[tb] loaded %0d start tags from %s", sector_count, path);
+    end
+  endtask
+
   // Start the reads of the sectors below a count, one a clock
   task automatic start_reads(int count);
     for (int k = 0; k < count && k < sector_count; k++) begin
       if (!started[k]) begin
         started[k] = 1'b1;
-        rd_start   = 1'b1;
+        rd_start = 1'b1;
+        rd_start_tag = start_tags[start_count];
+        start_count++;
         @(negedge clk);
         rd_start = 1'b0;
+        rd_start_tag = '0;
       end
     end
   endtask
@@ -486,10 +519,11 @@ module tb_rsdec #(
         rearm_write = 1'b0;
       end
     end
-    start_reads(k + 1);
+    // Start a sector after the flush only once the pulse is over, as the recovery unit does
     if (after_flush[k] != 0) begin
-      while (!flush_done) @(negedge clk);
+      while (!flush_done || flush) @(negedge clk);
     end
+    start_reads(k + 1);
     entry_owner[sectors[k].entry] = k;
     release_valid = 1'b1;
     release_sector = sectors[k];
@@ -535,6 +569,8 @@ module tb_rsdec #(
     flush = 1'b0;
     rearm_write = 1'b0;
     rd_start = 1'b0;
+    rd_start_tag = '0;
+    start_count = 0;
     armed = $test$plusargs("rearm_armed");
     if (!$value$plusargs("rearm_before=%d", rearm_before[0])) rearm_before[0] = -1;
     if (!$value$plusargs("rearm_new=%d", rearm_new[0]) || rearm_new[0] < 0) begin
@@ -576,6 +612,7 @@ module tb_rsdec #(
       $fatal(1, "no +case= file given");
     end
     load_case(path);
+    load_starts();
     out_sector = next_output(0);
     status_sector = out_sector;
     done_sector = out_sector;
