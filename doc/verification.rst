@@ -1080,7 +1080,10 @@ Resets
      - none
    * - Soft reset during a read packet held by the host
      - ``test_top.py::test_top`` (``base``), ``test_rsdec.py::test_flush``,
-       ``test_recov.py::test_recov`` (flush range and flush event)
+       ``test_rsdec.py::test_flush_record_start_mismatch`` (an ``SC_FLUSHED``
+       record whose tag is not the oldest open read start fires
+       ``rsdec_flushed_tag``), ``test_recov.py::test_recov`` (flush range and
+       flush event)
      - ``jh_rsdec_stream.rd_flush_mid_packet``,
        ``jh_rsdec_stream.rd_packet_closed``
    * - Soft reset during a write packet and while the NRZ is going out

@@ -457,8 +457,8 @@ def run_case(binary, name, sectors, psets, ready=100, status_ready=100, gap=0,
     return latencies, gaps
 
 
-def run_expect_tag_order(binary, path, plusargs):
-    """Run a case past its design assertions and check that rsdec_tag_order alone fires."""
+def run_expect_tag_order(binary, path, plusargs, expected="rsdec_tag_order"):
+    """Run a case past its design assertions and check that the expected one alone fires."""
     # Let the run go on past the design assertion, so that the testbench's own checks count too
     command = [str(binary), "+verilator+seed+1", "+verilator+rand+reset+2",
                "+verilator+error+limit+100", f"+case={path}"] + plusargs
@@ -470,8 +470,7 @@ def run_expect_tag_order(binary, path, plusargs):
     print(output[-3000:], flush=True)
     fired = ASSERTION_LINE.findall(output)
     print(f"[check] design assertions fired: {fired}", flush=True)
-    assert fired and set(fired) == {"rsdec_tag_order"}, \
-        f"expected rsdec_tag_order alone to fire, got {fired}"
+    assert fired and set(fired) == {expected}, f"expected {expected} alone to fire, got {fired}"
     counts = simrun.RESULT_LINE.findall(output)
     assert counts, "testbench printed no 'N passed, N failed' line"
     passed, failed = (int(value) for value in counts[-1])
@@ -865,3 +864,14 @@ def test_flush(binary):
                Sector(rng, 2, 16, mode=2), Sector(rng, 3, 16, errors=1, after_flush=1)]
     run_case(binary, "flush", sectors, PSETS, ready=30, status_ready=50, gap=0,
              flush_sector=1, flush_beat=200)
+
+
+def test_flush_record_start_mismatch(binary):
+    """An SC_FLUSHED record whose tag is not the oldest open read start fires rsdec_flushed_tag."""
+    rng = random.Random(20)
+    sectors = [Sector(rng, 0, 16), Sector(rng, 1, 16, errors=2, mode=1),
+               Sector(rng, 2, 16, mode=2), Sector(rng, 3, 16, errors=1, after_flush=1)]
+    path = write_case(binary, "flush_start_mismatch", sectors, PSETS, 30, 50, 0, 1, 200)
+    print("[case] flush while sector 1 streams, its read started with tag 5", flush=True)
+    starts = write_starts(binary, "flush_start_mismatch", (0, 5, 2, 3))
+    run_expect_tag_order(binary, path, [starts], expected="rsdec_flushed_tag")
