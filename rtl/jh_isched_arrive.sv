@@ -200,7 +200,7 @@ module jh_isched_arrive
     end
 
     // Take the combine flag of the sector whose gate rose in the clock before
-    if (start_q && newest_found_o) begin
+    if (start_q && newest_found_o && !flush_i) begin
       rows_o[newest_row_o].combine = rd_sector_i.combine;
     end
 

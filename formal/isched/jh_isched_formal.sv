@@ -169,10 +169,13 @@ module jh_isched_formal
   assign row_reused = dut.u_arrive.arrival_pending_q[0] && dut.u_arrive.arrival_recorded_q[0] &&
       dut.head_q + $clog2(ROWS)'(dut.count_q) == dut.u_arrive.arrival_row_q[0];
   assign rd_start = start_i && (outstanding_q < 3'(ROWS)) && !row_reused && !flush_i;
+  // Combine flag of the last gate rise, given from the clock after it as jh_recov does
+  logic last_combine_q;
+  logic started_q;
   always_comb begin
     rd_sector         = '0;
     rd_sector.tag     = issue_tag_q;
-    rd_sector.combine = combine_i;
+    rd_sector.combine = last_combine_q;
     rd_sector.split   = split_i;
   end
 
@@ -313,12 +316,11 @@ module jh_isched_formal
   logic merge_q;
   logic merge_rise_q;
   logic [PASS_W-1:0] merge_time_q;
-  logic last_combine_q;
   logic combined_q;
   logic merge_start;
 
   assign merge_start = merge_i && !merge_q && !combined_q && held_valid && fe_store &&
-      last_combine_q && !rd_start && !arrival_valid && !gate_close && !flush_i;
+      last_combine_q && !started_q && !rd_start && !arrival_valid && !gate_close && !flush_i;
   assign combine_valid = merge_q;
   assign combine_done = merge_q && !merge_rise_q && !flush_i &&
       (merge_finish_i || merge_time_q == PASS_W'(PASS_MAX));
@@ -333,8 +335,10 @@ module jh_isched_formal
       merge_rise_q <= 1'b0;
       merge_time_q <= '0;
       last_combine_q <= 1'b0;
+      started_q <= 1'b0;
       combined_q <= 1'b0;
     end else begin
+      started_q <= rd_start;
       merge_rise_q <= merge_start;
       if (merge_start) begin
         merge_q <= 1'b1;
@@ -597,7 +601,7 @@ module jh_isched_formal
         dut.newest_row == newest) begin
       arrivals_ok = 1'b0;
     end
-    if (dut.rows_q[newest].combine != last_combine_q) arrivals_ok = 1'b0;
+    if (dut.rows_q[newest].combine != (started_q ? 1'b0 : last_combine_q)) arrivals_ok = 1'b0;
     if (dut.u_arrive.arrival_pending_q == 2'b11 && (&dut.u_arrive.arrival_recorded_q) &&
         dut.u_arrive.arrival_row_q[1] == dut.u_arrive.arrival_row_q[0]) begin
       arrivals_ok = 1'b0;
