@@ -221,6 +221,9 @@ module tb_recov_gate;
   int result_at[DESCRIPTORS];
   int started_at[DESCRIPTORS];
   int index_of_tag[256];
+  int combine_check = -1;
+  localparam int COMBINE_BIT = 18;
+  localparam logic [76:0] COMBINE_MASK = 77'(1) << COMBINE_BIT;
 
   // Model state: read sector in its gate
   logic previous_rd_gate;
@@ -601,15 +604,24 @@ module tb_recov_gate;
     if (!(rise && count >= FIFO_DEPTH) && desc_ready !== (count < FIFO_DEPTH))
       mismatch($sformatf("desc_ready_o %b with %0d descriptors held", desc_ready, count));
 
-    // Read start and the paired descriptor
+    // Combine flag of the read whose gate rose in the clock before
+    if (combine_check >= 0) begin
+      if (rd_sector[COMBINE_BIT] !== read_combine[combine_check])
+        mismatch($sformatf("rd_sector_o combine %b after the rise, expected %b",
+                           rd_sector[COMBINE_BIT], read_combine[combine_check]));
+      combine_check = -1;
+    end
+
+    // Read start and the paired descriptor, the combine flag following in the next clock
     rd_start_due = start_rise();
     if (rd_start_due) begin
       index = read_queue[read_head];
-      sector = {8'(tag_of[index]), desc_lba[index], 2'(desc_set[index]), read_combine[index],
+      sector = {8'(tag_of[index]), desc_lba[index], 2'(desc_set[index]), 1'b0,
                 1'b0, desc_split[index], desc_split[index] ? 16'(SPLIT_BIT) : 16'd0};
       if (rd_start !== 1'b1) mismatch("no rd_start_o at the read gate rise");
-      if (rd_sector !== sector)
+      if ((rd_sector & ~COMBINE_MASK) !== sector)
         mismatch($sformatf("rd_sector_o 0x%020x, expected 0x%020x", rd_sector, sector));
+      combine_check = index;
       if (rd_pset !== set_of(desc_set[index]))
         mismatch($sformatf("rd_pset_o is not set %0d", desc_set[index]));
     end else if (rd_start !== 1'b0) begin

@@ -128,6 +128,7 @@ module tb_recov;
   jh_slot_t        merge_source;
   jh_slot_t        merge_target;
   jh_read_sector_t start_sector;
+  bit              start_seen = 1'b0;
   jh_pset_t        start_set;
 
   // Pulse RELEASE_HELD in the clock a merge command rises, when asked
@@ -149,6 +150,9 @@ module tb_recov;
       if (combine_valid && !combine_valid_q) request_cycle = cycle;
       combine_valid_q <= combine_valid;
       fe_slot  <= grant_slot;
+      // Take the combine flag in the clock after the gate rise, where jh_recov gives it
+      if (start_seen) start_sector.combine = rd_sector.combine;
+      start_seen = rd_start;
       if (rd_start) begin
         start_sector = rd_sector;
         start_set    = rd_pset;

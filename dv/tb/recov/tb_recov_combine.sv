@@ -144,6 +144,7 @@ module tb_recov_combine;
   jh_slot_t        merge_source;
   jh_slot_t        merge_target;
   jh_read_sector_t start_sector;
+  bit              start_seen = 1'b0;
   jh_fmt_status_t  statuses[$];
 
   always @(posedge clk) begin
@@ -154,6 +155,9 @@ module tb_recov_combine;
     end else begin
       fe_store <= rd_start && grant_store;
       fe_slot  <= grant_slot;
+      // Take the combine flag in the clock after the gate rise, where jh_recov gives it
+      if (start_seen) start_sector.combine = rd_sector.combine;
+      start_seen = rd_start;
       if (rd_start) start_sector = rd_sector;
       if (fmt_status_valid) statuses.push_back(fmt_status);
       if (release_held) begin
