@@ -1045,7 +1045,9 @@ The rows follow the Errors table of the specification.
      - ``test_recov.py::test_recov`` (gate error conditions, read limit),
        ``test_wenc.py::test_wenc_recov`` (queued, packet, encoding and ready
        writes discarded), ``gate_error_write`` and ``gate_error_tuser``
-       directed checks
+       directed checks, ``test_recov.py::test_recov_limit_after_soft_reset``
+       (records owed from before a soft reset count as reads in flight, strict
+       xfail except with none owed)
      - ``jh_regs.gate_error_disarms``
    * - Datapath soft reset
      - see Resets

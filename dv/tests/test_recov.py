@@ -215,3 +215,49 @@ def test_recov_gate_sequence_on_rtl():
     print("[recov] gate-level sequence on the RTL", flush=True)
     output = simrun.run(gate_sequence_binary())
     assert ", 0 failed over" in output
+
+
+# Reads in flight that a read gate rise may find
+READS_MAX = 16
+
+# Soft reset cases: records whose TLAST was transferred before the pulse, a packet open at it,
+# and the new read after which those records transfer (0 holds them to the end). The read
+# stream's status queue holds two records and the rearm waits for the open packet's TLAST, so
+# the whole block can owe at most two at the rearm.
+LIMIT_CASES = {
+    "none_owed": (0, 0, 0),
+    "one_held": (1, 0, 0),
+    "two_held": (2, 0, 0),
+    "one_held_one_open": (1, 1, 0),
+    "transferred_after_four": (1, 1, 4),
+}
+LIMIT_SHORT = ("jh_recov clears its reads-in-flight count at the soft reset, although records "
+               "owed from before the pulse are still delivered, so it takes too many reads")
+
+
+def first_limit_error(owed, drain_after):
+    """New read, counted from 1 after the rearm, whose gate rise is an error."""
+    index = 1
+    while True:
+        held = owed if drain_after == 0 or index <= drain_after else 0
+        if held + index - 1 >= READS_MAX:
+            return index
+        index += 1
+
+
+@pytest.mark.parametrize("case", [
+    pytest.param(name, marks=[] if name == "none_owed" else
+                 pytest.mark.xfail(strict=True, reason=LIMIT_SHORT))
+    for name in LIMIT_CASES
+])
+def test_recov_limit_after_soft_reset(case):
+    held, open_packet, drain_after = LIMIT_CASES[case]
+    expected = first_limit_error(held + open_packet, drain_after)
+    print(f"[recov] read limit after a soft reset, {case}: gate error expected at new read "
+          f"{expected}", flush=True)
+    binary = simrun.build("recov_limit", "tb_recov_limit",
+                          sources() + [str(simrun.ROOT / "dv/tb/recov/tb_recov_limit.sv")])
+    output = simrun.run(binary, plusargs=[f"+owed={held}", f"+open={open_packet}",
+                                          f"+drain={drain_after}", f"+expect={expected}",
+                                          f"+gates={expected + 8}"])
+    assert f"{held + open_packet} status records owed after the soft reset" in output
