@@ -256,11 +256,7 @@ to the targets, a mean window load of 3.33 away from the heavy sector and 21 of
 reads that each chunk then allowed, so all four carry the heavy sector of
 ``bursty``, and only their other 20 sectors have data of their own. A chunk
 took 16 to 20 minutes on the loaded machine, about 11 of them in the search.
-The chunks with 2, 4, 4, 10, 0, 0 and random triples have not run. The
-scheduler timeline leaves every sector of chunks 0 to 11 at its need in both
-builds, because none of them holds a sector of 7 or more right behind the
-sector of 12, or enough sectors of 10 ahead of it (next section), so these
-chunks do not reach the forced stop that the timeline run found.
+The chunks with 2, 4, 4, 10, 0, 0 and random triples have not run.
 
 .. list-table::
    :header-rows: 1
@@ -354,9 +350,9 @@ same.
      - 0
      - 0
 
-``test_isched.py::test_edge_of_load`` runs the shortest streams that the old
-rule cut short on ``jh_isched``: 0, 3, 7 repeated with a 12 in place of the
-second 3 in both builds, and nine 10, 0, 0 ahead of a 12 in the large build.
+``test_isched.py::test_edge_of_load`` runs on ``jh_isched`` the shortest
+streams that a halved budget for the younger sector would cut short: 0, 3, 7
+repeated with a 12 in place of the second 3 in both builds, and nine 10, 0, 0 ahead of a 12 in the large build.
 The RTL gives the same events as the timeline, and every sector reaches its
 need.
 ``test_isched.py::test_heavy_behind_seven`` runs 10, 0, 0, 7, V, 0, 7, 2, 1,
@@ -364,9 +360,9 @@ need.
 stream that the running-alone rule was made for. Every sector must leave in
 order with ``SC_OK`` at exactly its need, with no forced stop, budget stop or
 overrun, and ``jh_isched`` must give the timeline's events.
-``test_isched.py::test_heavy_clear_of_seven`` checks the same on sectors 196 to
-245 of large-build edge chunk 144, in which a 12 runs beside a 7 three rows
-behind it.
+``test_isched.py::test_heavy_clear_of_seven`` checks the same in both builds on
+sectors 196 to 245 of large-build edge chunk 144, in which a 12 runs beside a
+7 three rows behind it.
 
 Overload run
 ~~~~~~~~~~~~
@@ -534,7 +530,10 @@ Mutants
 
 Each row of ``dv/mutants.tsv`` is a one-line fault in the RTL. Rows are drawn
 at random from a unit's lines by ``scripts/mutants.py draw`` with a fixed
-operator list and seed, and a row is settled in one of two ways:
+operator list and seed. M035 is placed by hand on the first fragment's boundary
+in ``rtl/jh_recov_abort.sv``, with an operator of the list, and is killed by
+the testbench checker ``tb_wenc_cut_check`` (``cut_verdicts_agree_a``). A row
+is settled in one of two ways:
 
 * A test row is applied to a copy of the tree and its test file is run. The
   row is killed when the test fails. A row that does not build, a test that
@@ -544,7 +543,7 @@ operator list and seed, and a row is settled in one of two ways:
 
 You run every row with ``make mutants``, which CI runs whenever a row is
 enabled. It prints one line of counts, for example
-``mutants: 33 rows, 30 killed, 3 proven equivalent, 0 waived, 0 not settled``,
+``mutants: 34 rows, 31 killed, 3 proven equivalent, 0 waived, 0 not settled``,
 and it fails when any row is not settled. ``mutants.py run --id ID`` runs
 named rows and ``mutants.py prove`` runs the proofs alone. ``make lint`` runs
 ``mutants.py check``, which fails when a row no longer finds its line, when
@@ -1117,7 +1116,7 @@ Resets
        but leave out of start order or skip a started read, firing
        ``rsdec_tag_order``)
      - ``jh_regs.soft_reset_while_flushing``, ``jh_regs.rearm_taken``,
-       ``jh_regs.rearm_ignored``
+       ``jh_regs.rearm_ignored``, ``jh_rsdec.rsdec_rearm_reads_open``
 
 Register access rules
 ---------------------
