@@ -208,10 +208,7 @@ The status record is queued at that moment, so every record follows its data,
 records are in tag order and there is exactly one per sector. A taken rearm
 restarts the tags at 0, so the first record of the new sequence can carry a
 lower tag than the record before it, while the records of older sectors still
-in flight keep their order. ``rearm_taken_i`` pulses in the clock in which the
-recovery unit takes the rearm, so the next tag it gives is 0. A ``CTRL.REARM``
-write that is ignored (while armed or flushing) does not pulse it, and the order
-check goes on.
+in flight keep their order.
 ``done_o`` and ``m_st_tdata_o`` are 0 while their valid is low, and
 ``release_ready_o`` is low in reset.
 
@@ -228,8 +225,10 @@ open. A flush empties the FIFO and keeps the head's tag, and the
 (``rsdec_flushed_tag``). The records of sectors whose TLAST transferred before
 the flush were checked when they left. ``rsdec_reads_open_overflow`` fires on a
 seventeenth open read, and ``rsdec_start_in_flush`` on a read start in the flush
-clock. ``rd_start_i``, ``rd_start_tag_i`` and ``rearm_taken_i`` are used only
-by these checks and a cover point.
+clock. ``rearm_taken_i`` pulses in the clock in which the recovery unit takes a
+rearm and feeds only the cover point ``rsdec_rearm_reads_open`` (a rearm with
+reads still open). ``rd_start_i``, ``rd_start_tag_i`` and ``rearm_taken_i`` are
+used by nothing else.
 
 The decoder raises the per-record events of each status record, and
 ``EV_FLUSHED`` for a closed packet, as the interface's event table gives them.
