@@ -30,7 +30,7 @@ The specification is `doc/interface.rst`. The arithmetic of each datapath unit i
 | jh_ldpc | layered offset min-sum at one circulant a clock, known pad bits entered at full confidence at every first touch, compressed check messages for two contexts, exact L_d sums, one posterior copy behind a one-read one-write wrapper, info bits written at each column's last touch, stall detection on the whole unsatisfied set, the ranked and capped erasure map with asperity symbols, convergence only on a zero syndrome of the released decisions |
 | jh_rsdec | syndromes at 128 bits a clock, inversionless Berlekamp-Massey with erasures and errors-only fallback, Chien search and Forney values alongside the read stream, gap-free back-to-back sectors, mask decoder, CRC and LBA check, read stream and status records with `memory_corrected` and `timing_lost`, packet close on a soft reset |
 | jh_regs | APB4 registers, four shadowed parameter sets committed only when no sector uses them, statistics and interrupts raised from the status records and formatter results (`STAT_TIMING_LOST` and `EV_TIMING_LOST` among them), C header `sw/jh_rdc_regs.h` |
-| jh_recov | descriptor FIFO, sequence tags, gate pairing per op with the paired descriptor handed to the datapath at the gate rise, a read gate judged against the codeword that its sync result places, also when the next gate rises before that result, arming and re-arming, flush range report, re-read combining control (join rule, merge command, read count up to four, `held` in the formatter result), formatter status |
+| jh_recov | descriptor FIFO, sequence tags, gate pairing per op with the paired descriptor handed to the datapath at the gate rise (its combine flag a clock later), a read gate judged against the codeword that its sync result places, also when the next gate rises before that result, arming and re-arming, flush range report, re-read combining control (join rule, merge command, read count up to four, `held` in the formatter result), formatter status |
 
 ## Layout
 
@@ -196,12 +196,12 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Second fragment under an asperity | The second fragment now tracks within 3.2 to 13.1 PI steps at 64 to 255 preamble bits and up to 400 ppm (`test_tr.py::test_tr_split_tracks_offsets`). Under asperity flags the loop coasts on a frequency register that ripples about its mean (25 to 85 where 39 is needed, small build, 300 ppm), so a coast of 125 clocks can drift 22 to 26 PI steps, for first fragments and whole reads alike. The model test of a split sector with an asperity in its second fragment reads at 300 ppm, because at 400 ppm the small build's split read ends 33 PI steps off the whole read. A 400-bit asperity of 41 ADC steps 8,400 bits into the second fragment of a sector split at 19,000 fails the sector, but the whole sector with the asperity on the same written bits fails the same way, so that loss is of the burst and not of the split |
 | First fragment cut short | `jh_wenc` judges a split write's first fragment as cut from the framer's position, and `jh_recov_abort` from the gate's clock count. The testbench checker `dv/tb/wenc/tb_wenc_cut_check.sv`, built into `tb_wenc_recov` and bound into `jh_rdc` in `tb_top`, asserts for every split write sector that the two verdicts agree, and mutant M035 (a boundary moved by one) is killed by it. It reads internal names of both units and is a simulation check with no proof |
 | Read limit after a soft reset | `jh_recov` clears its count of reads in flight at a soft reset, but the status records of sectors whose TLAST transferred before the pulse are still delivered after it. Until they transfer, the count is short by their number, so after a quick rearm the block can take that many reads past the 16 in flight before it raises a gate error. Found by reading, with no test |
-| Read tag order | `jh_rsdec` checks every read record against an assertion-only FIFO of 16 read-start tags (`rd_start_i`, `rd_start_tag_i`), so writes between reads and rearms need no rule of their own, and the closed packet's `SC_FLUSHED` record must carry the tag at the head when the soft reset came. No test reaches its overflow assertion (a 17th open read), because the unit testbench holds 16 sectors. `rearm_taken_o` of `jh_recov` now feeds only a cover point of `jh_rsdec` |
+| Read tag order | `jh_rsdec` checks every read record against an assertion-only FIFO of 16 read-start tags (`rd_start_i`, `rd_start_tag_i`), so writes between reads and rearms need no rule of their own, and the closed packet's `SC_FLUSHED` record must carry the tag at the head when the soft reset came. No test reaches its overflow assertion (a 17th open read), because the unit testbench holds 16 sectors. `rearm_taken_o` of `jh_recov` feeds only a cover point of `jh_rsdec` |
 | Layout | `jh_tr` and `jh_isched` are routed on the present RTL and SDC with no DRC and setup and hold met at both corners (above). `jh_recov` was laid out on head 1015526, whose recovery RTL is the present one, with 61,258 cells after placement, above the 40,000 that a layout here allows. Clock tree synthesis inserted 297 hold buffers, and after global routing and timing repair 47 output endpoints still missed setup at the slow corner, worst -46.0 ps at `rd_sector_o[18]`. The path runs from `psets_i` through the set mux and the equalizer compare of `jh_recov_combine` to the combine bit of `rd_sector_o`, an input-to-output path that takes both 30 % port budgets. Registering the compare a clock ahead of the gate rise, or budgeting `psets_i` as the register unit's flops that drive it, would close it, and neither is done. Its detailed routing was in its first iteration (at 80 %, with 14,239 violations) when this was written, and `make pnr` fails on negative slack, so `jh_recov` has no routed figure. `jh_regs` has not been laid out on its present RTL (the `rs_parity` rule of the commit copy) or under the present SDC. `jh_ldpc_slice` has no routed figure under the present SDC (above). `jh_vit_engine` (75,344 cells) has no routed figure after two attempts: the first stopped in clock tree synthesis on hold repair, and the second (head 311e590) passed clock tree synthesis and global routing with +560.9 ps of setup slack and was stopped in its first detailed-routing iteration at 15.1 GB. The large units (`jh_siso`, `jh_ldpc`, `jh_sbuf`, `jh_vit`, `jh_rsdec`, `jh_fe`, `jh_wenc`) are not routed. Each detailed router needs 6 to 11 GB, so two routers and CI fill this machine. The register unit's gate testbench now checks every bit of the four 457-bit parameter sets, and it has not been run since, because there is no `jh_regs` netlist of the present RTL |
 | Module size | `jh_sbuf_slot.sv` is still past the split size at 683 lines with its comments, after the hard path's write-back and line pairing were moved to `jh_sbuf_pair.sv` (190 lines). The front end's write side (sample and hard writes and the framing of the stored read, about 220 lines) is the next boundary, but its ports would carry the layout of every slot. `jh_sbuf_llr.sv` (743), `jh_wenc.sv` (689), `jh_isched.sv` (682), `jh_tr.sv` (663), `jh_rsdec_stream.sv` (651), `jh_ldpc_erase.sv` (629) and `jh_vit.sv` (612) are near or just past it, counted with their comments |
 | Proof harnesses | The formal harnesses of the scheduler and the decoder read internal registers by name, and the decoder's hard-codes the proof core's pipeline depths. The scheduler's release-bound invariants are written for the proof build's budget of 2 iterations and its stand-in timing, so a change to the loop's phase timing or to the harness must update them |
 | LDPC code | The parity inverse has 50 circulant terms against a floor of 18, and the in-row proximity cycles that in-order filling creates are not reduced. A second search was tried and not taken: its best parity part had 48 terms, and its shifts lowered the proximity 4-cycles from 3,272,542 to 3,271,986 but raised the 6-cycles from 116,736 to 122,880 and the cross-row proximity cycles from 1,053 to 1,315. The in-row cycles come from in-order filling and cannot be removed by shifts, only by interleaving the written order inside each group |
-| Mutants | `dv/mutants.tsv` has 33 rows: 30 test rows and 3 proof rows (M016, M025, M027), and none is waived. The whole table ran on head a8ff900 in 875 s on two cores, and in the `.ci/run` of head 682854c in 518 s on six loaded cores, each time with the result `mutants: 33 rows, 30 killed, 3 proven equivalent, 0 waived, 0 not settled`, with the prover controls M032 and M007 rejected. The prover control runs in the large build only, and it is a killed row near the proof row rather than a wrong variant of the proof row's own line. `mutants.py check --follow` takes the nearest line with the old text, which can be the wrong one where a line repeats (`if (!rst_ni) begin`), so a followed row must be checked by eye |
+| Mutants | `dv/mutants.tsv` has 34 rows: 31 test rows and 3 proof rows (M016, M025, M027), and none is waived. The whole table of 33 rows ran on head a8ff900 in 875 s on two cores, and in the `.ci/run` of head 682854c in 518 s on six loaded cores, each time with the result `mutants: 33 rows, 30 killed, 3 proven equivalent, 0 waived, 0 not settled`, with the prover controls M032 and M007 rejected. M035 was killed in a run of its own row and has not been part of a whole-table run. The prover control runs in the large build only, and it is a killed row near the proof row rather than a wrong variant of the proof row's own line. `mutants.py check --follow` takes the nearest line with the old text, which can be the wrong one where a line repeats (`if (!rst_ni) begin`), so a followed row must be checked by eye |
 | Elaboration check | Yosys with slang reports no latch for an `always_comb` block with a missing default (only an `always @*` or `always_latch` block), and ties a variable with no driver to x instead of reporting it, so `make elab` misses both. Verilator's `-Wall` lint reports the first |
 | CI time | The two-core test step took 4,844 s on a loaded machine (Measured results). With lint, elab, formal (about 140 s) and the mutants (875 s on an earlier head) a two-core `.ci/run` of that head comes to about 6,300 s. The tests added since (the long full-rate detector test at 17 reads, the rearm, cut-fragment and held cases) add a few hundred seconds of processor time, so the estimate for the present head is about 6,600 s, inside the 7,200 s limit but past the aim of 5,400 s. The whole run has not been timed on two cores on one head. `test_top.py` and `test_sbuf.py` are the largest files, and `test_top.py::test_adc_model` (the first run of each build's base case, its build included) and `test_recov.py::test_recov_gate_abort` are the longest single tests |
 | Testbench structure | The APB master, the write stream source, the read and status stream sinks and the formatter model are modules of their own under `dv/tb/bfm/`, the ADC model is `dv/tb/top/tb_adc_model.sv`, and the unit families share their set-up through `tb_regs_dut.svh`, `tb_recov_dut.svh` and `tb_sbuf_dut.svh`. `tb_top` reads the sinks' packet and record queues by hierarchical name (`u_read_sink.packet_tag`), because Verilator 5.052 copies a queue passed through a `ref` port. `tb_recov.sv`, `tb_recov_abort.sv` and `tb_pset_traffic.sv` keep their own rising-edge descriptor tasks, and `tb_sbuf.sv` keeps its own `jh_sbuf` instance. The gate-level testbenches repeat the port lists of the unit testbenches, because Icarus does not read the packages they use. Run with `-n 2` and no `--dist loadfile`, the scoreboard tests of one build can read a scoreboard that another worker is still writing |
