@@ -1174,9 +1174,8 @@ Gate-level runs
 its synthesized netlist from ``make synth-unit`` when it has not been routed,
 in Icarus with the ASAP7 cell models, starting from X. It runs outside CI, and
 only the units below have a gate-level testbench. The netlists of
-``jh_regs``, ``jh_tr``, ``jh_isched``, ``jh_recov`` and ``jh_vit_engine``
-were made before their present RTL, so their last results are of earlier
-heads.
+``jh_regs``, ``jh_isched`` and ``jh_recov`` were made before their present
+RTL, so their last results are of earlier heads.
 
 .. list-table::
    :header-rows: 1
@@ -1190,7 +1189,7 @@ heads.
      - passes on the routed netlist, 15 checks
    * - ``jh_isched``
      - ``dv/tb/gate/tb_isched_gate.sv``
-     - passes on the routed netlist, 26 checks over 4,371 clocks
+     - passes on the routed netlist, 31 checks over 4,371 clocks
    * - ``jh_tr``
      - ``dv/tb/gate/tb_tr_gate.sv``
      - passes on the synthesized and routed netlists of the large build, 32
@@ -1202,7 +1201,7 @@ heads.
        result, which the failed check found
    * - ``jh_vit_engine``
      - ``dv/tb/gate/tb_vit_engine_gate.sv``
-     - passes on the synthesized netlist, 14 checks over 132 clocks
+     - passes on the synthesized netlist, 14 checks over 144 clocks
    * - ``jh_ldpc_slice``
      - ``dv/tb/gate/tb_ldpc_slice_gate.sv``
      - passes on the synthesized and routed netlists, 41 checks
