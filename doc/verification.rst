@@ -1399,7 +1399,6 @@ These cases have no test:
   which no test reaches, so that case of the drain has no cover point,
 * ``CTRL.READ_ENABLE`` cleared while a read sector is in flight,
 * a descriptor transfer in the clock of a gate rise of its op,
-* a split write whose first fragment's gate falls before its split bit,
 * a combining read that is not merged, arrives clean and then fails its CRC
   while a later sector's failed read is held in a slot of its number,
 * a W1C of the events of the first status record of a run, or of a flushed
@@ -1408,6 +1407,7 @@ These cases have no test:
   ``jh_regs``, ``jh_isched``, ``jh_tr``, ``jh_recov``, ``jh_vit_engine`` and
   ``jh_ldpc_slice`` netlists run under ``make gate``,
 * the routed netlist of ``jh_vit_engine``, which has not finished layout,
-  and every routed netlist under the present SDC and RTL,
+  and every routed netlist but that of ``jh_tr`` under the present SDC and
+  RTL,
 * timing recovery in the small build at gate level, because
   ``tb_tr_gate.sv`` has the port widths and latencies of the large build.
