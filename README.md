@@ -195,7 +195,7 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Window start inside the pad | No test starts a Viterbi window while the previous stream's matched-filter pad is still being computed (the first few clocks after a stream ends), so that case of the drain has no cover point and is not exercised |
 | Second fragment under an asperity | The second fragment now tracks within 3.2 to 13.1 PI steps at 64 to 255 preamble bits and up to 400 ppm (`test_tr.py::test_tr_split_tracks_offsets`). Under asperity flags the loop coasts on a frequency register that ripples about its mean (25 to 85 where 39 is needed, small build, 300 ppm), so a coast of 125 clocks can drift 22 to 26 PI steps, for first fragments and whole reads alike. The model test of a split sector with an asperity in its second fragment reads at 300 ppm, because at 400 ppm the small build's split read ends 33 PI steps off the whole read. A 400-bit asperity of 41 ADC steps 8,400 bits into the second fragment of a sector split at 19,000 fails the sector, but the whole sector with the asperity on the same written bits fails the same way, so that loss is of the burst and not of the split |
 | First fragment cut short | `jh_wenc` judges a split write's first fragment as cut from the framer's position, and `jh_recov_abort` from the gate's clock count. The testbench checker `dv/tb/wenc/tb_wenc_cut_check.sv`, built into `tb_wenc_recov` and bound into `jh_rdc` in `tb_top`, asserts for every split write sector that the two verdicts agree, and mutant M035 (a boundary moved by one) is killed by it. It reads internal names of both units and is a simulation check with no proof |
-| Read limit after a soft reset | `jh_recov` clears its count of reads in flight at a soft reset, but the status records of sectors whose TLAST transferred before the pulse are still delivered after it. Until they transfer, the count is short by their number, so after a quick rearm the block can take that many reads past the 16 in flight before it raises a gate error. Found by reading, with no test |
+| Read limit after a soft reset | `jh_recov` clears its count of reads in flight at a soft reset, although the status records of sectors whose TLAST transferred before the pulse are still delivered (at most two, the read stream's status queue). After a rearm the block takes 16 new reads on top of those records before a gate error, and because the count stops at zero it stays short after they transfer, so up to 18 new reads can be in flight. A read can then find the scheduler's table full and be lost with only `EV_OVERRUN` (found by reading, not run at the top level). `test_recov.py::test_recov_limit_after_soft_reset` is a strict xfail in the cases with records owed. The mend needs the count of records still owed from `jh_rsdec_stream` at the pulse |
 | Read tag order | `jh_rsdec` checks every read record against an assertion-only FIFO of 16 read-start tags (`rd_start_i`, `rd_start_tag_i`), so writes between reads and rearms need no rule of their own, and the closed packet's `SC_FLUSHED` record must carry the tag at the head when the soft reset came. No test reaches its overflow assertion (a 17th open read), because the unit testbench holds 16 sectors. `rearm_taken_o` of `jh_recov` feeds only a cover point of `jh_rsdec` |
 | Layout | `jh_tr` and `jh_isched` are routed on the present RTL and SDC with no DRC and setup and hold met at both corners (above). `jh_recov` was laid out on head 1015526, whose recovery RTL is the present one, with 61,258 cells after placement, above the 40,000 that a layout here allows. Clock tree synthesis inserted 297 hold buffers, and after global routing and timing repair 47 output endpoints still missed setup at the slow corner, worst -46.0 ps at `rd_sector_o[18]`. The path runs from `psets_i` through the set mux and the equalizer compare of `jh_recov_combine` to the combine bit of `rd_sector_o`, an input-to-output path that takes both 30 % port budgets. Registering the compare a clock ahead of the gate rise, or budgeting `psets_i` as the register unit's flops that drive it, would close it, and neither is done. Its detailed routing was in its first iteration (at 80 %, with 14,239 violations) when this was written, and `make pnr` fails on negative slack, so `jh_recov` has no routed figure. `jh_regs` has not been laid out on its present RTL (the `rs_parity` rule of the commit copy) or under the present SDC. `jh_ldpc_slice` has no routed figure under the present SDC (above). `jh_vit_engine` (75,344 cells) has no routed figure after two attempts: the first stopped in clock tree synthesis on hold repair, and the second (head 311e590) passed clock tree synthesis and global routing with +560.9 ps of setup slack and was stopped in its first detailed-routing iteration at 15.1 GB. The large units (`jh_siso`, `jh_ldpc`, `jh_sbuf`, `jh_vit`, `jh_rsdec`, `jh_fe`, `jh_wenc`) are not routed. Each detailed router needs 6 to 11 GB, so two routers and CI fill this machine. The register unit's gate testbench now checks every bit of the four 457-bit parameter sets, and it has not been run since, because there is no `jh_regs` netlist of the present RTL |
 | Module size | `jh_sbuf_slot.sv` is still past the split size at 683 lines with its comments, after the hard path's write-back and line pairing were moved to `jh_sbuf_pair.sv` (190 lines). The front end's write side (sample and hard writes and the framing of the stored read, about 220 lines) is the next boundary, but its ports would carry the layout of every slot. `jh_sbuf_llr.sv` (743), `jh_wenc.sv` (689), `jh_isched.sv` (682), `jh_tr.sv` (663), `jh_rsdec_stream.sv` (651), `jh_ldpc_erase.sv` (629) and `jh_vit.sv` (612) are near or just past it, counted with their comments |
