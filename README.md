@@ -161,12 +161,12 @@ Layout with `make pnr UNIT=<unit>` on the stock flow with the one config and SDC
 
 | Unit | Die | Core utilization | Cells | Macros | Setup slack, slow and fast corner | Hold slack, slow and fast corner | Router DRC, open nets | Power, slow and fast corner |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| jh_regs | 7,573.5 um2 | 43.8 % (3,156.7 um2 of cells) | 21,593 | 0 | +237.4 ps, +732.5 ps | +69.7 ps, +30.8 ps | 0, 0 of 25,267 | 2.490 mW, 3.940 mW |
+| jh_regs | 8,328.8 um2 | 46.2 % (3,674.2 um2 of cells) | 26,054 | 0 | +10.3 ps, +200.9 ps | +71.7 ps, +19.2 ps | 0, 0 of 29,927 | 2.810 mW, 4.460 mW |
 | jh_tr | 11,062.2 um2 | 41.8 % (4,429.8 um2 of cells) | 32,296 | 0 | +104.2 ps, +689.0 ps | +39.6 ps, +1.5 ps | 0, 0 of 35,552 | 3.430 mW, 5.530 mW |
 | jh_isched | 6,322.6 um2 | 39.1 % (2,340.8 um2 of cells) | 19,891 | 0 | +105.8 ps, +1,031.6 ps | +38.9 ps, +17.0 ps | 0, 0 of 21,795 | 3.670 mW, 5.890 mW |
 | jh_ldpc_slice | 11,085.8 um2 | 41.2 % (4,384.2 um2 of cells) | 31,749 | 0 | +578.4 ps, +738.7 ps | +68.9 ps, +47.7 ps | 0, 0 of 32,140 | 6.730 mW, 10.800 mW |
 
-The `jh_tr` run (`make pnr UNIT=jh_tr SYNTH_CORES=3`, head 92fbacd, whose timing-recovery RTL is the present one) shared the machine with a second layout and the tests. Clock tree synthesis inserted 1,926 hold buffers, and detailed routing took four iterations (7,432, 583, 247 and 0 violations) in 1 h 16 min with a peak of 10.3 GB. `make gate UNIT=jh_tr` passes on its routed netlist, 32 checks over 734 clocks (large build), started from X. The `jh_regs` run was made on head f813d58, with two routers sharing two cores. Its detailed routing took seven iterations (6,482, 623, 345, 8, 1, 1 and 0 violations) in 2 h 3 min with a peak of 8.1 GB, and `make gate` passes on its routed netlist with 15 checks, started from X. The `jh_isched` run (`make pnr UNIT=jh_isched SYNTH_CORES=2`, head 1015526, whose scheduler RTL is the present one, the running-alone decision included) shared the machine with two other layouts and CI. Clock tree synthesis inserted 776 hold buffers, timing repair after global routing brought the loop's `siso_cmd_o` flops from -51.6 ps to +31.0 ps, and detailed routing took seven iterations (5,827, 682, 456, 14, 1, 1 and 0 violations) in 1 h 32 min with a peak of 6.4 GB. `make gate UNIT=jh_isched` passes on its routed netlist, 31 checks over 4,371 clocks, started from X, the two SECDED report inputs and each sector's `memory_corrected` flag included. The `jh_ldpc_slice` run (`make pnr UNIT=jh_ldpc_slice SYNTH_CORES=3`) was made on head ba256a9, on three cores. Clock tree synthesis inserted 399 hold buffers, detailed routing took 27 min with a peak of 10.5 GB, and `make gate UNIT=jh_ldpc_slice` passes on its routed netlist (41 checks, started from X). No other unit has been routed. The synthesized `jh_recov` netlist of head 0bb4cc5 ran under `make gate UNIT=jh_recov` over 24,800 clocks from X with 17 of 18 checks passing. The one that failed was the reset value of `fmt_status_o`, which the queue of formatter results left unknown until the first result, and `jh_recov` now gives zero outside a result.
+The `jh_tr` run (`make pnr UNIT=jh_tr SYNTH_CORES=3`, head 92fbacd, whose timing-recovery RTL is the present one) shared the machine with a second layout and the tests. Clock tree synthesis inserted 1,926 hold buffers, and detailed routing took four iterations (7,432, 583, 247 and 0 violations) in 1 h 16 min with a peak of 10.3 GB. `make gate UNIT=jh_tr` passes on its routed netlist, 32 checks over 734 clocks (large build), started from X. The `jh_regs` run (`make pnr UNIT=jh_regs SYNTH_CORES=2`, head cbec7b5, whose register RTL is the present one) shared the machine with two other layouts, the tests and CI. Clock tree synthesis inserted 920 hold buffers, and detailed routing took five iterations (4,745, 561, 408, 8 and 0 violations) in 1 h 36 min with a peak of 9.1 GB. Its worst setup path at the slow corner is a parameter-set output, the active-set flop behind 198 ps of clock tree with an inverter and the output buffer, against the 85 % left outside `psets_o`. `make gate UNIT=jh_regs` passes on its routed netlist with 15 checks, started from X, every bit of the four 457-bit parameter sets included. The `jh_isched` run (`make pnr UNIT=jh_isched SYNTH_CORES=2`, head 1015526, whose scheduler RTL is the present one, the running-alone decision included) shared the machine with two other layouts and CI. Clock tree synthesis inserted 776 hold buffers, timing repair after global routing brought the loop's `siso_cmd_o` flops from -51.6 ps to +31.0 ps, and detailed routing took seven iterations (5,827, 682, 456, 14, 1, 1 and 0 violations) in 1 h 32 min with a peak of 6.4 GB. `make gate UNIT=jh_isched` passes on its routed netlist, 31 checks over 4,371 clocks, started from X, the two SECDED report inputs and each sector's `memory_corrected` flag included. The `jh_ldpc_slice` run (`make pnr UNIT=jh_ldpc_slice SYNTH_CORES=3`) was made on head ba256a9, on three cores. Clock tree synthesis inserted 399 hold buffers, detailed routing took 27 min with a peak of 10.5 GB, and `make gate UNIT=jh_ldpc_slice` passes on its routed netlist (41 checks, started from X). No other unit has been routed. The synthesized `jh_recov` netlist of head 545f20c, whose recovery RTL is the present one, passes `make gate UNIT=jh_recov` with 18 checks over 33,438 clocks from X, equal to the testbench's model in every clock.
 
 The formal proofs and their depths: the LDPC encoder core gives a zero syndrome for every encoded word (abc pdr, unbounded), the decoder core claims convergence only on a zero syndrome (unbounded, k-induction of depth 48 with two invariants of the core proven in the same run, the decision bits cut free so that the proof holds for any datapath values), and the scheduler's ownership (the held slot and the decision targets included), release order, status, iteration properties and release bound of 66 clocks hold without a bound (k-induction of depth 2 with twelve invariants proven in the same run, none assumed, about 35 s on one core in `make formal`). The random simulation of the same harness gives a longest wait of 37 to 38 clocks over seeds 1 to 8. Each property also runs as concurrent SVA in Verilator.
 
