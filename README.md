@@ -111,7 +111,7 @@ Front-end and timing figures for asperity runs and split reads are in `doc/front
 
 At the top level, `test_top.py` writes each scenario with the closed-loop read model (`dv/model/jh_read.py`), runs it through `tb_top` and compares every read against the model. The testbench checks the data beats, every status-record field, the formatter results, the decisions and the latency. `jh_trace.py` then compares the probe trace: PI codes, equalized samples, sync results, decisions, pass boundaries, soft values and releases. A register scoreboard (`tb_top_score.svh`, `dv/model/jh_scoreboard.py`) predicts every statistics counter and interrupt bit from the records and results seen, drives clears and W1C writes beside the events they race, checks each parameter-set commit against the sectors that hold its set, places SECDED errors in the buffer RAMs, and preloads every statistics counter two below all-ones from the testbench (`+saturate`) to check that it holds there. `make test` runs the base scenario in both builds: a noise-free sector that needs one outer iteration, a clean sector, in the small build a sector with 20 flipped written bits that needs three (the small build reads both written sectors clean, and the SECDED runs need a read that iterates), a sync-missed empty gate, soft and hardware resets in mid-traffic and accesses in the first cycle after each reset, then its SECDED and saturation runs, which end after the read phase (`+stop_after_reads`). It also runs the `fullrate`, `combine` and `split` scenarios of the large build and the `reset_outputs` and `gate_error_tuser` directed checks of both builds (`TOP_SCENARIOS` sets the list).
 
-The scenarios of `make test-top-long` and their last results. Each run covered `test_top`, the trace and the statistics, interrupt, race and commit checks of its scenario. The RTL changed under several rows after their run (module splits with behaviour unchanged, the split placement, the scheduler's gate completion, the merge pace, and since then the known pad bits, the timing-loop restart, the placed gate rule, the SECDED report of slot and context words, and the buffer's RAM layout, the hard path's write pairing module and the decoder's gather rewrite). With the RTL and testbench of head a8ff900, `fullrate`, `combine` and `split` passed in both builds (the large build in the two-core `.ci/run`, the small build by `JH_TOP_SCENARIOS`), and so did `late_gate` and `lock_loss` in the small build. The other rows ran on earlier heads, and the whole list has not been run on one head. `test_zone_fields_matter` (six minutes a build, model only) runs with the `zones` scenario alone and is not collected under `make test`.
+The scenarios of `make test-top-long` and their last results. Each run covered `test_top`, the trace and the statistics, interrupt, race and commit checks of its scenario. The RTL changed under several rows after their run (module splits with behaviour unchanged, the split placement, the scheduler's gate completion, the merge pace, and since then the known pad bits, the timing-loop restart, the placed gate rule, the SECDED report of slot and context words, and the buffer's RAM layout, the hard path's write pairing module and the decoder's gather rewrite). With the RTL and testbench of head a8ff900, `fullrate`, `combine` and `split` passed in both builds (the large build in the two-core `.ci/run`, the small build by `JH_TOP_SCENARIOS`), and so did `late_gate` and `lock_loss` in the small build. The other rows ran on earlier heads, and the whole list has not been run on one head. `test_zone_fields_matter` (six minutes a build, model only) runs with the `zones` scenario alone and is not collected under `make test`. On head c1b279c, which registers the combine flag and bounds the younger sector from its own window, `combine` (small build), `combine_retry`, `combine_cycle`, `split_combine`, `held_other_sector`, `lost_lock_held` and `slot_fill` (both builds) and `fullrate` (small build) passed, 97 tests. On head e32ce73, with the cut checker bound into `tb_top`, `split` and `write_abort` passed in both builds, 37 tests.
 
 | Scenario | What it holds | Result |
 | --- | --- | --- |
@@ -119,7 +119,7 @@ The scenarios of `make test-top-long` and their last results. Each run covered `
 | recovery, overload | stalls, budget stops with erasures, wrong LBA, corrupted written bits | pass in both builds |
 | overrun | the host holds the read stream while 13 sectors arrive at full rate, so two leave as `SC_OVERRUN` with zero data, in order, with `STAT_OVERRUNS` and `EV_OVERRUN` | pass in both builds |
 | fullrate, bursty | reads `GATE_CLOCKS` apart, bursts averaging 3.5 iterations with one sector of 12 | pass in both builds, no overrun, every sector once and in order |
-| slot_fill | the oldest sector at its limit as the last slot fills (five sectors that never converge at full rate, a sixth whose gate takes the last slot 24 clocks before the oldest's twelfth pass ends) | pass in both builds, head f6e1d51 with this timing |
+| slot_fill | the oldest sector at its limit as the last slot fills (five sectors that never converge at full rate, a sixth whose gate takes the last slot 24 clocks before the oldest's twelfth pass ends) | pass in both builds, heads f6e1d51 and c1b279c with this timing |
 | write_abort, mark_edges, read_abort | a write gate that falls before the sector's last bit, errors next to both sync marks, read gates that fall in the preamble and inside the codeword | pass in both builds |
 | short_gate | a read gate that falls before its search window opens, then a clean sector | pass in both builds |
 | split | split reads at bits 300 to 35,000, a primary missed in either fragment and placed by its secondary, a fragment with no mark at either end, both fragments missed, errors beside the marks | pass in both builds |
