@@ -1175,9 +1175,9 @@ Gate-level runs
 ``make gate UNIT=<unit>`` runs a unit's routed netlist from ``make pnr``, or
 its synthesized netlist from ``make synth-unit`` when it has not been routed,
 in Icarus with the ASAP7 cell models, starting from X. It runs outside CI, and
-only the units below have a gate-level testbench. The netlists of
-``jh_regs``, ``jh_isched`` and ``jh_recov`` were made before their present
-RTL, so their last results are of earlier heads.
+only the units below have a gate-level testbench. Every netlist below but
+that of ``jh_ldpc_slice``, whose RTL has not changed since, is of the present
+RTL.
 
 .. list-table::
    :header-rows: 1
@@ -1198,9 +1198,8 @@ RTL, so their last results are of earlier heads.
        checks over 734 clocks
    * - ``jh_recov``
      - ``dv/tb/gate/tb_recov_gate.sv``
-     - 17 of 18 checks over 24,800 clocks of the large build passed on a
-       netlist synthesized before ``fmt_status_o`` was made zero outside a
-       result, which the failed check found
+     - passes on the synthesized netlist of the large build, 18 checks over
+       33,438 clocks
    * - ``jh_vit_engine``
      - ``dv/tb/gate/tb_vit_engine_gate.sv``
      - passes on the synthesized netlist, 14 checks over 144 clocks
@@ -1408,8 +1407,7 @@ These cases have no test:
 * the gate-level run of the whole synthesized design, because only the
   ``jh_regs``, ``jh_isched``, ``jh_tr``, ``jh_recov``, ``jh_vit_engine`` and
   ``jh_ldpc_slice`` netlists run under ``make gate``,
-* the routed netlist of ``jh_vit_engine``, which has not finished layout,
-  and every routed netlist but that of ``jh_tr`` under the present SDC and
-  RTL,
+* the routed netlists of ``jh_vit_engine`` and ``jh_recov``, which have not
+  finished layout, and the routed ``jh_ldpc_slice`` under the present SDC,
 * timing recovery in the small build at gate level, because
   ``tb_tr_gate.sv`` has the port widths and latencies of the large build.
