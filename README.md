@@ -178,7 +178,7 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | --- | --- |
 | Split merge | A split retry is merged only after its second fragment's sync result, so its merge can end up to 2,065 clocks after its last sample in the large build and 3,628 in the small one, and a combined split sector reaches the loop later than a whole one. The buffer takes both slots' layout at the request and relies on `jh_recov` raising it after the second sync. The 7-clock hold before each merge piece matched the rule on 72 split merges of `test_sbuf.py::test_sbuf_merge_split_reads` but is not proven for every stream phase |
 | Split behind a full-rate sector | The `split_tiny` scenario of `test_top.py` (a split read with 4 bits in its first fragment, its second gate rising 32 clocks after its first, behind a whole sector at full rate) fails and is strict xfail: the split sector ends `SC_FAILED` with the lock flag set, and the early decisions differ from the model. This gate rise leaves the gate low for 9 clocks between the fragments, below the 32 clocks that the interface requires, so the scenario is outside the formatter's rule and the model's expectation there is not established. With the gate low 32 clocks the same reads pass in both builds, and `test_vit.py::test_short_fragment_after_full_rate` checks the detector side |
-| Gate judgement at the next read | `jh_recov_abort` judges a sync result that comes in the clock of the next read start in that clock, and aborts a fallen read with no sync result by then (`test_recov.py`, gaps of 1, 4 and 9 clocks), and `jh_tr` drops the blocks that reach it within `FE_LATENCY` clocks of a read start (`test_tr.py::test_tr_previous_blocks_dropped`). The read model follows both rules, and the `gate_gap`, `gate_gap_wide` and `gate_gap_mark` scenarios pass in both builds. `rd_aborted_o` has a combinational path (an add and a compare) from the sync result into the scheduler's row update in the rise clock, which has been through synthesis only in the `jh_recov` layout of head 1015526 (the Layout row). A read whose gate falls before its search window opens, with the next gate 1 to 3 clocks later, is now `SC_ABORTED` rather than `SC_SYNC_MISSED`, and no top-level scenario has that case |
+| Gate judgement at the next read | `jh_recov_abort` judges a sync result that comes in the clock of the next read start in that clock, and aborts a fallen read with no sync result by then (`test_recov.py`, gaps of 1, 4 and 9 clocks), and `jh_tr` drops the blocks that reach it within `FE_LATENCY` clocks of a read start (`test_tr.py::test_tr_previous_blocks_dropped`). The read model follows both rules, and the `gate_gap`, `gate_gap_wide` and `gate_gap_mark` scenarios pass in both builds. `rd_aborted_o` has a combinational path (an add and a compare) from the sync result into the scheduler's row update in the rise clock, which has been through synthesis and global routing in the `jh_recov` layout of head 545f20c (the Layout row). A read whose gate falls before its search window opens, with the next gate 1 to 3 clocks later, is now `SC_ABORTED` rather than `SC_SYNC_MISSED`, and no top-level scenario has that case |
 | Event clocks | The register scoreboard clears every status record's events with a W1C in the clock after its transfer and checks them there, except the first record and the `SC_FLUSHED` record. The specification states no earliest clock for the per-record events, and no clock for `EV_WRITE_DONE`, `EV_UNDERRUN` and `EV_WRITE_ERROR` against `fmt_status_valid_o`, `EV_GATE_ERROR` against the gate rise or the `EV_SECDED_*` events |
 | Decoder memory | 749 kbit against about 710 kbit in the plan, after the decoder's own L_s store (212 kbit) was replaced by a second L_s read of the buffer at each column's last touch. A first-touch read that would meet such a read waits and counts as a stall, but the generated schedule never brings the two together, so no test reaches that wait |
 | RAM macros | The block meets at most 400 macros at 60 % fill in both builds (Measured results), after arrays of up to eight words were built from flops (the L_d parity banks, 27,648 bits) and the large build's L_d info columns were spread over four banks of 33 words. Neither change has been through synthesis, so the area and timing of the flop arrays and the wider bank select are not measured. The decoder's own macros are still 44.4 % full |
