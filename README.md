@@ -204,5 +204,5 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Mutants | `dv/mutants.tsv` has 34 rows: 31 test rows and 3 proof rows (M016, M025, M027), and none is waived. The whole table ran in the `.ci/run` of head 217d5cc in 559 s on four loaded cores, with the result `mutants: 34 rows, 31 killed, 3 proven equivalent, 0 waived, 0 not settled`, and the prover controls M032 and M007 rejected. The 33 rows before M035 took 875 s on two cores on head a8ff900. The prover control runs in the large build only, and it is a killed row near the proof row rather than a wrong variant of the proof row's own line. `mutants.py check --follow` takes the nearest line with the old text, which can be the wrong one where a line repeats (`if (!rst_ni) begin`), so a followed row must be checked by eye |
 | Elaboration check | Yosys with slang reports no latch for an `always_comb` block with a missing default (only an `always @*` or `always_latch` block), and ties a variable with no driver to x instead of reporting it, so `make elab` misses both. Verilator's `-Wall` lint reports the first |
 | CI time | The whole run has not been timed on two cores on one head. The last two-core test step (head 92fbacd) took 4,844 s for 9,276 s of processor time. The test step of head 217d5cc needs 8,351 s of processor time, so with lint, elab (about 320 s), formal (about 140 s) and the mutants (about 900 s) a two-core `.ci/run` comes to about 5,800 s, inside the 7,200 s limit but past the aim of 5,400 s. `test_top.py` and `test_sbuf.py` are the largest files, and `test_top.py::test_top[large-combine]` and `test_vit.py::test_full_rate_long_run` are the longest single tests |
-| Testbench structure | The APB master, the write stream source, the read and status stream sinks and the formatter model are modules of their own under `dv/tb/bfm/`, the ADC model is `dv/tb/top/tb_adc_model.sv`, and the unit families share their set-up through `tb_regs_dut.svh`, `tb_recov_dut.svh` and `tb_sbuf_dut.svh`. `tb_top` reads the sinks' packet and record queues by hierarchical name (`u_read_sink.packet_tag`), because Verilator 5.052 copies a queue passed through a `ref` port. `tb_recov.sv`, `tb_recov_abort.sv` and `tb_pset_traffic.sv` keep their own rising-edge descriptor tasks, and `tb_sbuf.sv` keeps its own `jh_sbuf` instance. The gate-level testbenches repeat the port lists of the unit testbenches, because Icarus does not read the packages they use. Run with `-n 2` and no `--dist loadfile`, the scoreboard tests of one build can read a scoreboard that another worker is still writing |
+| Testbench structure | The APB master, the write stream source, the read and status stream sinks and the formatter model are modules of their own under `dv/tb/bfm/`, the ADC model is `dv/tb/top/tb_adc_model.sv`, and the unit families share their set-up through `tb_regs_dut.svh`, `tb_recov_dut.svh` and `tb_sbuf_dut.svh`. `tb_top` reads the sinks' packet and record queues by hierarchical name (`u_read_sink.packet_tag`), because Verilator 5.052 copies a queue passed through a `ref` port. `tb_recov.sv`, `tb_recov_abort.sv`, `tb_recov_limit.sv` and `tb_pset_traffic.sv` keep their own rising-edge descriptor tasks, and `tb_sbuf.sv` keeps its own `jh_sbuf` instance. The gate-level testbenches repeat the port lists of the unit testbenches, because Icarus does not read the packages they use. Run with `-n 2` and no `--dist loadfile`, the scoreboard tests of one build can read a scoreboard that another worker is still writing |
 | Trace replay | The replay diagnostic of `jh_trace.py` reports front-end sample differences of a few codes "on the DUT's ADC samples" where the main comparison of PI codes and samples matches |
