@@ -101,7 +101,9 @@ exceptions:
   first beat is presented until its TLAST transfer, so a packet whose TLAST
   transfers in the pulse clock is not in progress.
 * Status records of sectors whose TLAST was transferred before the pulse are
-  still delivered.
+  still delivered. These sectors, and the sector of a closed packet, stay in
+  flight for the read limit (see Descriptor FIFO and gate pairing) until their
+  records transfer, also after a rearm.
 * The write stream keeps its position in the packet in progress and the count
   of packets still owed to write descriptors accepted before the pulse. It
   accepts and discards those beats and packets and pairs no new descriptor

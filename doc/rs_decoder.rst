@@ -243,6 +243,13 @@ sector in the decoder is dropped, without status. Status records of completed
 sectors that are already queued are kept. ``release_ready_o`` stays low while
 the packet closes and is high again in the clock after its last beat.
 
+``status_owed_o`` gives, in every clock, the number of status records that
+will still be delivered after a flush in that clock. It counts the queued
+records and a record queued in that clock, leaves out a record that transfers
+in that clock, and adds one for a packet that is open or closing. The value
+is at most 3, two queued records and the closed packet's record. The recovery
+unit loads its count of reads in flight from it at the flush.
+
 Timing
 ------
 

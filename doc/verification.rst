@@ -1045,9 +1045,10 @@ The rows follow the Errors table of the specification.
        ``test_wenc.py::test_wenc_recov`` (queued, packet, encoding and ready
        writes discarded), ``gate_error_write`` and ``gate_error_tuser``
        directed checks, ``test_recov.py::test_recov_limit_after_soft_reset``
-       (records owed from before a soft reset count as reads in flight, strict
-       xfail except with none owed)
-     - ``jh_regs.gate_error_disarms``
+       (records owed from before a soft reset count as reads in flight, with
+       records held, a packet open, and a TLAST or a record transfer in the
+       pulse clock)
+     - ``jh_regs.gate_error_disarms``, ``jh_recov.flush_records_owed``
    * - Datapath soft reset
      - see Resets
      - ``jh_rsdec_stream.rd_packet_closed``
@@ -1080,10 +1081,15 @@ Resets
      - ``test_top.py::test_top`` (``base``), ``test_rsdec.py::test_flush``,
        ``test_rsdec.py::test_flush_record_start_mismatch`` (an ``SC_FLUSHED``
        record whose tag is not the oldest open read start fires
-       ``rsdec_flushed_tag``), ``test_recov.py::test_recov`` (flush range and
-       flush event)
+       ``rsdec_flushed_tag``), ``test_rsdec.py::test_flush_records_owed`` and
+       ``test_flush_with_last_beat`` (records owed at the flush), and in every
+       ``test_rsdec.py`` case the testbench compares ``status_owed_o`` with
+       its own count in every clock, ``test_recov.py::test_recov`` (flush
+       range and flush event)
      - ``jh_rsdec_stream.rd_flush_mid_packet``,
-       ``jh_rsdec_stream.rd_packet_closed``
+       ``jh_rsdec_stream.rd_packet_closed``,
+       ``jh_rsdec_stream.rd_flush_three_owed``,
+       ``jh_rsdec_stream.rd_flush_record_queued``
    * - Soft reset during a write packet and while the NRZ is going out
      - ``test_wenc.py::test_flush_mid_packet``, ``test_flush_during_write``,
        ``test_wenc_recov`` (a soft reset in every state of the write

@@ -102,6 +102,9 @@ package jh_pkg;
   localparam int unsigned APB_DATA_W = 32;
   localparam int unsigned STATUS_W = 128;
 
+  // Status records a soft reset can leave owed, two queued and the closed packet's
+  localparam int unsigned STATUS_OWED_W = 2;
+
   typedef logic [TAG_W-1:0] jh_tag_t;
   typedef logic [INDEX_W-1:0] jh_index_t;
   typedef logic [ITER_W-1:0] jh_iter_t;

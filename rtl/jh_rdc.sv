@@ -144,6 +144,7 @@ module jh_rdc
   jh_slot_t                                          held_slot;
   logic                                              release_held;
   logic                                              rearm_taken;
+  logic             [STATUS_OWED_W-1:0]               status_owed;
 
   // SISO to buffer
   logic                                              siso_read;
@@ -287,6 +288,7 @@ module jh_rdc
       .done_valid_i       (done_valid),
       .done_i             (done),
       .status_done_i      (m_st_tvalid_o & m_st_tready_i),
+      .status_owed_i      (status_owed),
       .held_valid_i       (held_valid),
       .held_slot_i        (held_slot),
       .combine_valid_o    (combine_valid),
@@ -626,6 +628,7 @@ module jh_rdc
       .m_st_tdata_o       (m_st_tdata_o),
       .done_valid_o       (done_valid),
       .done_o             (done),
+      .status_owed_o      (status_owed),
       .events_o           (events_rsdec)
   );
 

@@ -53,17 +53,18 @@ module jh_recov
     input jh_tag_t rd_tuser_i,
 
     // Sector completion and combining
-    input  logic           done_valid_i,
-    input  jh_fmt_status_t done_i,
-    input  logic           status_done_i,
-    input  logic           held_valid_i,
-    input  jh_slot_t       held_slot_i,
-    output logic           combine_valid_o,
-    output jh_slot_t       combine_source_o,
-    output jh_slot_t       combine_target_o,
-    input  logic           combine_done_i,
-    output logic           release_held_o,
-    output logic           rearm_taken_o,
+    input  logic                     done_valid_i,
+    input  jh_fmt_status_t           done_i,
+    input  logic                     status_done_i,
+    input  logic [STATUS_OWED_W-1:0] status_owed_i,
+    input  logic                     held_valid_i,
+    input  jh_slot_t                 held_slot_i,
+    output logic                     combine_valid_o,
+    output jh_slot_t                 combine_source_o,
+    output jh_slot_t                 combine_target_o,
+    input  logic                     combine_done_i,
+    output logic                     release_held_o,
+    output logic                     rearm_taken_o,
 
     // Registers
     output logic                 flush_range_valid_o,
@@ -284,11 +285,13 @@ module jh_recov
   end
 
   // Count reads from gate rise to status record
+  // Load the count at a flush with the records that the read stream still owes, because each of
+  // them lowers the count when it transfers.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reads_in_flight_q <= '0;
     end else if (flush_i) begin
-      reads_in_flight_q <= '0;
+      reads_in_flight_q <= READS_W'(status_owed_i);
     end else begin
       reads_in_flight_q <= reads_in_flight_q + READS_W'(rd.take) -
           READS_W'(status_done_i && (reads_in_flight_q != '0));
@@ -599,5 +602,12 @@ module jh_recov
   `JH_ASSERT(status_no_overflow, clk_i, rst_ni, status_count_q <= STATUS_FULL)
   `JH_ASSERT(one_gate_take, clk_i, rst_ni, !(rd.take && wr.take))
   `JH_ASSERT(no_accept_disarmed, clk_i, rst_ni, !(push && !armed_q))
+
+  // Records owed and transferred belong to reads in flight
+  `JH_ASSERT(owed_reads_in_flight, clk_i, rst_ni,
+             !flush_i || READS_W'(status_owed_i) + READS_W'(status_done_i) <= reads_in_flight_q)
+  `JH_ASSERT_NEVER(status_without_read, clk_i, rst_ni,
+                   status_done_i && !flush_i && reads_in_flight_q == '0)
+  `JH_COVER(flush_records_owed, clk_i, rst_ni, flush_i && status_owed_i != '0)
 
 endmodule

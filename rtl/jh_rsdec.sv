@@ -45,8 +45,9 @@ module jh_rsdec
     output logic [STATUS_W-1:0] m_st_tdata_o,
 
     // Completion to sequencing
-    output logic           done_valid_o,
-    output jh_fmt_status_t done_o,
+    output logic                     done_valid_o,
+    output jh_fmt_status_t           done_o,
+    output logic [STATUS_OWED_W-1:0] status_owed_o,
 
     output logic [EVENTS-1:0] events_o
 );
@@ -351,6 +352,7 @@ module jh_rsdec
       .done_valid_o   (done_valid_o),
       .done_o         (done_o),
       .closing_o      (closing),
+      .status_owed_o  (status_owed_o),
       .events_o       (events_o)
   );
 

@@ -45,6 +45,7 @@ module jh_rsdec_stream
     output logic                        done_valid_o,
     output jh_fmt_status_t              done_o,
     output logic                        closing_o,
+    output logic    [STATUS_OWED_W-1:0] status_owed_o,
     output logic           [EVENTS-1:0] events_o
 );
 
@@ -366,6 +367,20 @@ module jh_rsdec_stream
       beats_accepted_q + (BEAT_W + 1)'(out_handshake);
   assign tvalid_d = (out_load || out_load_zero) ? 1'b1 : (out_handshake ? 1'b0 : tvalid_q);
 
+  // Records that a flush in this clock leaves to deliver. A record that transfers in this clock
+  // is no longer owed, and one queued in it is, as is the record of the packet that the flush
+  // closes or is already closing.
+  logic status_handshake;
+  logic open_at_flush;
+  logic [1:0] status_queued;
+  logic [STATUS_OWED_W:0] owed_sum;
+  assign status_handshake = m_st_tvalid_o && m_st_tready_i;
+  assign open_at_flush = closing_q ? !status_push :
+      ((tvalid_q && !out_handshake) || beats_accepted_d != '0);
+  assign status_queued = status_write_q - status_read_q;
+  assign owed_sum = (STATUS_OWED_W + 1)'(status_queued) + (STATUS_OWED_W + 1)'(status_push) -
+      (STATUS_OWED_W + 1)'(status_handshake) + (STATUS_OWED_W + 1)'(open_at_flush);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       records_q        <= '0;
@@ -591,6 +606,7 @@ module jh_rsdec_stream
   end
 
   assign closing_o = closing_q;
+  assign status_owed_o = owed_sum[STATUS_OWED_W-1:0];
 
   // Events for statistics
   always_comb begin
@@ -647,5 +663,12 @@ module jh_rsdec_stream
   `JH_COVER(rd_flush_mid_packet, clk_i, rst_ni, flush_i && !closing_q && tvalid_d)
   `JH_COVER(rd_data_held, clk_i, rst_ni, tvalid_q && !m_rd_tready_i)
   `JH_COVER(rd_status_held, clk_i, rst_ni, m_st_tvalid_o && !m_st_tready_i && !status_room)
+
+  // Records owed across a flush
+  `JH_ASSERT(rd_owed_closing, clk_i, rst_ni,
+             flush_i && !closing_q |-> open_at_flush == (tvalid_d || beats_accepted_d != '0))
+  `JH_ASSERT(rd_owed_bounded, clk_i, rst_ni, owed_sum <= (STATUS_OWED_W + 1)'(3))
+  `JH_COVER(rd_flush_three_owed, clk_i, rst_ni, flush_i && status_owed_o == STATUS_OWED_W'(3))
+  `JH_COVER(rd_flush_record_queued, clk_i, rst_ni, flush_i && status_push)
 
 endmodule

@@ -221,18 +221,21 @@ def test_recov_gate_sequence_on_rtl():
 READS_MAX = 16
 
 # Soft reset cases: records whose TLAST was transferred before the pulse, a packet open at it,
-# and the new read after which those records transfer (0 holds them to the end). The read
-# stream's status queue holds two records and the rearm waits for the open packet's TLAST, so
-# the whole block can owe at most two at the rearm.
+# a TLAST and a held record's transfer in the pulse clock, and the new read after which the owed
+# records transfer (0 holds them to the end). The read stream's status queue holds two records
+# and the rearm waits for the open packet's TLAST, so the whole block can owe at most two at the
+# rearm, and three at the pulse.
 LIMIT_CASES = {
-    "none_owed": (0, 0, 0),
-    "one_held": (1, 0, 0),
-    "two_held": (2, 0, 0),
-    "one_held_one_open": (1, 1, 0),
-    "transferred_after_four": (1, 1, 4),
+    "none_owed": (0, 0, 0, 0, 0),
+    "one_held": (1, 0, 0, 0, 0),
+    "two_held": (2, 0, 0, 0, 0),
+    "one_held_one_open": (1, 1, 0, 0, 0),
+    "two_held_one_open": (2, 1, 0, 0, 0),
+    "transferred_after_four": (1, 1, 0, 0, 4),
+    "last_in_pulse": (1, 0, 1, 0, 0),
+    "sent_in_pulse": (2, 0, 0, 1, 0),
+    "last_and_sent_in_pulse": (1, 0, 1, 1, 3),
 }
-LIMIT_SHORT = ("jh_recov clears its reads-in-flight count at the soft reset, although records "
-               "owed from before the pulse are still delivered, so it takes too many reads")
 
 
 def first_limit_error(owed, drain_after):
@@ -245,19 +248,20 @@ def first_limit_error(owed, drain_after):
         index += 1
 
 
-@pytest.mark.parametrize("case", [
-    pytest.param(name, marks=[] if name == "none_owed" else
-                 pytest.mark.xfail(strict=True, reason=LIMIT_SHORT))
-    for name in LIMIT_CASES
-])
+@pytest.mark.parametrize("case", list(LIMIT_CASES))
 def test_recov_limit_after_soft_reset(case):
-    held, open_packet, drain_after = LIMIT_CASES[case]
-    expected = first_limit_error(held + open_packet, drain_after)
-    print(f"[recov] read limit after a soft reset, {case}: gate error expected at new read "
-          f"{expected}", flush=True)
+    held, open_packet, last_in_pulse, sent_in_pulse, drain_after = LIMIT_CASES[case]
+    owed = held + open_packet + last_in_pulse - sent_in_pulse
+    # The closed packet's record waits for room, so one held record transfers before the rearm
+    owed_at_rearm = min(owed, 2)
+    expected = first_limit_error(owed_at_rearm, drain_after)
+    print(f"[recov] read limit after a soft reset, {case}: {owed} records owed, gate error "
+          f"expected at new read {expected}", flush=True)
     binary = simrun.build("recov_limit", "tb_recov_limit",
                           sources() + [str(simrun.ROOT / "dv/tb/recov/tb_recov_limit.sv")])
     output = simrun.run(binary, plusargs=[f"+owed={held}", f"+open={open_packet}",
+                                          f"+last_in_pulse={last_in_pulse}",
+                                          f"+sent_in_pulse={sent_in_pulse}",
                                           f"+drain={drain_after}", f"+expect={expected}",
                                           f"+gates={expected + 8}"])
-    assert f"{held + open_packet} status records owed after the soft reset" in output
+    assert f"{owed} status records owed after the soft reset" in output

@@ -866,6 +866,31 @@ def test_flush(binary):
              flush_sector=1, flush_beat=200)
 
 
+def test_flush_records_owed(binary):
+    """A flush while two records wait on a held status stream leaves them and the closed
+    packet's record owed."""
+    rng = random.Random(21)
+    sectors = [Sector(rng, 0, 16), Sector(rng, 1, 16, errors=1),
+               Sector(rng, 2, 16, errors=2, mode=1), Sector(rng, 3, 16, mode=2),
+               Sector(rng, 4, 16, after_flush=1)]
+    output = []
+    run_case(binary, "flush_owed", sectors, PSETS, ready=100, status_ready=100, gap=0,
+             flush_sector=2, flush_beat=100, status_hold=6000, output_lines=output)
+    assert "[tb] 3 status records owed at the flush, TLAST not transferred in its clock" in output
+
+
+def test_flush_with_last_beat(binary):
+    """A flush in the clock of a TLAST transfer leaves that sector's record owed, and the sector
+    completes."""
+    rng = random.Random(22)
+    sectors = [Sector(rng, 0, 16), Sector(rng, 1, 16, errors=1), Sector(rng, 2, 16, mode=2),
+               Sector(rng, 3, 16, after_flush=1)]
+    output = []
+    run_case(binary, "flush_last_beat", sectors, PSETS, ready=100, status_ready=100, gap=0,
+             flush_sector=1, flush_beat=BEATS - 3, status_hold=6000, output_lines=output)
+    assert "[tb] 2 status records owed at the flush, TLAST transferred in its clock" in output
+
+
 def test_flush_record_start_mismatch(binary):
     """An SC_FLUSHED record whose tag is not the oldest open read start fires rsdec_flushed_tag."""
     rng = random.Random(20)

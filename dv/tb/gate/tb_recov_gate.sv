@@ -97,6 +97,7 @@ module tb_recov_gate;
   logic                       done_valid;
   logic [               14:0] done;
   logic                       status_done;
+  logic [                1:0] status_owed;
   logic                       held_valid;
   logic [                2:0] held_slot;
   logic                       combine_valid;
@@ -161,6 +162,7 @@ module tb_recov_gate;
       .done_valid_i       (done_valid),
       .done_i             (done),
       .status_done_i      (status_done),
+      .status_owed_i      (status_owed),
       .held_valid_i       (held_valid),
       .held_slot_i        (held_slot),
       .combine_valid_o    (combine_valid),
@@ -1011,7 +1013,9 @@ module tb_recov_gate;
 `else
     rst_n = 1'b1;
 `endif
+    // The sequence has no soft reset, and each record transfers with its completion
     flush = 1'b0;
+    status_owed = 2'd0;
     servo_gate = 1'b0;
     rd_tvalid = 1'b0;
     rd_tready = 1'b0;

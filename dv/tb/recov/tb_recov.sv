@@ -34,6 +34,19 @@ module tb_recov;
 
   always @(posedge clk) if (rst_n && flush_range_valid) flush_range_valid_seen = 1'b1;
 
+  // Count reads in flight as the interface defines them, for the transfers before the read limit
+  int reads_in_flight = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reads_in_flight <= 0;
+    end else if (flush) begin
+      reads_in_flight <= int'(status_owed);
+    end else begin
+      reads_in_flight <= reads_in_flight + int'(rd_start) - int'(status_done);
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       if (rd_start) read_starts++;
@@ -527,9 +540,14 @@ module tb_recov;
     @(posedge clk);
     ctrl.rearm <= 1'b0;
     @(posedge clk);
-    status_done <= 1'b1;
-    repeat (20) @(posedge clk);
-    status_done <= 1'b0;
+    begin
+      int records;
+      records = reads_in_flight;
+      $display("[recov] %0d status records transferred first", records);
+      status_done <= 1'b1;
+      repeat (records) @(posedge clk);
+      status_done <= 1'b0;
+    end
     for (int index = 0; index < 16; index++) begin
       push(OP_READ, 48'h600 + index);
       gate(0, 5);
@@ -680,11 +698,12 @@ module tb_recov;
             "started and queued reads discarded, %0d..%0d", flush_first, flush_last));
       check(quiet == 1, $sformatf("flush event in the cycle after the pulse (%0d)", quiet));
 
-      // A TLAST in the pulse clock completes its sector
+      // A TLAST in the pulse clock completes its sector, once the status queue has room
       ctrl.rearm <= 1'b1;
       @(posedge clk);
       ctrl.rearm <= 1'b0;
       @(posedge clk);
+      transfer_records();
       push(OP_READ, 48'hB20);
       push(OP_READ, 48'hB21);
       push(OP_READ, 48'hB22);

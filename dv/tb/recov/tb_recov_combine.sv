@@ -97,6 +97,7 @@ module tb_recov_combine;
       .done_valid_i       (done_valid),
       .done_i             (done),
       .status_done_i      (status_done),
+      .status_owed_i      ('0),
       .held_valid_i       (held_valid),
       .held_slot_i        (held_slot),
       .combine_valid_o    (combine_valid),

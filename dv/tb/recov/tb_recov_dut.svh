@@ -49,6 +49,7 @@
   jh_tag_t          flush_last;
   logic [EVENTS-1:0] events;
   logic              status_done;
+  logic [STATUS_OWED_W-1:0] status_owed;
   logic              rd_aborted;
   logic              rd_tvalid;
   logic              rd_tready;
@@ -99,6 +100,7 @@
       .done_valid_i       (done_valid),
       .done_i             (done),
       .status_done_i      (status_done),
+      .status_owed_i      (status_owed),
       .held_valid_i       (held_valid),
       .held_slot_i        (held_slot),
       .combine_valid_o    (combine_valid),
@@ -110,6 +112,34 @@
       .flush_last_o       (flush_last),
       .events_o           (events)
   );
+
+  // Model the records that the read stream would still deliver after a flush in this clock.
+  // A completion queues its record, a status transfer takes the oldest, and a packet is open
+  // from its first presented beat until its TLAST transfers.
+  int records_waiting = 0;
+  bit packet_open = 1'b0;
+  bit last_transfer;
+  bit open_after;
+  int waiting_after;
+
+  always_comb begin
+    last_transfer = rd_tvalid && rd_tready && rd_tlast;
+    open_after    = !last_transfer && (rd_tvalid || packet_open);
+    waiting_after = records_waiting + int'(done_valid);
+    if (status_done && waiting_after > 0) waiting_after--;
+  end
+
+  assign status_owed = STATUS_OWED_W'(waiting_after + int'(open_after));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      records_waiting <= 0;
+      packet_open     <= 1'b0;
+    end else begin
+      records_waiting <= waiting_after;
+      packet_open     <= open_after;
+    end
+  end
 
   int passed = 0;
   int failed = 0;
@@ -123,6 +153,22 @@
       failed++;
       $display("FAIL at cycle %0d: %s", cycle, what);
     end
+  endtask
+
+  // Keep the stand-in stream within the read stream's two queued records
+  always @(posedge clk) begin
+    if (rst_n && waiting_after > 2 && records_waiting <= 2) begin
+      check(1'b0, $sformatf("stand-in read stream queues %0d status records", waiting_after));
+    end
+  end
+
+  // Transfer every record that the stand-in stream holds
+  task automatic transfer_records();
+    int records;
+    records = records_waiting;
+    status_done <= 1'b1;
+    repeat (records) @(posedge clk);
+    status_done <= 1'b0;
   endtask
 
   // Watchdog

@@ -50,6 +50,7 @@ module tb_rsdec #(
   logic [STATUS_W-1:0] st_tdata;
   logic done_valid;
   jh_fmt_status_t done;
+  logic [STATUS_OWED_W-1:0] status_owed;
   logic [EVENTS-1:0] events;
 
   // Take a rearm only while disarmed, as the recovery unit does
@@ -89,6 +90,7 @@ module tb_rsdec #(
       .m_st_tdata_o       (st_tdata),
       .done_valid_o       (done_valid),
       .done_o             (done),
+      .status_owed_o      (status_owed),
       .events_o           (events)
   );
 
@@ -403,6 +405,47 @@ module tb_rsdec #(
     st_tready <= cycle >= longint'(status_hold_clocks) && ($urandom_range(99) < st_ready_percent);
   end
 
+  // Records that a flush in this clock would leave owed. A record is queued with each TLAST
+  // transfer and leaves with its status transfer, and a packet is open from its first presented
+  // beat until its TLAST transfers.
+  int records_waiting = 0;
+  bit packet_open = 1'b0;
+  int owed_clocks = 0;
+  int owed_most = 0;
+  int owed_errors = 0;
+  int owed_at_flush = -1;
+  bit last_at_flush = 1'b0;
+  always @(posedge clk) begin
+    int waiting;
+    bit last_transfer;
+    bit open;
+    if (!rst_n) begin
+      records_waiting <= 0;
+      packet_open <= 1'b0;
+    end else begin
+      last_transfer = rd_tvalid && rd_tready && rd_tlast;
+      waiting = records_waiting + int'(last_transfer) - int'(st_tvalid && st_tready);
+      open = !last_transfer && (rd_tvalid || packet_open);
+      owed_clocks++;
+      if (waiting + int'(open) > owed_most) owed_most = waiting + int'(open);
+      if (int'(status_owed) != waiting + int'(open)) begin
+        owed_errors++;
+        if (owed_errors <= 3) begin
+          $display("  status_owed_o %0d, expected %0d (%0d queued, packet open %0d)",
+                   status_owed, waiting + int'(open), waiting, open);
+        end
+      end
+      if (flush) begin
+        owed_at_flush = waiting + int'(open);
+        last_at_flush = last_transfer;
+        $display("[tb] %0d status records owed at the flush, TLAST %0s in its clock",
+                 owed_at_flush, last_transfer ? "transferred" : "not transferred");
+      end
+      records_waiting <= waiting;
+      packet_open <= open;
+    end
+  end
+
   // Completions to sequencing
   int done_sector;
   always @(posedge clk) begin
@@ -646,6 +689,10 @@ module tb_rsdec #(
       check(success_count == success_expected, "decode success count");
     end
     check(!rd_tvalid && !st_tvalid, "streams idle at the end");
+    check(owed_clocks > 0 && owed_errors == 0, $sformatf(
+          "status_owed_o in %0d of %0d clocks", owed_clocks - owed_errors, owed_clocks));
+    $display("[tb] status_owed_o compared over %0d clocks, at most %0d owed", owed_clocks,
+             owed_most);
     $display("[tb] %0d sectors out of %0d released", expected_sectors, sector_count);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin

@@ -111,6 +111,7 @@ module tb_wenc_recov
       .done_valid_i       (1'b0),
       .done_i             ('0),
       .status_done_i      (1'b0),
+      .status_owed_i      ('0),
       .held_valid_i       (1'b0),
       .held_slot_i        ('0),
       .combine_valid_o    (combine_valid),
