@@ -1181,9 +1181,8 @@ Gate-level runs
 ``make gate UNIT=<unit>`` runs a unit's routed netlist from ``make pnr``, or
 its synthesized netlist from ``make synth-unit`` when it has not been routed,
 in Icarus with the ASAP7 cell models, starting from X. It runs outside CI, and
-only the units below have a gate-level testbench. Every netlist below but
-that of ``jh_ldpc_slice``, whose RTL has not changed since, is of the present
-RTL.
+only the units below have a gate-level testbench. Every netlist below is of
+the present RTL.
 
 .. list-table::
    :header-rows: 1
@@ -1414,6 +1413,6 @@ These cases have no test:
   ``jh_regs``, ``jh_isched``, ``jh_tr``, ``jh_recov``, ``jh_vit_engine`` and
   ``jh_ldpc_slice`` netlists run under ``make gate``,
 * the routed netlists of ``jh_vit_engine`` and ``jh_recov``, which have not
-  finished layout, and the routed ``jh_ldpc_slice`` under the present SDC,
+  finished layout,
 * timing recovery in the small build at gate level, because
   ``tb_tr_gate.sv`` has the port widths and latencies of the large build.
