@@ -191,7 +191,7 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Viterbi whitening | The lag-5 and lag-6 terms are left out to stay at 16 states |
 | Whole-design synthesis | `make synth` passes the flow's canonicalize step, but the whole design has not finished synthesis on this machine, flat or hierarchical |
 | Timing of units | `jh_vit` now has a figure (above), from its fourth attempt, which ran with the machine's memory free; the early-decision stage takes 86,800 um2 of its 187,972 um2 and each window engine about 9,200 um2 (eight engines in that run, nine in the present RTL). `jh_siso`, `jh_fe`, `jh_rsdec` and `jh_wenc` were synthesized on the present RTL (head ba256a9), one after the other on two cores, in 11 to 24 min each, and meet setup and hold at both corners. `jh_sbuf` has not been synthesized on the present RTL (its run on the same head was still in synthesis after 1 h 12 min and was stopped to leave the machine to the CI check), and `jh_recov`'s figure is from a flat run of an earlier head, so the table above is not yet one head's for every unit, and no whole-block timing table exists. `jh_ldpc` on head 06f4225, with its L_s store gone, has one failing path group: the stored column's index (`post_write_column`) drives an unbuffered inverter with a fanout of 78 (2,340 ps) into the decode that clears each column's busy flag, so every busy flag misses by up to 437.1 ps. The decode is now registered a clock ahead of the store (`jh_ldpc_pass.sv`, checked against the old form by an assertion in every decoder test), and the decoder meets the clock with +669.2 ps (above). Its worst path now ends at the posterior store's register-file macros. The fast corner's -1.5 ps hold is before any hold repair, which synthesis does not do. The record-RAM address copies brought the former -3,290 ps path within the clock |
-| Logic not yet synthesized | Some of the present defect mends have not been through synthesis: the 2-bit stream tag, the held stream and the sample-filter mux in front of the matched filter's multiplier, the ninth window engine of the large build (about 9,200 um2) and the fifth of the small one, and the owner turn that names each window's engine, in `jh_vit`, with the stop at the stream's last block in `jh_vit_serial` (the engine on its own, with its window owner ports, is synthesized and passes `make gate`, above); the write queue of eight descriptors and the frame's look-ahead to the split in `jh_wenc`, whose queue also copies what the descriptor FIFO of `jh_recov` holds (about 57 bits by 8, a saving left for later). The count of status records owed at a soft reset (`status_owed_o` of `jh_rsdec_stream`) and its load into the read count of `jh_recov` have not been synthesized either, and `make gate` for `jh_recov` needs a netlist with its new `status_owed_i` port. The second-fragment loop start of `jh_tr` is in its routed layout, which meets timing. The scheduler's hold decision with the younger sector's window bound and the late combine write are in the `jh_isched` layout, and the registered combine flag, the LBA and tag stores and compares of `jh_recov_combine` and the first fragment's span in `jh_recov_abort` are in the `jh_recov` layout (the Layout row below) |
+| Logic not yet synthesized | Some of the present defect mends have not been through synthesis: the 2-bit stream tag, the held stream and the sample-filter mux in front of the matched filter's multiplier, the ninth window engine of the large build (about 9,200 um2) and the fifth of the small one, and the owner turn that names each window's engine, in `jh_vit`, with the stop at the stream's last block in `jh_vit_serial` (the engine on its own, with its window owner ports, is synthesized and passes `make gate`, above); the write queue of eight descriptors and the frame's look-ahead to the split in `jh_wenc`, whose queue also copies what the descriptor FIFO of `jh_recov` holds (about 57 bits by 8, a saving left for later). The count of status records owed at a soft reset (`status_owed_o` of `jh_rsdec_stream`) has not been synthesized either. Its load into the read count of `jh_recov` has: `make synth-unit UNIT=jh_recov` on head bb2f753 gives +1,607.5 ps on its worst register-to-register path (the worst paths of that run start at the unbuffered `rst_ni`, with a fanout of 2,143, which layout buffers), and `make gate UNIT=jh_recov` passes on that netlist, 18 checks over 33,438 clocks from X. The second-fragment loop start of `jh_tr` is in its routed layout, which meets timing. The scheduler's hold decision with the younger sector's window bound and the late combine write are in the `jh_isched` layout, and the registered combine flag, the LBA and tag stores and compares of `jh_recov_combine` and the first fragment's span in `jh_recov_abort` are in the `jh_recov` layout (the Layout row below) |
 | Window start inside the pad | No test starts a Viterbi window while the previous stream's matched-filter pad is still being computed (the first few clocks after a stream ends), so that case of the drain has no cover point and is not exercised |
 | Second fragment under an asperity | The second fragment now tracks within 3.2 to 13.1 PI steps at 64 to 255 preamble bits and up to 400 ppm (`test_tr.py::test_tr_split_tracks_offsets`). Under asperity flags the loop coasts on a frequency register that ripples about its mean (25 to 85 where 39 is needed, small build, 300 ppm), so a coast of 125 clocks can drift 22 to 26 PI steps, for first fragments and whole reads alike. The model test of a split sector with an asperity in its second fragment reads at 300 ppm, because at 400 ppm the small build's split read ends 33 PI steps off the whole read. A 400-bit asperity of 41 ADC steps 8,400 bits into the second fragment of a sector split at 19,000 fails the sector, but the whole sector with the asperity on the same written bits fails the same way, so that loss is of the burst and not of the split |
 | First fragment cut short | `jh_wenc` judges a split write's first fragment as cut from the framer's position, and `jh_recov_abort` from the gate's clock count. The testbench checker `dv/tb/wenc/tb_wenc_cut_check.sv`, built into `tb_wenc_recov` and bound into `jh_rdc` in `tb_top`, asserts for every split write sector that the two verdicts agree, and mutant M035 (a boundary moved by one) is killed by it. It reads internal names of both units and is a simulation check with no proof |
