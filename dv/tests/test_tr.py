@@ -65,21 +65,21 @@ def raised_cosine(t, beta=0.5):
     return np.where(np.abs(denominator) < 1e-9, np.pi / 4 * np.sinc(1 / (2 * beta)), value)
 
 
-def waveform(bits, offset, frequency, noise, seed):
+def waveform(bits, offset, frequency, noise, seed, target=TARGET):
     """Target-shaped signal sampled OS times a bit, bit m centred at m (1 + frequency) + offset."""
     rng = np.random.default_rng(seed + 1)
     span = 10
     points = int((len(bits) * (1 + frequency) + offset + span) * OS)
     signal = np.zeros(points)
     symbols = 2 * np.array(bits) - 1
-    pulse_points = np.arange(-span * OS, (span + len(TARGET)) * OS)
+    pulse_points = np.arange(-span * OS, (span + len(target)) * OS)
     for m, symbol in enumerate(symbols):
         centre = m * (1 + frequency) + offset
         first = int(np.floor(centre * OS)) - span * OS
         index = first + np.arange(pulse_points.size)
         keep = (index >= 0) & (index < points)
         t = index[keep] / OS - centre
-        shape = sum(g * raised_cosine(t - i) for i, g in enumerate(TARGET) if g)
+        shape = sum(g * raised_cosine(t - i) for i, g in enumerate(target) if g)
         signal[index[keep]] += symbol * shape
     signal += rng.normal(0.0, noise, points)
     return np.clip(np.floor(64 * signal + 0.5), -32768, 32767).astype(np.int64)
@@ -108,6 +108,7 @@ def tr_model(wave, decisions, lanes, clocks, blocks, asperity=None, drop=True, s
     in bit 1, and the zero-phase sums of the last read or fragment.
     """
     p = pset or PSET
+    target = p.get("target", TARGET)
     limit = p["freq_limit"]
     early_latency = EARLY_LATENCY[lanes]
     shift = lanes.bit_length() - 1
@@ -179,6 +180,8 @@ def tr_model(wave, decisions, lanes, clocks, blocks, asperity=None, drop=True, s
             phi, freq, plant, plant_history = 0, 0, 0, {}
             history, last_load, errors = [0, 0, 0, 0], None, {}
             hold_at = {h for h in hold_at if h > n + early_latency + 3}
+            # The detector drops the decisions still due
+            early_at = {c: count for c, count in early_at.items() if c <= n}
             lost, lock_sum, start, second = False, 0, n, False
             if trace is not None:
                 trace.setdefault("freq", []).append(freq)
@@ -239,7 +242,7 @@ def tr_model(wave, decisions, lanes, clocks, blocks, asperity=None, drop=True, s
         if n in early_at:
             position = early_at[n] * lanes
             window = history + [decisions[position + k] for k in range(lanes)]
-            ideal = [sum(TARGET[i] * symbol(window[4 + k - i]) for i in range(5))
+            ideal = [sum(target[i] * symbol(window[4 + k - i]) for i in range(5))
                      for k in range(lanes)]
             history = window[-4:]
         tail_valid, tail_eq, tail_flag, tail_block = line.get(n - early_latency,
@@ -1044,6 +1047,120 @@ def test_tr_previous_blocks_dropped(build, gap):
     assert len(after) == 1 and after[0][1:] == (KIND["primary"], origin), \
         "the new read did not give exactly one primary result at the nominal origin"
     assert all(kind == KIND["missed"] for _, kind, _ in before) and len(before) <= 1
+
+
+# Next read soon after a fall, on the reset preamble and an exact target
+RECENT_PSET = dict(PSET, preamble_bits=320, target=[12, 40, 12, 0, 0])
+RECENT_CODE = 60
+RECENT_OFFSET = -0.2
+
+
+def signed_code(code):
+    return ((code + 64) % 128) - 64
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+@pytest.mark.parametrize("frequency", [300e-6, -300e-6], ids=["plus300", "minus300"])
+@pytest.mark.parametrize("gap", [1, 2, 4, 5, 6, 8, 9])
+def test_tr_start_soon_after_fall(build, frequency, gap):
+    """A read that ends far from code 0, then a clean read of another sector whose gate rises
+    gap clocks after the fall: the new read is not judged out of lock, tracks within the bound
+    and finds its primary mark on the bit cells that it settled on."""
+    _, lanes = BUILDS[build]
+    p = RECENT_PSET
+    target = p["target"]
+    shift = lanes.bit_length() - 1
+    preamble = p["preamble_bits"]
+    window_block = (preamble - p["search_window"] // 2) >> shift
+    nominal = preamble - window_block * lanes
+
+    # First read: preamble, primary mark and data, ending near code RECENT_CODE of its sign
+    rng = np.random.default_rng(41)
+    first = [[1, 1, 0, 0][m % 4] for m in range(-GATE * lanes, preamble)]
+    first += mark_bits(p["mark_primary"], p["mark_len"])
+    first += [int(b) for b in rng.integers(0, 2, 900)]
+    blocks1 = len(first) // lanes - GATE
+    gate2 = GATE + blocks1 + gap
+    want = RECENT_CODE if frequency > 0 else -RECENT_CODE
+    offset1 = want / 128 - frequency * (gate2 + PI_LATENCY) * lanes
+    offset1 -= round(offset1)
+
+    # Second read written noise-free at its own phase against its gate
+    second = [[1, 1, 0, 0][m % 4] for m in range(preamble)]
+    second += mark_bits(p["mark_primary"], p["mark_len"])
+    second += [int(b) for b in rng.integers(0, 2, 1328)]
+    blocks2 = len(second) // lanes - 8
+    clocks = gate2 + blocks2 + 64
+    cut = gate2 * lanes
+    bits = first[:cut] + [0] * (cut - len(first[:cut])) + second
+    wave_first = waveform(bits, offset1, frequency, noise=0.01, seed=41, target=target)
+    wave_second = waveform(second, RECENT_OFFSET, 0.0, noise=0.0, seed=42, target=target)
+    wave = np.concatenate([wave_first[:cut * OS], wave_second])
+
+    # Decisions on each read's own bit cells, the second read's taken from where it settles
+    # The first read's blocks that reach the loop after the start open no window position.
+    counted1 = min(blocks1, gate2 - GATE - FE_LATENCY + 1)
+    start1 = (GATE + window_block) * lanes
+    stream1 = first[start1:(GATE + counted1) * lanes]
+    again = {"gate": gate2, "blocks": blocks2, "preamble": preamble, "restart": True}
+    end_preamble = gate2 + FE_LATENCY + preamble // lanes
+
+    def stream2(delay):
+        begin = window_block * lanes - delay
+        return second[begin:begin + (blocks2 - window_block) * lanes]
+
+    print(f"[tr] {build} gap {gap} {frequency * 1e6:+.0f} ppm: first read of {blocks1} blocks "
+          f"at offset {offset1:.3f}, second from clock {gate2}", flush=True)
+    codes, holds, _ = tr_model(wave, stream1 + stream2(0), lanes, clocks, blocks1, split=again,
+                               pset=p)
+    phase = unwrap(codes, (GATE, gate2))
+    delay = round(RECENT_OFFSET - phase[end_preamble] / 128)
+    if delay != 0:
+        codes, holds, _ = tr_model(wave, stream1 + stream2(delay), lanes, clocks, blocks1,
+                                   split=again, pset=p)
+        phase = unwrap(codes, (GATE, gate2))
+    stop1 = GATE + blocks1 + FE_LATENCY
+    last1 = signed_code(codes[min(gate2, stop1)])
+    print(f"[tr] {build} gap {gap}: first read ends at code {last1}, second read settles "
+          f"{delay} bits off its gate", flush=True)
+    assert abs(last1) >= 40, "the first read does not end far from code 0"
+
+    # Run both reads, results of the second read checked below
+    origin1 = nominal + p["mark_len"]
+    origin2 = nominal + delay + p["mark_len"]
+    config = [START, GATE, blocks1, clocks, len(wave), preamble, p["search_window"],
+              p["mark_len"], p["mark_primary"], p["mark_secondary"], p["mark_tolerance"],
+              p["secondary_offset"], p["plant_delay"], p["kp_acq"], p["ki_acq"],
+              p["kp_track"], p["ki_track"], KIND["primary"], origin1, 1, 8]
+    config += target + [CONFIG_ABSENT, CONFIG_ABSENT, 0, gate2, blocks2, 0, KIND["primary"],
+                        origin2, 1]
+    got, flags, folder = simulate(build, f"soon_{gap}_{'plus' if frequency > 0 else 'minus'}",
+                                  wave, stream1 + stream2(delay), codes, holds, config, pset=p,
+                                  own_syncs=True)
+
+    # Phase error of the second read against its own bit cells
+    phase = unwrap(got, (GATE, gate2))
+    error = (phase - 128 * RECENT_OFFSET + 64) % 128 - 64
+    settled = np.abs(error[end_preamble - 8:end_preamble]).max()
+    tracking = gate2 + FE_LATENCY + (preamble + 400) // lanes
+    span = error[tracking:gate2 + FE_LATENCY + blocks2]
+    worst = np.abs(span).max()
+    rms = float(np.sqrt(np.mean(span ** 2)))
+    lost = [flag >> 1 for flag in flags]
+    results = [tuple(int(v) for v in line.split())
+               for line in (folder / "sync_out.txt").read_text().splitlines()]
+    after = [r for r in results if r[0] > gate2]
+    print(f"[tr] {build} gap {gap}: second read {settled:.1f} steps off at the end of its "
+          f"preamble, {worst:.1f} worst and {rms:.1f} rms while tracking, judged "
+          f"{'out of lock' if any(lost[gate2 + 1:]) else 'in lock'}, results {after}",
+          flush=True)
+    assert not any(lost[GATE:gate2 + 1]), "the first read was judged out of lock"
+    assert not any(lost[gate2 + 1:]), "the second read was judged out of lock"
+    assert settled <= 10, "the second read did not acquire within its preamble"
+    assert worst <= 20 and rms <= 8, "tracking error too large in the second read"
+    assert abs(delay) <= 1, "the second read settled more than a bit period off its gate"
+    assert len(after) == 1 and after[0][1:] == (KIND["primary"], origin2), \
+        "the second read did not give one primary result on its settled bit cells"
 
 
 def test_tr_gate_sequence_on_rtl():

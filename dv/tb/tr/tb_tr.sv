@@ -292,6 +292,13 @@ module tb_tr #(
         window_blocks++;
       end
 
+      // Drop the decisions still due at a read start, as jh_vit does
+      if (rd_start) begin
+        int due[$];
+        foreach (early_block[c]) if (c > n) due.push_back(c);
+        foreach (due[i]) early_block.delete(due[i]);
+      end
+
       // Sync result, one for each fragment
       if (sync_valid) begin
         int kind;
