@@ -34,8 +34,12 @@ Build constants
      - 23
      - 20
      - Clocks from an equalized block to its early decisions in ``jh_vit``
+   * - ``PI_LATENCY``
+     - 4
+     - 4
+     - Clocks from a PI code to the ADC samples taken at it
    * - ``ZPS_FIRST``, ``ZPS_LAST``
-     - 16, 47
+     - 32, 55
      - 16, 47
      - Gate positions that the zero-phase start measures
    * - ``ZPS_CLOCKS``
@@ -225,7 +229,9 @@ Sector clock
 
 After ``rd_start_i``, block number b counts the clocks with ``eq_valid_i``
 high, starting from 0 at the first. Its samples sit at gate positions
-b L .. b L + L - 1, counted in bits from the rise of the read gate.
+b L .. b L + L - 1, counted in bits from the rise of the read gate. The gate
+rises in the clock R of ``rd_start_i``, so block b is sampled in clock R + b
+and carries the PI code of clock R + b - ``PI_LATENCY``.
 
 A block that arrives in one of the ``FE_LATENCY`` - 1 clocks after
 ``rd_start_i`` was gated before the start, so it belongs to the previous read.
@@ -235,8 +241,9 @@ number, open no window, enter neither the zero-phase sums nor the detector,
 raise no ``hold_o`` and make no loop update.
 
 The PI code is the top 7 bits of a 15-bit phase register Phi, so
-``pi_code_o`` = Phi >>> 8 and the code wraps. Phi is 0 after ``rst_ni`` and
-between reads, as given under loop start and stop.
+``pi_code_o`` = Phi >>> 8 and the code wraps. Phi is 0 after ``rst_ni``, and
+a loop stop sets it to 0 unless a read starts in the same clock (see loop
+start and stop).
 
 Zero-phase start
 ~~~~~~~~~~~~~~~~
@@ -250,6 +257,15 @@ at gate position p, the front of the preamble gives
 over ``ZPS_FIRST`` <= p <= ``ZPS_LAST``. The phase of the sine wave is the
 angle of (Q, I). The zero-phase start moves it to the nearest odd multiple of
 45 degrees, where the samples of the 2T pattern come in equal pairs.
+
+The span starts at ``ZPS_FIRST`` = ``PI_LATENCY`` x L, the first position of
+block ``PI_LATENCY``, which is the first block sampled at the code of the
+start clock. Phi holds that code until the jump, so every measured sample
+carries the same code and the jump moves the phase from where it was
+measured. The span is 32 positions long, but it ends at position 55 at the
+latest (``ZPS_LAST`` = min(``ZPS_FIRST`` + 31, 55)), 8 bits before the mark
+of a 64-bit split preamble, so that the ISI of the mark stays out of the sums.
+In the large build it holds 24 samples, six periods of the 2T pattern.
 
 #. Fold into the first quadrant, with X = Q and Y = I:
 
@@ -277,7 +293,8 @@ angle of (Q, I). The zero-phase start moves it to the nearest odd multiple of
 
 X, Y and z are held in 16 bits signed, which never overflows. The jump shows
 on ``pi_code_o`` in clock ``ZPS_CLOCKS`` after the block that holds gate
-position ``ZPS_LAST``, which is in block b_J = 48 / L + 10.
+position ``ZPS_LAST``, which is in block b_J = (``ZPS_LAST`` + 1) / L + 10
+(17 in the large build, 22 in the small build).
 
 Timing error
 ~~~~~~~~~~~~
@@ -368,18 +385,21 @@ until it stops.
 Loop start and stop
 ~~~~~~~~~~~~~~~~~~~
 
-Every read starts the timing loop from the same state, so a read on which the
-loop loses lock cannot shift or slow down the reads after it. A second fragment
-starts from the same state except that it keeps F and runs on it at once. At
-the end of a clock with ``rd_start_i``, ``rd_fragment_i`` or ``flush_i``,
-``jh_tr`` loads the following state.
+Every read starts the timing loop from the same frequency and loop state, so
+a read on which the loop loses lock cannot shift or slow down the reads after
+it. A second fragment starts from the same state except that it keeps F and
+runs on it at once. At the end of a clock with ``rd_start_i``,
+``rd_fragment_i`` or ``flush_i``, ``jh_tr`` loads the following state.
 
 .. list-table::
    :header-rows: 1
 
    * - State
      - Value loaded
-   * - Phi and M
+   * - Phi
+     - Kept at ``rd_start_i``, also when the loop stops in the same clock. 0 at
+       ``rd_fragment_i`` and ``flush_i``
+   * - M
      - 0
    * - F
      - 0 at ``rd_start_i`` and ``flush_i``. At ``rd_fragment_i`` F keeps its
@@ -409,12 +429,28 @@ which ``eq_valid_i`` is low. This holds whether or not the search window has
 opened, so a gate that falls before its window opens stops the loop as well.
 The loop makes no update in that clock, and at its end Phi loads 0. Errors and
 a zero-phase jump that are still in the pipeline are dropped, and
-``pi_code_o`` stays 0 until the next start. The code is 0 from ``FE_LATENCY`` + 2 clocks after the last gated clock
-on, so a read gate that rises at least 9 clocks after the previous one fell
-samples its preamble at code 0 from its first block. With the ADC model of the
-interface specification, which takes the phase back into one bit period at
-every rise of the read gate, such a read sees its samples exactly as it would
-after reset.
+``pi_code_o`` stays 0 until the loop moves it again in the next read or
+fragment. The code is 0 from
+``FE_LATENCY`` + 2 clocks after the last gated clock on, so a read gate that
+rises at least 9 clocks after the previous one fell samples its preamble at
+code 0 from its first block. With the ADC model of the interface
+specification, which takes the phase back into one bit period at every rise of
+the read gate, such a read sees its samples exactly as it would after reset.
+
+Phi is kept at a read start because the first ``PI_LATENCY`` blocks of the
+read were sampled at codes of clocks before the start, and block
+``PI_LATENCY`` at the code of the start clock. A gate that rises fewer than 9
+clocks after the previous one fell samples its first blocks at codes of the
+previous read. If it rises fewer than ``FE_LATENCY`` clocks after the fall, the
+previous loop has not stopped by the start, and Phi keeps the last code of the
+previous read. With ``FE_LATENCY`` clocks the stop falls in the start clock,
+and the start wins. In every case the code stays fixed from the start clock to
+the jump, so all the samples that the zero-phase start measures carry that
+code and the jump adds to it. Such a read acquires the phase of its preamble
+as one that starts at code 0 does, but its phase starts from the kept code
+rather than from 0, so it can settle one bit period before or after the bit
+cells of the same read started at code 0. The sync mark places its data as
+usual.
 
 Loop hold
 ~~~~~~~~~
@@ -563,11 +599,11 @@ Preamble length
 
 The zero-phase start and acquisition must finish inside the preamble. The
 jump reaches the equalized samples at gate position
-(b_J + ``plant_delay`` + 4) L, which is 192 in the large build and 120 in the
-small build with ``plant_delay`` = 4. A preamble of about 320 bits (large)
-or 256 bits (small) leaves 128 bits of acquisition after the jump, and the
-unit tests use 512. With a preamble of 128 bits the large build jumps
-inside the mark and only the tracking loop adjusts the phase.
+(b_J + ``plant_delay`` + 4) L, which is 200 in the large build and 120 in the
+small build with ``plant_delay`` = 4. A preamble of 320 bits (large) or 256
+bits (small) leaves about 120 bits of acquisition after the jump, and most
+unit tests use 512. With a preamble of 128 bits the large build jumps inside
+the mark and only the tracking loop adjusts the phase.
 
 Split sectors
 -------------
@@ -610,7 +646,8 @@ fragments keeps every block of the first fragment out of that clock.
      - FIR history, decision history, P and C
    * - ``jh_tr``
      - F (unless the read is judged out of lock) and the lock judgement
-     - Every other state of the loop start table, Phi and A included
+     - Every other state of the loop start table, A included, and Phi, which
+       loads 0 here although a read start keeps it
 
 Front end
 ~~~~~~~~~
@@ -657,8 +694,8 @@ The second fragment differs from a read start as follows:
 With the reset ``split_preamble_bits`` of 64, the zero-phase jump lands in the
 data after tracking has started, and no block is in acquisition. The loop
 coasts on the kept F through the jump and takes its first tracking error from
-block b_J + ``plant_delay`` + 4 (24 in the large build, 30 in the small build).
-With the largest split preamble of 255 bits, 7 blocks (large build) or 32
+block b_J + ``plant_delay`` + 4 (25 in the large build, 30 in the small build).
+With the largest split preamble of 255 bits, 6 blocks (large build) or 32
 blocks (small build) are in acquisition.
 
 Sync results
@@ -761,7 +798,13 @@ out of lock inside its gate. The split lock test returns the first fragment's
 decisions one bit late after its primary mark. The limit test reads at 400 ppm
 with ``timing_freq_limit`` = 40. The short-gap tests gate a read of 42 blocks
 (large) or 75 blocks (small), which ends before its window opens, and raise the
-next read gate 1, 4 or 9 clocks after it falls. Each split test also checks
+next read gate 1, 4 or 9 clocks after it falls. The soon-start tests read a
+sector at +300 or -300 ppm whose gate falls with its code 41 to 64 steps from
+0, then a noise-free sector at 0 ppm whose gate rises 1, 2, 4, 5, 6, 8 or 9
+clocks after the fall. Both use a 320-bit preamble and a target of
+(12, 40, 12), which the channel matches exactly, and the testbench drops the
+early decisions still due at a read start, as ``jh_vit`` does. The second
+read must find its primary mark on the bit cells that it settled on. Each split test also checks
 that the second fragment starts from the F that the first one ended with, or
 from 0 after a judgement.
 
@@ -796,11 +839,11 @@ from 0 after a judgement.
      - pass
    * - Phase error at the end of a 512-bit preamble, 0.3 T step and 400 ppm
      - 10 PI steps
-     - 3.8
+     - 3.4
      - 4.7
    * - Phase error while tracking, worst and rms
      - 20 and 8 PI steps
-     - 9.4 and 5.5
+     - 9.9 and 5.5
      - 10.2 and 5.2
    * - Phase error under the asperity flags and over 200 clocks after them,
        worst, 300 ppm
@@ -825,29 +868,29 @@ from 0 after a judgement.
    * - Second fragment with the kept F, phase error at the end of a 255-bit
        split preamble, then worst and rms while tracking, 300 ppm
      - 10, then 20 and 8 PI steps
-     - 0.9, then 10.5 and 5.4
+     - 4.5, then 13.8 and 8.4, over the bound (strict xfail)
      - 4.1, then 10.8 and 4.8
    * - Second fragment after a 64-bit split preamble, worst phase error while
        tracking (rms in brackets), 200 ppm
      - 20 PI steps, not judged out of lock
-     - 11.7 (5.7)
+     - 9.2 (5.9)
      - 5.2 (3.0)
    * - Second fragment after a 64-bit split preamble, worst and rms phase error
        while tracking, 300 ppm
      - 20 and 8 PI steps, not judged out of lock
-     - 10.6 and 6.0
+     - 13.9 and 7.5
      - 11.7 and 5.4
    * - Second fragment after 64 bits at +400 and -400 ppm, 128 bits at -300 ppm
        and 255 bits at -400 ppm, worst phase error while tracking, and the
        largest A >> (w + 6) of the read
      - 20 and 8 PI steps, A below T / 2, not judged out of lock
-     - 9.0, 9.3, 10.4 and 10.5, A up to 12
+     - 9.0, 8.2, 11.4 and 7.6, A up to 13
      - 13.1, 3.4, 11.2 and 3.2, A up to 15
    * - Second fragment with an asperity 800 bits in, after a 64-bit split
        preamble at 300 ppm, worst phase error under the flags and over 200
        clocks after them
      - 20 PI steps, ``hold_o`` for every flagged block
-     - 9.7 and 4.2
+     - 12.1 and 6.8
      - 7.3 and 8.2
    * - Locked read at 400 ppm
      - never judged out of lock
@@ -872,6 +915,13 @@ from 0 after a judgement.
      - bit-exact, one result for the new read, primary at the nominal origin
      - pass
      - pass
+   * - Read gate 1 to 9 clocks after the fall of a read that ends far from
+       code 0, phase error of the new read at the end of its preamble, then
+       worst and rms while tracking, over both signs and every gap
+     - 10, then 20 and 8 PI steps, not judged out of lock, primary on the
+       settled bit cells
+     - 3.4, then 11.6 and 6.6
+     - 3.4, then 11.6 and 6.5
    * - Split results with both primaries, the second primary missed with the
        secondary in the second fragment, the first primary missed, and the
        second primary missed with the secondary in the first fragment

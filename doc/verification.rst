@@ -710,10 +710,12 @@ Features
        ``test_tr_negative_phase_and_tolerance``, ``test_tr_zero_in_phase_sum``,
        ``test_fe_model_xcheck.py::test_tr_primary``
      - none
-   * - Timing loop reset to Phi = F = M = 0 at every read start and flush, a
-       fragment start that keeps F and runs on it, and stopped with Phi parked
-       at 0 when the gate falls
+   * - Timing loop reset to F = M = 0 at every read start and flush, Phi kept
+       at a read start and 0 at a flush, a fragment start that keeps F and
+       runs on it, and stopped with Phi parked at 0 when the gate falls
      - ``test_tr.py::test_tr_lost_read_leaves_no_trace``,
+       ``test_tr_start_soon_after_fall`` (gates 1 to 9 clocks after the fall
+       of a read that ends far from code 0),
        ``test_tr_short_gate_parks_phase``, ``test_tr_split_restarts_loop``,
        ``test_tr_split_tracks_offsets``, ``test_tr_split_asperity_in_second``,
        ``test_tr_split_at_secondary``,

@@ -50,6 +50,8 @@ package jh_pkg;
   localparam int unsigned SUM_W = EQ_W + $clog2(READ_COUNT_MAX);
   localparam int unsigned READ_COUNT_W = $clog2(READ_COUNT_MAX + 1);
   localparam int unsigned PI_W = 7;
+  // Clocks from a PI code to the ADC samples taken at it
+  localparam int unsigned PI_LATENCY = 4;
   localparam int unsigned FIR_TAPS = 16;
   localparam int unsigned FIR_COEF_W = 10;
   localparam int unsigned TARGET_TAPS = 5;

@@ -46,8 +46,11 @@ module jh_tr
   localparam int unsigned EARLY_LATENCY = early_latency(BUILD);
   localparam int unsigned LANE_SHIFT = $clog2(L);
   localparam int unsigned FE_LATENCY = 4;
-  localparam int unsigned ZPS_FIRST = 16;
-  localparam int unsigned ZPS_END = 48;
+  // Measure from the first block sampled at the code of the start clock, and end 8 bits
+  // before the mark of a 64-bit split preamble so that its ISI stays out of the sums
+  localparam int unsigned ZPS_FIRST = PI_LATENCY * L;
+  localparam int unsigned ZPS_LIMIT = 56;
+  localparam int unsigned ZPS_END = (ZPS_FIRST + 32 < ZPS_LIMIT) ? ZPS_FIRST + 32 : ZPS_LIMIT;
   localparam int unsigned ZPS_STEPS = 8;
   localparam int unsigned ZPS_CLOCKS = ZPS_STEPS + 3;
   localparam int unsigned JUMP_BLOCK = ZPS_END / L + ZPS_CLOCKS - 1;
@@ -533,12 +536,16 @@ module jh_tr
   assign lock_mean = lock_sum >> (LOCK_W'(pset_i.timing_lock_window) + LOCK_UNIT_SHIFT);
   assign over_threshold = lock_mean >= LOCK_W'(pset_i.timing_lock_threshold);
 
-  // Park the phase at 0 between reads, so that no read starts where the last one ended
+  // Park the phase at 0 when the loop stops, and hold it through a read start
+  // The zero-phase start measures blocks sampled at the code of the start clock, so the code
+  // must not move before the jump. The hold wins over a stop in the same clock.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       phase_q <= '0;
-    end else if (restart || stopping) begin
+    end else if (flush_i || fragment || (stopping && !rd_start_i)) begin
       phase_q <= '0;
+    end else if (rd_start_i) begin
+      phase_q <= phase_q;
     end else begin
       logic [PHASE_W-1:0] phase;
       phase = phase_q;
@@ -657,6 +664,7 @@ module jh_tr
              fragment |-> (sector_q && rd_sector_i.split && !second_q))
   `JH_ASSERT(tr_fragment_after_gap_a, clk_i, rst_ni, fragment |-> gap_q == GAP_W'(FRAGMENT_GAP))
   `JH_ASSERT(tr_lost_sticky_a, clk_i, rst_ni, (lost_q && !clear) |=> lost_q)
+  `JH_ASSERT(tr_start_holds_code_a, clk_i, rst_ni, (rd_start_i && !flush_i) |=> $stable(pi_code_o))
   `JH_ASSERT(tr_fragment_idle_a, clk_i, rst_ni,
              fragment |-> !(t1_valid_q || t2_valid_q || t3_valid_q || (|hold_line_q)))
 

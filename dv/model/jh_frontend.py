@@ -5,10 +5,14 @@ from operator import mul
 
 import numpy as np
 
+from jh_adc import PI_LATENCY
+
 FE_LATENCY = 4
 EARLY_LATENCY = {8: 23, 4: 20}
-ZPS_FIRST = 16
-ZPS_LAST = 47
+# Zero-phase span by lanes, from the first block sampled at the code of the start clock, ending
+# 8 bits before the end of a 64-bit split preamble
+ZPS_FIRST = {lanes: PI_LATENCY * lanes for lanes in (8, 4)}
+ZPS_LAST = {lanes: min(first + 31, 55) for lanes, first in ZPS_FIRST.items()}
 ZPS_CLOCKS = 11
 PREAMBLE_GUARD = 4
 FIR_TAPS = 16
@@ -297,7 +301,7 @@ class TimingRecovery:
         self.decisions = [0] * (TARGET_TAPS - 1)
         self.samples = {}
         self.window_block = max(p["preamble_bits"] - p["search_window"] // 2, 0) >> self.shift
-        self.jump_block = 48 // self.lanes + 10
+        self.jump_block = (ZPS_LAST[self.lanes] + 1) // self.lanes + ZPS_CLOCKS - 1
         self.acq_first = self.jump_block + p["plant_delay"] + 4
         self.marks = MarkSearch(p, self.window_block, self.lanes)
         self.sync_at = {}
@@ -332,7 +336,9 @@ class TimingRecovery:
             self.sector = True
             self._clear()
             self.freq = kept
-            self.phi = 0
+            # A read start holds Phi, so that the jump adds to the code the measured blocks saw
+            if self.second:
+                self.phi = 0
             self.running = self.second
             if rd_start:
                 self.start_clock = n
@@ -356,10 +362,11 @@ class TimingRecovery:
             self.samples[n + self.latency] = (list(eq), flagged or early)
 
         # Zero-phase start sums over the front of the preamble
-        if in_sector and self.block * self.lanes <= ZPS_LAST:
+        first, last = ZPS_FIRST[self.lanes], ZPS_LAST[self.lanes]
+        if in_sector and self.block * self.lanes <= last:
             for k in range(self.lanes):
                 position = self.block * self.lanes + k
-                if ZPS_FIRST <= position <= ZPS_LAST:
+                if first <= position <= last:
                     phase = position % 4
                     if phase == 0:
                         self.i_sum += eq[k]
@@ -369,7 +376,7 @@ class TimingRecovery:
                         self.q_sum += eq[k]
                     else:
                         self.q_sum -= eq[k]
-                if position == ZPS_LAST:
+                if position == last:
                     self.jump_at = n + ZPS_CLOCKS - 1
         jump = cordic_jump(self.i_sum, self.q_sum) if self.jump_at == n else 0
 
@@ -721,7 +728,7 @@ class TimingRecoveryBatch:
         self.decisions = np.zeros((batch, TARGET_TAPS - 1), dtype=np.int64)
         self.samples = {}
         self.window_block = max(p["preamble_bits"] - p["search_window"] // 2, 0) >> self.shift
-        self.jump_block = 48 // self.lanes + 10
+        self.jump_block = (ZPS_LAST[self.lanes] + 1) // self.lanes + ZPS_CLOCKS - 1
         self.acq_first = self.jump_block + p["plant_delay"] + 4
         self.marks = MarkSearchBatch(p, self.window_block, self.lanes, batch)
         self.sync_at = {}
@@ -755,7 +762,8 @@ class TimingRecoveryBatch:
             self.sector = True
             self._clear()
             self.freq = kept
-            self.phi = np.zeros(self.batch, dtype=np.int64)
+            if self.second:
+                self.phi = np.zeros(self.batch, dtype=np.int64)
             self.running = np.full(self.batch, self.second)
             if rd_start:
                 self.start_clock = n
@@ -781,10 +789,11 @@ class TimingRecoveryBatch:
             self.samples[n + self.latency] = (np.asarray(eq, dtype=np.int64), flagged | early)
 
         # Zero-phase start sums
-        if in_sector and self.block * self.lanes <= ZPS_LAST:
+        first, last = ZPS_FIRST[self.lanes], ZPS_LAST[self.lanes]
+        if in_sector and self.block * self.lanes <= last:
             for k in range(self.lanes):
                 position = self.block * self.lanes + k
-                if ZPS_FIRST <= position <= ZPS_LAST:
+                if first <= position <= last:
                     phase = position % 4
                     if phase == 0:
                         self.i_sum = self.i_sum + eq[:, k]
@@ -794,7 +803,7 @@ class TimingRecoveryBatch:
                         self.q_sum = self.q_sum + eq[:, k]
                     else:
                         self.q_sum = self.q_sum - eq[:, k]
-                if position == ZPS_LAST:
+                if position == last:
                     self.jump_at = n + ZPS_CLOCKS - 1
         jump = cordic_jump_batch(self.i_sum, self.q_sum) if self.jump_at == n else None
 

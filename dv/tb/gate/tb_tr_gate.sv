@@ -11,10 +11,11 @@ module tb_tr_gate;
   localparam int FE_LATENCY = 4;
   localparam int HOLD_DELAY = EARLY_LATENCY + 3;
   localparam int ERROR_DELAY = 3;
-  localparam int ZPS_FIRST = 16;
-  localparam int ZPS_LAST = 47;
+  localparam int PI_LATENCY = 4;
+  localparam int ZPS_FIRST = PI_LATENCY * L;
+  localparam int ZPS_LAST = 55;
   localparam int ZPS_CLOCKS = 11;
-  localparam int JUMP_BLOCK = 48 / L + 10;
+  localparam int JUMP_BLOCK = (ZPS_LAST + 1) / L + ZPS_CLOCKS - 1;
   localparam int PREAMBLE_GUARD = 4;
   localparam int PIPE_DELAY = 7;
   localparam int EVENTS = 16;
@@ -565,7 +566,7 @@ module tb_tr_gate;
   // Load the loop start state
   // A fragment start keeps the delay line, the hold pulses and the errors in flight, which the
   // gate gap has emptied.
-  task automatic model_restart(input logic start, input logic clear);
+  task automatic model_restart(input logic start, input logic clear, input int phi_held);
     model_sector = !clock_flush[now] && (start || model_sector);
     model_ended = 1'b0;
     model_window_open = 1'b0;
@@ -574,7 +575,8 @@ module tb_tr_gate;
     i_sum = 0;
     q_sum = 0;
     jump_at = NONE;
-    phi = 0;
+    // A read start holds Phi from the start of its clock, whatever the loop did in it
+    phi = (start && !clock_flush[now]) ? phi_held : 0;
     // A second fragment keeps F unless the read has lost lock
     if (clear || lost) freq = 0;
     lock_sum = 0;
@@ -698,6 +700,7 @@ module tb_tr_gate;
 
   // Advance the model by the inputs of this clock
   task automatic model_step();
+    int phi_held;
     logic in_sector;
     logic stopping;
     logic clear;
@@ -730,6 +733,7 @@ module tb_tr_gate;
 
     clear = clock_start[now] | clock_flush[now];
     restart = clear | clock_fragment[now];
+    phi_held = phi;
     preamble = read_preamble[current < 0 ? 0 : current];
     own = clock_valid[now] && now - last_start >= FE_LATENCY;
     in_sector = model_sector & own & ~model_ended;
@@ -855,7 +859,7 @@ module tb_tr_gate;
     if (model_block != 0 && !clock_valid[now]) model_ended = 1'b1;
     if (in_sector) model_block++;
 
-    if (restart) model_restart(clock_start[now], clear);
+    if (restart) model_restart(clock_start[now], clear, phi_held);
     plant_history[now+1] = plant;
   endtask
 
@@ -1010,8 +1014,8 @@ module tb_tr_gate;
             sync_seen[index] === {expect_kind[index] == PRIMARY, expect_kind[index] == SECONDARY,
                                   expect_kind[index] == MISSED, 16'(expect_origin[index])});
     end
-    check($sformatf("read 0 jump of %0d PI steps seen %0d clocks after block 5", read_jump[0],
-                    ZPS_CLOCKS), jump_seen[0] == (read_jump[0] & 7'h7F) && read_jump[0] != 0);
+    check($sformatf("read 0 jump of %0d PI steps seen %0d clocks after block %0d", read_jump[0],
+                    ZPS_CLOCKS, ZPS_LAST / L), jump_seen[0] == (read_jump[0] & 7'h7F) && read_jump[0] != 0);
     check($sformatf("read 1 restarted from zero phase, jump of %0d PI steps", read_jump[1]),
           jump_seen[1] == (read_jump[1] & 7'h7F) && read_jump[1] != read_jump[0]);
     check("read 0 one window start", window_starts[0] == 1);
