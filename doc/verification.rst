@@ -722,7 +722,7 @@ Features
        ``test_tr_gate_sequence_on_rtl`` (read start, flush and gate fall),
        ``test_model_frontend.py::test_split_asperity_decodes_as_whole``,
        ``lock_loss`` scenario
-     - none
+     - ``jh_tr.tr_start_in_stop_clock_c``, ``jh_tr.tr_start_before_stop_c``
    * - Frequency limit in every mode and the lock monitor, whose judgement
        holds for the whole read
      - ``test_tr.py::test_tr_freq_limit_clamps`` (a limit 40 below the F that

@@ -664,8 +664,14 @@ module jh_tr
              fragment |-> (sector_q && rd_sector_i.split && !second_q))
   `JH_ASSERT(tr_fragment_after_gap_a, clk_i, rst_ni, fragment |-> gap_q == GAP_W'(FRAGMENT_GAP))
   `JH_ASSERT(tr_lost_sticky_a, clk_i, rst_ni, (lost_q && !clear) |=> lost_q)
-  `JH_ASSERT(tr_start_holds_code_a, clk_i, rst_ni, (rd_start_i && !flush_i) |=> $stable(pi_code_o))
+  `JH_ASSERT(tr_start_holds_code_a, clk_i, rst_ni,
+             (rd_start_i && !flush_i) |=> $stable(pi_code_o))
+  `JH_ASSERT(tr_fragment_phase_parked_a, clk_i, rst_ni, fragment |-> phase_q == '0)
   `JH_ASSERT(tr_fragment_idle_a, clk_i, rst_ni,
              fragment |-> !(t1_valid_q || t2_valid_q || t3_valid_q || (|hold_line_q)))
+
+  // Read start cases
+  `JH_COVER(tr_start_in_stop_clock_c, clk_i, rst_ni, rd_start_i && stopping && !flush_i)
+  `JH_COVER(tr_start_before_stop_c, clk_i, rst_ni, rd_start_i && running_q && !stopping)
 
 endmodule
