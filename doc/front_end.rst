@@ -322,10 +322,11 @@ Loop filter and plant model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A block that enters the detector in clock t gives its error e in clock t + 3.
-The loop state is the phase Phi, the frequency F (16 bits signed, in 1/256 PI
-step a clock, within +/- ``timing_freq_limit``), and the plant model: an accumulator M of the proportional
-corrections (24 bits, wrapping, in 1/256 PI step) and a delay line of its past
-values.
+The loop state is the phase Phi, the frequency F in 1/256 PI step a clock,
+the plant model, and the lock monitor given further below. F is held with five
+fraction bits as Fx = 32 F (21 bits signed, within +/- 32
+``timing_freq_limit``). The plant model is an accumulator M of the corrections
+(24 bits, wrapping, in 1/256 PI step) and a delay line of its past values.
 
 The plant model replicates the latency and integration of the real loop, in
 which a PI code change reaches the error D clocks later:
@@ -340,20 +341,37 @@ the mode,
 * S = M - M_(D), 24 bits wrapping, where M_(D) is the value that M held D
   clocks earlier, so S is the sum of the last D corrections
 * c = e + S, the compensated error
-* u = -(c >>> kp)
-* Phi = Phi + F + u, modulo 2^15
-* F = sat(F - (c >>> ki), -``timing_freq_limit``, ``timing_freq_limit``),
-  using the F before the update in the line above
+* s = (32 c) >>> ki, the frequency step in units of Fx
+* u = -(c >>> kp) in acquisition and u = -(c >>> kp) - (s >>> 2) in tracking
+* Phi = Phi + (Fx >>> 5) + u, modulo 2^15
+* Fx = sat(Fx - s, -32 ``timing_freq_limit``, 32 ``timing_freq_limit``),
+  using the Fx before the update in the line above
 * M = M + u
 
 The proportional path sees every correction at once through S, so its own
 latency drops out. The integral path takes the compensated error too, because
 with the tracking delay of about 30 clocks a delayed integral rings at any
-useful gain. The frequency steps themselves stay out of M, since a steady
-frequency offset moves the written bits at the same rate and would otherwise
-bias the error.
+useful gain. F itself stays out of M, since a steady frequency offset moves
+the written bits at the same rate and would otherwise bias the error.
 
-In a clock without an error, u = 0 and Phi = Phi + F once the loop runs. In
+The fraction bits of F let every error reach the integral. With F in whole
+units, a compensated error from 0 to 2^ki - 1 (up to 2 PI steps in tracking
+with the reset gains) leaves F unchanged and stays in the loop. The LMS loop of
+the front end adapts on the same decisions and takes such a standing error up
+as a delay in W, which the timing loop then follows, so the sampling phase
+drifts away from the written bits while both errors stay small. The drift
+reaches half a bit period within a sector on a clean channel at 400 ppm.
+
+A frequency step also gathers phase over the tracking delay before its first
+error comes back, and S does not hold that phase, which takes damping out of
+the tracking loop. The term s >>> 2, which equals (8 c) >>> ki, steps Phi at
+once by 8 times the frequency step and returns part of that damping. Note that
+a larger term, up to the full delay, damps the loop further but lets a read
+whose decisions slip a bit cell settle on the wrong cells with F short of its
+limit, and the lock monitor then misses that read.
+
+In a clock without an error, u = 0 and Phi = Phi + (Fx >>> 5) once the loop
+runs. In
 the clock that applies the zero-phase jump, the jump adds to the loop update,
 and at a read start M = M + 256 J with J signed as computed. Errors of blocks
 sampled before the jump then see it in S and do not correct it a second time,
@@ -394,7 +412,7 @@ the end of a clock with ``rd_start_i``, ``rd_fragment_i`` or ``flush_i``,
      - 0, the zero-phase start runs again on the new preamble
    * - Mode, previous samples of the error detector, errors in the pipeline
      - Cleared
-   * - Loop running (Phi = Phi + F without an error)
+   * - Loop running (Phi = Phi + (Fx >>> 5) without an error)
      - Off at ``rd_start_i`` and ``flush_i``, so the loop waits for the first
        error of the new read. On at ``rd_fragment_i``
    * - Decision history, mark search and sync result
@@ -423,7 +441,7 @@ A block with ``asperity_i`` high gives no error. The block is still taken in
 its mode (tracking starts with the first block that has early decisions,
 flagged or not), but its error is dropped before the loop filter. In the
 clock of a dropped error the loop coasts as in a clock without an error, so
-Phi = Phi + F once the loop runs, and F and M keep their values. The next
+Phi = Phi + (Fx >>> 5) once the loop runs, and F and M keep their values. The next
 block of the same mode pairs its lane 0 with a zero sample and a zero ideal
 value, as the first block of a mode does. In acquisition the flag is the one
 that arrives with the block, and in tracking it is the flag of the block from
@@ -436,7 +454,10 @@ plant model has seen no correction during the hold.
 
 ``hold_o`` is high in clock t + ``EARLY_LATENCY`` + 3 when ``asperity_i`` and
 ``eq_valid_i`` were high in clock t for a block that is not dropped as the
-previous read's, which is the update clock of that block in the front end. The pending flags are cleared at the end of a clock with
+previous read's, which is the update clock of that block in the front end.
+It is high in the same clock for the window blocks of a second fragment that
+were sampled before its jump (see split sectors). The pending flags are
+cleared at the end of a clock with
 ``rd_start_i`` or ``flush_i``, so a flag taken in clock t is lost when one of
 them is high in clocks t to t + ``EARLY_LATENCY`` + 2. The zero-phase start,
 the sync search and the early decisions use flagged blocks like any other.
@@ -448,7 +469,8 @@ Loop gains
 
 With the detector gain near 1, the loop has a proportional gain of
 2^-kp and an integral gain of 2^-ki a clock. A damping factor near 1 needs
-ki between 2 kp + 1 and 2 kp + 3. The reset values of the parameter set
+ki between 2 kp + 1 and 2 kp + 3, less the damping that the tracking delay
+takes from the integral path (see the loop filter). The reset values of the parameter set
 (``timing_kp_acq`` = 2, ``timing_ki_acq`` = 7, ``timing_kp_track`` = 4 and
 ``timing_ki_track`` = 9) meet this and follow a frequency offset of 400 ppm in
 the unit tests. Slower gains, such as 4, 8, 6 and 10, cannot follow an offset
@@ -474,7 +496,7 @@ error e that reaches the loop filter updates
 
 in the clock of its loop update. A >> w is then the mean of abs(e) over about
 2^w tracking blocks. The read is judged out of lock in that clock when
-abs(F) = ``timing_freq_limit`` after the update of the same clock, or when
+abs(Fx) = 32 ``timing_freq_limit`` after the update of the same clock, or when
 A >> (w + 6) >= T, so T is counted in 1/4 PI step of mean error. Acquisition
 errors, dropped errors of flagged blocks and errors dropped at the stop update
 neither A nor the judgement.
@@ -644,15 +666,24 @@ end of the second fragment as it does at the end of a read.
 
 The second fragment differs from a read start as follows:
 
-* The loop runs from the clock after the fragment start, so Phi = Phi + F in
+* The loop runs from the clock after the fragment start, so Phi = Phi + (Fx >>> 5) in
   every clock without an error. The phase then follows the frequency offset
   from the first sample on, and the zero-phase start measures the phase step
   alone.
 * A tracking block with b < b_J + ``plant_delay`` + 4 was sampled before the
   jump reached the samples, and its error is dropped as that of a flagged block
   is (no loop update, no update of A, and the next block pairs its lane 0 with
-  zeros). It raises no ``hold_o``.
+  zeros). Like a flagged block it raises ``hold_o`` in its update clock, so
+  the front-end loops skip it too.
 * The jump is not added to M.
+
+The hold matters because the search window of a short split preamble opens
+before the jump reaches the samples (from block 4 in the large build and
+block 8 in the small build with the reset fields). The samples of those blocks
+are off by the phase that the jump is about to remove, up to half a bit
+period, and the LMS loop would learn that offset as a delay in W. After the
+jump the timing loop would then settle that far from the written bits, and the
+kept W carries no reference that brings it back.
 
 With the reset ``split_preamble_bits`` of 64, the zero-phase jump lands in the
 data after tracking has started, and no block is in acquisition. The loop
@@ -754,6 +785,15 @@ clean case. The offset tests write it 0.4 T from the first at the rated 400 ppm
 of either sign and with longer split preambles, and the asperity split test
 flags 400 bits and a 24-block tail from 800 bits into the second fragment
 while a bump of 41 ADC steps sits on the samples.
+
+The front-end split test places ``jh_fe`` between the ADC model and ``jh_tr``,
+as at the top level, and replays the early decisions of the read model. It
+reads sectors of random codeword bits split at bits 4,000 to 27,000, with the
+reset parameter set except the target (12, 40, 12), through a noise-free
+channel whose response is exactly that target, at 0 and +/-400 ppm. The gate
+stays low 32 to 120 clocks between the fragments, and the second fragment is
+written a whole number of bit periods after the first. Every PI code, hold and
+lock flag is compared with the read model.
 
 The timing tests run with the reset lock fields and compare ``timing_lost_o``
 with the model in every clock. The lost-read test above must also be judged

@@ -67,6 +67,9 @@ module jh_tr
   localparam int unsigned PHASE_FRAC = 8;
   localparam int unsigned PHASE_W = PI_W + PHASE_FRAC;
   localparam int unsigned FREQ_W = 16;
+  localparam int unsigned FREQ_FRAC = 5;
+  localparam int unsigned FREQ_FINE_W = FREQ_W + FREQ_FRAC;
+  localparam int unsigned DAMP_SHIFT = 2;
   localparam int unsigned PLANT_W = 24;
   localparam int unsigned IDEAL_W = TARGET_W + 3;
   localparam int unsigned TED_W = EQ_W + IDEAL_W + 1;
@@ -314,7 +317,12 @@ module jh_tr
   assign tail = line_q[EARLY_LATENCY-1];
 
   // Hold the front-end loops in the update clock of each flagged block
+  // A second fragment's window blocks sampled before its jump hold them too, so that the
+  // equalizer does not learn a delay for the phase the jump is about to remove.
   logic [UPDATE_DELAY-1:0] hold_line_q;
+  logic hold_block;
+
+  assign hold_block = tail.asperity | (early_valid_i & tail.valid & sector_q & tail.before_jump);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -322,7 +330,7 @@ module jh_tr
     end else if (clear) begin
       hold_line_q <= '0;
     end else begin
-      hold_line_q <= {hold_line_q[UPDATE_DELAY-2:0], tail.asperity};
+      hold_line_q <= {hold_line_q[UPDATE_DELAY-2:0], hold_block};
     end
   end
 
@@ -472,7 +480,7 @@ module jh_tr
   // The integral path also takes the compensated error, because a 30-clock
   // tracking delay in that path makes the loop ring at any useful gain.
   logic [PHASE_W-1:0] phase_q;
-  logic signed [FREQ_W-1:0] freq_q;
+  logic signed [FREQ_FINE_W-1:0] freq_q;
   logic [PLANT_W-1:0] plant_q;
   logic [PLANT_DEPTH-1:0][PLANT_W-1:0] plant_line_q;
   logic running_q;
@@ -489,6 +497,7 @@ module jh_tr
   wide_t kp;
   wide_t ki;
   wide_t freq_limit;
+  wide_t freq_step;
   wide_t freq_next;
   wide_t magnitude;
   logic [LOCK_W-1:0] lock_sum_q;
@@ -502,8 +511,8 @@ module jh_tr
   assign error_valid = t3_valid_q & ~stopping & sector_q;
   assign run = (running_q | error_valid) & ~stopping & sector_q;
   assign error = (wide_t'(t3_sum_q) <<< ERROR_SCALE) >>> LANE_SHIFT;
-  // Form next clock's sum of recent corrections ahead, so the loop recurrence
-  // holds one add, a shift and one subtract.
+  // Form next clock's sum of recent corrections ahead, so that the loop recurrence
+  // holds the error add, the gain shifts and the adds of the correction.
   assign next_delay = wide_t'(pset_i.plant_delay) + wide_t'(PIPE_DELAY)
       + (t2_track_q ? wide_t'(EARLY_LATENCY) : wide_t'(0));
   assign plant_base = plant_q - plant_line_q[next_delay-2];
@@ -511,15 +520,22 @@ module jh_tr
   assign compensated = error + recent;
   assign kp = t3_track_q ? wide_t'(pset_i.timing_kp_track) : wide_t'(pset_i.timing_kp_acq);
   assign ki = t3_track_q ? wide_t'(pset_i.timing_ki_track) : wide_t'(pset_i.timing_ki_acq);
-  assign correction = error_valid ? PLANT_W'(-(compensated >>> kp)) : '0;
+  assign freq_step = (compensated <<< FREQ_FRAC) >>> ki;
+  // A tracking update also steps the phase by 8 times its frequency step, part of what that
+  // step gathers over the tracking delay. The full 32 would let a read whose decisions slip a
+  // bit settle on the wrong bit cells with F short of its limit, where the lock monitor
+  // misses it.
+  assign correction = !error_valid ? '0 : t3_track_q ?
+      PLANT_W'(-(compensated >>> kp) - (freq_step >>> DAMP_SHIFT)) :
+      PLANT_W'(-(compensated >>> kp));
   // Count the jump of a read as a correction, so that errors of blocks sampled
   // before it do not correct it again when tracking has started ahead of the jump.
   assign jump_plant = (jump && !second_q) ? PLANT_W'(jump_signed) <<< PHASE_FRAC : '0;
 
   // Clamp the frequency step
   always_comb begin
-    freq_limit = wide_t'(pset_i.timing_freq_limit);
-    freq_next  = wide_t'(freq_q) - (compensated >>> ki);
+    freq_limit = wide_t'(pset_i.timing_freq_limit) <<< FREQ_FRAC;
+    freq_next  = wide_t'(freq_q) - freq_step;
     if (freq_next > freq_limit) freq_next = freq_limit;
     if (freq_next < -freq_limit) freq_next = -freq_limit;
   end
@@ -543,7 +559,7 @@ module jh_tr
       logic [PHASE_W-1:0] phase;
       phase = phase_q;
       if (run) begin
-        phase = phase + PHASE_W'(freq_q) + PHASE_W'(correction);
+        phase = phase + PHASE_W'(freq_q >>> FREQ_FRAC) + PHASE_W'(correction);
       end
       if (jump) begin
         phase = phase + PHASE_W'({jump_steps, PHASE_FRAC'(0)});
@@ -571,7 +587,7 @@ module jh_tr
       recent_q     <= plant_base + PLANT_W'(correction) + jump_plant;
       plant_q      <= plant_q + PLANT_W'(correction) + jump_plant;
       if (error_valid) begin
-        freq_q    <= FREQ_W'(freq_next);
+        freq_q    <= FREQ_FINE_W'(freq_next);
         running_q <= 1'b1;
       end
       if (stopping) begin

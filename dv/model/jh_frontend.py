@@ -23,6 +23,8 @@ LOCK_UNIT_SHIFT = 6
 FIR_INIT_W = 10
 PHASE_BITS = 15
 PHASE_CODE_SHIFT = 8
+FREQ_FRACTION = 5
+DAMP_SHIFT = 2
 PLANT_BITS = 24
 LOOP_DELAY = 7
 ERROR_DELAY = 3
@@ -280,7 +282,7 @@ class TimingRecovery:
     def _clear(self):
         p = self.pset
         self.block = 0
-        self.freq = 0
+        self.freq_fine = 0
         self.lock_sum = 0
         self.plant = 0
         self.plant_past = {}
@@ -313,6 +315,11 @@ class TimingRecovery:
         self.last[mode] = (samples[-1], ideals[-1])
         return (GAIN_STEP * total) >> self.shift
 
+    @property
+    def freq(self):
+        """F rounded down to 1/256 PI step a clock, the part that Phi takes."""
+        return self.freq_fine >> FREQ_FRACTION
+
     def hold(self, n):
         """hold_o of clock n, known before the clock runs."""
         return n in self.holds
@@ -328,10 +335,10 @@ class TimingRecovery:
         # Read and fragment starts load the same loop state, but a fragment keeps F and runs on it
         if rd_start or fragment:
             self.second = fragment and not rd_start
-            kept = self.freq if self.second and not self.timing_lost else 0
+            kept = self.freq_fine if self.second and not self.timing_lost else 0
             self.sector = True
             self._clear()
-            self.freq = kept
+            self.freq_fine = kept
             self.phi = 0
             self.running = self.second
             if rd_start:
@@ -350,10 +357,14 @@ class TimingRecovery:
         window_active = in_sector and (self.window_open or window_start)
         stop_now = self.sector and not self.stopped and self.block > 0 and not eq_valid
         stopping = self.stopped or stop_now
-        # A second fragment's blocks sampled before its jump give no tracking error
+
+        # A second fragment's blocks sampled before its jump give no tracking error, and they
+        # hold the front-end loops so that the equalizer does not learn their phase
         if window_active:
             early = self.second and self.block < self.acq_first
             self.samples[n + self.latency] = (list(eq), flagged or early)
+            if early:
+                self.holds.add(n + self.latency + HOLD_DELAY)
 
         # Zero-phase start sums over the front of the preamble
         if in_sector and self.block * self.lanes <= ZPS_LAST:
@@ -415,10 +426,11 @@ class TimingRecovery:
             kp = p["timing_kp_track"] if tracking else p["timing_kp_acq"]
             ki = p["timing_ki_track"] if tracking else p["timing_ki_acq"]
             c = e + recent
-            u = -(c >> kp)
-            limit = p["timing_freq_limit"]
+            step = (c << FREQ_FRACTION) >> ki
+            u = -(c >> kp) - ((step >> DAMP_SHIFT) if tracking else 0)
+            limit = p["timing_freq_limit"] << FREQ_FRACTION
             self.phi = (self.phi + self.freq + u) % (1 << PHASE_BITS)
-            self.freq = sat(self.freq - (c >> ki), -limit, limit)
+            self.freq_fine = sat(self.freq_fine - step, -limit, limit)
             self.plant = (self.plant + u) % (1 << PLANT_BITS)
             self.running = True
 
@@ -427,7 +439,7 @@ class TimingRecovery:
                 window = p["timing_lock_window"]
                 self.lock_sum += min(abs(e), MAGNITUDE_MAX) - (self.lock_sum >> window)
                 mean = self.lock_sum >> (window + LOCK_UNIT_SHIFT)
-                if abs(self.freq) == limit or mean >= p["timing_lock_threshold"]:
+                if abs(self.freq_fine) == limit or mean >= p["timing_lock_threshold"]:
                     self.timing_lost = True
         elif self.running and not stopping:
             self.phi = (self.phi + self.freq) % (1 << PHASE_BITS)
@@ -704,7 +716,7 @@ class TimingRecoveryBatch:
         p = self.pset
         batch = self.batch
         self.block = 0
-        self.freq = np.zeros(batch, dtype=np.int64)
+        self.freq_fine = np.zeros(batch, dtype=np.int64)
         self.lock_sum = np.zeros(batch, dtype=np.int64)
         self.plant = np.zeros(batch, dtype=np.int64)
         self.plant_past = {}
@@ -738,6 +750,10 @@ class TimingRecoveryBatch:
         self.last[mode] = (np.where(keep, samples[:, -1], 0), np.where(keep, ideals[:, -1], 0))
         return (GAIN_STEP * total) >> self.shift
 
+    @property
+    def freq(self):
+        return self.freq_fine >> FREQ_FRACTION
+
     def hold(self, n):
         return self.holds.get(n, np.zeros(self.batch, dtype=bool))
 
@@ -750,11 +766,11 @@ class TimingRecoveryBatch:
         self.holds.pop(n, None)
         if rd_start or fragment:
             self.second = fragment and not rd_start
-            kept = (np.where(self.timing_lost, 0, self.freq) if self.second
-                    else np.zeros_like(self.freq))
+            kept = (np.where(self.timing_lost, 0, self.freq_fine) if self.second
+                    else np.zeros_like(self.freq_fine))
             self.sector = True
             self._clear()
-            self.freq = kept
+            self.freq_fine = kept
             self.phi = np.zeros(self.batch, dtype=np.int64)
             self.running = np.full(self.batch, self.second)
             if rd_start:
@@ -779,6 +795,9 @@ class TimingRecoveryBatch:
         if window_active:
             early = self.second and self.block < self.acq_first
             self.samples[n + self.latency] = (np.asarray(eq, dtype=np.int64), flagged | early)
+            if early:
+                at = n + self.latency + HOLD_DELAY
+                self.holds[at] = np.ones(self.batch, dtype=bool)
 
         # Zero-phase start sums
         if in_sector and self.block * self.lanes <= ZPS_LAST:
@@ -847,14 +866,15 @@ class TimingRecoveryBatch:
             kp = p["timing_kp_track"] if tracking else p["timing_kp_acq"]
             ki = p["timing_ki_track"] if tracking else p["timing_ki_acq"]
             c = e + recent
-            u = -(c >> kp)
-            limit = p["timing_freq_limit"]
+            step = (c << FREQ_FRACTION) >> ki
+            u = -(c >> kp) - ((step >> DAMP_SHIFT) if tracking else 0)
+            limit = p["timing_freq_limit"] << FREQ_FRACTION
             phi = (self.phi + self.freq + u) % (1 << PHASE_BITS)
-            freq = _clip(self.freq - (c >> ki), -limit, limit)
+            freq = _clip(self.freq_fine - step, -limit, limit)
             plant = (self.plant + u) % (1 << PLANT_BITS)
             coast = (self.phi + self.freq) % (1 << PHASE_BITS)
             self.phi = np.where(valid, phi, np.where(idle, coast, self.phi))
-            self.freq = np.where(valid, freq, self.freq)
+            self.freq_fine = np.where(valid, freq, self.freq_fine)
             self.plant = np.where(valid, plant, self.plant)
             self.running = self.running | valid
 
@@ -865,7 +885,7 @@ class TimingRecoveryBatch:
                     self.lock_sum >> window)
                 self.lock_sum = np.where(valid, lock_sum, self.lock_sum)
                 mean = self.lock_sum >> (window + LOCK_UNIT_SHIFT)
-                judged = (np.abs(self.freq) == limit) | (mean >= p["timing_lock_threshold"])
+                judged = (np.abs(self.freq_fine) == limit) | (mean >= p["timing_lock_threshold"])
                 self.timing_lost = self.timing_lost | (valid & judged)
         elif idle.any():
             self.phi = np.where(idle, (self.phi + self.freq) % (1 << PHASE_BITS), self.phi)

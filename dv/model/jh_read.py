@@ -314,11 +314,12 @@ def end_stream(front, clock, loops):
     front.loops_end = loops
 
 
-def run_front(wave, reads, lanes, gain=1, shift=8, tail_clocks=200):
+def run_front(wave, reads, lanes, gain=1, shift=8, tail_clocks=200, flags=None):
     """Run ADC, front end and timing loop clock by clock over every read of a scenario.
 
     reads are dicts with rise, gate (clocks the gate is high) and pset, in time
-    order and without overlap. Returns (codes per clock, list of ReadFront).
+    order and without overlap. flags, when given, receives hold_o and timing_lost_o of every
+    clock. Returns (codes per clock, list of ReadFront).
     """
     fronts = [ReadFront(index, read, lanes) for index, read in enumerate(reads)]
     for before, after in zip(fronts, fronts[1:]):
@@ -367,8 +368,11 @@ def run_front(wave, reads, lanes, gain=1, shift=8, tail_clocks=200):
             owner.early.extend(early_bits)
             owner.early_clocks.append(n)
 
+        hold = tr.hold(n)
+        if flags is not None:
+            flags.append((hold, bool(getattr(tr, "timing_lost", False))))
         y = fe.clock(rd_start=rd_start, gate=gate, adc=samples, early_valid=due is not None,
-                     early_bits=early_bits, hold=tr.hold(n), fragment=fragment)
+                     early_bits=early_bits, hold=hold, fragment=fragment)
         if y is not None and current is not None:
             current.eq.extend(y)
             current.eq_clocks.append(n)

@@ -17,6 +17,8 @@ TARGET = [16, 32, 16, 0, 0]
 ANGLE = [1024, 605, 319, 162, 81, 41, 20, 10]
 START = 20
 PLANT_MOD = 1 << 24
+FREQ_FRACTION = 5
+DAMP_SHIFT = 2
 GATE = 20
 PSET = {"preamble_bits": 512, "search_window": 64, "mark_len": 16, "mark_primary": 0xF791,
         "mark_secondary": 0xF748, "mark_tolerance": 2, "secondary_offset": 1500,
@@ -173,6 +175,10 @@ def tr_model(wave, decisions, lanes, clocks, blocks, asperity=None, drop=True, s
             early_at[n + early_latency] = window_count
             window_count += 1
 
+            # The front end does not adapt on a second fragment's blocks before its jump
+            if second and block < acq_first:
+                hold_at.add(n + early_latency + 3)
+
         if n == START or (restart and n == split["gate"]):
             sector, ended, window_open, running, tracking = True, False, False, False, False
             block, i_sum, q_sum, zps_last = 0, 0, 0, None
@@ -181,7 +187,7 @@ def tr_model(wave, decisions, lanes, clocks, blocks, asperity=None, drop=True, s
             hold_at = {h for h in hold_at if h > n + early_latency + 3}
             lost, lock_sum, start, second = False, 0, n, False
             if trace is not None:
-                trace.setdefault("freq", []).append(freq)
+                trace.setdefault("freq", []).append(freq >> FREQ_FRACTION)
             continue
         if split is not None and n == split["gate"]:
             # Second fragment: the loop runs again from Phi = 0 on the F of the first fragment
@@ -194,7 +200,7 @@ def tr_model(wave, decisions, lanes, clocks, blocks, asperity=None, drop=True, s
             history, last_load, errors = [0, 0, 0, 0], None, {}
             lock_sum = 0
             if trace is not None:
-                trace.setdefault("freq", []).append(freq)
+                trace.setdefault("freq", []).append(freq >> FREQ_FRACTION)
             continue
 
         # Zero-phase start
@@ -284,9 +290,12 @@ def tr_model(wave, decisions, lanes, clocks, blocks, asperity=None, drop=True, s
             recent = recent - PLANT_MOD if recent >= PLANT_MOD // 2 else recent
             kp = p["kp_track"] if mode else p["kp_acq"]
             ki = p["ki_track"] if mode else p["ki_acq"]
-            correction = -((e + recent) >> kp)
+            # F has five fraction bits, and a tracking update steps the phase by a quarter of
+            # F's own step
+            step = ((e + recent) << FREQ_FRACTION) >> ki
+            correction = -((e + recent) >> kp) - ((step >> DAMP_SHIFT) if mode else 0)
         if run:
-            phi = (phi + freq + correction) % 32768
+            phi = (phi + (freq >> FREQ_FRACTION) + correction) % 32768
         if jump:
             phi = (phi + 256 * jump) % 32768
             if not second:
@@ -299,10 +308,11 @@ def tr_model(wave, decisions, lanes, clocks, blocks, asperity=None, drop=True, s
             phi = 0
         if error_valid:
             plant = (plant + correction) % PLANT_MOD
-            freq = max(-limit, min(limit, freq - ((e + recent) >> ki)))
+            fine_limit = limit << FREQ_FRACTION
+            freq = max(-fine_limit, min(fine_limit, freq - step))
             running = True
             if trace is not None:
-                trace.setdefault("updates", []).append((n, mode, freq))
+                trace.setdefault("updates", []).append((n, mode, freq >> FREQ_FRACTION))
 
             # Lock judgement on the tracking errors
             if mode:
@@ -310,7 +320,7 @@ def tr_model(wave, decisions, lanes, clocks, blocks, asperity=None, drop=True, s
                 lock_sum = lock_sum - (lock_sum >> window) + min(abs(e), 65535)
                 if trace is not None:
                     trace.setdefault("lock", []).append((n, lock_sum >> (window + 6)))
-                if abs(freq) == limit or lock_sum >> (window + 6) >= p["lock_threshold"]:
+                if abs(freq) == fine_limit or lock_sum >> (window + 6) >= p["lock_threshold"]:
                     lost = True
         if stopping:
             running = False
@@ -321,7 +331,7 @@ def tr_model(wave, decisions, lanes, clocks, blocks, asperity=None, drop=True, s
         if block > 0 and not eq_valid:
             ended = True
         if trace is not None:
-            trace.setdefault("freq", []).append(freq)
+            trace.setdefault("freq", []).append(freq >> FREQ_FRACTION)
     return codes, holds, fold
 
 
@@ -832,7 +842,10 @@ def test_tr_split_asperity_in_second(build):
     print(f"[tr] {build}: {holds} hold clocks in the second fragment, phase error {during:.1f} "
           f"steps under the flags, {after:.1f} over 200 clocks after them, {worst:.1f} worst "
           f"while tracking", flush=True)
-    assert holds == length + tail + 1, "hold_o does not follow the flags"
+    # The window blocks before the jump hold the front-end loops as well
+    window_block = (64 - PSET["search_window"] // 2) // lanes
+    early = 48 // lanes + 10 + FE_LATENCY + PSET["plant_delay"] - window_block
+    assert holds == length + tail + 1 + early, "hold_o does not follow the flags"
     assert not any(flag >> 1 for flag in result["flags"]), "a locked split read was judged lost"
     assert cells == 0, "the second fragment settled on other bit cells"
     assert during <= 20, "the loop drifted while it coasted"
@@ -1052,3 +1065,160 @@ def test_tr_gate_sequence_on_rtl():
     sources = [str(simrun.ROOT / name) for name in
                ("rtl/jh_pkg.sv", "rtl/jh_tr_sync.sv", "rtl/jh_tr.sv", "dv/tb/gate/tb_tr_gate.sv")]
     simrun.run(simrun.build("tr_gate_rtl", "tb_tr_gate", sources))
+
+
+# Split reads through jh_fe and jh_tr together, on a clean channel whose response is exactly
+# the target, so that any phase error is the loops' own
+EXACT_TARGET = [12, 40, 12, 0, 0]
+FRAGMENT_EXTRA = 4
+WEDGE_CASES = {15000: 40, 19000: 120, 4000: 32, 27000: 64}
+CONFIG_FRONT = 39
+
+_front_binaries = {}
+
+
+def front_binary(build):
+    """The timing testbench with jh_fe between the ADC model and the unit."""
+    if build not in _front_binaries:
+        index, _ = BUILDS[build]
+        sources = simrun.read_filelist("dv/tb/tr/tb_tr.f")
+        sources.insert(-1, str(simrun.ROOT / "rtl" / "jh_fe.sv"))
+        _front_binaries[build] = simrun.build(f"tr_fe_{build}", "tb_tr", sources,
+                                              parameters={"BUILD": index, "FRONT_END": 1})
+    return _front_binaries[build]
+
+
+def shaped_wave(levels, target, offset, frequency):
+    """Waveform of bit levels (+1, -1, or 0 where nothing is written) shaped by the target,
+    bit j centred at (j + offset) (1 + frequency)."""
+    span = 10
+    points = int((levels.size * (1 + frequency) + offset + span) * OS)
+    signal = np.zeros(points)
+    pulse = np.arange(-span * OS, (span + len(target)) * OS)
+    written = np.flatnonzero(levels)
+    for first in range(0, written.size, 2048):
+        bits = written[first:first + 2048]
+        centre = (bits + offset) * (1 + frequency)
+        index = np.floor(centre * OS).astype(np.int64)[:, None] + pulse[None, :]
+        t = index / OS - centre[:, None]
+        shape = sum(g * raised_cosine(t - i) for i, g in enumerate(target) if g)
+        keep = (index >= 0) & (index < points)
+        np.add.at(signal, index[keep], (levels[bits][:, None] * shape)[keep])
+    return np.clip(np.floor(64 * signal + 0.5), -32768, 32767).astype(np.int64)
+
+
+def run_front_split(build, split_bit, frequency, offset, seed):
+    """Model and simulate a split read of random codeword bits through jh_fe and jh_tr.
+
+    The second fragment is written at the first fragment's phase, a whole number of bit
+    periods after it. Returns the phase error of every clock, the lock flags, both gates and
+    the lanes.
+    """
+    import jh_pset
+    import jh_read
+    import jh_write
+
+    _, lanes = BUILDS[build]
+    pset = jh_pset.defaults()
+    pset["target"] = list(EXACT_TARGET)
+    rng = np.random.default_rng(seed)
+    written = rng.integers(0, 2, jh_write.CW_BITS).astype(np.uint8)
+    first, second = jh_write.frame_split(written, pset, split_bit)
+
+    # Place both fragments against their gates, with the 2T pattern to the first gate's fall
+    gate1 = -(-first.size // lanes) + FRAGMENT_EXTRA
+    first = np.concatenate([first, jh_write.two_t_pattern(gate1 * lanes - first.size)])
+    gate2 = GATE + gate1 + WEDGE_CASES[split_bit]
+    blocks2 = -(-second.size // lanes)
+    clocks = gate2 + blocks2 + 64
+    levels = np.zeros((clocks + 16) * lanes)
+    levels[GATE * lanes:GATE * lanes + first.size] = 2.0 * first - 1.0
+    levels[gate2 * lanes:gate2 * lanes + second.size] = 2.0 * second - 1.0
+    print(f"[tr] {build} front split {split_bit}: gates of {gate1} and {blocks2} blocks, second "
+          f"from clock {gate2}, {frequency * 1e6:.0f} ppm, shaping the waveform", flush=True)
+    wave = shaped_wave(levels, EXACT_TARGET, offset, frequency)
+
+    # Expected PI codes, flags and early decisions from the read model
+    first_pset, second_pset = jh_read.fragment_psets(pset, split_bit)
+    windows = [{"rise": GATE, "gate": gate1, "pset": first_pset},
+               {"rise": gate2, "gate": blocks2, "pset": second_pset, "fragment": True}]
+    flags = []
+    codes, fronts = jh_read.run_front(wave, windows, lanes, flags=flags)
+    codes, flags = codes[:clocks], flags[:clocks]
+    holds = [int(hold) | int(lost) << 1 for hold, lost in flags]
+    decisions = list(fronts[0].early) + list(fronts[1].early)
+    syncs = [front.sync for front in fronts]
+    print(f"[tr] {build} front split {split_bit}: model sync results {syncs}", flush=True)
+    nominal = [jh_read.window_block(p, lanes) for p in (first_pset, second_pset)]
+    origins = [int(p["preamble_bits"]) - block * lanes + int(p["mark_len"])
+               for p, block in zip((first_pset, second_pset), nominal)]
+    assert all(kind == "primary" for kind, _ in syncs), "the model missed a primary mark"
+
+    # Case words of the testbench
+    config = [START, GATE, gate1, clocks, len(wave), pset["preamble_bits"],
+              pset["search_window"], pset["mark_len"], pset["mark_primary"],
+              pset["mark_secondary"], pset["mark_tolerance"], pset["secondary_offset"],
+              pset["plant_delay"], pset["timing_kp_acq"], pset["timing_ki_acq"],
+              pset["timing_kp_track"], pset["timing_ki_track"], KIND["primary"], syncs[0][1],
+              1, 8]
+    config += EXACT_TARGET + [CONFIG_ABSENT, CONFIG_ABSENT]
+    config += [split_bit, gate2, blocks2, pset["split_preamble_bits"], KIND["primary"],
+               syncs[1][1], 0, pset["timing_freq_limit"], pset["timing_lock_threshold"],
+               pset["timing_lock_window"], CONFIG_ABSENT]
+    assert len(config) == CONFIG_FRONT
+    config += [pset["lms_shift"], pset["gain_shift"], pset["baseline_shift"],
+               pset["ta_threshold"], pset["ta_hold"], pset["ta_run"]]
+    config += [value & 0x3FF for value in pset["fir_init"]]
+
+    folder = (Path(os.environ.get("JH_BUILD", "build")) / "sim" / f"tr_fe_{build}"
+              / f"split_{split_bit}_{round(frequency * 1e6)}")
+    folder.mkdir(parents=True, exist_ok=True)
+    (folder / "wave.hex").write_text("".join(f"{int(w) & 0xFFFF:04x}\n" for w in wave))
+    (folder / "bits.hex").write_text("".join(f"{b}\n" for b in decisions))
+    (folder / "expect_pi.hex").write_text("".join(f"{c | h << 7:03x}\n"
+                                                   for c, h in zip(codes, holds)))
+    (folder / "config.hex").write_text("".join(f"{c & 0xFFFFFFFF:08x}\n" for c in config))
+    simrun.run(front_binary(build), [f"+case={folder}"])
+    out = [int(v, 16) for v in (folder / "pi_out.hex").read_text().split()]
+    got = [v & 0x7F for v in out]
+    assert got == codes, "pi_code_o differs from the model"
+    assert [v >> 7 for v in out] == holds, "hold_o or timing_lost_o differs from the model"
+    print(f"[tr] {build} front split {split_bit}: primary origins {syncs[0][1]} and "
+          f"{syncs[1][1]}, nominal {origins}", flush=True)
+
+    # Phase error of the RTL's own code against the written bit cells
+    phase = unwrap(got, (GATE, gate2))
+    n = np.arange(clocks)
+    ideal = 128 * (offset + frequency * n * lanes)
+    error = (phase - ideal + 64) % 128 - 64
+    return error, [v >> 8 for v in out], (gate1, gate2, blocks2), lanes
+
+
+def tracking_span(error, start, stop):
+    span = error[start:stop]
+    return float(np.abs(span).max()), float(np.sqrt(np.mean(span ** 2)))
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+@pytest.mark.parametrize("split_bit,frequency,offset", [(15000, 0.0, 1.0), (19000, 0.0, 1.0),
+                                                        (4000, 400e-6, 0.0),
+                                                        (27000, -400e-6, 0.0)])
+def test_tr_front_split_tracks(build, split_bit, frequency, offset):
+    """A split read through jh_fe and jh_tr on a clean channel of the exact target, with the
+    reset parameters and the 64-bit split preamble. The second fragment, written at the first
+    fragment's phase, must track within the bounds of an unsplit read while the equalizer
+    adapts beside the loop, and no fragment is judged out of lock."""
+    error, lost, (gate1, gate2, blocks2), lanes = run_front_split(
+        build, split_bit, frequency, offset, seed=split_bit)
+    acq_first = 48 // lanes + 10 + 4 + 4
+    # The first fragment is judged after the frequency acquisition that its 320-bit preamble
+    # leaves unfinished at 400 ppm has settled
+    first = tracking_span(error, GATE + FE_LATENCY + (320 + 1000) // lanes,
+                          GATE + FE_LATENCY + gate1)
+    second = tracking_span(error, gate2 + FE_LATENCY + acq_first, gate2 + FE_LATENCY + blocks2)
+    print(f"[tr] {build} front split {split_bit} at {frequency * 1e6:.0f} ppm: first fragment "
+          f"{first[0]:.1f} worst and {first[1]:.1f} rms, second fragment {second[0]:.1f} worst "
+          f"and {second[1]:.1f} rms while tracking", flush=True)
+    assert not any(lost), "a clean split read was judged out of lock"
+    assert first[0] <= 20 and first[1] <= 8, "tracking error too large in the first fragment"
+    assert second[0] <= 20 and second[1] <= 8, "tracking error too large in the second fragment"

@@ -17,6 +17,8 @@ module tb_tr_gate;
   localparam int JUMP_BLOCK = 48 / L + 10;
   localparam int PREAMBLE_GUARD = 4;
   localparam int PIPE_DELAY = 7;
+  localparam int FREQ_FRAC = 5;
+  localparam int DAMP_SHIFT = 2;
   localparam int EVENTS = 16;
 
   // Packed layout of jh_pset_t, LSB of each field
@@ -271,9 +273,10 @@ module tb_tr_gate;
     return bit_value ? 1 : -1;
   endfunction
 
+  // F with its fraction bits, clamped to the limit
   function automatic int clamp_freq(input longint value);
-    if (value > FREQ_LIMIT) return FREQ_LIMIT;
-    if (value < -FREQ_LIMIT) return -FREQ_LIMIT;
+    if (value > FREQ_LIMIT <<< FREQ_FRAC) return FREQ_LIMIT <<< FREQ_FRAC;
+    if (value < -(FREQ_LIMIT <<< FREQ_FRAC)) return -(FREQ_LIMIT <<< FREQ_FRAC);
     return int'(value);
   endfunction
 
@@ -720,6 +723,7 @@ module tb_tr_gate;
     int recent;
     int compensated;
     int correction;
+    int step;
     int kp;
     int ki;
     int sum;
@@ -753,8 +757,11 @@ module tb_tr_gate;
     track_block = clock_early[now] & tail_valid & model_sector;
     acq_block = in_sector && !tracking && model_block >= JUMP_BLOCK + PLANT_DELAY + 4 &&
         model_block * L + L + PREAMBLE_GUARD <= preamble;
-    // The second fragment drops the tracking errors of blocks sampled before its jump
+    // The second fragment drops the tracking errors of blocks sampled before its jump, and
+    // those blocks hold the front-end loops
     flagged = track_block ? (tail_flag || tail_before_jump) : clock_asperity[now];
+    if (track_block && tail_before_jump && now + ERROR_DELAY < CLOCKS)
+      hold_due[now+ERROR_DELAY] = 1'b1;
     decisions = {clock_bits[now], decision_history};
     if (!restart && (track_block || acq_block)) begin
       for (int k = 0; k < L; k++) begin
@@ -795,6 +802,7 @@ module tb_tr_gate;
     error_valid = error_due[now] && !stopping && model_sector;
     run = (running || error_valid) && !stopping && model_sector;
     correction = 0;
+    step = 0;
     if (error_valid) begin
       delay = PLANT_DELAY + PIPE_DELAY + (error_track[now] ? EARLY_LATENCY : 0);
       past = (now - delay > plant_cleared) ? plant_history[now-delay] : 0;
@@ -802,9 +810,10 @@ module tb_tr_gate;
       compensated = error_value[now] + recent;
       kp = error_track[now] ? KP_TRACK : KP_ACQ;
       ki = error_track[now] ? KI_TRACK : KI_ACQ;
-      correction = -(compensated >>> kp);
+      step = (compensated <<< FREQ_FRAC) >>> ki;
+      correction = -(compensated >>> kp) - (error_track[now] ? step >>> DAMP_SHIFT : 0);
     end
-    if (run) phi = phi + freq + correction;
+    if (run) phi = phi + (freq >>> FREQ_FRAC) + correction;
     if (now == jump_at) begin
       phi = phi + 256 * jump_steps;
       if (!second) plant = plant + 256 * jump_steps;
@@ -814,7 +823,7 @@ module tb_tr_gate;
     if (stopping) phi = 0;
     plant = (plant + correction) & 24'hFFFFFF;
     if (error_valid) begin
-      freq = clamp_freq(longint'(freq) - longint'(compensated >>> ki));
+      freq = clamp_freq(longint'(freq) - longint'(step));
       running = 1'b1;
     end
 
@@ -823,7 +832,7 @@ module tb_tr_gate;
       magnitude = (error_value[now] < 0) ? -error_value[now] : error_value[now];
       if (magnitude > 65535) magnitude = 65535;
       lock_sum = lock_sum - (lock_sum >>> LOCK_WINDOW) + magnitude;
-      if (freq == FREQ_LIMIT || freq == -FREQ_LIMIT ||
+      if (freq == FREQ_LIMIT <<< FREQ_FRAC || freq == -(FREQ_LIMIT <<< FREQ_FRAC) ||
           (lock_sum >>> (LOCK_WINDOW + LOCK_UNIT_SHIFT)) >= LOCK_THRESHOLD)
         lost = 1'b1;
     end
@@ -1020,8 +1029,9 @@ module tb_tr_gate;
     check("read 1 hold for its first flag, the second lost at the next start", holds_seen[1] == 1);
     check("read 2 hold for its first flag, the second lost at the flush", holds_seen[2] == 1);
     check("read 3 no window start and no hold", window_starts[3] == 0 && holds_seen[3] == 0);
-    check("split sector, hold of the first fragment before the second starts",
-          holds_seen[4] == 1 && holds_seen[5] == 1);
+    check("split sector, hold of the first fragment, and of the second's window before its jump",
+          holds_seen[4] == 1 &&
+          holds_seen[5] == 1 + JUMP_BLOCK + PLANT_DELAY + 4 - window_block(SPLIT_PREAMBLE));
     check($sformatf("second fragment restarted from zero phase on the kept F, jump of %0d PI steps",
                     read_jump[5]), jump_seen[5] == 7'(jump_phase[5] >>> 8) &&
           jump_phase[5] != ((256 * read_jump[5]) & 16'h7FFF));

@@ -1,7 +1,8 @@
 // Timing-recovery testbench
 
 module tb_tr #(
-    parameter jh_pkg::jh_build_e BUILD = jh_pkg::BUILD_LARGE
+    parameter jh_pkg::jh_build_e BUILD = jh_pkg::BUILD_LARGE,
+    parameter bit FRONT_END = 1'b0
 );
   import jh_pkg::*;
 
@@ -9,10 +10,10 @@ module tb_tr #(
   localparam int EARLY_LATENCY = (L == 8) ? 23 : 20;
   localparam int PI_LATENCY = 4;
   localparam int FE_LATENCY = 4;
-  localparam int MAX_POINTS = 1 << 19;
-  localparam int MAX_BITS = 1 << 14;
-  localparam int MAX_CLOCKS = 1 << 13;
-  localparam int CONFIG_WORDS = 40;
+  localparam int MAX_POINTS = 1 << 22;
+  localparam int MAX_BITS = 1 << 16;
+  localparam int MAX_CLOCKS = 1 << 15;
+  localparam int CONFIG_WORDS = 64;
   localparam int WATCHDOG_CLOCKS = 100_000;
   localparam int EQ_SCALE = 4;
 
@@ -52,6 +53,13 @@ module tb_tr #(
   localparam int CFG_LOCK_THRESHOLD = CFG_FREQ_LIMIT + 1;
   localparam int CFG_LOCK_WINDOW = CFG_LOCK_THRESHOLD + 1;
   localparam int CFG_SYNCS = CFG_LOCK_WINDOW + 1;
+  localparam int CFG_LMS = CFG_SYNCS + 1;
+  localparam int CFG_GAIN_SHIFT = CFG_LMS + 1;
+  localparam int CFG_BASE_SHIFT = CFG_GAIN_SHIFT + 1;
+  localparam int CFG_TA_THRESHOLD = CFG_BASE_SHIFT + 1;
+  localparam int CFG_TA_HOLD = CFG_TA_THRESHOLD + 1;
+  localparam int CFG_TA_RUN = CFG_TA_HOLD + 1;
+  localparam int CFG_FIR = CFG_TA_RUN + 1;
   localparam logic [31:0] CFG_ABSENT = '1;
 
   localparam int KIND_PRIMARY = 1;
@@ -70,6 +78,10 @@ module tb_tr #(
   logic eq_valid;
   jh_eq_t [L-1:0] eq_sample;
   logic asperity;
+  logic stand_valid;
+  jh_eq_t [L-1:0] stand_sample;
+  logic stand_asperity;
+  jh_adc_t [L-1:0] adc_sample;
   logic early_valid;
   logic [L-1:0] early_bits;
   logic [PI_W-1:0] pi_code;
@@ -80,6 +92,41 @@ module tb_tr #(
   logic sync_valid;
   jh_sync_t sync;
   logic [EVENTS-1:0] events;
+
+  // Samples from jh_fe, or from the stand-in of gain four
+  if (FRONT_END) begin : g_front_end
+    logic fe_valid;
+    jh_eq_t [L-1:0] fe_sample;
+    logic fe_asperity;
+    logic [EVENTS-1:0] fe_events;
+
+    jh_fe #(
+        .BUILD(BUILD)
+    ) u_fe (
+        .clk_i        (clk),
+        .rst_ni       (rst_n),
+        .flush_i      (1'b0),
+        .rd_start_i   (rd_start),
+        .rd_gate_i    (rd_gate),
+        .pset_i       (pset),
+        .adc_sample_i (adc_sample),
+        .eq_valid_o   (fe_valid),
+        .eq_sample_o  (fe_sample),
+        .asperity_o   (fe_asperity),
+        .early_valid_i(early_valid),
+        .early_bits_i (early_bits),
+        .hold_i       (hold),
+        .events_o     (fe_events)
+    );
+
+    assign eq_valid = fe_valid;
+    assign eq_sample = fe_sample;
+    assign asperity = fe_asperity;
+  end else begin : g_stand_in
+    assign eq_valid = stand_valid;
+    assign eq_sample = stand_sample;
+    assign asperity = stand_asperity;
+  end
 
   jh_tr #(
       .BUILD(BUILD)
@@ -209,6 +256,16 @@ module tb_tr #(
     pset.timing_lock_threshold = config_mem[CFG_LOCK_THRESHOLD][7:0];
     pset.timing_lock_window = config_mem[CFG_LOCK_WINDOW][3:0];
     for (int i = 0; i < TARGET_TAPS; i++) pset.target[i] = config_mem[CFG_TARGET+i][TARGET_W-1:0];
+    if (FRONT_END) begin
+      pset.lms_shift = config_mem[CFG_LMS][3:0];
+      pset.gain_shift = config_mem[CFG_GAIN_SHIFT][3:0];
+      pset.baseline_shift = config_mem[CFG_BASE_SHIFT][3:0];
+      pset.ta_threshold = config_mem[CFG_TA_THRESHOLD][5:0];
+      pset.ta_hold = config_mem[CFG_TA_HOLD][7:0];
+      pset.ta_run = config_mem[CFG_TA_RUN][1:0];
+      for (int i = 0; i < FIR_TAPS; i++) pset.fir_init[i] = config_mem[CFG_FIR+i][FIR_COEF_W-1:0];
+      $display("[tb_tr] jh_fe in front of the unit, lms_shift %0d", pset.lms_shift);
+    end
     if (split && !restart) begin
       rd_sector.split = 1'b1;
       rd_sector.split_bit = config_mem[CFG_SPLIT_BIT][INDEX_W-1:0];
@@ -218,9 +275,10 @@ module tb_tr #(
     rd_start = 1'b0;
     rd_fragment = 1'b0;
     rd_gate = 1'b0;
-    eq_valid = 1'b0;
-    eq_sample = '0;
-    asperity = 1'b0;
+    stand_valid = 1'b0;
+    stand_sample = '0;
+    stand_asperity = 1'b0;
+    adc_sample = '0;
     early_valid = 1'b0;
     early_bits = '0;
     repeat (3) @(negedge clk);
@@ -266,17 +324,19 @@ module tb_tr #(
       gate_before = rd_gate;
       for (int k = 0; k < L; k++) adc_block[k] = adc_model((longint'(n) * L + k) * 128 + phase);
       adc_history.push_back(adc_block);
+      adc_sample = adc_block;
 
       // Front-end stand-in: gain of four and FE_LATENCY clocks
       gate_clock = n - FE_LATENCY - int'(config_mem[CFG_GATE]);
       rd_start = (n == int'(config_mem[CFG_START])) || (restart && n == gate2);
       rd_fragment = !restart && n == gate2;
-      eq_valid = (gate_clock >= 0 && gate_clock < blocks) ||
+      stand_valid = (gate_clock >= 0 && gate_clock < blocks) ||
           (split && n - FE_LATENCY >= gate2 && n - FE_LATENCY < gate2 + blocks2);
       for (int k = 0; k < L; k++) begin
-        eq_sample[k] = eq_valid ? jh_eq_t'(EQ_SCALE * int'(adc_history[n-FE_LATENCY][k])) : '0;
+        stand_sample[k] = stand_valid ? jh_eq_t'(EQ_SCALE * int'(adc_history[n-FE_LATENCY][k]))
+            : '0;
       end
-      asperity = eq_valid && config_mem[CFG_TA_FIRST] != CFG_ABSENT &&
+      stand_asperity = stand_valid && config_mem[CFG_TA_FIRST] != CFG_ABSENT &&
           gate_clock >= int'(config_mem[CFG_TA_FIRST]) &&
           gate_clock <= int'(config_mem[CFG_TA_LAST]);
 
