@@ -215,7 +215,8 @@ given under timing recovery. The baseline, gain and LMS loops then keep their
 values through the burst and its tail, because every update that a flagged
 block would make is skipped. Updates of the unflagged blocks on either side
 are applied as usual, so adaptation resumes with the first block after the
-tail.
+tail. ``hold_o`` also skips the updates of a second fragment's window blocks
+that were sampled before its zero-phase jump.
 
 Timing recovery
 ---------------
@@ -837,16 +838,16 @@ from 0 after a judgement.
    * - Phase error at the end of a 512-bit preamble, 0.3 T step and 400 ppm
      - 10 PI steps
      - 3.8
-     - 4.7
+     - 2.7
    * - Phase error while tracking, worst and rms
      - 20 and 8 PI steps
-     - 9.4 and 5.5
-     - 10.2 and 5.2
+     - 4.8 and 2.8
+     - 4.4 and 2.6
    * - Phase error under the asperity flags and over 200 clocks after them,
        worst, 300 ppm
      - 20 PI steps
-     - 10.5 and 11.6
-     - 8.1 and 8.7
+     - 6.2 and 8.2
+     - 3.0 and 5.7
    * - Marks with 0 and 2 errors, a primary with 3 errors, both marks
        corrupted
      - primary, primary, secondary, missed
@@ -865,30 +866,41 @@ from 0 after a judgement.
    * - Second fragment with the kept F, phase error at the end of a 255-bit
        split preamble, then worst and rms while tracking, 300 ppm
      - 10, then 20 and 8 PI steps
-     - 0.9, then 10.5 and 5.4
-     - 4.1, then 10.8 and 4.8
+     - 4.2, then 6.6 and 3.6
+     - 1.8, then 5.6 and 2.6
    * - Second fragment after a 64-bit split preamble, worst phase error while
        tracking (rms in brackets), 200 ppm
      - 20 PI steps, not judged out of lock
-     - 11.7 (5.7)
-     - 5.2 (3.0)
+     - 5.0 (3.4)
+     - 4.0 (3.4)
    * - Second fragment after a 64-bit split preamble, worst and rms phase error
        while tracking, 300 ppm
      - 20 and 8 PI steps, not judged out of lock
-     - 10.6 and 6.0
-     - 11.7 and 5.4
+     - 6.1 and 3.2
+     - 6.8 and 3.2
    * - Second fragment after 64 bits at +400 and -400 ppm, 128 bits at -300 ppm
        and 255 bits at -400 ppm, worst phase error while tracking, and the
        largest A >> (w + 6) of the read
      - 20 and 8 PI steps, A below T / 2, not judged out of lock
-     - 9.0, 9.3, 10.4 and 10.5, A up to 12
-     - 13.1, 3.4, 11.2 and 3.2, A up to 15
+     - 4.3, 4.9, 1.5 and 4.9, A up to 2
+     - 5.0, 5.3, 5.9 and 5.6, A up to 6
    * - Second fragment with an asperity 800 bits in, after a 64-bit split
        preamble at 300 ppm, worst phase error under the flags and over 200
        clocks after them
-     - 20 PI steps, ``hold_o`` for every flagged block
-     - 9.7 and 4.2
-     - 7.3 and 8.2
+     - 20 PI steps, ``hold_o`` for every flagged block and every window block
+       before the jump
+     - 3.2 and 5.6
+     - 9.8 and 11.7
+   * - Split read through ``jh_fe`` and ``jh_tr`` on the exact target, split at
+       15,000 and 19,000 (0 ppm), 4,000 (400 ppm) and 27,000 (-400 ppm), worst
+       and rms phase error of the second fragment while tracking
+     - 20 and 8 PI steps, not judged out of lock, bit-exact
+     - 4.0 and 2.4, 4.0 and 2.0, 9.7 and 3.8, 9.0 and 3.7
+     - 10.0 and 2.5, 10.0 and 2.7, 9.5 and 2.6, 9.0 and 3.1
+   * - The same split reads, first fragment from 1,000 bits after its preamble
+     - 20 and 8 PI steps
+     - 1.0 and 1.0, 1.0 and 1.0, 13.9 and 5.5, 13.5 and 4.0
+     - 1.0 and 1.0, 1.0 and 1.0, 8.8 and 4.3, 10.2 and 4.0
    * - Locked read at 400 ppm
      - never judged out of lock
      - pass
@@ -896,8 +908,8 @@ from 0 after a judgement.
    * - Read that slips a bit cell, then a new read
      - judged inside its gate, flag high until the clock after the next
        ``rd_start_i`` and low for the new read
-     - clock 161, the loop stopping in clock 240
-     - clock 211, the loop stopping in clock 456
+     - clock 166, the loop stopping in clock 240
+     - clock 225, the loop stopping in clock 456
    * - Split read whose first fragment slips a bit cell
      - judged in the first fragment, flag held through the second, which
        starts from F = 0
@@ -923,7 +935,7 @@ from 0 after a judgement.
      - secondary, origin at the first bit of the secondary mark
      - pass
      - pass
-   * - Read after a read that slipped 1.65 (large) or 1.07 (small) bit periods
+   * - Read after a read that slipped 1.65 (large) or 0.97 (small) bit periods
      - PI codes equal to the same read alone, settled on its own bit cells
      - pass
      - pass
