@@ -130,12 +130,12 @@ The scenarios of `make test-top-long` and their last results. Each run covered `
 | pad_parity | noisy reads under `rs_parity` 16 and 64 | pass in both builds, on the present RTL |
 | lock_loss | a read at 15.5 dB on which the timing loop loses lock, then at once a clean read that must decode clean | pass in both builds, on the present RTL, the clean read decoding as it does alone |
 | lock_retry | a first read at 4,000 ppm that loses lock and its retry (decoded alone), a held read followed by a retry that loses lock and is aborted (slot released, `reads` = 0), and a held read followed by a retry that loses lock and then a clean retry (slot released, the clean retry decoded alone), with the lock flag in every status record and formatter result, `STAT_TIMING_LOST` and `EV_TIMING_LOST` | pass in both builds, head be1438d with the test's expected failure removed |
-| split_combine | a held split read with its second fragment unmarked followed by a retry that finds both marks (decoded alone), and a failed split sector combined with split retries, one placed by its secondary mark in the fragment whose primary is damaged | pass in both builds, head be1438d |
+| split_combine | a held split read with its second fragment unmarked followed by a retry that finds both marks (decoded alone), and a failed split sector combined with split retries, one placed by its secondary mark in the fragment whose primary is damaged | pass in both builds, head be1438d, and with the present timing loop (with `split`, 24 tests) |
 | gate_gap, gate_gap_wide, gate_gap_mark | reads cut short in the codeword or just past the primary mark, each followed by a gate 1, 4, 9, 12 or 40 clocks after its fall | all three pass in both builds |
 | split_short, gate_error_write, gate_error_tuser, desc_fifo, reset_outputs, odd_parity, fullrate_gap, held_other_sector, lost_lock_held | a split write with a one-bit second fragment, write descriptors discarded by gate errors (with a bad packet), ten write descriptors with no gate, the outputs in reset, `rs_parity` 41 written and read back, gates low 12 clocks at full rate with the window at block 0, another sector's read after four reads left a slot held, and the held bit of a merged retry that lost lock | pass in both builds: `reset_outputs` and `gate_error_tuser` in the `.ci/run` of head 682854c, `fullrate_gap` on head 682854c (with `fullrate` and `split` of the small build), `split_short` on head 1015526 (with `write_abort`), `held_other_sector` and `lost_lock_held` on head 30ff9bb, and `gate_error_write`, `desc_fifo` and `odd_parity` on earlier heads, before the held, cut-fragment, rearm and engine mends |
 | split_tiny | a split read with 4 bits in its first fragment and its gate low 9 clocks between the fragments, behind a full-rate sector | strict xfail (known issues) |
 
-Post-synthesis timing on ASAP7 at the slow corner and a 3,125 ps clock, from `make synth-unit UNIT=<unit>` (synthesis and static timing only, no placement, so no net is buffered). Every unit was synthesized on its own with the one config and SDC of `syn/`, because the whole design has not finished synthesis on this machine (see the known issues). Every row but `jh_recov` was run hierarchically. The `jh_recov` row was run flat on an earlier head, before synthesis was made hierarchical, and `jh_sbuf` has no row. "On the present RTL" below means the RTL before the lock and split-combining change (head ba256a9), which has since changed `jh_tr` (frequency limit, lock monitor, dropped blocks), `jh_isched` (lock flag, held-slot rules, budget), `jh_regs` (a counter and a parameter-set word), `jh_rsdec` and `jh_wenc` (one status field), `jh_recov` (gate judgement, split combining) and `jh_sbuf` (split merge, L_d banks, flop arrays). The rows of those units are therefore from the earlier head. The defect mends since then have also changed `jh_vit` (stream tags, a ninth window engine, the serializer's stop at a stream's last block), `jh_vit_engine` (window owner ports), `jh_siso` and `jh_ldpc` (a few lines each) and the package, so only the `jh_fe` and `jh_ldpc_slice` rows have their own RTL files unchanged. The `jh_tr` layout below synthesized its unit on the present RTL.
+Post-synthesis timing on ASAP7 at the slow corner and a 3,125 ps clock, from `make synth-unit UNIT=<unit>` (synthesis and static timing only, no placement, so no net is buffered). Every unit was synthesized on its own with the one config and SDC of `syn/`, because the whole design has not finished synthesis on this machine (see the known issues). Every row but `jh_recov` was run hierarchically. The `jh_recov` row was run flat on an earlier head, before synthesis was made hierarchical, and `jh_sbuf` has no row. "On the present RTL" below means the RTL before the lock and split-combining change (head ba256a9), which has since changed `jh_tr` (frequency limit, lock monitor, dropped blocks), `jh_isched` (lock flag, held-slot rules, budget), `jh_regs` (a counter and a parameter-set word), `jh_rsdec` and `jh_wenc` (one status field), `jh_recov` (gate judgement, split combining) and `jh_sbuf` (split merge, L_d banks, flop arrays). The rows of those units are therefore from the earlier head. The defect mends since then have also changed `jh_vit` (stream tags, a ninth window engine, the serializer's stop at a stream's last block), `jh_vit_engine` (window owner ports), `jh_siso` and `jh_ldpc` (a few lines each) and the package, so only the `jh_fe` and `jh_ldpc_slice` rows have their own RTL files unchanged. The `jh_tr` layout below synthesized its unit on the RTL of head 92fbacd, which lacks the fraction bits of F, the tracking phase step and the hold before a second fragment's jump.
 
 | Unit | Cells | Worst setup slack |
 | --- | --- | --- |
@@ -143,7 +143,7 @@ Post-synthesis timing on ASAP7 at the slow corner and a 3,125 ps clock, from `ma
 | jh_recov | 42,900 | +622.9 ps |
 | jh_wenc | 152,805 (hierarchical, 22,058.3 um2, 13 macros of 94,208 bits and 3,511 um2, on the present RTL) | +521.0 ps, hold +21.1 ps (fast corner +1,206.2 ps and +18.5 ps) |
 | jh_fe | 179,270 (hierarchical, 22,636.6 um2, no macro, on the present RTL) | +666.2 ps, hold +21.1 ps (fast corner +1,462.9 ps and +22.2 ps) |
-| jh_tr | 30,041 (hierarchical, 4,120.0 um2, on the present RTL) | +189.3 ps, hold +32.1 ps (fast corner +843.1 ps and +18.5 ps) |
+| jh_tr | 30,041 (hierarchical, 4,120.0 um2, on the RTL of head 92fbacd) | +189.3 ps, hold +32.1 ps (fast corner +843.1 ps and +18.5 ps) |
 | jh_isched | 20,056 (hierarchical, 2,267.7 um2, on the present RTL) | +1,083.0 ps, hold +47.5 ps (fast corner +1,201.1 ps and +18.5 ps) |
 | jh_siso | 580,074 (hierarchical, 81,409.5 um2, no macro, on the present RTL) | +1,165.5 ps, hold +41.2 ps (fast corner +1,208.7 ps and +18.5 ps) |
 | jh_rsdec | 234,130 (hierarchical, 37,718.4 um2, 2 macros of 131,072 bits and 5,586 um2, on the present RTL but for the count of status records owed at a soft reset) | +984.4 ps, hold +32.6 ps (fast corner +1,134.2 ps and +1.1 ps) |
@@ -158,7 +158,7 @@ Every port of a unit keeps 30 % of the period outside it, except the parameter s
 
 `make gate` passes on both synthesized netlists, started from X: 14 checks over 144 clocks for `jh_vit_engine` (the netlist of head cbec7b5) and 41 checks for `jh_ldpc_slice`, whose twelve layers (2 to 69 edges, offsets 0 to 7, one layer of equal magnitudes) are compared in every lane.
 
-Layout with `make pnr UNIT=<unit>` on the stock flow with the one config and SDC, at both corners, in the large build. The SDC has 62 ps of setup and 20 ps of hold uncertainty, a BUFx2 driving every input and 4 fF on every output, each with its reason in `syn/constraint.sdc`, and `make pnr` fails on any router DRC violation or negative slack. The `jh_regs`, `jh_tr` and `jh_isched` rows are of the present RTL and SDC. The `jh_ldpc_slice` row was routed with the earlier SDC, which had no clock uncertainty, no port driving cell and no output load, and with a `make pnr` that checked open nets alone (known issues). `jh_ldpc_slice` is unchanged in RTL. Its re-run with the present SDC (head 1834cda) passed clock tree synthesis (658 hold buffers) and global routing with +470.5 ps of setup slack at the slow corner, and was stopped in the second detailed-routing iteration, with the machine shared with the tests, so it has no routed figure under the present SDC.
+Layout with `make pnr UNIT=<unit>` on the stock flow with the one config and SDC, at both corners, in the large build. The SDC has 62 ps of setup and 20 ps of hold uncertainty, a BUFx2 driving every input and 4 fF on every output, each with its reason in `syn/constraint.sdc`, and `make pnr` fails on any router DRC violation or negative slack. The `jh_regs` and `jh_isched` rows are of the present RTL and SDC, and the `jh_tr` row of the present SDC and the RTL of head 92fbacd. The `jh_ldpc_slice` row was routed with the earlier SDC, which had no clock uncertainty, no port driving cell and no output load, and with a `make pnr` that checked open nets alone (known issues). `jh_ldpc_slice` is unchanged in RTL. Its re-run with the present SDC (head 1834cda) passed clock tree synthesis (658 hold buffers) and global routing with +470.5 ps of setup slack at the slow corner, and was stopped in the second detailed-routing iteration, with the machine shared with the tests, so it has no routed figure under the present SDC.
 
 | Unit | Die | Core utilization | Cells | Macros | Setup slack, slow and fast corner | Hold slack, slow and fast corner | Router DRC, open nets | Power, slow and fast corner |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -167,7 +167,7 @@ Layout with `make pnr UNIT=<unit>` on the stock flow with the one config and SDC
 | jh_isched | 6,480.9 um2 | 39.1 % (2,404.6 um2 of cells) | 20,446 | 0 | +83.0 ps, +1,012.3 ps | +60.8 ps, +17.3 ps | 0, 0 of 22,360 | 3.610 mW, 5.800 mW |
 | jh_ldpc_slice | 11,085.8 um2 | 41.2 % (4,384.2 um2 of cells) | 31,749 | 0 | +578.4 ps, +738.7 ps | +68.9 ps, +47.7 ps | 0, 0 of 32,140 | 6.730 mW, 10.800 mW |
 
-The `jh_tr` run (`make pnr UNIT=jh_tr SYNTH_CORES=3`, head 92fbacd, whose timing-recovery RTL is the present one) shared the machine with a second layout and the tests. Clock tree synthesis inserted 1,926 hold buffers, and detailed routing took four iterations (7,432, 583, 247 and 0 violations) in 1 h 16 min with a peak of 10.3 GB. `make gate UNIT=jh_tr` passes on its routed netlist, 32 checks over 734 clocks (large build), started from X. The `jh_regs` run (`make pnr UNIT=jh_regs SYNTH_CORES=2`, head cbec7b5, whose register RTL is the present one) shared the machine with two other layouts, the tests and CI. Clock tree synthesis inserted 920 hold buffers, and detailed routing took five iterations (4,745, 561, 408, 8 and 0 violations) in 1 h 36 min with a peak of 9.1 GB. Its worst setup path at the slow corner is a parameter-set output, the active-set flop behind 198 ps of clock tree with an inverter and the output buffer, against the 85 % left outside `psets_o`. `make gate UNIT=jh_regs` passes on its routed netlist with 15 checks, started from X, every bit of the four 457-bit parameter sets included. The `jh_isched` run (`make pnr UNIT=jh_isched`, head 545f20c, whose scheduler RTL is the present one, with the younger sector's window bound and the late combine write) shared the machine with two other layouts and CI, on two cores up to global routing and four in detailed routing. Clock tree synthesis inserted 804 hold buffers, timing repair after global routing brought the loop's `siso_cmd_o` flops from -107.9 ps to +3.5 ps, and detailed routing took five iterations (4,254, 564, 408, 16 and 0 violations) in 47 min with a peak of 7.9 GB. `make gate UNIT=jh_isched` passes on its routed netlist, 31 checks over 4,371 clocks, started from X, the two SECDED report inputs and each sector's `memory_corrected` flag included. The `jh_ldpc_slice` run (`make pnr UNIT=jh_ldpc_slice SYNTH_CORES=3`) was made on head ba256a9, on three cores. Clock tree synthesis inserted 399 hold buffers, detailed routing took 27 min with a peak of 10.5 GB, and `make gate UNIT=jh_ldpc_slice` passes on its routed netlist (41 checks, started from X). No other unit has been routed. The synthesized `jh_recov` netlist of head 545f20c, whose recovery RTL is the present one, passes `make gate UNIT=jh_recov` with 18 checks over 33,438 clocks from X, equal to the testbench's model in every clock.
+The `jh_tr` run (`make pnr UNIT=jh_tr SYNTH_CORES=3`, head 92fbacd) shared the machine with a second layout and the tests. Clock tree synthesis inserted 1,926 hold buffers, and detailed routing took four iterations (7,432, 583, 247 and 0 violations) in 1 h 16 min with a peak of 10.3 GB. `make gate UNIT=jh_tr` passed on that routed netlist, 32 checks over 734 clocks (large build), started from X. The gate sequence now models the present loop, which that netlist does not have, so it passes on the RTL (`test_tr.py::test_tr_gate_sequence_on_rtl`) and needs a new layout for the netlist. The `jh_regs` run (`make pnr UNIT=jh_regs SYNTH_CORES=2`, head cbec7b5, whose register RTL is the present one) shared the machine with two other layouts, the tests and CI. Clock tree synthesis inserted 920 hold buffers, and detailed routing took five iterations (4,745, 561, 408, 8 and 0 violations) in 1 h 36 min with a peak of 9.1 GB. Its worst setup path at the slow corner is a parameter-set output, the active-set flop behind 198 ps of clock tree with an inverter and the output buffer, against the 85 % left outside `psets_o`. `make gate UNIT=jh_regs` passes on its routed netlist with 15 checks, started from X, every bit of the four 457-bit parameter sets included. The `jh_isched` run (`make pnr UNIT=jh_isched`, head 545f20c, whose scheduler RTL is the present one, with the younger sector's window bound and the late combine write) shared the machine with two other layouts and CI, on two cores up to global routing and four in detailed routing. Clock tree synthesis inserted 804 hold buffers, timing repair after global routing brought the loop's `siso_cmd_o` flops from -107.9 ps to +3.5 ps, and detailed routing took five iterations (4,254, 564, 408, 16 and 0 violations) in 47 min with a peak of 7.9 GB. `make gate UNIT=jh_isched` passes on its routed netlist, 31 checks over 4,371 clocks, started from X, the two SECDED report inputs and each sector's `memory_corrected` flag included. The `jh_ldpc_slice` run (`make pnr UNIT=jh_ldpc_slice SYNTH_CORES=3`) was made on head ba256a9, on three cores. Clock tree synthesis inserted 399 hold buffers, detailed routing took 27 min with a peak of 10.5 GB, and `make gate UNIT=jh_ldpc_slice` passes on its routed netlist (41 checks, started from X). No other unit has been routed. The synthesized `jh_recov` netlist of head 545f20c, whose recovery RTL is the present one, passes `make gate UNIT=jh_recov` with 18 checks over 33,438 clocks from X, equal to the testbench's model in every clock.
 
 The formal proofs and their depths: the LDPC encoder core gives a zero syndrome for every encoded word (abc pdr, unbounded), the decoder core claims convergence only on a zero syndrome (unbounded, k-induction of depth 48 with two invariants of the core proven in the same run, the decision bits cut free so that the proof holds for any datapath values), and the scheduler's ownership (the held slot and the decision targets included), release order, status, iteration properties and release bound of 66 clocks hold without a bound (k-induction of depth 2 with twelve invariants proven in the same run, none assumed, about 35 s on one core in `make formal`). The random simulation of the same harness gives a longest wait of 37 to 38 clocks over seeds 1 to 8. Each property also runs as concurrent SVA in Verilator.
 
@@ -192,12 +192,12 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Viterbi whitening | The lag-5 and lag-6 terms are left out to stay at 16 states |
 | Whole-design synthesis | `make synth` passes the flow's canonicalize step, but the whole design has not finished synthesis on this machine, flat or hierarchical |
 | Timing of units | `jh_vit` now has a figure (above), from its fourth attempt, which ran with the machine's memory free; the early-decision stage takes 86,800 um2 of its 187,972 um2 and each window engine about 9,200 um2 (eight engines in that run, nine in the present RTL). `jh_siso`, `jh_fe`, `jh_rsdec` and `jh_wenc` were synthesized on the present RTL (head ba256a9), one after the other on two cores, in 11 to 24 min each, and meet setup and hold at both corners. `jh_sbuf` has not been synthesized on the present RTL (its run on the same head was still in synthesis after 1 h 12 min and was stopped to leave the machine to the CI check), and `jh_recov`'s figure is from a flat run of an earlier head, so the table above is not yet one head's for every unit, and no whole-block timing table exists. `jh_ldpc` on head 06f4225, with its L_s store gone, has one failing path group: the stored column's index (`post_write_column`) drives an unbuffered inverter with a fanout of 78 (2,340 ps) into the decode that clears each column's busy flag, so every busy flag misses by up to 437.1 ps. The decode is now registered a clock ahead of the store (`jh_ldpc_pass.sv`, checked against the old form by an assertion in every decoder test), and the decoder meets the clock with +669.2 ps (above). Its worst path now ends at the posterior store's register-file macros. The fast corner's -1.5 ps hold is before any hold repair, which synthesis does not do. The record-RAM address copies brought the former -3,290 ps path within the clock |
-| Logic not yet synthesized | Some of the present defect mends have not been through synthesis: the 2-bit stream tag, the held stream and the sample-filter mux in front of the matched filter's multiplier, the ninth window engine of the large build (about 9,200 um2) and the fifth of the small one, and the owner turn that names each window's engine, in `jh_vit`, with the stop at the stream's last block in `jh_vit_serial` (the engine on its own, with its window owner ports, is synthesized and passes `make gate`, above); the write queue of eight descriptors and the frame's look-ahead to the split in `jh_wenc`, whose queue also copies what the descriptor FIFO of `jh_recov` holds (about 57 bits by 8, a saving left for later). The count of status records owed at a soft reset (`status_owed_o` of `jh_rsdec_stream`) and its load into the read count of `jh_recov` have not been synthesized either, and `make gate` for `jh_recov` needs a netlist with its new `status_owed_i` port. The second-fragment loop start of `jh_tr` is in its routed layout, which meets timing. The scheduler's hold decision with the younger sector's window bound and the late combine write are in the `jh_isched` layout, and the registered combine flag, the LBA and tag stores and compares of `jh_recov_combine` and the first fragment's span in `jh_recov_abort` are in the `jh_recov` layout (the Layout row below) |
+| Logic not yet synthesized | Some of the present defect mends have not been through synthesis: the 2-bit stream tag, the held stream and the sample-filter mux in front of the matched filter's multiplier, the ninth window engine of the large build (about 9,200 um2) and the fifth of the small one, and the owner turn that names each window's engine, in `jh_vit`, with the stop at the stream's last block in `jh_vit_serial` (the engine on its own, with its window owner ports, is synthesized and passes `make gate`, above); the write queue of eight descriptors and the frame's look-ahead to the split in `jh_wenc`, whose queue also copies what the descriptor FIFO of `jh_recov` holds (about 57 bits by 8, a saving left for later). The count of status records owed at a soft reset (`status_owed_o` of `jh_rsdec_stream`) and its load into the read count of `jh_recov` have not been synthesized either, and `make gate` for `jh_recov` needs a netlist with its new `status_owed_i` port. The second-fragment loop start of `jh_tr` is in its routed layout, which meets timing, but the fraction bits of F, the tracking phase step and the hold before a second fragment's jump are not. They widen F by five bits and add a shift and one adder input to the one-clock loop recurrence. The scheduler's hold decision with the younger sector's window bound and the late combine write are in the `jh_isched` layout, and the registered combine flag, the LBA and tag stores and compares of `jh_recov_combine` and the first fragment's span in `jh_recov_abort` are in the `jh_recov` layout (the Layout row below) |
 | Window start inside the pad | No test starts a Viterbi window while the previous stream's matched-filter pad is still being computed (the first few clocks after a stream ends), so that case of the drain has no cover point and is not exercised |
 | Second fragment under an asperity | The second fragment now tracks within 1.5 to 5.9 PI steps at 64 to 255 preamble bits and up to 400 ppm (`test_tr.py::test_tr_split_tracks_offsets`). Under asperity flags the loop coasts on a frequency register that ripples about its mean (26 to 66 where 39 is needed, small build, 300 ppm), so a coast of 125 clocks drifts up to 9.8 PI steps in that test, for first fragments and whole reads alike. The model test of a split sector with an asperity in its second fragment reads at 300 ppm, because at 400 ppm the small build's split read ends 25 PI steps off the whole read. A 400-bit asperity of 41 ADC steps 8,400 bits into the second fragment of a sector split at 19,000 fails the sector, but the whole sector with the asperity on the same written bits fails the same way, so that loss is of the burst and not of the split |
 | First fragment cut short | `jh_wenc` judges a split write's first fragment as cut from the framer's position, and `jh_recov_abort` from the gate's clock count. The testbench checker `dv/tb/wenc/tb_wenc_cut_check.sv`, built into `tb_wenc_recov` and bound into `jh_rdc` in `tb_top`, asserts for every split write sector that the two verdicts agree, and mutant M035 (a boundary moved by one) is killed by it. It reads internal names of both units and is a simulation check with no proof |
 | Read tag order | `jh_rsdec` checks every read record against an assertion-only FIFO of 16 read-start tags (`rd_start_i`, `rd_start_tag_i`), so writes between reads and rearms need no rule of their own, and the closed packet's `SC_FLUSHED` record must carry the tag at the head when the soft reset came. No test reaches its overflow assertion (a 17th open read), because the unit testbench holds 16 sectors. `rearm_taken_o` of `jh_recov` feeds only a cover point of `jh_rsdec` |
-| Layout | `jh_tr` and `jh_regs` are routed on the present RTL and SDC with no DRC and setup and hold met at both corners (above). `jh_isched` is routed on the present RTL and SDC as well, with its loop's `siso_cmd_o` flops the closest to the clock after global routing (+3.5 ps before detailed routing, +83.0 ps after). `jh_recov` (61,735 cells after global routing, above the 40,000 that a layout here allows) was laid out on head 545f20c, whose recovery RTL is the present one but for the load of the read count at a soft reset. Clock tree synthesis inserted 2,722 hold buffers, because the unit's clock tree is about 250 ps deep at the fast corner against the 40 ps minimum on its inputs, and left -74.9 ps of hold at the `rd_pset_q` flops, which the repair after global routing brought to +0.3 ps. Setup was met after clock tree synthesis, and after global routing and its repair one endpoint stayed at -0.008 ps (`u_abort/wr_span_q[12]`, the span of a split write's first fragment). Its detailed routing was in its first iteration when this was written, so `jh_recov` has no routed figure after two attempts. The first, on head 1015526, missed setup by 46.0 ps on the path through the join decision to the combine flag, which is now registered. `jh_ldpc_slice` has no routed figure under the present SDC (above), and it was not run again, because three routers and CI filled the machine's memory. `jh_vit_engine` (76,114 cells) has no routed figure after two attempts: the first stopped in clock tree synthesis on hold repair, and the second (head 311e590) passed clock tree synthesis and global routing with +560.9 ps of setup slack and was stopped in its first detailed-routing iteration at 15.1 GB. The large units (`jh_siso`, `jh_ldpc`, `jh_sbuf`, `jh_vit`, `jh_rsdec`, `jh_fe`, `jh_wenc`) are not routed. Each detailed router needs 6 to 11 GB, so two routers and CI fill this machine |
+| Layout | `jh_regs` is routed on the present RTL and SDC, and `jh_tr` on the present SDC and the RTL of head 92fbacd, with no DRC and setup and hold met at both corners (above). `jh_isched` is routed on the present RTL and SDC as well, with its loop's `siso_cmd_o` flops the closest to the clock after global routing (+3.5 ps before detailed routing, +83.0 ps after). `jh_recov` (61,735 cells after global routing, above the 40,000 that a layout here allows) was laid out on head 545f20c, whose recovery RTL is the present one but for the load of the read count at a soft reset. Clock tree synthesis inserted 2,722 hold buffers, because the unit's clock tree is about 250 ps deep at the fast corner against the 40 ps minimum on its inputs, and left -74.9 ps of hold at the `rd_pset_q` flops, which the repair after global routing brought to +0.3 ps. Setup was met after clock tree synthesis, and after global routing and its repair one endpoint stayed at -0.008 ps (`u_abort/wr_span_q[12]`, the span of a split write's first fragment). Its detailed routing was in its first iteration when this was written, so `jh_recov` has no routed figure after two attempts. The first, on head 1015526, missed setup by 46.0 ps on the path through the join decision to the combine flag, which is now registered. `jh_ldpc_slice` has no routed figure under the present SDC (above), and it was not run again, because three routers and CI filled the machine's memory. `jh_vit_engine` (76,114 cells) has no routed figure after two attempts: the first stopped in clock tree synthesis on hold repair, and the second (head 311e590) passed clock tree synthesis and global routing with +560.9 ps of setup slack and was stopped in its first detailed-routing iteration at 15.1 GB. The large units (`jh_siso`, `jh_ldpc`, `jh_sbuf`, `jh_vit`, `jh_rsdec`, `jh_fe`, `jh_wenc`) are not routed. Each detailed router needs 6 to 11 GB, so two routers and CI fill this machine |
 | Module size | `jh_sbuf_slot.sv` is still past the split size at 683 lines with its comments, after the hard path's write-back and line pairing were moved to `jh_sbuf_pair.sv` (190 lines). The front end's write side (sample and hard writes and the framing of the stored read, about 220 lines) is the next boundary, but its ports would carry the layout of every slot. `jh_sbuf_llr.sv` (743), `jh_wenc.sv` (689), `jh_isched.sv` (682), `jh_tr.sv` (663), `jh_rsdec_stream.sv` (651), `jh_ldpc_erase.sv` (629) and `jh_vit.sv` (612) are near or just past it, counted with their comments |
 | Proof harnesses | The formal harnesses of the scheduler and the decoder read internal registers by name, and the decoder's hard-codes the proof core's pipeline depths. The scheduler's release-bound invariants are written for the proof build's budget of 2 iterations and its stand-in timing, so a change to the loop's phase timing or to the harness must update them |
 | LDPC code | The parity inverse has 50 circulant terms against a floor of 18, and the in-row proximity cycles that in-order filling creates are not reduced. A second search was tried and not taken: its best parity part had 48 terms, and its shifts lowered the proximity 4-cycles from 3,272,542 to 3,271,986 but raised the 6-cycles from 116,736 to 122,880 and the cross-row proximity cycles from 1,053 to 1,315. The in-row cycles come from in-order filling and cannot be removed by shifts, only by interleaving the written order inside each group |
