@@ -158,7 +158,7 @@ Every port of a unit keeps 30 % of the period outside it, except the parameter s
 
 `make gate` passes on both synthesized netlists, started from X: 14 checks over 144 clocks for `jh_vit_engine` (the netlist of head cbec7b5) and 41 checks for `jh_ldpc_slice`, whose twelve layers (2 to 69 edges, offsets 0 to 7, one layer of equal magnitudes) are compared in every lane.
 
-Layout with `make pnr UNIT=<unit>` on the stock flow with the one config and SDC, at both corners, in the large build. The SDC has 62 ps of setup and 20 ps of hold uncertainty, a BUFx2 driving every input and 4 fF on every output, each with its reason in `syn/constraint.sdc`, and `make pnr` fails on any router DRC violation or negative slack. The `jh_regs`, `jh_tr`, `jh_isched` and `jh_ldpc_slice` rows are of the present RTL and SDC.
+Layout with `make pnr UNIT=<unit>` on the stock flow with the one config and SDC, at both corners, in the large build. The SDC has 62 ps of setup and 20 ps of hold uncertainty, a BUFx2 driving every input and 4 fF on every output, each with its reason in `syn/constraint.sdc`, and `make pnr` fails on any router DRC violation or negative slack. The `jh_regs`, `jh_isched` and `jh_ldpc_slice` rows are of the present RTL and SDC, and the `jh_tr` row of the present SDC and the RTL of head 92fbacd.
 
 | Unit | Die | Core utilization | Cells | Macros | Setup slack, slow and fast corner | Hold slack, slow and fast corner | Router DRC, open nets | Power, slow and fast corner |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
