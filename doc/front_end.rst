@@ -360,8 +360,8 @@ units, a compensated error from 0 to 2^ki - 1 (up to 2 PI steps in tracking
 with the reset gains) leaves F unchanged and stays in the loop. The LMS loop of
 the front end adapts on the same decisions and takes such a standing error up
 as a delay in W, which the timing loop then follows, so the sampling phase
-drifts away from the written bits while both errors stay small. The drift
-reaches half a bit period within a sector on a clean channel at 400 ppm.
+drifts away from the written bits while both errors stay small. On a clean
+channel at 400 ppm the drift reaches 25 to 60 PI steps within a sector.
 
 A frequency step also gathers phase over the tracking delay before its first
 error comes back, and S does not hold that phase, which takes damping out of
