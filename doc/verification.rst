@@ -104,7 +104,9 @@ directed check (``DIRECTED_NAMES`` in ``dv/model/jh_scenarios.py``) is named
 the same way, but ``tb_top`` runs it alone with ``+directed=<name>`` on a case
 folder that holds only its parameter sets and write sectors
 (``directed.txt``), and only ``test_top.py::test_top`` judges it, by the
-testbench's own checks.
+testbench's own checks. The read-limit checks also have their reads in
+``limit.txt``, with a noise-free sector under each read in ``wave.bin`` and
+its written data in ``r<k>_beats.hex``, and no read model case.
 
 A test that fails stays in the suite, marked xfail with its reason. The README
 lists those cases among its known issues.
@@ -116,8 +118,19 @@ The directed checks hold cases that the read model does not describe, and the
 testbench judges them by the rules of ``interface.rst``. The defect scenarios
 are read model cases like the others, each at the edge of one rule of the
 interface, and every ``test_top.py`` test of a scenario judges them against
-the model. ``test_model_scenarios.py::test_defect_scenarios`` checks in CI
-that each defect scenario's case holds the situation it is named for.
+the model. ``test_model_scenarios.py::test_defect_scenarios`` and
+``test_rule_defect_scenarios`` check in CI that each defect scenario's case
+holds the situation it is named for.
+
+The model follows the same rules as the design, so it can break a rule in the
+same way. ``offset_gap`` and ``split_phase`` therefore also have a test of
+their own, ``test_top_offset_gap`` and ``test_top_split_phase``, which judges
+the DUT's status records, delivered data and logged PI codes by the rule alone.
+The written phase of the testbench channel is PI code
+128 (``CHANNEL_PHASE`` + 0.5) modulo 128, which is 0, because every written
+transition lies half a bit period after a sample of code 0. The effective code
+of a clock is the ``pi_code_o`` of ``PI_LATENCY`` clocks earlier, which is the
+phase that samples that clock's block.
 
 .. list-table::
    :header-rows: 1
@@ -169,6 +182,46 @@ that each defect scenario's case holds the situation it is named for.
      - A split read with 4 bits in its first fragment and its gate low 9
        clocks between the fragments, behind a full-rate sector. Strict xfail
        in ``test_top``, the trace and the statistics (Open cases)
+     - ``make test-top-long``
+   * - ``read_limit_owed``
+     - Two noise-free reads whose packets transfer while their status records
+       wait, a soft reset, a rearm after ``EV_FLUSHED``, and two new reads at
+       ``GATE_CLOCKS`` with the read stream held. The status stream then runs
+       until the two old records have transferred, and 15 more reads follow
+       with both streams held. At every new rise the testbench counts the read
+       sectors in flight (the old records still owed and the new reads taken
+       whose records have not transferred) and expects ``EV_GATE_ERROR`` and
+       ``STATUS.ARMED`` = 0 exactly when 16 are in flight, which is at the 17th
+       new read, with ``FLUSH_RANGE`` naming its tag. No read may be taken
+       with 16 in flight. After the gate error both streams run, and every
+       read taken leaves in order as ``SC_OK`` with its written data or as
+       ``SC_OVERRUN`` with zero data (directed). Strict xfail (Open cases)
+     - ``make test-top-long``
+   * - ``read_limit_drained``
+     - The same, with the two old records transferred before the first new
+       read, so the gate error comes at the 17th new read and not earlier
+       (directed)
+     - ``make test-top-long``
+   * - ``offset_gap``
+     - Five reads at -300 ppm with the exact target whose gates stay high
+       until 1, 2, 4, 6 and 9 clocks before the next rise, each followed
+       ``GATE_CLOCKS`` after its rise by a noise-free read at 0 ppm.
+       ``test_top_offset_gap`` checks that each offset read ends at least 32
+       PI steps from code 0 and that each read at 0 ppm gives ``SC_OK`` with
+       ``timing_lost`` = 0 and its written data. Strict xfail in the large
+       build (Open cases)
+     - ``make test-top-long``
+   * - ``split_phase``
+     - Two noise-free split reads at 0 ppm with the exact target and otherwise
+       reset values (split bits 15,000 and 26,000 in the large build, 19,000
+       and 8,000 in the small one, the gate low 40 and 100 clocks between the
+       fragments), then the first sector read whole. ``test_top_split_phase``
+       compares the effective code of every clock of each fragment, from its
+       block b_J + ``plant_delay`` + 4 to its gate fall, with the written
+       phase against 20 PI steps worst and 8 rms, and checks ``SC_OK`` and the
+       written data. It prints each fragment's distance from the whole read at
+       the same written bits as well. Strict xfail for both fragments in both
+       builds (Open cases)
      - ``make test-top-long``
 
 Testbench length
@@ -1382,6 +1435,28 @@ The ``split_tiny`` scenario of ``test_top.py`` (a split read with 4 bits in
 its first fragment and its gate low 9 clocks between the fragments, behind a
 full-rate sector) still fails, and it is marked as a strict xfail in
 ``test_top``, the trace and the statistics.
+
+These top-level cases fail and are strict xfails:
+
+* ``read_limit_owed`` in both builds. The 17th new read is taken with 16 read
+  sectors in flight, with no gate error and the block still armed, and the RS
+  decoder's assertion ``rsdec_reads_open_overflow`` fires at that read start.
+  ``read_limit_drained`` passes in both builds.
+* ``test_top_offset_gap`` in the large build. The reads at 0 ppm after gaps of
+  1, 2 and 4 clocks end ``SC_FAILED`` with ``cause`` 1, ``timing_lost`` 1,
+  ``exit_reason`` 3, ``budget_hit`` 1 and 12 iterations, after offset reads
+  that ended at codes -52, -50 and -50. The reads after gaps of 6 and 9 clocks
+  decode, and the small build decodes all five. The model gives the same
+  results, so the other tests of the scenario pass.
+* ``test_top_split_phase`` for both fragments in both builds. Against the
+  written phase the second fragments track within 36 to 38 PI steps worst and
+  18.0 to 21.2 rms, and the first fragments within 15 to 33 worst and 7.4 to
+  14.2 rms. The whole read of the first sector is 40 (large) and 52 (small)
+  PI steps worst and 16.7 and 16.5 rms off the written phase, and its first
+  fragment follows it exactly, so the code of every read moves away from the
+  written phase as the equalizer adapts. The second fragments stay within 12
+  (large) and 20 (small) PI steps worst and 4.8 and 5.5 rms of the whole read
+  at the same written bits. Every sector decodes.
 
 One long run outside CI fails. The total test of ``make overload`` fails on
 its sector count, because 189 sectors of each build have run on one commit

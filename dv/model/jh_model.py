@@ -12,6 +12,9 @@ import jh_scenarios
 import jh_write
 
 READ_FIRST_GATE = 100
+# Written transitions lie this many bit periods after a sample of PI code 0, so a code of
+# 128 (CHANNEL_PHASE + 0.5) samples the middle of every bit cell
+CHANNEL_PHASE = 0.5
 WRITE_EXTRA_CLOCKS = 3
 SHORT_GATE_CLOCKS = 100
 GATE_EXTRA_CLOCKS = 16
@@ -201,8 +204,8 @@ def read_waveform(reads, segments, total_bits, lanes, seed):
         # Asperity starts count bits from the read's gate rise
         asperities = [(read["rise"] * lanes + start - first, length, amplitude)
                       for start, length, amplitude in read.get("asperities", ())]
-        part = jh_channel.waveform(own, stop - first, snr_db=read["snr_db"], phase=0.5,
-                                   ppm=read.get("ppm", 0.0),
+        part = jh_channel.waveform(own, stop - first, snr_db=read["snr_db"],
+                                   phase=CHANNEL_PHASE, ppm=read.get("ppm", 0.0),
                                    asperities=asperities, seed=seed * 1000 + index)
         wave[first * jh_adc.OS:stop * jh_adc.OS] = part
     return wave

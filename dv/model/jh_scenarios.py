@@ -1222,7 +1222,8 @@ def lock_scenario(name, lanes, period, first, read_set):
 
 # Scenarios of open defects, each failing on a rule that the design breaks
 
-DEFECT_NAMES = ["odd_parity", "fullrate_gap", "split_tiny", "held_other_sector", "lost_lock_held"]
+DEFECT_NAMES = ["odd_parity", "fullrate_gap", "split_tiny", "held_other_sector", "lost_lock_held",
+                "offset_gap", "split_phase"]
 NAMES += DEFECT_NAMES
 
 # An odd rs_parity, used as 40
@@ -1245,6 +1246,18 @@ TINY_WEDGE_CLOCKS = 9
 
 # Lock loss forced by a frequency limit of 0, in a set that a held slot can still join
 LOST_LOCK_SET = 1
+
+# Reads at a bit-rate offset whose gates stay high until a few clocks before the next rise, each
+# followed at full rate by a noise-free read at 0 ppm. At -300 ppm the offset reads end 44 to 64
+# PI steps from code 0, so the next gate rises while the code is still on its way back to 0.
+OFFSET_GAP_CLOCKS = [1, 2, 4, 6, 9]
+OFFSET_PPM = -300.0
+OFFSET_LBA = 0x9F0
+
+# Split reads with the exact target and otherwise reset values, the gate low 40 and 100 clocks
+# between the fragments, then the first sector read whole
+PHASE_SPLITS = {8: [(15000, 40), (26000, 100)], 4: [(19000, 40), (8000, 100)]}
+PHASE_LBA = 0x9F8
 
 
 def defect_scenario(name, lanes, period, first, read_set):
@@ -1301,6 +1314,26 @@ def defect_scenario(name, lanes, period, first, read_set):
             ("random", LOST_LOCK_SET, rise, 0x9E1, None,
              {"combine": 1, "read_hold": hold} | hopeless),
             ("random", COMBINE_SET, rise + 2 * period, 0x9E2, None, {"combine": 1} | hopeless)]
+    elif name == "offset_gap":
+        settings["psets"] = {read_set: tuned_pset(target=EXACT_TARGET)}
+        reads = []
+        rise = first
+        for number, gap in enumerate(OFFSET_GAP_CLOCKS):
+            reads.append(("random", read_set, rise, OFFSET_LBA + 2 * number, None,
+                          {"ppm": OFFSET_PPM, "gate": full - gap}))
+            reads.append(("random", read_set, rise + full, OFFSET_LBA + 2 * number + 1, None))
+            rise += full + period
+        settings["reads"] = reads
+    elif name == "split_phase":
+        settings["psets"] = {read_set: dict(jh_pset.defaults(), target=list(EXACT_TARGET))}
+        reads = []
+        rise = first
+        for number, (split_bit, wedge) in enumerate(PHASE_SPLITS[lanes]):
+            reads.append(("random", read_set, rise, PHASE_LBA + number, None,
+                          {"split": split_bit, "wedge": wedge}))
+            rise += split_span(split_bit, lanes) - WEDGE_CLOCKS + wedge + period
+        reads.append(("random", read_set, rise, PHASE_LBA, None, {"again": 0}))
+        settings["reads"] = reads
     else:
         raise ValueError(f"unknown scenario {name}")
     return settings
@@ -1310,6 +1343,17 @@ def defect_scenario(name, lanes, period, first, read_set):
 
 DIRECTED_NAMES = ["split_short", "gate_error_write", "gate_error_tuser", "desc_fifo",
                   "reset_outputs"]
+
+# Read limit across a soft reset. Two reads leave their packets and keep their status records
+# waiting, and after the rearm the records drain before the new reads or after the second one.
+LIMIT_NAMES = ["read_limit_owed", "read_limit_drained"]
+DIRECTED_NAMES += LIMIT_NAMES
+LIMIT_OLD_READS = 2
+LIMIT_NEW_READS = 17
+LIMIT_LBA = 0x0000_0000_0B00
+
+# Gate periods from the last old read to the first new one, room for the old packets to leave
+LIMIT_REARM_PERIODS = 3
 
 # Largest split bit, which leaves one written bit to the second fragment
 SHORT_SPLIT_BIT = jh_write.CW_BITS - 1
@@ -1326,6 +1370,8 @@ def directed_case(folder, lanes, name, seed=1):
     import jh_model
     folder = Path(folder)
     folder.mkdir(parents=True, exist_ok=True)
+    if name in LIMIT_NAMES:
+        return limit_case(folder, lanes, name, seed)
     rng = np.random.default_rng(seed)
     pset = jh_pset.defaults()
     lines = ["0", f"{len(DIRECTED_WRITES[name])}"]
@@ -1350,3 +1396,45 @@ def directed_case(folder, lanes, name, seed=1):
                      f"{jh_model.SC_WRITTEN} {compare}")
     (folder / "directed.txt").write_text("\n".join(lines) + "\n")
     return {"name": name, "lanes": lanes, "writes": DIRECTED_WRITES[name]}
+
+
+def limit_case(folder, lanes, name, seed=1):
+    """Noise-free sectors under the reads of a read-limit check, one every GATE_CLOCKS.
+
+    directed.txt commits the scenarios' read set. limit.txt gives the old reads, the reads and
+    that set, then each read as LBA, rise and gate clocks from the waveform base, then the
+    waveform size, and r<k>_beats.hex holds the data written for read k.
+    """
+    import jh_model
+    full = jh_read.GATE_CLOCKS[lanes]
+    pset = jh_model.tuned_pset()
+    rng = np.random.default_rng(seed)
+    rises = [jh_model.READ_FIRST_GATE + k * full for k in range(LIMIT_OLD_READS)]
+    first_new = rises[-1] + LIMIT_REARM_PERIODS * full
+    rises += [first_new + k * full for k in range(LIMIT_NEW_READS)]
+
+    # Write one sector under every read
+    reads = []
+    segments = []
+    for index, rise in enumerate(rises):
+        lba = LIMIT_LBA + index
+        data = rng.integers(0, 256, jh_write.DATA_BYTES, dtype=np.uint8).tobytes()
+        nrz = jh_write.encode_sector(data, lba, pset)["nrz"]
+        gate = min(-(-nrz.size // lanes) + jh_model.GATE_EXTRA_CLOCKS,
+                   full - jh_model.GATE_GAP_CLOCKS)
+        jh_model.write_beats(folder / f"r{index}_beats.hex", data)
+        segments.append((rise * lanes, nrz))
+        reads.append({"lba": lba, "rise": rise, "gate": gate, "snr_db": None})
+    total_bits = (rises[-1] + full + 300) * lanes
+    wave = jh_model.read_waveform(reads, segments, total_bits, lanes, seed)
+    wave.astype(">i2").tofile(folder / "wave.bin")
+
+    lines = [f"{LIMIT_OLD_READS} {len(reads)} {jh_model.READ_SET}"]
+    lines += [f"{read['lba']:012x} {read['rise']} {read['gate']}" for read in reads]
+    lines.append(f"{wave.size}")
+    (folder / "limit.txt").write_text("\n".join(lines) + "\n")
+    words = " ".join(f"{w:08x}" for w in jh_pset.words(pset))
+    (folder / "directed.txt").write_text(f"1\n{jh_model.READ_SET} {words}\n0\n")
+    print(f"[limit] {name}: {len(reads)} reads, first new read at clock {first_new}, "
+          f"{wave.size} waveform points", flush=True)
+    return {"name": name, "lanes": lanes, "reads": reads}

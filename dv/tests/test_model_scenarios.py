@@ -615,3 +615,38 @@ def test_defect_scenarios():
     assert column(lost, "timing_lost") == [0, 1, 0]
     assert [read["result"]["held"] for read in reads] == [1, 0, 1]
     assert column(lost, "code") == [jh_read.SC_FAILED] * 3
+
+
+def test_rule_defect_scenarios():
+    """The offset-gap and split-phase cases hold the situations that their rule tests judge."""
+    lanes = 8
+    full = jh_read.GATE_CLOCKS[lanes]
+
+    # Each read at -300 ppm ends far from code 0 and its gate falls the named clocks before the
+    # clean read at 0 ppm, which rises GATE_CLOCKS after it
+    offset = case("offset_gap", lanes)
+    reads = offset["reads"]
+    ends = []
+    for number, gap in enumerate(jh_scenarios.OFFSET_GAP_CLOCKS):
+        first, clean = reads[2 * number], reads[2 * number + 1]
+        assert first["ppm"] == jh_scenarios.OFFSET_PPM and clean["ppm"] == 0.0
+        assert clean["rise"] - first["rise"] == full
+        assert clean["rise"] - (first["rise"] + first["gate"]) == gap
+        assert first["pset"]["target"] == jh_scenarios.EXACT_TARGET
+        ends.append(((offset["codes"][first["rise"] + first["gate"] - 1] + 64) % 128) - 64)
+    print(f"[scenario] offset reads end at codes {ends}", flush=True)
+    assert all(abs(end) >= 32 for end in ends), ends
+    assert all(decoded(reads[2 * number]) for number in range(len(ends)))
+
+    # Split reads with the reset framing and the exact target, the gate low 32 to 120 clocks
+    # between the fragments, then the first sector read whole from the same written bits
+    phase = case("split_phase", lanes)
+    reads = phase["reads"]
+    splits = [(read["split"], read["rise2"] - read["rise"] - read["gate"]) for read in reads[:-1]]
+    assert splits == jh_scenarios.PHASE_SPLITS[lanes]
+    assert all(32 <= wedge <= 120 for _, wedge in splits)
+    pset = reads[0]["pset"]
+    assert pset == dict(jh_pset.defaults(), target=list(jh_scenarios.EXACT_TARGET))
+    assert reads[-1].get("split") is None and reads[-1]["written"] == reads[0]["written"]
+    assert reads[-1]["lba"] == reads[0]["lba"]
+    assert all(decoded(read) for read in reads)

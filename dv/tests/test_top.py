@@ -10,11 +10,14 @@ import time
 import numpy as np
 import pytest
 
+import jh_adc
+import jh_frontend
 import jh_model
 import jh_read
 import jh_scenarios
 import jh_scoreboard
 import jh_trace
+import jh_write
 import simrun
 
 BUILDS = {"large": (0, 8), "small": (1, 4)}
@@ -221,10 +224,23 @@ OPEN_CASES = {}
 SPLIT_TINY = ("every read sector leaves exactly once and clean, also a split with 4 bits in its "
               "first fragment, its second gate 32 clocks after its first, behind a whole sector "
               "at full rate")
+READ_LIMIT = ("a read gate rise is a gate error with 16 read sectors in flight, also when two of "
+              "them are records owed from before a soft reset")
+OFFSET_GAP = ("a noise-free read at 0 ppm decodes and keeps its lock when its gate rises 1 to 9 "
+              "clocks after a read at -300 ppm that ended far from code 0")
+SPLIT_SECOND_PHASE = ("a second fragment after a 64-bit split preamble tracks within 20 PI steps "
+                      "worst and 8 rms of the written phase")
+SPLIT_FIRST_PHASE = ("a first fragment tracks within 20 PI steps worst and 8 rms of the written "
+                     "phase")
 DEFECT_XFAIL = {
-    "test_top": {"split_tiny": SPLIT_TINY},
+    "test_top": {"split_tiny": SPLIT_TINY, "read_limit_owed": READ_LIMIT},
     "test_top_trace": {"split_tiny": SPLIT_TINY},
     "test_top_statistics": {"split_tiny": SPLIT_TINY},
+    "test_top_offset_gap": {("large", "offset_gap"): OFFSET_GAP},
+    "test_top_split_phase": {("large", "second"): SPLIT_SECOND_PHASE,
+                             ("small", "second"): SPLIT_SECOND_PHASE,
+                             ("large", "first"): SPLIT_FIRST_PHASE,
+                             ("small", "first"): SPLIT_FIRST_PHASE},
 }
 # Expected failures of the recovery scenarios, by scenario or (build, scenario)
 RECOVERY_XFAIL = {}
@@ -277,6 +293,175 @@ def test_top_trace(build, scenario):
     findings = result["findings"]
     assert findings is not None, "the run left no trace"
     assert not findings.items, findings.report()
+
+
+# Rules that the model's own results may break too, checked on the DUT's outputs alone
+
+def scenario_cases(name, test):
+    """The selected cases of one scenario, with the open defects of the named test."""
+    return [param for param in cases({}, test) if param.values[1] == name]
+
+
+def delivered(folder, case):
+    """Status record and delivered data of every read, by read index, from the trace and dumps."""
+    trace = folder / "dut_trace.txt"
+    lines = trace.read_text().splitlines() if trace.exists() else []
+    records = {}
+    for line in lines:
+        if line.startswith("T "):
+            status = jh_read.unpack_status(int(line.split()[2], 16))
+            records.setdefault(status["tag"], status)
+    out = []
+    for index, read in enumerate(case["reads"]):
+        beats = folder / f"r{index}_dut_beats.hex"
+        data = read_beats_file(beats) if beats.exists() else None
+        out.append((records.get(read["tag"]), data))
+    return out
+
+
+def signed_code(code):
+    return ((int(code) + 64) % 128) - 64
+
+
+# An offset read must end at least this far from code 0, or its pair tests less than it claims
+OFFSET_END_CODE = 32
+
+
+@pytest.mark.parametrize("build,scenario", scenario_cases("offset_gap", "test_top_offset_gap"))
+def test_top_offset_gap(build, scenario):
+    """Every read at 0 ppm after a read at -300 ppm decodes and keeps its lock, for every gap."""
+    result = run(build, scenario)
+    folder, case = result["folder"], result["case"]
+    codes = jh_model.logged_codes(folder)
+    outputs = delivered(folder, case)
+    problems = []
+    for number, gap in enumerate(jh_scenarios.OFFSET_GAP_CLOCKS):
+        offset, clean = 2 * number, 2 * number + 1
+        first = case["reads"][offset]
+        last_clock = first["rise"] + first["gate"] - 1
+        end = signed_code(codes[last_clock]) if last_clock < len(codes) else None
+        status, data = outputs[clean]
+        written = case["reads"][clean]["written"]
+        seen = "no status record" if status is None else (
+            f"code {status['code']} cause {status['cause']} timing_lost {status['timing_lost']} "
+            f"exit_reason {status['exit_reason']} budget_hit {status['budget_hit']} "
+            f"iterations {status['iterations']}")
+        print(f"[top] {build} gap {gap}: offset read {offset} ended at code {end}, read {clean} "
+              f"{seen}, data {'as written' if data == written else 'differs'}", flush=True)
+        if end is None or abs(end) < OFFSET_END_CODE:
+            problems.append(f"offset read {offset} ended at code {end}, nearer 0 than "
+                            f"{OFFSET_END_CODE}")
+        if status is None or status["code"] != jh_read.SC_OK or status["timing_lost"]:
+            problems.append(f"gap {gap}: read {clean} {seen}, expected SC_OK with timing_lost 0")
+        if data != written:
+            problems.append(f"gap {gap}: read {clean} delivered other data than was written")
+    assert not problems, "; ".join(problems)
+
+
+# Tracking bound against the written phase, and the written phase in PI code
+PHASE_WORST = 20
+PHASE_RMS = 8
+WRITTEN_CODE = round(128 * (jh_model.CHANNEL_PHASE + 0.5)) % 128
+
+
+def split_phase_cases():
+    params = []
+    reasons = DEFECT_XFAIL["test_top_split_phase"]
+    for param in cases({}):
+        build, scenario = param.values
+        if scenario != "split_phase":
+            continue
+        for fragment in ("first", "second"):
+            reason = reasons.get((build, fragment))
+            marks = [pytest.mark.xdist_group(f"{build}-{scenario}")]
+            if reason:
+                marks.append(pytest.mark.xfail(reason=reason, strict=True))
+            params.append(pytest.param(build, fragment, marks=marks, id=f"{build}-{fragment}"))
+    return params
+
+
+def gate_position(pset, bit, first_bit, preamble, holds_secondary):
+    """Gate position of a written codeword bit in a fragment that starts at first_bit."""
+    mark_len = int(pset["mark_len"])
+    extra = mark_len if holds_secondary and bit >= int(pset["secondary_offset"]) else 0
+    return preamble + mark_len + bit - first_bit + extra
+
+
+@pytest.mark.parametrize("build,fragment", split_phase_cases())
+def test_top_split_phase(build, fragment):
+    """Each fragment of a clean split read tracks the written phase, and the sector decodes.
+
+    The effective code of a clock (pi_code_o PI_LATENCY clocks earlier) is the phase that samples
+    that clock's block. It is compared with the written phase from the fragment's first tracking
+    block to its gate fall.
+    """
+    _, lanes = BUILDS[build]
+    result = run(build, "split_phase")
+    folder, case = result["folder"], result["case"]
+    codes = jh_model.logged_codes(folder)
+    effective = np.concatenate([np.zeros(jh_adc.PI_LATENCY, dtype=np.int64),
+                                np.asarray(codes, dtype=np.int64)])[:len(codes)]
+    outputs = delivered(folder, case)
+    whole = case["reads"][-1]
+    pset = whole["pset"]
+
+    # The first tracking block b_J + plant_delay + 4 comes from the timing model, which follows
+    # doc/front_end.rst, so a change of b_J moves the check with it
+    tracking = jh_frontend.TimingRecovery(pset, lanes).acq_first
+
+    # The whole read, printed for comparison
+    error = (effective[whole["rise"] + tracking:whole["rise"] + whole["gate"]] - WRITTEN_CODE
+             + 64) % 128 - 64
+    print(f"[top] {build} whole read of the first sector: {int(np.abs(error).max())} PI steps "
+          f"worst and {float(np.sqrt(np.mean(error.astype(float) ** 2))):.1f} rms from the "
+          f"written phase", flush=True)
+    problems = []
+    for index, read in enumerate(case["reads"][:-1]):
+        split_bit = read["split"]
+        if fragment == "first":
+            rise, gate, first_bit = read["rise"], read["gate"], 0
+            preamble = int(pset["preamble_bits"])
+            bits = range(0, split_bit)
+            holds_secondary = int(pset["secondary_offset"]) < split_bit
+        else:
+            rise, gate, first_bit = read["rise2"], read["gate2"], split_bit
+            preamble = int(pset["split_preamble_bits"])
+            bits = range(split_bit, jh_write.CW_BITS)
+            holds_secondary = int(pset["secondary_offset"]) >= split_bit
+        if rise + gate > len(effective):
+            problems.append(f"read {index}: the ADC log ends before its {fragment} fragment")
+            continue
+        error = (effective[rise + tracking:rise + gate] - WRITTEN_CODE + 64) % 128 - 64
+        worst = int(np.abs(error).max())
+        rms = float(np.sqrt(np.mean(error.astype(float) ** 2)))
+
+        # The same written bits in the whole read of the first sector, for comparison only
+        versus = ""
+        if index == 0:
+            apart = []
+            for bit in bits[::lanes]:
+                here = rise + gate_position(pset, bit, first_bit, preamble,
+                                            holds_secondary) // lanes
+                there = whole["rise"] + gate_position(pset, bit, 0, int(pset["preamble_bits"]),
+                                                      True) // lanes
+                if rise + tracking <= here < rise + gate:
+                    apart.append(signed_code(effective[here] - effective[there]))
+            apart = np.array(apart)
+            versus = (f", {int(np.abs(apart).max())} worst and "
+                      f"{float(np.sqrt(np.mean(apart.astype(float) ** 2))):.1f} rms from the "
+                      f"whole read of the same sector")
+        status, data = outputs[index]
+        code = None if status is None else status["code"]
+        print(f"[top] {build} read {index}, split at {split_bit}: {fragment} fragment from block "
+              f"{tracking} to its gate fall, {worst} PI steps worst and {rms:.1f} rms from the "
+              f"written phase (code {WRITTEN_CODE}){versus}; status code {code}", flush=True)
+        if worst > PHASE_WORST or rms > PHASE_RMS:
+            problems.append(f"read {index}: {fragment} fragment {worst} worst and {rms:.1f} rms, "
+                            f"bound {PHASE_WORST} and {PHASE_RMS}")
+        if code != jh_read.SC_OK or data != read["written"]:
+            problems.append(f"read {index}: status code {code}, data "
+                            f"{'as written' if data == read['written'] else 'differs'}")
+    assert not problems, "; ".join(problems)
 
 
 # Register scoreboard: statistics, interrupts, parameter-set commits and SECDED errors

@@ -216,6 +216,211 @@
           accepted_count, FIFO_WAIT_CLOCKS, DESC_DEPTH));
   endtask
 
+  // Read sectors in flight that a read gate rise may find, and the clocks from a rise to the
+  // check of its gate error
+  localparam int unsigned LIMIT_READS_MAX = 16;
+  localparam int unsigned LIMIT_CHECK_CLOCKS = 4;
+  localparam int unsigned LIMIT_FLUSH_CLOCKS = 200;
+  localparam int unsigned LIMIT_DRAIN_CLOCKS = 60000;
+
+  int limit_old_reads;
+  int limit_pset;
+
+  // Read the reads and waveform of a read-limit check, and place the waveform
+  task automatic load_limit();
+    int fd;
+    int count;
+    fd = $fopen({case_dir, "/limit.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/limit.txt", case_dir);
+    count = $fscanf(fd, "%d %d %d", limit_old_reads, read_count, limit_pset);
+    if (read_count > MAX_READS) $fatal(1, "read-limit case lists %0d reads", read_count);
+    for (int k = 0; k < read_count; k++) begin
+      count = $fscanf(fd, "%h %d %d", read_lba[k], read_rise[k], read_gate[k]);
+      read_pset[k] = limit_pset;
+      read_split[k] = 0;
+      read_split_bit[k] = 0;
+      read_pulses[k] = 0;
+    end
+    count = $fscanf(fd, "%d", wave_points);
+    $fclose(fd);
+    if (count != 1) $fatal(1, "read-limit case ends early");
+    u_adc.open_wave({case_dir, "/wave.bin"}, wave_points);
+    wave_base_clock = adc_clock + 20;
+    wave_base_points = wave_base_clock * L * OS;
+  endtask
+
+  // Raise read k's gate at its clock, read IRQ_STATUS and STATUS a few clocks after the rise, and
+  // then let the status stream run until drain_to records have transferred in all
+  task automatic limit_gate(input int k, input int drain_to, output logic [31:0] irq,
+                            output logic [31:0] status);
+    longint gate_clock;
+    gate_clock = wave_base_clock + read_rise[k];
+    check(adc_clock < gate_clock - 1, $sformatf("read %0d: gate clock %0d still ahead", k,
+                                                read_rise[k]));
+    adc_rise_clock = gate_clock;
+    while (adc_clock < gate_clock - 1) @(negedge clk_i);
+    @(negedge clk_i);
+    raise_read_gate();
+    fork
+      begin
+        repeat (read_gate[k]) @(negedge clk_i);
+        rd_gate_i = 1'b0;
+      end
+      begin
+        idle(LIMIT_CHECK_CLOCKS);
+        apb_read(REG_IRQ_STATUS, irq);
+        apb_read(REG_STATUS, status);
+        if (drain_to > 0)
+          limit_drain_records(drain_to, $sformatf("old records during read %0d", k));
+      end
+    join
+  endtask
+
+  // Let the status stream run until count records have transferred in all, then hold it again
+  task automatic limit_drain_records(input int count, input string name);
+    int waited;
+    u_status_sink.hold = 1'b0;
+    waited = 0;
+    while (u_status_sink.records.size() < count && waited < LIMIT_DRAIN_CLOCKS) begin
+      @(negedge clk_i);
+      waited++;
+    end
+    u_status_sink.hold = 1'b1;
+    check(u_status_sink.records.size() == count, $sformatf(
+          "%s: %0d status records transferred, %0d expected", name,
+          u_status_sink.records.size(), count));
+  endtask
+
+  // Reads whose records wait across a soft reset, then new reads up to the limit of 16 in flight
+  task automatic directed_read_limit(input bit drain_first);
+    logic [31:0] irq;
+    logic [31:0] status;
+    logic [31:0] data;
+    int accepted;
+    int waited;
+    int owed;
+    int open_reads;
+    bit error_seen;
+    load_limit();
+    u_read_sink.ready_percent = 100;
+    u_status_sink.ready_percent = 100;
+    u_read_sink.hold = 1'b0;
+    u_status_sink.hold = 1'b1;
+    apb_write(REG_IRQ_STATUS, 32'((1 << EVENTS) - 1));
+
+    // Gate the old reads, whose packets transfer while their records wait
+    $display("[tb] read limit: %0d old reads, then %0d new reads", limit_old_reads,
+             read_count - limit_old_reads);
+    for (int k = 0; k < limit_old_reads; k++) begin
+      push_read_desc(k);
+      limit_gate(k, 0, irq, status);
+      check(!irq[EV_GATE_ERROR], $sformatf("old read %0d: no gate error (0x%08h)", k, irq));
+    end
+    waited = 0;
+    while (u_read_sink.packet_tag.size() < limit_old_reads && waited < LIMIT_DRAIN_CLOCKS) begin
+      @(negedge clk_i);
+      waited++;
+    end
+    check(u_read_sink.packet_tag.size() == limit_old_reads && u_status_sink.records.size() == 0 &&
+          m_st_tvalid_o, $sformatf(
+          "old reads: %0d packets transferred, %0d records transferred, a record waiting %0d",
+          u_read_sink.packet_tag.size(), u_status_sink.records.size(), m_st_tvalid_o));
+    for (int k = 0; k < limit_old_reads; k++)
+      compare_packet(jh_tag_t'(k), k, 1'b0, BEATS, $sformatf("old read %0d", k), "");
+
+    // Soft reset with the records still owed, then rearm once the flush is over
+    $display("[tb] read limit: soft reset with %0d records owed", limit_old_reads);
+    soft_reset();
+    waited = 0;
+    do begin
+      apb_read(REG_STATUS, status);
+      waited++;
+    end while ((status & STATUS_FLUSHING) != 0 && waited < LIMIT_FLUSH_CLOCKS);
+    apb_read(REG_IRQ_STATUS, irq);
+    check(irq[EV_FLUSHED] && (status & (STATUS_FLUSHING | STATUS_ARMED)) == 0, $sformatf(
+          "soft reset: EV_FLUSHED %0d, STATUS 0x%08h", irq[EV_FLUSHED], status));
+    apb_expect(REG_FLUSH_RANGE, FLUSH_VALID, 32'h0, "soft reset discards no tag");
+    apb_write(REG_CTRL, CTRL_READ_ENABLE | CTRL_REARM);
+    apb_expect(REG_STATUS, STATUS_ARMED, STATUS_ARMED, "armed after the rearm");
+    apb_write(REG_IRQ_STATUS, 32'((1 << EVENTS) - 1));
+    u_read_sink.hold = 1'b1;
+    u_formatter.clear();
+    if (drain_first) limit_drain_records(limit_old_reads, "old records before the new reads");
+
+    // New reads, each judged against the reads in flight at its rise
+    accepted = 0;
+    error_seen = 1'b0;
+    for (int k = limit_old_reads; k < read_count && !error_seen; k++) begin
+      automatic int number = k - limit_old_reads + 1;
+      automatic int in_flight;
+      automatic bit expect_error;
+      owed = limit_old_reads - (u_status_sink.records.size() < limit_old_reads ?
+                                u_status_sink.records.size() : limit_old_reads);
+      open_reads = accepted - (u_status_sink.records.size() - (limit_old_reads - owed));
+      in_flight = owed + open_reads;
+      expect_error = in_flight >= int'(LIMIT_READS_MAX);
+      push_read_desc(k);
+      limit_gate(k, (!drain_first && number == 2) ? limit_old_reads : 0, irq, status);
+      error_seen = irq[EV_GATE_ERROR];
+      $display("[tb] new read %0d: %0d read sectors in flight at its rise, gate error %0d",
+               number, in_flight, error_seen);
+      check(error_seen == expect_error && ((status & STATUS_ARMED) != 0) == !expect_error,
+            $sformatf({"new read %0d: %0d read sectors in flight at its rise, gate error %0d ",
+                       "and STATUS.ARMED %0d, expected %0d and %0d"}, number, in_flight,
+                      error_seen, (status & STATUS_ARMED) != 0, expect_error, !expect_error));
+      if (!error_seen) begin
+        accepted++;
+        check(in_flight + 1 <= int'(LIMIT_READS_MAX), $sformatf(
+              "new read %0d taken with %0d read sectors in flight after its rise, at most %0d",
+              number, in_flight + 1, LIMIT_READS_MAX));
+      end else begin
+        apb_read(REG_FLUSH_RANGE, data);
+        check(data[31] && data[15:8] == 8'(number - 1) && data[7:0] == 8'(number - 1),
+              $sformatf("FLUSH_RANGE 0x%08h names the erring read's tag %0d", data, number - 1));
+      end
+    end
+    check(error_seen, $sformatf("a gate error within %0d new reads", read_count - limit_old_reads));
+
+    // Release both streams, and check that every read taken leaves in order, stored or overrun
+    $display("[tb] read limit: %0d new reads taken, streams released", accepted);
+    u_read_sink.hold = 1'b0;
+    u_status_sink.hold = 1'b0;
+    waited = 0;
+    while ((u_read_sink.packet_tag.size() < accepted ||
+            u_status_sink.records.size() < limit_old_reads + accepted) &&
+           waited < LIMIT_DRAIN_CLOCKS) begin
+      @(negedge clk_i);
+      waited++;
+    end
+    idle(2000);
+    check(u_read_sink.packet_tag.size() == accepted &&
+          u_status_sink.records.size() == limit_old_reads + accepted, $sformatf(
+          "%0d packets and %0d records after the rearm, %0d reads taken",
+          u_read_sink.packet_tag.size(), u_status_sink.records.size() - limit_old_reads,
+          accepted));
+    for (int k = 0; k < limit_old_reads && u_status_sink.records.size() > 0; k++)
+      limit_record(u_status_sink.records.pop_front(), jh_tag_t'(k), k, SC_OK,
+                   $sformatf("old read %0d", k));
+    for (int k = 0; k < accepted && u_status_sink.records.size() > 0; k++) begin
+      automatic int index = limit_old_reads + k;
+      automatic jh_status_t seen = u_status_sink.records.pop_front();
+      automatic jh_code_e code = seen.code == SC_OVERRUN ? SC_OVERRUN : SC_OK;
+      automatic string name = $sformatf("new read %0d", k + 1);
+      limit_record(seen, jh_tag_t'(k), index, code, name);
+      compare_packet(jh_tag_t'(k), index, code == SC_OVERRUN, BEATS, name, "");
+      expect_fmt(jh_tag_t'(k), OP_READ, code, name);
+    end
+  endtask
+
+  // A noise-free read decodes, or overruns behind a held read stream
+  task automatic limit_record(input jh_status_t seen, input jh_tag_t tag, input int k,
+                              input jh_code_e code, input string name);
+    check(seen.tag == tag && seen.lba == read_lba[k] && seen.code == code && !seen.timing_lost,
+          $sformatf("%s: record tag %0d, LBA %h, code %0d, timing_lost %0d, expected %0d, %h, %0d, 0",
+                    name, seen.tag, seen.lba, seen.code, seen.timing_lost, tag, read_lba[k],
+                    code));
+  endtask
+
   task automatic run_directed();
     $display("[tb] directed check %s", directed_name);
     if (directed_name == "reset_outputs") begin
@@ -231,6 +436,8 @@
         "gate_error_write": directed_gate_error_write();
         "gate_error_tuser": directed_gate_error_tuser();
         "desc_fifo": directed_desc_fifo();
+        "read_limit_owed": directed_read_limit(1'b0);
+        "read_limit_drained": directed_read_limit(1'b1);
         default: $fatal(1, "unknown directed check %s", directed_name);
       endcase
     end

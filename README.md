@@ -133,6 +133,9 @@ The scenarios of `make test-top-long` and their last results. Each run covered `
 | gate_gap, gate_gap_wide, gate_gap_mark | reads cut short in the codeword or just past the primary mark, each followed by a gate 1, 4, 9, 12 or 40 clocks after its fall | all three pass in both builds |
 | split_short, gate_error_write, gate_error_tuser, desc_fifo, reset_outputs, odd_parity, fullrate_gap, held_other_sector, lost_lock_held | a split write with a one-bit second fragment, write descriptors discarded by gate errors (with a bad packet), ten write descriptors with no gate, the outputs in reset, `rs_parity` 41 written and read back, gates low 12 clocks at full rate with the window at block 0, another sector's read after four reads left a slot held, and the held bit of a merged retry that lost lock | pass in both builds: `reset_outputs` and `gate_error_tuser` in the `.ci/run` of head 682854c, `fullrate_gap` on head 682854c (with `fullrate` and `split` of the small build), `split_short` on head 1015526 (with `write_abort`), `held_other_sector` and `lost_lock_held` on head 30ff9bb, and `gate_error_write`, `desc_fifo` and `odd_parity` on earlier heads, before the held, cut-fragment, rearm and engine mends |
 | split_tiny | a split read with 4 bits in its first fragment and its gate low 9 clocks between the fragments, behind a full-rate sector | strict xfail (known issues) |
+| read_limit_owed, read_limit_drained | two status records owed across a soft reset and rearm while new reads arrive with the streams held, the 17th new read a gate error at 16 in flight, with the old records drained after the second new read or before the first (directed) | `read_limit_owed` strict xfail in both builds (known issues), `read_limit_drained` passes in both builds |
+| offset_gap | five reads at -300 ppm whose gates stay high until 1, 2, 4, 6 or 9 clocks before a noise-free read at 0 ppm at full rate, judged by `test_top_offset_gap` on the rule alone | the model's tests pass in both builds, `test_top_offset_gap` strict xfail in the large build (known issues) and passes in the small one |
+| split_phase | two noise-free split reads with the exact target and a 64-bit split preamble, then the first sector read whole, each fragment's PI code judged by `test_top_split_phase` against the written phase | the model's tests pass in both builds, `test_top_split_phase` strict xfail for both fragments in both builds (known issues) |
 
 Post-synthesis timing on ASAP7 at the slow corner and a 3,125 ps clock, from `make synth-unit UNIT=<unit>` (synthesis and static timing only, no placement, so no net is buffered). Every unit was synthesized on its own with the one config and SDC of `syn/`, because the whole design has not finished synthesis on this machine (see the known issues). Every row but `jh_recov` was run hierarchically. The `jh_recov` row was run flat on an earlier head, before synthesis was made hierarchical, and `jh_sbuf` has no row. "On the present RTL" below means the RTL before the lock and split-combining change (head ba256a9), which has since changed `jh_tr` (frequency limit, lock monitor, dropped blocks), `jh_isched` (lock flag, held-slot rules, budget), `jh_regs` (a counter and a parameter-set word), `jh_rsdec` and `jh_wenc` (one status field), `jh_recov` (gate judgement, split combining) and `jh_sbuf` (split merge, L_d banks, flop arrays). The rows of those units are therefore from the earlier head. The defect mends since then have also changed `jh_vit` (stream tags, a ninth window engine, the serializer's stop at a stream's last block), `jh_vit_engine` (window owner ports), `jh_siso` and `jh_ldpc` (a few lines each) and the package, so only the `jh_fe` and `jh_ldpc_slice` rows have their own RTL files unchanged. The `jh_tr` layout below synthesized its unit on the present RTL.
 
@@ -195,8 +198,10 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Window start inside the pad | No test starts a Viterbi window while the previous stream's matched-filter pad is still being computed (the first few clocks after a stream ends), so that case of the drain has no cover point and is not exercised |
 | Second fragment under an asperity | The second fragment now tracks within 3.2 to 13.1 PI steps at 64 to 255 preamble bits and up to 400 ppm (`test_tr.py::test_tr_split_tracks_offsets`). Under asperity flags the loop coasts on a frequency register that ripples about its mean (25 to 85 where 39 is needed, small build, 300 ppm), so a coast of 125 clocks can drift 22 to 26 PI steps, for first fragments and whole reads alike. The model test of a split sector with an asperity in its second fragment reads at 300 ppm, because at 400 ppm the small build's split read ends 33 PI steps off the whole read. A 400-bit asperity of 41 ADC steps 8,400 bits into the second fragment of a sector split at 19,000 fails the sector, but the whole sector with the asperity on the same written bits fails the same way, so that loss is of the burst and not of the split |
 | First fragment cut short | `jh_wenc` judges a split write's first fragment as cut from the framer's position, and `jh_recov_abort` from the gate's clock count. The testbench checker `dv/tb/wenc/tb_wenc_cut_check.sv`, built into `tb_wenc_recov` and bound into `jh_rdc` in `tb_top`, asserts for every split write sector that the two verdicts agree, and mutant M035 (a boundary moved by one) is killed by it. It reads internal names of both units and is a simulation check with no proof |
-| Read limit after a soft reset | `jh_recov` clears its count of reads in flight at a soft reset, although the status records of sectors whose TLAST transferred before the pulse are still delivered (at most two, the read stream's status queue). After a rearm the block takes 16 new reads on top of those records before a gate error, and because the count stops at zero it stays short after they transfer, so up to 18 new reads can be in flight. A read can then find the scheduler's table full and be lost with only `EV_OVERRUN` (found by reading, not run at the top level). `test_recov.py::test_recov_limit_after_soft_reset` is a strict xfail in the cases with records owed. The mend needs the count of records still owed from `jh_rsdec_stream` at the pulse |
-| Read tag order | `jh_rsdec` checks every read record against an assertion-only FIFO of 16 read-start tags (`rd_start_i`, `rd_start_tag_i`), so writes between reads and rearms need no rule of their own, and the closed packet's `SC_FLUSHED` record must carry the tag at the head when the soft reset came. No test reaches its overflow assertion (a 17th open read), because the unit testbench holds 16 sectors. `rearm_taken_o` of `jh_recov` feeds only a cover point of `jh_rsdec` |
+| Read limit after a soft reset | The `read_limit_owed` directed check of `test_top.py` is a strict xfail in both builds. After two records owed across a soft reset have drained, the 17th new read is taken with 16 read sectors in flight, the block stays armed, and `rsdec_reads_open_overflow` fires in `jh_rsdec`. `jh_recov` clears its count of reads in flight at a soft reset, although the status records of sectors whose TLAST transferred before the pulse are still delivered (at most two, the read stream's status queue). After a rearm the block takes 16 new reads on top of those records before a gate error, and because the count stops at zero it stays short after they transfer, so up to 18 new reads can be in flight. A read can then find the scheduler's table full and be lost with only `EV_OVERRUN` (found by reading, not run at the top level). `test_recov.py::test_recov_limit_after_soft_reset` is a strict xfail in the cases with records owed. The mend needs the count of records still owed from `jh_rsdec_stream` at the pulse |
+| Read after an offset read | `test_top_offset_gap` (scenario `offset_gap`) is a strict xfail in the large build. A noise-free read at 0 ppm whose gate rises 1, 2 or 4 clocks after the fall of a read at -300 ppm that ended at code -52, -50 or -50 ends `SC_FAILED` with `cause` 1, `timing_lost` 1, `exit_reason` 3, `budget_hit` 1 and 12 iterations, and the model gives the same results. Gaps of 6 and 9 clocks, and every gap in the small build, decode |
+| Phase of split reads against the written phase | `test_top_split_phase` (scenario `split_phase`) is a strict xfail for both fragments in both builds. Against the written phase (code 0 for the testbench channel) the second fragments after a 64-bit split preamble track within 36 to 38 PI steps worst and 18.0 to 21.2 rms, against 20 and 8, and the first fragments within 15 to 33 worst and 7.4 to 14.2 rms. The whole read of the same sector is 40 (large) and 52 (small) worst and 16.7 and 16.5 rms off the written phase, so the code of every read moves away from it as the equalizer adapts, and a mend of the second fragment's zero-phase start alone will not bring the test within its bound. The second fragments stay within 12 and 20 PI steps worst and 4.8 and 5.5 rms of the whole read, and every sector decodes |
+| Read tag order | `jh_rsdec` checks every read record against an assertion-only FIFO of 16 read-start tags (`rd_start_i`, `rd_start_tag_i`), so writes between reads and rearms need no rule of their own, and the closed packet's `SC_FLUSHED` record must carry the tag at the head when the soft reset came. The unit testbench holds 16 sectors, so only the `read_limit_owed` directed check of `test_top.py` reaches its overflow assertion (a 17th open read), on the present RTL. `rearm_taken_o` of `jh_recov` feeds only a cover point of `jh_rsdec` |
 | Layout | `jh_tr` and `jh_regs` are routed on the present RTL and SDC with no DRC and setup and hold met at both corners (above). `jh_isched` is routed on the present RTL and SDC as well, with its loop's `siso_cmd_o` flops the closest to the clock after global routing (+3.5 ps before detailed routing, +83.0 ps after). `jh_recov` (61,735 cells after global routing, above the 40,000 that a layout here allows) was laid out on head 545f20c, whose recovery RTL is the present one. Clock tree synthesis inserted 2,722 hold buffers, because the unit's clock tree is about 250 ps deep at the fast corner against the 40 ps minimum on its inputs, and left -74.9 ps of hold at the `rd_pset_q` flops, which the repair after global routing brought to +0.3 ps. Setup was met after clock tree synthesis, and after global routing and its repair one endpoint stayed at -0.008 ps (`u_abort/wr_span_q[12]`, the span of a split write's first fragment). Its detailed routing was in its first iteration when this was written, so `jh_recov` has no routed figure after two attempts. The first, on head 1015526, missed setup by 46.0 ps on the path through the join decision to the combine flag, which is now registered. `jh_ldpc_slice` has no routed figure under the present SDC (above), and it was not run again, because three routers and CI filled the machine's memory. `jh_vit_engine` (76,114 cells) has no routed figure after two attempts: the first stopped in clock tree synthesis on hold repair, and the second (head 311e590) passed clock tree synthesis and global routing with +560.9 ps of setup slack and was stopped in its first detailed-routing iteration at 15.1 GB. The large units (`jh_siso`, `jh_ldpc`, `jh_sbuf`, `jh_vit`, `jh_rsdec`, `jh_fe`, `jh_wenc`) are not routed. Each detailed router needs 6 to 11 GB, so two routers and CI fill this machine |
 | Module size | `jh_sbuf_slot.sv` is still past the split size at 683 lines with its comments, after the hard path's write-back and line pairing were moved to `jh_sbuf_pair.sv` (190 lines). The front end's write side (sample and hard writes and the framing of the stored read, about 220 lines) is the next boundary, but its ports would carry the layout of every slot. `jh_sbuf_llr.sv` (743), `jh_wenc.sv` (689), `jh_isched.sv` (682), `jh_tr.sv` (663), `jh_rsdec_stream.sv` (651), `jh_ldpc_erase.sv` (629) and `jh_vit.sv` (612) are near or just past it, counted with their comments |
 | Proof harnesses | The formal harnesses of the scheduler and the decoder read internal registers by name, and the decoder's hard-codes the proof core's pipeline depths. The scheduler's release-bound invariants are written for the proof build's budget of 2 iterations and its stand-in timing, so a change to the loop's phase timing or to the harness must update them |
