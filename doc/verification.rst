@@ -195,7 +195,7 @@ phase that samples that clock's block.
        new read, with ``FLUSH_RANGE`` naming its tag. No read may be taken
        with 16 in flight. After the gate error both streams run, and every
        read taken leaves in order as ``SC_OK`` with its written data or as
-       ``SC_OVERRUN`` with zero data (directed). Strict xfail (Open cases)
+       ``SC_OVERRUN`` with zero data (directed)
      - ``make test-top-long``
    * - ``read_limit_drained``
      - The same, with the two old records transferred before the first new
@@ -208,8 +208,7 @@ phase that samples that clock's block.
        ``GATE_CLOCKS`` after its rise by a noise-free read at 0 ppm.
        ``test_top_offset_gap`` checks that each offset read ends at least 32
        PI steps from code 0 and that each read at 0 ppm gives ``SC_OK`` with
-       ``timing_lost`` = 0 and its written data. Strict xfail in the large
-       build (Open cases)
+       ``timing_lost`` = 0 and its written data
      - ``make test-top-long``
    * - ``split_phase``
      - Two noise-free split reads at 0 ppm with the exact target and otherwise
@@ -220,8 +219,7 @@ phase that samples that clock's block.
        block b_J + ``plant_delay`` + 4 to its gate fall, with the written
        phase against 20 PI steps worst and 8 rms, and checks ``SC_OK`` and the
        written data. It prints each fragment's distance from the whole read at
-       the same written bits as well. Strict xfail for both fragments in both
-       builds (Open cases)
+       the same written bits as well
      - ``make test-top-long``
 
 Testbench length
@@ -1442,28 +1440,6 @@ The ``split_tiny`` scenario of ``test_top.py`` (a split read with 4 bits in
 its first fragment and its gate low 9 clocks between the fragments, behind a
 full-rate sector) still fails, and it is marked as a strict xfail in
 ``test_top``, the trace and the statistics.
-
-These top-level cases fail and are strict xfails:
-
-* ``read_limit_owed`` in both builds. The 17th new read is taken with 16 read
-  sectors in flight, with no gate error and the block still armed, and the RS
-  decoder's assertion ``rsdec_reads_open_overflow`` fires at that read start.
-  ``read_limit_drained`` passes in both builds.
-* ``test_top_offset_gap`` in the large build. The reads at 0 ppm after gaps of
-  1, 2 and 4 clocks end ``SC_FAILED`` with ``cause`` 1, ``timing_lost`` 1,
-  ``exit_reason`` 3, ``budget_hit`` 1 and 12 iterations, after offset reads
-  that ended at codes -52, -50 and -50. The reads after gaps of 6 and 9 clocks
-  decode, and the small build decodes all five. The model gives the same
-  results, so the other tests of the scenario pass.
-* ``test_top_split_phase`` for both fragments in both builds. Against the
-  written phase the second fragments track within 36 to 38 PI steps worst and
-  18.0 to 21.2 rms, and the first fragments within 15 to 33 worst and 7.4 to
-  14.2 rms. The whole read of the first sector is 40 (large) and 52 (small)
-  PI steps worst and 16.7 and 16.5 rms off the written phase, and its first
-  fragment follows it exactly, so the code of every read moves away from the
-  written phase as the equalizer adapts. The second fragments stay within 12
-  (large) and 20 (small) PI steps worst and 4.8 and 5.5 rms of the whole read
-  at the same written bits. Every sector decodes.
 
 One long run outside CI fails. The total test of ``make overload`` fails on
 its sector count, because 189 sectors of each build have run on one commit

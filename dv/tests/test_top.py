@@ -224,23 +224,10 @@ OPEN_CASES = {}
 SPLIT_TINY = ("every read sector leaves exactly once and clean, also a split with 4 bits in its "
               "first fragment, its second gate 32 clocks after its first, behind a whole sector "
               "at full rate")
-READ_LIMIT = ("a read gate rise is a gate error with 16 read sectors in flight, also when two of "
-              "them are records owed from before a soft reset")
-OFFSET_GAP = ("a noise-free read at 0 ppm decodes and keeps its lock when its gate rises 1 to 9 "
-              "clocks after a read at -300 ppm that ended far from code 0")
-SPLIT_SECOND_PHASE = ("a second fragment after a 64-bit split preamble tracks within 20 PI steps "
-                      "worst and 8 rms of the written phase")
-SPLIT_FIRST_PHASE = ("a first fragment tracks within 20 PI steps worst and 8 rms of the written "
-                     "phase")
 DEFECT_XFAIL = {
-    "test_top": {"split_tiny": SPLIT_TINY, "read_limit_owed": READ_LIMIT},
+    "test_top": {"split_tiny": SPLIT_TINY},
     "test_top_trace": {"split_tiny": SPLIT_TINY},
     "test_top_statistics": {"split_tiny": SPLIT_TINY},
-    "test_top_offset_gap": {("large", "offset_gap"): OFFSET_GAP},
-    "test_top_split_phase": {("large", "second"): SPLIT_SECOND_PHASE,
-                             ("small", "second"): SPLIT_SECOND_PHASE,
-                             ("large", "first"): SPLIT_FIRST_PHASE,
-                             ("small", "first"): SPLIT_FIRST_PHASE},
 }
 # Expected failures of the recovery scenarios, by scenario or (build, scenario)
 RECOVERY_XFAIL = {}
@@ -366,16 +353,12 @@ WRITTEN_CODE = round(128 * (jh_model.CHANNEL_PHASE + 0.5)) % 128
 
 def split_phase_cases():
     params = []
-    reasons = DEFECT_XFAIL["test_top_split_phase"]
     for param in cases({}):
         build, scenario = param.values
         if scenario != "split_phase":
             continue
         for fragment in ("first", "second"):
-            reason = reasons.get((build, fragment))
             marks = [pytest.mark.xdist_group(f"{build}-{scenario}")]
-            if reason:
-                marks.append(pytest.mark.xfail(reason=reason, strict=True))
             params.append(pytest.param(build, fragment, marks=marks, id=f"{build}-{fragment}"))
     return params
 

@@ -718,12 +718,7 @@ def lock_peak(result, first, last):
     return max(means) if means else 0
 
 
-RINGING = ("the large build's second fragment starts tracking 13.8 PI steps off and rings at "
-           "about that amplitude to its end, rms 8.4 against 8")
-
-
-@pytest.mark.parametrize("build", [
-    pytest.param("large", marks=pytest.mark.xfail(strict=True, reason=RINGING)), "small"])
+@pytest.mark.parametrize("build", ["large", "small"])
 def test_tr_split_restarts_loop(build):
     """The second fragment acquires on the split preamble from Phi = 0 and the F that the
     first fragment left, and both fragments find their primary marks."""
@@ -864,7 +859,7 @@ def test_tr_split_asperity_in_second(build):
           f"while tracking", flush=True)
     # The window blocks before the jump hold the front-end loops as well
     window_block = (64 - PSET["search_window"] // 2) // lanes
-    early = 48 // lanes + 10 + FE_LATENCY + PSET["plant_delay"] - window_block
+    early = jump_block(lanes) + FE_LATENCY + PSET["plant_delay"] - window_block
     assert holds == length + tail + 1 + early, "hold_o does not follow the flags"
     assert not any(flag >> 1 for flag in result["flags"]), "a locked split read was judged lost"
     assert cells == 0, "the second fragment settled on other bit cells"
@@ -1344,7 +1339,7 @@ def test_tr_front_split_tracks(build, split_bit, frequency, offset):
     adapts beside the loop, and no fragment is judged out of lock."""
     error, lost, (gate1, gate2, blocks2), lanes = run_front_split(
         build, split_bit, frequency, offset, seed=split_bit)
-    acq_first = 48 // lanes + 10 + 4 + 4
+    acq_first = jump_block(lanes) + FE_LATENCY + PSET["plant_delay"]
     # The first fragment is judged after the frequency acquisition that its 320-bit preamble
     # leaves unfinished at 400 ppm has settled
     first = tracking_span(error, GATE + FE_LATENCY + (320 + 1000) // lanes,

@@ -22,7 +22,7 @@ The specification is `doc/interface.rst`. The arithmetic of each datapath unit i
 | --- | --- |
 | jh_wenc | CRC-32 seeded from the LBA, mask modulation code (rate 0.9954), RS encoder with 2t from 0 to 64, QC-LDPC encoder by rotated accumulation and a parity-inverse multiply-accumulate, parity-pair placement, framing with two sync marks, split sectors, two codeword buffers, underrun and write-error handling, a descriptor taken in the first cycle after reset, the write output idle from the cycle after a soft reset |
 | jh_fe | baseline and gain loops, 16-tap FIR with LMS adaptation to the programmable target on early decisions, thermal-asperity detection with programmable threshold, run and tail, loop hold during a burst, the second fragment of a split read with the loops kept |
-| jh_tr | zero-phase start, acquisition and tracking PI loop with a plant model that cancels the loop delay, restarted from zero phase and frequency at every read start, a second fragment started from zero phase with the frequency the first fragment ended with unless the read lost lock, parked at the gate fall so that a read that loses lock leaves nothing for the next one, a programmable frequency limit in every mode, a lock monitor (frequency at its limit, or mean tracking error over a threshold) whose judgement holds for the whole read and reaches the status record, blocks of the previous read dropped when a gate rises within `FE_LATENCY` clocks of the last fall, coasting on the frequency register under asperity flags, sync-mark search with error tolerance and secondary-mark recovery, one sync result per fragment of a split read |
+| jh_tr | zero-phase start, acquisition and tracking PI loop with a plant model that cancels the loop delay, restarted from zero frequency at every read start with the phase held until the zero-phase jump, so that the jump adds to the code at which its measured blocks were sampled, a frequency register with five fraction bits, a second fragment started from zero phase with the frequency the first fragment ended with unless the read lost lock, parked at the gate fall so that a read that loses lock leaves nothing for the next one, a programmable frequency limit in every mode, a lock monitor (frequency at its limit, or mean tracking error over a threshold) whose judgement holds for the whole read and reaches the status record, blocks of the previous read dropped when a gate rises within `FE_LATENCY` clocks of the last fall, coasting on the frequency register under asperity flags, sync-mark search with error tolerance and secondary-mark recovery, one sync result per fragment of a split read |
 | jh_vit | 16-state radix-4 Viterbi with the matched-filter metric and whitening integers a and b, block-parallel engines over overlapped windows, early decisions released exactly `EARLY_LATENCY` clocks after their block, a window that drains across the next read start, the two fragments of a split read joined into one codeword and syndrome, flags on the first hard block and first info word of each sector, info gathering and the LDPC syndrome on the fly |
 | jh_sbuf | six sample slots, two LLR contexts, eight decision entries banked by word parity behind a 256-bit decoder port, SECDED on every RAM word with each corrected slot or context word reported against the sector that reads it, no L_d read on a sector's first pass, asperity flags carried to the decoder, decisions written to the sector they belong to while the next one fills, read counts up to four per bit, each fragment of a split read stored at its written-bit index (a seam in the first two blocks of a pass fetched at the pass start) and a fragment with no mark read as erased, the pipelined merge of a combining retry into the held slot that catches up with the stream and ends at a stated clock, split reads merged piece by piece with each fragment at its own origin, L_d banks sized to the macros and arrays of up to eight words in flops, SISO and decoder ports |
 | jh_isched | sector table in tag order with each sector's sync result, abort, asperity and lock flag, a failed read that lost lock or has a fragment with no mark never held, and a merged retry that lost lock releasing the held slot whatever its code, single ownership of slots, contexts and entries (held and merge owners included), decision targets that follow the detector output, ping-pong of the active pair with fixed pass lengths, the full budget for both sectors of the pair, extended mode, deadline-based forced stop, overrun, the completion of a gate whose search window never opened, in-order release |
@@ -134,9 +134,9 @@ The scenarios of `make test-top-long` and their last results. Each run covered `
 | gate_gap, gate_gap_wide, gate_gap_mark | reads cut short in the codeword or just past the primary mark, each followed by a gate 1, 4, 9, 12 or 40 clocks after its fall | all three pass in both builds |
 | split_short, gate_error_write, gate_error_tuser, desc_fifo, reset_outputs, odd_parity, fullrate_gap, held_other_sector, lost_lock_held | a split write with a one-bit second fragment, write descriptors discarded by gate errors (with a bad packet), ten write descriptors with no gate, the outputs in reset, `rs_parity` 41 written and read back, gates low 12 clocks at full rate with the window at block 0, another sector's read after four reads left a slot held, and the held bit of a merged retry that lost lock | pass in both builds: `reset_outputs` and `gate_error_tuser` in the `.ci/run` of head 682854c, `fullrate_gap` on head 682854c (with `fullrate` and `split` of the small build), `split_short` on head 1015526 (with `write_abort`), `held_other_sector` and `lost_lock_held` on head 30ff9bb, and `gate_error_write`, `desc_fifo` and `odd_parity` on earlier heads, before the held, cut-fragment, rearm and engine mends |
 | split_tiny | a split read with 4 bits in its first fragment and its gate low 9 clocks between the fragments, behind a full-rate sector | strict xfail (known issues) |
-| read_limit_owed, read_limit_drained | two status records owed across a soft reset and rearm while new reads arrive with the streams held, the 17th new read a gate error at 16 in flight, with the old records drained after the second new read or before the first (directed) | `read_limit_owed` strict xfail in both builds (known issues), `read_limit_drained` passes in both builds |
-| offset_gap | five reads at -300 ppm whose gates stay high until 1, 2, 4, 6 or 9 clocks before a noise-free read at 0 ppm at full rate, judged by `test_top_offset_gap` on the rule alone | the model's tests pass in both builds, `test_top_offset_gap` strict xfail in the large build (known issues) and passes in the small one |
-| split_phase | two noise-free split reads with the exact target and a 64-bit split preamble, then the first sector read whole, each fragment's PI code judged by `test_top_split_phase` against the written phase | the model's tests pass in both builds, `test_top_split_phase` strict xfail for both fragments in both builds (known issues) |
+| read_limit_owed, read_limit_drained | two status records owed across a soft reset and rearm while new reads arrive with the streams held, the 17th new read a gate error at 16 in flight, with the old records drained after the second new read or before the first (directed) | both pass in both builds on head bedff08 with the read count's load at a soft reset |
+| offset_gap | five reads at -300 ppm whose gates stay high until 1, 2, 4, 6 or 9 clocks before a noise-free read at 0 ppm at full rate, judged by `test_top_offset_gap` on the rule alone | every test of the scenario passes in both builds on head bedff08 |
+| split_phase | two noise-free split reads with the exact target and a 64-bit split preamble, then the first sector read whole, each fragment's PI code judged by `test_top_split_phase` against the written phase | every test of the scenario passes in both builds on head bedff08: first fragments 4 to 8 PI steps worst and 1.4 to 2.6 rms, second fragments 7 to 14 worst and 2.3 to 3.3 rms, the whole reads 11 and 12 worst and 2.3 and 2.6 rms |
 
 Post-synthesis timing on ASAP7 at the slow corner and a 3,125 ps clock, from `make synth-unit UNIT=<unit>` (synthesis and static timing only, no placement, so no net is buffered). Every unit was synthesized on its own with the one config and SDC of `syn/`, because the whole design has not finished synthesis on this machine (see the known issues). Every row but `jh_recov` was run hierarchically. The `jh_recov` row was run flat on an earlier head, before synthesis was made hierarchical, and `jh_sbuf` has no row. "On the present RTL" below means the RTL before the lock and split-combining change (head ba256a9), which has since changed `jh_tr` (frequency limit, lock monitor, dropped blocks), `jh_isched` (lock flag, held-slot rules, budget), `jh_regs` (a counter and a parameter-set word), `jh_rsdec` and `jh_wenc` (one status field), `jh_recov` (gate judgement, split combining) and `jh_sbuf` (split merge, L_d banks, flop arrays). The rows of those units are therefore from the earlier head. The defect mends since then have also changed `jh_vit` (stream tags, a ninth window engine, the serializer's stop at a stream's last block), `jh_vit_engine` (window owner ports), `jh_siso` and `jh_ldpc` (a few lines each) and the package, so only the `jh_fe` and `jh_ldpc_slice` rows have their own RTL files unchanged. The `jh_tr` layout below synthesized its unit on the RTL of head 92fbacd, which lacks the fraction bits of F, the tracking phase step and the hold before a second fragment's jump.
 
@@ -195,12 +195,10 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Viterbi whitening | The lag-5 and lag-6 terms are left out to stay at 16 states |
 | Whole-design synthesis | `make synth` passes the flow's canonicalize step, but the whole design has not finished synthesis on this machine, flat or hierarchical |
 | Timing of units | `jh_vit` now has a figure (above), from its fourth attempt, which ran with the machine's memory free; the early-decision stage takes 86,800 um2 of its 187,972 um2 and each window engine about 9,200 um2 (eight engines in that run, nine in the present RTL). `jh_siso`, `jh_fe`, `jh_rsdec` and `jh_wenc` were synthesized on the present RTL (head ba256a9), one after the other on two cores, in 11 to 24 min each, and meet setup and hold at both corners. `jh_sbuf` has not been synthesized on the present RTL (its run on the same head was still in synthesis after 1 h 12 min and was stopped to leave the machine to the CI check), and `jh_recov`'s figure is from a flat run of an earlier head, so the table above is not yet one head's for every unit, and no whole-block timing table exists. `jh_ldpc` on head 06f4225, with its L_s store gone, has one failing path group: the stored column's index (`post_write_column`) drives an unbuffered inverter with a fanout of 78 (2,340 ps) into the decode that clears each column's busy flag, so every busy flag misses by up to 437.1 ps. The decode is now registered a clock ahead of the store (`jh_ldpc_pass.sv`, checked against the old form by an assertion in every decoder test), and the decoder meets the clock with +669.2 ps (above). Its worst path now ends at the posterior store's register-file macros. The fast corner's -1.5 ps hold is before any hold repair, which synthesis does not do. The record-RAM address copies brought the former -3,290 ps path within the clock |
-| Logic not yet synthesized | Some of the present defect mends have not been through synthesis: the 2-bit stream tag, the held stream and the sample-filter mux in front of the matched filter's multiplier, the ninth window engine of the large build (about 9,200 um2) and the fifth of the small one, and the owner turn that names each window's engine, in `jh_vit`, with the stop at the stream's last block in `jh_vit_serial` (the engine on its own, with its window owner ports, is synthesized and passes `make gate`, above); the write queue of eight descriptors and the frame's look-ahead to the split in `jh_wenc`, whose queue also copies what the descriptor FIFO of `jh_recov` holds (about 57 bits by 8, a saving left for later). The count of status records owed at a soft reset (`status_owed_o` of `jh_rsdec_stream`) has not been synthesized either. Its load into the read count of `jh_recov` has: `make synth-unit UNIT=jh_recov` on head bb2f753 gives +1,607.5 ps on its worst register-to-register path (the worst paths of that run start at the unbuffered `rst_ni`, with a fanout of 2,143, which layout buffers), and `make gate UNIT=jh_recov` passes on that netlist, 18 checks over 33,438 clocks from X. The second-fragment loop start of `jh_tr` is in its routed layout, which meets timing, but the fraction bits of F, the tracking phase step and the hold before a second fragment's jump are not. They widen F by five bits and add a shift and one adder input to the one-clock loop recurrence. The scheduler's hold decision with the younger sector's window bound and the late combine write are in the `jh_isched` layout, and the registered combine flag, the LBA and tag stores and compares of `jh_recov_combine` and the first fragment's span in `jh_recov_abort` are in the `jh_recov` layout (the Layout row below) |
+| Logic not yet synthesized | Some of the present defect mends have not been through synthesis: the 2-bit stream tag, the held stream and the sample-filter mux in front of the matched filter's multiplier, the ninth window engine of the large build (about 9,200 um2) and the fifth of the small one, and the owner turn that names each window's engine, in `jh_vit`, with the stop at the stream's last block in `jh_vit_serial` (the engine on its own, with its window owner ports, is synthesized and passes `make gate`, above); the write queue of eight descriptors and the frame's look-ahead to the split in `jh_wenc`, whose queue also copies what the descriptor FIFO of `jh_recov` holds (about 57 bits by 8, a saving left for later). The count of status records owed at a soft reset (`status_owed_o` of `jh_rsdec_stream`) has not been synthesized either. Its load into the read count of `jh_recov` has: `make synth-unit UNIT=jh_recov` on head bb2f753 gives +1,607.5 ps on its worst register-to-register path (the worst paths of that run start at the unbuffered `rst_ni`, with a fanout of 2,143, which layout buffers), and `make gate UNIT=jh_recov` passes on that netlist, 18 checks over 33,438 clocks from X. The second-fragment loop start of `jh_tr` is in its routed layout, which meets timing, but the phase hold at a read start, the later zero-phase span of the large build, the fraction bits of F, the tracking phase step and the hold before a second fragment's jump are not. They widen F by five bits and add a shift and one adder input to the one-clock loop recurrence. The scheduler's hold decision with the younger sector's window bound and the late combine write are in the `jh_isched` layout, and the registered combine flag, the LBA and tag stores and compares of `jh_recov_combine` and the first fragment's span in `jh_recov_abort` are in the `jh_recov` layout (the Layout row below) |
 | Window start inside the pad | No test starts a Viterbi window while the previous stream's matched-filter pad is still being computed (the first few clocks after a stream ends), so that case of the drain has no cover point and is not exercised |
 | Second fragment under an asperity | The second fragment now tracks within 1.5 to 5.9 PI steps at 64 to 255 preamble bits and up to 400 ppm (`test_tr.py::test_tr_split_tracks_offsets`). Under asperity flags the loop coasts on a frequency register that ripples about its mean (26 to 66 where 39 is needed, small build, 300 ppm), so a coast of 125 clocks drifts up to 9.8 PI steps in that test, for first fragments and whole reads alike. The model test of a split sector with an asperity in its second fragment reads at 300 ppm, because at 400 ppm the small build's split read ends 25 PI steps off the whole read. A 400-bit asperity of 41 ADC steps 8,400 bits into the second fragment of a sector split at 19,000 fails the sector, but the whole sector with the asperity on the same written bits fails the same way, so that loss is of the burst and not of the split |
 | First fragment cut short | `jh_wenc` judges a split write's first fragment as cut from the framer's position, and `jh_recov_abort` from the gate's clock count. The testbench checker `dv/tb/wenc/tb_wenc_cut_check.sv`, built into `tb_wenc_recov` and bound into `jh_rdc` in `tb_top`, asserts for every split write sector that the two verdicts agree, and mutant M035 (a boundary moved by one) is killed by it. It reads internal names of both units and is a simulation check with no proof |
-| Read after an offset read | `test_top_offset_gap` (scenario `offset_gap`) is a strict xfail in the large build. A noise-free read at 0 ppm whose gate rises 1, 2 or 4 clocks after the fall of a read at -300 ppm that ended at code -52, -50 or -50 ends `SC_FAILED` with `cause` 1, `timing_lost` 1, `exit_reason` 3, `budget_hit` 1 and 12 iterations, and the model gives the same results. Gaps of 6 and 9 clocks, and every gap in the small build, decode |
-| Phase of split reads against the written phase | `test_top_split_phase` (scenario `split_phase`) is a strict xfail for both fragments in both builds. Against the written phase (code 0 for the testbench channel) the second fragments after a 64-bit split preamble track within 36 to 38 PI steps worst and 18.0 to 21.2 rms, against 20 and 8, and the first fragments within 15 to 33 worst and 7.4 to 14.2 rms. The whole read of the same sector is 40 (large) and 52 (small) worst and 16.7 and 16.5 rms off the written phase, so the code of every read moves away from it as the equalizer adapts, and a mend of the second fragment's zero-phase start alone will not bring the test within its bound. The second fragments stay within 12 and 20 PI steps worst and 4.8 and 5.5 rms of the whole read, and every sector decodes |
 | Read tag order | `jh_rsdec` checks every read record against an assertion-only FIFO of 16 read-start tags (`rd_start_i`, `rd_start_tag_i`), so writes between reads and rearms need no rule of their own, and the closed packet's `SC_FLUSHED` record must carry the tag at the head when the soft reset came. No test reaches its overflow assertion (a 17th open read), because the unit testbench holds 16 sectors. `rearm_taken_o` of `jh_recov` feeds only a cover point of `jh_rsdec` |
 | Layout | `jh_regs` is routed on the present RTL and SDC, and `jh_tr` on the present SDC and the RTL of head 92fbacd, with no DRC and setup and hold met at both corners (above). `jh_isched` is routed on the present RTL and SDC as well, with its loop's `siso_cmd_o` flops the closest to the clock after global routing (+3.5 ps before detailed routing, +83.0 ps after). `jh_recov` (61,735 cells after global routing, above the 40,000 that a layout here allows) was laid out on head 545f20c, whose recovery RTL is the present one but for the load of the read count at a soft reset. Clock tree synthesis inserted 2,722 hold buffers, because the unit's clock tree is about 250 ps deep at the fast corner against the 40 ps minimum on its inputs, and left -74.9 ps of hold at the `rd_pset_q` flops, which the repair after global routing brought to +0.3 ps. Setup was met after clock tree synthesis, and after global routing and its repair one endpoint stayed at -0.008 ps (`u_abort/wr_span_q[12]`, the span of a split write's first fragment). Its detailed routing was in its first iteration when this was written, so `jh_recov` has no routed figure after two attempts. The first, on head 1015526, missed setup by 46.0 ps on the path through the join decision to the combine flag, which is now registered. `jh_ldpc_slice` is routed on the present RTL and SDC (above). `jh_vit_engine` (76,114 cells) has no routed figure after two attempts: the first stopped in clock tree synthesis on hold repair, and the second (head 311e590) passed clock tree synthesis and global routing with +560.9 ps of setup slack and was stopped in its first detailed-routing iteration at 15.1 GB. The large units (`jh_siso`, `jh_ldpc`, `jh_sbuf`, `jh_vit`, `jh_rsdec`, `jh_fe`, `jh_wenc`) are not routed. Each detailed router needs 6 to 11 GB, so two routers and CI fill this machine |
 | Module size | `jh_sbuf_slot.sv` is still past the split size at 683 lines with its comments, after the hard path's write-back and line pairing were moved to `jh_sbuf_pair.sv` (190 lines). The front end's write side (sample and hard writes and the framing of the stored read, about 220 lines) is the next boundary, but its ports would carry the layout of every slot. `jh_sbuf_llr.sv` (743), `jh_wenc.sv` (689), `jh_isched.sv` (682), `jh_tr.sv` (663), `jh_rsdec_stream.sv` (651), `jh_ldpc_erase.sv` (629) and `jh_vit.sv` (612) are near or just past it, counted with their comments |
