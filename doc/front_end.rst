@@ -880,11 +880,11 @@ from 0 after a judgement.
      - pass
    * - Phase error at the end of a 512-bit preamble, 0.3 T step and 400 ppm
      - 10 PI steps
-     - 3.8
+     - 3.4
      - 2.7
    * - Phase error while tracking, worst and rms
      - 20 and 8 PI steps
-     - 4.8 and 2.8
+     - 5.7 and 3.1
      - 4.4 and 2.6
    * - Phase error under the asperity flags and over 200 clocks after them,
        worst, 300 ppm
@@ -909,40 +909,40 @@ from 0 after a judgement.
    * - Second fragment with the kept F, phase error at the end of a 255-bit
        split preamble, then worst and rms while tracking, 300 ppm
      - 10, then 20 and 8 PI steps
-     - 4.2, then 6.6 and 3.6
+     - 4.5, then 6.9 and 3.7
      - 1.8, then 5.6 and 2.6
    * - Second fragment after a 64-bit split preamble, worst phase error while
        tracking (rms in brackets), 200 ppm
      - 20 PI steps, not judged out of lock
-     - 5.0 (3.4)
+     - 2.2 (1.3)
      - 4.0 (3.4)
    * - Second fragment after a 64-bit split preamble, worst and rms phase error
        while tracking, 300 ppm
      - 20 and 8 PI steps, not judged out of lock
-     - 6.1 and 3.2
+     - 5.6 and 2.9
      - 6.8 and 3.2
    * - Second fragment after 64 bits at +400 and -400 ppm, 128 bits at -300 ppm
        and 255 bits at -400 ppm, worst phase error while tracking, and the
        largest A >> (w + 6) of the read
      - 20 and 8 PI steps, A below T / 2, not judged out of lock
-     - 4.3, 4.9, 1.5 and 4.9, A up to 2
+     - 4.3, 6.9, 4.4 and 6.1, A up to 4
      - 5.0, 5.3, 5.9 and 5.6, A up to 6
    * - Second fragment with an asperity 800 bits in, after a 64-bit split
        preamble at 300 ppm, worst phase error under the flags and over 200
        clocks after them
      - 20 PI steps, ``hold_o`` for every flagged block and every window block
        before the jump
-     - 3.2 and 5.6
+     - 2.4 and 4.8
      - 9.8 and 11.7
    * - Split read through ``jh_fe`` and ``jh_tr`` on the exact target, split at
        15,000 and 19,000 (0 ppm), 4,000 (400 ppm) and 27,000 (-400 ppm), worst
        and rms phase error of the second fragment while tracking
      - 20 and 8 PI steps, not judged out of lock, bit-exact
-     - 4.0 and 2.4, 4.0 and 2.0, 9.7 and 3.8, 9.0 and 3.7
+     - 4.0 and 2.1, 5.0 and 2.3, 9.3 and 3.8, 10.3 and 4.5
      - 10.0 and 2.5, 10.0 and 2.7, 9.5 and 2.6, 9.0 and 3.1
    * - The same split reads, first fragment from 1,000 bits after its preamble
      - 20 and 8 PI steps
-     - 1.0 and 1.0, 1.0 and 1.0, 13.9 and 5.5, 13.5 and 4.0
+     - 1.0 and 1.0, 1.0 and 1.0, 13.6 and 5.6, 14.3 and 4.0
      - 1.0 and 1.0, 1.0 and 1.0, 8.8 and 4.3, 10.2 and 4.0
    * - Locked read at 400 ppm
      - never judged out of lock
@@ -951,7 +951,7 @@ from 0 after a judgement.
    * - Read that slips a bit cell, then a new read
      - judged inside its gate, flag high until the clock after the next
        ``rd_start_i`` and low for the new read
-     - clock 166, the loop stopping in clock 240
+     - clock 167, the loop stopping in clock 240
      - clock 225, the loop stopping in clock 456
    * - Split read whose first fragment slips a bit cell
      - judged in the first fragment, flag held through the second, which
@@ -972,8 +972,8 @@ from 0 after a judgement.
        worst and rms while tracking, over both signs and every gap
      - 10, then 20 and 8 PI steps, not judged out of lock, primary on the
        settled bit cells
-     - 3.4, then 11.6 and 6.6
-     - 3.4, then 11.6 and 6.5
+     - 3.4, then 3.4 and 3.4
+     - 3.4, then 3.4 and 3.4
    * - Split results with both primaries, the second primary missed with the
        secondary in the second fragment, the first primary missed, and the
        second primary missed with the secondary in the first fragment

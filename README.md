@@ -197,7 +197,7 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Timing of units | `jh_vit` now has a figure (above), from its fourth attempt, which ran with the machine's memory free; the early-decision stage takes 86,800 um2 of its 187,972 um2 and each window engine about 9,200 um2 (eight engines in that run, nine in the present RTL). `jh_siso`, `jh_fe`, `jh_rsdec` and `jh_wenc` were synthesized on the present RTL (head ba256a9), one after the other on two cores, in 11 to 24 min each, and meet setup and hold at both corners. `jh_sbuf` has not been synthesized on the present RTL (its run on the same head was still in synthesis after 1 h 12 min and was stopped to leave the machine to the CI check), and `jh_recov`'s figure is from a flat run of an earlier head, so the table above is not yet one head's for every unit, and no whole-block timing table exists. `jh_ldpc` on head 06f4225, with its L_s store gone, has one failing path group: the stored column's index (`post_write_column`) drives an unbuffered inverter with a fanout of 78 (2,340 ps) into the decode that clears each column's busy flag, so every busy flag misses by up to 437.1 ps. The decode is now registered a clock ahead of the store (`jh_ldpc_pass.sv`, checked against the old form by an assertion in every decoder test), and the decoder meets the clock with +669.2 ps (above). Its worst path now ends at the posterior store's register-file macros. The fast corner's -1.5 ps hold is before any hold repair, which synthesis does not do. The record-RAM address copies brought the former -3,290 ps path within the clock |
 | Logic not yet synthesized | Some of the present defect mends have not been through synthesis: the 2-bit stream tag, the held stream and the sample-filter mux in front of the matched filter's multiplier, the ninth window engine of the large build (about 9,200 um2) and the fifth of the small one, and the owner turn that names each window's engine, in `jh_vit`, with the stop at the stream's last block in `jh_vit_serial` (the engine on its own, with its window owner ports, is synthesized and passes `make gate`, above); the write queue of eight descriptors and the frame's look-ahead to the split in `jh_wenc`, whose queue also copies what the descriptor FIFO of `jh_recov` holds (about 57 bits by 8, a saving left for later). The count of status records owed at a soft reset (`status_owed_o` of `jh_rsdec_stream`) has not been synthesized either. Its load into the read count of `jh_recov` has: `make synth-unit UNIT=jh_recov` on head bb2f753 gives +1,607.5 ps on its worst register-to-register path (the worst paths of that run start at the unbuffered `rst_ni`, with a fanout of 2,143, which layout buffers), and `make gate UNIT=jh_recov` passes on that netlist, 18 checks over 33,438 clocks from X. The second-fragment loop start of `jh_tr` is in its routed layout, which meets timing, but the phase hold at a read start, the later zero-phase span of the large build, the fraction bits of F, the tracking phase step and the hold before a second fragment's jump are not. They widen F by five bits and add a shift and one adder input to the one-clock loop recurrence. The scheduler's hold decision with the younger sector's window bound and the late combine write are in the `jh_isched` layout, and the registered combine flag, the LBA and tag stores and compares of `jh_recov_combine` and the first fragment's span in `jh_recov_abort` are in the `jh_recov` layout (the Layout row below) |
 | Window start inside the pad | No test starts a Viterbi window while the previous stream's matched-filter pad is still being computed (the first few clocks after a stream ends), so that case of the drain has no cover point and is not exercised |
-| Second fragment under an asperity | The second fragment now tracks within 1.5 to 5.9 PI steps at 64 to 255 preamble bits and up to 400 ppm (`test_tr.py::test_tr_split_tracks_offsets`). Under asperity flags the loop coasts on a frequency register that ripples about its mean (26 to 66 where 39 is needed, small build, 300 ppm), so a coast of 125 clocks drifts up to 9.8 PI steps in that test, for first fragments and whole reads alike. The model test of a split sector with an asperity in its second fragment reads at 300 ppm, because at 400 ppm the small build's split read ends 25 PI steps off the whole read. A 400-bit asperity of 41 ADC steps 8,400 bits into the second fragment of a sector split at 19,000 fails the sector, but the whole sector with the asperity on the same written bits fails the same way, so that loss is of the burst and not of the split |
+| Second fragment under an asperity | The second fragment now tracks within 4.3 to 6.9 PI steps at 64 to 255 preamble bits and up to 400 ppm (`test_tr.py::test_tr_split_tracks_offsets`). Under asperity flags the loop coasts on a frequency register that ripples about its mean (26 to 66 where 39 is needed, small build, 300 ppm), so a coast of 125 clocks drifts up to 9.8 PI steps in that test, for first fragments and whole reads alike. The model test of a split sector with an asperity in its second fragment reads at 300 ppm, because at 400 ppm the small build's split read ends 25 PI steps off the whole read. A 400-bit asperity of 41 ADC steps 8,400 bits into the second fragment of a sector split at 19,000 fails the sector, but the whole sector with the asperity on the same written bits fails the same way, so that loss is of the burst and not of the split |
 | First fragment cut short | `jh_wenc` judges a split write's first fragment as cut from the framer's position, and `jh_recov_abort` from the gate's clock count. The testbench checker `dv/tb/wenc/tb_wenc_cut_check.sv`, built into `tb_wenc_recov` and bound into `jh_rdc` in `tb_top`, asserts for every split write sector that the two verdicts agree, and mutant M035 (a boundary moved by one) is killed by it. It reads internal names of both units and is a simulation check with no proof |
 | Read tag order | `jh_rsdec` checks every read record against an assertion-only FIFO of 16 read-start tags (`rd_start_i`, `rd_start_tag_i`), so writes between reads and rearms need no rule of their own, and the closed packet's `SC_FLUSHED` record must carry the tag at the head when the soft reset came. No test reaches its overflow assertion (a 17th open read), because the unit testbench holds 16 sectors. `rearm_taken_o` of `jh_recov` feeds only a cover point of `jh_rsdec` |
 | Layout | `jh_regs` is routed on the present RTL and SDC, and `jh_tr` on the present SDC and the RTL of head 92fbacd, with no DRC and setup and hold met at both corners (above). `jh_isched` is routed on the present RTL and SDC as well, with its loop's `siso_cmd_o` flops the closest to the clock after global routing (+3.5 ps before detailed routing, +83.0 ps after). `jh_recov` (61,735 cells after global routing, above the 40,000 that a layout here allows) was laid out on head 545f20c, whose recovery RTL is the present one but for the load of the read count at a soft reset. Clock tree synthesis inserted 2,722 hold buffers, because the unit's clock tree is about 250 ps deep at the fast corner against the 40 ps minimum on its inputs, and left -74.9 ps of hold at the `rd_pset_q` flops, which the repair after global routing brought to +0.3 ps. Setup was met after clock tree synthesis, and after global routing and its repair one endpoint stayed at -0.008 ps (`u_abort/wr_span_q[12]`, the span of a split write's first fragment). Its detailed routing was in its first iteration when this was written, so `jh_recov` has no routed figure after two attempts. The first, on head 1015526, missed setup by 46.0 ps on the path through the join decision to the combine flag, which is now registered. `jh_ldpc_slice` is routed on the present RTL and SDC (above). `jh_vit_engine` (76,114 cells) has no routed figure after two attempts: the first stopped in clock tree synthesis on hold repair, and the second (head 311e590) passed clock tree synthesis and global routing with +560.9 ps of setup slack and was stopped in its first detailed-routing iteration at 15.1 GB. The large units (`jh_siso`, `jh_ldpc`, `jh_sbuf`, `jh_vit`, `jh_rsdec`, `jh_fe`, `jh_wenc`) are not routed. Each detailed router needs 6 to 11 GB, so two routers and CI fill this machine |
