@@ -22,7 +22,7 @@ The specification is `doc/interface.rst`. The arithmetic of each datapath unit i
 | --- | --- |
 | jh_wenc | CRC-32 seeded from the LBA, mask modulation code (rate 0.9954), RS encoder with 2t from 0 to 64, QC-LDPC encoder by rotated accumulation and a parity-inverse multiply-accumulate, parity-pair placement, framing with two sync marks, split sectors, two codeword buffers, underrun and write-error handling, a descriptor taken in the first cycle after reset, the write output idle from the cycle after a soft reset |
 | jh_fe | baseline and gain loops, 16-tap FIR with LMS adaptation to the programmable target on early decisions, thermal-asperity detection with programmable threshold, run and tail, loop hold during a burst, the second fragment of a split read with the loops kept |
-| jh_tr | zero-phase start, acquisition and tracking PI loop with a plant model that cancels the loop delay, restarted from zero frequency at every read start with the phase held until the zero-phase jump, so that the jump adds to the code at which its measured blocks were sampled, a frequency register with five fraction bits, a second fragment started from zero phase with the frequency the first fragment ended with unless the read lost lock, parked at the gate fall so that a read that loses lock leaves nothing for the next one, a programmable frequency limit in every mode, a lock monitor (frequency at its limit, or mean tracking error over a threshold) whose judgement holds for the whole read and reaches the status record, blocks of the previous read dropped when a gate rises within `FE_LATENCY` clocks of the last fall, coasting on the frequency register under asperity flags, sync-mark search with error tolerance and secondary-mark recovery, one sync result per fragment of a split read |
+| jh_tr | zero-phase start, acquisition and tracking PI loop with a plant model that cancels the loop delay, restarted from zero frequency at every read start with the phase held until the zero-phase jump, so that the jump adds to the code at which its measured blocks were sampled, a frequency register with five fraction bits, a second fragment started from zero phase with the frequency the first fragment ended with unless the read lost lock, parked at 0 when the loop stops after the gate fall, so that a read whose gate rises at least 9 clocks after a read that lost lock starts as after reset, a programmable frequency limit in every mode, a lock monitor (frequency at its limit, or mean tracking error over a threshold) whose judgement holds for the whole read and reaches the status record, blocks of the previous read dropped when a gate rises within `FE_LATENCY` clocks of the last fall, coasting on the frequency register under asperity flags, sync-mark search with error tolerance and secondary-mark recovery, one sync result per fragment of a split read |
 | jh_vit | 16-state radix-4 Viterbi with the matched-filter metric and whitening integers a and b, block-parallel engines over overlapped windows, early decisions released exactly `EARLY_LATENCY` clocks after their block, a window that drains across the next read start, the two fragments of a split read joined into one codeword and syndrome, flags on the first hard block and first info word of each sector, info gathering and the LDPC syndrome on the fly |
 | jh_sbuf | six sample slots, two LLR contexts, eight decision entries banked by word parity behind a 256-bit decoder port, SECDED on every RAM word with each corrected slot or context word reported against the sector that reads it, no L_d read on a sector's first pass, asperity flags carried to the decoder, decisions written to the sector they belong to while the next one fills, read counts up to four per bit, each fragment of a split read stored at its written-bit index (a seam in the first two blocks of a pass fetched at the pass start) and a fragment with no mark read as erased, the pipelined merge of a combining retry into the held slot that catches up with the stream and ends at a stated clock, split reads merged piece by piece with each fragment at its own origin, L_d banks sized to the macros and arrays of up to eight words in flops, SISO and decoder ports |
 | jh_isched | sector table in tag order with each sector's sync result, abort, asperity and lock flag, a failed read that lost lock or has a fragment with no mark never held, and a merged retry that lost lock releasing the held slot whatever its code, single ownership of slots, contexts and entries (held and merge owners included), decision targets that follow the detector output, ping-pong of the active pair with fixed pass lengths, the full budget for both sectors of the pair, extended mode, deadline-based forced stop, overrun, the completion of a gate whose search window never opened, in-order release |
