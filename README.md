@@ -161,16 +161,16 @@ Every port of a unit keeps 30 % of the period outside it, except the parameter s
 
 `make gate` passes on both synthesized netlists, started from X: 14 checks over 144 clocks for `jh_vit_engine` (the netlist of head cbec7b5) and 41 checks for `jh_ldpc_slice`, whose twelve layers (2 to 69 edges, offsets 0 to 7, one layer of equal magnitudes) are compared in every lane.
 
-Layout with `make pnr UNIT=<unit>` on the stock flow with the one config and SDC, at both corners, in the large build. The SDC has 62 ps of setup and 20 ps of hold uncertainty, a BUFx2 driving every input and 4 fF on every output, each with its reason in `syn/constraint.sdc`, and `make pnr` fails on any router DRC violation or negative slack. The `jh_regs`, `jh_isched` and `jh_ldpc_slice` rows are of the present RTL and SDC, and the `jh_tr` row of the present SDC and the RTL of head 92fbacd.
+Layout with `make pnr UNIT=<unit>` on the stock flow with the one config and SDC, at both corners, in the large build. The SDC has 62 ps of setup and 20 ps of hold uncertainty, a BUFx2 driving every input and 4 fF on every output, each with its reason in `syn/constraint.sdc`, and `make pnr` fails on any router DRC violation or negative slack. The `jh_regs`, `jh_tr`, `jh_isched` and `jh_ldpc_slice` rows are of the present RTL and SDC.
 
 | Unit | Die | Core utilization | Cells | Macros | Setup slack, slow and fast corner | Hold slack, slow and fast corner | Router DRC, open nets | Power, slow and fast corner |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | jh_regs | 8,328.8 um2 | 46.2 % (3,674.2 um2 of cells) | 26,054 | 0 | +10.3 ps, +200.9 ps | +71.7 ps, +19.2 ps | 0, 0 of 29,927 | 2.810 mW, 4.460 mW |
-| jh_tr | 11,062.2 um2 | 41.8 % (4,429.8 um2 of cells) | 32,296 | 0 | +104.2 ps, +689.0 ps | +39.6 ps, +1.5 ps | 0, 0 of 35,552 | 3.430 mW, 5.530 mW |
+| jh_tr | 11,197.4 um2 | 41.9 % (4,507.4 um2 of cells) | 33,241 | 0 | +100.4 ps, +704.8 ps | +46.7 ps, +4.0 ps | 0, 0 of 36,504 | 3.530 mW, 5.680 mW |
 | jh_isched | 6,480.9 um2 | 39.1 % (2,404.6 um2 of cells) | 20,446 | 0 | +83.0 ps, +1,012.3 ps | +60.8 ps, +17.3 ps | 0, 0 of 22,360 | 3.610 mW, 5.800 mW |
 | jh_ldpc_slice | 11,085.8 um2 | 41.4 % (4,407.5 um2 of cells) | 32,006 | 0 | +501.3 ps, +668.6 ps | +64.9 ps, +28.5 ps | 0, 0 of 32,394 | 6.920 mW, 11.100 mW |
 
-The `jh_tr` run (`make pnr UNIT=jh_tr SYNTH_CORES=3`, head 92fbacd) shared the machine with a second layout and the tests. Clock tree synthesis inserted 1,926 hold buffers, and detailed routing took four iterations (7,432, 583, 247 and 0 violations) in 1 h 16 min with a peak of 10.3 GB. `make gate UNIT=jh_tr` passed on that routed netlist, 32 checks over 734 clocks (large build), started from X. The gate sequence now models the present loop, which that netlist does not have, so it passes on the RTL (`test_tr.py::test_tr_gate_sequence_on_rtl`) and needs a new layout for the netlist. The `jh_regs` run (`make pnr UNIT=jh_regs SYNTH_CORES=2`, head cbec7b5, whose register RTL is the present one) shared the machine with two other layouts, the tests and CI. Clock tree synthesis inserted 920 hold buffers, and detailed routing took five iterations (4,745, 561, 408, 8 and 0 violations) in 1 h 36 min with a peak of 9.1 GB. Its worst setup path at the slow corner is a parameter-set output, the active-set flop behind 198 ps of clock tree with an inverter and the output buffer, against the 85 % left outside `psets_o`. `make gate UNIT=jh_regs` passes on its routed netlist with 15 checks, started from X, every bit of the four 457-bit parameter sets included. The `jh_isched` run (`make pnr UNIT=jh_isched`, head 545f20c, whose scheduler RTL is the present one, with the younger sector's window bound and the late combine write) shared the machine with two other layouts and CI, on two cores up to global routing and four in detailed routing. Clock tree synthesis inserted 804 hold buffers, timing repair after global routing brought the loop's `siso_cmd_o` flops from -107.9 ps to +3.5 ps, and detailed routing took five iterations (4,254, 564, 408, 16 and 0 violations) in 47 min with a peak of 7.9 GB. `make gate UNIT=jh_isched` passes on its routed netlist, 31 checks over 4,371 clocks, started from X, the two SECDED report inputs and each sector's `memory_corrected` flag included. The `jh_ldpc_slice` run (`make pnr UNIT=jh_ldpc_slice SYNTH_CORES=2`, head 075e74f, whose slice RTL is the present one) ran on two cores beside the tests. Clock tree synthesis inserted 658 hold buffers, and detailed routing took five iterations (9,069, 947, 502, 10 and 0 violations) in 1 h 7 min with a peak of 10.3 GB. `make gate UNIT=jh_ldpc_slice` passes on its routed netlist (41 checks, started from X). No other unit has been routed. The synthesized `jh_recov` netlist of head 545f20c, whose recovery RTL is the present one, passes `make gate UNIT=jh_recov` with 18 checks over 33,438 clocks from X, equal to the testbench's model in every clock.
+The `jh_tr` run (`make pnr UNIT=jh_tr SYNTH_CORES=4 HOLD_SLACK_MARGIN=10`, head b4ffb0b, whose timing-recovery RTL is the present one, with the phase hold at a read start, the zero-phase span, the fraction bits of F and the tracking phase step) ran beside CI. Its first pass, with the default hold margin of 0, routed with no DRC and +144.4 ps of setup slack but missed hold at the fast corner by 2.4 ps on short register-to-register paths of the decision line (`line_q`), so it was restarted from clock tree synthesis with a hold margin of 10 ps. Clock tree synthesis then inserted 2,288 hold buffers and the repair after global routing 21 more, and detailed routing took four iterations (7,436, 553, 275 and 0 violations) in 25 min on four cores with a peak of 11.1 GB. `make gate UNIT=jh_tr` passes on its routed netlist, 32 checks over 734 clocks (large build), started from X. The `jh_regs` run (`make pnr UNIT=jh_regs SYNTH_CORES=2`, head cbec7b5, whose register RTL is the present one) shared the machine with two other layouts, the tests and CI. Clock tree synthesis inserted 920 hold buffers, and detailed routing took five iterations (4,745, 561, 408, 8 and 0 violations) in 1 h 36 min with a peak of 9.1 GB. Its worst setup path at the slow corner is a parameter-set output, the active-set flop behind 198 ps of clock tree with an inverter and the output buffer, against the 85 % left outside `psets_o`. `make gate UNIT=jh_regs` passes on its routed netlist with 15 checks, started from X, every bit of the four 457-bit parameter sets included. The `jh_isched` run (`make pnr UNIT=jh_isched`, head 545f20c, whose scheduler RTL is the present one, with the younger sector's window bound and the late combine write) shared the machine with two other layouts and CI, on two cores up to global routing and four in detailed routing. Clock tree synthesis inserted 804 hold buffers, timing repair after global routing brought the loop's `siso_cmd_o` flops from -107.9 ps to +3.5 ps, and detailed routing took five iterations (4,254, 564, 408, 16 and 0 violations) in 47 min with a peak of 7.9 GB. `make gate UNIT=jh_isched` passes on its routed netlist, 31 checks over 4,371 clocks, started from X, the two SECDED report inputs and each sector's `memory_corrected` flag included. The `jh_ldpc_slice` run (`make pnr UNIT=jh_ldpc_slice SYNTH_CORES=2`, head 075e74f, whose slice RTL is the present one) ran on two cores beside the tests. Clock tree synthesis inserted 658 hold buffers, and detailed routing took five iterations (9,069, 947, 502, 10 and 0 violations) in 1 h 7 min with a peak of 10.3 GB. `make gate UNIT=jh_ldpc_slice` passes on its routed netlist (41 checks, started from X). No other unit has been routed. The synthesized `jh_recov` netlist of head 545f20c, whose recovery RTL is the present one, passes `make gate UNIT=jh_recov` with 18 checks over 33,438 clocks from X, equal to the testbench's model in every clock.
 
 The formal proofs and their depths: the LDPC encoder core gives a zero syndrome for every encoded word (abc pdr, unbounded), the decoder core claims convergence only on a zero syndrome (unbounded, k-induction of depth 48 with two invariants of the core proven in the same run, the decision bits cut free so that the proof holds for any datapath values), and the scheduler's ownership (the held slot and the decision targets included), release order, status, iteration properties and release bound of 66 clocks hold without a bound (k-induction of depth 2 with twelve invariants proven in the same run, none assumed, about 35 s on one core in `make formal`). The random simulation of the same harness gives a longest wait of 37 to 38 clocks over seeds 1 to 8. Each property also runs as concurrent SVA in Verilator.
 
@@ -196,12 +196,12 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Viterbi whitening | The lag-5 and lag-6 terms are left out to stay at 16 states |
 | Whole-design synthesis | `make synth` passes the flow's canonicalize step, but the whole design has not finished synthesis on this machine, flat or hierarchical |
 | Timing of units | `jh_vit` now has a figure (above), from its fourth attempt, which ran with the machine's memory free; the early-decision stage takes 86,800 um2 of its 187,972 um2 and each window engine about 9,200 um2 (eight engines in that run, nine in the present RTL). `jh_siso`, `jh_fe`, `jh_rsdec` and `jh_wenc` were synthesized on the present RTL (head ba256a9), one after the other on two cores, in 11 to 24 min each, and meet setup and hold at both corners. `jh_sbuf` has not been synthesized on the present RTL (its run on the same head was still in synthesis after 1 h 12 min and was stopped to leave the machine to the CI check), and `jh_recov`'s figure is from a flat run of an earlier head, so the table above is not yet one head's for every unit, and no whole-block timing table exists. `jh_ldpc` on head 06f4225, with its L_s store gone, has one failing path group: the stored column's index (`post_write_column`) drives an unbuffered inverter with a fanout of 78 (2,340 ps) into the decode that clears each column's busy flag, so every busy flag misses by up to 437.1 ps. The decode is now registered a clock ahead of the store (`jh_ldpc_pass.sv`, checked against the old form by an assertion in every decoder test), and the decoder meets the clock with +669.2 ps (above). Its worst path now ends at the posterior store's register-file macros. The fast corner's -1.5 ps hold is before any hold repair, which synthesis does not do. The record-RAM address copies brought the former -3,290 ps path within the clock |
-| Logic not yet synthesized | Some of the present defect mends have not been through synthesis: the 2-bit stream tag, the held stream and the sample-filter mux in front of the matched filter's multiplier, the ninth window engine of the large build (about 9,200 um2) and the fifth of the small one, and the owner turn that names each window's engine, in `jh_vit`, with the stop at the stream's last block in `jh_vit_serial` (the engine on its own, with its window owner ports, is synthesized and passes `make gate`, above); the write queue of eight descriptors and the frame's look-ahead to the split in `jh_wenc`, whose queue also copies what the descriptor FIFO of `jh_recov` holds (about 57 bits by 8, a saving left for later). The count of status records owed at a soft reset (`status_owed_o` of `jh_rsdec_stream`) has not been synthesized either. Its load into the read count of `jh_recov` has: `make synth-unit UNIT=jh_recov` on head bb2f753 gives +1,607.5 ps on its worst register-to-register path (the worst paths of that run start at the unbuffered `rst_ni`, with a fanout of 2,143, which layout buffers), and `make gate UNIT=jh_recov` passes on that netlist, 18 checks over 33,438 clocks from X. The present `jh_tr` RTL (the phase hold at a read start, the later zero-phase span of the large build, the five fraction bits of F, the tracking phase step and the hold before a second fragment's jump) was synthesized and placed by `make pnr UNIT=jh_tr` on head b4ffb0b: setup +131.2 ps after clock tree synthesis (1,891 hold buffers) and +94.7 ps after global routing and its repair, so the longer loop recurrence meets the clock before detailed routing. The scheduler's hold decision with the younger sector's window bound and the late combine write are in the `jh_isched` layout, and the registered combine flag, the LBA and tag stores and compares of `jh_recov_combine` and the first fragment's span in `jh_recov_abort` are in the `jh_recov` layout (the Layout row below) |
+| Logic not yet synthesized | Some of the present defect mends have not been through synthesis: the 2-bit stream tag, the held stream and the sample-filter mux in front of the matched filter's multiplier, the ninth window engine of the large build (about 9,200 um2) and the fifth of the small one, and the owner turn that names each window's engine, in `jh_vit`, with the stop at the stream's last block in `jh_vit_serial` (the engine on its own, with its window owner ports, is synthesized and passes `make gate`, above); the write queue of eight descriptors and the frame's look-ahead to the split in `jh_wenc`, whose queue also copies what the descriptor FIFO of `jh_recov` holds (about 57 bits by 8, a saving left for later). The count of status records owed at a soft reset (`status_owed_o` of `jh_rsdec_stream`) has not been synthesized either. Its load into the read count of `jh_recov` has: `make synth-unit UNIT=jh_recov` on head bb2f753 gives +1,607.5 ps on its worst register-to-register path (the worst paths of that run start at the unbuffered `rst_ni`, with a fanout of 2,143, which layout buffers), and `make gate UNIT=jh_recov` passes on that netlist, 18 checks over 33,438 clocks from X. The present `jh_tr` RTL is routed (the Layout row below). The scheduler's hold decision with the younger sector's window bound and the late combine write are in the `jh_isched` layout, and the registered combine flag, the LBA and tag stores and compares of `jh_recov_combine` and the first fragment's span in `jh_recov_abort` are in the `jh_recov` layout (the Layout row below) |
 | Window start inside the pad | No test starts a Viterbi window while the previous stream's matched-filter pad is still being computed (the first few clocks after a stream ends), so that case of the drain has no cover point and is not exercised |
 | Second fragment under an asperity | The second fragment now tracks within 4.3 to 6.9 PI steps at 64 to 255 preamble bits and up to 400 ppm (`test_tr.py::test_tr_split_tracks_offsets`). Under asperity flags the loop coasts on a frequency register that ripples about its mean (26 to 66 where 39 is needed, small build, 300 ppm), so a coast of 125 clocks drifts up to 9.8 PI steps in that test, for first fragments and whole reads alike. The model test of a split sector with an asperity in its second fragment reads at 300 ppm, because at 400 ppm the small build's split read ends 25 PI steps off the whole read. A 400-bit asperity of 41 ADC steps 8,400 bits into the second fragment of a sector split at 19,000 fails the sector, but the whole sector with the asperity on the same written bits fails the same way, so that loss is of the burst and not of the split |
 | First fragment cut short | `jh_wenc` judges a split write's first fragment as cut from the framer's position, and `jh_recov_abort` from the gate's clock count. The testbench checker `dv/tb/wenc/tb_wenc_cut_check.sv`, built into `tb_wenc_recov` and bound into `jh_rdc` in `tb_top`, asserts for every split write sector that the two verdicts agree, and mutant M035 (a boundary moved by one) is killed by it. It reads internal names of both units and is a simulation check with no proof |
 | Read tag order | `jh_rsdec` checks every read record against an assertion-only FIFO of 16 read-start tags (`rd_start_i`, `rd_start_tag_i`), so writes between reads and rearms need no rule of their own, and the closed packet's `SC_FLUSHED` record must carry the tag at the head when the soft reset came. No test reaches its overflow assertion (a 17th open read), because the unit testbench holds 16 sectors. `rearm_taken_o` of `jh_recov` feeds only a cover point of `jh_rsdec` |
-| Layout | `jh_regs` is routed on the present RTL and SDC, and `jh_tr` on the present SDC and the RTL of head 92fbacd, with no DRC and setup and hold met at both corners (above). `jh_isched` is routed on the present RTL and SDC as well, with its loop's `siso_cmd_o` flops the closest to the clock after global routing (+3.5 ps before detailed routing, +83.0 ps after). `jh_recov` (61,735 cells after global routing, above the 40,000 that a layout here allows) was laid out on head 545f20c, whose recovery RTL is the present one but for the load of the read count at a soft reset. Clock tree synthesis inserted 2,722 hold buffers, because the unit's clock tree is about 250 ps deep at the fast corner against the 40 ps minimum on its inputs, and left -74.9 ps of hold at the `rd_pset_q` flops, which the repair after global routing brought to +0.3 ps. Setup was met after clock tree synthesis, and after global routing and its repair one endpoint stayed at -0.008 ps (`u_abort/wr_span_q[12]`, the span of a split write's first fragment). Its detailed routing was in its first iteration when this was written, so `jh_recov` has no routed figure after two attempts. The first, on head 1015526, missed setup by 46.0 ps on the path through the join decision to the combine flag, which is now registered. `jh_ldpc_slice` is routed on the present RTL and SDC (above). `jh_vit_engine` (76,114 cells) has no routed figure after two attempts: the first stopped in clock tree synthesis on hold repair, and the second (head 311e590) passed clock tree synthesis and global routing with +560.9 ps of setup slack and was stopped in its first detailed-routing iteration at 15.1 GB. The large units (`jh_siso`, `jh_ldpc`, `jh_sbuf`, `jh_vit`, `jh_rsdec`, `jh_fe`, `jh_wenc`) are not routed. Each detailed router needs 6 to 11 GB, so two routers and CI fill this machine |
+| Layout | `jh_regs` and `jh_tr` are routed on the present RTL and SDC with no DRC and setup and hold met at both corners (above). `jh_isched` is routed on the present RTL and SDC as well, with its loop's `siso_cmd_o` flops the closest to the clock after global routing (+3.5 ps before detailed routing, +83.0 ps after). `jh_recov` (61,735 cells after global routing, above the 40,000 that a layout here allows) was laid out on head 545f20c, whose recovery RTL is the present one but for the load of the read count at a soft reset. Clock tree synthesis inserted 2,722 hold buffers, because the unit's clock tree is about 250 ps deep at the fast corner against the 40 ps minimum on its inputs, and left -74.9 ps of hold at the `rd_pset_q` flops, which the repair after global routing brought to +0.3 ps. Setup was met after clock tree synthesis, and after global routing and its repair one endpoint stayed at -0.008 ps (`u_abort/wr_span_q[12]`, the span of a split write's first fragment). Its detailed routing was in its first iteration when this was written, so `jh_recov` has no routed figure after two attempts. The first, on head 1015526, missed setup by 46.0 ps on the path through the join decision to the combine flag, which is now registered. `jh_ldpc_slice` is routed on the present RTL and SDC (above). `jh_vit_engine` (76,114 cells) has no routed figure after two attempts: the first stopped in clock tree synthesis on hold repair, and the second (head 311e590) passed clock tree synthesis and global routing with +560.9 ps of setup slack and was stopped in its first detailed-routing iteration at 15.1 GB. The large units (`jh_siso`, `jh_ldpc`, `jh_sbuf`, `jh_vit`, `jh_rsdec`, `jh_fe`, `jh_wenc`) are not routed. Each detailed router needs 6 to 11 GB, so two routers and CI fill this machine |
 | Module size | `jh_sbuf_slot.sv` is still past the split size at 683 lines with its comments, after the hard path's write-back and line pairing were moved to `jh_sbuf_pair.sv` (190 lines). The front end's write side (sample and hard writes and the framing of the stored read, about 220 lines) is the next boundary, but its ports would carry the layout of every slot. `jh_sbuf_llr.sv` (743), `jh_wenc.sv` (689), `jh_isched.sv` (682), `jh_tr.sv` (663), `jh_rsdec_stream.sv` (651), `jh_ldpc_erase.sv` (629) and `jh_vit.sv` (612) are near or just past it, counted with their comments |
 | Proof harnesses | The formal harnesses of the scheduler and the decoder read internal registers by name, and the decoder's hard-codes the proof core's pipeline depths. The scheduler's release-bound invariants are written for the proof build's budget of 2 iterations and its stand-in timing, so a change to the loop's phase timing or to the harness must update them |
 | LDPC code | The parity inverse has 50 circulant terms against a floor of 18, and the in-row proximity cycles that in-order filling creates are not reduced. A second search was tried and not taken: its best parity part had 48 terms, and its shifts lowered the proximity 4-cycles from 3,272,542 to 3,271,986 but raised the 6-cycles from 116,736 to 122,880 and the cross-row proximity cycles from 1,053 to 1,315. The in-row cycles come from in-order filling and cannot be removed by shifts, only by interleaving the written order inside each group |
