@@ -100,7 +100,7 @@ Every figure below was printed by the test named beside it, which `make test` ru
 | RAM macros of the block (at most 400, at least 60 % of macro bits used) | 340 macros, 61.6 % (6,506,496 of 10,563,584 bits), 525,536 um2 of macros, 27,648 bits in flops. `u_sbuf` 186 macros at 64.3 % (430,441 um2), `u_ldpc` 139 at 44.4 % (85,997 um2), `u_wenc` 13 at 100 % (3,511 um2), `u_rsdec` 2 at 77.3 % (5,586 um2) | 278 macros, 65.4 % (6,567,936 of 10,039,296 bits), 441,426 um2 of macros | `make macros` (head be1438d), with macro areas from the ASAP7 fakeram LEF files |
 | Decoder, noisy sectors with `rs_parity` 16 (ten seeded sectors, mean channel LLR 14, up to 12 passes) | 10 of 10 converge in 4 or 5 passes with the known pad bits pinned, 0 of 10 without (all stall) | | `test_ldpc.py::test_pad_convergence` (model) |
 | Decoder model, `rs_parity` 16 against 64 at the same noise (20 sectors, sigma 0.415) | 14 of 20 against 11 of 20 converge | | `test_model_decoder.py -k short_parity` |
-| Recovery rate with the plain retry procedure of `doc/interface.rst` (retries with `combine` = 1 up to four reads, no host release), reads that lost lock kept out of the held slot by the block: first reads failing, and of those recovered by combining with erasure RS (target 90 %), with the reset `erase_cap` of 24 | at 17.37 dB, 101 of 720 first reads failed (14.0 %), 5 of them not held because they lost lock, and 100 of 101 recovered (99.0 %): 98 with two reads and 2 with three. At 17.33 dB, 102 of 530 failed (19.2 %) and 102 of 102 were recovered | at 17.60 dB, 100 of 870 first reads failed (11.5 %), 21 of them not held because they lost lock, and 99 of 100 recovered (99.0 %): 97 with two reads, 1 with three and 1 with four | `scripts/recovery_rate.py` as `make recovery-rate` runs it, model only, head a952ec0 (whose model is that of the README's head): `--lanes 8 --snr 17.37 --seed 400` on two jobs (seeds 400 to 471, 1,207 s), `--lanes 8 --snr 17.33 --seed 300` on one job (seeds 300 to 352, 1,958 s) and `--lanes 4 --snr 17.6 --seed 300` on two jobs (seeds 300 to 386, 1,803 s) |
+| Recovery rate with the plain retry procedure of `doc/interface.rst` (retries with `combine` = 1 up to four reads, no host release), reads that lost lock kept out of the held slot by the block: first reads failing, and of those recovered by combining with erasure RS (target 90 %), with the reset `erase_cap` of 24 | at 17.37 dB, 101 of 720 first reads failed (14.0 %), 5 of them not held because they lost lock, and 100 of 101 recovered (99.0 %): 98 with two reads and 2 with three. At 17.33 dB, 102 of 530 failed (19.2 %) and 102 of 102 were recovered | at 17.60 dB, 100 of 870 first reads failed (11.5 %), 21 of them not held because they lost lock, and 99 of 100 recovered (99.0 %): 97 with two reads, 1 with three and 1 with four | `scripts/recovery_rate.py` as `make recovery-rate` runs it, model only, head a952ec0, whose timing model has the earlier loop (F in whole units, no tracking phase step, no phase hold at a read start and the earlier zero-phase span), so these figures are not of the present timing loop: `--lanes 8 --snr 17.37 --seed 400` on two jobs (seeds 400 to 471, 1,207 s), `--lanes 8 --snr 17.33 --seed 300` on one job (seeds 300 to 352, 1,958 s) and `--lanes 4 --snr 17.6 --seed 300` on two jobs (seeds 300 to 386, 1,803 s) |
 | Throughput at the edge of the load condition: chunks of 21 sectors at full rate, every window of three at exactly 10 outer iterations away from one sector of 12 (needs 4, 3, 3 in chunk 0 and 5, 5, 0 in chunk 1), each sector with data of its own | 42 sectors, no overrun, 42 of 42 released once and in order, equal to the model, mean window load 3.33 | same, 42 sectors, 42 of 42 in order | `make throughput` chunks 0 and 1, each run alone by the target's test command (heads 61eab89, 1990326 and e2067c9), 16 to 20 minutes a chunk on the loaded machine, about 11 of them in the search for the sectors. The 200-sector figure has not been run |
 | Throughput, scheduler timeline alone: 100,000 sectors a build at the edge of the load condition and 20,000 of the design review's patterns | No overrun, no budget stop and no forced stop | No overrun, no budget stop and no forced stop | `make throughput-model THROUGHPUT_JOBS=2` (seed 1, head 83361f2, whose scheduling rule and timeline are the present ones; seeds 2 to 5 with up to 600,000 edge sectors a build gave the same) |
 | Lock judgement against lost lock (written bits wrong above 4,000, or the frequency register above 400 at a missed mark), first reads of the lock-loss run | small build, 17.6 dB, seeds 1 to 5: 3 of 50 reads lost lock at gains 4 and 9 and 5 of 50 at 5 and 11, every one flagged and no locked read flagged, and none of 16 reads at +-400 ppm lost lock or was flagged (largest F of a locked read 321, largest lock mean 102 against the threshold of 128). Large build, 17.33 dB, seeds 16 to 19: 2 of 40 lost lock, both flagged, none of 8 at +-400 ppm (largest F 356, lock mean 62) | | `make lock-loss MODEL_JOBS=2 LOCK_LOSS_ARGS="--lanes 4 --snr 17.6 --gains 4,9 5,11 --seed 1 --chunks 5 --ppm 400 -400 --ppm-snr 17.6 --ppm-sectors 4"` and `LOCK_LOSS_ARGS="--lanes 8 --snr 17.33 --gains 4,9 --seed 16 --chunks 4 --ppm 400 -400 --ppm-snr 17.33 --ppm-sectors 4"` (model only, head 4964672, whose timing model is that of be1438d), reduced runs |
