@@ -1,4 +1,5 @@
-"""Read front end against an independent model of the front-end specification."""
+"""Read front end against an independent model of the front-end specification, and clock by
+clock against the read model."""
 
 import os
 from pathlib import Path
@@ -6,6 +7,8 @@ from pathlib import Path
 import numpy as np
 import pytest
 
+import jh_frontend
+import jh_pset
 import simrun
 
 BUILDS = {"large": (0, 8), "small": (1, 4)}
@@ -80,8 +83,8 @@ def fe_model(adc, bits, lanes, pset, hold=(-1, -1), start=START, restart=None,
     flags = []
     burst_before, tail_count = False, 0
     held = set()
-    fir_floor = 0
-    lms_floor = 0
+    first_position = 0
+    floors = {}
     decisions = [0, 0, 0, 0]
     pending = {}
     errors = []
@@ -107,14 +110,16 @@ def fe_model(adc, bits, lanes, pset, hold=(-1, -1), start=START, restart=None,
             over[j] = abs(sum(z)) > threshold
             x_blocks[j] = [sat((v * (gain >> 6)) >> 6, -128, 127) for v in z]
 
-        # FIR step on the history since the last read start
+        # FIR step on the history since the last read start. A block gated before that start
+        # sees only its own samples.
         j = block_at(n - 2)
         if j is not None:
             x_all.extend(x_blocks.pop(j))
+            floors[j] = min(first_position, j * lanes)
             coefficients = [t >> TAP_FRAC for t in taps]
             for k in range(lanes):
                 p = j * lanes + k
-                f = sum(coefficients[i] * (x_all[p - i] if p - i >= fir_floor else 0)
+                f = sum(coefficients[i] * (x_all[p - i] if p - i >= floors[j] else 0)
                         for i in range(16))
                 y_all.append(sat(f >> 7, -128, 127))
 
@@ -126,17 +131,21 @@ def fe_model(adc, bits, lanes, pset, hold=(-1, -1), start=START, restart=None,
             flags.append(int(burst or tail_count != 0))
             if hold_flags and flags[-1]:
                 held.add(n + 1 + latency + 3)
-            burst_before = burst
-            if burst:
-                tail_count = pset.get("ta_hold", 0)
-            elif tail_count:
-                tail_count -= 1
+
+            # A block gated before the last read start leaves P and C to the new read
+            if j * lanes >= first_position:
+                burst_before = burst
+                if burst:
+                    tail_count = pset.get("ta_hold", 0)
+                elif tail_count:
+                    tail_count -= 1
 
         # Early decisions of a block that left latency clocks ago. A read start clears the
-        # detector, so a block that left before it returns no decisions after it.
+        # detector, so a block that left before it returns no decisions after it, and jh_tr
+        # drops the blocks that leave in the three clocks after it.
         j = block_at(n - 4 - latency)
         exit_clock = n - latency
-        stale = restart is not None and exit_clock <= restart < n
+        stale = restart is not None and exit_clock <= restart + 3 and restart < n
         stale = stale or (flush is not None and n >= flush)
         if j is not None and window_block(j) and not stale:
             terms = [0] * 16
@@ -149,7 +158,7 @@ def fe_model(adc, bits, lanes, pset, hold=(-1, -1), start=START, restart=None,
                 e = y_all[p] - ideal
                 errors.append(e)
                 for i in range(16):
-                    terms[i] += e * (x_all[p - i] if p - i >= lms_floor else 0)
+                    terms[i] += e * (x_all[p - i] if p - i >= floors[j] else 0)
                 gain_term += e if ideal >= 0 else -e
                 base_term += e
             decisions = decisions[-4:]
@@ -174,8 +183,7 @@ def fe_model(adc, bits, lanes, pset, hold=(-1, -1), start=START, restart=None,
                     for value in pset["fir_init"]]
             burst_before, tail_count = False, 0
             decisions = [0, 0, 0, 0]
-            fir_floor = len(x_all)
-            lms_floor = (max(n - GATE - 3, 0)) * lanes
+            first_position = max(n - GATE, 0) * lanes
             if drop_at_start:
                 pending.clear()
 
@@ -187,13 +195,12 @@ def fe_model(adc, bits, lanes, pset, hold=(-1, -1), start=START, restart=None,
                         for value in pset["fir_init"]]
             burst_before, tail_count = False, 0
             decisions = [0, 0, 0, 0]
-            fir_floor = len(x_all)
-            lms_floor = split_block * lanes
+            first_position = split_block * lanes
 
         # Flush: clear the histories and, by the rule, the tail, keeping the loops
         if n == flush:
             decisions = [0, 0, 0, 0]
-            fir_floor = (n + 1 - GATE) * lanes
+            first_position = (n + 1 - GATE) * lanes
             if flush_drops:
                 burst_before, tail_count = False, 0
     kept = [y for p, y in enumerate(y_all) if p // lanes not in dropped]
@@ -436,6 +443,42 @@ def test_fe_restart_drops_updates(build):
 
 
 @pytest.mark.parametrize("build", ["large", "small"])
+def test_fe_restart_leaves_no_tail(build):
+    """Two blocks over the threshold just before a read start with the gate high make a burst
+    of the previous read, which is flagged, but leave P and C cleared for the new read,
+    bit-exact with the model."""
+    _, lanes = BUILDS[build]
+    samples = 1600
+    restart_block = 120
+    restart = GATE + restart_block
+    threshold, hold, level = 12, 40, 20
+    adc, bits = make_case(lanes, samples, seed=43, offset=0.0, noise=0.02, scale=4)
+    raised = range((restart_block - 2) * lanes, restart_block * lanes)
+    for p in raised:
+        adc[p] = sat(adc[p] + level, -32, 31)
+    over = [abs(sum(adc[j * lanes:(j + 1) * lanes])) > threshold * lanes
+            for j in range(samples // lanes)]
+    assert np.flatnonzero(over).tolist() == [restart_block - 2, restart_block - 1], \
+        "the blocks over the threshold are not the two before the restart"
+
+    pset = pset_with(lms_shift=3, baseline_shift=5, ta_threshold=threshold, ta_hold=hold)
+    expect, _, flags = fe_model(adc, bits, lanes, pset, start=GATE, restart=restart,
+                                hold_flags=True)
+    print(f"[fe] {build}: restart in clock {restart}, blocks "
+          f"{np.flatnonzero(flags).tolist()} flagged", flush=True)
+    assert flags[restart_block - 2] == 1, "the burst before the restart is not flagged"
+    assert not any(flags[restart_block:]), "the new read starts inside a tail"
+
+    folder = Path(os.environ.get("JH_BUILD", "build")) / "sim" / f"fe_{build}" / "restart_tail"
+    write_case(folder, adc, bits, expect, lanes, pset, (-1, -1), start=GATE, restart=restart,
+               flags=flags, hold_flags=True)
+    simrun.run(binary(build), [f"+case={folder}"])
+    assert np.array_equal(read_output(folder), expect), "equalized samples differ from the model"
+    got_flags = [int(v) for v in (folder / "flag_out.hex").read_text().split()]
+    assert got_flags == flags, "asperity_o differs from the model"
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
 def test_fe_split_keeps_loops(build):
     """The second fragment of a split sector starts from the loop values of the first and
     with cleared histories, so an asperity tail does not run across the wedge, bit-exact
@@ -524,3 +567,156 @@ def test_fe_flush_in_flight(build):
     assert np.array_equal(read_output(folder), expect), "equalized samples differ from the model"
     got_flags = [int(v) for v in (folder / "flag_out.hex").read_text().split()]
     assert got_flags == flags, "asperity_o differs from the model"
+
+
+# Two reads driven clock by clock against the read model, the second rising a few clocks
+# after the first one's gate falls
+SOON_RISE = 8
+SOON_BLOCKS = 160
+SOON_TARGET = [12, 40, 12, 0, 0]
+FE_LATENCY = 4
+UPDATE_DELAY = 3
+SCRIPT_WORD = 38
+CFG_ABSENT = 0xFFFFFFFF
+TAP_BITS = 22
+
+
+def target_read(samples, seed, offset, noise):
+    """ADC codes of random bits through a channel whose response is exactly the target, and
+    the decision of every position behind the reset FIR, which delays by 7 bits."""
+    rng = np.random.default_rng(seed)
+    lead = FIR_INIT.index(128) + 2
+    bits = rng.integers(0, 2, samples + lead)
+    response = [g // 4 for g in SOON_TARGET[:3]]
+    analog = np.convolve(2 * bits - 1, response)[lead:samples + lead]
+    analog = analog + offset + rng.normal(0.0, noise, samples)
+    adc = np.clip(np.floor(analog + 0.5), -32, 31).astype(int)
+    return adc.tolist(), bits[2:samples + 2].tolist()
+
+
+def soon_script(lanes, pset, gap, raised=0):
+    """Clock script of read A, gap clocks with the gate low and read B, with the outputs and
+    loop registers of the read model in every clock.
+
+    Both reads take early decisions from block 0 on, as with a search window that opens
+    there. As at the top level, the blocks that leave in a read start clock or the three
+    after it give no decision, because jh_tr drops them, and jh_vit returns no decision due
+    after a start. hold_i follows the flags of the blocks that jh_tr keeps. raised adds that
+    many ADC steps to the last two blocks of read A.
+    """
+    latency = EARLY_LATENCY[lanes]
+    adc_a, bits_a = target_read(SOON_BLOCKS * lanes, seed=50 + gap, offset=1.5, noise=0.3)
+    adc_b, bits_b = target_read(SOON_BLOCKS * lanes, seed=60 + gap, offset=0.0, noise=0.0)
+    for p in range((SOON_BLOCKS - 2) * lanes, SOON_BLOCKS * lanes):
+        adc_a[p] = sat(adc_a[p] + raised, -32, 31)
+    rise_b = SOON_RISE + SOON_BLOCKS + gap
+    reads = [(SOON_RISE, adc_a, bits_a), (rise_b, adc_b, bits_b)]
+    starts = [SOON_RISE, rise_b]
+    clocks = rise_b + SOON_BLOCKS + latency + 16
+
+    def block_of(clock):
+        """Read and block gated in a clock, or None."""
+        for index, (rise, _, _) in enumerate(reads):
+            if 0 <= clock - rise < SOON_BLOCKS:
+                return index, clock - rise
+        return None
+
+    model = jh_frontend.FrontEnd(pset, lanes)
+    early, holds = {}, set()
+    drive, state = [], []
+    counts = {"late": 0, "updates": 0, "flagged": 0}
+    for n in range(clocks):
+        registers = (model.base, model.gain, list(model.taps))
+        gated = block_of(n)
+        adc = None
+        if gated is not None:
+            index, block = gated
+            adc = reads[index][1][block * lanes:(block + 1) * lanes]
+        bits = early.pop(n, None)
+        out = model.clock(rd_start=n in starts, gate=gated is not None, adc=adc,
+                          early_valid=bits is not None, early_bits=bits, hold=n in holds)
+
+        # Decisions and holds of the block that leaves, as jh_tr and jh_vit give them
+        if out is not None:
+            index, block = block_of(n - FE_LATENCY)
+            kept = not any(start <= n < start + FE_LATENCY for start in starts)
+            counts["late"] += int(index == 0 and n > rise_b)
+            counts["flagged"] += int(index == 1 and model.asperity)
+            if kept and not any(n < start < n + latency for start in starts):
+                early[n + latency] = reads[index][2][block * lanes:(block + 1) * lanes]
+                counts["updates"] += int(index == 1)
+            if kept and model.asperity and not any(n <= start <= n + latency + UPDATE_DELAY - 1
+                                                   for start in starts):
+                holds.add(n + latency + UPDATE_DELAY)
+
+        # Drive word and expected word of the clock
+        word = int(n in starts) | int(gated is not None) << 1 | int(n in holds) << 3
+        word |= int(bits is not None) << 4 | int(n > starts[0]) << 5
+        word |= sum(b << k for k, b in enumerate(bits or [])) << 8
+        word |= sum((a & 0xFF) << (16 + 8 * k) for k, a in enumerate(adc or []))
+        drive.append(word)
+        want = int(out is not None) | int(model.asperity) << 1
+        want |= sum((y & 0xFF) << (2 + 8 * k) for k, y in enumerate(out or []))
+        base, gain, taps = registers
+        out_width = 2 + 8 * lanes
+        want |= (base & 0xFFFF) << out_width | gain << (out_width + 16)
+        want |= sum((t & ((1 << TAP_BITS) - 1)) << (out_width + 32 + TAP_BITS * i)
+                    for i, t in enumerate(taps))
+        state.append(want)
+    return drive, state, counts, model
+
+
+def run_soon(build, name, gap, raised=0, ta_run=2, threshold=24):
+    """Model and simulate read A, the gate gap and read B; return the read model's counts."""
+    _, lanes = BUILDS[build]
+    pset = jh_pset.defaults()
+    pset["target"] = list(SOON_TARGET)
+    pset["ta_run"] = ta_run
+    pset["ta_threshold"] = threshold
+    drive, state, counts, model = soon_script(lanes, pset, gap, raised)
+    loaded = [(v - 1024 if v >= 512 else v) << TAP_FRAC for v in pset["fir_init"]]
+    print(f"[fe] {build} {name}: gap {gap}, {counts['late']} blocks of read A leave after "
+          f"read B starts, {counts['updates']} updates and {counts['flagged']} flagged "
+          f"blocks of read B, {len(drive)} clocks", flush=True)
+    assert counts["updates"] >= SOON_BLOCKS - 8, "read B does not adapt from its first blocks"
+    counts["moved"] = model.taps != loaded
+
+    folder = Path(os.environ.get("JH_BUILD", "build")) / "sim" / f"fe_{build}" / name
+    folder.mkdir(parents=True, exist_ok=True)
+    config = [0, CFG_ABSENT, 0, 0, CFG_ABSENT, CFG_ABSENT, pset["lms_shift"],
+              pset["gain_shift"], pset["baseline_shift"]]
+    config += [t & 0x7F for t in pset["target"]] + [v & 0x3FF for v in pset["fir_init"]]
+    config += [pset["ta_threshold"], pset["ta_hold"]]
+    config += [CFG_ABSENT] * (SCRIPT_WORD - len(config)) + [len(drive)]
+    (folder / "config.hex").write_text("".join(f"{c & 0xFFFFFFFF:08x}\n" for c in config))
+    (folder / "drive.hex").write_text("".join(f"{w:x}\n" for w in drive))
+    (folder / "state.hex").write_text("".join(f"{w:x}\n" for w in state))
+    (folder / "flags.hex").unlink(missing_ok=True)
+    simrun.run(binary(build), [f"+case={folder}", f"+ta_run={ta_run}"])
+    return counts
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+@pytest.mark.parametrize("gap", [
+    pytest.param(0, marks=pytest.mark.xfail(
+        strict=True, reason="the read model puts the previous read's block of the clock "
+        "before the start, with the gate high through it, in the new read's FIR history")),
+    1, 2, 3, 8])
+def test_fe_start_soon_after_fall(build, gap):
+    """Read B rises gap clocks after the gate of read A falls, and its window opens at block 0.
+    The blocks of read A that leave after the start stay out of read B's FIR history and LMS
+    windows, so every output and loop register of both reads is the read model's, clock by
+    clock. Gaps of 3 and 8 leave no block of read A after the start."""
+    counts = run_soon(build, f"soon_{gap}", gap)
+    assert counts["late"] == max(FE_LATENCY - 1 - gap, 0)
+    assert counts["moved"], "read B leaves the taps at their loaded values"
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+@pytest.mark.xfail(strict=True, reason="the read model lets a block of the previous read that "
+                   "leaves after the start set P and C of the new read")
+def test_fe_start_soon_after_burst(build):
+    """With a run of one block, the last two blocks of read A over the threshold and a gap of
+    one clock, read A's last block is a burst block that leaves after read B starts. It must
+    leave P and C cleared, so read B is not flagged, against the read model."""
+    run_soon(build, "soon_burst", 1, raised=24, ta_run=1, threshold=16)

@@ -31,9 +31,17 @@ module tb_fe #(
   localparam int CFG_WEDGE = CFG_SPLIT_BLOCK + 1;
   localparam int CFG_FLUSH = CFG_WEDGE + 1;
   localparam int CFG_OUT_BLOCKS = CFG_FLUSH + 1;
+  localparam int CFG_SCRIPT_CLOCKS = CFG_OUT_BLOCKS + 1;
   localparam int UPDATE_DELAY = 3;
   localparam int CFG_TA_OFF = 63;
   localparam logic [31:0] CFG_ABSENT = '1;
+
+  // Clock script words
+  localparam int MAX_CLOCKS = 1 << 14;
+  localparam int TAP_W = FIR_COEF_W + 12;
+  localparam int DRIVE_W = 16 + 8 * L;
+  localparam int OUT_W = 2 + 8 * L;
+  localparam int STATE_W = OUT_W + 32 + FIR_TAPS * TAP_W;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -76,6 +84,8 @@ module tb_fe #(
   logic [0:0] bit_mem[MAX_SAMPLES];
   logic [31:0] config_mem[CONFIG_WORDS];
   logic [0:0] flag_mem[MAX_SAMPLES];
+  logic [DRIVE_W-1:0] drive_mem[MAX_CLOCKS];
+  logic [STATE_W-1:0] state_mem[MAX_CLOCKS];
   logic check_flags;
   logic hold_flags;
   logic [EARLY_LATENCY+UPDATE_DELAY-1:0] flag_line;
@@ -97,6 +107,78 @@ module tb_fe #(
     return int'(config_mem[index]);
   endfunction
 
+  // Drive every input from a script and check the outputs and loop registers of every clock.
+  // A drive word holds rd_start_i, rd_gate_i, flush_i, hold_i, early_valid_i and a
+  // check-registers bit in bits 0 to 5, early_bits_i from bit 8 and the ADC lanes from bit 16.
+  // Bits 7:6 are always 0, so a word left at all ones marks a script that ends early.
+  task automatic run_script(input string folder, input int clocks);
+    foreach (drive_mem[i]) drive_mem[i] = '1;
+    foreach (state_mem[i]) state_mem[i] = '1;
+    $readmemh({folder, "/drive.hex"}, drive_mem);
+    $readmemh({folder, "/state.hex"}, state_mem);
+    $display("[tb_fe] clock script of %0d clocks", clocks);
+    if (clocks > MAX_CLOCKS || drive_mem[clocks-1][7:6] != 2'b00 || state_mem[clocks-1] === '1)
+      $fatal(1, "clock script shorter than %0d clocks", clocks);
+
+    for (int n = 0; n < clocks; n++) begin
+      logic [DRIVE_W-1:0] drive;
+      logic [STATE_W-1:0] seen;
+      logic [STATE_W-1:0] want;
+      @(negedge clk);
+
+      // Drive the inputs of clock n
+      drive = drive_mem[n];
+      rd_start = drive[0];
+      rd_gate = drive[1];
+      flush = drive[2];
+      hold = drive[3];
+      early_valid = drive[4];
+      early_bits = drive[8+:L];
+      for (int k = 0; k < L; k++) adc_sample[k] = drive[16+8*k+:ADC_W];
+
+      // Pack the outputs of clock n and the loop registers it starts from
+      seen = '0;
+      seen[0] = eq_valid;
+      seen[1] = asperity;
+      for (int k = 0; k < L; k++) if (eq_valid) seen[2+8*k+:8] = eq_sample[k];
+      seen[OUT_W+:16] = u_dut.base_q;
+      seen[OUT_W+16+:16] = u_dut.gain_q;
+      seen[OUT_W+32+:FIR_TAPS*TAP_W] = u_dut.tap_q;
+      want = state_mem[n];
+      if (!drive[5]) begin
+        seen[STATE_W-1:OUT_W] = '0;
+        want[STATE_W-1:OUT_W] = '0;
+      end
+
+      // Compare, naming the first group that differs
+      if (seen === want && events === '0) begin
+        passed++;
+      end else begin
+        failed++;
+        if (failed <= 5) begin
+          if (seen[OUT_W-1:0] !== want[OUT_W-1:0]) begin
+            $display("clock %0d: outputs %h, expected %h", n, seen[OUT_W-1:0], want[OUT_W-1:0]);
+          end
+          if (seen[OUT_W+:32] !== want[OUT_W+:32]) begin
+            $display("clock %0d: gain and baseline %h, expected %h", n, seen[OUT_W+:32],
+                     want[OUT_W+:32]);
+          end
+          for (int tap = 0; tap < FIR_TAPS; tap++) begin
+            logic signed [TAP_W-1:0] seen_tap;
+            logic signed [TAP_W-1:0] want_tap;
+            seen_tap = seen[OUT_W+32+TAP_W*tap+:TAP_W];
+            want_tap = want[OUT_W+32+TAP_W*tap+:TAP_W];
+            if (seen_tap !== want_tap) begin
+              $display("clock %0d: tap %0d is %0d, expected %0d", n, tap, seen_tap, want_tap);
+              break;
+            end
+          end
+        end
+      end
+      if (n % 1024 == 1023) $display("[tb_fe] %0d clocks checked", n + 1);
+    end
+  endtask
+
   initial begin
     string folder;
     int output_file;
@@ -108,13 +190,17 @@ module tb_fe #(
     int split_block;
     int wedge;
     int flush_clock;
+    int script_clocks;
 
     if (!$value$plusargs("case=%s", folder)) $fatal(1, "no +case= folder");
-    $readmemh({folder, "/adc.hex"}, adc_mem);
-    $readmemh({folder, "/expect.hex"}, expect_mem);
-    $readmemh({folder, "/bits.hex"}, bit_mem);
     foreach (config_mem[i]) config_mem[i] = CFG_ABSENT;
     $readmemh({folder, "/config.hex"}, config_mem);
+    script_clocks = config_word(CFG_SCRIPT_CLOCKS, -1);
+    if (script_clocks < 0) begin
+      $readmemh({folder, "/adc.hex"}, adc_mem);
+      $readmemh({folder, "/expect.hex"}, expect_mem);
+      $readmemh({folder, "/bits.hex"}, bit_mem);
+    end
     output_file = $fopen({folder, "/eq_out.hex"}, "w");
     flag_file   = $fopen({folder, "/flags.hex"}, "r");
     check_flags = (flag_file != 0);
@@ -162,6 +248,16 @@ module tb_fe #(
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     out_block = 0;
+
+    // Run a clock script in place of the gated stream
+    if (script_clocks >= 0) begin
+      run_script(folder, script_clocks);
+      $fclose(output_file);
+      $fclose(flag_file);
+      $display("%0d passed, %0d failed", passed, failed);
+      if (failed != 0) $fatal(1, "front-end checks failed");
+      $finish;
+    end
 
     for (int n = 0; n < clocks; n++) begin
       int block;
@@ -222,8 +318,10 @@ module tb_fe #(
                      expect_mem[out_block*L]);
           end
         end
+        // jh_tr drops the blocks that leave in a restart clock or the three after it, which
+        // were gated before the restart, so jh_vit returns no decisions for them
         if (out_block - ((out_block >= split_block) ? split_block : 0) >=
-            int'(config_mem[CFG_WINDOW]) && n != restart &&
+            int'(config_mem[CFG_WINDOW]) && (restart < 0 || n < restart || n > restart + 3) &&
             (flush_clock < 0 || n < flush_clock)) begin
           early_block[n+EARLY_LATENCY] = out_block;
         end
