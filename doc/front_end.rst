@@ -68,7 +68,11 @@ at ``rd_start_i`` are dropped. An update due at the end of the
 discarded, together with the delay line and the early decisions of that clock.
 A read therefore starts from exactly the loaded values and adapts only on the
 early decisions of its own blocks. Blocks of the previous read that are still
-in the sample path finish their steps and leave as usual.
+in the sample path finish their steps and leave in the three clocks after
+``rd_start_i``, but they change no state of the new read. They stay out of its
+FIR history and delay line and leave P and C as the start cleared them, so the
+FIR and LMS terms of the new read see zeros before its block 0. ``jh_tr`` drops
+these blocks, and no early decision may arrive for them.
 
 ``flush_i`` also acts at the end of its clock, but it drops the blocks in the
 sample path too. The blocks that arrived in the flush clock and in the three
@@ -795,6 +799,11 @@ drives ``hold_i`` from ``asperity_o`` as ``jh_tr`` does, with ``ta_hold`` =
 bump of 40 ADC steps sits on the samples. The read-start test pulses
 ``rd_start_i`` a second time in clock 308 with the gate high and updates in
 flight, and jh_vit is modelled as dropping the decisions of the earlier blocks.
+A second read-start test puts the two blocks before the start 20 ADC steps past
+a threshold of 12, with ``ta_hold`` = 40. The soon-start test drives two reads
+clock by clock against the read model, with the target (12, 40, 12), windows
+from block 0 and the second gate rising 1, 2, 3 or 8 clocks after the first
+one falls, and compares every output, W, G and B in every clock.
 The run test holds the loops and adds groups of 1 to 4 blocks 20 ADC steps
 past a threshold of 12 to a channel of 4 ADC steps a transition peak, with
 ``ta_hold`` = 3, and reads it once for every value of ``ta_run``. The flush
@@ -876,6 +885,14 @@ from 0 after a judgement.
      - pass
    * - Second ``rd_start_i`` with updates in flight
      - bit-exact with the updates dropped
+     - pass
+     - pass
+   * - Second ``rd_start_i`` after a burst of two blocks
+     - bit-exact, the burst flagged and the new read not
+     - pass
+     - pass
+   * - Read gate 1, 2, 3 and 8 clocks after the previous gate fell
+     - every output and loop register as the read model
      - pass
      - pass
    * - Phase error at the end of a 512-bit preamble, 0.3 T step and 400 ppm

@@ -134,6 +134,9 @@ module jh_fe
 
   // Gain step and block excursion
   logic s2_valid_q;
+  // A block gated before a restart still leaves, but its own flag is low, which keeps it out
+  // of the FIR history, P, C and the delay line of the new read.
+  logic s2_own_q;
   x_t [L-1:0] s2_x_q;
   logic s2_over_q;
   x_t [HIST-1:0] history_q;
@@ -156,10 +159,12 @@ module jh_fe
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s2_valid_q <= 1'b0;
+      s2_own_q   <= 1'b0;
       s2_x_q     <= '0;
       s2_over_q  <= 1'b0;
     end else begin
       s2_valid_q <= s1_valid_q & ~flush_i;
+      s2_own_q   <= s1_valid_q & ~restart;
       s2_over_q  <= over;
       for (int k = 0; k < L; k++) begin
         s2_x_q[k] <= sat_sample((32'(s1_z_q[k]) * $signed({1'b0, gain_coarse})) >>> 6);
@@ -176,13 +181,14 @@ module jh_fe
       history_q <= '0;
     end else if (restart) begin
       history_q <= '0;
-    end else if (s2_valid_q) begin
+    end else if (s2_own_q) begin
       history_q <= window[WINDOW-1-:HIST];
     end
   end
 
   // Multiply and add in groups of four taps
   logic s3_valid_q;
+  logic s3_own_q;
   part_t [L-1:0][GROUPS_PER_LANE-1:0] s3_part_q;
   x_t [L-1:0] s3_x_q;
   logic s3_over_q;
@@ -190,11 +196,13 @@ module jh_fe
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s3_valid_q <= 1'b0;
+      s3_own_q   <= 1'b0;
       s3_part_q  <= '0;
       s3_x_q     <= '0;
       s3_over_q  <= 1'b0;
     end else begin
       s3_valid_q <= s2_valid_q & ~flush_i;
+      s3_own_q   <= s2_own_q & ~restart;
       s3_x_q     <= s2_x_q;
       s3_over_q  <= s2_over_q;
       for (int k = 0; k < L; k++) begin
@@ -216,16 +224,19 @@ module jh_fe
 
   // Final sum, scale and saturate
   logic s4_valid_q;
+  logic s4_own_q;
   jh_eq_t [L-1:0] s4_y_q;
   x_t [L-1:0] s4_x_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s4_valid_q <= 1'b0;
+      s4_own_q   <= 1'b0;
       s4_y_q     <= '0;
       s4_x_q     <= '0;
     end else begin
       s4_valid_q <= s3_valid_q & ~flush_i;
+      s4_own_q   <= s3_own_q & ~restart;
       s4_x_q     <= s3_x_q;
       for (int k = 0; k < L; k++) begin
         logic signed [FIR_SUM_W-1:0] sum;
@@ -268,7 +279,7 @@ module jh_fe
     end else if (restart) begin
       burst_q      <= 1'b0;
       tail_count_q <= '0;
-    end else if (s3_valid_q) begin
+    end else if (s3_own_q) begin
       burst_q <= burst;
       if (burst) begin
         tail_count_q <= pset_i.ta_hold;
@@ -303,7 +314,7 @@ module jh_fe
     end else if (clear) begin
       line_q <= '0;
     end else begin
-      line_q[0] <= '{valid: s4_valid_q, x: s4_x_q, y: s4_y_q};
+      line_q[0] <= '{valid: s4_own_q, x: s4_x_q, y: s4_y_q};
       for (int stage = 1; stage < EARLY_LATENCY; stage++) begin
         line_q[stage] <= line_q[stage-1];
       end
@@ -488,6 +499,7 @@ module jh_fe
   `JH_ASSERT(fe_unflagged_ends_tail_a, clk_i, rst_ni,
              (eq_valid_o && !asperity_o) |-> tail_count_q == '0)
   `JH_ASSERT(fe_fragment_idle_a, clk_i, rst_ni, fragment |-> !(s4_valid_q || in_flight))
+  `JH_ASSERT(fe_restart_keeps_line_a, clk_i, rst_ni, restart |=> !line_q[0].valid [* 4])
 
   // Asperity and loop cases
   `JH_COVER(fe_burst_start_c, clk_i, rst_ni, s3_valid_q && burst && !burst_q)
@@ -496,6 +508,7 @@ module jh_fe
   `JH_COVER(fe_loops_held_c, clk_i, rst_ni, e3_valid_q && hold_i)
   `JH_COVER(fe_second_fragment_c, clk_i, rst_ni, fragment)
   `JH_COVER(fe_restart_in_flight_c, clk_i, rst_ni, rd_start_i && in_flight)
+  `JH_COVER(fe_restart_stale_block_c, clk_i, rst_ni, s4_valid_q && !s4_own_q)
   `JH_COVER(fe_flush_in_flight_c, clk_i, rst_ni, flush_i && (s4_valid_q || in_flight))
 
 endmodule
