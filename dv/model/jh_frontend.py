@@ -63,6 +63,13 @@ def ideal_samples(target, history, bits):
     return [sum(map(mul, reverse, symbols[k:k + TARGET_TAPS])) for k in range(len(bits))]
 
 
+def _disown(*steps):
+    """Clear the own flag, the last item, of every block waiting in these steps."""
+    for step in steps:
+        for clock, block in step.items():
+            step[clock] = block[:-1] + (False,)
+
+
 class FrontEnd:
     """jh_fe: baseline, gain, 16-tap FIR and their adaptation on early decisions."""
 
@@ -113,43 +120,46 @@ class FrontEnd:
             gain_over = abs(sum(z)) > lanes * int(self.pset["ta_threshold"])
             scale = self.gain >> 6
             self.gain_out[n + 1] = ([max(-128, min(127, (v * scale) >> 6)) for v in z],
-                                    gain_over)
+                                    gain_over, True)
 
         # FIR step, tap 0 on the newest sample
         fir_over = False
         if n in self.gain_out:
-            x, fir_over = self.gain_out.pop(n)
+            x, fir_over, own = self.gain_out.pop(n)
             window = self.history + x
             reverse = [w >> TAP_FRACTION for w in self.taps[::-1]]
             y = []
             for k in range(lanes):
                 f = sum(map(mul, reverse, window[k:k + FIR_TAPS]))
                 y.append(max(-128, min(127, f >> 7)))
-            self.history = window[-(FIR_TAPS - 1):]
-            self.final[n + 1] = (window, y, fir_over)
+            if own:
+                self.history = window[-(FIR_TAPS - 1):]
+            self.final[n + 1] = (window, y, fir_over, own)
 
         # Final step: a burst needs ta_run blocks in a row over the threshold, looking ahead
         # into the FIR and gain steps of this clock
         if n in self.final:
-            window, y, over = self.final.pop(n)
+            window, y, over, own = self.final.pop(n)
             run = int(self.pset.get("ta_run", 2))
             rest = fir_over if run == 2 else (fir_over and gain_over) if run == 3 else True
             burst = over and (self.previous_burst or rest)
             flag = burst or self.tail != 0
-            self.output[n + 1] = (window, y, flag)
-            self.previous_burst = burst
-            if burst:
-                self.tail = int(self.pset["ta_hold"])
-            elif self.tail:
-                self.tail -= 1
+            self.output[n + 1] = (window, y, flag, own)
+            if own:
+                self.previous_burst = burst
+                if burst:
+                    self.tail = int(self.pset["ta_hold"])
+                elif self.tail:
+                    self.tail -= 1
 
         # Output and the delay line to the early decisions
         out = None
         if n in self.output:
-            window, y, flag = self.output.pop(n)
+            window, y, flag, own = self.output.pop(n)
             out = y
             self.asperity = flag
-            self.delay_line[n + self.latency] = (window, y)
+            if own:
+                self.delay_line[n + self.latency] = (window, y)
 
         # Early decisions meet their own samples
         if early_valid:
@@ -196,6 +206,11 @@ class FrontEnd:
             self.decisions = [0] * (TARGET_TAPS - 1)
             self.previous_burst = False
             self.tail = 0
+
+        # Blocks past their baseline step belong to the read before. They still leave, but they
+        # stay out of the FIR history, P, C and the delay line of the new read.
+        if rd_start or fragment:
+            _disown(self.gain_out, self.final, self.output)
         self.clock_number += 1
         return out
 
@@ -573,38 +588,42 @@ class FrontEndBatch:
             z = self.baseline_out.pop(n)
             gain_over = np.abs(z.sum(axis=1)) > lanes * int(self.pset["ta_threshold"])
             scale = self.gain >> 6
-            self.gain_out[n + 1] = (_clip((z * scale[:, None]) >> 6, -128, 127), gain_over)
+            self.gain_out[n + 1] = (_clip((z * scale[:, None]) >> 6, -128, 127), gain_over,
+                                    True)
 
         # FIR step
         fir_over = none
         if n in self.gain_out:
-            x, fir_over = self.gain_out.pop(n)
+            x, fir_over, own = self.gain_out.pop(n)
             window = np.concatenate([self.history, x], axis=1)
             reverse = (self.taps >> TAP_FRACTION)[:, ::-1]
             y = _clip((window[:, _runs(lanes, FIR_TAPS)] @ reverse[:, :, None])[:, :, 0] >> 7,
                       -128, 127)
-            self.history = window[:, -(FIR_TAPS - 1):]
-            self.final[n + 1] = (window, y, fir_over)
+            if own:
+                self.history = window[:, -(FIR_TAPS - 1):]
+            self.final[n + 1] = (window, y, fir_over, own)
 
         # Final step and burst run
         if n in self.final:
-            window, y, over = self.final.pop(n)
+            window, y, over, own = self.final.pop(n)
             run = int(self.pset.get("ta_run", 2))
             rest = fir_over if run == 2 else (fir_over & gain_over) if run == 3 else ~none
             burst = over & (self.previous_burst | rest)
             flag = burst | (self.tail != 0)
-            self.output[n + 1] = (window, y, flag)
-            self.previous_burst = burst
-            self.tail = np.where(burst, int(self.pset["ta_hold"]),
-                                 np.where(self.tail != 0, self.tail - 1, 0))
+            self.output[n + 1] = (window, y, flag, own)
+            if own:
+                self.previous_burst = burst
+                self.tail = np.where(burst, int(self.pset["ta_hold"]),
+                                     np.where(self.tail != 0, self.tail - 1, 0))
 
         # Output and delay line
         out = None
         if n in self.output:
-            window, y, flag = self.output.pop(n)
+            window, y, flag, own = self.output.pop(n)
             out = y
             self.asperity = flag
-            self.delay_line[n + self.latency] = (window, y)
+            if own:
+                self.delay_line[n + self.latency] = (window, y)
 
         # Early decisions meet their samples
         if early_valid:
@@ -640,6 +659,10 @@ class FrontEndBatch:
             self.delay_line.clear()
         if fragment:
             self._restart()
+
+        # Blocks of the read before
+        if rd_start or fragment:
+            _disown(self.gain_out, self.final, self.output)
         self.clock_number += 1
         return out
 

@@ -697,11 +697,7 @@ def run_soon(build, name, gap, raised=0, ta_run=2, threshold=24):
 
 
 @pytest.mark.parametrize("build", ["large", "small"])
-@pytest.mark.parametrize("gap", [
-    pytest.param(0, marks=pytest.mark.xfail(
-        strict=True, reason="the read model puts the previous read's block of the clock "
-        "before the start, with the gate high through it, in the new read's FIR history")),
-    1, 2, 3, 8])
+@pytest.mark.parametrize("gap", [0, 1, 2, 3, 8])
 def test_fe_start_soon_after_fall(build, gap):
     """Read B rises gap clocks after the gate of read A falls, and its window opens at block 0.
     The blocks of read A that leave after the start stay out of read B's FIR history and LMS
@@ -713,8 +709,6 @@ def test_fe_start_soon_after_fall(build, gap):
 
 
 @pytest.mark.parametrize("build", ["large", "small"])
-@pytest.mark.xfail(strict=True, reason="the read model lets a block of the previous read that "
-                   "leaves after the start set P and C of the new read")
 def test_fe_start_soon_after_burst(build):
     """With a run of one block, the last two blocks of read A over the threshold and a gap of
     one clock, read A's last block is a burst block that leaves after read B starts. It must
