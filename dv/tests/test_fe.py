@@ -624,7 +624,7 @@ def soon_script(lanes, pset, gap, raised=0):
     model = jh_frontend.FrontEnd(pset, lanes)
     early, holds = {}, set()
     drive, state = [], []
-    counts = {"late": 0, "updates": 0, "flagged": 0}
+    counts = {"late": 0, "late_flagged": 0, "updates": 0, "flagged": 0, "head_flagged": 0}
     for n in range(clocks):
         registers = (model.base, model.gain, list(model.taps))
         gated = block_of(n)
@@ -641,7 +641,10 @@ def soon_script(lanes, pset, gap, raised=0):
             index, block = block_of(n - FE_LATENCY)
             kept = not any(start <= n < start + FE_LATENCY for start in starts)
             counts["late"] += int(index == 0 and n > rise_b)
+            counts["late_flagged"] += int(index == 0 and n > rise_b and model.asperity)
             counts["flagged"] += int(index == 1 and model.asperity)
+            head = index == 1 and block < pset["ta_hold"]
+            counts["head_flagged"] += int(head and model.asperity)
             if kept and not any(n < start < n + latency for start in starts):
                 early[n + latency] = reads[index][2][block * lanes:(block + 1) * lanes]
                 counts["updates"] += int(index == 1)
@@ -712,5 +715,9 @@ def test_fe_start_soon_after_fall(build, gap):
 def test_fe_start_soon_after_burst(build):
     """With a run of one block, the last two blocks of read A over the threshold and a gap of
     one clock, read A's last block is a burst block that leaves after read B starts. It must
-    leave P and C cleared, so read B is not flagged, against the read model."""
-    run_soon(build, "soon_burst", 1, raised=24, ta_run=1, threshold=16)
+    leave P and C cleared, so that no tail of it flags read B's first ta_hold blocks, against
+    the read model. Read B's own data can pass the threshold later in the small build."""
+    counts = run_soon(build, "soon_burst", 1, raised=24, ta_run=1, threshold=16)
+    assert counts["late"] == FE_LATENCY - 2
+    assert counts["late_flagged"] == counts["late"], "read A's late blocks are not a burst"
+    assert counts["head_flagged"] == 0, "read A's burst leaves a tail in read B"
