@@ -524,19 +524,28 @@ limit of 512 corresponds to about 1,950 ppm (large) and 3,900 ppm (small). An
 offset of 400 ppm needs 105 and 52, and at the SNR where one first read in ten
 fails, the noise of a locked read moves F by up to about 250 more.
 
-While tracking, a lock monitor judges the read. It keeps a sum A (32 bits
-unsigned), which is 0 at every read and fragment start. With
-w = ``timing_lock_window`` and T = ``timing_lock_threshold``, every tracking
-error e that reaches the loop filter updates
+While tracking, a lock monitor judges the read. It averages the phase error
+of eight bits in either build, so that one threshold serves both. In the large
+build that is e of each tracking block. In the small build the tracking errors
+that reach the loop filter are taken in pairs from the read or fragment start,
+and the second of each pair gives e8 = (16 (Z1 + Z2)) >>> 3 from the sums Z1
+and Z2 of the two blocks. The monitor keeps a sum A (32 bits unsigned), which
+is 0 at every read and fragment start. With w = ``timing_lock_window`` and
+T = ``timing_lock_threshold``, every e8 (e in the large build) updates
 
-* A = A - (A >> w) + min(abs(e), 65,535)
+* A = A - (A >> w) + min(abs(e8), 65,535)
 
-in the clock of its loop update. A >> w is then the mean of abs(e) over about
-2^w tracking blocks. The read is judged out of lock in that clock when
-abs(Fx) = 32 ``timing_freq_limit`` after the update of the same clock, or when
-A >> (w + 6) >= T, so T is counted in 1/4 PI step of mean error. Acquisition
-errors, dropped errors of flagged blocks and errors dropped at the stop update
-neither A nor the judgement.
+in the clock of its loop update. A >> w is then the mean of abs(e8) over about
+2^w errors of eight bits. The read is judged out of lock in the clock of a
+tracking update when abs(Fx) = 32 ``timing_freq_limit`` after that update, or
+when that update moved A and A >> (w + 5) >= T, so T is counted in 1/8 PI step
+of mean error. Acquisition errors, dropped errors of flagged blocks and errors
+dropped at the stop update neither A nor the judgement.
+
+A read that the loop cannot follow, such as one at a bit-rate offset beyond
+the frequency limit, slips bit cells. Its decisions are then wrong, F wanders
+inside the limit rather than running to it, and its mean error stays above
+that of a locked read, so the mean-error rule judges it (LOCK_FIGURES).
 
 .. list-table::
    :header-rows: 1
@@ -549,18 +558,16 @@ neither A nor the judgement.
      - Limit of abs(F), in 1/256 PI step a clock
    * - ``timing_lock_threshold``
      - 128
-     - T, mean abs(e) in 1/4 PI step that judges the read out of lock
+     - T, mean abs(e8) in 1/8 PI step that judges the read out of lock
    * - ``timing_lock_window``
      - 8
-     - w, the averaging window as a power of two of tracking blocks
+     - w, the averaging window as a power of two of errors of eight bits
 
 The judgement holds for the rest of the read, through both fragments of a
 split read. ``timing_lost_o`` is high from the clock after the judging clock
 until the clock after the next ``rd_start_i`` or ``flush_i``. Its value in the
 clock of ``rd_start_i`` still belongs to the previous read, and a fragment
-start does not clear it. A read that loses lock tends to run F away, so on the
-read model the limit judges it long before its end. The mean-error rule covers a
-read whose F stays inside the limit.
+start does not clear it.
 
 A retry can name a parameter set with another limit. F of every read starts
 from 0 whatever the limit, and a set is only changed by a commit, which takes

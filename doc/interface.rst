@@ -1267,12 +1267,12 @@ both the shadow and the active copy.
      - 23:16
      - ``timing_lock_threshold``
      - 128
-     - Lock monitor threshold on the mean timing error, in 1/4 PI step
+     - Lock monitor threshold on the mean timing error of eight bits, in 1/8 PI step
    * - 18
      - 27:24
      - ``timing_lock_window``
      - 8
-     - Lock monitor averaging window, as a power of two of tracking blocks
+     - Lock monitor averaging window, as a power of two of errors of eight bits
 
 Words 10 to 17 hold the 16 FIR taps (j = 0 .. 7). The reset value is 128 for
 tap 7 and 0 for every other tap. The meaning of each field beyond its width is

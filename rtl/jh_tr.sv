@@ -62,7 +62,11 @@ module jh_tr
   localparam int unsigned ERROR_SCALE = 4;
   localparam int unsigned UPDATE_DELAY = 3;
   localparam int unsigned FRAGMENT_GAP = 32;
-  localparam int unsigned LOCK_UNIT_SHIFT = 6;
+  localparam int unsigned LOCK_UNIT_SHIFT = 5;
+  // The lock monitor averages errors of eight bits in either build, so that one threshold
+  // holds for both. The small build pairs consecutive tracking blocks.
+  localparam int unsigned LOCK_BLOCKS = MAX_LANES / L;
+  localparam int unsigned LOCK_SHIFT = $clog2(MAX_LANES);
 
   // Widths
   localparam int unsigned BLOCK_W = 14;
@@ -457,16 +461,20 @@ module jh_tr
     end
   end
 
-  // Sum the block
+  // Sum the block, and with the tracking block before it for the lock monitor
   logic t3_valid_q;
   logic t3_track_q;
   logic signed [SUM_TED_W-1:0] t3_sum_q;
+  logic signed [SUM_TED_W-1:0] t3_last_q;
+  logic signed [SUM_TED_W:0] t3_pair_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       t3_valid_q <= 1'b0;
       t3_track_q <= 1'b0;
       t3_sum_q   <= '0;
+      t3_last_q  <= '0;
+      t3_pair_q  <= '0;
     end else begin
       logic signed [SUM_TED_W-1:0] sum;
       sum = '0;
@@ -476,6 +484,10 @@ module jh_tr
       t3_valid_q <= t2_valid_q & ~clear;
       t3_track_q <= t2_track_q;
       t3_sum_q   <= sum;
+      t3_pair_q  <= (SUM_TED_W + 1)'(sum) + (SUM_TED_W + 1)'(t3_last_q);
+      if (t2_valid_q && t2_track_q) begin
+        t3_last_q <= sum;
+      end
     end
   end
 
@@ -505,6 +517,9 @@ module jh_tr
   wide_t magnitude;
   logic [LOCK_W-1:0] lock_sum_q;
   logic [LOCK_W-1:0] lock_sum;
+  logic lock_second_q;
+  logic lock_update;
+  wide_t lock_error;
   logic [LOCK_W-1:0] lock_mean;
   logic track_error;
   logic at_limit;
@@ -545,7 +560,10 @@ module jh_tr
 
   // Judge the lock on every tracking error
   assign track_error = error_valid & t3_track_q;
-  assign magnitude = (error < 0) ? -error : error;
+  assign lock_update = track_error & ((LOCK_BLOCKS == 1) | lock_second_q);
+  assign lock_error = (LOCK_BLOCKS == 1) ?
+      error : (wide_t'(t3_pair_q) <<< ERROR_SCALE) >>> LOCK_SHIFT;
+  assign magnitude = (lock_error < 0) ? -lock_error : lock_error;
   assign lock_sum = lock_sum_q - (lock_sum_q >> pset_i.timing_lock_window)
       + LOCK_W'((magnitude > wide_t'({MAGNITUDE_W{1'b1}})) ? {MAGNITUDE_W{1'b1}} : magnitude);
   assign at_limit = (freq_next == freq_limit) || (freq_next == -freq_limit);
@@ -608,11 +626,18 @@ module jh_tr
   // Average the error magnitude of each fragment
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lock_sum_q <= '0;
+      lock_sum_q    <= '0;
+      lock_second_q <= 1'b0;
     end else if (restart) begin
-      lock_sum_q <= '0;
-    end else if (track_error) begin
-      lock_sum_q <= lock_sum;
+      lock_sum_q    <= '0;
+      lock_second_q <= 1'b0;
+    end else begin
+      if (lock_update) begin
+        lock_sum_q <= lock_sum;
+      end
+      if (track_error && LOCK_BLOCKS > 1) begin
+        lock_second_q <= ~lock_second_q;
+      end
     end
   end
 
@@ -622,7 +647,7 @@ module jh_tr
       lost_q <= 1'b0;
     end else if (clear) begin
       lost_q <= 1'b0;
-    end else if (track_error && (at_limit || over_threshold)) begin
+    end else if (track_error && (at_limit || (lock_update && over_threshold))) begin
       lost_q <= 1'b1;
     end
   end
@@ -680,6 +705,8 @@ module jh_tr
              fragment |-> (sector_q && rd_sector_i.split && !second_q))
   `JH_ASSERT(tr_fragment_after_gap_a, clk_i, rst_ni, fragment |-> gap_q == GAP_W'(FRAGMENT_GAP))
   `JH_ASSERT(tr_lost_sticky_a, clk_i, rst_ni, (lost_q && !clear) |=> lost_q)
+  `JH_ASSERT(tr_lock_pairs_a, clk_i, rst_ni,
+             (track_error && !lock_update && !restart) |=> $stable(lock_sum_q))
   `JH_ASSERT(tr_start_holds_code_a, clk_i, rst_ni,
              (rd_start_i && !flush_i) |=> $stable(pi_code_o))
   `JH_ASSERT(tr_fragment_phase_parked_a, clk_i, rst_ni, fragment |-> phase_q == '0)
@@ -687,6 +714,8 @@ module jh_tr
              fragment |-> !(t1_valid_q || t2_valid_q || t3_valid_q || (|hold_line_q)))
 
   // Read start cases
+  `JH_COVER(tr_lost_by_mean_c, clk_i, rst_ni,
+            track_error && lock_update && over_threshold && !at_limit)
   `JH_COVER(tr_start_in_stop_clock_c, clk_i, rst_ni, rd_start_i && stopping && !flush_i)
   `JH_COVER(tr_start_before_stop_c, clk_i, rst_ni, rd_start_i && running_q && !stopping)
 

@@ -23,7 +23,10 @@ GAIN_RESET = 16384
 GAIN_MAX = 65535
 BASE_MIN, BASE_MAX = -32768, 32767
 MAGNITUDE_MAX = 65535
-LOCK_UNIT_SHIFT = 6
+LOCK_UNIT_SHIFT = 5
+# The lock monitor averages errors of eight bits, two blocks of the small build
+LOCK_BITS = 8
+LOCK_SHIFT = 3
 FIR_INIT_W = 10
 PHASE_BITS = 15
 PHASE_CODE_SHIFT = 8
@@ -288,6 +291,7 @@ class TimingRecovery:
         self.block = 0
         self.freq_fine = 0
         self.lock_sum = 0
+        self.lock_pending = None
         self.plant = 0
         self.plant_past = {}
         self.running = False
@@ -317,6 +321,7 @@ class TimingRecovery:
         yis = [before_ideal] + list(ideals)
         total = sum(map(mul, ys, yis[1:])) - sum(map(mul, ys[1:], yis))
         self.last[mode] = (samples[-1], ideals[-1])
+        self.last_total = total
         return (GAIN_STEP * total) >> self.shift
 
     @property
@@ -400,7 +405,8 @@ class TimingRecovery:
             if held:
                 self.last.pop(True, None)
             else:
-                self.errors[n + ERROR_DELAY] = (True, self._error(True, samples, ideals))
+                e = self._error(True, samples, ideals)
+                self.errors[n + ERROR_DELAY] = (True, e, self.last_total)
             self.tracking = True
         elif (in_sector and not self.tracking and self.block >= self.acq_first
               and self.block * self.lanes + self.lanes + PREAMBLE_GUARD <= p["preamble_bits"]):
@@ -408,7 +414,7 @@ class TimingRecovery:
             if flagged:
                 self.last.pop(False, None)
             else:
-                self.errors[n + ERROR_DELAY] = (False, self._error(False, list(eq), ideals))
+                self.errors[n + ERROR_DELAY] = (False, self._error(False, list(eq), ideals), 0)
 
         # Sync search on the early decisions
         sync = self.sync_at.pop(n, None)
@@ -426,7 +432,7 @@ class TimingRecovery:
         self.plant_past[n] = self.plant
         error = self.errors.pop(n, None) if not stopping else None
         if error is not None:
-            tracking, e = error
+            tracking, e, total = error
             delay = p["plant_delay"] + LOOP_DELAY + (self.latency if tracking else 0)
             past = self.plant_past.get(n - delay, 0)
             recent = signed(self.plant - past, PLANT_BITS)
@@ -443,11 +449,19 @@ class TimingRecovery:
 
             # Lock judgement, sticky until the next read start
             if tracking:
-                window = p["timing_lock_window"]
-                self.lock_sum += min(abs(e), MAGNITUDE_MAX) - (self.lock_sum >> window)
-                mean = self.lock_sum >> (window + LOCK_UNIT_SHIFT)
-                if abs(self.freq_fine) == limit or mean >= p["timing_lock_threshold"]:
+                if abs(self.freq_fine) == limit:
                     self.timing_lost = True
+                if self.lanes < LOCK_BITS and self.lock_pending is None:
+                    self.lock_pending = total
+                else:
+                    if self.lanes < LOCK_BITS:
+                        e = (GAIN_STEP * (self.lock_pending + total)) >> LOCK_SHIFT
+                        self.lock_pending = None
+                    window = p["timing_lock_window"]
+                    self.lock_sum += min(abs(e), MAGNITUDE_MAX) - (self.lock_sum >> window)
+                    mean = self.lock_sum >> (window + LOCK_UNIT_SHIFT)
+                    if mean >= p["timing_lock_threshold"]:
+                        self.timing_lost = True
         elif self.running and not stopping:
             self.phi = (self.phi + self.freq) % (1 << PHASE_BITS)
         # The jump of a read enters the plant model too, so errors of blocks sampled before it
@@ -725,6 +739,8 @@ class TimingRecoveryBatch:
         self.block = 0
         self.freq_fine = np.zeros(batch, dtype=np.int64)
         self.lock_sum = np.zeros(batch, dtype=np.int64)
+        self.lock_pending = np.zeros(batch, dtype=np.int64)
+        self.lock_paired = np.zeros(batch, dtype=bool)
         self.plant = np.zeros(batch, dtype=np.int64)
         self.plant_past = {}
         self.running = np.zeros(batch, dtype=bool)
@@ -755,6 +771,7 @@ class TimingRecoveryBatch:
         yis = np.concatenate([before_ideal[:, None], ideals], axis=1)
         total = (ys[:, :-1] * yis[:, 1:]).sum(axis=1) - (ys[:, 1:] * yis[:, :-1]).sum(axis=1)
         self.last[mode] = (np.where(keep, samples[:, -1], 0), np.where(keep, ideals[:, -1], 0))
+        self.last_total = total
         return (GAIN_STEP * total) >> self.shift
 
     @property
@@ -832,14 +849,15 @@ class TimingRecoveryBatch:
             bits = np.asarray(early_bits, dtype=np.int64)
             ideals = ideal_samples_batch(self.target, self.decisions, bits)
             self.decisions = np.concatenate([self.decisions, bits], axis=1)[:, -(TARGET_TAPS - 1):]
-            self.errors[n + ERROR_DELAY] = (True, self._error(True, samples, ideals, ~held), ~held)
+            e = self._error(True, samples, ideals, ~held)
+            self.errors[n + ERROR_DELAY] = (True, e, ~held, self.last_total)
             self.tracking = True
         elif (in_sector and not self.tracking and self.block >= self.acq_first
               and self.block * self.lanes + self.lanes + PREAMBLE_GUARD <= p["preamble_bits"]):
             samples = np.asarray(eq, dtype=np.int64)
             ideals = SLICER_LEVEL * np.where(samples >= 0, 1, -1)
             self.errors[n + ERROR_DELAY] = (False, self._error(False, samples, ideals, ~flagged),
-                                            ~flagged)
+                                            ~flagged, None)
 
         # Sync search
         sync = self.sync_at.pop(n, None)
@@ -866,7 +884,7 @@ class TimingRecoveryBatch:
         error = self.errors.pop(n, None) if not stopping else None
         idle = self.running & (not stopping)
         if error is not None:
-            tracking, e, valid = error
+            tracking, e, valid, total = error
             delay = p["plant_delay"] + LOOP_DELAY + (self.latency if tracking else 0)
             past = self.plant_past.get(n - delay, 0)
             recent = self.plant - past
@@ -887,15 +905,24 @@ class TimingRecoveryBatch:
             self.plant = np.where(valid, plant, self.plant)
             self.running = self.running | valid
 
-            # Lock judgement
+            # Lock judgement, on the errors of eight bits
             if tracking:
+                update = valid
+                lock_e = e
+                if self.lanes < LOCK_BITS:
+                    update = valid & self.lock_paired
+                    lock_e = (GAIN_STEP * (self.lock_pending + total)) >> LOCK_SHIFT
+                    self.lock_pending = np.where(valid & ~self.lock_paired, total,
+                                                 self.lock_pending)
+                    self.lock_paired = np.where(valid, ~self.lock_paired, self.lock_paired)
                 window = p["timing_lock_window"]
-                lock_sum = self.lock_sum + np.minimum(np.abs(e), MAGNITUDE_MAX) - (
+                lock_sum = self.lock_sum + np.minimum(np.abs(lock_e), MAGNITUDE_MAX) - (
                     self.lock_sum >> window)
-                self.lock_sum = np.where(valid, lock_sum, self.lock_sum)
+                self.lock_sum = np.where(update, lock_sum, self.lock_sum)
                 mean = self.lock_sum >> (window + LOCK_UNIT_SHIFT)
-                judged = (np.abs(self.freq_fine) == limit) | (mean >= p["timing_lock_threshold"])
-                self.timing_lost = self.timing_lost | (valid & judged)
+                judged = (valid & (np.abs(self.freq_fine) == limit)) | (
+                    update & (mean >= p["timing_lock_threshold"]))
+                self.timing_lost = self.timing_lost | judged
         elif idle.any():
             self.phi = np.where(idle, (self.phi + self.freq) % (1 << PHASE_BITS), self.phi)
         if jump is not None and not stopping:

@@ -1351,3 +1351,95 @@ def test_tr_front_split_tracks(build, split_bit, frequency, offset):
     assert not any(lost), "a clean split read was judged out of lock"
     assert first[0] <= 20 and first[1] <= 8, "tracking error too large in the first fragment"
     assert second[0] <= 20 and second[1] <= 8, "tracking error too large in the second fragment"
+
+
+def run_front_read(build, frequency, seed):
+    """Model and simulate one whole read of random codeword bits through jh_fe and jh_tr on
+    a clean channel of the exact target. Returns the unwrapped phase of the RTL's own code
+    against the written bit cells, the lock flag of every clock and the gate."""
+    import jh_pset
+    import jh_read
+    import jh_write
+
+    _, lanes = BUILDS[build]
+    pset = jh_pset.defaults()
+    pset["target"] = list(EXACT_TARGET)
+    rng = np.random.default_rng(seed)
+    written = rng.integers(0, 2, jh_write.CW_BITS).astype(np.uint8)
+    framed = jh_write.frame(written, pset)
+    gate = -(-framed.size // lanes) + FRAGMENT_EXTRA
+    clocks = GATE + gate + 64
+    levels = np.zeros((clocks + 16) * lanes)
+    levels[GATE * lanes:GATE * lanes + framed.size] = 2.0 * framed - 1.0
+    print(f"[tr] {build} front read of {gate} blocks at {frequency * 1e6:+.0f} ppm, shaping the "
+          f"waveform", flush=True)
+    wave = shaped_wave(levels, EXACT_TARGET, 0.0, frequency)
+
+    # Expected PI codes, flags and early decisions from the read model
+    flags = []
+    codes, fronts = jh_read.run_front(wave, [{"rise": GATE, "gate": gate, "pset": pset}], lanes,
+                                      flags=flags)
+    codes, flags = codes[:clocks], flags[:clocks]
+    holds = [int(hold) | int(lost) << 1 for hold, lost in flags]
+    kind, origin = fronts[0].sync
+    print(f"[tr] {build} front read at {frequency * 1e6:+.0f} ppm: model sync {kind} {origin}",
+          flush=True)
+
+    config = [START, GATE, gate, clocks, len(wave), pset["preamble_bits"],
+              pset["search_window"], pset["mark_len"], pset["mark_primary"],
+              pset["mark_secondary"], pset["mark_tolerance"], pset["secondary_offset"],
+              pset["plant_delay"], pset["timing_kp_acq"], pset["timing_ki_acq"],
+              pset["timing_kp_track"], pset["timing_ki_track"], KIND[kind], origin, 1, 8]
+    config += EXACT_TARGET + [CONFIG_ABSENT, CONFIG_ABSENT]
+    config += [CONFIG_ABSENT, CONFIG_ABSENT, CONFIG_ABSENT, pset["split_preamble_bits"],
+               CONFIG_ABSENT, CONFIG_ABSENT, 0, pset["timing_freq_limit"],
+               pset["timing_lock_threshold"], pset["timing_lock_window"], CONFIG_ABSENT]
+    assert len(config) == CONFIG_FRONT
+    config += [pset["lms_shift"], pset["gain_shift"], pset["baseline_shift"],
+               pset["ta_threshold"], pset["ta_hold"], pset["ta_run"]]
+    config += [value & 0x3FF for value in pset["fir_init"]]
+
+    folder = (Path(os.environ.get("JH_BUILD", "build")) / "sim" / f"tr_fe_{build}"
+              / f"read_{round(frequency * 1e6)}")
+    folder.mkdir(parents=True, exist_ok=True)
+    (folder / "wave.hex").write_text("".join(f"{int(w) & 0xFFFF:04x}\n" for w in wave))
+    (folder / "bits.hex").write_text("".join(f"{b}\n" for b in fronts[0].early))
+    (folder / "expect_pi.hex").write_text("".join(f"{c | h << 7:03x}\n"
+                                                   for c, h in zip(codes, holds)))
+    (folder / "config.hex").write_text("".join(f"{c & 0xFFFFFFFF:08x}\n" for c in config))
+    simrun.run(front_binary(build), [f"+case={folder}"])
+    out = [int(v, 16) for v in (folder / "pi_out.hex").read_text().split()]
+    got = [v & 0x7F for v in out]
+    assert got == codes, "pi_code_o differs from the model"
+    assert [v >> 7 for v in out] == holds, "hold_o or timing_lost_o differs from the model"
+
+    # Phase of the RTL's own code against the written bit cells, in PI steps
+    phase = unwrap(got, (GATE,))
+    ideal = 128 * frequency * np.arange(clocks) * lanes
+    return phase - ideal, [v >> 8 for v in out], gate, lanes
+
+
+# Offsets beyond the reset frequency limit (about 1,950 ppm large and 3,900 ppm small)
+BEYOND_RANGE = {"large": [3000e-6, -3000e-6, 4000e-6, -4000e-6],
+                "small": [5000e-6, -5000e-6, 6000e-6, -6000e-6]}
+
+
+@pytest.mark.parametrize("build,frequency", [(build, frequency)
+                                             for build in ("large", "small")
+                                             for frequency in BEYOND_RANGE[build]])
+def test_tr_front_beyond_range_judged(build, frequency):
+    """A whole read through jh_fe and jh_tr at a bit-rate offset beyond the reset frequency
+    limit, with the reset parameters. The loop cannot follow it, so its code slips against
+    the written bit cells, and the lock monitor must judge the read out of lock before its
+    gate falls."""
+    drift, lost, gate, lanes = run_front_read(build, frequency, seed=round(abs(frequency) * 1e6))
+    end = GATE + FE_LATENCY + gate
+    track_from = GATE + FE_LATENCY + (320 + 1000) // lanes
+    slip = float(np.abs(drift[track_from:end] - drift[track_from]).max())
+    judged = [n for n in range(GATE + 1, end + 2) if lost[n]]
+    print(f"[tr] {build} front read at {frequency * 1e6:+.0f} ppm: code moved up to {slip:.0f} "
+          f"PI steps off the written cells while tracking, judged out of lock "
+          f"{'from clock ' + str(judged[0] - GATE) + ' after the rise' if judged else 'never'}",
+          flush=True)
+    assert slip >= 128, "the loop followed an offset beyond its frequency limit"
+    assert judged, "a read that slipped bit cells was not judged out of lock"

@@ -59,7 +59,7 @@ module tb_tr_gate;
   localparam int FREQ_LIMIT = 512;
   localparam int LOCK_THRESHOLD = 128;
   localparam int LOCK_WINDOW = 8;
-  localparam int LOCK_UNIT_SHIFT = 6;
+  localparam int LOCK_UNIT_SHIFT = 5;
 
   // Read plan
   localparam int READS = 6;
