@@ -1441,12 +1441,11 @@ its first fragment and its gate low 9 clocks between the fragments, behind a
 full-rate sector) still fails, and it is marked as a strict xfail in
 ``test_top``, the trace and the statistics.
 
-Six cases of ``test_model_scenarios.py`` are strict xfails because their
+Five cases of ``test_model_scenarios.py`` are strict xfails because their
 stimuli were chosen on the timing loop before its frequency fraction, tracking
 phase step and phase hold at a read start, and the outcome they were chosen for
 has moved: ``test_bursty_load`` in both builds, ``test_combining``,
-``test_lock_loss``, and ``test_lock_retry`` and ``test_split_combine`` in the
-large build. Each reason names what the model now gives. Their stimuli must
+``test_lock_loss``, and ``test_split_combine`` in the large build. Each reason names what the model now gives. Their stimuli must
 be chosen again.
 
 One long run outside CI fails. The total test of ``make overload`` fails on

@@ -34,8 +34,6 @@ COMBINE_HOLD = ("a read of the combine scenario that its noise was chosen to fai
                 "held")
 LOCK_NEXT = ("the read after the lost read of lock_loss decodes but not on its first pass, where "
              "its noise was chosen for a clean read")
-RETRY_LOCK = ("no read of lock_retry loses lock in the large build, where its stimulus was chosen "
-              "to make reads 0, 3 and 5 lose it")
 SPLIT_HOLD = ("the split reads 2 to 4 of split_combine are held 1, 0, 1 in the large build, where "
               "the stimulus was chosen for 1, 1, 0")
 
@@ -491,8 +489,7 @@ def column(result_case, name):
 
 @pytest.mark.xfail(not LOCK_MONITOR, strict=True,
                    reason="the timing loop model has no lock monitor, so no read loses lock")
-@pytest.mark.parametrize("lanes", [
-    pytest.param(8, marks=pytest.mark.xfail(strict=True, reason=RETRY_LOCK)), 4])
+@pytest.mark.parametrize("lanes", [8, 4])
 def test_lock_retry(lanes):
     result = case("lock_retry", lanes)
     report(result)
