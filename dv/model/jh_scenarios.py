@@ -1254,6 +1254,17 @@ OFFSET_GAP_CLOCKS = [1, 2, 4, 6, 9]
 OFFSET_PPM = -300.0
 OFFSET_LBA = 0x9F0
 
+# Reads at +200 and -200 ppm whose gates fall 1 or 2 clocks before a noise-free read at 0 ppm
+# rises, with the exact target and the search window open from block 0. The clean read then
+# adapts from its first early decisions, which start right after its rise.
+WINDOW_GAP_NAMES = ["offset_gap_window"]
+DEFECT_NAMES += WINDOW_GAP_NAMES
+NAMES += WINDOW_GAP_NAMES
+WINDOW_GAP_PAIRS = [(200.0, 1), (-200.0, 1), (200.0, 2), (-200.0, 2)]
+WINDOW_PREAMBLE_BITS = 320
+WINDOW_SEARCH_WINDOW = 640
+WINDOW_LBA = 0xC10
+
 # Split reads with the exact target and otherwise reset values, the gate low 40 and 100 clocks
 # between the fragments, then the first sector read whole
 PHASE_SPLITS = {8: [(15000, 40), (26000, 100)], 4: [(19000, 40), (8000, 100)]}
@@ -1322,6 +1333,18 @@ def defect_scenario(name, lanes, period, first, read_set):
             reads.append(("random", read_set, rise, OFFSET_LBA + 2 * number, None,
                           {"ppm": OFFSET_PPM, "gate": full - gap}))
             reads.append(("random", read_set, rise + full, OFFSET_LBA + 2 * number + 1, None))
+            rise += full + period
+        settings["reads"] = reads
+    elif name == "offset_gap_window":
+        settings["psets"] = {read_set: tuned_pset(target=list(EXACT_TARGET),
+                                                  preamble_bits=WINDOW_PREAMBLE_BITS,
+                                                  search_window=WINDOW_SEARCH_WINDOW)}
+        reads = []
+        rise = first
+        for number, (ppm, gap) in enumerate(WINDOW_GAP_PAIRS):
+            reads.append(("random", read_set, rise, WINDOW_LBA + 2 * number, None,
+                          {"ppm": ppm, "gate": full - gap}))
+            reads.append(("random", read_set, rise + full, WINDOW_LBA + 2 * number + 1, None))
             rise += full + period
         settings["reads"] = reads
     elif name == "split_phase":
