@@ -345,6 +345,66 @@ def test_top_offset_gap(build, scenario):
     assert not problems, "; ".join(problems)
 
 
+@pytest.mark.parametrize("build,scenario",
+                         scenario_cases("offset_gap_window", "test_top_offset_gap_window"))
+def test_top_offset_gap_window(build, scenario):
+    """A clean read 1 or 2 clocks after a read at +/-200 ppm follows the model PI code and decodes.
+
+    The search window opens at block 0, so the clean read adapts from its first early decisions.
+    Its PI code is compared with the model in every clock of its gate.
+    """
+    _, lanes = BUILDS[build]
+    result = run(build, scenario)
+    folder, case = result["folder"], result["case"]
+    codes = jh_model.logged_codes(folder)
+    model_codes = case["codes"]
+    outputs = delivered(folder, case)
+    problems = []
+    for number, (ppm, gap) in enumerate(jh_scenarios.WINDOW_GAP_PAIRS):
+        offset, clean = 2 * number, 2 * number + 1
+        first, read = case["reads"][offset], case["reads"][clean]
+        label = f"{build} {ppm:+.0f} ppm gap {gap}"
+
+        # Check that the pair sets up the situation it is named for
+        pset = read["pset"]
+        window_block = max(int(pset["preamble_bits"]) - int(pset["search_window"]) // 2, 0) // lanes
+        low = read["rise"] - (first["rise"] + first["gate"])
+        if first["ppm"] != ppm or read["ppm"] != 0.0 or low != gap or window_block != 0:
+            problems.append(f"{label}: offset {first['ppm']} ppm, clean {read['ppm']} ppm, gate "
+                            f"low {low} clocks, window at block {window_block}")
+
+        # Compare the clean read's PI code in every clock of its gate
+        span = range(read["rise"], read["rise"] + read["gate"])
+        if span.stop > min(len(codes), len(model_codes)):
+            problems.append(f"{label}: the ADC log ends in clock {len(codes)}, before read {clean} "
+                            f"ends in clock {span.stop}")
+        else:
+            differ = [clock for clock in span if codes[clock] != model_codes[clock]]
+            end = signed_code(codes[first["rise"] + first["gate"] - 1])
+            where = ""
+            if differ:
+                clock = differ[0]
+                where = (f", first {clock - read['rise']} clocks after its rise (DUT "
+                         f"{codes[clock]}, model {model_codes[clock]})")
+                problems.append(f"{label}: read {clean} PI code differs from the model in "
+                                f"{len(differ)} of {len(span)} clocks{where}")
+            print(f"[top] {label}: offset read {offset} ended at code {end}, read {clean} PI code "
+                  f"compared in {len(span)} clocks, {len(differ)} differ{where}", flush=True)
+
+        # Check that the clean read decodes
+        status, data = outputs[clean]
+        seen = "no status record" if status is None else (
+            f"code {status['code']} timing_lost {status['timing_lost']} "
+            f"iterations {status['iterations']}")
+        print(f"[top] {label}: read {clean} {seen}, data "
+              f"{'as written' if data == read['written'] else 'differs'}", flush=True)
+        if status is None or status["code"] != jh_read.SC_OK or status["timing_lost"]:
+            problems.append(f"{label}: read {clean} {seen}, expected SC_OK with timing_lost 0")
+        if data != read["written"]:
+            problems.append(f"{label}: read {clean} delivered other data than was written")
+    assert not problems, "; ".join(problems)
+
+
 # Tracking bound against the written phase, and the written phase in PI code
 PHASE_WORST = 20
 PHASE_RMS = 8
