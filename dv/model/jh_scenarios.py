@@ -267,6 +267,8 @@ def scenario(name, lanes, period, first, read_set):
                           ("random", read_set, first + 2 * period + full, 0x943, None)]}
     if name in RECOVERY_NAMES:
         return recovery_scenario(name, lanes, period, first, read_set)
+    if name == "lock_range":
+        return lock_range_scenario(lanes, period, first, read_set)
     if name in LOCK_NAMES:
         return lock_scenario(name, lanes, period, first, read_set)
     if name == "slot_fill":
@@ -1138,7 +1140,7 @@ def gate_gap_scenario(name, lanes, period, first, read_set):
 
 # Retries around reads that lose lock, and combining of split sectors
 
-LOCK_NAMES = ["lock_retry", "split_combine"]
+LOCK_NAMES = ["lock_retry", "split_combine", "lock_range"]
 NAMES += LOCK_NAMES
 
 # Bit-rate offset of a read that must lose lock. At the reset frequency limit and lock threshold
@@ -1438,3 +1440,93 @@ def limit_case(folder, lanes, name, seed=1):
     print(f"[limit] {name}: {len(reads)} reads, first new read at clock {first_new}, "
           f"{wave.size} waveform points", flush=True)
     return {"name": name, "lanes": lanes, "reads": reads}
+
+
+# Reads past the timing loop's frequency range
+
+# Bit-rate offsets, each on a sector of its own, at least 1,000 ppm past the offset that the reset
+# frequency limit of 512 covers (about 1,950 ppm in the large build and 3,900 ppm in the small)
+RANGE_PPM = {8: [3000.0, -3000.0, 4000.0, -4000.0], 4: [5000.0, -5000.0, 6000.0, -6000.0]}
+RANGE_LBA = 0x980
+
+# Retries at 0 ppm of the last offset sector and of the first. A failed read of another sector
+# would release a wrongly held slot, so only the retry of the sector read last can join it.
+RANGE_RETRIES = [-1, 0]
+
+# Gate periods from a gate fall to the next rise, which leaves the read's formatter result well
+# ahead of the rise
+RANGE_AFTER_PERIODS = 2.5
+
+
+def range_pset():
+    """Exact target, a budget of 2, no stall detection, and otherwise reset values."""
+    return dict(jh_pset.defaults(), target=list(EXACT_TARGET), max_iterations=2,
+                stall_iterations=0)
+
+
+def range_gate(pset, lanes, ppm):
+    """Gate that covers a whole sector stretched by a bit-rate offset, with the usual margin."""
+    import jh_model
+    needed = jh_read.gate_clocks_needed(pset, lanes)
+    return needed + -(-round(needed * abs(ppm)) // 10**6) + jh_model.GATE_EXTRA_CLOCKS
+
+
+def lock_range_scenario(lanes, period, first, read_set):
+    """Noise-free combining reads at offsets past the frequency limit, then retries at 0 ppm."""
+    pset = range_pset()
+    after = round(RANGE_AFTER_PERIODS * period)
+    offsets = RANGE_PPM[lanes]
+    plan = [(number, ppm, {}) for number, ppm in enumerate(offsets)]
+
+    # Read each retry from the written bits of its offset read
+    for again in RANGE_RETRIES:
+        origin = again % len(offsets)
+        plan.append((origin, 0.0, {"again": origin}))
+    reads = []
+    rise = first
+    for number, ppm, retry in plan:
+        gate = range_gate(pset, lanes, ppm)
+        options = {"combine": 1, "ppm": ppm, "gate": gate} | retry
+        reads.append(("random", read_set, rise, RANGE_LBA + number, None, options))
+        rise += gate + after
+    return {"writes": False, "soft_reset_read": False, "ready": (100, 100),
+            "psets": {read_set: pset}, "reads": reads}
+
+
+def range_problems(outcomes, lanes):
+    """Where the outcome of lock_range breaks the lock rule, one line each.
+
+    Each outcome gives a read's code, whether its data is as written (data_ok), timing_lost of
+    its status record and of its formatter result (result_lost), held and reads. None stands
+    for a read with no result.
+    """
+    offsets = len(RANGE_PPM[lanes])
+    problems = []
+    for index, outcome in enumerate(outcomes):
+        if outcome is None:
+            problems.append(f"read {index}: no status record or formatter result")
+            continue
+        seen = (f"code {outcome['code']} timing_lost {outcome['timing_lost']} (formatter "
+                f"{outcome['result_lost']}) held {outcome['held']} reads {outcome['reads']}")
+        decoded = outcome["code"] == jh_read.SC_OK and outcome["data_ok"]
+        if index < offsets:
+            if decoded:
+                problems.append(f"offset read {index} decoded ({seen}), so it judges nothing")
+            elif not (outcome["timing_lost"] and outcome["result_lost"]) or outcome["held"]:
+                problems.append(f"offset read {index} failed with {seen}, expected timing_lost "
+                                f"1 and held 0")
+        elif not decoded or outcome["reads"] or outcome["timing_lost"] or outcome["held"]:
+            problems.append(f"retry {index} gave {seen}, expected SC_OK alone with reads 0")
+    return problems
+
+
+def range_model_outcomes(case):
+    """Each read's outcome in the model, as range_problems takes it."""
+    outcomes = []
+    for read in case["reads"]:
+        result = read["result"]
+        status = result["status"]
+        outcomes.append({"code": status["code"], "data_ok": result["data"] == read["written"],
+                         "timing_lost": status["timing_lost"], "result_lost": status["timing_lost"],
+                         "held": result["held"], "reads": status["reads"]})
+    return outcomes

@@ -558,6 +558,61 @@ def test_split_combine(lanes):
     assert column(result, "timing_lost") == [0] * len(reads)
 
 
+@functools.cache
+def range_case(lanes):
+    """The lock_range case. The testbench streams its waveform, so it is not held to WAVE_POINTS."""
+    folder = simrun.BUILD / "scenarios" / f"lock_range_{lanes}"
+    print(f"[scenario] lock_range, {lanes} lanes, in {folder}", flush=True)
+    return jh_model.build_case(folder, lanes, "lock_range", seed=1)
+
+
+@pytest.mark.parametrize("lanes", [8, 4])
+def test_lock_range(lanes):
+    """Every read past the frequency range that fails is judged out of lock and never held."""
+    result = range_case(lanes)
+    report(result)
+    reads = result["reads"]
+    offsets = jh_scenarios.RANGE_PPM[lanes]
+    for index, read in enumerate(reads):
+        sector = read["result"]["sector"]
+        status = read["result"]["status"]
+        judged = "never" if sector["lost_clock"] is None else \
+            f"{sector['lost_clock'] - read['rise']} clocks after the rise"
+        print(f"[scenario] read {index}: {read['ppm']:+.0f} ppm, LBA 0x{read['lba']:x}, code "
+              f"{status['code']}, timing_lost {status['timing_lost']} (judged {judged}), held "
+              f"{read['result']['held']}, reads {status['reads']}", flush=True)
+
+    # Check the stimulus: the set, a sector for each offset, the retries and the spacing
+    pset = dict(jh_pset.defaults(), target=list(jh_scenarios.EXACT_TARGET), max_iterations=2,
+                stall_iterations=0)
+    assert jh_scenarios.EXACT_TARGET == [12, 40, 12, 0, 0]
+    assert all(read["pset"] == pset for read in reads)
+    assert [read["ppm"] for read in reads] == offsets + [0.0] * len(jh_scenarios.RANGE_RETRIES)
+    assert len({read["lba"] for read in reads[:len(offsets)]}) == len(offsets)
+    for read, again in zip(reads[len(offsets):], jh_scenarios.RANGE_RETRIES):
+        origin = reads[again % len(offsets)]
+        assert read["lba"] == origin["lba"] and read["written"] == origin["written"]
+    assert all(read["combine"] == 1 and read["snr_db"] is None for read in reads)
+    period = jh_model.gate_period(lanes)
+    for earlier, later in zip(reads, reads[1:]):
+        assert later["rise"] - earlier["rise"] - earlier["gate"] >= 2.5 * period
+        assert jh_scenarios.zone_hold_end(earlier["result"]["sector"]) < later["rise"]
+    assert not any(read["result"]["sector"]["notes"] for read in reads)
+
+    # Check the lock rule on the model's own results
+    outcomes = jh_scenarios.range_model_outcomes(result)
+    problems = jh_scenarios.range_problems(outcomes, lanes)
+    counts, events = jh_scoreboard.predict_case(result)
+    failed = sum(1 for read in reads[:len(offsets)] if not decoded(read))
+    if counts["STAT_TIMING_LOST"] != failed:
+        problems.append(f"STAT_TIMING_LOST {counts['STAT_TIMING_LOST']}, expected {failed}")
+    if failed and not events >> jh_scoreboard.EV_TIMING_LOST & 1:
+        problems.append("EV_TIMING_LOST is not raised")
+    if result["scheduler"].held is not None:
+        problems.append("a slot is still held after the reads")
+    assert not problems, "; ".join(problems)
+
+
 def test_gate_gap_judgement():
     """A read whose next gate rises soon after its fall: its stream, its abort and the next read."""
     result = case("gate_gap", 8)
