@@ -345,6 +345,120 @@ def test_top_offset_gap(build, scenario):
     assert not problems, "; ".join(problems)
 
 
+def format_result(value):
+    """Fields of a jh_fmt_status_t as the trace gives it."""
+    return {"timing_lost": value >> 14 & 1, "tag": value >> 6 & 0xFF, "op": value >> 5 & 1,
+            "code": value >> 1 & 0xF, "held": value & 1}
+
+
+def owner_of(clock, starts):
+    """Index of the read whose start is the last one at or before a clock, None before the first."""
+    earlier = [index for index, start in enumerate(starts) if start <= clock]
+    return earlier[-1] if earlier else None
+
+
+@pytest.mark.parametrize("build,scenario", scenario_cases("lock_range", "test_top_lock_range"))
+def test_top_lock_range(build, scenario):
+    """Each read past the frequency range that fails loses lock and is not held.
+
+    The rule is judged on the DUT's records, formatter results, STAT_TIMING_LOST (the count of
+    EV_TIMING_LOST) and held slot (the scheduler's held_valid_o, logged in every clock), and on
+    the model's results. A retry that iterates holds the slot from its loop exit until its RS
+    success, so only the offset reads must never hold it.
+    """
+    _, lanes = BUILDS[build]
+    result = run(build, scenario)
+    folder, case = result["folder"], result["case"]
+    reads = case["reads"]
+    trace_path = folder / "dut_trace.txt"
+    assert trace_path.exists(), "the run left no trace"
+    trace = jh_trace.parse(trace_path)
+    problems = []
+
+    # Gather the DUT's read starts, formatter results, lock flags and holds
+    starts = [clock for clock, in trace["R"]]
+    if len(starts) != len(reads):
+        problems.append(f"{len(starts)} read starts in the trace for {len(reads)} reads")
+    results = {}
+    for clock, value in trace["M"]:
+        fields = format_result(value)
+        if fields["op"] == 0:
+            results.setdefault(fields["tag"], (clock, fields))
+    judged = [clock for clock, in trace["J"]]
+    holds = []
+    for clock, value in trace["O"]:
+        if value:
+            holds.append([clock, None])
+        elif holds:
+            holds[-1][1] = clock
+
+    # Judge each read's outcome, and check that its result came before the next start
+    outcomes = []
+    for index, ((status, data), read) in enumerate(zip(delivered(folder, case), reads)):
+        formatter = results.get(read["tag"])
+        if status is None or formatter is None:
+            outcomes.append(None)
+            continue
+        clock, fields = formatter
+        if index + 1 < len(starts) and clock >= starts[index + 1]:
+            problems.append(f"read {index}: formatter result in clock {clock}, not before the next "
+                            f"start in clock {starts[index + 1]}")
+        if fields["code"] != status["code"]:
+            problems.append(f"read {index}: formatter code {fields['code']}, record code "
+                            f"{status['code']}")
+        outcomes.append({"code": status["code"], "data_ok": data == read["written"],
+                         "timing_lost": status["timing_lost"], "result_lost": fields["timing_lost"],
+                         "held": fields["held"], "reads": status["reads"]})
+    problems += jh_scenarios.range_problems(outcomes, lanes)
+
+    # Report every read beside the model
+    for index, (read, outcome) in enumerate(zip(reads, outcomes)):
+        rise = starts[index] if index < len(starts) else None
+        flags = [clock - rise for clock in judged
+                 if rise is not None and owner_of(clock, starts) == index]
+        seen = "no result" if outcome is None else (
+            f"code {outcome['code']} timing_lost {outcome['timing_lost']} held {outcome['held']} "
+            f"reads {outcome['reads']}, data {'as written' if outcome['data_ok'] else 'differs'}")
+        model = read["result"]
+        status = model["status"]
+        lost_clock = model["sector"]["lost_clock"]
+        print(f"[top] {build} read {index}, {read['ppm']:+.0f} ppm, LBA 0x{read['lba']:x}: DUT "
+              f"{seen}, judged {flags or 'never'} clocks after its start; model code "
+              f"{status['code']} timing_lost {status['timing_lost']} held {model['held']} reads "
+              f"{status['reads']}, judged "
+              f"{'never' if lost_clock is None else lost_clock - read['rise']}", flush=True)
+
+    # An offset read never holds the slot, and a retry holds it only until its RS success
+    offsets = len(jh_scenarios.RANGE_PPM[lanes])
+    for rise, fall in holds:
+        owner = owner_of(rise, starts)
+        print(f"[top] {build}: slot held from clock {rise} to {fall}, after the start of read "
+              f"{owner}", flush=True)
+        if owner is None or owner < offsets:
+            problems.append(f"offset read {owner} holds the slot from clock {rise}")
+            continue
+        result_clock = results.get(reads[owner]["tag"], (None,))[0]
+        if fall is None or result_clock is None or fall > result_clock:
+            problems.append(f"retry {owner} holds the slot from clock {rise} to {fall}, past its "
+                            f"formatter result in clock {result_clock}")
+
+    # STAT_TIMING_LOST counts every record with timing_lost
+    lost = sum(outcome["timing_lost"] for outcome in outcomes if outcome is not None)
+    counted = jh_scoreboard.Board(folder).values.get("reads.STAT_TIMING_LOST")
+    print(f"[top] {build}: {lost} records with timing_lost, STAT_TIMING_LOST {counted}", flush=True)
+    if counted is None:
+        problems.append("STAT_TIMING_LOST was not read after the reads")
+    elif counted != lost:
+        problems.append(f"STAT_TIMING_LOST {counted} for {lost} records with timing_lost")
+
+    # The model must keep the rule too
+    problems += [f"model: {line}" for line in
+                 jh_scenarios.range_problems(jh_scenarios.range_model_outcomes(case), lanes)]
+    if case["scheduler"].held is not None:
+        problems.append("model: a slot is still held after the reads")
+    assert not problems, "; ".join(problems)
+
+
 # Tracking bound against the written phase, and the written phase in PI code
 PHASE_WORST = 20
 PHASE_RMS = 8

@@ -709,6 +709,7 @@ module tb_top
   int read_packets_done = 0;
   jh_index_t siso_read_positions[$];
   bit timing_lost_before = 1'b0;
+  bit held_before = 1'b0;
 
   initial begin
     for (int k = 0; k < MAX_READS; k++) begin
@@ -734,6 +735,11 @@ module tb_top
       // Log each rise of the lock flag, which stays high until the clock after the next read start
       if (u_dut.u_tr.timing_lost_o && !timing_lost_before) $fwrite(trace_fd, "J %0d\n", now);
       timing_lost_before = u_dut.u_tr.timing_lost_o;
+
+      // Log each change of the held slot
+      if (u_dut.u_isched.held_valid_o != held_before)
+        $fwrite(trace_fd, "O %0d %0d\n", now, u_dut.u_isched.held_valid_o);
+      held_before = u_dut.u_isched.held_valid_o;
 
       // Decisions of the window that belongs to each read
       if (u_dut.u_vit.eq_valid_i && u_dut.u_vit.window_start_i) begin
@@ -1202,6 +1208,7 @@ module tb_top
     $display("[tb] waveform base is clock %0d, cycle %0d", wave_base_clock,
              cycle + longint'(wave_base_clock - adc_clock));
     trace_fd = $fopen({case_dir, "/dut_trace.txt"}, "w");
+    held_before = 1'b0;
     reads_active = 1'b1;
     gates_risen = 0;
     u_status_sink.hold = 1'b1;
