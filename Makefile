@@ -8,8 +8,9 @@ CORES := $(shell nproc)
 JOBS ?= $(CORES)
 TOP_JOBS ?= 2
 # Top-level scenarios of make test, each for both builds or as build-scenario for one. The
-# three large-build ones load the loop at full rate, combine reads and split a sector.
-TOP_SCENARIOS ?= base,large-fullrate,large-combine,large-split,reset_outputs,gate_error_tuser
+# three large-build ones load the loop at full rate, combine reads and split a sector, and
+# the last two read past the frequency limit and start reads 1 or 2 clocks after a fall.
+TOP_SCENARIOS ?= base,large-fullrate,large-combine,large-split,reset_outputs,gate_error_tuser,lock_range,offset_gap_window
 export TMPDIR ?= /tmp
 
 RTL_FILES := $(shell grep -v '^//' rtl/jh_rdc.f)

@@ -549,7 +549,13 @@ dropped at the stop update neither A nor the judgement.
 A read that the loop cannot follow, such as one at a bit-rate offset beyond
 the frequency limit, slips bit cells. Its decisions are then wrong, F wanders
 inside the limit rather than running to it, and its mean error stays above
-that of a locked read, so the mean-error rule judges it (LOCK_FIGURES).
+that of a locked read, so the mean-error rule judges it. At the reset gains the
+locked reads of the read model, at the SNR where one first read in ten fails,
+stay below a mean of about 110, and reads that lost lock or read beyond the
+limit pass 128 (the lock judgement row of the README's measured results).
+Slower tracking gains lower the mean of a read that slips. At gains 5 and 11,
+two small-build reads that lost lock at 17.6 dB settled at 110 and 111, so a
+set with slower gains needs a lower threshold.
 
 .. list-table::
    :header-rows: 1
@@ -809,8 +815,13 @@ flight, and jh_vit is modelled as dropping the decisions of the earlier blocks.
 A second read-start test puts the two blocks before the start 20 ADC steps past
 a threshold of 12, with ``ta_hold`` = 40. The soon-start test drives two reads
 clock by clock against the read model, with the target (12, 40, 12), windows
-from block 0 and the second gate rising 1, 2, 3 or 8 clocks after the first
-one falls, and compares every output, W, G and B in every clock.
+from block 0 and the second gate rising 0, 1, 2, 3 or 8 clocks after the first
+one falls (at 0 the gate stays high through the start, which only the unit
+testbench can drive), and compares every output, W, G and B in every clock. A
+second soon-start test raises the last two blocks of the first read 24 ADC
+steps past a threshold of 16, with ``ta_run`` = 1 and the next gate 1 clock
+after the fall, and requires both blocks flagged and none of the new read's
+first ``ta_hold`` blocks.
 The run test holds the loops and adds groups of 1 to 4 blocks 20 ADC steps
 past a threshold of 12 to a channel of 4 ADC steps a transition peak, with
 ``ta_hold`` = 3, and reads it once for every value of ``ta_run``. The flush
@@ -863,7 +874,11 @@ clocks after the fall. Both use a 320-bit preamble and a target of
 early decisions still due at a read start, as ``jh_vit`` does. The second
 read must find its primary mark on the bit cells that it settled on. Each split test also checks
 that the second fragment starts from the F that the first one ended with, or
-from 0 after a judgement.
+from 0 after a judgement. The range test reads a whole sector through
+``jh_fe`` and ``jh_tr`` on a clean channel of the exact target at +/-3,000 and
++/-4,000 ppm (large) or +/-5,000 and +/-6,000 ppm (small), beyond the reset
+limit. Its code must slip at least one bit cell against the written cells
+while tracking, and the read must be judged out of lock before its gate falls.
 
 .. list-table::
    :header-rows: 1

@@ -221,6 +221,33 @@ phase that samples that clock's block.
        written data. It prints each fragment's distance from the whole read at
        the same written bits as well
      - ``make test-top-long``
+   * - ``offset_gap_window``
+     - Four pairs of reads with the exact target, a 320-bit preamble and a
+       640-bit search window, so that the windows open at block 0: a read at
+       +200 or -200 ppm whose gate stays high until 1 or 2 clocks before a
+       noise-free read at 0 ppm rises. ``test_top_offset_gap_window`` compares
+       the clean read's PI code with the model in every clock of its gate and
+       checks ``SC_OK``, ``timing_lost`` = 0 and the written data. The ADC
+       model leaves the 64 bits before every rise silent, so in the large
+       build the first read ends with all 15 gain outputs at 0 and the case
+       cannot show a read start that keeps them. The front-end unit test
+       ``test_fe_start_soon_after_fall`` covers that rule in both builds
+     - CI, both builds
+   * - ``lock_range``
+     - Four noise-free reads with the exact target, ``max_iterations`` = 2,
+       stall detection off and ``combine`` = 1, each of its own sector at a
+       bit-rate offset beyond the reset frequency limit (+/-3,000 and
+       +/-4,000 ppm in the large build, +/-5,000 and +/-6,000 ppm in the small
+       one), every gate rising 2.5 gate periods after the previous fall, then
+       noise-free retries at 0 ppm of the last and the first sector.
+       ``test_top_lock_range`` requires every failed offset read to carry
+       ``timing_lost`` = 1 in its status record and formatter result with
+       ``held`` = 0, no offset read to hold the slot, both retries to decode
+       alone (``reads`` = 0) and ``STAT_TIMING_LOST`` to count the flagged
+       records, on the DUT and on the model.
+       ``test_model_scenarios.py::test_lock_range`` checks the rule on the
+       model alone
+     - CI, both builds
 
 Testbench length
 ----------------
@@ -752,10 +779,17 @@ Features
      - ``test_fe.py::test_fe_converges_bit_exact``,
        ``test_fe_model_xcheck.py::test_fe_converge``, ``test_fe_extremes``
      - none
-   * - Loop hold and restart
+   * - Loop hold and restart, blocks gated before a read start kept out of the
+       new read's FIR history, P, C and adaptation line
      - ``test_fe.py::test_fe_hold_freezes_loops``,
-       ``test_fe_restart_drops_updates``
-     - ``jh_fe.fe_loops_held_c``, ``jh_fe.fe_restart_in_flight_c``
+       ``test_fe_restart_drops_updates``, ``test_fe_restart_leaves_no_tail``,
+       ``test_fe_start_soon_after_fall`` (gates 0 to 8 clocks after the fall),
+       ``test_fe_start_soon_after_burst``,
+       ``test_model_batch.py::test_batch_start_with_blocks_in_flight`` (the
+       batch model against the scalar one on the same starts),
+       ``offset_gap_window`` scenario
+     - ``jh_fe.fe_loops_held_c``, ``jh_fe.fe_restart_in_flight_c``,
+       ``jh_fe.fe_restart_stale_block_c``
    * - Timing loop acquisition, tracking and mark search with tolerance
      - ``test_tr.py::test_tr_acquire_and_track``,
        ``test_tr_negative_phase_and_tolerance``, ``test_tr_zero_in_phase_sum``,
@@ -783,9 +817,13 @@ Features
        that fragment starts from F = 0),
        ``test_tr_split_short_preamble_tracks`` (no judgement after the 64-bit
        split preamble at 300 ppm),
+       ``test_tr_front_beyond_range_judged`` (whole reads through ``jh_fe``
+       and ``jh_tr`` at offsets beyond the reset limit, judged before the gate
+       falls),
        ``test_model_frontend.py::test_lock_judgement_batch_equals_scalar``,
-       ``lock_loss`` and ``lock_retry`` scenarios, ``make lock-loss``
-     - none
+       ``lock_loss``, ``lock_retry`` and ``lock_range`` scenarios,
+       ``make lock-loss``
+     - ``jh_tr.tr_lost_by_mean_c``
    * - Viterbi detector, early decisions, windows that drain across the next
        read start, syndrome on the fly
      - ``test_vit.py`` (every test, against the bit-exact model and a

@@ -22,7 +22,7 @@ The specification is `doc/interface.rst`. The arithmetic of each datapath unit i
 | --- | --- |
 | jh_wenc | CRC-32 seeded from the LBA, mask modulation code (rate 0.9954), RS encoder with 2t from 0 to 64, QC-LDPC encoder by rotated accumulation and a parity-inverse multiply-accumulate, parity-pair placement, framing with two sync marks, split sectors, two codeword buffers, underrun and write-error handling, a descriptor taken in the first cycle after reset, the write output idle from the cycle after a soft reset |
 | jh_fe | baseline and gain loops, 16-tap FIR with LMS adaptation to the programmable target on early decisions, thermal-asperity detection with programmable threshold, run and tail, loop hold during a burst, the second fragment of a split read with the loops kept |
-| jh_tr | zero-phase start, acquisition and tracking PI loop with a plant model that cancels the loop delay, restarted from zero frequency at every read start with the phase held until the zero-phase jump, so that the jump adds to the code at which its measured blocks were sampled, a frequency register with five fraction bits, a second fragment started from zero phase with the frequency the first fragment ended with unless the read lost lock, parked at 0 when the loop stops after the gate fall, so that a read whose gate rises at least 9 clocks after a read that lost lock starts as after reset, a programmable frequency limit in every mode, a lock monitor (frequency at its limit, or mean tracking error over a threshold) whose judgement holds for the whole read and reaches the status record, blocks of the previous read dropped when a gate rises within `FE_LATENCY` clocks of the last fall, coasting on the frequency register under asperity flags, sync-mark search with error tolerance and secondary-mark recovery, one sync result per fragment of a split read |
+| jh_tr | zero-phase start, acquisition and tracking PI loop with a plant model that cancels the loop delay, restarted from zero frequency at every read start with the phase held until the zero-phase jump, so that the jump adds to the code at which its measured blocks were sampled, a frequency register with five fraction bits, a second fragment started from zero phase with the frequency the first fragment ended with unless the read lost lock, parked at 0 when the loop stops after the gate fall, so that a read whose gate rises at least 9 clocks after a read that lost lock starts as after reset, a programmable frequency limit in every mode, a lock monitor (frequency at its limit, or mean tracking error of eight bits over a threshold) whose judgement holds for the whole read and reaches the status record, blocks of the previous read dropped when a gate rises within `FE_LATENCY` clocks of the last fall, coasting on the frequency register under asperity flags, sync-mark search with error tolerance and secondary-mark recovery, one sync result per fragment of a split read |
 | jh_vit | 16-state radix-4 Viterbi with the matched-filter metric and whitening integers a and b, block-parallel engines over overlapped windows, early decisions released exactly `EARLY_LATENCY` clocks after their block, a window that drains across the next read start, the two fragments of a split read joined into one codeword and syndrome, flags on the first hard block and first info word of each sector, info gathering and the LDPC syndrome on the fly |
 | jh_sbuf | six sample slots, two LLR contexts, eight decision entries banked by word parity behind a 256-bit decoder port, SECDED on every RAM word with each corrected slot or context word reported against the sector that reads it, no L_d read on a sector's first pass, asperity flags carried to the decoder, decisions written to the sector they belong to while the next one fills, read counts up to four per bit, each fragment of a split read stored at its written-bit index (a seam in the first two blocks of a pass fetched at the pass start) and a fragment with no mark read as erased, the pipelined merge of a combining retry into the held slot that catches up with the stream and ends at a stated clock, split reads merged piece by piece with each fragment at its own origin, L_d banks sized to the macros and arrays of up to eight words in flops, SISO and decoder ports |
 | jh_isched | sector table in tag order with each sector's sync result, abort, asperity and lock flag, a failed read that lost lock or has a fragment with no mark never held, and a merged retry that lost lock releasing the held slot whatever its code, single ownership of slots, contexts and entries (held and merge owners included), decision targets that follow the detector output, ping-pong of the active pair with fixed pass lengths, the full budget for both sectors of the pair, extended mode, deadline-based forced stop, overrun, the completion of a gate whose search window never opened, in-order release |
@@ -54,7 +54,7 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with y
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on both builds, with the waivers of `rtl/lint.vlt`, and a check that every mutant row still finds its line |
 | `make elab` | Yosys reads the design with its hierarchy kept and checks every module for latches, combinational loops, undriven and multiply driven nets, then checks the combinational paths between module ports in one flattened remainder; slang rejects an instance input left open |
-| `make test` | every unit test, the model cross-checks, the base top-level scenario and the `reset_outputs` and `gate_error_tuser` directed checks in both builds, and the `fullrate`, `combine` and `split` scenarios in the large build, with the register scoreboard (pytest, in parallel) |
+| `make test` | every unit test, the model cross-checks, the `base`, `lock_range` and `offset_gap_window` top-level scenarios and the `reset_outputs` and `gate_error_tuser` directed checks in both builds, and the `fullrate`, `combine` and `split` scenarios in the large build, with the register scoreboard (pytest, in parallel) |
 | `make formal` | the SymbiYosys proofs, each with the Verilator run of the same properties as concurrent SVA |
 | `make test COVERAGE=1`, then `make coverage` | the same tests with Verilator line, branch and user coverage, then the RTL line and branch figures per unit against the 90 % target and the hits of every `JH_COVER` cover point, those of the test plan included. A unit or a total under 90 %, or a cover point never hit, fails the step (and CI), and so does a cover point of the test plan missing from the data |
 | `make test-top-long` | every top-level scenario against the read model, outside CI (`TOP_JOBS` workers, 2 by default) |
@@ -110,7 +110,7 @@ Every figure below was printed by the test named beside it, which `make test` ru
 
 Front-end and timing figures for asperity runs and split reads are in `doc/front_end.rst`.
 
-At the top level, `test_top.py` writes each scenario with the closed-loop read model (`dv/model/jh_read.py`), runs it through `tb_top` and compares every read against the model. The testbench checks the data beats, every status-record field, the formatter results, the decisions and the latency. `jh_trace.py` then compares the probe trace: PI codes, equalized samples, sync results, decisions, pass boundaries, soft values and releases. A register scoreboard (`tb_top_score.svh`, `dv/model/jh_scoreboard.py`) predicts every statistics counter and interrupt bit from the records and results seen, drives clears and W1C writes beside the events they race, checks each parameter-set commit against the sectors that hold its set, places SECDED errors in the buffer RAMs, and preloads every statistics counter two below all-ones from the testbench (`+saturate`) to check that it holds there. `make test` runs the base scenario in both builds: a noise-free sector that needs one outer iteration, a clean sector, in the small build a sector with 20 flipped written bits that needs three (the small build reads both written sectors clean, and the SECDED runs need a read that iterates), a sync-missed empty gate, soft and hardware resets in mid-traffic and accesses in the first cycle after each reset, then its SECDED and saturation runs, which end after the read phase (`+stop_after_reads`). It also runs the `fullrate`, `combine` and `split` scenarios of the large build and the `reset_outputs` and `gate_error_tuser` directed checks of both builds (`TOP_SCENARIOS` sets the list).
+At the top level, `test_top.py` writes each scenario with the closed-loop read model (`dv/model/jh_read.py`), runs it through `tb_top` and compares every read against the model. The testbench checks the data beats, every status-record field, the formatter results, the decisions and the latency. `jh_trace.py` then compares the probe trace: PI codes, equalized samples, sync results, decisions, pass boundaries, soft values and releases. A register scoreboard (`tb_top_score.svh`, `dv/model/jh_scoreboard.py`) predicts every statistics counter and interrupt bit from the records and results seen, drives clears and W1C writes beside the events they race, checks each parameter-set commit against the sectors that hold its set, places SECDED errors in the buffer RAMs, and preloads every statistics counter two below all-ones from the testbench (`+saturate`) to check that it holds there. `make test` runs the base scenario in both builds: a noise-free sector that needs one outer iteration, a clean sector, in the small build a sector with 20 flipped written bits that needs three (the small build reads both written sectors clean, and the SECDED runs need a read that iterates), a sync-missed empty gate, soft and hardware resets in mid-traffic and accesses in the first cycle after each reset, then its SECDED and saturation runs, which end after the read phase (`+stop_after_reads`). It also runs the `lock_range` and `offset_gap_window` scenarios and the `reset_outputs` and `gate_error_tuser` directed checks of both builds and the `fullrate`, `combine` and `split` scenarios of the large build (`TOP_SCENARIOS` sets the list).
 
 The scenarios of `make test-top-long` and their last results. Each run covered `test_top`, the trace and the statistics, interrupt, race and commit checks of its scenario. The RTL changed under several rows after their run (module splits with behaviour unchanged, the split placement, the scheduler's gate completion, the merge pace, and since then the known pad bits, the timing-loop restart, the placed gate rule, the SECDED report of slot and context words, and the buffer's RAM layout, the hard path's write pairing module and the decoder's gather rewrite). With the RTL and testbench of head a8ff900, `fullrate`, `combine` and `split` passed in both builds (the large build in the two-core `.ci/run`, the small build by `JH_TOP_SCENARIOS`), and so did `late_gate` and `lock_loss` in the small build. The other rows ran on earlier heads, and the whole list has not been run on one head. `test_zone_fields_matter` (six minutes a build, model only) runs with the `zones` scenario alone and is not collected under `make test`. On head c1b279c, which registers the combine flag and bounds the younger sector from its own window, `combine` (small build), `combine_retry`, `combine_cycle`, `split_combine`, `held_other_sector`, `lost_lock_held` and `slot_fill` (both builds) and `fullrate` (small build) passed, 97 tests. On head e32ce73, with the cut checker bound into `tb_top`, `split` and `write_abort` passed in both builds, 37 tests.
 
@@ -138,14 +138,14 @@ The scenarios of `make test-top-long` and their last results. Each run covered `
 | offset_gap | five reads at -300 ppm whose gates stay high until 1, 2, 4, 6 or 9 clocks before a noise-free read at 0 ppm at full rate, judged by `test_top_offset_gap` on the rule alone | every test of the scenario passes in both builds on head bedff08 |
 | split_phase | two noise-free split reads with the exact target and a 64-bit split preamble, then the first sector read whole, each fragment's PI code judged by `test_top_split_phase` against the written phase | every test of the scenario passes in both builds on head bedff08: first fragments 4 to 8 PI steps worst and 1.4 to 2.6 rms, second fragments 7 to 14 worst and 2.3 to 3.3 rms, the whole reads 11 and 12 worst and 2.3 and 2.6 rms |
 
-Post-synthesis timing on ASAP7 at the slow corner and a 3,125 ps clock, from `make synth-unit UNIT=<unit>` (synthesis and static timing only, no placement, so no net is buffered). Every unit was synthesized on its own with the one config and SDC of `syn/`, because the whole design has not finished synthesis on this machine (see the known issues). Every row but `jh_recov` was run hierarchically. The `jh_recov` row was run flat on an earlier head, before synthesis was made hierarchical, and `jh_sbuf` has no row. "On the present RTL" below means the RTL before the lock and split-combining change (head ba256a9), which has since changed `jh_tr` (frequency limit, lock monitor, dropped blocks), `jh_isched` (lock flag, held-slot rules, budget), `jh_regs` (a counter and a parameter-set word), `jh_rsdec` and `jh_wenc` (one status field), `jh_recov` (gate judgement, split combining) and `jh_sbuf` (split merge, L_d banks, flop arrays). The rows of those units are therefore from the earlier head. The defect mends since then have also changed `jh_vit` (stream tags, a ninth window engine, the serializer's stop at a stream's last block), `jh_vit_engine` (window owner ports), `jh_siso` and `jh_ldpc` (a few lines each) and the package, so only the `jh_fe` and `jh_ldpc_slice` rows have their own RTL files unchanged. The `jh_tr` layout below synthesized its unit on the RTL of head 92fbacd, which lacks the fraction bits of F, the tracking phase step and the hold before a second fragment's jump.
+Post-synthesis timing on ASAP7 at the slow corner and a 3,125 ps clock, from `make synth-unit UNIT=<unit>` (synthesis and static timing only, no placement, so no net is buffered). Every unit was synthesized on its own with the one config and SDC of `syn/`, because the whole design has not finished synthesis on this machine (see the known issues). Every row but `jh_recov` was run hierarchically. The `jh_recov` row was run flat on an earlier head, before synthesis was made hierarchical, and `jh_sbuf` has no row. "On the present RTL" below means the RTL before the lock and split-combining change (head ba256a9), which has since changed `jh_tr` (frequency limit, lock monitor, dropped blocks), `jh_isched` (lock flag, held-slot rules, budget), `jh_regs` (a counter and a parameter-set word), `jh_rsdec` and `jh_wenc` (one status field), `jh_recov` (gate judgement, split combining) and `jh_sbuf` (split merge, L_d banks, flop arrays). The rows of those units are therefore from the earlier head. The defect mends since then have also changed `jh_vit` (stream tags, a ninth window engine, the serializer's stop at a stream's last block), `jh_vit_engine` (window owner ports), `jh_siso` and `jh_ldpc` (a few lines each) and the package, so only the `jh_ldpc_slice` row has its own RTL file unchanged. The `jh_fe` row was run again on the present RTL, in which blocks gated before a read start change no state of the new read. The `jh_tr` layout below synthesized its unit on the RTL of head 92fbacd, which lacks the fraction bits of F, the tracking phase step and the hold before a second fragment's jump.
 
 | Unit | Cells | Worst setup slack |
 | --- | --- | --- |
 | jh_regs | 19,481 (hierarchical, on the present RTL) | +657.5 ps, hold +31.8 ps (fast corner +963.8 ps and +18.5 ps) |
 | jh_recov | 42,900 | +622.9 ps |
 | jh_wenc | 152,805 (hierarchical, 22,058.3 um2, 13 macros of 94,208 bits and 3,511 um2, on the present RTL) | +521.0 ps, hold +21.1 ps (fast corner +1,206.2 ps and +18.5 ps) |
-| jh_fe | 179,270 (hierarchical, 22,636.6 um2, no macro, on the present RTL) | +666.2 ps, hold +21.1 ps (fast corner +1,462.9 ps and +22.2 ps) |
+| jh_fe | 179,983 (hierarchical, 22,701.3 um2, no macro, on the present RTL, head f964214, 23 min on two cores) | +559.9 ps, hold +11.9 ps (fast corner +1,374.7 ps and +10.8 ps) |
 | jh_tr | 30,041 (hierarchical, 4,120.0 um2, on the RTL of head 92fbacd) | +189.3 ps, hold +32.1 ps (fast corner +843.1 ps and +18.5 ps) |
 | jh_isched | 20,056 (hierarchical, 2,267.7 um2, on the present RTL) | +1,083.0 ps, hold +47.5 ps (fast corner +1,201.1 ps and +18.5 ps) |
 | jh_siso | 580,074 (hierarchical, 81,409.5 um2, no macro, on the present RTL) | +1,165.5 ps, hold +41.2 ps (fast corner +1,208.7 ps and +18.5 ps) |
@@ -188,7 +188,7 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | RAM macros | The block meets at most 400 macros at 60 % fill in both builds (Measured results), after arrays of up to eight words were built from flops (the L_d parity banks, 27,648 bits) and the large build's L_d info columns were spread over four banks of 33 words. Neither change has been through synthesis, so the area and timing of the flop arrays and the wider bank select are not measured. The decoder's own macros are still 44.4 % full |
 | Fixed-point loss | The full run (3,000 sectors at each of 17.3 to 17.7 dB) was not made. A reduced run of 20 sectors at each of 17.2, 17.4 and 17.6 dB (`make fixed-point-loss MODEL_JOBS=1 FIXED_POINT_ARGS="--sectors 20 --chunk-sectors 10 --snr 17.2 17.4 17.6"`, head 827b0c7, seeds 1 and 2) gave failure rates of 60, 10 and 0 % in fixed point against 55, 5 and 0 % in floating point. These points do not resolve the 1 % failure rate of the target, so the target is not measured |
 | Recovery rate | The SNR of each build was set from earlier scans rather than found by the run's own scan, so the failure rates are 14.0 % (large, 17.37 dB) and 11.5 % (small, 17.6 dB) against one in ten. One sector of each build's 100 was not recovered (large seed 409 sector 1, small seed 351 sector 6). The read model takes about 2.6 s of processor time a sector at 17.4 dB with the front ends of 20 sectors read at once (`scripts/fixed_point_loss.py --batch`), and the loop and the re-reads still read one sector at a time |
-| Scenario stimuli and the present timing loop | The frequency register's fraction bits, the tracking phase step and the phase hold at a read start moved the outcome of five read-model cases whose noise, flips or SNR were chosen on the earlier loop, and they are strict xfails in `test_model_scenarios.py`: the heavy sector of `bursty` needs 7 passes in the large build and 14 in the small one where its flips were chosen for 12, a read of `combine` that its noise was chosen to fail and hold is not held, the read after the lost read of `lock_loss` decodes but not on its first pass, and the split reads 2 to 4 of `split_combine` are held 1, 0, 1 in the large build where 1, 1, 0 was chosen. Their stimuli must be chosen again, and the top-level runs of these scenarios, the lock-loss figures and the recovery-rate figures (Measured results) are of the earlier loop |
+| Scenario stimuli and the present timing loop | The frequency register's fraction bits, the tracking phase step and the phase hold at a read start moved the outcome of five read-model cases whose noise, flips or SNR were chosen on the earlier loop, and they are strict xfails in `test_model_scenarios.py`: the heavy sector of `bursty` needs 7 passes in the large build and 14 in the small one where its flips were chosen for 12, a read of `combine` that its noise was chosen to fail and hold is not held, the read after the lost read of `lock_loss` decodes but not on its first pass, and the split reads 2 to 4 of `split_combine` are held 1, 0, 1 in the large build where 1, 1, 0 was chosen. Their stimuli must be chosen again, and the top-level runs of these scenarios and the recovery-rate figures (Measured results) are of the earlier loop |
 | Front-end details seen in split reads | Found while tracing the second-fragment drift in the read model, and not mended: the baseline step of `jh_fe` rounds B to whole ADC steps, so a B of -3 (about 0.01 of a step) offsets every equalized sample by a full step until B rises past 0, and the last early decision of a first fragment is made without its tail and can be wrong (large build, split at 15,000, decision 15,079). The present loop tracks through both (the `split_phase` figures above). In a large-build lock-loss run at 16 dB with the present zero-phase span and the earlier loop (`scripts/lock_loss.py --lanes 8 --snr 16.0 --gains 4,9`, seeds 1 to 54, 540 first reads), one of the 18 reads that lost lock (seed 7, sector 9) slipped a bit cell without being judged, with F ending at -3 and a lock mean of at most 69 |
 | Lock monitor | In every model run so far the frequency limit judged the reads that lost lock, and the mean-error rule never fired first. The rule has been checked on the unit-test split reads but not on split reads of the read model at the failure SNR, and the lock-loss figures come from reduced runs (Measured results). A reset limit of 768 left reads that slip a bit cell unflagged at F of 635 to 702, so the limit stays at 512. The judgement therefore relies on a lost read running F to its limit, which limits how much damping the tracking loop can get back from its delay: with the full 32 frequency steps in place of 8 (`doc/front_end.rst`, loop filter), the lost reads of `test_tr.py` reach F of 340 to 394 and a mean error of 75 to 88 against 512 and 128 and are not judged |
 | Throughput at the edge of the load condition | The scheduler runs the older sector's decoder pass alone when that brings it to its need before the deadline (`doc/scheduler.rst`, Running alone). It bounds the younger sector's need with the older one taken as the sector of 12, as 7 less the row ahead when both share a window and 10 less the two rows ahead otherwise. `make throughput-model` gives no forced stop in either build (Measured results), and `test_isched.py::test_heavy_behind_seven` and `test_heavy_clear_of_seven` check such streams on `jh_isched`. The thresholds (from the eighth decoder pass, after two passes of the younger sector) were found with the timeline model, not derived. The bound of 10 less the two rows ahead is too low when a sector of 12 has already left as the younger sector while an older one still runs, and no model run reached that case. The hold decision puts small constant multiplies, adds and compares in series in one clock, and the bound adds a 5-bit add, compare and subtract in front of it (the `jh_isched` layout row). `make throughput` has run chunks 0 and 1 of each build (42 sectors) on earlier heads against the 200 a build of the target |
@@ -196,7 +196,7 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Testbench length | The ADC model (`dv/tb/top/tb_adc_model.sv`) streams `wave.bin` through a 2^22-point ring and the expected results are loaded one read at a time, so a scenario is limited to 256 reads (the 8-bit tag), about 1.15 M clocks at full rate in the large build, and `wave.bin` must stay under 2 GB for the seek offset. `test_model_scenarios.py` and `test_model_overrun.py` still check the former 2^25-point waveform limit |
 | Viterbi whitening | The lag-5 and lag-6 terms are left out to stay at 16 states |
 | Whole-design synthesis | `make synth` passes the flow's canonicalize step, but the whole design has not finished synthesis on this machine, flat or hierarchical |
-| Timing of units | `jh_vit` now has a figure (above), from its fourth attempt, which ran with the machine's memory free; the early-decision stage takes 86,800 um2 of its 187,972 um2 and each window engine about 9,200 um2 (eight engines in that run, nine in the present RTL). `jh_siso`, `jh_fe`, `jh_rsdec` and `jh_wenc` were synthesized on the present RTL (head ba256a9), one after the other on two cores, in 11 to 24 min each, and meet setup and hold at both corners. `jh_sbuf` has not been synthesized on the present RTL (its run on the same head was still in synthesis after 1 h 12 min and was stopped to leave the machine to the CI check), and `jh_recov`'s figure is from a flat run of an earlier head, so the table above is not yet one head's for every unit, and no whole-block timing table exists. `jh_ldpc` on head 06f4225, with its L_s store gone, has one failing path group: the stored column's index (`post_write_column`) drives an unbuffered inverter with a fanout of 78 (2,340 ps) into the decode that clears each column's busy flag, so every busy flag misses by up to 437.1 ps. The decode is now registered a clock ahead of the store (`jh_ldpc_pass.sv`, checked against the old form by an assertion in every decoder test), and the decoder meets the clock with +669.2 ps (above). Its worst path now ends at the posterior store's register-file macros. The fast corner's -1.5 ps hold is before any hold repair, which synthesis does not do. The record-RAM address copies brought the former -3,290 ps path within the clock |
+| Timing of units | `jh_vit` now has a figure (above), from its fourth attempt, which ran with the machine's memory free; the early-decision stage takes 86,800 um2 of its 187,972 um2 and each window engine about 9,200 um2 (eight engines in that run, nine in the present RTL). `jh_siso`, `jh_rsdec` and `jh_wenc` were synthesized on head ba256a9, one after the other on two cores, in 11 to 24 min each, and `jh_fe` on head f964214, and each meets setup and hold at both corners. `jh_sbuf` has not been synthesized on the present RTL (its run on the same head was still in synthesis after 1 h 12 min and was stopped to leave the machine to the CI check), and `jh_recov`'s figure is from a flat run of an earlier head, so the table above is not yet one head's for every unit, and no whole-block timing table exists. `jh_ldpc` on head 06f4225, with its L_s store gone, has one failing path group: the stored column's index (`post_write_column`) drives an unbuffered inverter with a fanout of 78 (2,340 ps) into the decode that clears each column's busy flag, so every busy flag misses by up to 437.1 ps. The decode is now registered a clock ahead of the store (`jh_ldpc_pass.sv`, checked against the old form by an assertion in every decoder test), and the decoder meets the clock with +669.2 ps (above). Its worst path now ends at the posterior store's register-file macros. The fast corner's -1.5 ps hold is before any hold repair, which synthesis does not do. The record-RAM address copies brought the former -3,290 ps path within the clock |
 | Logic not yet synthesized | Some of the present defect mends have not been through synthesis: the 2-bit stream tag, the held stream and the sample-filter mux in front of the matched filter's multiplier, the ninth window engine of the large build (about 9,200 um2) and the fifth of the small one, and the owner turn that names each window's engine, in `jh_vit`, with the stop at the stream's last block in `jh_vit_serial` (the engine on its own, with its window owner ports, is synthesized and passes `make gate`, above); the write queue of eight descriptors and the frame's look-ahead to the split in `jh_wenc`, whose queue also copies what the descriptor FIFO of `jh_recov` holds (about 57 bits by 8, a saving left for later). The count of status records owed at a soft reset (`status_owed_o` of `jh_rsdec_stream`) has not been synthesized either. Its load into the read count of `jh_recov` has: `make synth-unit UNIT=jh_recov` on head bb2f753 gives +1,607.5 ps on its worst register-to-register path (the worst paths of that run start at the unbuffered `rst_ni`, with a fanout of 2,143, which layout buffers), and `make gate UNIT=jh_recov` passes on that netlist, 18 checks over 33,438 clocks from X. The present `jh_tr` RTL is routed (the Layout row below). The scheduler's hold decision with the younger sector's window bound and the late combine write are in the `jh_isched` layout, and the registered combine flag, the LBA and tag stores and compares of `jh_recov_combine` and the first fragment's span in `jh_recov_abort` are in the `jh_recov` layout (the Layout row below) |
 | Window start inside the pad | No test starts a Viterbi window while the previous stream's matched-filter pad is still being computed (the first few clocks after a stream ends), so that case of the drain has no cover point and is not exercised |
 | Second fragment under an asperity | The second fragment now tracks within 4.3 to 6.9 PI steps at 64 to 255 preamble bits and up to 400 ppm (`test_tr.py::test_tr_split_tracks_offsets`). Under asperity flags the loop coasts on a frequency register that ripples about its mean (26 to 66 where 39 is needed, small build, 300 ppm), so a coast of 125 clocks drifts up to 9.8 PI steps in that test, for first fragments and whole reads alike. The model test of a split sector with an asperity in its second fragment reads at 300 ppm, because at 400 ppm the small build's split read ends 25 PI steps off the whole read. A 400-bit asperity of 41 ADC steps 8,400 bits into the second fragment of a sector split at 19,000 fails the sector, but the whole sector with the asperity on the same written bits fails the same way, so that loss is of the burst and not of the split |
