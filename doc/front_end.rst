@@ -913,7 +913,7 @@ while tracking, and the read must be judged out of lock before its gate falls.
      - bit-exact, the burst flagged and the new read not
      - pass
      - pass
-   * - Read gate 1, 2, 3 and 8 clocks after the previous gate fell
+   * - Read gate 0, 1, 2, 3 and 8 clocks after the previous gate fell
      - every output and loop register as the read model
      - pass
      - pass
@@ -1002,6 +1002,12 @@ while tracking, and the read must be judged out of lock before its gate falls.
        clock after the first tracking update at the limit
      - pass
      - pass
+   * - Whole read through ``jh_fe`` and ``jh_tr`` beyond the reset limit
+       (+/-3,000 and +/-4,000 ppm large, +/-5,000 and +/-6,000 ppm small),
+       first clock judged out of lock after the rise
+     - code slips at least one bit cell, judged before the gate falls
+     - clocks 83 to 206
+     - clocks 100 to 597
    * - Read gate 1, 4 and 9 clocks after the fall of a short read
      - bit-exact, one result for the new read, primary at the nominal origin
      - pass
