@@ -189,6 +189,9 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Fixed-point loss | The full run (3,000 sectors at each of 17.3 to 17.7 dB) was not made. A reduced run of 20 sectors at each of 17.2, 17.4 and 17.6 dB (`make fixed-point-loss MODEL_JOBS=1 FIXED_POINT_ARGS="--sectors 20 --chunk-sectors 10 --snr 17.2 17.4 17.6"`, head 827b0c7, seeds 1 and 2) gave failure rates of 60, 10 and 0 % in fixed point against 55, 5 and 0 % in floating point. These points do not resolve the 1 % failure rate of the target, so the target is not measured |
 | Recovery rate | The SNR of each build was set from earlier scans rather than found by the run's own scan, so the failure rates are 14.0 % (large, 17.37 dB) and 11.5 % (small, 17.6 dB) against one in ten. One sector of each build's 100 was not recovered (large seed 409 sector 1, small seed 351 sector 6). The read model takes about 2.6 s of processor time a sector at 17.4 dB with the front ends of 20 sectors read at once (`scripts/fixed_point_loss.py --batch`), and the loop and the re-reads still read one sector at a time |
 | Scenario stimuli and the present timing loop | The frequency register's fraction bits, the tracking phase step and the phase hold at a read start moved the outcome of five read-model cases whose noise, flips or SNR were chosen on the earlier loop, and they are strict xfails in `test_model_scenarios.py`: the heavy sector of `bursty` needs 7 passes in the large build and 14 in the small one where its flips were chosen for 12, a read of `combine` that its noise was chosen to fail and hold is not held, the read after the lost read of `lock_loss` decodes but not on its first pass, and the split reads 2 to 4 of `split_combine` are held 1, 0, 1 in the large build where 1, 1, 0 was chosen. Their stimuli must be chosen again, and the top-level runs of these scenarios and the recovery-rate figures (Measured results) are of the earlier loop |
+| Lock judgement at slower tracking gains | The reset `timing_lock_threshold` of 128 is chosen for the reset tracking gains (4 and 9). At gains 5 and 11, a read that slips settles at a lower mean error: in the small-build lock-loss run at 17.6 dB, 2 of the 5 reads that lost lock settled at 110 and 111 and were not flagged, while locked reads at those gains stayed at 90 or below. A parameter set with slower gains therefore needs a lower threshold, and no test covers the choice |
+| Top-level case of a read start 1 or 2 clocks after a fall | The ADC model leaves the 64 bits before every gate rise silent, so in the large build the read before the clean read of `offset_gap_window` ends with its last 15 gain outputs at 0, and the scenario cannot show a read start that keeps them (the small build can, and failed there before the front end's mend). The front-end unit tests cover the rule in both builds, but of their cases only the 0-clock gap and the burst case can fail on a read start that lets the previous read's blocks move the FIR history, P or C |
+| Trace replay of split and flagged reads | `replay()` of `dv/model/jh_trace.py`, which runs only after a trace comparison has failed and prints where the front end or the loop first left the model, starts every read from its gate rise alone: it does not start a second fragment, pass the loop's hold to the front end or the asperity flag to the loop. On a split read it stops with a KeyError and on an asperity read it reports false divergences. It judges no test, because the trace comparison itself takes the model's own fronts |
 | Front-end details seen in split reads | Found while tracing the second-fragment drift in the read model, and not mended: the baseline step of `jh_fe` rounds B to whole ADC steps, so a B of -3 (about 0.01 of a step) offsets every equalized sample by a full step until B rises past 0, and the last early decision of a first fragment is made without its tail and can be wrong (large build, split at 15,000, decision 15,079). The present loop tracks through both (the `split_phase` figures above). In a large-build lock-loss run at 16 dB with the present zero-phase span and the earlier loop (`scripts/lock_loss.py --lanes 8 --snr 16.0 --gains 4,9`, seeds 1 to 54, 540 first reads), one of the 18 reads that lost lock (seed 7, sector 9) slipped a bit cell without being judged, with F ending at -3 and a lock mean of at most 69 |
 | Lock monitor | In every model run so far the frequency limit judged the reads that lost lock, and the mean-error rule never fired first. The rule has been checked on the unit-test split reads but not on split reads of the read model at the failure SNR, and the lock-loss figures come from reduced runs (Measured results). A reset limit of 768 left reads that slip a bit cell unflagged at F of 635 to 702, so the limit stays at 512. The judgement therefore relies on a lost read running F to its limit, which limits how much damping the tracking loop can get back from its delay: with the full 32 frequency steps in place of 8 (`doc/front_end.rst`, loop filter), the lost reads of `test_tr.py` reach F of 340 to 394 and a mean error of 75 to 88 against 512 and 128 and are not judged |
 | Throughput at the edge of the load condition | The scheduler runs the older sector's decoder pass alone when that brings it to its need before the deadline (`doc/scheduler.rst`, Running alone). It bounds the younger sector's need with the older one taken as the sector of 12, as 7 less the row ahead when both share a window and 10 less the two rows ahead otherwise. `make throughput-model` gives no forced stop in either build (Measured results), and `test_isched.py::test_heavy_behind_seven` and `test_heavy_clear_of_seven` check such streams on `jh_isched`. The thresholds (from the eighth decoder pass, after two passes of the younger sector) were found with the timeline model, not derived. The bound of 10 less the two rows ahead is too low when a sector of 12 has already left as the younger sector while an older one still runs, and no model run reached that case. The hold decision puts small constant multiplies, adds and compares in series in one clock, and the bound adds a 5-bit add, compare and subtract in front of it (the `jh_isched` layout row). `make throughput` has run chunks 0 and 1 of each build (42 sectors) on earlier heads against the 200 a build of the target |
