@@ -129,14 +129,14 @@ The scenarios of `make test-top-long` and their last results. Each run covered `
 | late_gate | data placed late by half a search window, one gate falling inside the placed codeword (`SC_ABORTED`) and one just long enough (decodes) | pass in both builds, on the present RTL |
 | pad_parity | noisy reads under `rs_parity` 16 and 64 | pass in both builds, on the present RTL |
 | lock_loss | a read at 15.5 dB on which the timing loop loses lock, then at once a clean read that must decode clean | pass in both builds, on the present RTL, the clean read decoding as it does alone |
-| lock_retry | a first read at 4,000 ppm that loses lock and its retry (decoded alone), a held read followed by a retry that loses lock and is aborted (slot released, `reads` = 0), and a held read followed by a retry that loses lock and then a clean retry (slot released, the clean retry decoded alone), with the lock flag in every status record and formatter result, `STAT_TIMING_LOST` and `EV_TIMING_LOST` | pass in both builds, head be1438d with the test's expected failure removed |
+| lock_retry | a first read at 4,000 ppm that loses lock and its retry (decoded alone), a held read followed by a retry that loses lock and is aborted (slot released, `reads` = 0), and a held read followed by a retry that loses lock and then a clean retry (slot released, the clean retry decoded alone), with the lock flag in every status record and formatter result, `STAT_TIMING_LOST` and `EV_TIMING_LOST` | pass in both builds, head be1438d with the test's expected failure removed, and again on head de109ae (the lock monitor of eight-bit errors) |
 | split_combine | a held split read with its second fragment unmarked followed by a retry that finds both marks (decoded alone), and a failed split sector combined with split retries, one placed by its secondary mark in the fragment whose primary is damaged | pass in both builds, head be1438d, and with the present timing loop (with `split`, 24 tests) |
 | gate_gap, gate_gap_wide, gate_gap_mark | reads cut short in the codeword or just past the primary mark, each followed by a gate 1, 4, 9, 12 or 40 clocks after its fall | all three pass in both builds |
 | split_short, gate_error_write, gate_error_tuser, desc_fifo, reset_outputs, odd_parity, fullrate_gap, held_other_sector, lost_lock_held | a split write with a one-bit second fragment, write descriptors discarded by gate errors (with a bad packet), ten write descriptors with no gate, the outputs in reset, `rs_parity` 41 written and read back, gates low 12 clocks at full rate with the window at block 0, another sector's read after four reads left a slot held, and the held bit of a merged retry that lost lock | pass in both builds: `reset_outputs` and `gate_error_tuser` in the `.ci/run` of head 682854c, `fullrate_gap` on head 682854c (with `fullrate` and `split` of the small build), `split_short` on head 1015526 (with `write_abort`), `held_other_sector` and `lost_lock_held` on head 30ff9bb, and `gate_error_write`, `desc_fifo` and `odd_parity` on earlier heads, before the held, cut-fragment, rearm and engine mends |
 | split_tiny | a split read with 4 bits in its first fragment and its gate low 9 clocks between the fragments, behind a full-rate sector | strict xfail (known issues) |
 | read_limit_owed, read_limit_drained | two status records owed across a soft reset and rearm while new reads arrive with the streams held, the 17th new read a gate error at 16 in flight, with the old records drained after the second new read or before the first (directed) | both pass in both builds on head bedff08 with the read count's load at a soft reset |
 | offset_gap | five reads at -300 ppm whose gates stay high until 1, 2, 4, 6 or 9 clocks before a noise-free read at 0 ppm at full rate, judged by `test_top_offset_gap` on the rule alone | every test of the scenario passes in both builds on head bedff08 |
-| split_phase | two noise-free split reads with the exact target and a 64-bit split preamble, then the first sector read whole, each fragment's PI code judged by `test_top_split_phase` against the written phase | every test of the scenario passes in both builds on head bedff08: first fragments 4 to 8 PI steps worst and 1.4 to 2.6 rms, second fragments 7 to 14 worst and 2.3 to 3.3 rms, the whole reads 11 and 12 worst and 2.3 and 2.6 rms |
+| split_phase | two noise-free split reads with the exact target and a 64-bit split preamble, then the first sector read whole, each fragment's PI code judged by `test_top_split_phase` against the written phase | every test of the scenario passes in both builds on heads bedff08 and de109ae (the lock monitor of eight-bit errors), with the same figures: first fragments 4 to 8 PI steps worst and 1.4 to 2.6 rms, second fragments 7 to 14 worst and 2.3 to 3.3 rms, the whole reads 11 and 12 worst and 2.3 and 2.6 rms |
 
 Post-synthesis timing on ASAP7 at the slow corner and a 3,125 ps clock, from `make synth-unit UNIT=<unit>` (synthesis and static timing only, no placement, so no net is buffered). Every unit was synthesized on its own with the one config and SDC of `syn/`, because the whole design has not finished synthesis on this machine (see the known issues). Every row but `jh_recov` was run hierarchically. The `jh_recov` row was run flat on an earlier head, before synthesis was made hierarchical, and `jh_sbuf` has no row. "On the present RTL" below means the RTL before the lock and split-combining change (head ba256a9), which has since changed `jh_tr` (frequency limit, lock monitor, dropped blocks), `jh_isched` (lock flag, held-slot rules, budget), `jh_regs` (a counter and a parameter-set word), `jh_rsdec` and `jh_wenc` (one status field), `jh_recov` (gate judgement, split combining) and `jh_sbuf` (split merge, L_d banks, flop arrays). The rows of those units are therefore from the earlier head. The defect mends since then have also changed `jh_vit` (stream tags, a ninth window engine, the serializer's stop at a stream's last block), `jh_vit_engine` (window owner ports), `jh_siso` and `jh_ldpc` (a few lines each) and the package, so only the `jh_ldpc_slice` row has its own RTL file unchanged. The `jh_fe` row was run again on the present RTL, in which blocks gated before a read start change no state of the new read. The `jh_tr` layout below synthesized its unit on the RTL of head 92fbacd, which lacks the fraction bits of F, the tracking phase step and the hold before a second fragment's jump.
 
