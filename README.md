@@ -138,7 +138,7 @@ The scenarios of `make test-top-long` and their last results. Each run covered `
 | offset_gap | five reads at -300 ppm whose gates stay high until 1, 2, 4, 6 or 9 clocks before a noise-free read at 0 ppm at full rate, judged by `test_top_offset_gap` on the rule alone | every test of the scenario passes in both builds on head bedff08 |
 | split_phase | two noise-free split reads with the exact target and a 64-bit split preamble, then the first sector read whole, each fragment's PI code judged by `test_top_split_phase` against the written phase | every test of the scenario passes in both builds on heads bedff08 and de109ae (the lock monitor of eight-bit errors), with the same figures: first fragments 4 to 8 PI steps worst and 1.4 to 2.6 rms, second fragments 7 to 14 worst and 2.3 to 3.3 rms, the whole reads 11 and 12 worst and 2.3 and 2.6 rms |
 
-Post-synthesis timing on ASAP7 at the slow corner and a 3,125 ps clock, from `make synth-unit UNIT=<unit>` (synthesis and static timing only, no placement, so no net is buffered). Every unit was synthesized on its own with the one config and SDC of `syn/`, because the whole design has not finished synthesis on this machine (see the known issues). Every row but `jh_recov` was run hierarchically. The `jh_recov` row was run flat on an earlier head, before synthesis was made hierarchical, and `jh_sbuf` has no row. "On the present RTL" below means the RTL before the lock and split-combining change (head ba256a9), which has since changed `jh_tr` (frequency limit, lock monitor, dropped blocks), `jh_isched` (lock flag, held-slot rules, budget), `jh_regs` (a counter and a parameter-set word), `jh_rsdec` and `jh_wenc` (one status field), `jh_recov` (gate judgement, split combining) and `jh_sbuf` (split merge, L_d banks, flop arrays). The rows of those units are therefore from the earlier head. The defect mends since then have also changed `jh_vit` (stream tags, a ninth window engine, the serializer's stop at a stream's last block), `jh_vit_engine` (window owner ports), `jh_siso` and `jh_ldpc` (a few lines each) and the package, so only the `jh_ldpc_slice` row has its own RTL file unchanged. The `jh_fe` row was run again on the present RTL, in which blocks gated before a read start change no state of the new read. The `jh_tr` layout below synthesized its unit on the RTL of head 92fbacd, which lacks the fraction bits of F, the tracking phase step and the hold before a second fragment's jump.
+Post-synthesis timing on ASAP7 at the slow corner and a 3,125 ps clock, from `make synth-unit UNIT=<unit>` (synthesis and static timing only, no placement, so no net is buffered). Every unit was synthesized on its own with the one config and SDC of `syn/`, because the whole design has not finished synthesis on this machine (see the known issues). Every row but `jh_recov` was run hierarchically. The `jh_recov` row was run flat on an earlier head, before synthesis was made hierarchical, and `jh_sbuf` has no row. "On the present RTL" below means the RTL before the lock and split-combining change (head ba256a9), which has since changed `jh_tr` (frequency limit, lock monitor, dropped blocks), `jh_isched` (lock flag, held-slot rules, budget), `jh_regs` (a counter and a parameter-set word), `jh_rsdec` and `jh_wenc` (one status field), `jh_recov` (gate judgement, split combining) and `jh_sbuf` (split merge, L_d banks, flop arrays). The rows of those units are therefore from the earlier head. The defect mends since then have also changed `jh_vit` (stream tags, a ninth window engine, the serializer's stop at a stream's last block), `jh_vit_engine` (window owner ports), `jh_siso` and `jh_ldpc` (a few lines each) and the package, so only the `jh_ldpc_slice` row has its own RTL file unchanged. The `jh_fe` row was run again on the present RTL, in which blocks gated before a read start change no state of the new read.
 
 | Unit | Cells | Worst setup slack |
 | --- | --- | --- |
@@ -146,7 +146,7 @@ Post-synthesis timing on ASAP7 at the slow corner and a 3,125 ps clock, from `ma
 | jh_recov | 42,900 | +622.9 ps |
 | jh_wenc | 152,805 (hierarchical, 22,058.3 um2, 13 macros of 94,208 bits and 3,511 um2, on the present RTL) | +521.0 ps, hold +21.1 ps (fast corner +1,206.2 ps and +18.5 ps) |
 | jh_fe | 179,983 (hierarchical, 22,701.3 um2, no macro, on the present RTL, head f964214, 23 min on two cores) | +559.9 ps, hold +11.9 ps (fast corner +1,374.7 ps and +10.8 ps) |
-| jh_tr | 30,041 (hierarchical, 4,120.0 um2, on the RTL of head 92fbacd) | +189.3 ps, hold +32.1 ps (fast corner +843.1 ps and +18.5 ps) |
+| jh_tr | 31,634 (hierarchical, 4,296.4 um2, on the present RTL, head 0e506dc, the synthesis step of its layout run, which gives no post-synthesis timing) | routed: +136.6 ps, hold +45.6 ps (fast corner +739.4 ps and +6.2 ps) |
 | jh_isched | 20,056 (hierarchical, 2,267.7 um2, on the present RTL) | +1,083.0 ps, hold +47.5 ps (fast corner +1,201.1 ps and +18.5 ps) |
 | jh_siso | 580,074 (hierarchical, 81,409.5 um2, no macro, on the present RTL) | +1,165.5 ps, hold +41.2 ps (fast corner +1,208.7 ps and +18.5 ps) |
 | jh_rsdec | 234,130 (hierarchical, 37,718.4 um2, 2 macros of 131,072 bits and 5,586 um2, on the present RTL but for the count of status records owed at a soft reset) | +984.4 ps, hold +32.6 ps (fast corner +1,134.2 ps and +1.1 ps) |
@@ -166,11 +166,11 @@ Layout with `make pnr UNIT=<unit>` on the stock flow with the one config and SDC
 | Unit | Die | Core utilization | Cells | Macros | Setup slack, slow and fast corner | Hold slack, slow and fast corner | Router DRC, open nets | Power, slow and fast corner |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | jh_regs | 8,328.8 um2 | 46.2 % (3,674.2 um2 of cells) | 26,054 | 0 | +10.3 ps, +200.9 ps | +71.7 ps, +19.2 ps | 0, 0 of 29,927 | 2.810 mW, 4.460 mW |
-| jh_tr | 11,197.4 um2 | 41.9 % (4,507.4 um2 of cells) | 33,241 | 0 | +100.4 ps, +704.8 ps | +46.7 ps, +4.0 ps | 0, 0 of 36,504 | 3.530 mW, 5.680 mW |
+| jh_tr | 11,159.4 um2 | 41.6 % (4,457.9 um2 of cells) | 32,658 | 0 | +136.6 ps, +739.4 ps | +45.6 ps, +6.2 ps | 0, 0 of 35,913 | 3.510 mW, 5.650 mW |
 | jh_isched | 6,480.9 um2 | 39.1 % (2,404.6 um2 of cells) | 20,446 | 0 | +83.0 ps, +1,012.3 ps | +60.8 ps, +17.3 ps | 0, 0 of 22,360 | 3.610 mW, 5.800 mW |
 | jh_ldpc_slice | 11,085.8 um2 | 41.4 % (4,407.5 um2 of cells) | 32,006 | 0 | +501.3 ps, +668.6 ps | +64.9 ps, +28.5 ps | 0, 0 of 32,394 | 6.920 mW, 11.100 mW |
 
-The `jh_tr` run (`make pnr UNIT=jh_tr SYNTH_CORES=4 HOLD_SLACK_MARGIN=10`, head b4ffb0b, whose timing-recovery RTL is the present one, with the phase hold at a read start, the zero-phase span, the fraction bits of F and the tracking phase step) ran beside CI. Its first pass, with the default hold margin of 0, routed with no DRC and +144.4 ps of setup slack but missed hold at the fast corner by 2.4 ps on short register-to-register paths of the decision line (`line_q`), so it was restarted from clock tree synthesis with a hold margin of 10 ps. Clock tree synthesis then inserted 2,288 hold buffers and the repair after global routing 21 more, and detailed routing took four iterations (7,436, 553, 275 and 0 violations) in 25 min on four cores with a peak of 11.1 GB. `make gate UNIT=jh_tr` passes on its routed netlist, 32 checks over 734 clocks (large build), started from X. The `jh_regs` run (`make pnr UNIT=jh_regs SYNTH_CORES=2`, head cbec7b5, whose register RTL is the present one) shared the machine with two other layouts, the tests and CI. Clock tree synthesis inserted 920 hold buffers, and detailed routing took five iterations (4,745, 561, 408, 8 and 0 violations) in 1 h 36 min with a peak of 9.1 GB. Its worst setup path at the slow corner is a parameter-set output, the active-set flop behind 198 ps of clock tree with an inverter and the output buffer, against the 85 % left outside `psets_o`. `make gate UNIT=jh_regs` passes on its routed netlist with 15 checks, started from X, every bit of the four 457-bit parameter sets included. The `jh_isched` run (`make pnr UNIT=jh_isched`, head 545f20c, whose scheduler RTL is the present one, with the younger sector's window bound and the late combine write) shared the machine with two other layouts and CI, on two cores up to global routing and four in detailed routing. Clock tree synthesis inserted 804 hold buffers, timing repair after global routing brought the loop's `siso_cmd_o` flops from -107.9 ps to +3.5 ps, and detailed routing took five iterations (4,254, 564, 408, 16 and 0 violations) in 47 min with a peak of 7.9 GB. `make gate UNIT=jh_isched` passes on its routed netlist, 31 checks over 4,371 clocks, started from X, the two SECDED report inputs and each sector's `memory_corrected` flag included. The `jh_ldpc_slice` run (`make pnr UNIT=jh_ldpc_slice SYNTH_CORES=2`, head 075e74f, whose slice RTL is the present one) ran on two cores beside the tests. Clock tree synthesis inserted 658 hold buffers, and detailed routing took five iterations (9,069, 947, 502, 10 and 0 violations) in 1 h 7 min with a peak of 10.3 GB. `make gate UNIT=jh_ldpc_slice` passes on its routed netlist (41 checks, started from X). No other unit has been routed. The synthesized `jh_recov` netlist of head 545f20c, whose recovery RTL is the present one, passes `make gate UNIT=jh_recov` with 18 checks over 33,438 clocks from X, equal to the testbench's model in every clock.
+The `jh_tr` run (`make pnr UNIT=jh_tr SYNTH_CORES=4 HOLD_SLACK_MARGIN=10`, head 0e506dc, whose timing-recovery RTL is the present one, with the lock monitor of eight-bit errors) ran on four cores beside the model runs and the tests, in 44 min from synthesis to the final report. Synthesis gave 31,634 cells (4,296.4 um2), clock tree synthesis inserted 1,824 hold buffers and the repair after global routing 15 more, and detailed routing took five iterations (6,931, 572, 304, 8 and 0 violations) in 25 min with a peak of 11.1 GB. `make gate UNIT=jh_tr` passes on its routed netlist, 32 checks over 734 clocks (large build), started from X. The `jh_regs` run (`make pnr UNIT=jh_regs SYNTH_CORES=2`, head cbec7b5, whose register RTL is the present one) shared the machine with two other layouts, the tests and CI. Clock tree synthesis inserted 920 hold buffers, and detailed routing took five iterations (4,745, 561, 408, 8 and 0 violations) in 1 h 36 min with a peak of 9.1 GB. Its worst setup path at the slow corner is a parameter-set output, the active-set flop behind 198 ps of clock tree with an inverter and the output buffer, against the 85 % left outside `psets_o`. `make gate UNIT=jh_regs` passes on its routed netlist with 15 checks, started from X, every bit of the four 457-bit parameter sets included. The `jh_isched` run (`make pnr UNIT=jh_isched`, head 545f20c, whose scheduler RTL is the present one, with the younger sector's window bound and the late combine write) shared the machine with two other layouts and CI, on two cores up to global routing and four in detailed routing. Clock tree synthesis inserted 804 hold buffers, timing repair after global routing brought the loop's `siso_cmd_o` flops from -107.9 ps to +3.5 ps, and detailed routing took five iterations (4,254, 564, 408, 16 and 0 violations) in 47 min with a peak of 7.9 GB. `make gate UNIT=jh_isched` passes on its routed netlist, 31 checks over 4,371 clocks, started from X, the two SECDED report inputs and each sector's `memory_corrected` flag included. The `jh_ldpc_slice` run (`make pnr UNIT=jh_ldpc_slice SYNTH_CORES=2`, head 075e74f, whose slice RTL is the present one) ran on two cores beside the tests. Clock tree synthesis inserted 658 hold buffers, and detailed routing took five iterations (9,069, 947, 502, 10 and 0 violations) in 1 h 7 min with a peak of 10.3 GB. `make gate UNIT=jh_ldpc_slice` passes on its routed netlist (41 checks, started from X). No other unit has been routed. The synthesized `jh_recov` netlist of head 545f20c, whose recovery RTL is the present one, passes `make gate UNIT=jh_recov` with 18 checks over 33,438 clocks from X, equal to the testbench's model in every clock.
 
 The formal proofs and their depths: the LDPC encoder core gives a zero syndrome for every encoded word (abc pdr, unbounded), the decoder core claims convergence only on a zero syndrome (unbounded, k-induction of depth 48 with two invariants of the core proven in the same run, the decision bits cut free so that the proof holds for any datapath values), and the scheduler's ownership (the held slot and the decision targets included), release order, status, iteration properties and release bound of 66 clocks hold without a bound (k-induction of depth 2 with twelve invariants proven in the same run, none assumed, about 35 s on one core in `make formal`). The random simulation of the same harness gives a longest wait of 37 to 38 clocks over seeds 1 to 8. Each property also runs as concurrent SVA in Verilator.
 
