@@ -103,7 +103,7 @@ Every figure below was printed by the test named beside it, which `make test` ru
 | Recovery rate with the plain retry procedure of `doc/interface.rst` (retries with `combine` = 1 up to four reads, no host release), reads that lost lock kept out of the held slot by the block: first reads failing, and of those recovered by combining with erasure RS (target 90 %), with the reset `erase_cap` of 24 | at 17.37 dB, 101 of 720 first reads failed (14.0 %), 5 of them not held because they lost lock, and 100 of 101 recovered (99.0 %): 98 with two reads and 2 with three. At 17.33 dB, 102 of 530 failed (19.2 %) and 102 of 102 were recovered | at 17.60 dB, 100 of 870 first reads failed (11.5 %), 21 of them not held because they lost lock, and 99 of 100 recovered (99.0 %): 97 with two reads, 1 with three and 1 with four | `scripts/recovery_rate.py` as `make recovery-rate` runs it, model only, head a952ec0, whose timing model has the earlier loop (F in whole units, no tracking phase step, no phase hold at a read start and the earlier zero-phase span), so these figures are not of the present timing loop: `--lanes 8 --snr 17.37 --seed 400` on two jobs (seeds 400 to 471, 1,207 s), `--lanes 8 --snr 17.33 --seed 300` on one job (seeds 300 to 352, 1,958 s) and `--lanes 4 --snr 17.6 --seed 300` on two jobs (seeds 300 to 386, 1,803 s) |
 | Throughput at the edge of the load condition: chunks of 21 sectors at full rate, every window of three at exactly 10 outer iterations away from one sector of 12 (needs 4, 3, 3 in chunk 0 and 5, 5, 0 in chunk 1), each sector with data of its own | 42 sectors, no overrun, 42 of 42 released once and in order, equal to the model, mean window load 3.33 | same, 42 sectors, 42 of 42 in order | `make throughput` chunks 0 and 1, each run alone by the target's test command (heads 61eab89, 1990326 and e2067c9), 16 to 20 minutes a chunk on the loaded machine, about 11 of them in the search for the sectors. The 200-sector figure has not been run |
 | Throughput, scheduler timeline alone: 100,000 sectors a build at the edge of the load condition and 20,000 of the design review's patterns | No overrun, no budget stop and no forced stop | No overrun, no budget stop and no forced stop | `make throughput-model THROUGHPUT_JOBS=2` (seed 1, head 83361f2, whose scheduling rule and timeline are the present ones; seeds 2 to 5 with up to 600,000 edge sectors a build gave the same) |
-| Lock judgement against lost lock (written bits wrong above 4,000, or the frequency register above 400 at a missed mark), first reads of the lock-loss run | small build, 17.6 dB, seeds 1 to 5: 3 of 50 reads lost lock at gains 4 and 9 and 5 of 50 at 5 and 11, every one flagged and no locked read flagged, and none of 16 reads at +-400 ppm lost lock or was flagged (largest F of a locked read 321, largest lock mean 102 against the threshold of 128). Large build, 17.33 dB, seeds 16 to 19: 2 of 40 lost lock, both flagged, none of 8 at +-400 ppm (largest F 356, lock mean 62) | | `make lock-loss MODEL_JOBS=2 LOCK_LOSS_ARGS="--lanes 4 --snr 17.6 --gains 4,9 5,11 --seed 1 --chunks 5 --ppm 400 -400 --ppm-snr 17.6 --ppm-sectors 4"` and `LOCK_LOSS_ARGS="--lanes 8 --snr 17.33 --gains 4,9 --seed 16 --chunks 4 --ppm 400 -400 --ppm-snr 17.33 --ppm-sectors 4"` (model only, head 4964672, whose timing model is that of be1438d), reduced runs |
+| Lock judgement against lost lock (written bits wrong above 4,000, or the frequency register above 400 at a missed mark), first reads of the lock-loss run, threshold 128 (a mean of 16 PI steps) | small build, 17.6 dB, seeds 1 to 5, reset gains 4 and 9: 2 of 50 reads lost lock, both flagged, no locked read flagged (largest lock mean 108, largest F 329); none of 8 reads at +-400 ppm lost lock or was flagged (lock mean up to 96); all 8 at +-5,000 ppm, beyond the limit, flagged (7 lost lock, 1 decoded with F at its limit). At gains 5 and 11: 5 of 50 lost lock and 3 of them were flagged (the other two settled at 110 and 111, see the known issues), no locked read flagged (largest 90), and all 8 at +-5,000 ppm lost lock and were flagged. Large build, 17.33 dB, seeds 16 to 19: none of 40 lost lock or was flagged (largest lock mean 97), none of 8 at +-400 ppm (up to 96), and all 8 at +-3,000 ppm lost lock and were flagged. Large build, 16.0 dB, seeds 1 to 6: none of 60 lost lock, and one locked read was flagged (seed 2, sector 7, 1,349 written bits wrong, lock mean 130) | | `make lock-loss MODEL_JOBS=2 LOCK_LOSS_ARGS="--lanes 4 --snr 17.6 --gains 4,9 5,11 --seed 1 --chunks 5 --ppm 400 -400 5000 -5000 --ppm-snr 17.6 --ppm-sectors 4"`, `LOCK_LOSS_ARGS="--lanes 8 --snr 17.33 --gains 4,9 --seed 16 --chunks 4 --ppm 400 -400 3000 -3000 --ppm-snr 17.33 --ppm-sectors 4"` and `LOCK_LOSS_ARGS="--lanes 8 --snr 16.0 --gains 4,9 --seed 1 --chunks 6"` (model only, head bf0576a, whose timing model is the present one), reduced runs |
 | Latency, last sample of a clean sector to its last data beat (limit 1,500) | 872 clocks | 869 clocks | `latency` scenario of `make test-top-long` (`JH_TOP_SCENARIOS=latency`, head 5a3688e) |
 | CI, `.ci/run` from a clean clone with an empty HOME (aim 5,400 s on two cores, limit 7,200 s) | four cores (`taskset -c 0-3`) beside one layout run: passed in 2,566 s, lint 51 s, elab 228 s, test 1,781 s (751 passed, 6 expected failures, 6,537 s of processor time, 1,973 of them in `test_top.py` and 1,142 in `test_sbuf.py`), formal 70 s (9 passed), coverage 7 s and mutants 426 s. The last two-core run (head 92fbacd) took 4,844 s in its test step with 9,276 s of processor time | | head 8507eb4 (four cores), head 92fbacd (two cores) |
 | RTL coverage, Verilator line and branch points, both builds together (target 90 %), and the test plan's cover points | 98.9 % of 7,616 lines, 98.6 % of 9,145 branches, 130 of 130 cover points hit, every unit over 90 % | | `make test COVERAGE=1` with `make formal COVERAGE=1`, then `make coverage`, in the `.ci/run` of head 8507eb4 (lowest unit: jh_vit 96.8 % and 96.4 %) |
@@ -189,7 +189,7 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Fixed-point loss | The full run (3,000 sectors at each of 17.3 to 17.7 dB) was not made. A reduced run of 20 sectors at each of 17.2, 17.4 and 17.6 dB (`make fixed-point-loss MODEL_JOBS=1 FIXED_POINT_ARGS="--sectors 20 --chunk-sectors 10 --snr 17.2 17.4 17.6"`, head 827b0c7, seeds 1 and 2) gave failure rates of 60, 10 and 0 % in fixed point against 55, 5 and 0 % in floating point. These points do not resolve the 1 % failure rate of the target, so the target is not measured |
 | Recovery rate | The SNR of each build was set from earlier scans rather than found by the run's own scan, so the failure rates are 14.0 % (large, 17.37 dB) and 11.5 % (small, 17.6 dB) against one in ten. One sector of each build's 100 was not recovered (large seed 409 sector 1, small seed 351 sector 6). The read model takes about 2.6 s of processor time a sector at 17.4 dB with the front ends of 20 sectors read at once (`scripts/fixed_point_loss.py --batch`), and the loop and the re-reads still read one sector at a time |
 | Scenario stimuli and the present timing loop | The frequency register's fraction bits, the tracking phase step and the phase hold at a read start moved the outcome of five read-model cases whose noise, flips or SNR were chosen on the earlier loop, and they are strict xfails in `test_model_scenarios.py`: the heavy sector of `bursty` needs 7 passes in the large build and 14 in the small one where its flips were chosen for 12, a read of `combine` that its noise was chosen to fail and hold is not held, the read after the lost read of `lock_loss` decodes but not on its first pass, and the split reads 2 to 4 of `split_combine` are held 1, 0, 1 in the large build where 1, 1, 0 was chosen. Their stimuli must be chosen again, and the top-level runs of these scenarios and the recovery-rate figures (Measured results) are of the earlier loop |
-| Lock judgement at slower tracking gains | The reset `timing_lock_threshold` of 128 is chosen for the reset tracking gains (4 and 9). At gains 5 and 11, a read that slips settles at a lower mean error: in the small-build lock-loss run at 17.6 dB, 2 of the 5 reads that lost lock settled at 110 and 111 and were not flagged, while locked reads at those gains stayed at 90 or below. A parameter set with slower gains therefore needs a lower threshold, and no test covers the choice |
+| Lock threshold margins | The reset `timing_lock_threshold` of 128 is chosen for the reset tracking gains (4 and 9) at the SNR of the recovery target, where locked reads of the read model stay at 97 (large) and 108 (small). Below that SNR the margin goes: at 16.0 dB one locked large-build read of 60 reached 130 and was flagged, so it would be kept out of combining. At gains 5 and 11, a read that slips settles at a lower mean error: in the small-build lock-loss run at 17.6 dB, 2 of the 5 reads that lost lock settled at 110 and 111 and were not flagged, while locked reads at those gains stayed at 90 or below. A parameter set with slower gains therefore needs a lower threshold, and no test covers the choice |
 | Top-level case of a read start 1 or 2 clocks after a fall | The ADC model leaves the 64 bits before every gate rise silent, so in the large build the read before the clean read of `offset_gap_window` ends with its last 15 gain outputs at 0, and the scenario cannot show a read start that keeps them (the small build can, and failed there before the front end's mend). The front-end unit tests cover the rule in both builds, but of their cases only the 0-clock gap and the burst case can fail on a read start that lets the previous read's blocks move the FIR history, P or C |
 | Trace replay of split and flagged reads | `replay()` of `dv/model/jh_trace.py`, which runs only after a trace comparison has failed and prints where the front end or the loop first left the model, starts every read from its gate rise alone: it does not start a second fragment, pass the loop's hold to the front end or the asperity flag to the loop. On a split read it stops with a KeyError and on an asperity read it reports false divergences. It judges no test, because the trace comparison itself takes the model's own fronts |
 | Front-end details seen in split reads | Found while tracing the second-fragment drift in the read model, and not mended: the baseline step of `jh_fe` rounds B to whole ADC steps, so a B of -3 (about 0.01 of a step) offsets every equalized sample by a full step until B rises past 0, and the last early decision of a first fragment is made without its tail and can be wrong (large build, split at 15,000, decision 15,079). The present loop tracks through both (the `split_phase` figures above). In a large-build lock-loss run at 16 dB with the present zero-phase span and the earlier loop (`scripts/lock_loss.py --lanes 8 --snr 16.0 --gains 4,9`, seeds 1 to 54, 540 first reads), one of the 18 reads that lost lock (seed 7, sector 9) slipped a bit cell without being judged, with F ending at -3 and a lock mean of at most 69 |
