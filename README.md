@@ -136,6 +136,8 @@ The scenarios of `make test-top-long` and their last results. Each run covered `
 | split_tiny | a split read with 4 bits in its first fragment and its gate low 9 clocks between the fragments, behind a full-rate sector | strict xfail (known issues) |
 | read_limit_owed, read_limit_drained | two status records owed across a soft reset and rearm while new reads arrive with the streams held, the 17th new read a gate error at 16 in flight, with the old records drained after the second new read or before the first (directed) | both pass in both builds on head bedff08 with the read count's load at a soft reset |
 | offset_gap | five reads at -300 ppm whose gates stay high until 1, 2, 4, 6 or 9 clocks before a noise-free read at 0 ppm at full rate, judged by `test_top_offset_gap` on the rule alone | every test of the scenario passes in both builds on head bedff08 |
+| offset_gap_window | four pairs of reads with the search window at block 0: a read at +-200 ppm whose gate stays high until 1 or 2 clocks before a noise-free read at 0 ppm, whose PI code `test_top_offset_gap_window` compares with the model in every clock of its gate | every test of the scenario passes in both builds in the `.ci/run` of head 85f39e2 (in `make test`) |
+| lock_range | four noise-free combining reads of their own sectors beyond the reset frequency limit (+-3,000 and +-4,000 ppm large, +-5,000 and +-6,000 ppm small), then retries at 0 ppm of the last and the first, judged by `test_top_lock_range` on the lock rule (`timing_lost` = 1 and `held` = 0 for every failed offset read, no held slot, both retries decoded alone) | every test of the scenario passes in both builds in the `.ci/run` of head 85f39e2 (in `make test`) |
 | split_phase | two noise-free split reads with the exact target and a 64-bit split preamble, then the first sector read whole, each fragment's PI code judged by `test_top_split_phase` against the written phase | every test of the scenario passes in both builds on heads bedff08 and de109ae (the lock monitor of eight-bit errors), with the same figures: first fragments 4 to 8 PI steps worst and 1.4 to 2.6 rms, second fragments 7 to 14 worst and 2.3 to 3.3 rms, the whole reads 11 and 12 worst and 2.3 and 2.6 rms |
 
 Post-synthesis timing on ASAP7 at the slow corner and a 3,125 ps clock, from `make synth-unit UNIT=<unit>` (synthesis and static timing only, no placement, so no net is buffered). Every unit was synthesized on its own with the one config and SDC of `syn/`, because the whole design has not finished synthesis on this machine (see the known issues). Every row but `jh_recov` was run hierarchically. The `jh_recov` row was run flat on an earlier head, before synthesis was made hierarchical, and `jh_sbuf` has no row. "On the present RTL" below means the RTL before the lock and split-combining change (head ba256a9), which has since changed `jh_tr` (frequency limit, lock monitor, dropped blocks), `jh_isched` (lock flag, held-slot rules, budget), `jh_regs` (a counter and a parameter-set word), `jh_rsdec` and `jh_wenc` (one status field), `jh_recov` (gate judgement, split combining) and `jh_sbuf` (split merge, L_d banks, flop arrays). The rows of those units are therefore from the earlier head. The defect mends since then have also changed `jh_vit` (stream tags, a ninth window engine, the serializer's stop at a stream's last block), `jh_vit_engine` (window owner ports), `jh_siso` and `jh_ldpc` (a few lines each) and the package, so only the `jh_ldpc_slice` row has its own RTL file unchanged. The `jh_fe` row was run again on the present RTL, in which blocks gated before a read start change no state of the new read.
