@@ -105,7 +105,7 @@ Every figure below was printed by the test named beside it, which `make test` ru
 | Throughput, scheduler timeline alone: 100,000 sectors a build at the edge of the load condition and 20,000 of the design review's patterns | No overrun, no budget stop and no forced stop | No overrun, no budget stop and no forced stop | `make throughput-model THROUGHPUT_JOBS=2` (seed 1, head 83361f2, whose scheduling rule and timeline are the present ones; seeds 2 to 5 with up to 600,000 edge sectors a build gave the same) |
 | Lock judgement against lost lock (written bits wrong above 4,000, or the frequency register above 400 at a missed mark), first reads of the lock-loss run, threshold 128 (a mean of 16 PI steps) | small build, 17.6 dB, seeds 1 to 5, reset gains 4 and 9: 2 of 50 reads lost lock, both flagged, no locked read flagged (largest lock mean 108, largest F 329); none of 8 reads at +-400 ppm lost lock or was flagged (lock mean up to 96); all 8 at +-5,000 ppm, beyond the limit, flagged (7 lost lock, 1 decoded with F at its limit). At gains 5 and 11: 5 of 50 lost lock and 3 of them were flagged (the other two settled at 110 and 111, see the known issues), no locked read flagged (largest 90), and all 8 at +-5,000 ppm lost lock and were flagged. Large build, 17.33 dB, seeds 16 to 19: none of 40 lost lock or was flagged (largest lock mean 97), none of 8 at +-400 ppm (up to 96), and all 8 at +-3,000 ppm lost lock and were flagged. Large build, 16.0 dB, seeds 1 to 6: none of 60 lost lock, and one locked read was flagged (seed 2, sector 7, 1,349 written bits wrong, lock mean 130) | | `make lock-loss MODEL_JOBS=2 LOCK_LOSS_ARGS="--lanes 4 --snr 17.6 --gains 4,9 5,11 --seed 1 --chunks 5 --ppm 400 -400 5000 -5000 --ppm-snr 17.6 --ppm-sectors 4"`, `LOCK_LOSS_ARGS="--lanes 8 --snr 17.33 --gains 4,9 --seed 16 --chunks 4 --ppm 400 -400 3000 -3000 --ppm-snr 17.33 --ppm-sectors 4"` and `LOCK_LOSS_ARGS="--lanes 8 --snr 16.0 --gains 4,9 --seed 1 --chunks 6"` (model only, head bf0576a, whose timing model is the present one), reduced runs |
 | Latency, last sample of a clean sector to its last data beat (limit 1,500) | 872 clocks | 869 clocks | `latency` scenario of `make test-top-long` (`JH_TOP_SCENARIOS=latency`, head 5a3688e) |
-| CI, `.ci/run` from a clean clone with an empty HOME (aim 5,400 s on two cores, limit 7,200 s) | four cores (`taskset -c 0-3`) beside one layout run: passed in 2,566 s, lint 51 s, elab 228 s, test 1,781 s (751 passed, 6 expected failures, 6,537 s of processor time, 1,973 of them in `test_top.py` and 1,142 in `test_sbuf.py`), formal 70 s (9 passed), coverage 7 s and mutants 426 s. The last two-core run (head 92fbacd) took 4,844 s in its test step with 9,276 s of processor time | | head 8507eb4 (four cores), head 92fbacd (two cores) |
+| CI, `.ci/run` from a clean clone with an empty HOME (aim 5,400 s on two cores, limit 7,200 s) | two cores (`taskset -c 0,1`) beside a four-core run of the same head: passed in 3,917 s, lint 47 s, elab 214 s, test 3,070 s (816 passed, 5 expected failures, 6,018 s of processor time), formal 47 s (9 passed), coverage 5 s (98.9 % of lines and 98.6 % of branches, 132 of 132 cover points) and mutants 533 s (31 killed, 3 proven equivalent). Four cores (`taskset -c 2-5`): passed in 2,648 s, test 1,991 s with 6,992 s of processor time (2,203 of them in `test_top.py` and 1,131 in `test_sbuf.py`) | | head 85f39e2, both runs |
 | RTL coverage, Verilator line and branch points, both builds together (target 90 %), and the test plan's cover points | 98.9 % of 7,616 lines, 98.6 % of 9,145 branches, 130 of 130 cover points hit, every unit over 90 % | | `make test COVERAGE=1` with `make formal COVERAGE=1`, then `make coverage`, in the `.ci/run` of head 8507eb4 (lowest unit: jh_vit 96.8 % and 96.4 %) |
 
 Front-end and timing figures for asperity runs and split reads are in `doc/front_end.rst`.
@@ -213,6 +213,5 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | LDPC code | The parity inverse has 50 circulant terms against a floor of 18, and the in-row proximity cycles that in-order filling creates are not reduced. A second search was tried and not taken: its best parity part had 48 terms, and its shifts lowered the proximity 4-cycles from 3,272,542 to 3,271,986 but raised the 6-cycles from 116,736 to 122,880 and the cross-row proximity cycles from 1,053 to 1,315. The in-row cycles come from in-order filling and cannot be removed by shifts, only by interleaving the written order inside each group |
 | Mutants | `dv/mutants.tsv` has 34 rows: 31 test rows and 3 proof rows (M016, M025, M027), and none is waived. The whole table ran in the `.ci/run` of head 8507eb4 in 426 s on four cores beside a layout, with the result `mutants: 34 rows, 31 killed, 3 proven equivalent, 0 waived, 0 not settled`, and the prover controls M032 and M007 rejected. The 33 rows before M035 took 875 s on two cores on head a8ff900. The prover control runs in the large build only, and it is a killed row near the proof row rather than a wrong variant of the proof row's own line. `mutants.py check --follow` takes the nearest line with the old text, which can be the wrong one where a line repeats (`if (!rst_ni) begin`), so a followed row must be checked by eye |
 | Elaboration check | Yosys with slang reports no latch for an `always_comb` block with a missing default (only an `always @*` or `always_latch` block), and ties a variable with no driver to x instead of reporting it, so `make elab` misses both. Verilator's `-Wall` lint reports the first |
-| CI time | The whole run has not been timed on two cores on one head. The last two-core test step (head 92fbacd) took 4,844 s for 9,276 s of processor time. The test step of head 8507eb4 needs 6,537 s of processor time, so with lint, elab (about 230 s on four cores), formal (about 140 s) and the mutants (about 850 s) a two-core `.ci/run` comes to about 4,900 s, inside the aim of 5,400 s, an estimate and not a measurement. `test_top.py` and `test_sbuf.py` are the largest files, and `test_top.py::test_adc_model` (696 s large and 477 s small, which include the build of `tb_top`) is the longest single test |
 | Testbench structure | The APB master, the write stream source, the read and status stream sinks and the formatter model are modules of their own under `dv/tb/bfm/`, the ADC model is `dv/tb/top/tb_adc_model.sv`, and the unit families share their set-up through `tb_regs_dut.svh`, `tb_recov_dut.svh` and `tb_sbuf_dut.svh`. `tb_top` reads the sinks' packet and record queues by hierarchical name (`u_read_sink.packet_tag`), because Verilator 5.052 copies a queue passed through a `ref` port. `tb_recov.sv`, `tb_recov_abort.sv`, `tb_recov_limit.sv` and `tb_pset_traffic.sv` keep their own rising-edge descriptor tasks, and `tb_sbuf.sv` keeps its own `jh_sbuf` instance. The gate-level testbenches repeat the port lists of the unit testbenches, because Icarus does not read the packages they use. Run with `-n 2` and no `--dist loadfile`, the scoreboard tests of one build can read a scoreboard that another worker is still writing |
 | Trace replay | The replay diagnostic of `jh_trace.py` reports front-end sample differences of a few codes "on the DUT's ADC samples" where the main comparison of PI codes and samples matches |
