@@ -211,7 +211,7 @@ A test that fails stays in the suite, marked xfail with its reason. The items be
 | Module size | `jh_sbuf_slot.sv` is still past the split size at 683 lines with its comments, after the hard path's write-back and line pairing were moved to `jh_sbuf_pair.sv` (190 lines). The front end's write side (sample and hard writes and the framing of the stored read, about 220 lines) is the next boundary, but its ports would carry the layout of every slot. `jh_sbuf_llr.sv` (743), `jh_wenc.sv` (689), `jh_isched.sv` (682), `jh_tr.sv` (663), `jh_rsdec_stream.sv` (651), `jh_ldpc_erase.sv` (629) and `jh_vit.sv` (612) are near or just past it, counted with their comments |
 | Proof harnesses | The formal harnesses of the scheduler and the decoder read internal registers by name, and the decoder's hard-codes the proof core's pipeline depths. The scheduler's release-bound invariants are written for the proof build's budget of 2 iterations and its stand-in timing, so a change to the loop's phase timing or to the harness must update them |
 | LDPC code | The parity inverse has 50 circulant terms against a floor of 18, and the in-row proximity cycles that in-order filling creates are not reduced. A second search was tried and not taken: its best parity part had 48 terms, and its shifts lowered the proximity 4-cycles from 3,272,542 to 3,271,986 but raised the 6-cycles from 116,736 to 122,880 and the cross-row proximity cycles from 1,053 to 1,315. The in-row cycles come from in-order filling and cannot be removed by shifts, only by interleaving the written order inside each group |
-| Mutants | `dv/mutants.tsv` has 34 rows: 31 test rows and 3 proof rows (M016, M025, M027), and none is waived. The whole table ran in the `.ci/run` of head 8507eb4 in 426 s on four cores beside a layout, with the result `mutants: 34 rows, 31 killed, 3 proven equivalent, 0 waived, 0 not settled`, and the prover controls M032 and M007 rejected. The 33 rows before M035 took 875 s on two cores on head a8ff900. The prover control runs in the large build only, and it is a killed row near the proof row rather than a wrong variant of the proof row's own line. `mutants.py check --follow` takes the nearest line with the old text, which can be the wrong one where a line repeats (`if (!rst_ni) begin`), so a followed row must be checked by eye |
+| Mutants | `dv/mutants.tsv` has 34 rows: 31 test rows and 3 proof rows (M016, M025, M027), and none is waived. The whole table ran in the two-core `.ci/run` of head 85f39e2 in 533 s, with the result `mutants: 34 rows, 31 killed, 3 proven equivalent, 0 waived, 0 not settled`, and the prover controls M032 and M007 rejected. The prover control runs in the large build only, and it is a killed row near the proof row rather than a wrong variant of the proof row's own line. `mutants.py check --follow` takes the nearest line with the old text, which can be the wrong one where a line repeats (`if (!rst_ni) begin`), so a followed row must be checked by eye |
 | Elaboration check | Yosys with slang reports no latch for an `always_comb` block with a missing default (only an `always @*` or `always_latch` block), and ties a variable with no driver to x instead of reporting it, so `make elab` misses both. Verilator's `-Wall` lint reports the first |
 | Testbench structure | The APB master, the write stream source, the read and status stream sinks and the formatter model are modules of their own under `dv/tb/bfm/`, the ADC model is `dv/tb/top/tb_adc_model.sv`, and the unit families share their set-up through `tb_regs_dut.svh`, `tb_recov_dut.svh` and `tb_sbuf_dut.svh`. `tb_top` reads the sinks' packet and record queues by hierarchical name (`u_read_sink.packet_tag`), because Verilator 5.052 copies a queue passed through a `ref` port. `tb_recov.sv`, `tb_recov_abort.sv`, `tb_recov_limit.sv` and `tb_pset_traffic.sv` keep their own rising-edge descriptor tasks, and `tb_sbuf.sv` keeps its own `jh_sbuf` instance. The gate-level testbenches repeat the port lists of the unit testbenches, because Icarus does not read the packages they use. Run with `-n 2` and no `--dist loadfile`, the scoreboard tests of one build can read a scoreboard that another worker is still writing |
 | Trace replay | The replay diagnostic of `jh_trace.py` reports front-end sample differences of a few codes "on the DUT's ADC samples" where the main comparison of PI codes and samples matches |
