@@ -1217,6 +1217,27 @@ def front_binary(build):
     return _front_binaries[build]
 
 
+def simulate_front(build, name, pset, config, wave, decisions, codes, holds):
+    """Run one case of the timing testbench with jh_fe in front, its front-end fields added
+    to config, and check the PI codes, holds and lock flags against the model. Returns the
+    testbench's output words."""
+    config = config + [pset["lms_shift"], pset["gain_shift"], pset["baseline_shift"],
+                       pset["ta_threshold"], pset["ta_hold"], pset["ta_run"]]
+    config += [value & 0x3FF for value in pset["fir_init"]]
+    folder = Path(os.environ.get("JH_BUILD", "build")) / "sim" / f"tr_fe_{build}" / name
+    folder.mkdir(parents=True, exist_ok=True)
+    (folder / "wave.hex").write_text("".join(f"{int(w) & 0xFFFF:04x}\n" for w in wave))
+    (folder / "bits.hex").write_text("".join(f"{b}\n" for b in decisions))
+    (folder / "expect_pi.hex").write_text("".join(f"{c | h << 7:03x}\n"
+                                                   for c, h in zip(codes, holds)))
+    (folder / "config.hex").write_text("".join(f"{c & 0xFFFFFFFF:08x}\n" for c in config))
+    simrun.run(front_binary(build), [f"+case={folder}"])
+    out = [int(v, 16) for v in (folder / "pi_out.hex").read_text().split()]
+    assert [v & 0x7F for v in out] == codes, "pi_code_o differs from the model"
+    assert [v >> 7 for v in out] == holds, "hold_o or timing_lost_o differs from the model"
+    return out
+
+
 def shaped_wave(levels, target, offset, frequency):
     """Waveform of bit levels (+1, -1, or 0 where nothing is written) shaped by the target,
     bit j centred at (j + offset) (1 + frequency)."""
@@ -1295,23 +1316,9 @@ def run_front_split(build, split_bit, frequency, offset, seed):
                syncs[1][1], 0, pset["timing_freq_limit"], pset["timing_lock_threshold"],
                pset["timing_lock_window"], CONFIG_ABSENT]
     assert len(config) == CONFIG_FRONT
-    config += [pset["lms_shift"], pset["gain_shift"], pset["baseline_shift"],
-               pset["ta_threshold"], pset["ta_hold"], pset["ta_run"]]
-    config += [value & 0x3FF for value in pset["fir_init"]]
-
-    folder = (Path(os.environ.get("JH_BUILD", "build")) / "sim" / f"tr_fe_{build}"
-              / f"split_{split_bit}_{round(frequency * 1e6)}")
-    folder.mkdir(parents=True, exist_ok=True)
-    (folder / "wave.hex").write_text("".join(f"{int(w) & 0xFFFF:04x}\n" for w in wave))
-    (folder / "bits.hex").write_text("".join(f"{b}\n" for b in decisions))
-    (folder / "expect_pi.hex").write_text("".join(f"{c | h << 7:03x}\n"
-                                                   for c, h in zip(codes, holds)))
-    (folder / "config.hex").write_text("".join(f"{c & 0xFFFFFFFF:08x}\n" for c in config))
-    simrun.run(front_binary(build), [f"+case={folder}"])
-    out = [int(v, 16) for v in (folder / "pi_out.hex").read_text().split()]
+    out = simulate_front(build, f"split_{split_bit}_{round(frequency * 1e6)}", pset, config,
+                         wave, decisions, codes, holds)
     got = [v & 0x7F for v in out]
-    assert got == codes, "pi_code_o differs from the model"
-    assert [v >> 7 for v in out] == holds, "hold_o or timing_lost_o differs from the model"
     print(f"[tr] {build} front split {split_bit}: primary origins {syncs[0][1]} and "
           f"{syncs[1][1]}, nominal {origins}", flush=True)
 
@@ -1395,23 +1402,9 @@ def run_front_read(build, frequency, seed):
                CONFIG_ABSENT, CONFIG_ABSENT, 0, pset["timing_freq_limit"],
                pset["timing_lock_threshold"], pset["timing_lock_window"], CONFIG_ABSENT]
     assert len(config) == CONFIG_FRONT
-    config += [pset["lms_shift"], pset["gain_shift"], pset["baseline_shift"],
-               pset["ta_threshold"], pset["ta_hold"], pset["ta_run"]]
-    config += [value & 0x3FF for value in pset["fir_init"]]
-
-    folder = (Path(os.environ.get("JH_BUILD", "build")) / "sim" / f"tr_fe_{build}"
-              / f"read_{round(frequency * 1e6)}")
-    folder.mkdir(parents=True, exist_ok=True)
-    (folder / "wave.hex").write_text("".join(f"{int(w) & 0xFFFF:04x}\n" for w in wave))
-    (folder / "bits.hex").write_text("".join(f"{b}\n" for b in fronts[0].early))
-    (folder / "expect_pi.hex").write_text("".join(f"{c | h << 7:03x}\n"
-                                                   for c, h in zip(codes, holds)))
-    (folder / "config.hex").write_text("".join(f"{c & 0xFFFFFFFF:08x}\n" for c in config))
-    simrun.run(front_binary(build), [f"+case={folder}"])
-    out = [int(v, 16) for v in (folder / "pi_out.hex").read_text().split()]
+    out = simulate_front(build, f"read_{round(frequency * 1e6)}", pset, config, wave,
+                         fronts[0].early, codes, holds)
     got = [v & 0x7F for v in out]
-    assert got == codes, "pi_code_o differs from the model"
-    assert [v >> 7 for v in out] == holds, "hold_o or timing_lost_o differs from the model"
 
     # Phase of the RTL's own code against the written bit cells, in PI steps
     phase = unwrap(got, (GATE,))
